@@ -1,0 +1,16 @@
+# Conwy-RMA build, lint and test targets
+
+BUILD ?= build
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+
+RTL_F := rtl/cw_rma.f
+
+.PHONY: all lint test elab model mutants synth pnr clean
+all: lint elab test
+
+include $(wildcard mk/*.mk)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,1 @@
+rtl/axm/cw_axm.v

@@ -1,0 +1,68 @@
+// Host AXI4 master
+
+module cw_axm #(
+    parameter integer RDN = 3,
+    parameter integer WRN = 4
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // AXI4 master
+    output wire [  6:0] m_axi_awid,
+    output wire [ 47:0] m_axi_awaddr,
+    output wire [  7:0] m_axi_awlen,
+    output wire [  2:0] m_axi_awsize,
+    output wire [  1:0] m_axi_awburst,
+    output wire         m_axi_awvalid,
+    input  wire         m_axi_awready,
+    output wire [255:0] m_axi_wdata,
+    output wire [ 31:0] m_axi_wstrb,
+    output wire         m_axi_wlast,
+    output wire         m_axi_wvalid,
+    input  wire         m_axi_wready,
+    input  wire [  6:0] m_axi_bid,
+    input  wire [  1:0] m_axi_bresp,
+    input  wire         m_axi_bvalid,
+    output wire         m_axi_bready,
+    output wire [  6:0] m_axi_arid,
+    output wire [ 47:0] m_axi_araddr,
+    output wire [  7:0] m_axi_arlen,
+    output wire [  2:0] m_axi_arsize,
+    output wire [  1:0] m_axi_arburst,
+    output wire         m_axi_arvalid,
+    input  wire         m_axi_arready,
+    input  wire [  6:0] m_axi_rid,
+    input  wire [255:0] m_axi_rdata,
+    input  wire [  1:0] m_axi_rresp,
+    input  wire         m_axi_rlast,
+    input  wire         m_axi_rvalid,
+    output wire         m_axi_rready,
+
+    // Read clients
+    input  wire [    RDN-1:0] s_rd_valid,
+    output wire [    RDN-1:0] s_rd_ready,
+    input  wire [ RDN*48-1:0] s_rd_addr,
+    input  wire [  RDN*8-1:0] s_rd_len,
+    input  wire [  RDN*8-1:0] s_rd_tag,
+    output wire [    RDN-1:0] m_rd_valid,
+    output wire [      255:0] m_rd_data,
+    output wire [        1:0] m_rd_resp,
+    output wire               m_rd_last,
+    output wire [        7:0] m_rd_tag,
+
+    // Write clients
+    input  wire [     WRN-1:0] s_wr_awvalid,
+    output wire [     WRN-1:0] s_wr_awready,
+    input  wire [  WRN*48-1:0] s_wr_awaddr,
+    input  wire [   WRN*8-1:0] s_wr_awlen,
+    input  wire [   WRN*4-1:0] s_wr_awid,
+    input  wire [     WRN-1:0] s_wr_wvalid,
+    output wire [     WRN-1:0] s_wr_wready,
+    input  wire [WRN*256-1:0] s_wr_wdata,
+    input  wire [ WRN*32-1:0] s_wr_wstrb,
+    input  wire [     WRN-1:0] s_wr_wlast,
+    output wire [     WRN-1:0] m_wr_bvalid,
+    output wire [         3:0] m_wr_bid,
+    output wire [         1:0] m_wr_bresp
+);
+endmodule

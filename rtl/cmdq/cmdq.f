@@ -1,0 +1,1 @@
+rtl/cmdq/cw_cmdq.v

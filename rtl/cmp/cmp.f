@@ -1,0 +1,1 @@
+rtl/cmp/cw_cmp.v

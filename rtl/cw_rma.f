@@ -1,0 +1,10 @@
++incdir+rtl/include
+-f rtl/common/common.f
+-f rtl/reg/reg.f
+-f rtl/db/db.f
+-f rtl/cmdq/cmdq.f
+-f rtl/req/req.f
+-f rtl/net/net.f
+-f rtl/cmp/cmp.f
+-f rtl/axm/axm.f
+rtl/top/cw_rma.v

@@ -1,0 +1,1 @@
+rtl/db/cw_db.v

@@ -1,0 +1,192 @@
+// Conwy-RMA shared definitions
+//
+// Included inside the body of every unit. Positions are LSB and width pairs,
+// used as vec[X_LSB +: X_W].
+
+/* verilator lint_off UNUSEDPARAM */
+// Every unit includes the whole set but uses only part of it.
+
+// Basic widths
+localparam integer CW_ADDR_W = 48;
+localparam integer CW_NODE_W = 12;
+localparam integer CW_CTX_W = 8;
+localparam integer CW_NUM_CTX = 256;
+localparam integer CW_LEN_W = 13;
+localparam integer CW_MAX_LEN = 4096;
+localparam integer CW_PAGE_W = 12;
+localparam integer CW_CMD_W = 3;
+localparam integer CW_NTF_EN_W = 3;
+localparam integer CW_INC_W = 8;
+localparam integer CW_TAG_W = 8;
+localparam integer CW_GEN_W = 8;
+localparam integer CW_ERR_W = 4;
+localparam integer CW_OFS_W = 12;
+localparam integer CW_BEAT_W = 256;
+localparam integer CW_STRB_W = 32;
+localparam integer CW_CHUNK_BYTES = 256;
+localparam integer CW_CHUNK_BEATS = 8;
+
+// Commands (doorbell address bits [11:9])
+localparam [2:0] CW_CMD_PUT = 3'd0;
+localparam [2:0] CW_CMD_GET = 3'd1;
+localparam [2:0] CW_CMD_IMM_PUT = 3'd2;
+localparam [2:0] CW_CMD_NTF_PUT = 3'd3;
+localparam [2:0] CW_CMD_FADD = 3'd4;
+localparam [2:0] CW_CMD_SWAP = 3'd5;
+localparam [2:0] CW_CMD_CAS = 3'd6;
+localparam [2:0] CW_CMD_RSVD = 3'd7;
+
+// Notification enable bits
+localparam integer CW_NTF_EN_CMP = 0;
+localparam integer CW_NTF_EN_RSP = 1;
+localparam integer CW_NTF_EN_REQ = 2;
+
+// Doorbell address fields
+localparam integer CW_DB_WINDOW_W = 43;
+localparam integer CW_DB_RSVD_LSB = 0;
+localparam integer CW_DB_RSVD_W = 6;
+localparam integer CW_DB_NTF_EN_LSB = 6;
+localparam integer CW_DB_CMD_LSB = 9;
+localparam integer CW_DB_BYPASS_BIT = 12;
+localparam integer CW_DB_IRQ_BIT = 13;
+localparam integer CW_DB_MGMT_BIT = 14;
+localparam integer CW_DB_SRC_CTX_LSB = 15;
+localparam integer CW_DB_DST_CTX_LSB = 23;
+localparam integer CW_DB_DST_NODE_LSB = 31;
+localparam [2:0] CW_DB_AWSIZE = 3'd4;
+localparam [31:0] CW_DB_WSTRB = 32'h0000_ffff;
+
+// Command data fields, put and get
+localparam integer CW_CD_SRC_ADDR_LSB = 0;
+localparam integer CW_CD_DST_ADDR_LSB = 48;
+localparam integer CW_CD_LEN_LSB = 96;
+
+// Command data fields, immediate put
+localparam integer CW_CD_IMM_VALUE_LSB = 0;
+localparam integer CW_CD_IMM_ADDR_LSB = 64;
+localparam integer CW_CD_IMM_LEN_LSB = 112;
+localparam integer CW_CD_IMM_LEN_W = 4;
+
+// Command data fields, notification put
+localparam integer CW_CD_NTF_VALUE_LSB = 0;
+localparam integer CW_CD_NTF_VALUE8_LSB = 64;
+
+// Command data fields, atomics
+localparam integer CW_CD_AMO_OPERAND_LSB = 0;
+localparam integer CW_CD_AMO_COMPARE_LSB = 0;
+localparam integer CW_CD_AMO_SWAP_LSB = 32;
+localparam integer CW_CD_AMO_ADDR_LSB = 64;
+
+// Command queue entry
+localparam integer CW_CQ_DATA_LSB = 0;
+localparam integer CW_CQ_NTF_EN_LSB = 128;
+localparam integer CW_CQ_CMD_LSB = 131;
+localparam integer CW_CQ_BYPASS_BIT = 134;
+localparam integer CW_CQ_IRQ_BIT = 135;
+localparam integer CW_CQ_MGMT_BIT = 136;
+localparam integer CW_CQ_SRC_CTX_LSB = 137;
+localparam integer CW_CQ_DST_CTX_LSB = 145;
+localparam integer CW_CQ_DST_NODE_LSB = 153;
+localparam integer CW_CQ_W = 165;
+
+// Packet types, bit 3 is the virtual channel
+localparam [3:0] CW_PKT_PUT = 4'h0;
+localparam [3:0] CW_PKT_IMM_PUT = 4'h1;
+localparam [3:0] CW_PKT_NTF_PUT = 4'h2;
+localparam [3:0] CW_PKT_GET_REQ = 4'h3;
+localparam [3:0] CW_PKT_AMO_REQ = 4'h4;
+localparam [3:0] CW_PKT_GET_RSP = 4'h8;
+localparam [3:0] CW_PKT_AMO_RSP = 4'h9;
+localparam [3:0] CW_PKT_NACK = 4'ha;
+localparam [3:0] CW_PKT_ACK = 4'hb;
+localparam integer CW_PKT_TYPE_W = 4;
+localparam integer CW_PKT_VC_BIT = 3;
+
+// Virtual channels
+localparam CW_VC_REQ = 1'b0;
+localparam CW_VC_RSP = 1'b1;
+
+// Header flit, first beat
+localparam integer CW_HDR_TYPE_LSB = 0;
+localparam integer CW_HDR_DST_NODE_LSB = 4;
+localparam integer CW_HDR_SRC_NODE_LSB = 16;
+localparam integer CW_HDR_DST_CTX_LSB = 28;
+localparam integer CW_HDR_SRC_CTX_LSB = 36;
+localparam integer CW_HDR_INC_LSB = 44;
+localparam integer CW_HDR_MGMT_BIT = 52;
+localparam integer CW_HDR_PRIV_BIT = 53;
+localparam integer CW_HDR_IRQ_BIT = 54;
+localparam integer CW_HDR_BYPASS_BIT = 55;
+localparam integer CW_HDR_NTF_EN_LSB = 56;
+localparam integer CW_HDR_CMD_LSB = 59;
+localparam integer CW_HDR_LEN_LSB = 62;
+localparam integer CW_HDR_DST_ADDR_LSB = 75;
+localparam integer CW_HDR_SRC_ADDR_LSB = 123;
+localparam integer CW_HDR_TAG_LSB = 171;
+localparam integer CW_HDR_GEN_LSB = 179;
+localparam integer CW_HDR_OFS_LSB = 187;
+localparam integer CW_HDR_ERR_LSB = 199;
+localparam integer CW_HDR_USED_W = 203;
+
+// Header flit, second beat
+localparam integer CW_HDR1_CMD_DATA_LSB = 0;
+localparam integer CW_HDR1_OLD_VALUE_LSB = 0;
+
+// Notification entry
+localparam integer CW_NE_DATA_LSB = 0;
+localparam integer CW_NE_AUX_LSB = 64;
+localparam integer CW_NE_PEER_NODE_LSB = 72;
+localparam integer CW_NE_PEER_CTX_LSB = 84;
+localparam integer CW_NE_CMD_LSB = 92;
+localparam integer CW_NE_KIND_LSB = 95;
+localparam integer CW_NE_LEN_LSB = 97;
+localparam integer CW_NE_PHASE_BIT = 127;
+localparam integer CW_NE_W = 128;
+localparam [1:0] CW_NE_KIND_REQ = 2'd0;
+localparam [1:0] CW_NE_KIND_RSP = 2'd1;
+localparam [1:0] CW_NE_KIND_CMP = 2'd2;
+localparam [1:0] CW_NE_KIND_ERR = 2'd3;
+
+// Error codes
+localparam [3:0] CW_ERR_NONE = 4'h0;
+localparam [3:0] CW_ERR_BAD_LENGTH = 4'h1;
+localparam [3:0] CW_ERR_PAGE_CROSS = 4'h2;
+localparam [3:0] CW_ERR_BAD_ALIGN = 4'h3;
+localparam [3:0] CW_ERR_XLAT_FAULT = 4'h4;
+localparam [3:0] CW_ERR_READ = 4'h5;
+localparam [3:0] CW_ERR_WRITE = 4'h6;
+localparam [3:0] CW_ERR_TIMEOUT = 4'h7;
+localparam [3:0] CW_ERR_ABORTED = 4'h8;
+localparam [3:0] CW_ERR_CTX_DISABLED = 4'h9;
+localparam [3:0] CW_ERR_MGMT_DENIED = 4'ha;
+localparam [3:0] CW_ERR_NODE_DISABLED = 4'hb;
+localparam [3:0] CW_ERR_UNSUPPORTED = 4'hc;
+
+// AXI
+localparam integer CW_AXI_ID_W = 7;
+localparam integer CW_AXI_LEN_W = 8;
+localparam [2:0] CW_AXI_SIZE_32B = 3'd5;
+localparam [1:0] CW_AXI_BURST_INCR = 2'b01;
+localparam [1:0] CW_AXI_RESP_OKAY = 2'b00;
+localparam [1:0] CW_AXI_RESP_SLVERR = 2'b10;
+localparam integer CW_RD_IDS = 32;
+localparam integer CW_RD_ID_W = 5;
+localparam integer CW_RD_TAG_W = 8;
+localparam integer CW_WR_SUB_ID_W = 4;
+
+// AXI master clients, write ID is {client, sub-ID}
+localparam integer CW_RD_CLIENTS = 3;
+localparam integer CW_RD_CLIENT_REQ = 0;
+localparam integer CW_RD_CLIENT_RSP = 1;
+localparam integer CW_RD_CLIENT_TLB = 2;
+localparam integer CW_WR_CLIENTS = 4;
+localparam integer CW_WR_CLIENT_CMP_REQ = 0;
+localparam integer CW_WR_CLIENT_CMP_RSP = 1;
+localparam integer CW_WR_CLIENT_RSP = 2;
+localparam integer CW_WR_CLIENT_NTF = 3;
+
+// Network port
+localparam integer CW_INGRESS_REQ_FLITS = 64;
+localparam integer CW_INGRESS_RSP_FLITS = 16;
+localparam integer CW_MIN_PARTNER_FLITS = 16;
+/* verilator lint_on UNUSEDPARAM */

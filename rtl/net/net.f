@@ -1,0 +1,1 @@
+rtl/net/cw_net.v

@@ -1,0 +1,1 @@
+rtl/reg/cw_reg.v

@@ -1,0 +1,1 @@
+rtl/req/cw_req.v
