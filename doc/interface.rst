@@ -1,0 +1,1132 @@
+Conwy-RMA interface specification
+=================================
+
+Conwy-RMA is a remote-memory-access engine for 256 user contexts and 4,096 nodes. A user process
+starts a put, get, immediate put, notification put or remote atomic with one 16-byte posted store
+into a doorbell page. The engine queues the command, reads the payload from host memory, carries it
+in 64-byte flits through its network port to another node and writes the data and the notifications
+there. Its architecture follows "A resource optimized remote-memory-access architecture for
+low-latency communication" (Nüssle, Scherer, Brüning), Section 2, with the host interface replaced
+by AXI4.
+
+This document is what you see at the ports and registers. The testbench and the reference model
+are written from it. Bit positions given here are also defined as named constants in
+``rtl/include/cw_rma_defs.vh`` (RTL) and ``include/cw_rma_regs.h`` (software).
+
+The whole engine runs on one clock, ``clk`` (384 MHz, 2.604 ns), with one active-low synchronous
+reset, ``rst_n``.
+
+Release status
+--------------
+
+The first release carries put and immediate put between nodes with translation bypassed. Get,
+atomics, notification put, remote management, the translation unit, the get tracker, the responder,
+the notification engine and teardown are specified here and come in later releases. Where a rule
+below applies only once a unit exists, the current behaviour is stated in the section
+`Behaviour of the first release`_.
+
+Ports
+-----
+
+Clock and reset
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - The only clock.
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low. See `Reset`_.
+
+Parameters
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Description
+   * - ``DB_ID_W``
+     - 8
+     - ID width of the doorbell slave.
+   * - ``PARTNER_REQ_FLITS``
+     - 64
+     - Flits of buffer that the network partner offers on the request VC (at least 16).
+   * - ``PARTNER_RSP_FLITS``
+     - 16
+     - Flits of buffer that the network partner offers on the response VC (at least 16).
+
+Doorbell slave (``s_db_``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An AXI4 slave with 256-bit data and 48-bit addresses in a 2^43-byte window. Only address bits
+[42:0] are decoded. AxLOCK, AxCACHE, AxPROT, AxQOS and the user signals are not used and are not
+ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - ``s_db_awid``, ``s_db_awaddr``, ``s_db_awlen``, ``s_db_awsize``, ``s_db_awburst``
+     - in
+     - ``DB_ID_W``, 48, 8, 3, 2
+     - Write address.
+   * - ``s_db_awvalid`` / ``s_db_awready``
+     - in / out
+     - 1
+     - AWREADY is low while the command queue, counting commands still inside the decoder, is full.
+   * - ``s_db_wdata``, ``s_db_wstrb``, ``s_db_wlast``
+     - in
+     - 256, 32, 1
+     - Write data. The command data is ``WDATA[127:0]``.
+   * - ``s_db_wvalid`` / ``s_db_wready``
+     - in / out
+     - 1
+     - WREADY stays low until the beat's AW has been accepted.
+   * - ``s_db_bid``, ``s_db_bresp``
+     - out
+     - ``DB_ID_W``, 2
+     - OKAY for an accepted doorbell, SLVERR for a refused one. Responses come in AW order.
+   * - ``s_db_bvalid`` / ``s_db_bready``
+     - out / in
+     - 1
+     -
+   * - ``s_db_arid``, ``s_db_araddr``, ``s_db_arlen``, ``s_db_arsize``, ``s_db_arburst``
+     - in
+     - ``DB_ID_W``, 48, 8, 3, 2
+     - Read address. Every read is refused.
+   * - ``s_db_arvalid`` / ``s_db_arready``
+     - in / out
+     - 1
+     -
+   * - ``s_db_rid``, ``s_db_rdata``, ``s_db_rresp``, ``s_db_rlast``
+     - out
+     - ``DB_ID_W``, 256, 2, 1
+     - ARLEN+1 beats, each SLVERR with zero data, RLAST on the last.
+   * - ``s_db_rvalid`` / ``s_db_rready``
+     - out / in
+     - 1
+     -
+
+Register slave (``s_reg_``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An AXI4-Lite slave with 32-bit data and a 16-bit address. AW and W may come in either order. One
+write and one read are processed at a time. An address that is not mapped, or not backed in the
+current release, is answered SLVERR and has no effect (reads return zero).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+   * - ``s_reg_awaddr``, ``s_reg_awvalid`` / ``s_reg_awready``
+     - in, in / out
+     - 16, 1
+   * - ``s_reg_wdata``, ``s_reg_wstrb``, ``s_reg_wvalid`` / ``s_reg_wready``
+     - in, in, in / out
+     - 32, 4, 1
+   * - ``s_reg_bresp``, ``s_reg_bvalid`` / ``s_reg_bready``
+     - out, out / in
+     - 2, 1
+   * - ``s_reg_araddr``, ``s_reg_arvalid`` / ``s_reg_arready``
+     - in, in / out
+     - 16, 1
+   * - ``s_reg_rdata``, ``s_reg_rresp``, ``s_reg_rvalid`` / ``s_reg_rready``
+     - out, out, out / in
+     - 32, 2, 1
+
+Host master (``m_axi_``)
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+An AXI4 master with 256-bit data, 48-bit addresses and 7-bit IDs. It carries payload reads and
+writes, notifications, translation table walks and MSI writes. Every burst is INCR with AxSIZE = 5
+(32 bytes) and at most 8 beats, and never crosses a 256-byte boundary. RREADY and BREADY are always
+high outside reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - ``m_axi_awid``, ``m_axi_awaddr``, ``m_axi_awlen``, ``m_axi_awsize``, ``m_axi_awburst``
+     - out
+     - 7, 48, 8, 3, 2
+     - ``awid[6:4]`` is the writing unit (see `AXI IDs`_).
+   * - ``m_axi_awvalid`` / ``m_axi_awready``
+     - out / in
+     - 1
+     -
+   * - ``m_axi_wdata``, ``m_axi_wstrb``, ``m_axi_wlast``, ``m_axi_wvalid`` / ``m_axi_wready``
+     - out, out, out, out / in
+     - 256, 32, 1, 1
+     - W beats follow AW order.
+   * - ``m_axi_bid``, ``m_axi_bresp``, ``m_axi_bvalid`` / ``m_axi_bready``
+     - in, in, in / out
+     - 7, 2, 1
+     -
+   * - ``m_axi_arid``, ``m_axi_araddr``, ``m_axi_arlen``, ``m_axi_arsize``, ``m_axi_arburst``
+     - out
+     - 7, 48, 8, 3, 2
+     - ``arid[4:0]`` is one of 32 read IDs, ``arid[6:5]`` is zero.
+   * - ``m_axi_arvalid`` / ``m_axi_arready``
+     - out / in
+     - 1
+     - At most 32 reads are outstanding.
+   * - ``m_axi_rid``, ``m_axi_rdata``, ``m_axi_rresp``, ``m_axi_rlast``, ``m_axi_rvalid`` /
+       ``m_axi_rready``
+     - in, in, in, in, in / out
+     - 7, 256, 2, 1, 1
+     - Beats of different IDs may interleave.
+
+AXI IDs
+^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``awid[6:4]``
+     - Writer
+     - ``awid[3:0]``
+   * - 0
+     - Completer request lane (put data)
+     - Always 0. One ID keeps writes from one lane to one address in order.
+   * - 1
+     - Completer response lane (get and atomic response data)
+     - Write slot.
+   * - 2
+     - Responder (atomic writes)
+     - Hazard table entry.
+   * - 3
+     - Notification engine (entries and MSI)
+     - Write slot.
+
+Network egress (``m_net_``) and ingress (``s_net_``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each direction carries one 256-bit beat per cycle with a valid bit and no ready. The receiver
+grants buffer space in credits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - ``m_net_valid``
+     - out
+     - 1
+     - Beat present.
+   * - ``m_net_data``
+     - out
+     - 256
+     - Beat data.
+   * - ``m_net_vc``
+     - out
+     - 1
+     - Virtual channel, 0 request, 1 response.
+   * - ``m_net_head``
+     - out
+     - 1
+     - First beat of a packet.
+   * - ``m_net_tail``
+     - out
+     - 1
+     - Last beat of a packet.
+   * - ``m_net_abort``
+     - out
+     - 1
+     - Set with ``tail``: the packet is cut or its payload poisoned.
+   * - ``s_net_credit_valid``, ``s_net_credit_vc``
+     - in
+     - 1, 1
+     - The partner returns one flit of credit on the given VC.
+   * - ``s_net_valid``, ``s_net_data``, ``s_net_vc``, ``s_net_head``, ``s_net_tail``,
+       ``s_net_abort``
+     - in
+     - 1, 256, 1, 1, 1, 1
+     - Ingress beats, same meaning as egress.
+   * - ``m_net_credit_valid``, ``m_net_credit_vc``
+     - out
+     - 1, 1
+     - The engine returns one flit of credit on the given VC.
+
+Link rules:
+
+* A flit is 64 bytes, sent as two beats in consecutive cycles on one VC. A packet is a whole number
+  of flits. The VC can change only at a flit boundary, so flits of a request packet and a response
+  packet may interleave.
+* ``head`` is set on the first beat of the first flit, ``tail`` on the second beat of the last flit.
+* ``abort`` is set only together with ``tail``, on the second beat of a flit. The data of that flit
+  is meaningless. A receiver discards the partial chunk of the packet (see `Abort and cut packets`_).
+* One credit is one flit of buffer on one VC. A sender sends a flit only while it holds a credit
+  for the flit's VC. Credits are returned one per pulse, at most one per cycle.
+* The engine's ingress buffer holds 64 flits on the request VC and 16 flits on the response VC, so
+  the partner's counters start at those values. The engine returns exactly one credit for every flit
+  it received, stored or dropped, once the flit's buffer space is free.
+* The engine's egress counters start at ``PARTNER_REQ_FLITS`` and ``PARTNER_RSP_FLITS``.
+
+Doorbells
+---------
+
+A doorbell is a 16-byte posted store. The address carries routing and rights and the data carries
+the operands. Supervisory software maps each user a page whose upper bits fix the source context,
+destination node and context and the privileged bits, so a user can only issue what its pages allow.
+
+Address layout
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [47:43]
+     - Ignored (window base)
+   * - [42:31]
+     - Destination node
+   * - [30:23]
+     - Destination context
+   * - [22:15]
+     - Source context
+   * - [14]
+     - Management
+   * - [13]
+     - Interrupt
+   * - [12]
+     - Translation bypass
+   * - [11:9]
+     - Command
+   * - [8]
+     - Requester notification enable
+   * - [7]
+     - Responder notification enable
+   * - [6]
+     - Completer notification enable
+   * - [5:0]
+     - Reserved, must be zero
+
+Commands
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Command
+   * - 0
+     - Put
+   * - 1
+     - Get
+   * - 2
+     - Immediate put
+   * - 3
+     - Notification put
+   * - 4
+     - Fetch-add, 64-bit
+   * - 5
+     - Swap, 64-bit
+   * - 6
+     - Compare-and-swap, 32-bit
+   * - 7
+     - Reserved
+
+Acceptance checks
+~~~~~~~~~~~~~~~~~
+
+The decoder answers SLVERR and queues nothing when any of these holds. Otherwise it answers OKAY
+and the command enters the queue. Each refusal increments ``CNT_DB_REJECT``.
+
+* ``AWLEN`` is not 0, ``AWSIZE`` is not 4 (16 bytes), or ``AWBURST`` is 3.
+* ``WSTRB`` is not exactly ``0x0000ffff``, or ``WLAST`` is clear.
+* Address bits [5:0] are not zero.
+* The global enable (``CTRL[0]``) is clear.
+* The source context is not enabled, or it is in teardown.
+* Management or translation bypass is set and the source context is not privileged.
+* The command is 7.
+
+Command data
+~~~~~~~~~~~~
+
+Bits not listed are ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Bits
+     - Field
+   * - Put, get
+     - [47:0]
+     - Source address. For a get this is the address at the remote node.
+   * -
+     - [95:48]
+     - Destination address. For a get this is the local address.
+   * -
+     - [108:96]
+     - Length in bytes, 1 to 4,096.
+   * - Immediate put
+     - [63:0]
+     - Value. Byte *i* is written at destination address + *i*.
+   * -
+     - [111:64]
+     - Destination address.
+   * -
+     - [115:112]
+     - Length in bytes, 1 to 8. The bytes must lie in one naturally aligned 8-byte word.
+   * - Notification put
+     - [63:0]
+     - 64-bit value, placed in the destination's notification.
+   * -
+     - [71:64]
+     - 8-bit value, placed in the destination's notification.
+   * - Fetch-add, swap
+     - [63:0]
+     - Operand (addend or new value).
+   * -
+     - [111:64]
+     - Target address, 8-byte aligned.
+   * - Compare-and-swap
+     - [31:0]
+     - Compare value.
+   * -
+     - [63:32]
+     - Swap value.
+   * -
+     - [111:64]
+     - Target address, 4-byte aligned.
+
+The requester checks the operands before it sends anything. A failure ends the command with an
+error at the origin (see `Errors`_).
+
+* Put and get: length 0 or above 4,096 is ``BAD_LENGTH``. A source or destination range that crosses
+  a 4 KB page (address bits [11:0] + length > 4,096) is ``PAGE_CROSS``.
+* Immediate put: length 0, above 8, or address bits [2:0] + length > 8 is ``BAD_LENGTH``.
+* Atomics: a target that is not naturally aligned is ``BAD_ALIGN``.
+
+Every put, get, immediate put and notification put moves bytes, so each side needs one translation.
+An address is a network logical address (NLA) unless the bypass bit is set, in which case it is a
+physical address.
+
+Packets
+-------
+
+Packet types
+~~~~~~~~~~~~
+
+Bit 3 of the type is the VC.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Type
+     - Name
+     - VC
+     - Length in flits
+   * - 0
+     - Put
+     - request
+     - 1 + payload, at most 65
+   * - 1
+     - Immediate put
+     - request
+     - 1
+   * - 2
+     - Notification put
+     - request
+     - 1
+   * - 3
+     - Get request
+     - request
+     - 1
+   * - 4
+     - Atomic request
+     - request
+     - 1
+   * - 8
+     - Get response
+     - response
+     - 1 + payload, at most 5
+   * - 9
+     - Atomic response
+     - response
+     - 1
+   * - 10
+     - NACK
+     - response
+     - 1
+   * - 11
+     - ACK
+     - response
+     - 1
+
+Header flit
+~~~~~~~~~~~
+
+Every packet starts with a header flit. In every packet, the destination fields name where the
+packet goes and the source fields name where it comes from, so in a response the origin of the
+command is the destination.
+
+.. list-table:: First beat
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - [3:0]
+     - Type
+     - Packet type.
+   * - [15:4]
+     - Destination node
+     - Routing key of the switch.
+   * - [27:16]
+     - Source node
+     -
+   * - [35:28]
+     - Destination context
+     - For responses, ACK and NACK, the origin's source context.
+   * - [43:36]
+     - Source context
+     -
+   * - [51:44]
+     - Incarnation
+     - Requests carry the source context's incarnation. Responses, ACK and NACK echo it.
+   * - [52]
+     - Management
+     -
+   * - [53]
+     - Privileged
+     - The source context is privileged at the origin.
+   * - [54]
+     - Interrupt
+     - From the doorbell.
+   * - [55]
+     - Bypass
+     - From the doorbell.
+   * - [58:56]
+     - Notification enables
+     - [58] requester, [57] responder, [56] completer.
+   * - [61:59]
+     - Command
+     - Command code of the doorbell.
+   * - [74:62]
+     - Length
+     - Put: bytes of payload. Get request: bytes requested. Get response: bytes in this packet.
+       Immediate put: 1 to 8. ACK and NACK: echo.
+   * - [122:75]
+     - Destination address
+     - Where the bytes are written. In a get request, the origin's local address (only its bits
+       [4:0] are used by the responder). ACK and NACK echo the put's destination address.
+   * - [170:123]
+     - Source address
+     - Where the bytes are read. In a get request, the remote address.
+   * - [178:171]
+     - Tag
+     - Origin tag. Echoed in responses, ACK and NACK.
+   * - [186:179]
+     - Generation
+     - Generation of the tag. Echoed.
+   * - [198:187]
+     - Offset
+     - Byte offset of a get response packet within the get.
+   * - [202:199]
+     - Error
+     - Error code of a NACK, zero otherwise.
+   * - [255:203]
+     - Reserved
+     - Zero when sent, ignored when received.
+
+.. list-table:: Second beat
+   :header-rows: 1
+
+   * - Bits
+     - Contents
+   * - [127:0]
+     - The command data of the doorbell (immediate value, notification-put values, atomic operands).
+   * - [63:0]
+     - Atomic response: the old value (a 32-bit compare-and-swap returns it in [31:0]).
+   * - [255:128]
+     - Reserved, zero.
+
+Payload
+~~~~~~~
+
+Payload bytes travel in destination alignment. Payload beat *k* carries destination bytes
+[(D & ~31) + 32k, (D & ~31) + 32k + 31], where D is the destination address of the packet, so the
+completer writes beats straight to memory with strobes. A packet of L bytes has
+n = ceil(((D mod 32) + L) / 32) payload beats. When n is odd, one pad beat follows, so the packet is
+whole flits. Bytes outside [D, D + L) and the pad beat are meaningless. The requester and the
+responder rotate bytes from source to destination alignment.
+
+A get response carries at most 256 bytes, cut at the destination's 256-byte boundaries, with its own
+header, offset and length, so no response packet holds the response VC for more than five flits.
+
+Abort and cut packets
+~~~~~~~~~~~~~~~~~~~~~
+
+The origin sets abort on a flit in place of payload whose memory read failed after the header had
+left. The switch sets it when it cuts a packet because one end was reset. A receiver treats an abort
+beat, or a head beat that arrives inside an open packet, as the end of a cut packet. It writes no
+part of the chunk that was not complete, writes nothing more for that operation, releases the
+operation's slot and translation, and ends the operation with error ``READ``: the completer sends
+one NACK for a request packet, and the origin's response lane turns a cut response into an error
+notification for its tag.
+
+Operations
+----------
+
+Put
+~~~
+
+The requester checks the command, translates the source (read permission, owner equal to the source
+context), reads the payload in 256-byte-aligned bursts, and sends the header once the first burst
+has landed. Payload beats follow in order as bursts land. At the destination the completer's request
+lane parses the header as it is written into the ingress buffer, checks the destination context,
+translates the destination (write permission, owner equal to the destination context), writes each
+256-byte-aligned chunk with one burst once the chunk's data is all in the buffer, and counts the B
+responses. After the last B it writes the completer notification, if enabled, and returns one ACK.
+If anything failed it writes no completer notification and returns one NACK with the first error.
+
+The origin holds a tag for every put. An ACK frees the tag. A NACK frees it and writes the error
+notification. A put whose ACK or NACK does not arrive before the timeout ends with ``TIMEOUT``. The
+requester notification of a put is written after the last payload beat has been read, so the source
+buffer may then be reused.
+
+Immediate put
+~~~~~~~~~~~~~
+
+One header flit. The destination writes one single-beat burst with strobes for the length.
+Replies and notifications are as for a put.
+
+Notification put
+~~~~~~~~~~~~~~~~
+
+One header flit. The destination writes a completer notification to the destination context's ring
+whose data field is the 64-bit value and whose auxiliary field is the 8-bit value, whatever the
+notification enable bits say, and returns ACK. The notification waits until every older operation of
+the request lane has all its B responses, so it never overtakes the data of an earlier put.
+
+Get
+~~~
+
+The requester allocates a tag and sends a one-flit get request with the remote source address, the
+length, the local destination's bits [4:0], the tag and generation. The responder translates the
+source (read permission, owner equal to the request's destination context), reads it in 256-byte
+bursts, rotates the bytes to the destination alignment and sends 256-byte response packets. A
+failure at the responder is returned as a NACK with its error. The origin's response lane checks the
+tag, generation, incarnation and context, translates the local destination (write permission, owner
+equal to the origin context), writes each packet and counts bytes and B responses. When every byte
+has been written and every B is back, the tag is freed and the completer notification is written.
+
+Atomics
+~~~~~~~
+
+The requester allocates a tag and sends a one-flit atomic request. The responder translates the
+target (read and write permission), waits while its hazard table (8 entries, compared on address
+bits [47:3]) holds the same 8-byte word, inserts the word, reads it, computes the new value, writes
+it, waits for the B, removes the entry and sends the atomic response with the old value. A
+compare-and-swap whose compare fails writes nothing. The old value is placed in the origin's
+completer notification, which is always written for an atomic.
+
+Notifications
+-------------
+
+Every context has a ring of 128-bit entries in host memory. An entry is written with one 16-byte
+write at ring base + 16 x (write index mod size).
+
+.. list-table:: Notification entry
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - [63:0]
+     - Data
+     - Address of the operation at this side (put, get, immediate put), the 64-bit value
+       (notification put), or the old value (atomic, origin completer notification).
+   * - [71:64]
+     - Auxiliary
+     - 8-bit value of a notification put, or the error code of an error entry.
+   * - [83:72]
+     - Peer node
+     - The other node of the operation.
+   * - [91:84]
+     - Peer context
+     - The other context of the operation.
+   * - [94:92]
+     - Command
+     -
+   * - [96:95]
+     - Kind
+     - 0 requester, 1 responder, 2 completer, 3 error.
+   * - [109:97]
+     - Length
+     - Bytes of the operation.
+   * - [126:110]
+     - Reserved
+     - Zero.
+   * - [127]
+     - Phase
+     - 1 during the first pass through the ring, flipped on each wrap.
+
+Ring rules:
+
+* The size is 2^n entries, n from 0 to 15 (``RING_SIZE``). The write and read indices count entries
+  modulo 2^16. The ring is full when write index - read index (mod 2^16) equals the size.
+* The phase of an entry is the inverse of bit n of the write index it was written at, so software
+  polls memory for the expected phase and never reads the write index.
+* Software advances the read index by writing ``RING_READ``. That write enters the notification
+  pipeline as an operation of its own, so it cannot be lost to a notification that read the ring
+  state before it.
+* A notification for a full ring is dropped, the context's overflow flag (``RING_STATUS[0]``) is set
+  and ``CNT_OVERFLOW`` incremented. The engine never stalls the response path on a full ring.
+* Notifications to one context from one lane appear in the ring in the order the lane retires them.
+
+Interrupt moderation and MSI:
+
+* A notification written for a command with the interrupt bit adds one to its context's pending
+  count. The holdoff timer starts at the first pending notification.
+* An MSI is one 32-bit write of the context's ``MSI_DATA`` to the global ``MSI_ADDR``. It is issued
+  when the pending count reaches the count threshold (``IRQ_MOD[15:0]``, 0 disables the count) or the
+  holdoff (``IRQ_MOD[31:16]`` x 256 cycles, 0 disables the timer) expires with a pending count above
+  zero, and only after the B of the notification write that triggered it. The pending count and
+  timer then restart.
+
+Translation
+-----------
+
+The NLA space is one global space of 4 KB pages. The translation table is a flat array of 8-byte
+entries at ``TT_BASE``. Page number P = NLA[47:12] uses the entry at ``TT_BASE`` + 8P. A page number
+at or above ``TT_SIZE`` faults without a memory read.
+
+.. list-table:: Translation table entry
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [0]
+     - Valid
+   * - [1]
+     - Read permitted
+   * - [2]
+     - Write permitted
+   * - [3]
+     - Reserved
+   * - [11:4]
+     - Owner context
+   * - [47:12]
+     - Frame number (physical address bits [47:12])
+   * - [63:48]
+     - Reserved
+
+A translation succeeds when the entry is valid, the owner is the context on whose behalf the access
+is made, and the access has its permission (read for a put's source and a get's source, write for
+every destination, both for an atomic target). Otherwise the operation fails with ``XLAT_FAULT``.
+The physical address is the frame number followed by NLA[11:0].
+
+The TLB holds 1,024 entries, 4 ways of 256 sets. A hit answers two cycles after the request. Up to
+eight walks are in flight. A miss costs one 8-byte read of the table.
+
+Invalidation: software writes ``INV_PAGE`` and then ``INV_CMD`` (one page, every entry of one
+context, or all). The status bit ``INV_STATUS[1]`` sets when no operation still holds a translation
+that the invalidation removed. Software may then reuse the frames. One invalidation runs at a time;
+a command written while one is busy is answered SLVERR.
+
+Errors
+------
+
+Every accepted command ends in exactly one of two ways. Success writes each enabled notification
+once. Failure writes one error notification (kind 3, the code in the auxiliary field) to the source
+context's ring at the origin and no completer notification anywhere.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Raised by
+     - Outcome
+   * - 1
+     - ``BAD_LENGTH``
+     - Origin requester
+     - Error notification. Nothing sent.
+   * - 2
+     - ``PAGE_CROSS``
+     - Origin requester
+     - Error notification. Nothing sent.
+   * - 3
+     - ``BAD_ALIGN``
+     - Origin requester (atomics)
+     - Error notification. Nothing sent.
+   * - 4
+     - ``XLAT_FAULT``
+     - Origin requester (source), destination completer, remote responder, origin response lane
+     - At the origin an error notification. Remotely a NACK, which the origin turns into one.
+   * - 5
+     - ``READ``
+     - Origin requester, remote responder, any receiver of a cut packet
+     - Before the header leaves, an error notification at the origin. After, an abort flit; the
+       destination NACKs and the origin does not notify the read error itself.
+   * - 6
+     - ``WRITE``
+     - Destination completer, origin response lane
+     - NACK, or an error notification at the origin.
+   * - 7
+     - ``TIMEOUT``
+     - Origin tag scanner
+     - Error notification. Late replies for the tag are dropped and counted.
+   * - 8
+     - ``ABORTED``
+     - Origin requester during teardown
+     - Error notification for each queued command of the context.
+   * - 9
+     - ``CTX_DISABLED``
+     - Destination completer or responder
+     - NACK. The destination context is disabled or in teardown.
+   * - 10
+     - ``MGMT_DENIED``
+     - Destination completer or responder
+     - NACK. A management packet that is not privileged or names an unprivileged context.
+   * - 11
+     - ``NODE_DISABLED``
+     - Destination completer or responder
+     - NACK. The destination's global enable is clear.
+   * - 12
+     - ``UNSUPPORTED``
+     - Any unit, first release only
+     - A feature that is not built yet (see `Behaviour of the first release`_).
+
+A destination sends exactly one ACK or NACK for every request packet it parses, after the last B of
+the operation, carrying the first error. A NACK or response is dropped at the origin, and
+``CNT_STALE_DROP`` incremented, when its destination context is disabled there or its incarnation
+differs from the context's current one. A response whose tag is free or whose generation differs is
+dropped and ``CNT_LATE_DROP`` incremented. Every error found at the origin increments
+``CNT_LOCAL_ERR``, every NACK sent ``CNT_NACK_TX``, every NACK received ``CNT_NACK_RX``. The first error after
+``ERR_INFO`` was cleared is captured in ``ERR_INFO``, ``ERR_NODE`` and ``ERR_ADDR``.
+
+Registers
+---------
+
+All registers are 32 bits. Reset clears every register to zero. Counters saturate at
+0xffffffff, and any write clears a counter.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x43574d41.
+   * - 0x0004
+     - ``CTRL``
+     - RW
+     - [0] global enable. While clear, doorbells are refused and inbound requests are NACKed.
+   * - 0x0008
+     - ``NODE_ID``
+     - RW
+     - [11:0] this node's number, placed in every packet's source node.
+   * - 0x000c
+     - ``STATUS``
+     - RO
+     - [0] teardown busy, [1] invalidation busy.
+   * - 0x0010
+     - ``TIMEOUT``
+     - RW
+     - [15:0] tag timeout in units of 256 cycles, 0 disables.
+   * - 0x0020, 0x0024
+     - ``TT_BASE_LO``, ``TT_BASE_HI``
+     - RW
+     - Translation table base, bits [31:3] and [47:32].
+   * - 0x0028
+     - ``TT_SIZE``
+     - RW
+     - Number of table entries.
+   * - 0x0030
+     - ``INV_CMD``
+     - WO
+     - [1:0] 0 page, 1 context, 2 all, [15:8] context. A write starts an invalidation.
+   * - 0x0034, 0x0038
+     - ``INV_PAGE_LO``, ``INV_PAGE_HI``
+     - RW
+     - NLA page number, bits [31:0] and [35:32].
+   * - 0x003c
+     - ``INV_STATUS``
+     - RO, W1C
+     - [0] busy, [1] done (write 1 to clear).
+   * - 0x0040
+     - ``TD_CMD``
+     - WO
+     - [7:0] context. A write starts its teardown.
+   * - 0x0044
+     - ``TD_STATUS``
+     - RO, W1C
+     - [0] busy, [1] done (write 1 to clear), [15:8] context.
+   * - 0x0050, 0x0054
+     - ``MSI_ADDR_LO``, ``MSI_ADDR_HI``
+     - RW
+     - MSI address, bits [31:2] and [47:32].
+   * - 0x0080
+     - ``CNT_DB_REJECT``
+     - RW
+     - Doorbells answered SLVERR.
+   * - 0x0084
+     - ``CNT_LOCAL_ERR``
+     - RW
+     - Errors found at this node as origin (requester checks, reads before the header, timeouts).
+   * - 0x0088
+     - ``CNT_NACK_TX``
+     - RW
+     - NACKs sent.
+   * - 0x008c
+     - ``CNT_NACK_RX``
+     - RW
+     - NACKs received and accepted.
+   * - 0x0090
+     - ``CNT_STALE_DROP``
+     - RW
+     - Responses, ACKs and NACKs dropped for context or incarnation.
+   * - 0x0094
+     - ``CNT_LATE_DROP``
+     - RW
+     - Responses dropped for a free tag or a generation mismatch.
+   * - 0x0098
+     - ``CNT_ABORT_RX``
+     - RW
+     - Packets received cut or aborted.
+   * - 0x009c
+     - ``CNT_OVERFLOW``
+     - RW
+     - Notifications dropped on full rings.
+   * - 0x00a0
+     - ``CNT_ACK_RX``
+     - RW
+     - ACKs received and accepted.
+   * - 0x00c0
+     - ``ERR_INFO``
+     - RO, W1C
+     - [3:0] code, [11:4] context, [14:12] command, [15] reported by NACK, [31] valid. Writing
+       bit 31 clears the capture.
+   * - 0x00c4
+     - ``ERR_NODE``
+     - RO
+     - [11:0] peer node of the first error.
+   * - 0x00c8, 0x00cc
+     - ``ERR_ADDR_LO``, ``ERR_ADDR_HI``
+     - RO
+     - Address of the first error, bits [31:0] and [47:32].
+
+Per-context registers
+~~~~~~~~~~~~~~~~~~~~~
+
+Context *c* has 64 bytes at 0x4000 + 0x40 x *c*.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - +0x00
+     - ``CTX_CTRL``
+     - RW
+     - [0] enable, [1] privileged, [15:8] incarnation, [16] teardown in progress (RO).
+   * - +0x04, +0x08
+     - ``RING_BASE_LO``, ``RING_BASE_HI``
+     - RW
+     - Ring base, bits [31:4] and [47:32].
+   * - +0x0c
+     - ``RING_SIZE``
+     - RW
+     - [4:0] log2 of the ring size in entries, 0 to 15.
+   * - +0x10
+     - ``RING_WRITE``
+     - RO
+     - [15:0] hardware write index.
+   * - +0x14
+     - ``RING_READ``
+     - RW
+     - [15:0] software read index.
+   * - +0x18
+     - ``RING_STATUS``
+     - RO, W1C
+     - [0] overflow.
+   * - +0x1c
+     - ``IRQ_MOD``
+     - RW
+     - [15:0] count threshold, [31:16] holdoff in units of 256 cycles.
+   * - +0x20
+     - ``MSI_DATA``
+     - RW
+     - MSI data of the context.
+
+Software sets a new incarnation each time it enables a context. Every request packet carries the
+source context's incarnation, and replies from before a teardown or a reset are then dropped.
+
+Teardown and management
+-----------------------
+
+Writing ``TD_CMD`` starts the teardown of one context. From then on the decoder refuses the
+context's doorbells, the completer and responder NACK new inbound requests for it with
+``CTX_DISABLED``, and the requester turns each of its queued commands into an ``ABORTED`` error
+notification as it reaches the head of the queue. Teardown completes when every command queued
+before it has passed the requester, every tag of the context is free (answered or timed out), every
+inbound operation for the context already accepted by the completer or responder has ended, and
+every notification for the context has been written. The context is then disabled and
+``TD_STATUS[1]`` sets. One teardown runs at a time; a command written while one is busy is answered
+SLVERR.
+
+A management immediate put or a 4-byte management get reaches the destination's register file
+instead of memory, at the register offset given by destination address bits [15:0]. The origin's
+decoder requires a privileged source context. The destination requires the packet's privileged bit
+and a privileged destination context, and NACKs with ``MGMT_DENIED`` otherwise.
+
+Reset
+-----
+
+``rst_n`` clears every piece of control state: the command queue, tags, TLB valid bits, epochs,
+operation slots, ring write indices, registers and credit counters. RAM contents are not cleared and
+are never used before they are written. While ``rst_n`` is low, every READY output is low, no credit
+is returned and no valid is driven. After reset the egress counters start at the partner's depth, and
+the ingress drops beats until the next head beat.
+
+The integrator must reset the AXI fabric ports on all three AXI interfaces and the network
+partner's port together with the engine, and hold ``rst_n`` until their outstanding transactions are
+discarded. Otherwise a burst cut by reset leaves the fabric expecting W beats, and late R data for a
+reused ID would be taken as payload.
+
+A reset of one node loses that node's work in flight. Its peers see the following and continue:
+
+* A packet that the reset node was sending is ended by the switch with an abort beat, so the peer
+  discards the partial chunk and NACKs to a node whose contexts are disabled. The NACK is dropped
+  there.
+* A packet the switch was delivering to the reset node is discarded.
+* Operations of the peer whose replies the reset node will never send end with ``TIMEOUT``.
+* Replies to the reset node's old commands arrive with an old incarnation or for a disabled context,
+  and are dropped and counted.
+
+Ordering
+--------
+
+Where requests meet on one address or resource, the outcome is as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Two puts or immediate puts from one source context to one destination address
+     - They land in issue order. Commands leave the queue in order, the request VC is in order, and
+       the destination writes them with one AXI ID.
+   * - Two puts from different sources to one address
+     - The order is free. The final bytes are those of one of them, byte by byte per write.
+   * - Put followed by a notification put to the same context
+     - The notification is written after every B of the put.
+   * - Two notifications to one ring
+     - Entries from one lane appear in the lane's retire order. Entries from different lanes and
+       units are in the order the notification arbiter takes them.
+   * - Register write to ring state against notifications
+     - The write takes effect at one point in the stream of notifications to that ring. Neither is
+       lost.
+   * - Two atomics on one 8-byte word
+     - Serialized by the hazard table. The result equals some order of the two.
+   * - Compare-and-swaps from two nodes on one word in consecutive cycles
+     - One succeeds first, the other sees its result.
+   * - Put (or get response) and atomic on one word
+     - A completer write waits for an overlapping atomic, and an atomic waits for an overlapping
+       completer write without its B. The result is one order or the other.
+   * - Get and put or atomic on one address
+     - Not ordered. A get may return bytes from before or after the write.
+   * - Two replies for one tag
+     - Only replies with the tag's current generation are used. A reply after timeout is dropped.
+       The scanner frees a timed-out tag only when no write for it is reserved or waiting for a B.
+   * - Invalidation against operations in flight
+     - An operation that translated before the invalidation completes its access with the old
+       translation. The invalidation completes after the last such access has finished.
+   * - Teardown against queued and outstanding work
+     - Queued commands end ``ABORTED``, outstanding tags end by reply or ``TIMEOUT``, and inbound
+       requests arriving after the start are NACKed. See `Teardown and management`_.
+   * - W before AW at the doorbell
+     - WREADY stays low until the AW is accepted. The beat then passes the same checks.
+
+Targets and their measurement
+-----------------------------
+
+The targets are the requirements' figures. The testbench measures each in clock cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Limit
+     - Measurement conditions
+   * - Immediate put, doorbell W handshake to the first egress beat
+     - 10 cycles
+     - Idle engine, credits available. Once with AW before W, once with W presented three cycles
+       before AW. Counted from the W handshake cycle to the cycle ``m_net_valid`` is first high.
+   * - Last ingress beat to the data write's AWVALID
+     - 10 cycles
+     - Idle destination, TLB hit (bypass in the first release). From the cycle of the last beat of
+       the packet (or of a 256-byte chunk) at ``s_net`` to the cycle ``m_axi_awvalid`` is high for
+       its write.
+   * - Final B to the notification's AWVALID
+     - 4 cycles
+     - From the cycle of the last B of an operation to the cycle ``m_axi_awvalid`` is high for its
+       notification.
+   * - One command every two cycles
+     - 0.5 commands per cycle
+     - 10,000 immediate puts from 64 contexts, node 0 to node 1, port unthrottled (switch without
+       delay, memory always ready with fixed latency). Accepted doorbells per cycle from the first
+       to the last acceptance. Run once with notification enables clear, once with the completer
+       notification set and the far host accepting one write beat every cycle.
+   * - 4 KB put bandwidth
+     - 90% of 32 bytes per cycle
+     - 4 KB puts with host read latency of 77 cycles, port unthrottled. Payload bytes delivered per
+       cycle at the destination port. Run with translation bypassed, and with translation on and
+       every put on a new page at both ends.
+   * - Egress arbiter wait
+     - 64 cycles
+     - Full random backpressure on credits and memory. The longest time a packet's head is ready at
+       the egress arbiter before its first beat leaves.
+
+Behaviour of the first release
+------------------------------
+
+The first release builds the doorbell decoder, command queue, requester, network port, completer
+request lane, the response lane's ACK and NACK handling, the AXI master and the register file.
+
+* The decoder refuses, with SLVERR, every command other than put and immediate put, and every
+  doorbell without the bypass bit.
+* Puts carry tag 0 and generation 0, because the get tracker is not built. The destination returns
+  ACK and NACK as specified. The origin counts them (``CNT_ACK_RX``, ``CNT_NACK_RX``,
+  ``CNT_LOCAL_ERR``) and captures the first error, but writes no notification, and a put whose reply
+  never arrives is not reported.
+* Errors found by the requester are counted and captured in the error registers.
+* The completer NACKs a put-type packet without the bypass flag (``XLAT_FAULT``), and notification
+  puts and management packets (``UNSUPPORTED``).
+* Registers of the translation unit, teardown, rings, interrupt moderation and MSI data answer
+  SLVERR. ``TIMEOUT``, ``TT_BASE``, ``TT_SIZE`` and ``MSI_ADDR`` are stored.
