@@ -68,4 +68,235 @@ module cw_cmp (
     output wire [ 2:0] nack_rx_cmd,
     output wire [47:0] nack_rx_addr
 );
+
+  `include "cw_rma_defs.vh"
+
+  // Privileges matter only for management packets, which this release refuses.
+  // Write IDs carry one sub-ID, so the B ID needs no check.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                 unused_inputs = &{1'b0, ctx_priv, s_wr_bid};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Queue levels, slot numbers and retire picks are read only by the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [          6:0] op_count;
+  wire [          3:0] issue_beats;
+  wire [          5:0] b_slot;
+  wire                 b_queued;
+  wire [          6:0] b_level;
+  wire                 retire_pick;
+  wire [          5:0] retire_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Parse headers and queue operations
+  wire                 pkt_finish;
+  wire                 pkt_ended;
+  wire                 pkt_cut;
+  wire [          7:0] pkt_avail;
+  wire                 op_valid;
+  wire                 op_pop;
+  wire                 op_imm;
+  wire [ CW_ERR_W-1:0] op_err;
+  wire [CW_ADDR_W-1:0] op_addr;
+  wire [ CW_LEN_W-1:0] op_len;
+  wire [          7:0] op_beats;
+  wire [          4:0] op_last_lane;
+  wire [CW_NODE_W-1:0] op_src_node;
+  wire [ CW_CTX_W-1:0] op_src_ctx;
+  wire [ CW_CTX_W-1:0] op_dst_ctx;
+  wire [ CW_INC_W-1:0] op_inc;
+  wire [ CW_CMD_W-1:0] op_cmd;
+  wire [ CW_TAG_W-1:0] op_tag;
+  wire [ CW_GEN_W-1:0] op_gen;
+
+  cw_cmp_parse u_parse (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .global_enable(global_enable),
+      .ctx_enable   (ctx_enable),
+      .mon_req_valid(mon_req_valid),
+      .mon_req_data (mon_req_data),
+      .mon_req_head (mon_req_head),
+      .mon_req_tail (mon_req_tail),
+      .mon_req_abort(mon_req_abort),
+      .req_pop      (s_req_valid && s_req_ready),
+      .pkt_finish   (pkt_finish),
+      .pkt_ended    (pkt_ended),
+      .pkt_cut      (pkt_cut),
+      .pkt_avail    (pkt_avail),
+      .op_valid     (op_valid),
+      .op_pop       (op_pop),
+      .op_imm       (op_imm),
+      .op_err       (op_err),
+      .op_addr      (op_addr),
+      .op_len       (op_len),
+      .op_beats     (op_beats),
+      .op_last_lane (op_last_lane),
+      .op_src_node  (op_src_node),
+      .op_src_ctx   (op_src_ctx),
+      .op_dst_ctx   (op_dst_ctx),
+      .op_inc       (op_inc),
+      .op_cmd       (op_cmd),
+      .op_tag       (op_tag),
+      .op_gen       (op_gen),
+      .op_count     (op_count)
+  );
+
+  // Write chunks
+  wire       slot_free;
+  wire [5:0] slot_next;
+  wire       issue_space;
+  wire       issue_valid;
+  wire [5:0] issue_slot;
+  wire       issue_final;
+  wire       fail_valid;
+  wire [5:0] fail_slot;
+
+  cw_cmp_write u_write (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .s_req_valid (s_req_valid),
+      .s_req_ready (s_req_ready),
+      .s_req_data  (s_req_data),
+      .s_req_head  (s_req_head),
+      .s_req_tail  (s_req_tail),
+      .s_req_abort (s_req_abort),
+      .op_valid    (op_valid),
+      .op_pop      (op_pop),
+      .op_imm      (op_imm),
+      .op_err      (op_err),
+      .op_addr     (op_addr),
+      .op_beats    (op_beats),
+      .op_last_lane(op_last_lane),
+      .pkt_ended   (pkt_ended),
+      .pkt_cut     (pkt_cut),
+      .pkt_avail   (pkt_avail),
+      .pkt_finish  (pkt_finish),
+      .slot_free   (slot_free),
+      .slot_next   (slot_next),
+      .issue_space (issue_space),
+      .issue_valid (issue_valid),
+      .issue_slot  (issue_slot),
+      .issue_final (issue_final),
+      .issue_beats (issue_beats),
+      .fail_valid  (fail_valid),
+      .fail_slot   (fail_slot),
+      .m_wr_awvalid(m_wr_awvalid),
+      .m_wr_awready(m_wr_awready),
+      .m_wr_awaddr (m_wr_awaddr),
+      .m_wr_awlen  (m_wr_awlen),
+      .m_wr_wvalid (m_wr_wvalid),
+      .m_wr_wready (m_wr_wready),
+      .m_wr_wdata  (m_wr_wdata),
+      .m_wr_wstrb  (m_wr_wstrb),
+      .m_wr_wlast  (m_wr_wlast)
+  );
+
+  assign m_wr_awid = {CW_WR_SUB_ID_W{1'b0}};
+
+  // Track slots and retire in order
+  wire                 ret_valid;
+  wire                 ret_ready;
+  wire [ CW_ERR_W-1:0] ret_err;
+  wire [ CW_CTX_W-1:0] ret_ctx;
+  wire [CW_NODE_W-1:0] ret_src_node;
+  wire [ CW_CTX_W-1:0] ret_src_ctx;
+  wire [ CW_INC_W-1:0] ret_inc;
+  wire [ CW_CMD_W-1:0] ret_cmd;
+  wire [ CW_TAG_W-1:0] ret_tag;
+  wire [ CW_GEN_W-1:0] ret_gen;
+  wire [ CW_LEN_W-1:0] ret_len;
+  wire [CW_ADDR_W-1:0] ret_addr;
+
+  cw_cmp_slot u_slot (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .alloc         (op_pop),
+      .slot_free     (slot_free),
+      .slot_next     (slot_next),
+      .alloc_err     (op_err),
+      .alloc_ctx     (op_dst_ctx),
+      .alloc_src_node(op_src_node),
+      .alloc_src_ctx (op_src_ctx),
+      .alloc_inc     (op_inc),
+      .alloc_cmd     (op_cmd),
+      .alloc_tag     (op_tag),
+      .alloc_gen     (op_gen),
+      .alloc_len     (op_len),
+      .alloc_addr    (op_addr),
+      .issue_space   (issue_space),
+      .issue_valid   (issue_valid),
+      .issue_slot    (issue_slot),
+      .issue_final   (issue_final),
+      .fail_valid    (fail_valid),
+      .fail_slot     (fail_slot),
+      .s_wr_bvalid   (s_wr_bvalid),
+      .s_wr_bresp    (s_wr_bresp),
+      .b_slot        (b_slot),
+      .b_queued      (b_queued),
+      .b_level       (b_level),
+      .retire_pick   (retire_pick),
+      .retire_slot   (retire_slot),
+      .ret_valid     (ret_valid),
+      .ret_ready     (ret_ready),
+      .ret_err       (ret_err),
+      .ret_ctx       (ret_ctx),
+      .ret_src_node  (ret_src_node),
+      .ret_src_ctx   (ret_src_ctx),
+      .ret_inc       (ret_inc),
+      .ret_cmd       (ret_cmd),
+      .ret_tag       (ret_tag),
+      .ret_gen       (ret_gen),
+      .ret_len       (ret_len),
+      .ret_addr      (ret_addr)
+  );
+
+  // Reply to the origin
+  cw_cmp_reply u_reply (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .node_id     (node_id),
+      .ret_valid   (ret_valid),
+      .ret_ready   (ret_ready),
+      .ret_err     (ret_err),
+      .ret_ctx     (ret_ctx),
+      .ret_src_node(ret_src_node),
+      .ret_src_ctx (ret_src_ctx),
+      .ret_inc     (ret_inc),
+      .ret_cmd     (ret_cmd),
+      .ret_tag     (ret_tag),
+      .ret_gen     (ret_gen),
+      .ret_len     (ret_len),
+      .ret_addr    (ret_addr),
+      .m_pkt_valid (m_pkt_valid),
+      .m_pkt_ready (m_pkt_ready),
+      .m_pkt_data  (m_pkt_data),
+      .m_pkt_head  (m_pkt_head),
+      .m_pkt_tail  (m_pkt_tail),
+      .m_pkt_abort (m_pkt_abort),
+      .nack_tx     (nack_tx)
+  );
+
+  // Take responses
+  cw_cmp_resp u_resp (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ctx_enable     (ctx_enable),
+      .ctx_incarnation(ctx_incarnation),
+      .s_rsp_valid    (s_rsp_valid),
+      .s_rsp_ready    (s_rsp_ready),
+      .s_rsp_data     (s_rsp_data),
+      .s_rsp_head     (s_rsp_head),
+      .s_rsp_tail     (s_rsp_tail),
+      .s_rsp_abort    (s_rsp_abort),
+      .ack_rx         (ack_rx),
+      .stale_drop     (stale_drop),
+      .nack_rx_valid  (nack_rx_valid),
+      .nack_rx_code   (nack_rx_code),
+      .nack_rx_ctx    (nack_rx_ctx),
+      .nack_rx_node   (nack_rx_node),
+      .nack_rx_cmd    (nack_rx_cmd),
+      .nack_rx_addr   (nack_rx_addr)
+  );
+
 endmodule

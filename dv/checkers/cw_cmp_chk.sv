@@ -1,0 +1,270 @@
+// Completer checker
+
+module cw_cmp_chk (
+    input logic clk,
+    input logic rst_n,
+
+    input logic       mon_req_valid,
+    input logic [3:0] mon_req_type,
+    input logic       mon_req_head,
+    input logic       mon_req_tail,
+
+    input logic s_req_valid,
+    input logic s_req_ready,
+    input logic s_req_head,
+    input logic s_req_abort,
+
+    input logic s_rsp_ready,
+
+    input logic         m_wr_awvalid,
+    input logic         m_wr_awready,
+    input logic [ 47:0] m_wr_awaddr,
+    input logic [  7:0] m_wr_awlen,
+    input logic [  3:0] m_wr_awid,
+    input logic         m_wr_wvalid,
+    input logic         m_wr_wready,
+    input logic [255:0] m_wr_wdata,
+    input logic [ 31:0] m_wr_wstrb,
+    input logic         m_wr_wlast,
+    input logic         s_wr_bvalid,
+
+    input logic         m_pkt_valid,
+    input logic         m_pkt_ready,
+    input logic [255:0] m_pkt_data,
+    input logic         m_pkt_head,
+    input logic         m_pkt_tail,
+    input logic         m_pkt_abort,
+
+    input logic [6:0] op_count,
+    input logic       op_pop,
+    input logic [5:0] slot_next,
+    input logic       issue_valid,
+    input logic [5:0] issue_slot,
+    input logic [3:0] issue_beats,
+    input logic [5:0] b_slot,
+    input logic       b_queued,
+    input logic [6:0] b_level,
+    input logic       retire_pick,
+    input logic [5:0] retire_slot,
+    input logic       w_take
+);
+
+  localparam logic [3:0] PKT_PUT = 4'h0;
+  localparam logic [3:0] PKT_IMM_PUT = 4'h1;
+  localparam logic [3:0] PKT_NTF_PUT = 4'h2;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Hold AXI write requests until accepted
+  a_aw_hold :
+  assert property (m_wr_awvalid && !m_wr_awready |=> m_wr_awvalid && $stable(
+      m_wr_awaddr
+  ) && $stable(
+      m_wr_awlen
+  ) && $stable(
+      m_wr_awid
+  ));
+  a_w_hold :
+  assert property (m_wr_wvalid && !m_wr_wready |=> m_wr_wvalid && $stable(
+      m_wr_wdata
+  ) && $stable(
+      m_wr_wstrb
+  ) && $stable(
+      m_wr_wlast
+  ));
+  a_aw_aligned :
+  assert property (m_wr_awvalid |-> m_wr_awaddr[4:0] == 5'd0);
+  a_aw_in_chunk :
+  assert property (m_wr_awvalid |-> {1'b0, m_wr_awaddr[7:5]} + {1'b0, m_wr_awlen[2:0]} <= 4'd7 &&
+                   m_wr_awlen[7:3] == 5'd0);
+  a_awid_fixed :
+  assert property (m_wr_awvalid |-> m_wr_awid == 4'd0);
+  a_w_strobe :
+  assert property (m_wr_wvalid |-> m_wr_wstrb != 32'd0);
+
+  // Hold reply beats and keep the two beats of a flit together
+  a_pkt_hold :
+  assert property (m_pkt_valid && !m_pkt_ready |=> m_pkt_valid && $stable(
+      m_pkt_data
+  ) && $stable(
+      m_pkt_head
+  ) && $stable(
+      m_pkt_tail
+  ));
+  a_pkt_second :
+  assert property (m_pkt_valid && m_pkt_ready && m_pkt_head |=> m_pkt_valid && m_pkt_tail);
+  a_pkt_shape :
+  assert property (m_pkt_valid |-> (m_pkt_head != m_pkt_tail) && !m_pkt_abort);
+
+  // Keep the response lane open whatever the request lane does
+  a_rsp_open :
+  assert property (rst_n && $past(rst_n) |-> s_rsp_ready);
+
+  // Take nothing in reset
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      a_reset_ready : assert (!s_rsp_ready && !s_req_ready);
+    end
+  end
+
+  // Bound the queues and FIFOs
+  a_op_queue :
+  assert property (op_count < 7'd64);
+  a_b_fifo :
+  assert property (issue_valid |-> b_level < 7'd64);
+  a_b_expected :
+  assert property (s_wr_bvalid |-> b_queued);
+
+  // Track shadow state
+  logic put_open;
+  int buffered;
+  int aw_count;
+  int w_bursts;
+  int w_beat;
+  int retired;
+  int replies;
+  logic [5:0] alloc_expect;
+  logic [5:0] retire_expect;
+  logic [63:0] live;
+  int outstanding[64];
+  int unsigned burst_len[$];
+
+  wire [3:0] mon_type = mon_req_type;
+  wire mon_put = (mon_type == PKT_PUT) || (mon_type == PKT_IMM_PUT) || (mon_type == PKT_NTF_PUT);
+  wire mon_counted = mon_req_valid && (mon_req_head ? mon_put : put_open);
+  wire req_pop = s_req_valid && s_req_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      put_open <= 1'b0;
+      buffered <= 0;
+      aw_count <= 0;
+      w_bursts <= 0;
+      w_beat <= 0;
+      retired <= 0;
+      replies <= 0;
+      alloc_expect <= 6'd0;
+      retire_expect <= 6'd0;
+      live <= 64'd0;
+      for (int i = 0; i < 64; i++) outstanding[i] <= 0;
+      burst_len.delete();
+    end else begin
+      // Count put beats in the ingress buffer
+      if (mon_req_valid) begin
+        put_open <= mon_req_head ? (mon_put && !mon_req_tail) : (put_open && !mon_req_tail);
+      end
+      buffered <= buffered + (mon_counted ? 1 : 0) - (req_pop ? 1 : 0);
+      a_buffered_positive : assert (buffered >= 0);
+
+      // Issue a burst only for data already in the buffer
+      if (issue_valid) begin
+        a_data_in : assert (buffered >= int'(issue_beats));
+      end
+
+      // Match W bursts against AW
+      if (m_wr_awvalid && m_wr_awready) begin
+        aw_count <= aw_count + 1;
+        burst_len.push_back(int'(m_wr_awlen) + 1);
+      end
+      if (m_wr_wvalid) begin
+        a_w_after_aw : assert (aw_count + (m_wr_awvalid ? 1 : 0) > w_bursts);
+      end
+      if (m_wr_wvalid && m_wr_wready) begin
+        if (burst_len.size() != 0) begin
+          a_wlast : assert (m_wr_wlast == (w_beat + 1 == int'(burst_len[0])));
+        end
+        if (m_wr_wlast) begin
+          w_bursts <= w_bursts + 1;
+          w_beat   <= 0;
+          if (burst_len.size() != 0) void'(burst_len.pop_front());
+        end else begin
+          w_beat <= w_beat + 1;
+        end
+      end
+
+      // Allocate and retire slots in order
+      if (op_pop) begin
+        a_alloc_order : assert (slot_next == alloc_expect);
+        a_alloc_free : assert (!live[slot_next]);
+        alloc_expect <= alloc_expect + 6'd1;
+      end
+      if (retire_pick) begin
+        a_retire_order : assert (retire_slot == retire_expect);
+        a_retire_live : assert (live[retire_slot]);
+        a_retire_drained : assert (outstanding[retire_slot] == 0);
+        retire_expect <= retire_expect + 6'd1;
+      end
+      for (int i = 0; i < 64; i++) begin
+        if (op_pop && slot_next == 6'(i)) live[i] <= 1'b1;
+        else if (retire_pick && retire_slot == 6'(i)) live[i] <= 1'b0;
+      end
+
+      // Keep B counters from going negative
+      if (s_wr_bvalid) begin
+        a_b_slot_owes : assert (outstanding[b_slot] > 0);
+      end
+      for (int i = 0; i < 64; i++) begin
+        outstanding[i] <= outstanding[i] + ((issue_valid && issue_slot == 6'(i)) ? 1 : 0) -
+            ((s_wr_bvalid && b_slot == 6'(i)) ? 1 : 0);
+      end
+
+      // Send exactly one reply per retired slot
+      if (retire_pick) retired <= retired + 1;
+      if (m_pkt_valid && m_pkt_ready && m_pkt_head) begin
+        a_reply_owed : assert (retired > replies);
+        replies <= replies + 1;
+      end
+      a_reply_bound : assert (retired - replies <= 2);
+    end
+  end
+
+  // Stream no head or abort beat into a burst
+  a_burst_clean :
+  assert property (w_take |-> req_pop && !s_req_head && !s_req_abort);
+
+endmodule
+
+bind cw_cmp cw_cmp_chk u_cw_cmp_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .mon_req_valid(mon_req_valid),
+    .mon_req_type (mon_req_data[3:0]),
+    .mon_req_head (mon_req_head),
+    .mon_req_tail (mon_req_tail),
+    .s_req_valid  (s_req_valid),
+    .s_req_ready  (s_req_ready),
+    .s_req_head   (s_req_head),
+    .s_req_abort  (s_req_abort),
+    .s_rsp_ready  (s_rsp_ready),
+    .m_wr_awvalid (m_wr_awvalid),
+    .m_wr_awready (m_wr_awready),
+    .m_wr_awaddr  (m_wr_awaddr),
+    .m_wr_awlen   (m_wr_awlen),
+    .m_wr_awid    (m_wr_awid),
+    .m_wr_wvalid  (m_wr_wvalid),
+    .m_wr_wready  (m_wr_wready),
+    .m_wr_wdata   (m_wr_wdata),
+    .m_wr_wstrb   (m_wr_wstrb),
+    .m_wr_wlast   (m_wr_wlast),
+    .s_wr_bvalid  (s_wr_bvalid),
+    .m_pkt_valid  (m_pkt_valid),
+    .m_pkt_ready  (m_pkt_ready),
+    .m_pkt_data   (m_pkt_data),
+    .m_pkt_head   (m_pkt_head),
+    .m_pkt_tail   (m_pkt_tail),
+    .m_pkt_abort  (m_pkt_abort),
+    .op_count     (op_count),
+    .op_pop       (op_pop),
+    .slot_next    (slot_next),
+    .issue_valid  (issue_valid),
+    .issue_slot   (issue_slot),
+    .issue_beats  (issue_beats),
+    .b_slot       (b_slot),
+    .b_queued     (b_queued),
+    .b_level      (b_level),
+    .retire_pick  (retire_pick),
+    .retire_slot  (retire_slot),
+    .w_take       (u_write.stream)
+);

@@ -1,0 +1,316 @@
+// Completer header parse
+
+module cw_cmp_parse (
+    input wire clk,
+    input wire rst_n,
+
+    // Configuration and context state
+    input wire         global_enable,
+    input wire [255:0] ctx_enable,
+
+    // Request VC beats as they are written into the ingress buffer
+    input wire         mon_req_valid,
+    input wire [255:0] mon_req_data,
+    input wire         mon_req_head,
+    input wire         mon_req_tail,
+    input wire         mon_req_abort,
+
+    // Packet progress seen by the write engine
+    input  wire       req_pop,
+    input  wire       pkt_finish,
+    output wire       pkt_ended,
+    output wire       pkt_cut,
+    output wire [7:0] pkt_avail,
+
+    // Operation queue head
+    output wire        op_valid,
+    input  wire        op_pop,
+    output wire        op_imm,
+    output wire [ 3:0] op_err,
+    output wire [47:0] op_addr,
+    output wire [12:0] op_len,
+    output wire [ 7:0] op_beats,
+    output wire [ 4:0] op_last_lane,
+    output wire [11:0] op_src_node,
+    output wire [ 7:0] op_src_ctx,
+    output wire [ 7:0] op_dst_ctx,
+    output wire [ 7:0] op_inc,
+    output wire [ 2:0] op_cmd,
+    output wire [ 7:0] op_tag,
+    output wire [ 7:0] op_gen,
+
+    // Queue state for the checker
+    output wire [6:0] op_count
+);
+
+  `include "cw_rma_defs.vh"
+
+  localparam integer QUEUE_DEPTH = 64;
+  localparam integer SEQ_W = 7;
+  localparam integer SEQ_N = 128;
+
+  // Lay out a queue entry
+  localparam integer OP_IMM_BIT = 0;
+  localparam integer OP_ERR_LSB = 1;
+  localparam integer OP_ADDR_LSB = OP_ERR_LSB + CW_ERR_W;
+  localparam integer OP_LEN_LSB = OP_ADDR_LSB + CW_ADDR_W;
+  localparam integer OP_BEATS_LSB = OP_LEN_LSB + CW_LEN_W;
+  localparam integer OP_LANE_LSB = OP_BEATS_LSB + 8;
+  localparam integer OP_SRC_NODE_LSB = OP_LANE_LSB + 5;
+  localparam integer OP_SRC_CTX_LSB = OP_SRC_NODE_LSB + CW_NODE_W;
+  localparam integer OP_DST_CTX_LSB = OP_SRC_CTX_LSB + CW_CTX_W;
+  localparam integer OP_INC_LSB = OP_DST_CTX_LSB + CW_CTX_W;
+  localparam integer OP_CMD_LSB = OP_INC_LSB + CW_INC_W;
+  localparam integer OP_TAG_LSB = OP_CMD_LSB + CW_CMD_W;
+  localparam integer OP_GEN_LSB = OP_TAG_LSB + CW_TAG_W;
+  localparam integer OP_W = OP_GEN_LSB + CW_GEN_W;
+
+  // Decode raw header fields
+  wire [CW_PKT_TYPE_W-1:0] mon_type = mon_req_data[CW_HDR_TYPE_LSB+:CW_PKT_TYPE_W];
+  wire [CW_ADDR_W-1:0] mon_addr = mon_req_data[CW_HDR_DST_ADDR_LSB+:CW_ADDR_W];
+  wire [CW_LEN_W-1:0] mon_len = mon_req_data[CW_HDR_LEN_LSB+:CW_LEN_W];
+  wire mon_is_put = (mon_type == CW_PKT_PUT);
+  wire mon_is_imm = (mon_type == CW_PKT_IMM_PUT);
+  wire mon_is_put_type = mon_is_put || mon_is_imm || (mon_type == CW_PKT_NTF_PUT);
+
+  // Track packet framing on the monitor
+  reg put_open_reg;
+  reg check_reg;
+  reg [7:0] remaining_reg;
+  reg [7:0] avail_reg;
+  reg [SEQ_W-1:0] end_seq_reg;
+  reg [SEQ_W-1:0] finish_seq_reg;
+  reg [SEQ_N-1:0] cut_reg;
+
+  // Payload beat count and lane span of a put. The low bits of the sum are not
+  // needed because only the beat count is kept.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CW_LEN_W:0] span = {{(CW_LEN_W - 4) {1'b0}}, mon_addr[4:0]} + {1'b0, mon_len} + 14'd31;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [7:0] payload_beats = mon_is_imm ? 8'd1 : span[12:5];
+  wire [4:0] last_lane = mon_addr[4:0] + mon_len[4:0] - 5'd1;
+  wire [7:0] packet_beats = 8'd2 + (mon_is_imm ? 8'd0 : payload_beats + {7'd0, payload_beats[0]});
+
+  wire mon_put_head = mon_req_valid && mon_req_head && mon_is_put_type;
+  wire mon_put_body = mon_req_valid && !mon_req_head && put_open_reg;
+  wire mon_put_beat = mon_put_head || mon_put_body;
+
+  // A head inside an open put ends that packet as cut
+  wire end_open = mon_req_valid && mon_req_head && put_open_reg;
+  wire end_this = (mon_put_head || mon_put_body) && mon_req_tail;
+  wire end_this_cut = mon_req_abort || mon_req_head || (check_reg && (remaining_reg != 8'd1));
+  wire [SEQ_W-1:0] end_this_seq = end_seq_reg + {{(SEQ_W - 1) {1'b0}}, end_open};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      put_open_reg <= 1'b0;
+      check_reg <= 1'b0;
+      remaining_reg <= 8'd0;
+      avail_reg <= 8'd0;
+      end_seq_reg <= {SEQ_W{1'b0}};
+      finish_seq_reg <= {SEQ_W{1'b0}};
+      cut_reg <= {SEQ_N{1'b0}};
+    end else begin
+      if (mon_req_valid && mon_req_head) begin
+        put_open_reg <= mon_is_put_type && !mon_req_tail;
+        check_reg <= mon_is_put || mon_is_imm;
+        remaining_reg <= packet_beats - 8'd1;
+      end else if (mon_put_body) begin
+        put_open_reg <= !mon_req_tail;
+        if (remaining_reg != 8'd0) begin
+          remaining_reg <= remaining_reg - 8'd1;
+        end
+      end
+
+      avail_reg <= avail_reg + {7'd0, mon_put_beat} - {7'd0, req_pop};
+
+      if (end_open) begin
+        cut_reg[end_seq_reg] <= 1'b1;
+      end
+      if (end_this) begin
+        cut_reg[end_this_seq] <= end_this_cut;
+      end
+      end_seq_reg <= end_seq_reg + {{(SEQ_W - 1) {1'b0}}, end_open} +
+          {{(SEQ_W - 1) {1'b0}}, end_this};
+
+      if (pkt_finish) begin
+        finish_seq_reg <= finish_seq_reg + 1'b1;
+      end
+    end
+  end
+
+  assign pkt_ended = (end_seq_reg != finish_seq_reg);
+  assign pkt_cut   = cut_reg[finish_seq_reg];
+  assign pkt_avail = avail_reg;
+
+  // Capture put-type headers
+  reg hdr_valid_reg;
+  reg hdr_imm_reg;
+  reg hdr_ntf_reg;
+  reg hdr_mgmt_reg;
+  reg hdr_bypass_reg;
+  reg hdr_bad_len_reg;
+  reg hdr_page_cross_reg;
+  reg [CW_ADDR_W-1:0] hdr_addr_reg;
+  reg [CW_LEN_W-1:0] hdr_len_reg;
+  reg [7:0] hdr_beats_reg;
+  reg [4:0] hdr_lane_reg;
+  reg [CW_NODE_W-1:0] hdr_src_node_reg;
+  reg [CW_CTX_W-1:0] hdr_src_ctx_reg;
+  reg [CW_CTX_W-1:0] hdr_dst_ctx_reg;
+  reg [CW_INC_W-1:0] hdr_inc_reg;
+  reg [CW_CMD_W-1:0] hdr_cmd_reg;
+  reg [CW_TAG_W-1:0] hdr_tag_reg;
+  reg [CW_GEN_W-1:0] hdr_gen_reg;
+
+  // Apply length rules per packet type
+  wire [CW_PAGE_W:0] page_end = {1'b0, mon_addr[CW_PAGE_W-1:0]} + mon_len;
+  wire [3:0] imm_end = {1'b0, mon_addr[2:0]} + mon_len[3:0];
+  wire put_bad_len = (mon_len == {CW_LEN_W{1'b0}}) || (mon_len > CW_MAX_LEN[CW_LEN_W-1:0]);
+  wire imm_bad_len = (mon_len == {CW_LEN_W{1'b0}}) || (mon_len > 13'd8) || (imm_end > 4'd8);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hdr_valid_reg <= 1'b0;
+    end else begin
+      hdr_valid_reg <= mon_put_head;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mon_put_head) begin
+      hdr_imm_reg <= mon_is_imm;
+      hdr_ntf_reg <= (mon_type == CW_PKT_NTF_PUT);
+      hdr_mgmt_reg <= mon_req_data[CW_HDR_MGMT_BIT];
+      hdr_bypass_reg <= mon_req_data[CW_HDR_BYPASS_BIT];
+      hdr_bad_len_reg <= mon_is_imm ? imm_bad_len : put_bad_len;
+      hdr_page_cross_reg <= !mon_is_imm && (page_end > CW_MAX_LEN[CW_PAGE_W:0]);
+      hdr_addr_reg <= mon_addr;
+      hdr_len_reg <= mon_len;
+      hdr_beats_reg <= payload_beats;
+      hdr_lane_reg <= last_lane;
+      hdr_src_node_reg <= mon_req_data[CW_HDR_SRC_NODE_LSB+:CW_NODE_W];
+      hdr_src_ctx_reg <= mon_req_data[CW_HDR_SRC_CTX_LSB+:CW_CTX_W];
+      hdr_dst_ctx_reg <= mon_req_data[CW_HDR_DST_CTX_LSB+:CW_CTX_W];
+      hdr_inc_reg <= mon_req_data[CW_HDR_INC_LSB+:CW_INC_W];
+      hdr_cmd_reg <= mon_req_data[CW_HDR_CMD_LSB+:CW_CMD_W];
+      hdr_tag_reg <= mon_req_data[CW_HDR_TAG_LSB+:CW_TAG_W];
+      hdr_gen_reg <= mon_req_data[CW_HDR_GEN_LSB+:CW_GEN_W];
+    end
+  end
+
+  // Check node, context, features, translation and length
+  reg [CW_ERR_W-1:0] hdr_err;
+
+  always @(*) begin
+    if (!global_enable) begin
+      hdr_err = CW_ERR_NODE_DISABLED;
+    end else if (!ctx_enable[hdr_dst_ctx_reg]) begin
+      hdr_err = CW_ERR_CTX_DISABLED;
+    end else if (hdr_mgmt_reg || hdr_ntf_reg) begin
+      hdr_err = CW_ERR_UNSUPPORTED;
+    end else if (!hdr_bypass_reg) begin
+      hdr_err = CW_ERR_XLAT_FAULT;
+    end else if (hdr_bad_len_reg) begin
+      hdr_err = CW_ERR_BAD_LENGTH;
+    end else if (hdr_page_cross_reg) begin
+      hdr_err = CW_ERR_PAGE_CROSS;
+    end else begin
+      hdr_err = CW_ERR_NONE;
+    end
+  end
+
+  wire [OP_W-1:0] push_data;
+
+  assign push_data[OP_IMM_BIT] = hdr_imm_reg;
+  assign push_data[OP_ERR_LSB+:CW_ERR_W] = hdr_err;
+  assign push_data[OP_ADDR_LSB+:CW_ADDR_W] = hdr_addr_reg;
+  assign push_data[OP_LEN_LSB+:CW_LEN_W] = hdr_len_reg;
+  assign push_data[OP_BEATS_LSB+:8] = hdr_beats_reg;
+  assign push_data[OP_LANE_LSB+:5] = hdr_lane_reg;
+  assign push_data[OP_SRC_NODE_LSB+:CW_NODE_W] = hdr_src_node_reg;
+  assign push_data[OP_SRC_CTX_LSB+:CW_CTX_W] = hdr_src_ctx_reg;
+  assign push_data[OP_DST_CTX_LSB+:CW_CTX_W] = hdr_dst_ctx_reg;
+  assign push_data[OP_INC_LSB+:CW_INC_W] = hdr_inc_reg;
+  assign push_data[OP_CMD_LSB+:CW_CMD_W] = hdr_cmd_reg;
+  assign push_data[OP_TAG_LSB+:CW_TAG_W] = hdr_tag_reg;
+  assign push_data[OP_GEN_LSB+:CW_GEN_W] = hdr_gen_reg;
+
+  // Queue operations in RAM behind a fall-through head register
+  reg  [     6:0] queue_count_reg;
+  reg  [     5:0] queue_wr_reg;
+  reg  [     5:0] queue_rd_reg;
+  reg             head_valid_reg;
+  reg             head_from_ram_reg;
+  reg  [OP_W-1:0] head_data_reg;
+  wire [OP_W-1:0] ram_data;
+
+  wire            head_free = !head_valid_reg || op_pop;
+  wire            fetch = (queue_count_reg != 7'd0) && head_free;
+  wire            bypass = hdr_valid_reg && (queue_count_reg == 7'd0) && head_free;
+  wire            store = hdr_valid_reg && !bypass;
+
+  cw_ram_1r1w #(
+      .DEPTH(QUEUE_DEPTH),
+      .WIDTH(OP_W)
+  ) u_queue_ram (
+      .clk    (clk),
+      .wr_en  (store),
+      .wr_addr(queue_wr_reg),
+      .wr_data(push_data),
+      .rd_en  (fetch),
+      .rd_addr(queue_rd_reg),
+      .rd_data(ram_data)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      queue_count_reg <= 7'd0;
+      queue_wr_reg <= 6'd0;
+      queue_rd_reg <= 6'd0;
+      head_valid_reg <= 1'b0;
+      head_from_ram_reg <= 1'b0;
+    end else begin
+      queue_count_reg <= queue_count_reg + {6'd0, store} - {6'd0, fetch};
+      if (store) begin
+        queue_wr_reg <= queue_wr_reg + 6'd1;
+      end
+      if (fetch) begin
+        queue_rd_reg <= queue_rd_reg + 6'd1;
+      end
+
+      if (fetch || bypass) begin
+        head_valid_reg <= 1'b1;
+        head_from_ram_reg <= fetch;
+      end else if (op_pop) begin
+        head_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (bypass) begin
+      head_data_reg <= push_data;
+    end
+  end
+
+  // Present the queue head
+  wire [OP_W-1:0] head = head_from_ram_reg ? ram_data : head_data_reg;
+
+  assign op_valid = head_valid_reg;
+  assign op_imm = head[OP_IMM_BIT];
+  assign op_err = head[OP_ERR_LSB+:CW_ERR_W];
+  assign op_addr = head[OP_ADDR_LSB+:CW_ADDR_W];
+  assign op_len = head[OP_LEN_LSB+:CW_LEN_W];
+  assign op_beats = head[OP_BEATS_LSB+:8];
+  assign op_last_lane = head[OP_LANE_LSB+:5];
+  assign op_src_node = head[OP_SRC_NODE_LSB+:CW_NODE_W];
+  assign op_src_ctx = head[OP_SRC_CTX_LSB+:CW_CTX_W];
+  assign op_dst_ctx = head[OP_DST_CTX_LSB+:CW_CTX_W];
+  assign op_inc = head[OP_INC_LSB+:CW_INC_W];
+  assign op_cmd = head[OP_CMD_LSB+:CW_CMD_W];
+  assign op_tag = head[OP_TAG_LSB+:CW_TAG_W];
+  assign op_gen = head[OP_GEN_LSB+:CW_GEN_W];
+  assign op_count = queue_count_reg;
+
+endmodule

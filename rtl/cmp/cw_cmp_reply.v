@@ -1,0 +1,103 @@
+// Completer ACK and NACK builder
+
+module cw_cmp_reply (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [11:0] node_id,
+
+    // Retired operation
+    input  wire        ret_valid,
+    output wire        ret_ready,
+    input  wire [ 3:0] ret_err,
+    input  wire [ 7:0] ret_ctx,
+    input  wire [11:0] ret_src_node,
+    input  wire [ 7:0] ret_src_ctx,
+    input  wire [ 7:0] ret_inc,
+    input  wire [ 2:0] ret_cmd,
+    input  wire [ 7:0] ret_tag,
+    input  wire [ 7:0] ret_gen,
+    input  wire [12:0] ret_len,
+    input  wire [47:0] ret_addr,
+
+    // Response VC packets
+    output wire         m_pkt_valid,
+    input  wire         m_pkt_ready,
+    output wire [255:0] m_pkt_data,
+    output wire         m_pkt_head,
+    output wire         m_pkt_tail,
+    output wire         m_pkt_abort,
+
+    output wire nack_tx
+);
+
+  `include "cw_rma_defs.vh"
+
+  reg                  flit_valid_reg;
+  reg                  second_reg;
+  reg                  nack_reg;
+  reg  [CW_BEAT_W-1:0] header_reg;
+  reg                  nack_tx_reg;
+
+  // Take the next reply while the second beat of the previous one leaves
+  wire                 head_sent = flit_valid_reg && !second_reg && m_pkt_ready;
+  wire                 tail_sent = flit_valid_reg && second_reg && m_pkt_ready;
+  wire                 load = ret_valid && (!flit_valid_reg || tail_sent);
+
+  assign ret_ready = !flit_valid_reg || tail_sent;
+
+  // Build the header beat
+  wire                 failed = (ret_err != CW_ERR_NONE);
+  reg  [CW_BEAT_W-1:0] header;
+
+  always @(*) begin
+    header = {CW_BEAT_W{1'b0}};
+    header[CW_HDR_TYPE_LSB+:CW_PKT_TYPE_W] = failed ? CW_PKT_NACK : CW_PKT_ACK;
+    header[CW_HDR_DST_NODE_LSB+:CW_NODE_W] = ret_src_node;
+    header[CW_HDR_SRC_NODE_LSB+:CW_NODE_W] = node_id;
+    header[CW_HDR_DST_CTX_LSB+:CW_CTX_W] = ret_src_ctx;
+    header[CW_HDR_SRC_CTX_LSB+:CW_CTX_W] = ret_ctx;
+    header[CW_HDR_INC_LSB+:CW_INC_W] = ret_inc;
+    header[CW_HDR_CMD_LSB+:CW_CMD_W] = ret_cmd;
+    header[CW_HDR_LEN_LSB+:CW_LEN_W] = ret_len;
+    header[CW_HDR_DST_ADDR_LSB+:CW_ADDR_W] = ret_addr;
+    header[CW_HDR_TAG_LSB+:CW_TAG_W] = ret_tag;
+    header[CW_HDR_GEN_LSB+:CW_GEN_W] = ret_gen;
+    header[CW_HDR_ERR_LSB+:CW_ERR_W] = ret_err;
+  end
+
+  // Send both beats of the flit
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flit_valid_reg <= 1'b0;
+      second_reg <= 1'b0;
+      nack_tx_reg <= 1'b0;
+    end else begin
+      if (load) begin
+        flit_valid_reg <= 1'b1;
+        second_reg <= 1'b0;
+      end else if (tail_sent) begin
+        flit_valid_reg <= 1'b0;
+        second_reg <= 1'b0;
+      end else if (head_sent) begin
+        second_reg <= 1'b1;
+      end
+      nack_tx_reg <= head_sent && nack_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (load) begin
+      header_reg <= header;
+      nack_reg   <= failed;
+    end
+  end
+
+  assign m_pkt_valid = flit_valid_reg;
+  assign m_pkt_data = second_reg ? {CW_BEAT_W{1'b0}} : header_reg;
+  assign m_pkt_head = !second_reg;
+  assign m_pkt_tail = second_reg;
+  assign m_pkt_abort = 1'b0;
+  assign nack_tx = nack_tx_reg;
+
+endmodule

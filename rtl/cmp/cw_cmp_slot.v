@@ -1,0 +1,225 @@
+// Completer operation slots
+
+module cw_cmp_slot (
+    input wire clk,
+    input wire rst_n,
+
+    // Allocation in arrival order
+    input  wire        alloc,
+    output wire        slot_free,
+    output wire [ 5:0] slot_next,
+    input  wire [ 3:0] alloc_err,
+    input  wire [ 7:0] alloc_ctx,
+    input  wire [11:0] alloc_src_node,
+    input  wire [ 7:0] alloc_src_ctx,
+    input  wire [ 7:0] alloc_inc,
+    input  wire [ 2:0] alloc_cmd,
+    input  wire [ 7:0] alloc_tag,
+    input  wire [ 7:0] alloc_gen,
+    input  wire [12:0] alloc_len,
+    input  wire [47:0] alloc_addr,
+
+    // Writes issued and failures found by the write engine
+    output wire       issue_space,
+    input  wire       issue_valid,
+    input  wire [5:0] issue_slot,
+    input  wire       issue_final,
+    input  wire       fail_valid,
+    input  wire [5:0] fail_slot,
+
+    // Write responses
+    input  wire       s_wr_bvalid,
+    input  wire [1:0] s_wr_bresp,
+    output wire [5:0] b_slot,
+    output wire       b_queued,
+    output wire [6:0] b_level,
+
+    // Retired operation
+    output wire        retire_pick,
+    output wire [ 5:0] retire_slot,
+    output wire        ret_valid,
+    input  wire        ret_ready,
+    output wire [ 3:0] ret_err,
+    output wire [ 7:0] ret_ctx,
+    output wire [11:0] ret_src_node,
+    output wire [ 7:0] ret_src_ctx,
+    output wire [ 7:0] ret_inc,
+    output wire [ 2:0] ret_cmd,
+    output wire [ 7:0] ret_tag,
+    output wire [ 7:0] ret_gen,
+    output wire [12:0] ret_len,
+    output wire [47:0] ret_addr
+);
+
+  `include "cw_rma_defs.vh"
+
+  localparam integer SLOTS = 64;
+  localparam integer B_FIFO_DEPTH = 64;
+  localparam integer COUNT_W = 5;
+
+  // Lay out the retire descriptor
+  localparam integer D_SRC_NODE_LSB = 0;
+  localparam integer D_SRC_CTX_LSB = D_SRC_NODE_LSB + CW_NODE_W;
+  localparam integer D_INC_LSB = D_SRC_CTX_LSB + CW_CTX_W;
+  localparam integer D_CMD_LSB = D_INC_LSB + CW_INC_W;
+  localparam integer D_TAG_LSB = D_CMD_LSB + CW_CMD_W;
+  localparam integer D_GEN_LSB = D_TAG_LSB + CW_TAG_W;
+  localparam integer D_LEN_LSB = D_GEN_LSB + CW_GEN_W;
+  localparam integer D_ADDR_LSB = D_LEN_LSB + CW_LEN_W;
+  localparam integer D_W = D_ADDR_LSB + CW_ADDR_W;
+
+  reg  [         5:0] alloc_ptr_reg;
+  reg  [         5:0] retire_ptr_reg;
+  reg  [         6:0] used_reg;
+
+  // Keep per-slot state in flops
+  reg  [ COUNT_W-1:0] bcount_reg                                 [0:SLOTS-1];
+  reg  [   SLOTS-1:0] done_reg;
+  reg  [CW_ERR_W-1:0] err_reg                                    [0:SLOTS-1];
+  reg  [CW_CTX_W-1:0] ctx_reg                                    [0:SLOTS-1];
+
+  // Queue slot numbers in AW order
+  wire                b_fifo_valid;
+  wire [         6:0] b_fifo_count;
+  wire                b_pop = s_wr_bvalid;
+  wire                b_error = (s_wr_bresp != CW_AXI_RESP_OKAY);
+
+  cw_fifo #(
+      .WIDTH(6),
+      .DEPTH(B_FIFO_DEPTH)
+  ) u_b_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(issue_valid),
+      .s_ready(issue_space),
+      .s_data (issue_slot),
+      .m_valid(b_fifo_valid),
+      .m_ready(b_pop),
+      .m_data (b_slot),
+      .count  (b_fifo_count)
+  );
+
+  assign b_queued = b_fifo_valid;
+  assign b_level  = b_fifo_count;
+
+  // Update slot counters and flags
+  integer i;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      done_reg <= {SLOTS{1'b0}};
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        bcount_reg[i] <= {COUNT_W{1'b0}};
+        err_reg[i] <= CW_ERR_NONE;
+        ctx_reg[i] <= {CW_CTX_W{1'b0}};
+      end
+    end else begin
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        if (alloc && (slot_next == i[5:0])) begin
+          bcount_reg[i] <= {COUNT_W{1'b0}};
+          done_reg[i] <= (alloc_err != CW_ERR_NONE);
+          err_reg[i] <= alloc_err;
+          ctx_reg[i] <= alloc_ctx;
+        end else begin
+          bcount_reg[i] <= bcount_reg[i] +
+              {{(COUNT_W - 1) {1'b0}}, issue_valid && (issue_slot == i[5:0])} -
+              {{(COUNT_W - 1) {1'b0}}, b_pop && (b_slot == i[5:0])};
+          if ((issue_valid && issue_final && (issue_slot == i[5:0])) ||
+              (fail_valid && (fail_slot == i[5:0]))) begin
+            done_reg[i] <= 1'b1;
+          end
+          if (err_reg[i] == CW_ERR_NONE) begin
+            if (fail_valid && (fail_slot == i[5:0])) begin
+              err_reg[i] <= CW_ERR_READ;
+            end else if (b_pop && b_error && (b_slot == i[5:0])) begin
+              err_reg[i] <= CW_ERR_WRITE;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Retire the oldest slot once every write has its B
+  reg ret_valid_reg;
+  reg [CW_ERR_W-1:0] ret_err_reg;
+  reg [CW_CTX_W-1:0] ret_ctx_reg;
+
+  wire oldest_ready = (used_reg != 7'd0) && done_reg[retire_ptr_reg] &&
+      (bcount_reg[retire_ptr_reg] == {COUNT_W{1'b0}});
+  wire pick = oldest_ready && (!ret_valid_reg || ret_ready);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_ptr_reg <= 6'd0;
+      retire_ptr_reg <= 6'd0;
+      used_reg <= 7'd0;
+      ret_valid_reg <= 1'b0;
+    end else begin
+      if (alloc) begin
+        alloc_ptr_reg <= alloc_ptr_reg + 6'd1;
+      end
+      if (pick) begin
+        retire_ptr_reg <= retire_ptr_reg + 6'd1;
+      end
+      used_reg <= used_reg + {6'd0, alloc} - {6'd0, pick};
+
+      if (pick) begin
+        ret_valid_reg <= 1'b1;
+      end else if (ret_ready) begin
+        ret_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pick) begin
+      ret_err_reg <= err_reg[retire_ptr_reg];
+      ret_ctx_reg <= ctx_reg[retire_ptr_reg];
+    end
+  end
+
+  assign slot_free   = (used_reg != SLOTS[6:0]);
+  assign slot_next   = alloc_ptr_reg;
+  assign retire_pick = pick;
+  assign retire_slot = retire_ptr_reg;
+
+  // Keep the descriptor for the reply
+  wire [D_W-1:0] desc_in;
+  wire [D_W-1:0] desc_out;
+
+  assign desc_in[D_SRC_NODE_LSB+:CW_NODE_W] = alloc_src_node;
+  assign desc_in[D_SRC_CTX_LSB+:CW_CTX_W] = alloc_src_ctx;
+  assign desc_in[D_INC_LSB+:CW_INC_W] = alloc_inc;
+  assign desc_in[D_CMD_LSB+:CW_CMD_W] = alloc_cmd;
+  assign desc_in[D_TAG_LSB+:CW_TAG_W] = alloc_tag;
+  assign desc_in[D_GEN_LSB+:CW_GEN_W] = alloc_gen;
+  assign desc_in[D_LEN_LSB+:CW_LEN_W] = alloc_len;
+  assign desc_in[D_ADDR_LSB+:CW_ADDR_W] = alloc_addr;
+
+  cw_ram_1r1w #(
+      .DEPTH(SLOTS),
+      .WIDTH(D_W)
+  ) u_desc_ram (
+      .clk    (clk),
+      .wr_en  (alloc),
+      .wr_addr(alloc_ptr_reg),
+      .wr_data(desc_in),
+      .rd_en  (pick),
+      .rd_addr(retire_ptr_reg),
+      .rd_data(desc_out)
+  );
+
+  assign ret_valid = ret_valid_reg;
+  assign ret_err = ret_err_reg;
+  assign ret_ctx = ret_ctx_reg;
+  assign ret_src_node = desc_out[D_SRC_NODE_LSB+:CW_NODE_W];
+  assign ret_src_ctx = desc_out[D_SRC_CTX_LSB+:CW_CTX_W];
+  assign ret_inc = desc_out[D_INC_LSB+:CW_INC_W];
+  assign ret_cmd = desc_out[D_CMD_LSB+:CW_CMD_W];
+  assign ret_tag = desc_out[D_TAG_LSB+:CW_TAG_W];
+  assign ret_gen = desc_out[D_GEN_LSB+:CW_GEN_W];
+  assign ret_len = desc_out[D_LEN_LSB+:CW_LEN_W];
+  assign ret_addr = desc_out[D_ADDR_LSB+:CW_ADDR_W];
+
+endmodule

@@ -1,0 +1,305 @@
+// Completer chunk write engine
+
+module cw_cmp_write (
+    input wire clk,
+    input wire rst_n,
+
+    // Request lane input from the ingress buffer
+    input  wire         s_req_valid,
+    output wire         s_req_ready,
+    input  wire [255:0] s_req_data,
+    input  wire         s_req_head,
+    input  wire         s_req_tail,
+    input  wire         s_req_abort,
+
+    // Operation queue head
+    input  wire        op_valid,
+    output wire        op_pop,
+    input  wire        op_imm,
+    input  wire [ 3:0] op_err,
+    input  wire [47:0] op_addr,
+    input  wire [ 7:0] op_beats,
+    input  wire [ 4:0] op_last_lane,
+
+    // Packet progress from the monitor
+    input  wire       pkt_ended,
+    input  wire       pkt_cut,
+    input  wire [7:0] pkt_avail,
+    output wire       pkt_finish,
+
+    // Slot table
+    input  wire       slot_free,
+    input  wire [5:0] slot_next,
+    input  wire       issue_space,
+    output wire       issue_valid,
+    output wire [5:0] issue_slot,
+    output wire       issue_final,
+    output wire [3:0] issue_beats,
+    output wire       fail_valid,
+    output wire [5:0] fail_slot,
+
+    // Memory writes
+    output wire         m_wr_awvalid,
+    input  wire         m_wr_awready,
+    output wire [ 47:0] m_wr_awaddr,
+    output wire [  7:0] m_wr_awlen,
+    output wire         m_wr_wvalid,
+    input  wire         m_wr_wready,
+    output wire [255:0] m_wr_wdata,
+    output wire [ 31:0] m_wr_wstrb,
+    output wire         m_wr_wlast
+);
+
+  `include "cw_rma_defs.vh"
+
+  localparam [2:0] S_HEAD = 3'd0;
+  localparam [2:0] S_HDR1 = 3'd1;
+  localparam [2:0] S_CHUNK = 3'd2;
+  localparam [2:0] S_DATA = 3'd3;
+  localparam [2:0] S_DRAIN = 3'd4;
+  localparam [2:0] S_FINISH = 3'd5;
+
+  localparam integer BEAT_ADDR_W = CW_ADDR_W - 5;
+  localparam integer W_PAYLOAD_W = CW_BEAT_W + CW_STRB_W + 1;
+
+  reg [2:0] state_reg;
+  reg [2:0] state_next;
+  reg [5:0] slot_reg;
+  reg imm_reg;
+  reg [BEAT_ADDR_W-1:0] beat_addr_reg;
+  reg [7:0] beats_left_reg;
+  reg [3:0] chunk_left_reg;
+  reg first_reg;
+  reg odd_reg;
+  reg [CW_STRB_W-1:0] head_mask_reg;
+  reg [CW_STRB_W-1:0] tail_mask_reg;
+  reg [2:0] imm_shift_reg;
+
+  reg aw_valid_reg;
+  reg [CW_ADDR_W-1:0] aw_addr_reg;
+  reg [CW_AXI_LEN_W-1:0] aw_len_reg;
+
+  wire w_in_ready;
+  wire aw_free = !aw_valid_reg || m_wr_awready;
+  wire can_issue = aw_free && issue_space && w_in_ready;
+
+  // Size the next chunk up to the 256-byte boundary
+  wire [3:0] room = 4'd8 - {1'b0, beat_addr_reg[2:0]};
+  wire [3:0] chunk_beats = (beats_left_reg < {4'd0, room}) ? beats_left_reg[3:0] : room;
+
+  // Wait for the whole flit that holds the chunk's last beat, because an abort
+  // flag arrives only on the second beat of a flit.
+  wire last_on_first = !(odd_reg ^ !chunk_beats[0]);
+  wire [4:0] needed = {1'b0, chunk_beats} + {4'd0, last_on_first};
+  wire chunk_ready = pkt_ended ? !pkt_cut : (pkt_avail >= {3'd0, needed});
+  wire chunk_cut = pkt_ended && pkt_cut;
+
+  // Decode the current state
+  wire in_head = (state_reg == S_HEAD);
+  wire in_hdr1 = (state_reg == S_HDR1);
+  wire in_chunk = (state_reg == S_CHUNK);
+  wire in_data = (state_reg == S_DATA);
+
+  wire start = in_head && s_req_valid && s_req_head && op_valid && slot_free;
+  wire stray = in_head && s_req_valid && !s_req_head;
+  wire imm_go = in_hdr1 && imm_reg && s_req_valid && !s_req_head && !s_req_abort && can_issue;
+  wire chunk_go = in_chunk && !chunk_cut && chunk_ready && s_req_valid && can_issue;
+  wire data_go = in_data && s_req_valid && w_in_ready;
+  wire stream = chunk_go || data_go;
+
+  wire [3:0] chunk_count = chunk_go ? chunk_beats : chunk_left_reg;
+  wire chunk_end = (chunk_count == 4'd1);
+  wire payload_end = (beats_left_reg == 8'd1);
+
+  // Pick which beats to take
+  reg take;
+  reg fail;
+  reg leave;
+
+  always @(*) begin
+    take = 1'b0;
+    fail = 1'b0;
+    leave = 1'b0;
+    state_next = state_reg;
+    case (state_reg)
+      S_HEAD: begin
+        if (stray) begin
+          take = 1'b1;
+        end else if (start) begin
+          take = 1'b1;
+          if (s_req_tail) begin
+            fail  = (op_err == CW_ERR_NONE);
+            leave = 1'b1;
+          end else if (op_err != CW_ERR_NONE) begin
+            state_next = S_DRAIN;
+          end else begin
+            state_next = S_HDR1;
+          end
+        end
+      end
+      S_HDR1: begin
+        if (s_req_valid) begin
+          if (s_req_head) begin
+            fail  = 1'b1;
+            leave = 1'b1;
+          end else if (imm_reg) begin
+            if (s_req_abort) begin
+              take  = 1'b1;
+              fail  = 1'b1;
+              leave = 1'b1;
+            end else if (imm_go) begin
+              take = 1'b1;
+              leave = s_req_tail;
+              state_next = S_DRAIN;
+            end
+          end else begin
+            take = 1'b1;
+            if (s_req_tail) begin
+              fail  = 1'b1;
+              leave = 1'b1;
+            end else begin
+              state_next = S_CHUNK;
+            end
+          end
+        end
+      end
+      S_CHUNK, S_DATA: begin
+        if (in_chunk && chunk_cut) begin
+          fail = 1'b1;
+          state_next = S_DRAIN;
+        end else if (stream) begin
+          take = 1'b1;
+          if (!chunk_end) begin
+            state_next = S_DATA;
+          end else if (!payload_end) begin
+            state_next = S_CHUNK;
+          end else begin
+            leave = s_req_tail;
+            state_next = S_DRAIN;
+          end
+        end
+      end
+      S_DRAIN: begin
+        if (s_req_valid) begin
+          if (s_req_head) begin
+            leave = 1'b1;
+          end else begin
+            take  = 1'b1;
+            leave = s_req_tail;
+          end
+        end
+      end
+      S_FINISH: begin
+        leave = 1'b1;
+      end
+      default: begin
+        state_next = S_HEAD;
+      end
+    endcase
+
+    // Close the packet once the monitor has seen its end
+    if (leave) begin
+      state_next = pkt_ended ? S_HEAD : S_FINISH;
+    end
+  end
+
+  assign pkt_finish = leave && pkt_ended;
+  assign s_req_ready = take && rst_n;
+  assign op_pop = start;
+
+  // Track the current operation
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg <= S_HEAD;
+    end else begin
+      state_reg <= state_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start) begin
+      slot_reg <= slot_next;
+      imm_reg <= op_imm;
+      beat_addr_reg <= op_addr[CW_ADDR_W-1:5];
+      beats_left_reg <= op_beats;
+      first_reg <= 1'b1;
+      head_mask_reg <= {CW_STRB_W{1'b1}} << op_addr[4:0];
+      tail_mask_reg <= {CW_STRB_W{1'b1}} >> (5'd31 - op_last_lane);
+      imm_shift_reg <= op_addr[2:0];
+    end else if (stream) begin
+      beat_addr_reg <= beat_addr_reg + 1'b1;
+      beats_left_reg <= beats_left_reg - 8'd1;
+      first_reg <= 1'b0;
+    end
+
+    if (in_hdr1) begin
+      odd_reg <= 1'b0;
+    end else if (stream) begin
+      odd_reg <= !odd_reg;
+    end
+
+    if (stream) begin
+      chunk_left_reg <= chunk_count - 4'd1;
+    end
+  end
+
+  // Issue one burst per chunk, or one beat per immediate put
+  wire aw_load = chunk_go || imm_go;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_valid_reg <= 1'b0;
+    end else if (aw_load) begin
+      aw_valid_reg <= 1'b1;
+    end else if (m_wr_awready) begin
+      aw_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (aw_load) begin
+      aw_addr_reg <= {beat_addr_reg, 5'd0};
+      aw_len_reg  <= imm_go ? 8'd0 : {4'd0, chunk_beats - 4'd1};
+    end
+  end
+
+  assign issue_valid = aw_load;
+  assign issue_slot = slot_reg;
+  assign issue_final = imm_go || (beats_left_reg == {4'd0, chunk_beats});
+  assign issue_beats = imm_go ? 4'd1 : chunk_beats;
+  assign fail_valid = fail;
+  assign fail_slot = slot_reg;
+
+  assign m_wr_awvalid = aw_valid_reg;
+  assign m_wr_awaddr = aw_addr_reg;
+  assign m_wr_awlen = aw_len_reg;
+
+  // Place the immediate value at its byte lanes, repeated in every 8-byte word
+  wire [63:0] imm_value = s_req_data[CW_HDR1_CMD_DATA_LSB+:64] << {imm_shift_reg, 3'd0};
+
+  // Build the write beat
+  wire [CW_STRB_W-1:0] strb_head = first_reg ? head_mask_reg : {CW_STRB_W{1'b1}};
+  wire [CW_STRB_W-1:0] strb_tail = payload_end ? tail_mask_reg : {CW_STRB_W{1'b1}};
+  wire [CW_BEAT_W-1:0] w_data = imm_go ? {4{imm_value}} : s_req_data;
+  wire w_last = imm_go || chunk_end;
+  wire [W_PAYLOAD_W-1:0] w_in = {w_data, strb_head & strb_tail, w_last};
+  wire [W_PAYLOAD_W-1:0] w_out;
+
+  cw_skid #(
+      .WIDTH(W_PAYLOAD_W)
+  ) u_w_skid (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(imm_go || stream),
+      .s_ready(w_in_ready),
+      .s_data (w_in),
+      .m_valid(m_wr_wvalid),
+      .m_ready(m_wr_wready),
+      .m_data (w_out)
+  );
+
+  assign m_wr_wdata = w_out[W_PAYLOAD_W-1-:CW_BEAT_W];
+  assign m_wr_wstrb = w_out[CW_STRB_W:1];
+  assign m_wr_wlast = w_out[0];
+
+endmodule
