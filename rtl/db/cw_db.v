@@ -55,4 +55,230 @@ module cw_db #(
     // Rejected doorbell, one pulse each
     output wire reject
 );
+
+  `include "cw_rma_defs.vh"
+
+  localparam integer AW_DEPTH = 4;
+  localparam integer B_DEPTH = 16;
+  localparam integer CREDIT_W = $clog2(B_DEPTH + 1);
+  localparam integer DATA_W = CW_CQ_NTF_EN_LSB;
+
+  // Address bits [42:6] map one to one onto the upper queue entry fields
+  localparam integer FIELD_W = CW_CQ_W - CW_CQ_NTF_EN_LSB;
+  localparam integer FIELD_LSB = CW_DB_NTF_EN_LSB;
+  localparam integer AW_ENTRY_W = DB_ID_W + CW_AXI_LEN_W + 1 + FIELD_W;
+  localparam integer B_ENTRY_W = DB_ID_W + 2;
+
+  // Positions inside the address field group
+  localparam integer SRC_CTX_LSB = CW_DB_SRC_CTX_LSB - FIELD_LSB;
+  localparam integer MGMT_BIT = CW_DB_MGMT_BIT - FIELD_LSB;
+  localparam integer BYPASS_BIT = CW_DB_BYPASS_BIT - FIELD_LSB;
+
+  localparam [1:0] BURST_RSVD = 2'b11;
+
+  // Check the address alone at the AW handshake
+  wire [CW_CMD_W-1:0] aw_cmd = s_db_awaddr[CW_DB_CMD_LSB+:CW_CMD_W];
+  wire aw_format_ok = (s_db_awlen == {CW_AXI_LEN_W{1'b0}}) &&
+                      (s_db_awsize == CW_DB_AWSIZE) &&
+                      (s_db_awburst != BURST_RSVD) &&
+                      (s_db_awaddr[CW_DB_RSVD_LSB+:CW_DB_RSVD_W] == {CW_DB_RSVD_W{1'b0}});
+  wire aw_cmd_ok = (aw_cmd != CW_CMD_RSVD) && SUPPORTED_CMDS[aw_cmd] &&
+                   ((XLAT_PRESENT != 0) || s_db_awaddr[CW_DB_BYPASS_BIT]);
+
+  reg live_reg;
+  wire aw_fifo_ready;
+  wire [$clog2(AW_DEPTH+1)-1:0] aw_count;
+  wire aw_hs = s_db_awvalid && s_db_awready;
+  wire [AW_ENTRY_W-1:0] aw_entry = {
+    s_db_awid, s_db_awlen, aw_format_ok && aw_cmd_ok, s_db_awaddr[FIELD_LSB+:FIELD_W]
+  };
+
+  // Addresses waiting for their data beats
+  wire head_valid;
+  wire [AW_ENTRY_W-1:0] head_entry;
+  wire [DB_ID_W-1:0] head_id = head_entry[AW_ENTRY_W-1-:DB_ID_W];
+  wire [CW_AXI_LEN_W-1:0] head_len = head_entry[FIELD_W+1+:CW_AXI_LEN_W];
+  wire head_ok = head_entry[FIELD_W];
+  wire [FIELD_W-1:0] head_fields = head_entry[FIELD_W-1:0];
+
+  // Beat position and response credits
+  reg [CW_AXI_LEN_W-1:0] beat_reg;
+  reg [CREDIT_W-1:0] credit_reg;
+  reg [CREDIT_W-1:0] credit_next;
+
+  wire w_hs = s_db_wvalid && s_db_wready;
+  wire w_last = (beat_reg == head_len);
+  wire burst_done = w_hs && w_last;
+  wire w_beat_ok = (s_db_wstrb == CW_DB_WSTRB) && s_db_wlast;
+
+  // Check the context flags
+  reg check_valid_reg;
+  reg [DB_ID_W-1:0] check_id_reg;
+  reg check_ok_reg;
+  reg [FIELD_W-1:0] check_fields_reg;
+  reg [DATA_W-1:0] check_data_reg;
+
+  wire [CW_CTX_W-1:0] check_src = check_fields_reg[SRC_CTX_LSB+:CW_CTX_W];
+  wire check_rights = check_fields_reg[MGMT_BIT] || check_fields_reg[BYPASS_BIT];
+  wire check_accept = check_ok_reg && global_enable && ctx_enable[check_src] &&
+                      !ctx_teardown[check_src] && (!check_rights || ctx_priv[check_src]);
+
+  // Register the outcome
+  reg cmd_valid_reg;
+  reg [CW_CQ_W-1:0] cmd_data_reg;
+  reg refuse_reg;
+  reg resp_valid_reg;
+  reg [DB_ID_W-1:0] resp_id_reg;
+  reg [1:0] resp_code_reg;
+
+  // Queue B responses, the credits keep the input ready
+  wire b_fifo_ready;
+  wire [$clog2(B_DEPTH+1)-1:0] b_count;
+  wire [B_ENTRY_W-1:0] b_entry;
+  wire b_hs = s_db_bvalid && s_db_bready;
+
+  // Read responder state
+  reg ar_ready_reg;
+  reg r_valid_reg;
+  reg r_last_reg;
+  reg [DB_ID_W-1:0] r_id_reg;
+  reg [CW_AXI_LEN_W-1:0] r_left_reg;
+  wire ar_hs = s_db_arvalid && s_db_arready;
+  wire r_hs = s_db_rvalid && s_db_rready;
+
+  // The window base, upper data lanes and AR attributes are not decoded, and
+  // the FIFO counts are not needed. The bound checker watches b_fifo_ready.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_ok = &{1'b0, s_db_awaddr[47:CW_DB_WINDOW_W], s_db_wdata[255:DATA_W],
+                     s_db_araddr, s_db_arsize, s_db_arburst, b_fifo_ready, aw_count, b_count};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign s_db_awready = live_reg && cmdq_space && aw_fifo_ready;
+  assign s_db_wready = head_valid && (credit_reg != {CREDIT_W{1'b0}});
+  assign cmdq_reserve = aw_hs;
+  assign cmdq_release = refuse_reg;
+  assign reject = refuse_reg;
+  assign m_cmd_valid = cmd_valid_reg;
+  assign m_cmd_data = cmd_data_reg;
+  assign s_db_bid = b_entry[B_ENTRY_W-1:2];
+  assign s_db_bresp = b_entry[1:0];
+  assign s_db_arready = ar_ready_reg;
+  assign s_db_rvalid = r_valid_reg;
+  assign s_db_rid = r_id_reg;
+  assign s_db_rlast = r_last_reg;
+  assign s_db_rdata = {CW_BEAT_W{1'b0}};
+  assign s_db_rresp = CW_AXI_RESP_SLVERR;
+
+  // Accepted addresses
+  cw_fifo #(
+      .WIDTH(AW_ENTRY_W),
+      .DEPTH(AW_DEPTH)
+  ) u_aw_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(aw_hs),
+      .s_ready(aw_fifo_ready),
+      .s_data (aw_entry),
+      .m_valid(head_valid),
+      .m_ready(burst_done),
+      .m_data (head_entry),
+      .count  (aw_count)
+  );
+
+  // Write responses in AW order
+  cw_fifo #(
+      .WIDTH(B_ENTRY_W),
+      .DEPTH(B_DEPTH)
+  ) u_b_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(resp_valid_reg),
+      .s_ready(b_fifo_ready),
+      .s_data ({resp_id_reg, resp_code_reg}),
+      .m_valid(s_db_bvalid),
+      .m_ready(s_db_bready),
+      .m_data (b_entry),
+      .count  (b_count)
+  );
+
+  // Claim a B entry per burst and return it with the B handshake
+  always @* begin
+    credit_next = credit_reg;
+    if (burst_done && !b_hs) begin
+      credit_next = credit_reg - 1'b1;
+    end else if (b_hs && !burst_done) begin
+      credit_next = credit_reg + 1'b1;
+    end
+  end
+
+  // Advance the write pipeline
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      live_reg        <= 1'b0;
+      beat_reg        <= {CW_AXI_LEN_W{1'b0}};
+      credit_reg      <= B_DEPTH[CREDIT_W-1:0];
+      check_valid_reg <= 1'b0;
+      cmd_valid_reg   <= 1'b0;
+      refuse_reg      <= 1'b0;
+      resp_valid_reg  <= 1'b0;
+    end else begin
+      live_reg        <= 1'b1;
+      credit_reg      <= credit_next;
+      check_valid_reg <= burst_done;
+      cmd_valid_reg   <= check_valid_reg && check_accept;
+      refuse_reg      <= check_valid_reg && !check_accept;
+      resp_valid_reg  <= check_valid_reg;
+      if (w_hs) begin
+        beat_reg <= w_last ? {CW_AXI_LEN_W{1'b0}} : beat_reg + 1'b1;
+      end
+    end
+  end
+
+  // Capture the last beat of a burst
+  always @(posedge clk) begin
+    if (burst_done) begin
+      check_id_reg     <= head_id;
+      check_ok_reg     <= head_ok && w_beat_ok;
+      check_fields_reg <= head_fields;
+      check_data_reg   <= s_db_wdata[DATA_W-1:0];
+    end
+  end
+
+  // Build the queue entry and the response
+  always @(posedge clk) begin
+    if (check_valid_reg) begin
+      cmd_data_reg  <= {check_fields_reg, check_data_reg};
+      resp_id_reg   <= check_id_reg;
+      resp_code_reg <= check_accept ? CW_AXI_RESP_OKAY : CW_AXI_RESP_SLVERR;
+    end
+  end
+
+  // Answer every read beat with SLVERR, one read at a time
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ar_ready_reg <= 1'b0;
+      r_valid_reg  <= 1'b0;
+      r_last_reg   <= 1'b0;
+      r_left_reg   <= {CW_AXI_LEN_W{1'b0}};
+    end else if (ar_hs) begin
+      ar_ready_reg <= 1'b0;
+      r_valid_reg  <= 1'b1;
+      r_last_reg   <= (s_db_arlen == {CW_AXI_LEN_W{1'b0}});
+      r_left_reg   <= s_db_arlen;
+    end else if (r_hs) begin
+      ar_ready_reg <= r_last_reg;
+      r_valid_reg  <= !r_last_reg;
+      r_last_reg   <= (r_left_reg == {{(CW_AXI_LEN_W - 1) {1'b0}}, 1'b1});
+      r_left_reg   <= r_left_reg - 1'b1;
+    end else if (!r_valid_reg) begin
+      ar_ready_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ar_hs) begin
+      r_id_reg <= s_db_arid;
+    end
+  end
+
 endmodule

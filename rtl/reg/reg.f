@@ -1,1 +1,4 @@
+rtl/reg/cw_reg_axil.v
+rtl/reg/cw_reg_ctx.v
+rtl/reg/cw_reg_err.v
 rtl/reg/cw_reg.v

@@ -1,0 +1,113 @@
+// Command queue checker
+
+module cw_cmdq_chk #(
+    parameter integer DEPTH = 512,
+    parameter integer CQ_W  = 165,
+    parameter integer CNT_W = 10,
+    parameter integer SLOTS = 3
+) (
+    input wire             clk,
+    input wire             rst_n,
+    input wire             s_reserve,
+    input wire             s_release,
+    input wire             s_space,
+    input wire             s_cmd_valid,
+    input wire [ CQ_W-1:0] s_cmd_data,
+    input wire             m_cmd_valid,
+    input wire             m_cmd_ready,
+    input wire [ CQ_W-1:0] m_cmd_data,
+    input wire [CNT_W-1:0] used_reg,
+    input wire [CNT_W-1:0] ram_count_reg,
+    input wire             ram_read,
+    input wire             arrive,
+    input wire [SLOTS-1:0] slot_valid_reg,
+    input wire [SLOTS-1:0] shifted_valid
+);
+
+  // Model reserved slots and stored entries
+  // The model updates in program order within an edge, so blocking
+  // assignments are intended here.
+  /* verilator lint_off BLKSEQ */
+  int unsigned reserved;
+  logic [CQ_W-1:0] stored[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reserved = 0;
+      stored.delete();
+    end else begin
+      if ($past(rst_n)) begin
+        assert (32'(used_reg) == reserved + stored.size())
+        else $error("cw_cmdq_chk: occupancy %0d, model %0d", used_reg, reserved + stored.size());
+      end
+
+      if (s_cmd_valid) begin
+        assert (reserved > 0)
+        else $error("cw_cmdq_chk: push without a reserved slot");
+        stored.push_back(s_cmd_data);
+      end
+      if (m_cmd_valid && m_cmd_ready) begin
+        assert (stored.size() > 0)
+        else $error("cw_cmdq_chk: pop from an empty queue");
+        if (stored.size() > 0) begin
+          assert (m_cmd_data == stored[0])
+          else $error("cw_cmdq_chk: popped entry differs from the oldest push");
+          void'(stored.pop_front());
+        end
+      end
+      if (s_release) begin
+        assert (reserved > (s_cmd_valid ? 1 : 0))
+        else $error("cw_cmdq_chk: release without a reserved slot");
+      end
+      reserved = reserved + (s_reserve ? 1 : 0) - (s_release ? 1 : 0) - (s_cmd_valid ? 1 : 0);
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
+  // Bound the occupancy and keep the slots packed
+  a_used_max :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(used_reg) <= DEPTH);
+  a_ram_max :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(ram_count_reg) <= DEPTH);
+  a_reserve_space :
+  assert property (@(posedge clk) disable iff (!rst_n) s_reserve |-> s_space);
+  a_read_nonempty :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_read |-> ram_count_reg != 0);
+  a_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n) arrive |-> !(&shifted_valid));
+  a_slot_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (slot_valid_reg & (slot_valid_reg + 1'b1)) == '0);
+  a_out_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_cmd_valid && !m_cmd_ready |=> m_cmd_valid && $stable(
+      m_cmd_data
+  ));
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !s_space && !m_cmd_valid);
+
+endmodule
+
+bind cw_cmdq cw_cmdq_chk #(
+    .DEPTH(DEPTH),
+    .CQ_W (CW_CQ_W),
+    .CNT_W(CNT_W),
+    .SLOTS(SLOTS)
+) u_cw_cmdq_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_reserve     (s_reserve),
+    .s_release     (s_release),
+    .s_space       (s_space),
+    .s_cmd_valid   (s_cmd_valid),
+    .s_cmd_data    (s_cmd_data),
+    .m_cmd_valid   (m_cmd_valid),
+    .m_cmd_ready   (m_cmd_ready),
+    .m_cmd_data    (m_cmd_data),
+    .used_reg      (used_reg),
+    .ram_count_reg (ram_count_reg),
+    .ram_read      (ram_read),
+    .arrive        (arrive),
+    .slot_valid_reg(slot_valid_reg),
+    .shifted_valid (shifted_valid)
+);

@@ -1,0 +1,218 @@
+// Doorbell decoder checker
+
+module cw_db_chk #(
+    parameter integer DB_ID_W = 8
+) (
+    input wire               clk,
+    input wire               rst_n,
+    input wire [DB_ID_W-1:0] s_db_awid,
+    input wire [       47:0] s_db_awaddr,
+    input wire [        7:0] s_db_awlen,
+    input wire [        2:0] s_db_awsize,
+    input wire [        1:0] s_db_awburst,
+    input wire               s_db_awvalid,
+    input wire               s_db_awready,
+    input wire [      255:0] s_db_wdata,
+    input wire [       31:0] s_db_wstrb,
+    input wire               s_db_wlast,
+    input wire               s_db_wvalid,
+    input wire               s_db_wready,
+    input wire [DB_ID_W-1:0] s_db_bid,
+    input wire [        1:0] s_db_bresp,
+    input wire               s_db_bvalid,
+    input wire               s_db_bready,
+    input wire [DB_ID_W-1:0] s_db_arid,
+    input wire [        7:0] s_db_arlen,
+    input wire               s_db_arvalid,
+    input wire               s_db_arready,
+    input wire [DB_ID_W-1:0] s_db_rid,
+    input wire [        1:0] s_db_rresp,
+    input wire               s_db_rlast,
+    input wire               s_db_rvalid,
+    input wire               s_db_rready,
+    input wire               cmdq_space,
+    input wire               cmdq_reserve,
+    input wire               cmdq_release,
+    input wire               m_cmd_valid,
+    input wire               reject,
+    input wire               resp_valid_reg,
+    input wire               b_fifo_ready
+);
+
+  wire aw_hs = s_db_awvalid && s_db_awready;
+  wire w_hs = s_db_wvalid && s_db_wready;
+  wire b_hs = s_db_bvalid && s_db_bready;
+  wire ar_hs = s_db_arvalid && s_db_arready;
+  wire r_hs = s_db_rvalid && s_db_rready;
+
+  // Track bursts from AW to B
+  // The model updates in program order within an edge, so blocking
+  // assignments are intended here.
+  /* verilator lint_off BLKSEQ */
+  logic [DB_ID_W-1:0] b_order[$];
+  logic [7:0] w_len[$];
+  int unsigned w_beat;
+  int unsigned reserved;
+  int unsigned r_left;
+  logic r_busy;
+  logic [DB_ID_W-1:0] r_id;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      b_order.delete();
+      w_len.delete();
+      w_beat   = 0;
+      reserved = 0;
+      r_busy   = 1'b0;
+      r_left   = 0;
+    end else begin
+      if (s_db_wready) begin
+        assert (w_len.size() > 0)
+        else $error("cw_db_chk: WREADY without an accepted AW");
+      end
+      if (w_hs && (w_len.size() > 0)) begin
+        if (w_beat == 32'(w_len[0])) begin
+          void'(w_len.pop_front());
+          w_beat = 0;
+        end else begin
+          w_beat = w_beat + 1;
+        end
+      end
+      if (b_hs) begin
+        assert (b_order.size() > 0)
+        else $error("cw_db_chk: B without an AW");
+        if (b_order.size() > 0) begin
+          assert (s_db_bid == b_order[0])
+          else $error("cw_db_chk: B ID %0h out of AW order, expected %0h", s_db_bid, b_order[0]);
+          void'(b_order.pop_front());
+        end
+      end
+      if (aw_hs) begin
+        b_order.push_back(s_db_awid);
+        w_len.push_back(s_db_awlen);
+      end
+
+      if (m_cmd_valid || cmdq_release) begin
+        assert (reserved > 0)
+        else $error("cw_db_chk: push or release without a reservation");
+      end
+      reserved = reserved + (cmdq_reserve ? 1 : 0) - (m_cmd_valid ? 1 : 0) - (cmdq_release ? 1 : 0);
+
+      if (r_hs) begin
+        assert (r_busy)
+        else $error("cw_db_chk: R beat without an AR");
+        assert (s_db_rid == r_id)
+        else $error("cw_db_chk: RID %0h, AR had %0h", s_db_rid, r_id);
+        assert (s_db_rlast == (r_left == 0))
+        else $error("cw_db_chk: RLAST wrong, %0d beats left", r_left);
+        if (r_left == 0) begin
+          r_busy = 1'b0;
+        end else begin
+          r_left = r_left - 1;
+        end
+      end
+      if (ar_hs) begin
+        r_busy = 1'b1;
+        r_left = 32'(s_db_arlen);
+        r_id   = s_db_arid;
+      end
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
+  // Environment handshakes
+  a_aw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_db_awvalid && !s_db_awready |=> s_db_awvalid &&
+      $stable(
+      {s_db_awid, s_db_awaddr, s_db_awlen, s_db_awsize, s_db_awburst}
+  ));
+  a_w_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_db_wvalid && !s_db_wready |=> s_db_wvalid &&
+      $stable(
+      {s_db_wdata, s_db_wstrb, s_db_wlast}
+  ));
+  a_ar_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_db_arvalid && !s_db_arready |=> s_db_arvalid && $stable(
+      {s_db_arid, s_db_arlen}
+  ));
+
+  // Decoder handshakes
+  a_b_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_db_bvalid && !s_db_bready |=> s_db_bvalid && $stable(
+      {s_db_bid, s_db_bresp}
+  ));
+  a_r_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_db_rvalid && !s_db_rready |=> s_db_rvalid &&
+      $stable(
+      {s_db_rid, s_db_rresp, s_db_rlast}
+  ));
+  a_b_resp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_db_bvalid |-> (s_db_bresp == 2'b00) || (s_db_bresp == 2'b10));
+  a_r_resp :
+  assert property (@(posedge clk) disable iff (!rst_n) s_db_rvalid |-> s_db_rresp == 2'b10);
+
+  // Queue slots
+  a_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n) cmdq_reserve == aw_hs);
+  a_aw_space :
+  assert property (@(posedge clk) disable iff (!rst_n) s_db_awready |-> cmdq_space);
+  a_one_result :
+  assert property (@(posedge clk) disable iff (!rst_n) !(m_cmd_valid && cmdq_release));
+  a_reject :
+  assert property (@(posedge clk) disable iff (!rst_n) reject == cmdq_release);
+  a_b_room :
+  assert property (@(posedge clk) disable iff (!rst_n) resp_valid_reg |-> b_fifo_ready);
+
+  // Nothing accepted in reset
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n && $past(
+      !rst_n
+  ) |-> !s_db_awready && !s_db_wready && !s_db_arready && !s_db_bvalid && !s_db_rvalid &&
+      !m_cmd_valid && !cmdq_release);
+
+endmodule
+
+bind cw_db cw_db_chk #(
+    .DB_ID_W(DB_ID_W)
+) u_cw_db_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_db_awid     (s_db_awid),
+    .s_db_awaddr   (s_db_awaddr),
+    .s_db_awlen    (s_db_awlen),
+    .s_db_awsize   (s_db_awsize),
+    .s_db_awburst  (s_db_awburst),
+    .s_db_awvalid  (s_db_awvalid),
+    .s_db_awready  (s_db_awready),
+    .s_db_wdata    (s_db_wdata),
+    .s_db_wstrb    (s_db_wstrb),
+    .s_db_wlast    (s_db_wlast),
+    .s_db_wvalid   (s_db_wvalid),
+    .s_db_wready   (s_db_wready),
+    .s_db_bid      (s_db_bid),
+    .s_db_bresp    (s_db_bresp),
+    .s_db_bvalid   (s_db_bvalid),
+    .s_db_bready   (s_db_bready),
+    .s_db_arid     (s_db_arid),
+    .s_db_arlen    (s_db_arlen),
+    .s_db_arvalid  (s_db_arvalid),
+    .s_db_arready  (s_db_arready),
+    .s_db_rid      (s_db_rid),
+    .s_db_rresp    (s_db_rresp),
+    .s_db_rlast    (s_db_rlast),
+    .s_db_rvalid   (s_db_rvalid),
+    .s_db_rready   (s_db_rready),
+    .cmdq_space    (cmdq_space),
+    .cmdq_reserve  (cmdq_reserve),
+    .cmdq_release  (cmdq_release),
+    .m_cmd_valid   (m_cmd_valid),
+    .reject        (reject),
+    .resp_valid_reg(resp_valid_reg),
+    .b_fifo_ready  (b_fifo_ready)
+);
