@@ -824,8 +824,18 @@ dropped and ``CNT_LATE_DROP`` incremented. Every error found at the origin incre
 Registers
 ---------
 
-All registers are 32 bits. Reset clears every register to zero. Counters saturate at
-0xffffffff, and any write clears a counter.
+All registers are 32 bits at word addresses. Address bits [1:0] are ignored, and write strobes
+select the bytes written. Reset clears every register to zero. A read answers two cycles after the
+AR handshake, and B comes two cycles after both AW and W are held.
+
+* Counters saturate at 0xffffffff. A write with any strobe set clears a counter. An event in the
+  same cycle as the clear leaves the counter at 1.
+* A write to a read-only register is answered OKAY and changes nothing.
+* An address that is not mapped, or not backed in the current release, reads zero with SLVERR and
+  ignores writes with SLVERR.
+* A write of ``ERR_INFO`` with bit 31 set clears the capture and its fields. An error in the same
+  cycle is captured. When an origin error and a NACK arrive in the same cycle, the origin error is
+  captured.
 
 Global registers
 ~~~~~~~~~~~~~~~~
