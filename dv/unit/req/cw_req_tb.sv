@@ -1,0 +1,900 @@
+// Requester unit testbench
+
+module cw_req_tb;
+  import cw_req_tb_pkg::*;
+
+  `include "cw_rma_defs.vh"
+
+  typedef enum int {
+    EXPECT_PACKET,
+    EXPECT_ERROR,
+    EXPECT_EITHER
+  } expect_t;
+
+  typedef enum int {
+    OPEN,
+    SENDING,
+    SENT,
+    REPORTED,
+    MUST_REPORT,
+    LOST
+  } status_t;
+
+  typedef struct {
+    bit           immediate;
+    logic [164:0] entry;
+    logic [47:0]  source;
+    logic [47:0]  destination;
+    int           length;
+    expect_t      expected;
+    logic [3:0]   error_code;
+    int           beats;
+    logic [31:0]  bad_chunks;
+    status_t      status;
+  } command_t;
+
+  localparam longint WatchdogCycles = 20000;
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic driver_rst_n = 1'b0;
+  longint cycle = 0;
+
+  always #1.302 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Configuration
+  logic [11:0] node_id;
+  logic [255:0] ctx_priv;
+  logic [2047:0] ctx_incarnation;
+
+  // Design under test
+  wire s_cmd_valid;
+  wire s_cmd_ready;
+  wire [164:0] s_cmd_data;
+  wire m_rd_valid;
+  wire m_rd_ready;
+  wire [47:0] m_rd_addr;
+  wire [7:0] m_rd_len;
+  wire [7:0] m_rd_tag;
+  wire s_rd_valid;
+  wire [255:0] s_rd_data;
+  wire [1:0] s_rd_resp;
+  wire s_rd_last;
+  wire [7:0] s_rd_tag;
+  wire m_pkt_valid;
+  wire m_pkt_ready;
+  wire [255:0] m_pkt_data;
+  wire m_pkt_head;
+  wire m_pkt_tail;
+  wire m_pkt_abort;
+  wire err_valid;
+  wire [3:0] err_code;
+  wire [7:0] err_ctx;
+  wire [11:0] err_node;
+  wire [2:0] err_cmd;
+  wire [47:0] err_addr;
+
+  cw_req dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .node_id        (node_id),
+      .ctx_priv       (ctx_priv),
+      .ctx_incarnation(ctx_incarnation),
+      .s_cmd_valid    (s_cmd_valid),
+      .s_cmd_ready    (s_cmd_ready),
+      .s_cmd_data     (s_cmd_data),
+      .m_rd_valid     (m_rd_valid),
+      .m_rd_ready     (m_rd_ready),
+      .m_rd_addr      (m_rd_addr),
+      .m_rd_len       (m_rd_len),
+      .m_rd_tag       (m_rd_tag),
+      .s_rd_valid     (s_rd_valid),
+      .s_rd_data      (s_rd_data),
+      .s_rd_resp      (s_rd_resp),
+      .s_rd_last      (s_rd_last),
+      .s_rd_tag       (s_rd_tag),
+      .m_pkt_valid    (m_pkt_valid),
+      .m_pkt_ready    (m_pkt_ready),
+      .m_pkt_data     (m_pkt_data),
+      .m_pkt_head     (m_pkt_head),
+      .m_pkt_tail     (m_pkt_tail),
+      .m_pkt_abort    (m_pkt_abort),
+      .err_valid      (err_valid),
+      .err_code       (err_code),
+      .err_ctx        (err_ctx),
+      .err_node       (err_node),
+      .err_cmd        (err_cmd),
+      .err_addr       (err_addr)
+  );
+
+  cw_req_cmd_driver command_driver (
+      .clk      (clk),
+      .rst_n    (driver_rst_n),
+      .dut_rst_n(rst_n),
+      .cmd_valid(s_cmd_valid),
+      .cmd_ready(s_cmd_ready),
+      .cmd_data (s_cmd_data)
+  );
+
+  cw_req_rd_model read_model (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rd_valid  (m_rd_valid),
+      .rd_ready  (m_rd_ready),
+      .rd_addr   (m_rd_addr),
+      .rd_len    (m_rd_len),
+      .rd_tag    (m_rd_tag),
+      .beat_valid(s_rd_valid),
+      .beat_data (s_rd_data),
+      .beat_resp (s_rd_resp),
+      .beat_last (s_rd_last),
+      .beat_tag  (s_rd_tag)
+  );
+
+  cw_req_pkt_sink packet_sink (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .pkt_valid(m_pkt_valid),
+      .pkt_ready(m_pkt_ready),
+      .pkt_data (m_pkt_data),
+      .pkt_head (m_pkt_head),
+      .pkt_tail (m_pkt_tail),
+      .pkt_abort(m_pkt_abort)
+  );
+
+  // Reference model state
+  command_t commands[$];
+  int source_page_owner[longint unsigned];
+  int oldest_open = 0;
+  int lost_limit = 0;
+  longint unsigned page_counter = 0;
+  string test_name = "random_long";
+  int unsigned seed = 1;
+
+  // Scoreboard state
+  int current = -1;
+  int beat_index = 0;
+  logic [255:0] held_beat;
+  bit sent_partial = 0;
+  longint last_progress = 0;
+  longint first_beat_cycle = -1;
+  longint last_beat_cycle = -1;
+  longint payload_bytes = 0;
+  longint packets_done = 0;
+  longint errors_reported = 0;
+  longint aborts_seen = 0;
+  longint extra_read_beats = 0;
+
+  // Return the number of payload beats of a put
+  function automatic int payload_beats(input logic [47:0] destination, input int length);
+    return (int'(destination[4:0]) + length + 31) / 32;
+  endfunction
+
+  // Build the expected outcome of a command
+  function automatic void predict(inout command_t c);
+    c.bad_chunks = '0;
+    c.error_code = CW_ERR_NONE;
+    c.expected = EXPECT_PACKET;
+    c.status = OPEN;
+    if (c.immediate) begin
+      c.beats = 2;
+      if (c.length == 0 || c.length > 8 || int'(c.destination[2:0]) + c.length > 8) begin
+        c.expected   = EXPECT_ERROR;
+        c.error_code = CW_ERR_BAD_LENGTH;
+      end
+      return;
+    end
+    c.beats = 2 + payload_beats(c.destination, c.length);
+    c.beats += c.beats % 2;
+    if (c.length == 0 || c.length > CW_MAX_LEN) begin
+      c.expected   = EXPECT_ERROR;
+      c.error_code = CW_ERR_BAD_LENGTH;
+    end else if (int'(c.source[11:0]) + c.length > 4096
+                 || int'(c.destination[11:0]) + c.length > 4096) begin
+      c.expected   = EXPECT_ERROR;
+      c.error_code = CW_ERR_PAGE_CROSS;
+    end else begin
+      logic [47:0] beat_address;
+      beat_address = {c.source[47:5], 5'd0};
+      while (beat_address < c.source + 48'(c.length)) begin
+        if (bad_beat.exists(longint'(beat_address[47:5])))
+          c.bad_chunks[5'(beat_address[47:8]-c.source[47:8])] = 1'b1;
+        beat_address += 48'd32;
+      end
+      if (c.bad_chunks[0]) begin
+        c.expected   = EXPECT_ERROR;
+        c.error_code = CW_ERR_READ;
+      end else if (c.bad_chunks != 0) begin
+        c.expected = EXPECT_EITHER;
+      end
+    end
+  endfunction
+
+  // Fill the routing fields of a command queue entry
+  function automatic logic [164:0] random_entry(input bit immediate);
+    logic [164:0] entry;
+    logic [7:0] source_ctx;
+    entry = 165'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+    source_ctx = 8'($urandom);
+    entry[CW_CQ_CMD_LSB+:3] = immediate ? CW_CMD_IMM_PUT : CW_CMD_PUT;
+    entry[CW_CQ_SRC_CTX_LSB+:8] = source_ctx;
+    entry[CW_CQ_BYPASS_BIT] = 1'b1;
+    entry[CW_CQ_MGMT_BIT] = immediate && ctx_priv[source_ctx] && chance(20);
+    return entry;
+  endfunction
+
+  // Queue one put
+  task automatic put(input logic [47:0] source, input logic [47:0] destination, input int length);
+    command_t c;
+    c.immediate = 0;
+    c.entry = random_entry(0);
+    c.entry[CW_CD_SRC_ADDR_LSB+:48] = source;
+    c.entry[CW_CD_DST_ADDR_LSB+:48] = destination;
+    c.entry[CW_CD_LEN_LSB+:13] = 13'(length);
+    c.source = source;
+    c.destination = destination;
+    c.length = length;
+    predict(c);
+    source_page_owner[longint'(source[47:12])] = commands.size();
+    commands.push_back(c);
+    command_driver.push(c.entry);
+  endtask
+
+  // Queue one immediate put
+  task automatic immediate(input logic [47:0] destination, input int length);
+    command_t c;
+    c.immediate = 1;
+    c.entry = random_entry(1);
+    c.entry[CW_CD_IMM_ADDR_LSB+:48] = destination;
+    c.entry[CW_CD_IMM_LEN_LSB+:4] = 4'(length);
+    c.source = '0;
+    c.destination = destination;
+    c.length = length;
+    predict(c);
+    commands.push_back(c);
+    command_driver.push(c.entry);
+  endtask
+
+  // Return a fresh source page with a chosen page offset
+  function automatic logic [47:0] source_address(input int offset);
+    logic [35:0] page;
+    page = {12'($urandom), 24'(page_counter)};
+    page_counter += 2;
+    return {page, 12'(offset)};
+  endfunction
+
+  function automatic logic [47:0] destination_address(input int offset);
+    return {36'({$urandom, $urandom}), 12'(offset)};
+  endfunction
+
+  // Return a page offset with a given 32-byte alignment that keeps a length inside the page
+  function automatic int aligned_offset(input int alignment, input int length);
+    int slots;
+    if (alignment + length > 4096) return alignment;
+    slots = (4096 - alignment - length) / 32;
+    return alignment + 32 * int'($urandom % (slots + 1));
+  endfunction
+
+  function automatic int random_length();
+    case ($urandom % 8)
+      0: return random_range(1, 32);
+      1: return random_range(1, 300);
+      2: return random_range(200, 1100);
+      3: return random_range(1, 4096);
+      4: return 4096;
+      5: return random_range(3000, 4096);
+      default: return random_range(1, 600);
+    endcase
+  endfunction
+
+  // Queue a random put or immediate put, with the given error rates
+  task automatic random_command(input int immediate_percent, input int origin_error_percent,
+                                input int read_error_percent);
+    if (chance(immediate_percent)) begin
+      int length;
+      logic [47:0] destination;
+      destination = destination_address(random_range(0, 4095));
+      length = random_range(1, 8 - int'(destination[2:0]));
+      if (chance(origin_error_percent))
+        length = chance(30) ? 0 : random_range(9 - int'(destination[2:0]), 15);
+      immediate(destination, length);
+    end else begin
+      int length;
+      logic [47:0] source;
+      logic [47:0] destination;
+      length = random_length();
+      source = source_address(random_range(0, 4096 - length));
+      destination = destination_address(random_range(0, 4096 - length));
+      if (chance(origin_error_percent)) begin
+        case ($urandom % 4)
+          0: length = 0;
+          1: length = random_range(4097, 8191);
+          2: source[11:0] = 12'(random_range(4097 - length, 4095));
+          default: destination[11:0] = 12'(random_range(4097 - length, 4095));
+        endcase
+        if (length == 4096 && source[11:0] == 0 && destination[11:0] == 0) length = 4097;
+      end else if (chance(read_error_percent)) begin
+        mark_bad(source + 48'(random_range(0, length - 1)));
+      end
+      put(source, destination, length);
+    end
+  endtask
+
+  // Mark the source beat holding an address as failing
+  function automatic void mark_bad(input logic [47:0] address);
+    bad_beat[longint'(address[47:5])] = 1;
+  endfunction
+
+  function automatic bit all_resolved();
+    while (oldest_open < commands.size()
+           && commands[oldest_open].status inside {SENT, REPORTED, LOST})
+      oldest_open++;
+    return oldest_open == commands.size();
+  endfunction
+
+  // Compare one header field
+  function automatic void check_field(input string name, input logic [63:0] seen,
+                                      input logic [63:0] expected, input int index);
+    if (seen !== expected)
+      report_error($sformatf("command %0d header %s 0x%0h, expected 0x%0h", index, name, seen,
+                             expected));
+  endfunction
+
+  // Compare the header beat against a command
+  function automatic void check_header(input logic [255:0] beat, input int index);
+    command_t c;
+    logic [7:0] source_ctx;
+    c = commands[index];
+    source_ctx = c.entry[CW_CQ_SRC_CTX_LSB+:8];
+    check_field("TYPE", 64'(beat[CW_HDR_TYPE_LSB+:4]),
+                c.immediate ? 64'(CW_PKT_IMM_PUT) : 64'(CW_PKT_PUT), index);
+    check_field("DST_NODE", 64'(beat[CW_HDR_DST_NODE_LSB+:12]),
+                64'(c.entry[CW_CQ_DST_NODE_LSB+:12]), index);
+    check_field("SRC_NODE", 64'(beat[CW_HDR_SRC_NODE_LSB+:12]), 64'(node_id), index);
+    check_field("DST_CTX", 64'(beat[CW_HDR_DST_CTX_LSB+:8]),
+                64'(c.entry[CW_CQ_DST_CTX_LSB+:8]), index);
+    check_field("SRC_CTX", 64'(beat[CW_HDR_SRC_CTX_LSB+:8]), 64'(source_ctx), index);
+    check_field("INC", 64'(beat[CW_HDR_INC_LSB+:8]), 64'(ctx_incarnation[source_ctx*8+:8]),
+                index);
+    check_field("MGMT", 64'(beat[CW_HDR_MGMT_BIT]), 64'(c.entry[CW_CQ_MGMT_BIT]), index);
+    check_field("PRIV", 64'(beat[CW_HDR_PRIV_BIT]), 64'(ctx_priv[source_ctx]), index);
+    check_field("IRQ", 64'(beat[CW_HDR_IRQ_BIT]), 64'(c.entry[CW_CQ_IRQ_BIT]), index);
+    check_field("BYPASS", 64'(beat[CW_HDR_BYPASS_BIT]), 64'(c.entry[CW_CQ_BYPASS_BIT]), index);
+    check_field("NTF_EN", 64'(beat[CW_HDR_NTF_EN_LSB+:3]), 64'(c.entry[CW_CQ_NTF_EN_LSB+:3]),
+                index);
+    check_field("CMD", 64'(beat[CW_HDR_CMD_LSB+:3]), 64'(c.entry[CW_CQ_CMD_LSB+:3]), index);
+    check_field("LEN", 64'(beat[CW_HDR_LEN_LSB+:13]), 64'(c.length), index);
+    check_field("DST_ADDR", 64'(beat[CW_HDR_DST_ADDR_LSB+:48]), 64'(c.destination), index);
+    if (!c.immediate)
+      check_field("SRC_ADDR", 64'(beat[CW_HDR_SRC_ADDR_LSB+:48]), 64'(c.source), index);
+    check_field("TAG", 64'(beat[CW_HDR_TAG_LSB+:8]), 64'(0), index);
+    check_field("GEN", 64'(beat[CW_HDR_GEN_LSB+:8]), 64'(0), index);
+    check_field("OFS", 64'(beat[CW_HDR_OFS_LSB+:12]), 64'(0), index);
+    check_field("ERR", 64'(beat[CW_HDR_ERR_LSB+:4]), 64'(0), index);
+  endfunction
+
+  // Return whether a header beat belongs to a command
+  function automatic bit header_matches(input logic [255:0] beat, input int index);
+    command_t c;
+    c = commands[index];
+    if (c.immediate)
+      return beat[CW_HDR_TYPE_LSB+:4] == CW_PKT_IMM_PUT
+          && beat[CW_HDR_DST_ADDR_LSB+:48] == c.destination;
+    return beat[CW_HDR_TYPE_LSB+:4] == CW_PKT_PUT && beat[CW_HDR_SRC_ADDR_LSB+:48] == c.source;
+  endfunction
+
+  // Find the command that a new packet must belong to
+  function automatic int packet_owner(input logic [255:0] beat);
+    void'(all_resolved());
+    for (int i = oldest_open; i < commands.size(); i++) begin
+      if (commands[i].status != OPEN || commands[i].expected == EXPECT_ERROR) continue;
+      if (header_matches(beat, i)) return i;
+
+      // A put whose later burst failed may have been reported instead of sent
+      if (commands[i].expected == EXPECT_EITHER) begin
+        commands[i].status = MUST_REPORT;
+        continue;
+      end
+
+      // Name a failing or later command that the packet belongs to
+      for (int j = oldest_open; j < commands.size() && j < i + 256; j++)
+        if (j != i && commands[j].status == OPEN && header_matches(beat, j)) begin
+          if (commands[j].expected == EXPECT_ERROR)
+            report_error($sformatf("command %0d sent a packet, expected origin error code %0d",
+                                   j, commands[j].error_code));
+          else
+            report_error($sformatf("command %0d sent a packet ahead of command %0d", j, i));
+          return j;
+        end
+      return i;
+    end
+    return -1;
+  endfunction
+
+  // Compare one payload beat, or report poison sent as data
+  function automatic void check_payload(input logic [255:0] beat, input int index, input int k);
+    command_t c;
+    logic [47:0] base;
+    int mismatches;
+    c = commands[index];
+    base = {c.destination[47:5], 5'd0} + 48'(32 * k);
+    mismatches = 0;
+    for (int j = 0; j < 32; j++) begin
+      logic [47:0] address;
+      logic [47:0] source;
+      address = base + 48'(j);
+      if (address < c.destination || address >= c.destination + 48'(c.length)) continue;
+      source = c.source + (address - c.destination);
+      if (c.bad_chunks[5'(source[47:8]-c.source[47:8])]) begin
+        report_error($sformatf(
+                     "command %0d payload beat %0d carries failed read data without abort",
+                     index, k));
+        return;
+      end
+      if (beat[8*j+:8] !== memory_byte(source)) mismatches++;
+    end
+    if (mismatches > 0)
+      report_error($sformatf(
+                   "command %0d payload beat %0d: %0d bytes differ (src 0x%012h dst 0x%012h len %0d)",
+                   index, k, mismatches, c.source, c.destination, c.length));
+  endfunction
+
+  // Compare a whole flit once its second beat shows whether it aborts
+  function automatic void check_flit(input logic [255:0] first, input logic [255:0] second,
+                                     input int flit, input bit abort);
+    command_t c;
+    c = commands[current];
+    if (abort) return;
+    if (flit == 0) begin
+      if (second[127:0] !== c.entry[127:0])
+        report_error($sformatf("command %0d command data beat 0x%032h, expected 0x%032h",
+                               current, second[127:0], c.entry[127:0]));
+      return;
+    end
+    if (2 * flit - 2 < c.beats - 2) check_payload(first, current, 2 * flit - 2);
+    if (2 * flit - 1 < payload_beats(c.destination, c.length))
+      check_payload(second, current, 2 * flit - 1);
+  endfunction
+
+  // Packet monitor
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (current >= 0 && commands[current].status == SENDING) commands[current].status = LOST;
+      current = -1;
+      for (int i = oldest_open; i < lost_limit && i < commands.size(); i++)
+        if (commands[i].status inside {OPEN, SENDING, MUST_REPORT}) commands[i].status = LOST;
+    end else if (m_pkt_valid && m_pkt_ready) begin
+      last_progress = cycle;
+      if (first_beat_cycle < 0) first_beat_cycle = cycle;
+      last_beat_cycle = cycle;
+      if (m_pkt_head) begin
+        current = packet_owner(m_pkt_data);
+        beat_index = 0;
+        if (current < 0) report_error("packet with no command left to send");
+        else begin
+          check_header(m_pkt_data, current);
+          commands[current].status = SENDING;
+        end
+      end
+      if (current >= 0) begin
+        if (beat_index[0] == 1'b0) held_beat = m_pkt_data;
+        else check_flit(held_beat, m_pkt_data, beat_index / 2, m_pkt_abort);
+        beat_index++;
+        if (beat_index > commands[current].beats)
+          report_error($sformatf("command %0d packet longer than %0d beats", current,
+                                 commands[current].beats));
+        if (m_pkt_tail) begin
+          command_t c;
+          c = commands[current];
+          if (m_pkt_abort) begin
+            aborts_seen++;
+            if (c.expected != EXPECT_EITHER)
+              report_error($sformatf("command %0d packet aborted without a failed read", current));
+          end else begin
+            if (c.expected != EXPECT_PACKET)
+              report_error($sformatf("command %0d packet completed although a read failed",
+                                     current));
+            if (beat_index != c.beats)
+              report_error($sformatf("command %0d packet of %0d beats, expected %0d", current,
+                                     beat_index, c.beats));
+            if (!c.immediate) payload_bytes += longint'(c.length);
+          end
+          commands[current].status = SENT;
+          packets_done++;
+          current = -1;
+        end
+      end
+    end
+  end
+
+  // Return whether an origin error matches a command
+  function automatic bit error_matches(input int index);
+    command_t c;
+    logic [3:0] code;
+    c = commands[index];
+    code = (c.expected == EXPECT_EITHER) ? CW_ERR_READ : c.error_code;
+    return err_code == code && err_ctx == c.entry[CW_CQ_SRC_CTX_LSB+:8]
+        && err_node == c.entry[CW_CQ_DST_NODE_LSB+:12] && err_cmd == c.entry[CW_CQ_CMD_LSB+:3]
+        && (err_addr == c.destination || (!c.immediate && err_addr == c.source));
+  endfunction
+
+  // Origin error monitor
+  always @(posedge clk) begin
+    if (rst_n && err_valid) begin
+      int found;
+      int first_candidate;
+      last_progress = cycle;
+      errors_reported++;
+      found = -1;
+      first_candidate = -1;
+      void'(all_resolved());
+      for (int i = oldest_open; i < commands.size() && found < 0; i++) begin
+        if (!(commands[i].status inside {OPEN, MUST_REPORT})) continue;
+        if (commands[i].expected == EXPECT_PACKET) continue;
+        if (first_candidate < 0) first_candidate = i;
+        if (error_matches(i)) found = i;
+      end
+      if (found >= 0) commands[found].status = REPORTED;
+      else if (first_candidate >= 0)
+        report_error($sformatf(
+                     "origin error code %0d ctx %0d node %0d cmd %0d addr 0x%012h matches no command, oldest candidate %0d expects code %0d addr 0x%012h",
+                     err_code, err_ctx, err_node, err_cmd, err_addr, first_candidate,
+                     (commands[first_candidate].expected == EXPECT_EITHER) ? CW_ERR_READ :
+                     commands[first_candidate].error_code, commands[first_candidate].destination));
+      else
+        report_error($sformatf("origin error code %0d addr 0x%012h with no failing command",
+                               err_code, err_addr));
+    end
+  end
+
+  // Read request monitor
+  always @(posedge clk) begin
+    if (rst_n && m_rd_valid && m_rd_ready) begin
+      longint unsigned page;
+      last_progress = cycle;
+      page = longint'(m_rd_addr[47:12]);
+      if (!source_page_owner.exists(page))
+        report_error($sformatf("read of 0x%012h outside every command's source", m_rd_addr));
+      else begin
+        command_t c;
+        logic [47:0] first;
+        logic [47:0] last;
+        c = commands[source_page_owner[page]];
+        first = {m_rd_addr[47:5], 5'd0};
+        last = first + 48'(32 * int'(m_rd_len));
+        if (c.expected == EXPECT_ERROR && c.error_code != CW_ERR_READ)
+          report_error($sformatf("read of 0x%012h for command %0d that fails its origin checks",
+                                 m_rd_addr, source_page_owner[page]));
+        else if (c.status == LOST)
+          report_error($sformatf("read of 0x%012h for command %0d lost in reset", m_rd_addr,
+                                 source_page_owner[page]));
+        else if (last + 48'd32 <= c.source || first >= c.source + 48'(c.length))
+          report_error($sformatf("read of 0x%012h len %0d misses the source of command %0d",
+                                 m_rd_addr, m_rd_len, source_page_owner[page]));
+        if (first < {c.source[47:5], 5'd0})
+          extra_read_beats += longint'(43'(c.source[47:5] - first[47:5]));
+      end
+    end
+    if (rst_n && s_rd_valid) last_progress = cycle;
+    if (rst_n && s_cmd_valid && s_cmd_ready) last_progress = cycle;
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (rst_n && !all_resolved() && cycle - last_progress > WatchdogCycles) begin
+      report_error($sformatf("watchdog time-out: no transfer for %0d cycles, %0d of %0d commands resolved",
+                             WatchdogCycles, oldest_open, commands.size()));
+      finish_test();
+    end
+  end
+
+  // Set the traffic knobs
+  task automatic configure(input int sink_ready, input int read_ready, input int latency,
+                           input int jitter, input int read_gap, input bit interleave,
+                           input int command_gap);
+    packet_sink.ready_percent = sink_ready;
+    read_model.ready_percent = read_ready;
+    read_model.latency = latency;
+    read_model.jitter = jitter;
+    read_model.gap_percent = read_gap;
+    read_model.interleave = interleave;
+    command_driver.gap_percent = command_gap;
+  endtask
+
+  task automatic configure_random();
+    configure(chance(20) ? 100 : random_range(30, 100), chance(30) ? 100 : random_range(20, 100),
+              random_range(1, 120), chance(50) ? 0 : random_range(1, 150),
+              chance(40) ? 0 : random_range(1, 40), chance(70), chance(30) ? 0 :
+              random_range(1, 80));
+    $display("[%0t] knobs: sink ready %0d%%, read ready %0d%%, latency %0d+%0d, R gaps %0d%%, interleave %0d, command gaps %0d%%",
+             $time, packet_sink.ready_percent, read_model.ready_percent, read_model.latency,
+             read_model.jitter, read_model.gap_percent, read_model.interleave,
+             command_driver.gap_percent);
+  endtask
+
+  task automatic reset_engine(input int cycles);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    driver_rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    driver_rst_n <= 1'b1;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  // Wait for every command to resolve and the read side to drain
+  task automatic wait_done(input string label);
+    longint start;
+    int step;
+    int next_report;
+    start = cycle;
+    step = (commands.size() + 3) / 4;
+    next_report = oldest_open + step;
+    while (!(all_resolved() && current < 0 && read_model.outstanding() == 0
+             && command_driver.idle())) begin
+      @(posedge clk);
+      if (oldest_open >= next_report && oldest_open < commands.size()) begin
+        $display("[%0t] %s: %0d of %0d commands done", $time, label, oldest_open,
+                 commands.size());
+        next_report += step;
+      end
+    end
+    repeat (50) @(posedge clk);
+    $display("[%0t] %s: %0d commands done in %0d cycles", $time, label, commands.size(),
+             cycle - start);
+  endtask
+
+  task automatic finish_test();
+    for (int i = 0; i < commands.size(); i++)
+      if (commands[i].status == MUST_REPORT) begin
+        report_error($sformatf("command %0d sent no packet and reported no read error", i));
+        break;
+      end
+    $display("packets %0d, origin errors %0d, aborted packets %0d, peak reads outstanding %0d, leading read beats outside the source %0d",
+             packets_done, errors_reported, aborts_seen, read_model.peak_outstanding,
+             extra_read_beats);
+    if (error_count == 0) begin
+      $display("PASS %s", test_name);
+      $finish;
+    end else begin
+      $display("FAIL %s: %0d errors", test_name, error_count);
+      $fatal(1, "test failed");
+    end
+  endtask
+
+  // Cases
+  task automatic sweep_alignments(input int first_length, input int last_length);
+    configure(100, 100, 8, 6, 5, 1, 0);
+    for (int length = first_length; length <= last_length; length++) begin
+      for (int a = 0; a < 32; a++)
+        for (int b = 0; b < 32; b++)
+          put(source_address(aligned_offset(a, length)),
+              destination_address(aligned_offset(b, length)), length);
+      if (length % 8 == 0) $display("[%0t] queued lengths up to %0d", $time, length);
+    end
+    wait_done(test_name);
+  endtask
+
+  task automatic case_align_long();
+    configure(80, 90, 20, 40, 10, 1, 10);
+    for (int length = 255; length <= 257; length++) begin
+      for (int a = 0; a < 32; a++)
+        for (int b = 0; b < 32; b++)
+          put(source_address(aligned_offset(a, length)),
+              destination_address(aligned_offset(b, length)), length);
+      wait_done($sformatf("length %0d", length));
+    end
+  endtask
+
+  // Lengths 4095 and 4096 cross the page unless the offsets are 0 or 1
+  task automatic case_page_max();
+    configure(90, 90, 30, 20, 5, 1, 0);
+    for (int a = 0; a < 32; a++)
+      for (int b = 0; b < 32; b++) begin
+        put(source_address(a), destination_address(b), 4095);
+        put(source_address(a), destination_address(b), 4096);
+      end
+    for (int a = 0; a < 2; a++)
+      for (int b = 0; b < 2; b++) begin
+        put(source_address(a), destination_address(b), 4095);
+        put(source_address(0), destination_address(0), 4096);
+      end
+    wait_done(test_name);
+  endtask
+
+  // Ends exactly at the page end, and one byte past it
+  task automatic case_page_end();
+    configure(70, 80, 15, 30, 10, 1, 20);
+    for (int i = 0; i < 600; i++) begin
+      int length;
+      int over;
+      length = random_length();
+      over = (i % 5 == 4) ? 1 : 0;
+      case (i % 3)
+        0:
+        put(source_address(4096 - length + over), destination_address(random_range(0, 4096 -
+                                                                                   length)),
+            length);
+        1:
+        put(source_address(random_range(0, 4096 - length)), destination_address(
+            4096 - length + over), length);
+        default:
+        put(source_address(4096 - length + over), destination_address(4096 - length + over),
+            length);
+      endcase
+      if (i % 4 == 0) begin
+        logic [47:0] destination;
+        destination = destination_address(4088 + random_range(0, 7));
+        immediate(destination, 8 - int'(destination[2:0]) + over);
+      end
+    end
+    wait_done(test_name);
+  endtask
+
+  task automatic case_mixed_back_to_back();
+    configure(100, 100, 12, 0, 0, 0, 0);
+    for (int i = 0; i < 3000; i++) random_command(50, 0, 0);
+    wait_done("unthrottled");
+    configure(60, 70, 12, 30, 20, 1, 0);
+    for (int i = 0; i < 3000; i++) random_command(50, 0, 0);
+    wait_done("throttled");
+  endtask
+
+  task automatic case_random_long(input int count);
+    configure_random();
+    for (int i = 0; i < count; i++) random_command(30, 4, 4);
+    wait_done(test_name);
+  endtask
+
+  task automatic case_read_error(input bit first_burst);
+    configure(80, 90, 25, 60, 10, 1, 10);
+    for (int i = 0; i < 400; i++) begin
+      int length;
+      logic [47:0] source;
+      length = random_range(first_burst ? 1 : 300, 4096);
+      source = source_address(random_range(0, 4096 - length));
+      if (i % 2 == 0) begin
+        int chunks;
+        int chosen;
+        chunks = int'((source + 48'(length - 1)) >> 8) - int'(source >> 8) + 1;
+        chosen = first_burst ? 0 : random_range(1, chunks - 1);
+        if (!first_burst && chunks < 2) chosen = 0;
+        if (chosen == 0)
+          mark_bad(source + 48'(random_range(0, 255 - int'(source[7:0]) < length - 1 ?
+                                             255 - int'(source[7:0]) : length - 1)));
+        else mark_bad({source[47:8] + 40'(chosen), 8'(random_range(0, 255))});
+        if (chance(20)) mark_bad(source + 48'(random_range(0, length - 1)));
+      end
+      put(source, destination_address(random_range(0, 4096 - length)), length);
+      if (chance(20)) immediate(destination_address(8 * random_range(0, 511)), 8);
+    end
+    wait_done(test_name);
+  endtask
+
+  // Hold the sink back so that the reorder buffer fills
+  task automatic case_slow_sink();
+    configure(8, 100, 5, 10, 0, 1, 0);
+    for (int i = 0; i < 150; i++) random_command(15, 2, 3);
+    wait_done("sink ready 8%");
+    configure(100, 100, 5, 0, 0, 1, 0);
+    for (int i = 0; i < 150; i++) random_command(15, 2, 3);
+    repeat (300) @(posedge clk);
+    configure(3, 100, 5, 0, 0, 1, 0);
+    repeat (2000) @(posedge clk);
+    configure(70, 100, 5, 0, 0, 1, 0);
+    wait_done("sink stopped and restarted");
+  endtask
+
+  task automatic case_origin_errors();
+    configure(80, 80, 10, 10, 10, 1, 20);
+    for (int i = 0; i < 1500; i++) random_command(40, 50, 0);
+    put(source_address(0), destination_address(0), 0);
+    put(source_address(0), destination_address(0), 4097);
+    put(source_address(0), destination_address(0), 8191);
+    put(source_address(1), destination_address(0), 4096);
+    put(source_address(0), destination_address(1), 4096);
+    immediate(destination_address(0), 0);
+    immediate(destination_address(0), 9);
+    immediate(destination_address(0), 15);
+    immediate(destination_address(7), 2);
+    immediate(destination_address(1), 8);
+    wait_done(test_name);
+  endtask
+
+  task automatic case_latency_77();
+    configure(100, 100, 77, 0, 0, 0, 0);
+    for (int i = 0; i < 800; i++) random_command(20, 0, 0);
+    wait_done("fixed 77, in order");
+    configure(85, 100, 77, 0, 0, 1, 5);
+    for (int i = 0; i < 800; i++) random_command(20, 2, 2);
+    wait_done("fixed 77, interleaved");
+  endtask
+
+  task automatic case_throughput_4k();
+    real bytes_per_cycle;
+    real limit;
+    configure(100, 100, 77, 0, 0, 0, 0);
+    for (int i = 0; i < 64; i++) put(source_address(0), destination_address(0), 4096);
+    wait_done(test_name);
+    limit = 0.9 * 32.0;
+    bytes_per_cycle = real'(payload_bytes) / real'(last_beat_cycle - first_beat_cycle + 1);
+    $display("4 KB put payload rate %.2f bytes per cycle (%.1f%% of 32), limit %.2f",
+             bytes_per_cycle, 100.0 * bytes_per_cycle / 32.0, limit);
+    if (bytes_per_cycle < limit)
+      report_error($sformatf("4 KB put payload rate %.2f below %.2f bytes per cycle",
+                             bytes_per_cycle, limit));
+  endtask
+
+  task automatic case_immediate_rate();
+    real rate;
+    configure(100, 100, 10, 0, 0, 0, 0);
+    for (int i = 0; i < 2000; i++) immediate(destination_address(8 * random_range(0, 511)), 8);
+    wait_done(test_name);
+    rate = real'(command_driver.accepted - 1) / real'(command_driver.last_accept_cycle -
+                                                      command_driver.first_accept_cycle);
+    $display("immediate put rate %.3f commands per cycle (target 0.500), %.3f packet beats per cycle",
+             rate, real'(2 * packets_done) / real'(last_beat_cycle - first_beat_cycle + 1));
+  endtask
+
+  // Reset in mid-traffic, then offer a command in the first cycle after reset
+  task automatic case_reset_traffic();
+    for (int round = 0; round < 4; round++) begin
+      configure_random();
+      for (int i = 0; i < 200; i++) random_command(30, 3, 3);
+      repeat (random_range(50, 3000)) @(posedge clk);
+      $display("[%0t] reset %0d with %0d commands unresolved", $time, round,
+               commands.size() - oldest_open);
+      @(posedge clk);
+      rst_n <= 1'b0;
+      driver_rst_n <= 1'b0;
+      lost_limit = commands.size();
+      command_driver.flush();
+      repeat (random_range(2, 10)) @(posedge clk);
+      for (int i = 0; i < 100; i++) random_command(30, 3, 3);
+      driver_rst_n <= 1'b1;
+      @(posedge clk);
+      rst_n <= 1'b1;
+      wait_done($sformatf("after reset %0d", round));
+    end
+  endtask
+
+  // Test sequence
+  initial begin
+    void'($value$plusargs("test=%s", test_name));
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    memory_salt = {$urandom, $urandom};
+    node_id = 12'($urandom);
+    ctx_priv = {8{$urandom}};
+    for (int i = 0; i < 64; i++) ctx_incarnation[32*i+:32] = $urandom;
+    $display("[%0t] test %s, seed %0d, node %0d", $time, test_name, seed, node_id);
+
+    reset_engine(8);
+    last_progress = cycle;
+
+    case (test_name)
+      "align_short_a": sweep_alignments(1, 32);
+      "align_short_b": sweep_alignments(33, 64);
+      "align_long": case_align_long();
+      "page_max": case_page_max();
+      "page_end": case_page_end();
+      "mixed_back_to_back": case_mixed_back_to_back();
+      "random_long": case_random_long(3000);
+      "read_error_first": case_read_error(1);
+      "read_error_later": case_read_error(0);
+      "origin_errors": case_origin_errors();
+      "slow_sink": case_slow_sink();
+      "latency_77": case_latency_77();
+      "throughput_4k": case_throughput_4k();
+      "immediate_rate": case_immediate_rate();
+      "reset_traffic": case_reset_traffic();
+      default: report_error($sformatf("unknown test %s", test_name));
+    endcase
+
+    finish_test();
+  end
+
+endmodule
