@@ -1083,6 +1083,39 @@ Where requests meet on one address or resource, the outcome is as follows.
    * - W before AW at the doorbell
      - WREADY stays low until the AW is accepted. The beat then passes the same checks.
 
+Protocol rules
+--------------
+
+These rules were settled with the protocol models (doc/protocol_model.rst gives each model, its
+size and the counterexample behind each rule). They bind the get tracker, the responder and the
+translation unit.
+
+* A tag's timeout counts from the cycle in which the last beat of its request packet leaves the
+  requester.
+* A tag fails by timeout, NACK or teardown. A failed tag drops every later reply for it (ACK,
+  atomic response and chunks alike) and is freed, with its one error notification, only when no
+  write of it is reserved or waiting for a B. The error code is that of the first cause. The
+  generation increments when a tag is freed by a failure, and reset clears every generation.
+* A timed-out put or atomic may still take effect at the destination. Its error notification means
+  that the outcome is unknown.
+* A get that fails at the responder ends with one NACK in place of its remaining chunks. Chunks
+  already sent are written at the origin before the NACK is acted on.
+* The hazard table grants completer writes and atomics in one update per cycle. A completer write
+  waits only for an atomic in the table, and an atomic waits only for a completer write whose AW has
+  issued and whose B has not returned. The request lane issues its AWs in arrival order, so a chunk
+  held by the hazard table holds the chunks behind it.
+* The per-context inbound count rises when the completer accepts a header or the responder accepts a
+  request, and falls when the operation's ACK, NACK, last response chunk or atomic response is sent.
+  A put refused during teardown still takes an operation slot, so its NACK keeps arrival order.
+* Requests carry only the source incarnation. Software must not enable a torn-down context again
+  until its peers have stopped sending to it, and must not reuse an incarnation while packets that
+  carry it may still be in the network.
+* In the translation unit, valid bits are sampled in the set-read cycle. A miss with no joinable and
+  no free walk holds the compare stage. A stale walk takes no joiners. A request that joins a walk
+  in the cycle the walk returns takes its result in that cycle. A walk that returns in the cycle of
+  an invalidation command is stale and is not filled. A sweep marks walks stale when it starts and
+  flips the epoch after it has cleared its last set.
+
 Targets and their measurement
 -----------------------------
 
