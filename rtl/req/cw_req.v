@@ -15,11 +15,11 @@ module cw_req (
     input  wire [164:0] s_cmd_data,
 
     // Payload reads
-    output wire        m_rd_valid,
-    input  wire        m_rd_ready,
-    output wire [47:0] m_rd_addr,
-    output wire [ 7:0] m_rd_len,
-    output wire [ 7:0] m_rd_tag,
+    output wire         m_rd_valid,
+    input  wire         m_rd_ready,
+    output wire [ 47:0] m_rd_addr,
+    output wire [  7:0] m_rd_len,
+    output wire [  7:0] m_rd_tag,
     input  wire         s_rd_valid,
     input  wire [255:0] s_rd_data,
     input  wire [  1:0] s_rd_resp,
@@ -42,4 +42,201 @@ module cw_req (
     output wire [ 2:0] err_cmd,
     output wire [47:0] err_addr
 );
+
+  `include "cw_rma_defs.vh"
+
+  // Decode to builder
+  wire         build_valid;
+  wire         build_ready;
+  wire [  1:0] build_kind;
+  wire [ 11:0] build_dst_node;
+  wire [  7:0] build_dst_ctx;
+  wire [  7:0] build_src_ctx;
+  wire [  7:0] build_inc;
+  wire [  3:0] build_flags;
+  wire [  2:0] build_ntf_en;
+  wire [  2:0] build_cmd;
+  wire [127:0] build_data;
+  wire         build_lead;
+  wire [  4:0] build_rot;
+  wire [  6:0] build_src_beats;
+  wire [  6:0] build_dst_beats;
+  wire [  3:0] build_bursts;
+  wire [  3:0] build_err_code;
+  wire [ 47:0] build_err_addr;
+
+  // Decode to read engine
+  wire         fetch_valid;
+  wire         fetch_ready;
+  wire [ 42:0] fetch_src_beat;
+  wire [  6:0] fetch_end_beat;
+
+  // Reorder slots
+  wire         slot_alloc;
+  wire [  4:0] slot_alloc_id;
+  wire [  2:0] slot_alloc_beat;
+  wire         slot_free;
+  wire [  4:0] slot_free_id;
+  wire [ 31:0] slot_landed;
+  wire [ 31:0] slot_failed;
+  wire         rob_rd_en;
+  wire [  7:0] rob_rd_addr;
+  wire [255:0] rob_rd_data;
+
+  // Sequencer to output stage
+  wire         op_beat;
+  wire         op_read;
+  wire         op_second;
+  wire         op_tail;
+  wire         op_abort;
+  wire [  4:0] op_rot;
+  wire         head_push;
+  wire         head_tail;
+  wire [511:0] head_flit;
+  wire         flit_credit;
+  wire         pipe_empty;
+
+  cw_req_dec u_dec (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ctx_priv         (ctx_priv),
+      .ctx_incarnation  (ctx_incarnation),
+      .s_cmd_valid      (s_cmd_valid),
+      .s_cmd_ready      (s_cmd_ready),
+      .s_cmd_data       (s_cmd_data),
+      .m_build_valid    (build_valid),
+      .m_build_ready    (build_ready),
+      .m_build_kind     (build_kind),
+      .m_build_dst_node (build_dst_node),
+      .m_build_dst_ctx  (build_dst_ctx),
+      .m_build_src_ctx  (build_src_ctx),
+      .m_build_inc      (build_inc),
+      .m_build_flags    (build_flags),
+      .m_build_ntf_en   (build_ntf_en),
+      .m_build_cmd      (build_cmd),
+      .m_build_data     (build_data),
+      .m_build_lead     (build_lead),
+      .m_build_rot      (build_rot),
+      .m_build_src_beats(build_src_beats),
+      .m_build_dst_beats(build_dst_beats),
+      .m_build_bursts   (build_bursts),
+      .m_build_err_code (build_err_code),
+      .m_build_err_addr (build_err_addr),
+      .m_fetch_valid    (fetch_valid),
+      .m_fetch_ready    (fetch_ready),
+      .m_fetch_src_beat (fetch_src_beat),
+      .m_fetch_end_beat (fetch_end_beat)
+  );
+
+  cw_req_rd u_rd (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_fetch_valid   (fetch_valid),
+      .s_fetch_ready   (fetch_ready),
+      .s_fetch_src_beat(fetch_src_beat),
+      .s_fetch_end_beat(fetch_end_beat),
+      .m_rd_valid      (m_rd_valid),
+      .m_rd_ready      (m_rd_ready),
+      .m_rd_addr       (m_rd_addr),
+      .m_rd_len        (m_rd_len),
+      .m_rd_tag        (m_rd_tag),
+      .slot_alloc      (slot_alloc),
+      .slot_alloc_id   (slot_alloc_id),
+      .slot_alloc_beat (slot_alloc_beat),
+      .slot_free       (slot_free)
+  );
+
+  // Read tags carry only the slot, so the upper bits come back as zero.
+  wire [2:0] rd_tag_unused = s_rd_tag[7:5];
+
+  cw_req_rob u_rob (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_rd_valid     (s_rd_valid),
+      .s_rd_data      (s_rd_data),
+      .s_rd_resp      (s_rd_resp),
+      .s_rd_last      (s_rd_last),
+      .s_rd_slot      (s_rd_tag[4:0]),
+      .slot_alloc     (slot_alloc),
+      .slot_alloc_id  (slot_alloc_id),
+      .slot_alloc_beat(slot_alloc_beat),
+      .slot_free      (slot_free),
+      .slot_free_id   (slot_free_id),
+      .rd_en          (rob_rd_en),
+      .rd_addr        (rob_rd_addr),
+      .rd_data        (rob_rd_data),
+      .landed         (slot_landed),
+      .failed         (slot_failed)
+  );
+
+  cw_req_seq u_seq (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .node_id          (node_id),
+      .s_build_valid    (build_valid),
+      .s_build_ready    (build_ready),
+      .s_build_kind     (build_kind),
+      .s_build_dst_node (build_dst_node),
+      .s_build_dst_ctx  (build_dst_ctx),
+      .s_build_src_ctx  (build_src_ctx),
+      .s_build_inc      (build_inc),
+      .s_build_flags    (build_flags),
+      .s_build_ntf_en   (build_ntf_en),
+      .s_build_cmd      (build_cmd),
+      .s_build_data     (build_data),
+      .s_build_lead     (build_lead),
+      .s_build_rot      (build_rot),
+      .s_build_src_beats(build_src_beats),
+      .s_build_dst_beats(build_dst_beats),
+      .s_build_bursts   (build_bursts),
+      .s_build_err_code (build_err_code),
+      .s_build_err_addr (build_err_addr),
+      .landed           (slot_landed),
+      .failed           (slot_failed),
+      .slot_free        (slot_free),
+      .slot_free_id     (slot_free_id),
+      .rd_en            (rob_rd_en),
+      .rd_addr          (rob_rd_addr),
+      .op_beat          (op_beat),
+      .op_read          (op_read),
+      .op_second        (op_second),
+      .op_tail          (op_tail),
+      .op_abort         (op_abort),
+      .op_rot           (op_rot),
+      .head_push        (head_push),
+      .head_tail        (head_tail),
+      .head_flit        (head_flit),
+      .flit_credit      (flit_credit),
+      .pipe_empty       (pipe_empty),
+      .err_valid        (err_valid),
+      .err_code         (err_code),
+      .err_ctx          (err_ctx),
+      .err_node         (err_node),
+      .err_cmd          (err_cmd),
+      .err_addr         (err_addr)
+  );
+
+  cw_req_out u_out (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .op_beat    (op_beat),
+      .op_read    (op_read),
+      .op_second  (op_second),
+      .op_tail    (op_tail),
+      .op_abort   (op_abort),
+      .op_rot     (op_rot),
+      .head_push  (head_push),
+      .head_tail  (head_tail),
+      .head_flit  (head_flit),
+      .rd_data    (rob_rd_data),
+      .flit_credit(flit_credit),
+      .pipe_empty (pipe_empty),
+      .m_pkt_valid(m_pkt_valid),
+      .m_pkt_ready(m_pkt_ready),
+      .m_pkt_data (m_pkt_data),
+      .m_pkt_head (m_pkt_head),
+      .m_pkt_tail (m_pkt_tail),
+      .m_pkt_abort(m_pkt_abort)
+  );
+
 endmodule

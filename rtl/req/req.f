@@ -1,1 +1,6 @@
+rtl/req/cw_req_dec.v
+rtl/req/cw_req_rd.v
+rtl/req/cw_req_rob.v
+rtl/req/cw_req_seq.v
+rtl/req/cw_req_out.v
 rtl/req/cw_req.v

@@ -1,0 +1,157 @@
+// Requester checker
+
+module cw_req_chk (
+    input logic clk,
+    input logic rst_n,
+
+    input logic         s_cmd_valid,
+    input logic         s_cmd_ready,
+    input logic [164:0] s_cmd_data,
+
+    input logic        m_rd_valid,
+    input logic        m_rd_ready,
+    input logic [47:0] m_rd_addr,
+    input logic [ 7:0] m_rd_len,
+    input logic [ 7:0] m_rd_tag,
+    input logic        s_rd_valid,
+    input logic [ 7:0] s_rd_tag,
+
+    input logic         m_pkt_valid,
+    input logic         m_pkt_ready,
+    input logic [255:0] m_pkt_data,
+    input logic         m_pkt_head,
+    input logic         m_pkt_tail,
+    input logic         m_pkt_abort,
+
+    input logic       slot_alloc,
+    input logic [4:0] slot_alloc_id,
+    input logic       slot_free,
+    input logic [4:0] slot_free_id
+);
+
+  localparam int Slots = 32;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Hold valid and payload until ready
+  cmd_stable :
+  assert property (s_cmd_valid && !s_cmd_ready |=> s_cmd_valid && $stable(s_cmd_data));
+
+  rd_stable :
+  assert property (m_rd_valid && !m_rd_ready |=> m_rd_valid && $stable(
+      {m_rd_addr, m_rd_len, m_rd_tag}
+  ));
+
+  pkt_stable :
+  assert property (m_pkt_valid && !m_pkt_ready |=> m_pkt_valid && $stable(
+      {m_pkt_data, m_pkt_head, m_pkt_tail, m_pkt_abort}
+  ));
+
+  // Take at most one command every two cycles
+  cmd_pace :
+  assert property (s_cmd_valid && s_cmd_ready |=> !s_cmd_ready);
+
+  // Keep the ready low through reset
+  cmd_ready_in_reset :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !s_cmd_ready);
+
+  // Read bursts stay inside one 256-byte chunk
+  rd_burst_shape :
+  assert property (m_rd_valid |-> m_rd_addr[4:0] == 5'd0 && m_rd_len < 8'd8 &&
+                   {1'b0, m_rd_addr[7:5]} + m_rd_len[3:0] < 4'd8 && m_rd_tag[7:5] == 3'd0);
+
+  // Track slots in use
+  logic        [Slots-1:0] slot_busy;
+  int unsigned             slot_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_busy  <= '0;
+      slot_count <= 0;
+    end else begin
+      if (slot_alloc) slot_busy[slot_alloc_id] <= 1'b1;
+      if (slot_free) slot_busy[slot_free_id] <= 1'b0;
+      slot_count <= slot_count + (slot_alloc ? 1 : 0) - (slot_free ? 1 : 0);
+    end
+  end
+
+  slot_limit :
+  assert property (slot_count <= Slots);
+
+  slot_alloc_unused :
+  assert property (slot_alloc |-> !slot_busy[slot_alloc_id]);
+
+  slot_free_used :
+  assert property (slot_free |-> slot_busy[slot_free_id]);
+
+  slot_free_not_reused :
+  assert property (slot_alloc && slot_free |-> slot_alloc_id != slot_free_id);
+
+  rd_tag_allocated :
+  assert property (m_rd_valid |-> slot_busy[m_rd_tag[4:0]]);
+
+  rd_return_allocated :
+  assert property (s_rd_valid |-> s_rd_tag[7:5] == 3'd0 && slot_busy[s_rd_tag[4:0]]);
+
+  // Track packet framing
+  logic in_packet;
+  logic second_beat;
+  wire  beat_taken = m_pkt_valid && m_pkt_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_packet   <= 1'b0;
+      second_beat <= 1'b0;
+    end else if (beat_taken) begin
+      in_packet   <= !m_pkt_tail;
+      second_beat <= !second_beat;
+    end
+  end
+
+  head_first :
+  assert property (m_pkt_valid && !in_packet |-> m_pkt_head);
+
+  head_only_first :
+  assert property (m_pkt_valid && in_packet |-> !m_pkt_head);
+
+  head_on_first_beat :
+  assert property (m_pkt_valid && m_pkt_head |-> !second_beat);
+
+  tail_on_second_beat :
+  assert property (m_pkt_valid && m_pkt_tail |-> second_beat);
+
+  abort_with_tail :
+  assert property (m_pkt_valid && m_pkt_abort |-> m_pkt_tail);
+
+  flit_contiguous :
+  assert property (beat_taken && !second_beat |=> m_pkt_valid);
+
+endmodule
+
+bind cw_req cw_req_chk u_cw_req_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s_cmd_valid  (s_cmd_valid),
+    .s_cmd_ready  (s_cmd_ready),
+    .s_cmd_data   (s_cmd_data),
+    .m_rd_valid   (m_rd_valid),
+    .m_rd_ready   (m_rd_ready),
+    .m_rd_addr    (m_rd_addr),
+    .m_rd_len     (m_rd_len),
+    .m_rd_tag     (m_rd_tag),
+    .s_rd_valid   (s_rd_valid),
+    .s_rd_tag     (s_rd_tag),
+    .m_pkt_valid  (m_pkt_valid),
+    .m_pkt_ready  (m_pkt_ready),
+    .m_pkt_data   (m_pkt_data),
+    .m_pkt_head   (m_pkt_head),
+    .m_pkt_tail   (m_pkt_tail),
+    .m_pkt_abort  (m_pkt_abort),
+    .slot_alloc   (slot_alloc),
+    .slot_alloc_id(slot_alloc_id),
+    .slot_free    (slot_free),
+    .slot_free_id (slot_free_id)
+);

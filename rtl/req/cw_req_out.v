@@ -1,0 +1,186 @@
+// Requester payload rotation and output
+
+module cw_req_out (
+    input wire clk,
+    input wire rst_n,
+
+    input wire         op_beat,
+    input wire         op_read,
+    input wire         op_second,
+    input wire         op_tail,
+    input wire         op_abort,
+    input wire [  4:0] op_rot,
+    input wire         head_push,
+    input wire         head_tail,
+    input wire [511:0] head_flit,
+    input wire [255:0] rd_data,
+
+    output wire flit_credit,
+    output wire pipe_empty,
+
+    output wire         m_pkt_valid,
+    input  wire         m_pkt_ready,
+    output wire [255:0] m_pkt_data,
+    output wire         m_pkt_head,
+    output wire         m_pkt_tail,
+    output wire         m_pkt_abort
+);
+
+  localparam integer FLIT_DEPTH = 4;
+  localparam integer FLIT_W = 515;
+
+  // Stage one, coarse rotation by words
+  reg         s1_valid_reg;
+  reg         s1_read_reg;
+  reg         s1_second_reg;
+  reg         s1_tail_reg;
+  reg         s1_abort_reg;
+  reg [  4:0] s1_rot_reg;
+  reg [247:0] prev_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid_reg <= 1'b0;
+      s1_read_reg  <= 1'b0;
+    end else begin
+      s1_valid_reg <= op_beat;
+      s1_read_reg  <= op_read;
+    end
+  end
+
+  always @(posedge clk) begin
+    s1_second_reg <= op_second;
+    s1_tail_reg   <= op_tail;
+    s1_abort_reg  <= op_abort;
+    s1_rot_reg    <= op_rot;
+  end
+
+  // Keep the previous source beat for the window
+  always @(posedge clk) begin
+    if (s1_read_reg) begin
+      prev_reg <= rd_data[255:8];
+    end
+  end
+
+  // A rotation of r takes bytes r+1 to r+32 of the two-beat window, so the
+  // low byte of the older beat is never kept.
+  wire [503:0] window = {rd_data, prev_reg};
+  reg  [279:0] coarse;
+
+  always @(*) begin
+    case (s1_rot_reg[4:2])
+      3'd0: coarse = window[0+:280];
+      3'd1: coarse = window[32+:280];
+      3'd2: coarse = window[64+:280];
+      3'd3: coarse = window[96+:280];
+      3'd4: coarse = window[128+:280];
+      3'd5: coarse = window[160+:280];
+      3'd6: coarse = window[192+:280];
+      default: coarse = window[224+:280];
+    endcase
+  end
+
+  // Stage two, fine rotation by bytes
+  reg         s2_valid_reg;
+  reg         s2_second_reg;
+  reg         s2_tail_reg;
+  reg         s2_abort_reg;
+  reg [  1:0] s2_rot_reg;
+  reg [279:0] s2_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid_reg <= 1'b0;
+    end else begin
+      s2_valid_reg <= s1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    s2_second_reg <= s1_second_reg;
+    s2_tail_reg   <= s1_tail_reg;
+    s2_abort_reg  <= s1_abort_reg;
+    s2_rot_reg    <= s1_rot_reg[1:0];
+    s2_data_reg   <= coarse;
+  end
+
+  reg [255:0] beat;
+
+  always @(*) begin
+    case (s2_rot_reg)
+      2'd0: beat = s2_data_reg[0+:256];
+      2'd1: beat = s2_data_reg[8+:256];
+      2'd2: beat = s2_data_reg[16+:256];
+      default: beat = s2_data_reg[24+:256];
+    endcase
+  end
+
+  // Pair beats into flits
+  reg [255:0] first_reg;
+
+  always @(posedge clk) begin
+    if (s2_valid_reg && !s2_second_reg) begin
+      first_reg <= beat;
+    end
+  end
+
+  wire pair_push = s2_valid_reg && s2_second_reg;
+  wire flit_push = head_push || pair_push;
+  wire [FLIT_W-1:0] flit_in = head_push ? {1'b1, head_tail, 1'b0, head_flit} :
+      {1'b0, s2_tail_reg, s2_abort_reg, beat, first_reg};
+
+  // Flit queue in front of the port
+  wire flit_valid;
+  wire [FLIT_W-1:0] flit_out;
+  reg half_reg;
+  wire flit_ready_unused;
+  wire [2:0] flit_count_unused;
+  wire flit_pop = flit_valid && m_pkt_ready && half_reg;
+
+  cw_fifo #(
+      .WIDTH(FLIT_W),
+      .DEPTH(FLIT_DEPTH)
+  ) u_flit_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(flit_push),
+      .s_ready(flit_ready_unused),
+      .s_data (flit_in),
+      .m_valid(flit_valid),
+      .m_ready(flit_pop),
+      .m_data (flit_out),
+      .count  (flit_count_unused)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      half_reg <= 1'b0;
+    end else if (flit_valid && m_pkt_ready) begin
+      half_reg <= !half_reg;
+    end
+  end
+
+  // Reserve flit space at issue so the pipeline never stalls
+  reg  [2:0] credit_reg;
+  wire       credit_take = head_push || (op_beat && !op_second);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      credit_reg <= FLIT_DEPTH[2:0];
+    end else if (credit_take && !flit_pop) begin
+      credit_reg <= credit_reg - 3'd1;
+    end else if (flit_pop && !credit_take) begin
+      credit_reg <= credit_reg + 3'd1;
+    end
+  end
+
+  assign flit_credit = (credit_reg != 3'd0);
+  assign pipe_empty  = !s1_valid_reg && !s2_valid_reg;
+
+  assign m_pkt_valid = flit_valid;
+  assign m_pkt_data  = half_reg ? flit_out[511:256] : flit_out[255:0];
+  assign m_pkt_head  = !half_reg && flit_out[514];
+  assign m_pkt_tail  = half_reg && flit_out[513];
+  assign m_pkt_abort = half_reg && flit_out[512];
+
+endmodule

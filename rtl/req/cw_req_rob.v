@@ -1,0 +1,118 @@
+// Requester reorder buffer
+
+module cw_req_rob (
+    input wire clk,
+    input wire rst_n,
+
+    input wire         s_rd_valid,
+    input wire [255:0] s_rd_data,
+    input wire [  1:0] s_rd_resp,
+    input wire         s_rd_last,
+    input wire [  4:0] s_rd_slot,
+
+    input wire       slot_alloc,
+    input wire [4:0] slot_alloc_id,
+    input wire [2:0] slot_alloc_beat,
+    input wire       slot_free,
+    input wire [4:0] slot_free_id,
+
+    input  wire         rd_en,
+    input  wire [  7:0] rd_addr,
+    output wire [255:0] rd_data,
+
+    output wire [31:0] landed,
+    output wire [31:0] failed
+);
+
+  `include "cw_rma_defs.vh"
+
+  localparam integer SLOTS = 32;
+
+  reg         beat_valid_reg;
+  reg [255:0] beat_data_reg;
+  reg         beat_error_reg;
+  reg         beat_last_reg;
+  reg [  4:0] beat_slot_reg;
+
+  reg [  2:0] fill_reg       [0:SLOTS-1];
+  reg [ 31:0] landed_reg;
+  reg [ 31:0] failed_reg;
+
+
+  // Register the returning beat
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beat_valid_reg <= 1'b0;
+    end else begin
+      beat_valid_reg <= s_rd_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    beat_data_reg  <= s_rd_data;
+    beat_error_reg <= (s_rd_resp != CW_AXI_RESP_OKAY);
+    beat_last_reg  <= s_rd_last;
+    beat_slot_reg  <= s_rd_slot;
+  end
+
+  // Place the beat by slot and beat count
+  wire [2:0] beat_index = fill_reg[beat_slot_reg];
+
+  cw_ram_1r1w #(
+      .DEPTH(256),
+      .WIDTH(256)
+  ) u_ram (
+      .clk    (clk),
+      .wr_en  (beat_valid_reg),
+      .wr_addr({beat_slot_reg, beat_index}),
+      .wr_data(beat_data_reg),
+      .rd_en  (rd_en),
+      .rd_addr(rd_addr),
+      .rd_data(rd_data)
+  );
+
+  // Track fill position per slot
+  always @(posedge clk) begin : fill_update
+    integer i;
+    if (!rst_n) begin
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        fill_reg[i] <= 3'd0;
+      end
+    end else begin
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        if (slot_alloc && (slot_alloc_id == i[4:0])) begin
+          fill_reg[i] <= slot_alloc_beat;
+        end else if (beat_valid_reg && (beat_slot_reg == i[4:0])) begin
+          fill_reg[i] <= fill_reg[i] + 3'd1;
+        end
+      end
+    end
+  end
+
+  // Mark landed and failed bursts until the slot is freed
+  always @(posedge clk) begin : flag_update
+    integer i;
+    if (!rst_n) begin
+      landed_reg <= 32'd0;
+      failed_reg <= 32'd0;
+    end else begin
+      for (i = 0; i < SLOTS; i = i + 1) begin
+        if (slot_free && (slot_free_id == i[4:0])) begin
+          landed_reg[i] <= 1'b0;
+          failed_reg[i] <= 1'b0;
+        end else if (beat_valid_reg && (beat_slot_reg == i[4:0])) begin
+          if (beat_last_reg) begin
+            landed_reg[i] <= 1'b1;
+          end
+          if (beat_error_reg) begin
+            failed_reg[i] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assign landed = landed_reg;
+  assign failed = failed_reg;
+
+endmodule

@@ -1,0 +1,415 @@
+// Requester packet sequencer
+
+module cw_req_seq (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [11:0] node_id,
+
+    // Decoded commands
+    input  wire         s_build_valid,
+    output wire         s_build_ready,
+    input  wire [  1:0] s_build_kind,
+    input  wire [ 11:0] s_build_dst_node,
+    input  wire [  7:0] s_build_dst_ctx,
+    input  wire [  7:0] s_build_src_ctx,
+    input  wire [  7:0] s_build_inc,
+    input  wire [  3:0] s_build_flags,
+    input  wire [  2:0] s_build_ntf_en,
+    input  wire [  2:0] s_build_cmd,
+    input  wire [127:0] s_build_data,
+    input  wire         s_build_lead,
+    input  wire [  4:0] s_build_rot,
+    input  wire [  6:0] s_build_src_beats,
+    input  wire [  6:0] s_build_dst_beats,
+    input  wire [  3:0] s_build_bursts,
+    input  wire [  3:0] s_build_err_code,
+    input  wire [ 47:0] s_build_err_addr,
+
+    // Reorder buffer
+    input  wire [31:0] landed,
+    input  wire [31:0] failed,
+    output wire        slot_free,
+    output wire [ 4:0] slot_free_id,
+    output wire        rd_en,
+    output wire [ 7:0] rd_addr,
+
+    // Beat operations towards the output stage
+    output wire         op_beat,
+    output wire         op_read,
+    output wire         op_second,
+    output wire         op_tail,
+    output wire         op_abort,
+    output wire [  4:0] op_rot,
+    output wire         head_push,
+    output wire         head_tail,
+    output wire [511:0] head_flit,
+    input  wire         flit_credit,
+    input  wire         pipe_empty,
+
+    output wire        err_valid,
+    output wire [ 3:0] err_code,
+    output wire [ 7:0] err_ctx,
+    output wire [11:0] err_node,
+    output wire [ 2:0] err_cmd,
+    output wire [47:0] err_addr
+);
+
+  `include "cw_rma_defs.vh"
+
+  localparam [1:0] KIND_IMM = 2'd1;
+  localparam [1:0] KIND_PUT = 2'd2;
+
+  localparam [1:0] ST_IDLE = 2'd0;
+  localparam [1:0] ST_PAYLOAD = 2'd1;
+  localparam [1:0] ST_LAST = 2'd2;
+  localparam [1:0] ST_DRAIN = 2'd3;
+
+  localparam integer CMD_DEPTH = 16;
+  localparam integer CMD_W = 252;
+
+  // Command queue entry
+  wire             cmd_valid;
+  wire [CMD_W-1:0] cmd_entry;
+  wire             cmd_pop;
+  wire [      4:0] cmd_count_unused;
+
+  cw_fifo #(
+      .WIDTH(CMD_W),
+      .DEPTH(CMD_DEPTH)
+  ) u_cmd_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(s_build_valid),
+      .s_ready(s_build_ready),
+      .s_data({
+        s_build_kind,
+        s_build_dst_node,
+        s_build_dst_ctx,
+        s_build_src_ctx,
+        s_build_inc,
+        s_build_flags,
+        s_build_ntf_en,
+        s_build_cmd,
+        s_build_data,
+        s_build_lead,
+        s_build_rot,
+        s_build_src_beats,
+        s_build_dst_beats,
+        s_build_bursts,
+        s_build_err_code,
+        s_build_err_addr
+      }),
+      .m_valid(cmd_valid),
+      .m_ready(cmd_pop),
+      .m_data(cmd_entry),
+      .count(cmd_count_unused)
+  );
+
+  wire [  1:0] kind;
+  wire [ 11:0] dst_node;
+  wire [  7:0] dst_ctx;
+  wire [  7:0] src_ctx;
+  wire [  7:0] inc;
+  wire [  3:0] flags;
+  wire [  2:0] ntf_en;
+  wire [  2:0] cmd;
+  wire [127:0] data;
+  wire         lead;
+  wire [  4:0] rot;
+  wire [  6:0] src_beats;
+  wire [  6:0] dst_beats;
+  wire [  3:0] bursts;
+  wire [  3:0] entry_err_code;
+  wire [ 47:0] entry_err_addr;
+
+  assign {
+    kind,
+    dst_node,
+    dst_ctx,
+    src_ctx,
+    inc,
+    flags,
+    ntf_en,
+    cmd,
+    data,
+    lead,
+    rot,
+    src_beats,
+    dst_beats,
+    bursts,
+    entry_err_code,
+    entry_err_addr
+  } = cmd_entry;
+
+  wire [47:0] put_src = data[CW_CD_SRC_ADDR_LSB+:CW_ADDR_W];
+
+  // Build the header flit
+  wire is_put = (kind == KIND_PUT);
+  wire [255:0] header;
+
+  assign header[CW_HDR_TYPE_LSB+:CW_PKT_TYPE_W] = is_put ? CW_PKT_PUT : CW_PKT_IMM_PUT;
+  assign header[CW_HDR_DST_NODE_LSB+:CW_NODE_W] = dst_node;
+  assign header[CW_HDR_SRC_NODE_LSB+:CW_NODE_W] = node_id;
+  assign header[CW_HDR_DST_CTX_LSB+:CW_CTX_W] = dst_ctx;
+  assign header[CW_HDR_SRC_CTX_LSB+:CW_CTX_W] = src_ctx;
+  assign header[CW_HDR_INC_LSB+:CW_INC_W] = inc;
+  assign header[CW_HDR_MGMT_BIT] = flags[3];
+  assign header[CW_HDR_PRIV_BIT] = flags[2];
+  assign header[CW_HDR_IRQ_BIT] = flags[1];
+  assign header[CW_HDR_BYPASS_BIT] = flags[0];
+  assign header[CW_HDR_NTF_EN_LSB+:CW_NTF_EN_W] = ntf_en;
+  assign header[CW_HDR_CMD_LSB+:CW_CMD_W] = cmd;
+  assign header[CW_HDR_LEN_LSB+:CW_LEN_W] =
+      is_put ? data[CW_CD_LEN_LSB+:CW_LEN_W] : {9'd0, data[CW_CD_IMM_LEN_LSB+:CW_CD_IMM_LEN_W]};
+  assign header[CW_HDR_DST_ADDR_LSB+:CW_ADDR_W] =
+      is_put ? data[CW_CD_DST_ADDR_LSB+:CW_ADDR_W] : data[CW_CD_IMM_ADDR_LSB+:CW_ADDR_W];
+  assign header[CW_HDR_SRC_ADDR_LSB+:CW_ADDR_W] = is_put ? put_src : {CW_ADDR_W{1'b0}};
+  assign header[CW_BEAT_W-1:CW_HDR_TAG_LSB] = {(CW_BEAT_W - CW_HDR_TAG_LSB) {1'b0}};
+
+  assign head_flit = {128'd0, data, header};
+
+  // Sequencer state
+  reg  [ 1:0] state_reg;
+  reg  [ 4:0] slot_reg;
+  reg  [ 2:0] beat_reg;
+  reg  [ 7:0] src_left_reg;
+  reg  [ 7:0] dst_left_reg;
+  reg  [ 4:0] slots_left_reg;
+  reg         second_reg;
+  reg         pad_reg;
+  reg         abort_reg;
+  reg  [ 4:0] rot_reg;
+
+  reg  [ 1:0] state_next;
+  reg  [ 4:0] slot_next;
+  reg  [ 2:0] beat_next;
+  reg  [ 7:0] src_left_next;
+  reg  [ 7:0] dst_left_next;
+  reg  [ 4:0] slots_left_next;
+  reg         second_next;
+  reg         pad_next;
+  reg         abort_next;
+  reg  [ 4:0] rot_next;
+
+  reg         pop;
+  reg         free;
+  reg         read;
+  reg  [ 2:0] read_beat;
+  reg         beat;
+  reg         beat_tail;
+  reg         beat_abort;
+  reg         push;
+  reg         report;
+  reg  [ 3:0] report_code;
+  reg  [47:0] report_addr;
+
+  wire        slot_landed = landed[slot_reg];
+  wire        slot_failed = failed[slot_reg];
+  wire        need_read = (src_left_reg != 8'd0);
+  wire        slot_done = (beat_reg == 3'd7) || (src_left_reg == 8'd1);
+  wire        prime_done = (put_src[7:5] == 3'd7) || (src_beats == 7'd0);
+  wire        room = second_reg || flit_credit;
+
+  // Push a header only while no payload beat is in the rotation stages, so a
+  // header that skips them cannot overtake the packet before it.
+  wire        head_room = pipe_empty && flit_credit;
+
+  always @(*) begin
+    state_next      = state_reg;
+    slot_next       = slot_reg;
+    beat_next       = beat_reg;
+    src_left_next   = src_left_reg;
+    dst_left_next   = dst_left_reg;
+    slots_left_next = slots_left_reg;
+    second_next     = second_reg;
+    pad_next        = pad_reg;
+    abort_next      = abort_reg;
+    rot_next        = rot_reg;
+    pop             = 1'b0;
+    free            = 1'b0;
+    read            = 1'b0;
+    read_beat       = beat_reg;
+    beat            = 1'b0;
+    beat_tail       = 1'b0;
+    beat_abort      = 1'b0;
+    push            = 1'b0;
+    report          = 1'b0;
+    report_code     = entry_err_code;
+    report_addr     = entry_err_addr;
+
+    case (state_reg)
+      ST_IDLE: begin
+        if (cmd_valid) begin
+          case (kind)
+            KIND_PUT: begin
+              // Drop the whole put when its first burst failed
+              if (slot_landed && slot_failed) begin
+                pop             = 1'b1;
+                report          = 1'b1;
+                report_code     = CW_ERR_READ;
+                report_addr     = put_src;
+                slots_left_next = {1'b0, bursts} + 5'd1;
+                state_next      = ST_DRAIN;
+              end else if (slot_landed && head_room) begin
+                pop             = 1'b1;
+                push            = 1'b1;
+                rot_next        = rot;
+                dst_left_next   = {1'b0, dst_beats} + 8'd1;
+                pad_next        = !dst_beats[0];
+                second_next     = 1'b0;
+                state_next      = ST_PAYLOAD;
+
+                // Read the first source beat early when the payload leads
+                read            = lead;
+                read_beat       = put_src[7:5];
+                beat_next       = put_src[7:5] + {2'd0, lead};
+                src_left_next   = {1'b0, src_beats} + {7'd0, !lead};
+                free            = lead && prime_done;
+                slot_next       = slot_reg + {4'd0, free};
+                slots_left_next = {1'b0, bursts} + {4'd0, !free};
+              end
+            end
+            KIND_IMM: begin
+              if (head_room) begin
+                pop  = 1'b1;
+                push = 1'b1;
+              end
+            end
+            default: begin
+              // Report an error entry
+              pop    = 1'b1;
+              report = 1'b1;
+            end
+          endcase
+        end
+      end
+
+      ST_PAYLOAD: begin
+        if (need_read && slot_landed && slot_failed && room) begin
+          // End the packet with an abort flit where the bad burst starts
+          beat       = 1'b1;
+          beat_tail  = second_reg;
+          beat_abort = second_reg;
+          abort_next = 1'b1;
+          state_next = second_reg ? ST_DRAIN : ST_LAST;
+        end else if ((!need_read || slot_landed) && room) begin
+          // Send the next payload beat
+          beat          = 1'b1;
+          read          = need_read;
+          beat_tail     = (dst_left_reg == 8'd1) && !pad_reg;
+          second_next   = !second_reg;
+          dst_left_next = dst_left_reg - 8'd1;
+          if (need_read) begin
+            beat_next     = beat_reg + 3'd1;
+            src_left_next = src_left_reg - 8'd1;
+            if (slot_done) begin
+              free            = 1'b1;
+              slot_next       = slot_reg + 5'd1;
+              slots_left_next = slots_left_reg - 5'd1;
+            end
+          end
+          if (dst_left_reg == 8'd1) begin
+            abort_next = 1'b0;
+            state_next = pad_reg ? ST_LAST : ST_IDLE;
+          end
+        end
+      end
+
+      ST_LAST: begin
+        // Close the flit with a pad or abort beat
+        beat       = 1'b1;
+        beat_tail  = 1'b1;
+        beat_abort = abort_reg;
+        state_next = abort_reg ? ST_DRAIN : ST_IDLE;
+      end
+
+      default: begin
+        // Free the rest of a failed put as its bursts land
+        if (slot_landed) begin
+          free            = 1'b1;
+          slot_next       = slot_reg + 5'd1;
+          slots_left_next = slots_left_reg - 5'd1;
+          if (slots_left_reg == 5'd1) begin
+            state_next = ST_IDLE;
+          end
+        end
+      end
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg      <= ST_IDLE;
+      slot_reg       <= 5'd0;
+      beat_reg       <= 3'd0;
+      src_left_reg   <= 8'd0;
+      dst_left_reg   <= 8'd0;
+      slots_left_reg <= 5'd0;
+      second_reg     <= 1'b0;
+      pad_reg        <= 1'b0;
+      abort_reg      <= 1'b0;
+      rot_reg        <= 5'd0;
+    end else begin
+      state_reg      <= state_next;
+      slot_reg       <= slot_next;
+      beat_reg       <= beat_next;
+      src_left_reg   <= src_left_next;
+      dst_left_reg   <= dst_left_next;
+      slots_left_reg <= slots_left_next;
+      second_reg     <= second_next;
+      pad_reg        <= pad_next;
+      abort_reg      <= abort_next;
+      rot_reg        <= rot_next;
+    end
+  end
+
+  assign cmd_pop      = pop;
+  assign slot_free    = free;
+  assign slot_free_id = slot_reg;
+  assign rd_en        = read;
+  assign rd_addr      = {slot_reg, read_beat};
+
+  assign op_beat      = beat;
+  assign op_read      = read;
+  assign op_second    = (state_reg == ST_LAST) || second_reg;
+  assign op_tail      = beat_tail;
+  assign op_abort     = beat_abort;
+  assign op_rot       = rot_reg;
+  assign head_push    = push;
+  assign head_tail    = !is_put;
+
+  // Report origin errors
+  reg        err_valid_reg;
+  reg [ 3:0] err_code_reg;
+  reg [ 7:0] err_ctx_reg;
+  reg [11:0] err_node_reg;
+  reg [ 2:0] err_cmd_reg;
+  reg [47:0] err_addr_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      err_valid_reg <= 1'b0;
+    end else begin
+      err_valid_reg <= report;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (report) begin
+      err_code_reg <= report_code;
+      err_ctx_reg  <= src_ctx;
+      err_node_reg <= dst_node;
+      err_cmd_reg  <= cmd;
+      err_addr_reg <= report_addr;
+    end
+  end
+
+  assign err_valid = err_valid_reg;
+  assign err_code  = err_code_reg;
+  assign err_ctx   = err_ctx_reg;
+  assign err_node  = err_node_reg;
+  assign err_cmd   = err_cmd_reg;
+  assign err_addr  = err_addr_reg;
+
+endmodule
