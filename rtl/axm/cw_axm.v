@@ -39,30 +39,99 @@ module cw_axm #(
     output wire         m_axi_rready,
 
     // Read clients
-    input  wire [    RDN-1:0] s_rd_valid,
-    output wire [    RDN-1:0] s_rd_ready,
-    input  wire [ RDN*48-1:0] s_rd_addr,
-    input  wire [  RDN*8-1:0] s_rd_len,
-    input  wire [  RDN*8-1:0] s_rd_tag,
-    output wire [    RDN-1:0] m_rd_valid,
-    output wire [      255:0] m_rd_data,
-    output wire [        1:0] m_rd_resp,
-    output wire               m_rd_last,
-    output wire [        7:0] m_rd_tag,
+    input  wire [   RDN-1:0] s_rd_valid,
+    output wire [   RDN-1:0] s_rd_ready,
+    input  wire [RDN*48-1:0] s_rd_addr,
+    input  wire [ RDN*8-1:0] s_rd_len,
+    input  wire [ RDN*8-1:0] s_rd_tag,
+    output wire [   RDN-1:0] m_rd_valid,
+    output wire [     255:0] m_rd_data,
+    output wire [       1:0] m_rd_resp,
+    output wire              m_rd_last,
+    output wire [       7:0] m_rd_tag,
 
     // Write clients
-    input  wire [     WRN-1:0] s_wr_awvalid,
-    output wire [     WRN-1:0] s_wr_awready,
-    input  wire [  WRN*48-1:0] s_wr_awaddr,
-    input  wire [   WRN*8-1:0] s_wr_awlen,
-    input  wire [   WRN*4-1:0] s_wr_awid,
-    input  wire [     WRN-1:0] s_wr_wvalid,
-    output wire [     WRN-1:0] s_wr_wready,
+    input  wire [    WRN-1:0] s_wr_awvalid,
+    output wire [    WRN-1:0] s_wr_awready,
+    input  wire [ WRN*48-1:0] s_wr_awaddr,
+    input  wire [  WRN*8-1:0] s_wr_awlen,
+    input  wire [  WRN*4-1:0] s_wr_awid,
+    input  wire [    WRN-1:0] s_wr_wvalid,
+    output wire [    WRN-1:0] s_wr_wready,
     input  wire [WRN*256-1:0] s_wr_wdata,
     input  wire [ WRN*32-1:0] s_wr_wstrb,
-    input  wire [     WRN-1:0] s_wr_wlast,
-    output wire [     WRN-1:0] m_wr_bvalid,
-    output wire [         3:0] m_wr_bid,
-    output wire [         1:0] m_wr_bresp
+    input  wire [    WRN-1:0] s_wr_wlast,
+    output wire [    WRN-1:0] m_wr_bvalid,
+    output wire [        3:0] m_wr_bid,
+    output wire [        1:0] m_wr_bresp
 );
+
+  // Read path
+  cw_axm_rd #(
+      .RDN(RDN)
+  ) u_rd (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arsize (m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rdata  (m_axi_rdata),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_rlast  (m_axi_rlast),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready),
+      .s_rd_valid   (s_rd_valid),
+      .s_rd_ready   (s_rd_ready),
+      .s_rd_addr    (s_rd_addr),
+      .s_rd_len     (s_rd_len),
+      .s_rd_tag     (s_rd_tag),
+      .m_rd_valid   (m_rd_valid),
+      .m_rd_data    (m_rd_data),
+      .m_rd_resp    (m_rd_resp),
+      .m_rd_last    (m_rd_last),
+      .m_rd_tag     (m_rd_tag)
+  );
+
+  // Write path
+  cw_axm_wr #(
+      .WRN(WRN)
+  ) u_wr (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .m_axi_awid   (m_axi_awid),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_awsize (m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wlast  (m_axi_wlast),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_bid    (m_axi_bid),
+      .m_axi_bresp  (m_axi_bresp),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready),
+      .s_wr_awvalid (s_wr_awvalid),
+      .s_wr_awready (s_wr_awready),
+      .s_wr_awaddr  (s_wr_awaddr),
+      .s_wr_awlen   (s_wr_awlen),
+      .s_wr_awid    (s_wr_awid),
+      .s_wr_wvalid  (s_wr_wvalid),
+      .s_wr_wready  (s_wr_wready),
+      .s_wr_wdata   (s_wr_wdata),
+      .s_wr_wstrb   (s_wr_wstrb),
+      .s_wr_wlast   (s_wr_wlast),
+      .m_wr_bvalid  (m_wr_bvalid),
+      .m_wr_bid     (m_wr_bid),
+      .m_wr_bresp   (m_wr_bresp)
+  );
+
 endmodule

@@ -1,0 +1,40 @@
+# OpenROAD flow configuration, ASAP7
+
+CW_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export DESIGN_NAME = cw_rma
+export DESIGN_NICKNAME = cw_rma
+export PLATFORM = asap7
+
+# Sources from the shipped file lists
+CW_RTL_LISTS := $(shell sed -n 's/^-f *//p' $(CW_ROOT)/rtl/cw_rma.f)
+CW_RTL_FILES := $(foreach list,$(CW_RTL_LISTS),$(shell grep -v '^[-+]' $(CW_ROOT)/$(list))) \
+  $(shell grep -v '^[-+]' $(CW_ROOT)/rtl/cw_rma.f)
+
+export VERILOG_FILES = $(addprefix $(CW_ROOT)/,$(CW_RTL_FILES)) \
+  $(CW_ROOT)/rtl/common/cw_ram_1r1w_tiled.v
+export VERILOG_INCLUDE_DIRS = $(CW_ROOT)/rtl/include
+export VERILOG_DEFINES = -DCW_ASAP7_MACROS
+export SDC_FILE = $(CW_ROOT)/syn/constraints.sdc
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Register-file macros
+CW_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(CW_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(CW_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Floorplan and placement
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60
