@@ -85,4 +85,256 @@ module cw_net #(
     // Packet received cut or aborted, one pulse each
     output wire abort_rx
 );
+
+  `include "cw_rma_defs.vh"
+
+  localparam integer BEAT_W = CW_BEAT_W + 3;
+  localparam integer PARTNER_MAX_FLITS =
+      (PARTNER_REQ_FLITS > PARTNER_RSP_FLITS) ? PARTNER_REQ_FLITS : PARTNER_RSP_FLITS;
+  localparam integer CREDIT_W = $clog2(PARTNER_MAX_FLITS + 1);
+  localparam integer REQ_ADDR_W = $clog2(2 * CW_INGRESS_REQ_FLITS);
+  localparam integer RSP_ADDR_W = $clog2(2 * CW_INGRESS_RSP_FLITS);
+
+  wire                 req_src_valid;
+  wire                 req_src_pop;
+  wire [   BEAT_W-1:0] req_src_beat;
+  wire                 req_open;
+  wire                 cmp_open;
+  wire                 rsp_open;
+  wire                 cmp_src_valid;
+  wire                 cmp_src_pop;
+  wire [   BEAT_W-1:0] cmp_src_beat;
+  wire                 rsp_src_valid;
+  wire                 rsp_src_pop;
+  wire [   BEAT_W-1:0] rsp_src_beat;
+
+  wire                 rsp_vc_valid;
+  wire                 rsp_vc_pop;
+  wire [   BEAT_W-1:0] rsp_vc_beat;
+  wire [ CREDIT_W-1:0] req_credit;
+  wire [ CREDIT_W-1:0] rsp_credit;
+
+  wire                 rx_req_valid;
+  wire                 rx_rsp_valid;
+  wire [CW_BEAT_W-1:0] rx_data;
+  wire                 rx_head;
+  wire                 rx_tail;
+  wire                 rx_abort;
+  wire                 req_drop_free;
+  wire                 rsp_drop_free;
+
+  wire                 req_buf_valid;
+  wire                 req_buf_ready;
+  wire [CW_BEAT_W-1:0] req_buf_data;
+  wire                 req_buf_head;
+  wire                 req_buf_tail;
+  wire                 req_buf_abort;
+  wire                 req_read_free;
+  wire                 rsp_read_free;
+  wire [ REQ_ADDR_W:0] req_occupancy;
+  wire [ RSP_ADDR_W:0] rsp_occupancy;
+
+  // Queue each source
+  cw_net_src_fifo u_req_src (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .s_valid     (s_req_valid),
+      .s_ready     (s_req_ready),
+      .s_data      (s_req_data),
+      .s_head      (s_req_head),
+      .s_tail      (s_req_tail),
+      .s_abort     (s_req_abort),
+      .m_valid     (req_src_valid),
+      .m_pop       (req_src_pop),
+      .m_beat      (req_src_beat),
+      .head_blocked(1'b0),
+      .packet_open (req_open)
+  );
+
+  cw_net_src_fifo u_cmp_src (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .s_valid     (s_cmp_valid),
+      .s_ready     (s_cmp_ready),
+      .s_data      (s_cmp_data),
+      .s_head      (s_cmp_head),
+      .s_tail      (s_cmp_tail),
+      .s_abort     (s_cmp_abort),
+      .m_valid     (cmp_src_valid),
+      .m_pop       (cmp_src_pop),
+      .m_beat      (cmp_src_beat),
+      .head_blocked(rsp_open),
+      .packet_open (cmp_open)
+  );
+
+  cw_net_src_fifo u_rsp_src (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .s_valid     (s_rsp_valid),
+      .s_ready     (s_rsp_ready),
+      .s_data      (s_rsp_data),
+      .s_head      (s_rsp_head),
+      .s_tail      (s_rsp_tail),
+      .s_abort     (s_rsp_abort),
+      .m_valid     (rsp_src_valid),
+      .m_pop       (rsp_src_pop),
+      .m_beat      (rsp_src_beat),
+      .head_blocked(cmp_open),
+      .packet_open (rsp_open)
+  );
+
+  // Arbitrate response VC packets
+  cw_net_src_arb #(
+      .N(2)
+  ) u_rsp_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid({rsp_src_valid, cmp_src_valid}),
+      .s_pop  ({rsp_src_pop, cmp_src_pop}),
+      .s_beat ({rsp_src_beat, cmp_src_beat}),
+      .m_valid(rsp_vc_valid),
+      .m_pop  (rsp_vc_pop),
+      .m_beat (rsp_vc_beat)
+  );
+
+  // Arbitrate flits between VCs, the request VC has one source
+  cw_net_vc_arb #(
+      .PARTNER_REQ_FLITS(PARTNER_REQ_FLITS),
+      .PARTNER_RSP_FLITS(PARTNER_RSP_FLITS),
+      .CREDIT_W         (CREDIT_W)
+  ) u_vc_arb (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .req_valid     (req_src_valid),
+      .req_pop       (req_src_pop),
+      .req_beat      (req_src_beat),
+      .rsp_valid     (rsp_vc_valid),
+      .rsp_pop       (rsp_vc_pop),
+      .rsp_beat      (rsp_vc_beat),
+      .s_credit_valid(s_net_credit_valid),
+      .s_credit_vc   (s_net_credit_vc),
+      .m_net_valid   (m_net_valid),
+      .m_net_data    (m_net_data),
+      .m_net_vc      (m_net_vc),
+      .m_net_head    (m_net_head),
+      .m_net_tail    (m_net_tail),
+      .m_net_abort   (m_net_abort),
+      .req_credit    (req_credit),
+      .rsp_credit    (rsp_credit)
+  );
+
+  // Register and filter ingress beats
+  cw_net_rx u_rx (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_net_valid  (s_net_valid),
+      .s_net_data   (s_net_data),
+      .s_net_vc     (s_net_vc),
+      .s_net_head   (s_net_head),
+      .s_net_tail   (s_net_tail),
+      .s_net_abort  (s_net_abort),
+      .m_req_valid  (rx_req_valid),
+      .m_rsp_valid  (rx_rsp_valid),
+      .m_data       (rx_data),
+      .m_head       (rx_head),
+      .m_tail       (rx_tail),
+      .m_abort      (rx_abort),
+      .req_drop_free(req_drop_free),
+      .rsp_drop_free(rsp_drop_free),
+      .abort_rx     (abort_rx)
+  );
+
+  // Show request VC beats as they are written
+  assign mon_req_valid = rx_req_valid;
+  assign mon_req_data  = rx_data;
+  assign mon_req_head  = rx_head;
+  assign mon_req_tail  = rx_tail;
+  assign mon_req_abort = rx_abort;
+
+  // Buffer each VC
+  cw_net_rx_buf #(
+      .FLITS(CW_INGRESS_REQ_FLITS)
+  ) u_req_buf (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .s_valid  (rx_req_valid),
+      .s_data   (rx_data),
+      .s_head   (rx_head),
+      .s_tail   (rx_tail),
+      .s_abort  (rx_abort),
+      .m_valid  (req_buf_valid),
+      .m_ready  (req_buf_ready),
+      .m_data   (req_buf_data),
+      .m_head   (req_buf_head),
+      .m_tail   (req_buf_tail),
+      .m_abort  (req_buf_abort),
+      .flit_free(req_read_free),
+      .occupancy(req_occupancy)
+  );
+
+  cw_net_rx_buf #(
+      .FLITS(CW_INGRESS_RSP_FLITS)
+  ) u_rsp_buf (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .s_valid  (rx_rsp_valid),
+      .s_data   (rx_data),
+      .s_head   (rx_head),
+      .s_tail   (rx_tail),
+      .s_abort  (rx_abort),
+      .m_valid  (m_cmprsp_valid),
+      .m_ready  (m_cmprsp_ready),
+      .m_data   (m_cmprsp_data),
+      .m_head   (m_cmprsp_head),
+      .m_tail   (m_cmprsp_tail),
+      .m_abort  (m_cmprsp_abort),
+      .flit_free(rsp_read_free),
+      .occupancy(rsp_occupancy)
+  );
+
+  // Route request VC packets
+  cw_net_req_demux u_req_demux (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .s_valid    (req_buf_valid),
+      .s_ready    (req_buf_ready),
+      .s_data     (req_buf_data),
+      .s_head     (req_buf_head),
+      .s_tail     (req_buf_tail),
+      .s_abort    (req_buf_abort),
+      .m_cmp_valid(m_cmpreq_valid),
+      .m_cmp_ready(m_cmpreq_ready),
+      .m_cmp_data (m_cmpreq_data),
+      .m_cmp_head (m_cmpreq_head),
+      .m_cmp_tail (m_cmpreq_tail),
+      .m_cmp_abort(m_cmpreq_abort),
+      .m_rsp_valid(m_rspreq_valid),
+      .m_rsp_ready(m_rspreq_ready),
+      .m_rsp_data (m_rspreq_data),
+      .m_rsp_head (m_rspreq_head),
+      .m_rsp_tail (m_rspreq_tail),
+      .m_rsp_abort(m_rspreq_abort)
+  );
+
+  // Return credits to the partner
+  cw_net_credit_ret #(
+      .REQ_FLITS(CW_INGRESS_REQ_FLITS),
+      .RSP_FLITS(CW_INGRESS_RSP_FLITS)
+  ) u_credit_ret (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .req_read_free (req_read_free),
+      .req_drop_free (req_drop_free),
+      .rsp_read_free (rsp_read_free),
+      .rsp_drop_free (rsp_drop_free),
+      .m_credit_valid(m_net_credit_valid),
+      .m_credit_vc   (m_net_credit_vc)
+  );
+
+  // Credit counts and occupancy are read only by the bound checker, and the
+  // request VC has no second source to block.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_observed = ^{req_open, req_credit, rsp_credit, req_occupancy, rsp_occupancy};
+  /* verilator lint_on UNUSEDSIGNAL */
+
 endmodule
