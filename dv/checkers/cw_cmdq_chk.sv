@@ -69,6 +69,10 @@ module cw_cmdq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) 32'(used_reg) <= DEPTH);
   a_ram_max :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(ram_count_reg) <= DEPTH);
+  a_space :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> s_space == (32'(used_reg) < DEPTH));
   a_reserve_space :
   assert property (@(posedge clk) disable iff (!rst_n) s_reserve |-> s_space);
   a_read_nonempty :

@@ -105,6 +105,10 @@ module cw_reg_chk (
   a_r_error_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_reg_rvalid && (s_reg_rresp == 2'b10) |-> s_reg_rdata == 32'h0);
+  a_r_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_hs |-> ##2 s_reg_rvalid);
+  a_b_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_hs && w_hs |-> ##2 s_reg_bvalid);
   a_no_teardown :
   assert property (@(posedge clk) disable iff (!rst_n) ctx_teardown == '0);
 

@@ -96,6 +96,29 @@ module cw_req_chk (
   rd_return_allocated :
   assert property (s_rd_valid |-> s_rd_tag[7:5] == 3'd0 && slot_busy[s_rd_tag[4:0]]);
 
+  // Count read beats still owed to each slot
+  int unsigned beats_owed                          [Slots];
+  wire         rd_taken = m_rd_valid && m_rd_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < Slots; i++) beats_owed[i] <= 0;
+    end else begin
+      for (int i = 0; i < Slots; i++) begin
+        beats_owed[i] <= beats_owed[i] +
+            ((rd_taken && m_rd_tag[4:0] == 5'(i)) ? 32'(m_rd_len) + 1 : 0) -
+            ((s_rd_valid && s_rd_tag[4:0] == 5'(i)) ? 1 : 0);
+      end
+    end
+  end
+
+  // A slot reused before its last beat returned would take the stale beat
+  rd_return_owed :
+  assert property (s_rd_valid |-> beats_owed[s_rd_tag[4:0]] != 0);
+
+  slot_free_drained :
+  assert property (slot_free |-> beats_owed[slot_free_id] == 0);
+
   // Track packet framing
   logic in_packet;
   logic second_beat;

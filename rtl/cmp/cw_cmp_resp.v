@@ -99,7 +99,7 @@ module cw_cmp_resp (
       event_drop_reg  <= 1'b0;
     end else begin
       event_valid_reg <= cut_end || tail_end || lone_end;
-      event_drop_reg  <= cut_end || lone_end || s_rsp_abort;
+      event_drop_reg  <= cut_end || lone_end || (beat && s_rsp_abort);
     end
   end
 
@@ -117,7 +117,7 @@ module cw_cmp_resp (
 
   // Check the origin context and its incarnation
   wire current = ctx_enable[event_ctx_reg] &&
-      (ctx_incarnation[{event_ctx_reg, 3'd0}+:CW_INC_W] == event_inc_reg);
+      (ctx_incarnation[event_ctx_reg*CW_INC_W+:CW_INC_W] == event_inc_reg);
   wire accept = event_valid_reg && !event_drop_reg && current;
   wire is_ack = (event_type_reg == CW_PKT_ACK);
   wire is_nack = (event_type_reg == CW_PKT_NACK);

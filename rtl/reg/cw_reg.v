@@ -72,6 +72,10 @@ module cw_reg (
   localparam [15:0] REG_ERR_ADDR_HI = 16'h00cc;
   localparam [15:0] REG_CTX_BASE = 16'h4000;
   localparam [5:0] CTX_CTRL = 6'h00;
+  localparam integer CTX_INDEX_LSB = 6;
+  localparam integer CNT_INDEX_LSB = 2;
+  localparam integer CNT_INDEX_W = 4;
+  localparam integer CTRL_ENABLE_BIT = 0;
   localparam [31:0] ID_VALUE = 32'h4357_4d41;
 
   // Implemented bits of the stored registers
@@ -139,7 +143,8 @@ module cw_reg (
   wire [COUNTERS-1:0] count_event;
   reg [COUNTERS-1:0] count_clear;
   wire [COUNTERS*32-1:0] count_value;
-  wire [3:0] rd_count_index = rd_addr[5:2];
+  wire [CNT_INDEX_W-1:0] wr_count_index = wr_addr[CNT_INDEX_LSB+:CNT_INDEX_W];
+  wire [CNT_INDEX_W-1:0] rd_count_index = rd_addr[CNT_INDEX_LSB+:CNT_INDEX_W];
   wire err_clear = wr_valid && (wr_sel == SEL_ERR_INFO) && wr_strb[3] && wr_data[31];
   wire [31:0] err_info;
   wire [31:0] err_node;
@@ -153,7 +158,7 @@ module cw_reg (
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign node_id = node_id_reg[CW_NODE_W-1:0];
-  assign global_enable = ctrl_reg[0];
+  assign global_enable = ctrl_reg[CTRL_ENABLE_BIT];
   assign ctx_teardown = {CW_NUM_CTX{1'b0}};
 
   // Decode a word address
@@ -276,7 +281,7 @@ module cw_reg (
   integer n;
   always @* begin
     for (n = 0; n < COUNTERS; n = n + 1) begin
-      count_clear[n] = wr_any && (wr_sel == SEL_COUNTER) && (wr_addr[5:2] == n[3:0]);
+      count_clear[n] = wr_any && (wr_sel == SEL_COUNTER) && (wr_count_index == n[CNT_INDEX_W-1:0]);
     end
   end
 
@@ -311,10 +316,10 @@ module cw_reg (
       .clk            (clk),
       .rst_n          (rst_n),
       .wr_en          (wr_valid && (wr_sel == SEL_CTX_CTRL)),
-      .wr_ctx         (wr_addr[13:6]),
+      .wr_ctx         (wr_addr[CTX_INDEX_LSB+:CW_CTX_W]),
       .wr_data        (wr_data),
       .wr_strb        (wr_strb[1:0]),
-      .rd_ctx         (rd_addr[13:6]),
+      .rd_ctx         (rd_addr[CTX_INDEX_LSB+:CW_CTX_W]),
       .rd_ctrl        (rd_ctx_ctrl),
       .ctx_enable     (ctx_enable),
       .ctx_priv       (ctx_priv),

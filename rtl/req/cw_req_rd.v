@@ -25,7 +25,10 @@ module cw_req_rd (
   `include "cw_rma_defs.vh"
 
   localparam integer FETCH_DEPTH = 16;
-  localparam integer FETCH_W = 50;
+  localparam integer BEAT_BYTES_W = 5;
+  localparam integer SRC_BEAT_W = CW_ADDR_W - BEAT_BYTES_W;
+  localparam integer END_BEAT_W = CW_PAGE_W - BEAT_BYTES_W;
+  localparam integer FETCH_W = SRC_BEAT_W + END_BEAT_W;
   localparam integer SLOTS = 32;
 
   wire               head_valid;
@@ -59,18 +62,18 @@ module cw_req_rd (
       .count  (fetch_count_unused)
   );
 
-  wire [42:0] head_src_beat = head_data[49:7];
-  wire [ 6:0] head_end_beat = head_data[6:0];
+  wire [SRC_BEAT_W-1:0] head_src_beat = head_data[FETCH_W-1:END_BEAT_W];
+  wire [END_BEAT_W-1:0] head_end_beat = head_data[END_BEAT_W-1:0];
 
   // Cut the head put into 256-byte bursts
-  wire [ 3:0] chunk = first_reg ? head_src_beat[6:3] : chunk_reg;
-  wire [ 2:0] start_beat = first_reg ? head_src_beat[2:0] : 3'd0;
-  wire        last_chunk = (chunk == head_end_beat[6:3]);
-  wire [ 2:0] end_beat = last_chunk ? head_end_beat[2:0] : 3'd7;
+  wire [           3:0] chunk = first_reg ? head_src_beat[6:3] : chunk_reg;
+  wire [           2:0] start_beat = first_reg ? head_src_beat[2:0] : 3'd0;
+  wire                  last_chunk = (chunk == head_end_beat[6:3]);
+  wire [           2:0] end_beat = last_chunk ? head_end_beat[2:0] : 3'd7;
 
   // Issue when a slot is free and the request register is empty
-  wire        slots_full = (used_reg == SLOTS[5:0]);
-  wire        issue = head_valid && !slots_full && (!ar_valid_reg || m_rd_ready);
+  wire                  slots_full = (used_reg == SLOTS[5:0]);
+  wire                  issue = head_valid && !slots_full && (!ar_valid_reg || m_rd_ready);
   assign head_pop = issue && last_chunk;
 
   always @(posedge clk) begin

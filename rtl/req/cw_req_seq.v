@@ -60,6 +60,12 @@ module cw_req_seq (
   localparam [1:0] KIND_IMM = 2'd1;
   localparam [1:0] KIND_PUT = 2'd2;
 
+  // Header flag bits as packed by the decoder
+  localparam integer FLAG_BYPASS = 0;
+  localparam integer FLAG_IRQ = 1;
+  localparam integer FLAG_PRIV = 2;
+  localparam integer FLAG_MGMT = 3;
+
   localparam [1:0] ST_IDLE = 2'd0;
   localparam [1:0] ST_PAYLOAD = 2'd1;
   localparam [1:0] ST_LAST = 2'd2;
@@ -154,10 +160,10 @@ module cw_req_seq (
   assign header[CW_HDR_DST_CTX_LSB+:CW_CTX_W] = dst_ctx;
   assign header[CW_HDR_SRC_CTX_LSB+:CW_CTX_W] = src_ctx;
   assign header[CW_HDR_INC_LSB+:CW_INC_W] = inc;
-  assign header[CW_HDR_MGMT_BIT] = flags[3];
-  assign header[CW_HDR_PRIV_BIT] = flags[2];
-  assign header[CW_HDR_IRQ_BIT] = flags[1];
-  assign header[CW_HDR_BYPASS_BIT] = flags[0];
+  assign header[CW_HDR_MGMT_BIT] = flags[FLAG_MGMT];
+  assign header[CW_HDR_PRIV_BIT] = flags[FLAG_PRIV];
+  assign header[CW_HDR_IRQ_BIT] = flags[FLAG_IRQ];
+  assign header[CW_HDR_BYPASS_BIT] = flags[FLAG_BYPASS];
   assign header[CW_HDR_NTF_EN_LSB+:CW_NTF_EN_W] = ntf_en;
   assign header[CW_HDR_CMD_LSB+:CW_CMD_W] = cmd;
   assign header[CW_HDR_LEN_LSB+:CW_LEN_W] =
