@@ -1,0 +1,303 @@
+// Testbench helper tasks
+
+  // Advance at the falling edge, away from driver updates
+  task automatic tick(int cycles = 1);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  function automatic void tb_error(string text);
+    tb_errors++;
+    $display("[%0d] ERROR %s", cycle, text);
+  endfunction
+
+  function automatic int total_errors();
+    return tb_errors + model.errors + u_switch.errors + g_node[0].u_mem.protocol_errors +
+        g_node[1].u_mem.protocol_errors + g_node[0].u_db.errors + g_node[1].u_db.errors +
+        g_node[0].u_reg.errors + g_node[1].u_reg.errors;
+  endfunction
+
+  // Register access by node
+  task automatic reg_access(int node, bit write, int unsigned addr, logic [31:0] wdata,
+                            output logic [31:0] rdata);
+    int ticket = (node == 0) ? g_node[0].u_reg.issue(write, addr, wdata) :
+        g_node[1].u_reg.issue(write, addr, wdata);
+    do tick(1);
+    while (!((node == 0) ? g_node[0].u_reg.finished(ticket) : g_node[1].u_reg.finished(ticket)));
+    rdata = (node == 0) ? g_node[0].u_reg.result(ticket) : g_node[1].u_reg.result(ticket);
+  endtask
+
+  task automatic reg_write(int node, int unsigned addr, logic [31:0] data);
+    logic [31:0] unused;
+    reg_access(node, 1, addr, data, unused);
+  endtask
+
+  task automatic reg_read(int node, int unsigned addr, output logic [31:0] data);
+    reg_access(node, 0, addr, 0, data);
+  endtask
+
+  task automatic reg_expect(int node, string name, logic [31:0] expected, logic [31:0] mask = '1);
+    logic [31:0] data;
+    reg_read(node, reg_offset(name), data);
+    if ((data & mask) !== (expected & mask))
+      tb_error($sformatf("node %0d %s = %h, expected %h (mask %h)", node, name, data, expected,
+                         mask));
+  endtask
+
+  // Configure a context on one node
+  task automatic setup_ctx(int node, int ctx, bit enable, bit priv, logic [7:0] inc);
+    logic [31:0] value;
+    value = (enable ? reg_offset("CW_CTX_CTRL_ENABLE") : 0) |
+        (priv ? reg_offset("CW_CTX_CTRL_PRIV") : 0) |
+        (32'(inc) << reg_offset("CW_CTX_CTRL_INC_SHIFT"));
+    reg_write(node, ctx_offset(ctx, "CW_CTX_CTRL"), value);
+    model.set_ctx(node, ctx, enable, priv, inc);
+  endtask
+
+  task automatic set_global_enable(int node, bit enable);
+    reg_write(node, reg_offset("CW_REG_CTRL"), enable ? reg_offset("CW_CTRL_ENABLE") : 0);
+    model.set_enable(node, enable);
+  endtask
+
+  // Bring one node up with privileged contexts 0 to contexts-1
+  task automatic setup_node(int node, int contexts = 16, int inc_base = 1);
+    $display("[%0d] setup node %0d with %0d contexts", cycle, node, contexts);
+    reg_expect(node, "CW_REG_ID", reg_offset("CW_REG_ID_VALUE"));
+    reg_write(node, reg_offset("CW_REG_NODE_ID"), node);
+    reg_expect(node, "CW_REG_NODE_ID", node, 32'hfff);
+    set_global_enable(node, 1);
+    for (int c = 0; c < contexts; c++) setup_ctx(node, c, 1, 1, 8'(inc_base + c));
+  endtask
+
+  // Reset one node, its memory model and its switch port
+  task automatic reset_node(int node, int cycles = 8);
+    $display("[%0d] reset node %0d", cycle, node);
+    rst_n[node] = 1'b0;
+    model.node_reset(node);
+    tick(cycles);
+    rst_n[node] = 1'b1;
+  endtask
+
+  task automatic reset_all(int cycles = 8);
+    rst_n = '0;
+    for (int n = 0; n < NODES; n++) model.node_reset(n);
+    tick(cycles);
+    rst_n = '1;
+    tick(1);
+  endtask
+
+  // Queue a doorbell, predicting its response from the model
+  function automatic void db_store(int node, logic [47:0] addr, logic [127:0] data,
+                                   db_mode_e mode = DB_TOGETHER, int lead = 0, int gap = 0);
+    logic [1:0] resp = model.doorbell(node, addr, 0, CW_DB_AWSIZE, CW_AXI_BURST_INCR, CW_DB_WSTRB,
+                                      data);
+    if (node == 0) g_node[0].u_db.push(addr, data, resp, mode, lead, gap);
+    else g_node[1].u_db.push(addr, data, resp, mode, lead, gap);
+  endfunction
+
+  function automatic void db_raw(int node, logic [47:0] addr, logic [7:0] len, logic [2:0] size,
+                                 logic [1:0] burst, logic [31:0] strb, logic [127:0] data);
+    logic [1:0] resp = model.doorbell(node, addr, len, size, burst, strb, data);
+    if (node == 0) g_node[0].u_db.push_raw(addr, len, size, burst, strb, {128'h0, data}, resp);
+    else g_node[1].u_db.push_raw(addr, len, size, burst, strb, {128'h0, data}, resp);
+  endfunction
+
+  function automatic void put(int src_node, int dst_node, int src_ctx, int dst_ctx,
+                              longint unsigned src, longint unsigned dst, int len,
+                              db_mode_e mode = DB_TOGETHER, int lead = 0, int gap = 0);
+    db_store(src_node, db_addr(dst_node, dst_ctx, src_ctx, CW_CMD_PUT), put_data(src, dst, len),
+             mode, lead, gap);
+  endfunction
+
+  function automatic void imm_put(int src_node, int dst_node, int src_ctx, int dst_ctx,
+                                  logic [63:0] value, longint unsigned dst, int len,
+                                  db_mode_e mode = DB_TOGETHER, int lead = 0, int gap = 0);
+    db_store(src_node, db_addr(dst_node, dst_ctx, src_ctx, CW_CMD_IMM_PUT),
+             imm_data(value, dst, len), mode, lead, gap);
+  endfunction
+
+  function automatic bit drivers_idle();
+    return g_node[0].u_db.idle() && g_node[1].u_db.idle();
+  endfunction
+
+  // Memory model settings on both nodes
+  function automatic void mem_timing(int read_min, int read_max, int write_min, int write_max,
+                                     int gap_percent, bit out_of_order = 1);
+    g_node[0].u_mem.read_latency_min = read_min;
+    g_node[0].u_mem.read_latency_max = read_max;
+    g_node[0].u_mem.write_latency_min = write_min;
+    g_node[0].u_mem.write_latency_max = write_max;
+    g_node[0].u_mem.gap_percent = gap_percent;
+    g_node[0].u_mem.out_of_order = out_of_order;
+    g_node[1].u_mem.read_latency_min = read_min;
+    g_node[1].u_mem.read_latency_max = read_max;
+    g_node[1].u_mem.write_latency_min = write_min;
+    g_node[1].u_mem.write_latency_max = write_max;
+    g_node[1].u_mem.gap_percent = gap_percent;
+    g_node[1].u_mem.out_of_order = out_of_order;
+  endfunction
+
+  function automatic void read_error_range(int node, longint unsigned lo, longint unsigned hi);
+    model.read_error_lo[node].push_back(lo);
+    model.read_error_hi[node].push_back(hi);
+    if (node == 0) begin
+      g_node[0].u_mem.read_error_lo.push_back(lo);
+      g_node[0].u_mem.read_error_hi.push_back(hi);
+    end else begin
+      g_node[1].u_mem.read_error_lo.push_back(lo);
+      g_node[1].u_mem.read_error_hi.push_back(hi);
+    end
+  endfunction
+
+  function automatic void write_error_range(int node, longint unsigned lo, longint unsigned hi);
+    model.write_error_lo[node].push_back(lo);
+    model.write_error_hi[node].push_back(hi);
+    if (node == 0) begin
+      g_node[0].u_mem.write_error_lo.push_back(lo);
+      g_node[0].u_mem.write_error_hi.push_back(hi);
+    end else begin
+      g_node[1].u_mem.write_error_lo.push_back(lo);
+      g_node[1].u_mem.write_error_hi.push_back(hi);
+    end
+  endfunction
+
+  function automatic void switch_delays(int forward_max, int credit_max);
+    u_switch.forward_delay_max = forward_max;
+    u_switch.credit_delay_max = credit_max;
+  endfunction
+
+  // Wait until every doorbell is answered and every packet and reply seen
+  task automatic wait_done(int timeout = 200000, int drain = 200);
+    longint start = cycle;
+    while (!(drivers_idle() && model.pending() == 0 && u_switch.idle())) begin
+      tick(16);
+      if (cycle - start > timeout) begin
+        tb_error($sformatf("traffic did not finish within %0d cycles (%0d items owed)", timeout,
+                           model.pending()));
+        model.report_pending();
+        break;
+      end
+    end
+    tick(drain);
+  endtask
+
+  // Compare the error counters and first-error capture with the model
+  task automatic check_counters(int node);
+    logic [31:0] info;
+    logic [31:0] peer;
+    logic [31:0] addr_lo;
+    logic [31:0] addr_hi;
+    logic [31:0] reject;
+    bit matched = 0;
+    counts_t expected = model.counts[node];
+    $display("[%0d] node %0d counters: ack %0d nack_rx %0d local %0d nack_tx %0d reject %0d",
+             cycle, node, expected.ack_rx, expected.nack_rx, expected.local_err, expected.nack_tx,
+             expected.db_reject);
+    reg_expect(node, "CW_REG_CNT_ACK_RX", expected.ack_rx);
+    reg_expect(node, "CW_REG_CNT_NACK_RX", expected.nack_rx);
+    reg_expect(node, "CW_REG_CNT_LOCAL_ERR", expected.local_err);
+    reg_expect(node, "CW_REG_CNT_NACK_TX", expected.nack_tx);
+    reg_expect(node, "CW_REG_CNT_STALE_DROP", expected.stale_drop);
+    reg_expect(node, "CW_REG_CNT_ABORT_RX", expected.abort_rx);
+    reg_expect(node, "CW_REG_CNT_LATE_DROP", 0);
+    reg_expect(node, "CW_REG_CNT_OVERFLOW", 0);
+    reg_read(node, reg_offset("CW_REG_CNT_DB_REJECT"), reject);
+    if (reject != expected.db_reject)
+      tb_error($sformatf("node %0d CNT_DB_REJECT = %0d, expected %0d", node, reject,
+                         expected.db_reject));
+
+    // Check the first error against the errors this node saw
+    reg_read(node, reg_offset("CW_REG_ERR_INFO"), info);
+    reg_read(node, reg_offset("CW_REG_ERR_NODE"), peer);
+    reg_read(node, reg_offset("CW_REG_ERR_ADDR_LO"), addr_lo);
+    reg_read(node, reg_offset("CW_REG_ERR_ADDR_HI"), addr_hi);
+    if (model.error_events[node].size() == 0) begin
+      if (info[31]) tb_error($sformatf("node %0d ERR_INFO %h valid with no error", node, info));
+    end else if (!info[31]) begin
+      tb_error($sformatf("node %0d ERR_INFO %h not valid after %0d errors", node, info,
+                         model.error_events[node].size()));
+    end else begin
+      longint unsigned addr = {addr_hi[15:0], addr_lo};
+      foreach (model.error_events[node][i]) begin
+        error_event_t event_info = model.error_events[node][i];
+        if (info[3:0] == event_info.code && info[11:4] == event_info.ctx &&
+            info[14:12] == event_info.cmd && info[15] == event_info.remote &&
+            peer[11:0] == event_info.peer &&
+            (addr == event_info.addr || addr == event_info.alt_addr))
+          matched = 1;
+      end
+      if (!matched) begin
+        error_event_t first = model.error_events[node][0];
+        tb_error($sformatf(
+                 "node %0d ERR_INFO %h NODE %h ADDR %h matches no error; first expected %s ctx %0d cmd %0d remote %0d peer %0d addr %h",
+                 node, info, peer, addr, err_name(first.code), first.ctx, first.cmd,
+                 first.remote, first.peer, first.addr));
+      end
+    end
+  endtask
+
+  // Clear counters and the first-error capture
+  task automatic clear_counters(int node);
+    foreach (counter_names[i]) reg_write(node, reg_offset(counter_names[i]), 0);
+    reg_write(node, reg_offset("CW_REG_ERR_INFO"), reg_offset("CW_ERR_INFO_VALID"));
+    model.clear_counts(node);
+  endtask
+
+  string counter_names[] = '{
+      "CW_REG_CNT_DB_REJECT",
+      "CW_REG_CNT_LOCAL_ERR",
+      "CW_REG_CNT_NACK_TX",
+      "CW_REG_CNT_NACK_RX",
+      "CW_REG_CNT_STALE_DROP",
+      "CW_REG_CNT_LATE_DROP",
+      "CW_REG_CNT_ABORT_RX",
+      "CW_REG_CNT_OVERFLOW",
+      "CW_REG_CNT_ACK_RX"
+  };
+
+  // Compare host memory with the expected image
+  function automatic void check_memory(int node);
+    int bad;
+    if (node == 0) bad = g_node[0].u_mem.check_image(model);
+    else bad = g_node[1].u_mem.check_image(model);
+    if (bad > 0) tb_error($sformatf("node %0d memory image has %0d wrong bytes", node, bad));
+    else $display("[%0d] node %0d memory image matches", cycle, node);
+  endfunction
+
+  // Check the switch returned to full credit
+  function automatic void check_credits();
+    for (int n = 0; n < NODES; n++)
+      for (int vc = 0; vc < 2; vc++)
+        if (u_switch.out_credits[n][vc] != u_switch.ingress_depth(vc))
+          tb_error($sformatf("node %0d VC %0d holds %0d of %0d ingress credits at the end", n, vc,
+                             u_switch.out_credits[n][vc], u_switch.ingress_depth(vc)));
+    for (int n = 0; n < NODES; n++)
+      for (int vc = 0; vc < 2; vc++)
+        if (egress_credits[n][vc] != (vc ? PARTNER_RSP_FLITS : PARTNER_REQ_FLITS))
+          tb_error($sformatf("node %0d egress VC %0d has %0d credits back at the end", n, vc,
+                             egress_credits[n][vc]));
+  endfunction
+
+  // Run every end-of-test check
+  task automatic final_checks(bit counters = 1);
+    wait_done();
+    check_credits();
+    for (int n = 0; n < NODES; n++) begin
+      check_memory(n);
+      if (counters) check_counters(n);
+    end
+  endtask
+
+  task automatic finish_test();
+    int errors = total_errors();
+    $display("[%0d] %0d commands accepted, %0d packets checked", cycle, model.accepted_total,
+             model.packets_total);
+    if (errors == 0) $display("PASS %s", test_name);
+    else $display("FAIL %s (%0d errors)", test_name, errors);
+    $finish;
+  endtask
+
+  // Start both nodes from reset
+  task automatic bring_up(int contexts = 16);
+    reset_all();
+    for (int n = 0; n < NODES; n++) setup_node(n, contexts);
+  endtask

@@ -1,0 +1,76 @@
+#!/usr/bin/env bash
+# Top-level regression runner
+set -u
+
+build_dir=${1:-build/tb}
+build_command=${2:-make tb-build}
+list=dv/tests/cases/regression.txt
+known=dv/tests/known_issues.txt
+binary=$build_dir/obj/Vcw_tb_top
+jobs=${TB_JOBS:-2}
+timeout_seconds=${TB_TIMEOUT:-600}
+mkdir -p "$build_dir/logs"
+
+# Build once
+build_ok=1
+if ! $build_command; then
+  echo "testbench build failed"
+  build_ok=0
+fi
+
+# Run each test, two at a time
+run_one() {
+  local name=$1 seed=$2 log=$3/logs/$1.$2.log
+  timeout "$4" "$5" +TEST="$name" +SEED="$seed" +verilator+seed+"$seed" \
+    +verilator+rand+reset+2 > "$log" 2>&1
+  local rc=$?
+  echo $rc > "$log.rc"
+  echo "  finished $1 seed $2 (exit $rc)"
+}
+export -f run_one
+
+if [ "$build_ok" = 1 ]; then
+  echo "running $(grep -cv '^\s*\(#\|$\)' "$list") tests, $jobs at a time"
+  grep -v '^\s*#' "$list" | grep -v '^\s*$' |
+    xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "'"$build_dir"'" "'"$timeout_seconds"'" "'"$binary"'"'
+fi
+
+# Report one line per test
+echo
+passed=0
+failed=0
+unexpected=0
+while read -r name seed; do
+  [ -z "$name" ] && continue
+  case "$name" in \#*) continue ;; esac
+  log=$build_dir/logs/$name.$seed.log
+  status=FAIL
+  detail="did not run"
+  if [ "$build_ok" = 1 ] && [ -f "$log" ]; then
+    rc=$(cat "$log.rc" 2>/dev/null || echo 1)
+    if [ "$rc" = 0 ] && grep -q "^PASS $name" "$log" && ! grep -q "^FAIL" "$log"; then
+      status=PASS
+      detail=""
+    else
+      detail="exit $rc, $(grep -m1 -E 'ERROR|Error|FAIL|Assertion' "$log" | cut -c1-150)"
+    fi
+    perf=$(grep '^PERF' "$log" | sed 's/^PERF //' | paste -sd ';' -)
+    [ -n "$perf" ] && detail="$detail${detail:+ | }$perf"
+  fi
+  reason=$(awk -v t="$name" '$1 == t { $1 = ""; sub(/^ /, ""); print; exit }' "$known" 2>/dev/null)
+  if [ "$status" = PASS ]; then
+    passed=$((passed + 1))
+    printf '%-20s seed %-3s PASS %s\n' "$name" "$seed" "$detail"
+  else
+    failed=$((failed + 1))
+    if [ -n "$reason" ]; then
+      printf '%-20s seed %-3s FAIL (known: %s) %s\n' "$name" "$seed" "$reason" "$detail"
+    else
+      unexpected=$((unexpected + 1))
+      printf '%-20s seed %-3s FAIL %s\n' "$name" "$seed" "$detail"
+    fi
+  fi
+done < "$list"
+
+echo "$passed passed, $failed failed"
+[ "$unexpected" = 0 ]

@@ -1,0 +1,29 @@
+# Top-level testbench build and regression
+
+TB_BUILD := $(BUILD)/tb
+TB_BIN := $(TB_BUILD)/obj/Vcw_tb_top
+TB_SOURCES := dv/tb/cw_tb_pkg.sv dv/tb/cw_tb_model.sv dv/tb/cw_tb_mem.sv dv/tb/cw_tb_switch.sv \
+	dv/tb/cw_tb_db_drv.sv dv/tb/cw_tb_reg_drv.sv dv/tb/cw_tb_top.sv
+TB_CHECKERS := $(sort $(wildcard dv/checkers/*.sv))
+TB_DEPS := $(TB_SOURCES) $(TB_CHECKERS) dv/tb/cw_tb_regs.c dv/tb/cw_tb_util.svh \
+	dv/tests/cw_tb_tests.svh include/cw_rma_regs.h $(wildcard rtl/*/*.v rtl/*/*.vh rtl/*/*.f rtl/*.f)
+TB_VFLAGS := --binary --timing --assert --x-initial unique -j 2 --top-module cw_tb_top \
+	--timescale 1ns/1ps \
+	-Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
+	--output-split 20000 --output-split-cfuncs 20000 \
+	-Irtl/include -Idv/tb -Idv/tests -CFLAGS -I$(abspath include) -CFLAGS -O1
+TB_UNIT := $(if $(wildcard mk/unit.mk),unit-test)
+
+.PHONY: test tb-build
+
+tb-build: $(TB_BIN)
+
+$(TB_BIN): $(TB_DEPS)
+	@mkdir -p $(TB_BUILD)
+	@echo "building testbench"
+	$(VERILATOR) $(TB_VFLAGS) --Mdir $(TB_BUILD)/obj -o Vcw_tb_top -f $(RTL_F) \
+		$(TB_SOURCES) $(TB_CHECKERS) dv/tb/cw_tb_regs.c > $(TB_BUILD)/build.log 2>&1 || \
+		{ tail -40 $(TB_BUILD)/build.log; exit 1; }
+
+test: $(TB_UNIT)
+	@bash dv/tests/run_tests.sh $(TB_BUILD) "$(MAKE) --no-print-directory tb-build"
