@@ -818,8 +818,34 @@ the operation, carrying the first error. A NACK or response is dropped at the or
 ``CNT_STALE_DROP`` incremented, when its destination context is disabled there or its incarnation
 differs from the context's current one. A response whose tag is free or whose generation differs is
 dropped and ``CNT_LATE_DROP`` incremented. Every error found at the origin increments
-``CNT_LOCAL_ERR``, every NACK sent ``CNT_NACK_TX``, every NACK received ``CNT_NACK_RX``. The first error after
-``ERR_INFO`` was cleared is captured in ``ERR_INFO``, ``ERR_NODE`` and ``ERR_ADDR``.
+``CNT_LOCAL_ERR``, every NACK sent ``CNT_NACK_TX``, every NACK received ``CNT_NACK_RX``.
+``CNT_DB_REJECT`` counts refused doorbell writes, not doorbell reads.
+
+The first failure of this node's own commands after ``ERR_INFO`` was cleared is captured in
+``ERR_INFO``, ``ERR_NODE`` and ``ERR_ADDR``: an error found at the origin, or a NACK received.
+Refused doorbells and NACKs this node sends are not captured. The context is the command's source
+context and the node its destination node. The address is the one at fault:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Error
+     - Captured address
+   * - ``BAD_LENGTH``
+     - Destination address
+   * - ``PAGE_CROSS``
+     - The crossing address, the source address when both cross
+   * - ``READ`` at the origin
+     - Source address
+   * - ``UNSUPPORTED`` at the origin
+     - Destination address of the command, zero when it has none
+   * - Any NACK
+     - The put's destination address, echoed by the NACK
+
+A destination checks a request in this order and reports the first failure: global enable
+(``NODE_DISABLED``), destination context (``CTX_DISABLED``), management or an unsupported type
+(``MGMT_DENIED`` or ``UNSUPPORTED``), translation (``XLAT_FAULT``), length and page (``BAD_LENGTH``,
+``PAGE_CROSS``), then the data writes (``READ`` for a cut or poisoned packet, ``WRITE``).
 
 Registers
 ---------
