@@ -195,11 +195,16 @@ module cw_rma #(
   wire                             in_cmpreq_head;
   wire                             in_cmpreq_tail;
   wire                             in_cmpreq_abort;
+  // Get and atomic requests are drained until the responder is built,
+  // because no conforming peer sends them in this release.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire                             in_rspreq_valid;
   wire [            CW_BEAT_W-1:0] in_rspreq_data;
   wire                             in_rspreq_head;
   wire                             in_rspreq_tail;
   wire                             in_rspreq_abort;
+  wire                             rsp_pkt_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Response VC ingress
   wire                             in_cmprsp_valid;
@@ -406,7 +411,7 @@ module cw_rma #(
       .s_cmp_tail        (cmp_pkt_tail),
       .s_cmp_abort       (cmp_pkt_abort),
       .s_rsp_valid       (1'b0),
-      .s_rsp_ready       (),
+      .s_rsp_ready       (rsp_pkt_ready),
       .s_rsp_data        ({CW_BEAT_W{1'b0}}),
       .s_rsp_head        (1'b0),
       .s_rsp_tail        (1'b0),
