@@ -27,6 +27,7 @@ module cw_cmp_chk (
     input logic [ 31:0] m_wr_wstrb,
     input logic         m_wr_wlast,
     input logic         s_wr_bvalid,
+    input logic [  1:0] s_wr_bresp,
 
     input logic         m_pkt_valid,
     input logic         m_pkt_ready,
@@ -37,6 +38,7 @@ module cw_cmp_chk (
 
     input logic [6:0] op_count,
     input logic       op_pop,
+    input logic [3:0] op_err,
     input logic [5:0] slot_next,
     input logic       issue_valid,
     input logic [5:0] issue_slot,
@@ -46,6 +48,11 @@ module cw_cmp_chk (
     input logic [6:0] b_level,
     input logic       retire_pick,
     input logic [5:0] retire_slot,
+    input logic       fail_valid,
+    input logic [5:0] fail_slot,
+    input logic       close_valid,
+    input logic [5:0] close_slot,
+    input logic       close_cut,
     input logic       w_take
 );
 
@@ -128,6 +135,7 @@ module cw_cmp_chk (
   logic [5:0] alloc_expect;
   logic [5:0] retire_expect;
   logic [63:0] live;
+  logic [63:0] failed;
   int outstanding[64];
   int unsigned burst_len[$];
 
@@ -148,6 +156,7 @@ module cw_cmp_chk (
       alloc_expect <= 6'd0;
       retire_expect <= 6'd0;
       live <= 64'd0;
+      failed <= 64'd0;
       for (int i = 0; i < 64; i++) outstanding[i] <= 0;
       burst_len.delete();
     end else begin
@@ -201,6 +210,20 @@ module cw_cmp_chk (
         else if (retire_pick && retire_slot == 6'(i)) live[i] <= 1'b0;
       end
 
+      // Issue nothing more for an operation once its slot holds an error
+      if (issue_valid) begin
+        a_no_aw_after_error : assert (!failed[issue_slot]);
+      end
+      for (int i = 0; i < 64; i++) begin
+        if (op_pop && slot_next == 6'(i)) begin
+          failed[i] <= (op_err != 4'd0);
+        end else if ((fail_valid && fail_slot == 6'(i)) ||
+                     (close_valid && close_cut && close_slot == 6'(i)) ||
+                     (s_wr_bvalid && s_wr_bresp != 2'b00 && b_slot == 6'(i))) begin
+          failed[i] <= 1'b1;
+        end
+      end
+
       // Keep B counters from going negative
       if (s_wr_bvalid) begin
         a_b_slot_owes : assert (outstanding[b_slot] > 0);
@@ -249,6 +272,7 @@ bind cw_cmp cw_cmp_chk u_cw_cmp_chk (
     .m_wr_wstrb   (m_wr_wstrb),
     .m_wr_wlast   (m_wr_wlast),
     .s_wr_bvalid  (s_wr_bvalid),
+    .s_wr_bresp   (s_wr_bresp),
     .m_pkt_valid  (m_pkt_valid),
     .m_pkt_ready  (m_pkt_ready),
     .m_pkt_data   (m_pkt_data),
@@ -257,6 +281,7 @@ bind cw_cmp cw_cmp_chk u_cw_cmp_chk (
     .m_pkt_abort  (m_pkt_abort),
     .op_count     (op_count),
     .op_pop       (op_pop),
+    .op_err       (op_err),
     .slot_next    (slot_next),
     .issue_valid  (issue_valid),
     .issue_slot   (issue_slot),
@@ -266,5 +291,10 @@ bind cw_cmp cw_cmp_chk u_cw_cmp_chk (
     .b_level      (b_level),
     .retire_pick  (retire_pick),
     .retire_slot  (retire_slot),
+    .fail_valid   (fail_valid),
+    .fail_slot    (fail_slot),
+    .close_valid  (pkt_finish),
+    .close_slot   (finish_slot),
+    .close_cut    (pkt_cut),
     .w_take       (u_write.stream)
 );

@@ -258,6 +258,36 @@ module cw_net_chk #(
   a_req_route_one :
   assert property (@(posedge clk) disable iff (!rst_n) !(m_cmpreq_valid && m_rspreq_valid));
 
+  // Route only known request types, and body beats only inside a routed packet
+  logic [3:0] cmpreq_type;
+  logic [3:0] rspreq_type;
+  logic [1:0] route_open;
+
+  assign cmpreq_type = m_cmpreq_data[3:0];
+  assign rspreq_type = m_rspreq_data[3:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      route_open <= 2'b00;
+    end else begin
+      if (m_cmpreq_valid && m_cmpreq_ready) route_open[0] <= !m_cmpreq_tail;
+      if (m_rspreq_valid && m_rspreq_ready) route_open[1] <= !m_rspreq_tail;
+    end
+  end
+
+  a_cmpreq_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_cmpreq_valid && m_cmpreq_head |-> cmpreq_type <= 4'h2);
+  a_rspreq_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_rspreq_valid && m_rspreq_head |-> rspreq_type == 4'h3 || rspreq_type == 4'h4);
+  a_cmpreq_in_packet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_cmpreq_valid && !m_cmpreq_head |-> route_open[0]);
+  a_rspreq_in_packet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_rspreq_valid && !m_rspreq_head |-> route_open[1]);
+
 endmodule
 
 bind cw_net cw_net_chk #(

@@ -81,6 +81,7 @@ module cw_cmp_parse (
   reg [SEQ_W-1:0] end_seq_reg;
   reg [SEQ_W-1:0] finish_seq_reg;
   reg [SEQ_N-1:0] cut_reg;
+  reg head_cut_reg;
 
   // Payload beat count and lane span of a put. The low bits of the sum are not
   // needed because only the beat count is kept.
@@ -101,6 +102,16 @@ module cw_cmp_parse (
   wire end_this_cut = mon_req_abort || mon_req_head || (check_reg && (remaining_reg != 8'd1));
   wire [SEQ_W-1:0] end_this_seq = end_seq_reg + {{(SEQ_W - 1) {1'b0}}, end_open};
 
+  // Keep the cut flag of the oldest unfinished packet in a flop, because a
+  // wide select on the write engine's ready path does not meet timing. Both
+  // candidates are formed ahead of the finish pulse, and a flag written in
+  // this cycle is forwarded.
+  wire [SEQ_W-1:0] finish_seq_plus = finish_seq_reg + 1'b1;
+  wire head_cut_stay = (end_this && (end_this_seq == finish_seq_reg)) ? end_this_cut :
+      ((end_open && (end_seq_reg == finish_seq_reg)) || head_cut_reg);
+  wire head_cut_move = (end_this && (end_this_seq == finish_seq_plus)) ? end_this_cut :
+      ((end_open && (end_seq_reg == finish_seq_plus)) || cut_reg[finish_seq_plus]);
+
   always @(posedge clk) begin
     if (!rst_n) begin
       put_open_reg <= 1'b0;
@@ -110,6 +121,7 @@ module cw_cmp_parse (
       end_seq_reg <= {SEQ_W{1'b0}};
       finish_seq_reg <= {SEQ_W{1'b0}};
       cut_reg <= {SEQ_N{1'b0}};
+      head_cut_reg <= 1'b0;
     end else begin
       if (mon_req_valid && mon_req_head) begin
         put_open_reg <= mon_is_put_type && !mon_req_tail;
@@ -134,13 +146,16 @@ module cw_cmp_parse (
           {{(SEQ_W - 1) {1'b0}}, end_this};
 
       if (pkt_finish) begin
-        finish_seq_reg <= finish_seq_reg + 1'b1;
+        finish_seq_reg <= finish_seq_plus;
+        head_cut_reg   <= head_cut_move;
+      end else begin
+        head_cut_reg <= head_cut_stay;
       end
     end
   end
 
   assign pkt_ended = (end_seq_reg != finish_seq_reg);
-  assign pkt_cut   = cut_reg[finish_seq_reg];
+  assign pkt_cut   = head_cut_reg;
   assign pkt_avail = avail_reg;
 
   // Capture put-type headers

@@ -19,13 +19,15 @@ module cw_cmp_slot (
     input  wire [12:0] alloc_len,
     input  wire [47:0] alloc_addr,
 
-    // Writes issued and failures found by the write engine
+    // Writes issued, failures found and packets closed by the write engine
     output wire       issue_space,
     input  wire       issue_valid,
     input  wire [5:0] issue_slot,
-    input  wire       issue_final,
     input  wire       fail_valid,
     input  wire [5:0] fail_slot,
+    input  wire       close_valid,
+    input  wire [5:0] close_slot,
+    input  wire       close_cut,
 
     // Write responses
     input  wire       s_wr_bvalid,
@@ -33,6 +35,7 @@ module cw_cmp_slot (
     output wire [5:0] b_slot,
     output wire       b_queued,
     output wire [6:0] b_level,
+    output wire       write_error,
 
     // Retired operation
     output wire        retire_pick,
@@ -99,8 +102,9 @@ module cw_cmp_slot (
       .count  (b_fifo_count)
   );
 
-  assign b_queued = b_fifo_valid;
-  assign b_level  = b_fifo_count;
+  assign b_queued    = b_fifo_valid;
+  assign b_level     = b_fifo_count;
+  assign write_error = b_pop && b_error;
 
   // Update slot counters and flags
   integer i;
@@ -124,12 +128,12 @@ module cw_cmp_slot (
           bcount_reg[i] <= bcount_reg[i] +
               {{(COUNT_W - 1) {1'b0}}, issue_valid && (issue_slot == i[5:0])} -
               {{(COUNT_W - 1) {1'b0}}, b_pop && (b_slot == i[5:0])};
-          if ((issue_valid && issue_final && (issue_slot == i[5:0])) ||
-              (fail_valid && (fail_slot == i[5:0]))) begin
+          if ((close_valid && (close_slot == i[5:0])) || (fail_valid && (fail_slot == i[5:0]))) begin
             done_reg[i] <= 1'b1;
           end
           if (err_reg[i] == CW_ERR_NONE) begin
-            if (fail_valid && (fail_slot == i[5:0])) begin
+            if ((fail_valid && (fail_slot == i[5:0])) ||
+                (close_valid && close_cut && (close_slot == i[5:0]))) begin
               err_reg[i] <= CW_ERR_READ;
             end else if (b_pop && b_error && (b_slot == i[5:0])) begin
               err_reg[i] <= CW_ERR_WRITE;

@@ -26,6 +26,7 @@ module cw_cmp_write (
     input  wire       pkt_cut,
     input  wire [7:0] pkt_avail,
     output wire       pkt_finish,
+    output wire [5:0] pkt_finish_slot,
 
     // Slot table
     input  wire       slot_free,
@@ -33,10 +34,11 @@ module cw_cmp_write (
     input  wire       issue_space,
     output wire       issue_valid,
     output wire [5:0] issue_slot,
-    output wire       issue_final,
     output wire [3:0] issue_beats,
     output wire       fail_valid,
     output wire [5:0] fail_slot,
+    input  wire       write_error,
+    input  wire [5:0] write_error_slot,
 
     // Memory writes
     output wire         m_wr_awvalid,
@@ -69,8 +71,11 @@ module cw_cmp_write (
   reg [BEAT_ADDR_W-1:0] beat_addr_reg;
   reg [7:0] beats_left_reg;
   reg [3:0] chunk_left_reg;
+  reg [3:0] chunk_beats_reg;
+  reg [4:0] needed_reg;
   reg first_reg;
   reg odd_reg;
+  reg abandon_reg;
   reg [CW_STRB_W-1:0] head_mask_reg;
   reg [CW_STRB_W-1:0] tail_mask_reg;
   reg [2:0] imm_shift_reg;
@@ -79,20 +84,36 @@ module cw_cmp_write (
   reg [CW_ADDR_W-1:0] aw_addr_reg;
   reg [CW_AXI_LEN_W-1:0] aw_len_reg;
 
+  // Load a new AW only into an empty output register, so AWREADY stays off
+  // the ingress buffer's read path. Only a one-beat chunk followed at once by
+  // another chunk loses a cycle.
   wire w_in_ready;
-  wire aw_free = !aw_valid_reg || m_wr_awready;
+  wire aw_free = !aw_valid_reg;
   wire can_issue = aw_free && issue_space && w_in_ready;
 
-  // Size the next chunk up to the 256-byte boundary
-  wire [3:0] room = 4'd8 - {1'b0, beat_addr_reg[2:0]};
-  wire [3:0] chunk_beats = (beats_left_reg < {4'd0, room}) ? beats_left_reg[3:0] : room;
+  // Size the next chunk up to the 256-byte boundary. It waits for the whole
+  // flit that holds its last beat, because an abort flag arrives only on the
+  // second beat of a flit.
+  function [8:0] chunk_size;
+    input [7:0] beats_left;
+    input [2:0] addr_low;
+    input odd;
+    reg [3:0] room;
+    reg [3:0] beats;
+    begin
+      room = 4'd8 - {1'b0, addr_low};
+      beats = (beats_left < {4'd0, room}) ? beats_left[3:0] : room;
+      chunk_size = {{1'b0, beats} + {4'd0, odd == !beats[0]}, beats};
+    end
+  endfunction
 
-  // Wait for the whole flit that holds the chunk's last beat, because an abort
-  // flag arrives only on the second beat of a flit.
-  wire last_on_first = !(odd_reg ^ !chunk_beats[0]);
-  wire [4:0] needed = {1'b0, chunk_beats} + {4'd0, last_on_first};
-  wire chunk_ready = pkt_ended ? !pkt_cut : (pkt_avail >= {3'd0, needed});
+  wire [3:0] chunk_beats = chunk_beats_reg;
+  wire chunk_ready = pkt_ended ? !pkt_cut : (pkt_avail >= {3'd0, needed_reg});
   wire chunk_cut = pkt_ended && pkt_cut;
+
+  // Close a packet that was cut by a head the demux dropped. No beat of it is
+  // left, and the next put may be far off.
+  wire packet_gone = pkt_ended && (pkt_avail == 8'd0);
 
   // Decode the current state
   wire in_head = (state_reg == S_HEAD);
@@ -103,7 +124,7 @@ module cw_cmp_write (
   wire start = in_head && s_req_valid && s_req_head && op_valid && slot_free;
   wire stray = in_head && s_req_valid && !s_req_head;
   wire imm_go = in_hdr1 && imm_reg && s_req_valid && !s_req_head && !s_req_abort && can_issue;
-  wire chunk_go = in_chunk && !chunk_cut && chunk_ready && s_req_valid && can_issue;
+  wire chunk_go = in_chunk && !chunk_cut && !abandon_reg && chunk_ready && s_req_valid && can_issue;
   wire data_go = in_data && s_req_valid && w_in_ready;
   wire stream = chunk_go || data_go;
 
@@ -128,8 +149,7 @@ module cw_cmp_write (
         end else if (start) begin
           take = 1'b1;
           if (s_req_tail) begin
-            fail  = (op_err == CW_ERR_NONE);
-            leave = 1'b1;
+            state_next = S_FINISH;
           end else if (op_err != CW_ERR_NONE) begin
             state_next = S_DRAIN;
           end else begin
@@ -161,11 +181,14 @@ module cw_cmp_write (
               state_next = S_CHUNK;
             end
           end
+        end else if (packet_gone) begin
+          fail  = 1'b1;
+          leave = 1'b1;
         end
       end
       S_CHUNK, S_DATA: begin
-        if (in_chunk && chunk_cut) begin
-          fail = 1'b1;
+        if (in_chunk && (chunk_cut || abandon_reg)) begin
+          fail = chunk_cut;
           state_next = S_DRAIN;
         end else if (stream) begin
           take = 1'b1;
@@ -187,6 +210,8 @@ module cw_cmp_write (
             take  = 1'b1;
             leave = s_req_tail;
           end
+        end else if (packet_gone) begin
+          leave = 1'b1;
         end
       end
       S_FINISH: begin
@@ -204,6 +229,7 @@ module cw_cmp_write (
   end
 
   assign pkt_finish = leave && pkt_ended;
+  assign pkt_finish_slot = slot_reg;
   assign s_req_ready = take && rst_n;
   assign op_pop = start;
 
@@ -243,6 +269,35 @@ module cw_cmp_write (
     end
   end
 
+  // Size the chunk ahead from the next address, count and flit phase
+  reg [8:0] size_next;
+
+  always @(*) begin
+    if (start) begin
+      size_next = chunk_size(op_beats, op_addr[7:5], odd_reg);
+    end else if (stream) begin
+      size_next = chunk_size(beats_left_reg - 8'd1, beat_addr_reg[2:0] + 3'd1, !odd_reg);
+    end else begin
+      size_next = chunk_size(beats_left_reg, beat_addr_reg[2:0], odd_reg && !in_hdr1);
+    end
+  end
+
+  always @(posedge clk) begin
+    chunk_beats_reg <= size_next[3:0];
+    needed_reg <= size_next[8:4];
+  end
+
+  // Stop issuing chunks once a write of the operation has failed
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      abandon_reg <= 1'b0;
+    end else if (start) begin
+      abandon_reg <= 1'b0;
+    end else if (write_error && (write_error_slot == slot_reg)) begin
+      abandon_reg <= 1'b1;
+    end
+  end
+
   // Issue one burst per chunk, or one beat per immediate put
   wire aw_load = chunk_go || imm_go;
 
@@ -265,7 +320,6 @@ module cw_cmp_write (
 
   assign issue_valid = aw_load;
   assign issue_slot = slot_reg;
-  assign issue_final = imm_go || (beats_left_reg == {4'd0, chunk_beats});
   assign issue_beats = imm_go ? 4'd1 : chunk_beats;
   assign fail_valid = fail;
   assign fail_slot = slot_reg;

@@ -122,6 +122,8 @@ module cw_net #(
   wire                 rx_abort;
   wire                 req_drop_free;
   wire                 rsp_drop_free;
+  wire                 cut_rx;
+  wire                 discard_rx;
 
   wire                 req_buf_valid;
   wire                 req_buf_ready;
@@ -241,7 +243,7 @@ module cw_net #(
       .m_abort      (rx_abort),
       .req_drop_free(req_drop_free),
       .rsp_drop_free(rsp_drop_free),
-      .abort_rx     (abort_rx)
+      .abort_rx     (cut_rx)
   );
 
   // Show request VC beats as they are written
@@ -313,8 +315,30 @@ module cw_net #(
       .m_rsp_data (m_rspreq_data),
       .m_rsp_head (m_rspreq_head),
       .m_rsp_tail (m_rspreq_tail),
-      .m_rsp_abort(m_rspreq_abort)
+      .m_rsp_abort(m_rspreq_abort),
+      .discard    (discard_rx)
   );
+
+  // Merge cut and discarded packets into one event
+  reg  [3:0] discard_pending_reg;
+  wire       discard_due = (discard_pending_reg != 4'd0);
+
+  // A discard that meets a cut waits for a free cycle so both are counted. The
+  // count saturates, which only a peer that cuts a packet in every cycle for
+  // a long time can reach.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      discard_pending_reg <= 4'd0;
+    end else if (cut_rx && discard_rx) begin
+      if (discard_pending_reg != 4'hf) begin
+        discard_pending_reg <= discard_pending_reg + 4'd1;
+      end
+    end else if (!cut_rx && !discard_rx && discard_due) begin
+      discard_pending_reg <= discard_pending_reg - 4'd1;
+    end
+  end
+
+  assign abort_rx = cut_rx || discard_rx || discard_due;
 
   // Return credits to the partner
   cw_net_credit_ret #(

@@ -23,42 +23,75 @@ module cw_net_req_demux (
     output wire [255:0] m_rsp_data,
     output wire         m_rsp_head,
     output wire         m_rsp_tail,
-    output wire         m_rsp_abort
+    output wire         m_rsp_abort,
+
+    output wire discard
 );
 
   `include "cw_rma_defs.vh"
 
-  reg                      to_rsp_reg;
+  localparam [1:0] ROUTE_IDLE = 2'd0;
+  localparam [1:0] ROUTE_CMP = 2'd1;
+  localparam [1:0] ROUTE_RSP = 2'd2;
+  localparam [1:0] ROUTE_UNKNOWN = 2'd3;
+
+  reg  [              1:0] route_reg;
+  reg                      discard_reg;
   wire [CW_PKT_TYPE_W-1:0] packet_type;
-  wire                     head_to_rsp;
-  wire                     to_rsp;
+  reg  [              1:0] head_route;
+  wire [              1:0] route;
+  wire                     pop;
 
-  // Route get and atomic requests to the responder, the rest to the completer
+  // Route put types to the completer, get and atomic requests to the responder
   assign packet_type = s_data[CW_HDR_TYPE_LSB+:CW_PKT_TYPE_W];
-  assign head_to_rsp = (packet_type == CW_PKT_GET_REQ) || (packet_type == CW_PKT_AMO_REQ);
-  assign to_rsp = s_head ? head_to_rsp : to_rsp_reg;
 
-  // Keep the route until the next head beat
+  always @(*) begin
+    case (packet_type)
+      CW_PKT_PUT, CW_PKT_IMM_PUT, CW_PKT_NTF_PUT: head_route = ROUTE_CMP;
+      CW_PKT_GET_REQ, CW_PKT_AMO_REQ: head_route = ROUTE_RSP;
+      default: head_route = ROUTE_UNKNOWN;
+    endcase
+  end
+
+  // Drop any other packet whole, and any beat outside a packet. The completer
+  // counts only beats of open put-type packets as they are buffered, so it
+  // must be handed exactly those beats.
+  assign route = s_head ? head_route : route_reg;
+  assign pop   = s_valid && s_ready;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      to_rsp_reg <= 1'b0;
-    end else if (s_valid && s_ready && s_head) begin
-      to_rsp_reg <= head_to_rsp;
+      route_reg <= ROUTE_IDLE;
+    end else if (pop) begin
+      route_reg <= s_tail ? ROUTE_IDLE : route;
     end
   end
 
-  assign s_ready     = to_rsp ? m_rsp_ready : m_cmp_ready;
+  assign s_ready = (route == ROUTE_CMP) ? m_cmp_ready : (route == ROUTE_RSP) ? m_rsp_ready : rst_n;
 
-  assign m_cmp_valid = s_valid && !to_rsp;
+  // Count a dropped packet of unknown type as received and discarded. A cut
+  // one is counted by the ingress front end already, so only a clean tail
+  // raises the pulse here.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      discard_reg <= 1'b0;
+    end else begin
+      discard_reg <= pop && (route == ROUTE_UNKNOWN) && s_tail && !s_abort;
+    end
+  end
+
+  assign m_cmp_valid = s_valid && (route == ROUTE_CMP);
   assign m_cmp_data  = s_data;
-  assign m_cmp_head  = s_head && !to_rsp;
-  assign m_cmp_tail  = s_tail && !to_rsp;
-  assign m_cmp_abort = s_abort && !to_rsp;
+  assign m_cmp_head  = s_head && (route == ROUTE_CMP);
+  assign m_cmp_tail  = s_tail && (route == ROUTE_CMP);
+  assign m_cmp_abort = s_abort && (route == ROUTE_CMP);
 
-  assign m_rsp_valid = s_valid && to_rsp;
+  assign m_rsp_valid = s_valid && (route == ROUTE_RSP);
   assign m_rsp_data  = s_data;
-  assign m_rsp_head  = s_head && to_rsp;
-  assign m_rsp_tail  = s_tail && to_rsp;
-  assign m_rsp_abort = s_abort && to_rsp;
+  assign m_rsp_head  = s_head && (route == ROUTE_RSP);
+  assign m_rsp_tail  = s_tail && (route == ROUTE_RSP);
+  assign m_rsp_abort = s_abort && (route == ROUTE_RSP);
+
+  assign discard     = discard_reg;
 
 endmodule
