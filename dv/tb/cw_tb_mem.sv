@@ -54,6 +54,7 @@ module cw_tb_mem
     int          beat;
     longint      ready_cycle;
     bit          error;
+    int          serial;
   } burst_t;
 
   typedef struct {
@@ -62,6 +63,13 @@ module cw_tb_mem
     logic         last;
   } wbeat_t;
 
+  typedef struct {
+    int           serial;
+    longint unsigned line_addr;
+    logic [255:0] data;
+    logic [31:0]  strb;
+  } staged_t;
+
   // Settings, changed by tests
   int read_latency_min = 10;
   int read_latency_max = 40;
@@ -69,6 +77,8 @@ module cw_tb_mem
   int write_latency_max = 20;
   int gap_percent = 0;
   bit out_of_order = 1;
+  bit commit_on_b = 0;
+  int w_stall_after = -1;
   longint unsigned read_error_lo[$];
   longint unsigned read_error_hi[$];
   longint unsigned write_error_lo[$];
@@ -86,6 +96,13 @@ module cw_tb_mem
   int protocol_errors;
   int beats_written;
   int out_of_reset;
+
+  // Write bursts held until their B when commit_on_b is set
+  staged_t staged[$];
+  int next_serial;
+  int b_issued;
+  int b_reordered;
+  bit ids_seen[int];
 
   function automatic byte unsigned read_byte(longint unsigned addr);
     longint unsigned line = addr >> 5;
@@ -175,6 +192,27 @@ module cw_tb_mem
     return candidates[$urandom_range(candidates.size() - 1)];
   endfunction
 
+  // Beats taken so far of the burst at the head of the AW queue, -1 when none is open
+  function automatic int open_burst_beats();
+    if (aw_queue.size() == 0) return -1;
+    return aw_queue[0].beat + w_queue.size();
+  endfunction
+
+  function automatic int open_burst_length();
+    return (aw_queue.size() == 0) ? 0 : aw_queue[0].len + 1;
+  endfunction
+
+  // Write a burst's held beats to memory
+  function automatic void commit_staged(int serial);
+    for (int i = 0; i < staged.size(); i++) begin
+      if (staged[i].serial != serial) continue;
+      for (int lane = 0; lane < 32; lane++)
+        if (staged[i].strb[lane]) write_byte(staged[i].line_addr + lane, staged[i].data[lane*8+:8]);
+      staged.delete(i);
+      i--;
+    end
+  endfunction
+
   function automatic void protocol_error(string text);
     protocol_errors++;
     $display("[%0d] ERROR mem%0d: %s", cycle, NODE, text);
@@ -189,6 +227,7 @@ module cw_tb_mem
       w_queue.delete();
       read_list.delete();
       write_list.delete();
+      staged.delete();
       awready <= 1'b0;
       wready <= 1'b0;
       arready <= 1'b0;
@@ -209,6 +248,8 @@ module cw_tb_mem
         burst.len = int'(awlen);
         burst.beat = 0;
         burst.ready_cycle = 0;
+        burst.serial = next_serial++;
+        ids_seen[int'(awid)] = 1;
         burst.error = in_ranges(
             awaddr, awaddr + (longint'(awlen) + 1) * 32 - (awaddr & 31), write_error_lo,
             write_error_hi);
@@ -216,7 +257,10 @@ module cw_tb_mem
       end
 
       // Accept write data
-      if (wvalid && wready) w_queue.push_back('{wdata, wstrb, wlast});
+      if (wvalid && wready) begin
+        w_queue.push_back('{wdata, wstrb, wlast});
+        if (w_stall_after > 0) w_stall_after--;
+      end
 
       // Pair one data beat with its address
       if (aw_queue.size() > 0 && w_queue.size() > 0) begin
@@ -226,7 +270,9 @@ module cw_tb_mem
         if (beat.last != last_expected)
           protocol_error($sformatf("WLAST %0d on beat %0d of %0d", beat.last, aw_queue[0].beat,
                                    aw_queue[0].len + 1));
-        if (!aw_queue[0].error)
+        if (!aw_queue[0].error && commit_on_b)
+          staged.push_back('{aw_queue[0].serial, line_addr, beat.data, beat.strb});
+        else if (!aw_queue[0].error)
           for (int lane = 0; lane < 32; lane++)
             if (beat.strb[lane]) write_byte(line_addr + lane, beat.data[lane*8+:8]);
         beats_written++;
@@ -271,6 +317,11 @@ module cw_tb_mem
           bvalid <= 1'b1;
           bid <= write_list[index].id;
           bresp <= write_list[index].error ? CW_AXI_RESP_SLVERR : CW_AXI_RESP_OKAY;
+          b_issued++;
+
+          // An older burst still waiting means this B overtakes it in AW order
+          if (index > 0) b_reordered++;
+          commit_staged(write_list[index].serial);
           write_list.delete(index);
         end
       end
@@ -299,9 +350,9 @@ module cw_tb_mem
         protocol_error("BREADY or RREADY low outside reset");
       out_of_reset++;
 
-      // Randomize ready
+      // Randomize ready, holding W once the stall count runs out
       awready <= !gap();
-      wready <= !gap();
+      wready <= !gap() && w_stall_after != 0;
       arready <= !gap();
     end
   end
@@ -311,6 +362,9 @@ module cw_tb_mem
     protocol_errors = 0;
     beats_written = 0;
     out_of_reset = 0;
+    next_serial = 0;
+    b_issued = 0;
+    b_reordered = 0;
     awready = 0;
     wready = 0;
     arready = 0;

@@ -517,6 +517,27 @@ package cw_tb_model_pkg;
       end
     endfunction
 
+    // Account for a reply the origin drops because its context changed in flight
+    function void reply_dropped(int id);
+      int node = commands[id].src_node;
+      if (commands[id].outcome == OUT_NACK) begin
+        counts[node].nack_rx--;
+        for (int i = error_events[node].size() - 1; i >= 0; i--)
+          if (error_events[node][i].remote && error_events[node][i].code == commands[id].err &&
+              error_events[node][i].ctx == commands[id].src_ctx &&
+              error_events[node][i].addr == commands[id].dst_addr) begin
+            error_events[node].delete(i);
+            break;
+          end
+      end else if (commands[id].outcome == OUT_ACK) begin
+        counts[node].ack_rx--;
+      end else begin
+        error($sformatf("command %0d has no reply to drop", id));
+        return;
+      end
+      counts[node].stale_drop++;
+    endfunction
+
     // Forget what a node reset loses
     function void node_reset(int node);
       int already = uncertain_ids.size();

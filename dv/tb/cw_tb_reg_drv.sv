@@ -30,28 +30,34 @@ module cw_tb_reg_drv
 
   typedef enum int {
     IDLE,
-    WRITE_ADDR,
-    WRITE_RESP,
-    READ_ADDR,
-    READ_DATA
+    ADDRESS,
+    RESPONSE
   } state_e;
 
   typedef struct {
-    bit write;
+    int ticket;
     int unsigned addr;
     logic [31:0] data;
   } request_t;
 
+  // Settings, changed by tests
+  bit hold_response = 0;
+
   longint cycle;
-  request_t requests[$];
+  request_t write_requests[$];
+  request_t read_requests[$];
   int issued;
-  int completed;
   logic [31:0] results[int];
-  state_e state;
+  bit done[int];
+  state_e write_state;
+  state_e read_state;
   bit aw_done;
   bit w_done;
-  int wait_cycles;
+  int write_wait;
+  int read_wait;
   int errors;
+  int dropped;
+  int reset_cycles;
 
   function automatic void error(string text);
     errors++;
@@ -60,95 +66,161 @@ module cw_tb_reg_drv
 
   // Queue an access and return its ticket
   function automatic int issue(bit write, int unsigned addr, logic [31:0] data);
-    requests.push_back('{write, addr, data});
+    if (write) write_requests.push_back('{issued, addr, data});
+    else read_requests.push_back('{issued, addr, data});
     return issued++;
   endfunction
 
   function automatic bit finished(int ticket);
-    return completed > ticket;
+    return done.exists(ticket);
   endfunction
 
   function automatic logic [31:0] result(int ticket);
     logic [31:0] value = results.exists(ticket) ? results[ticket] : 'x;
     results.delete(ticket);
+    done.delete(ticket);
     return value;
   endfunction
 
-  // Finish the current access, also when it times out
-  function automatic void complete(logic [31:0] value);
-    results[completed] = value;
-    completed++;
-    void'(requests.pop_front());
-    state <= IDLE;
-    wait_cycles = 0;
+  function automatic bit write_in_flight();
+    return write_state == RESPONSE;
+  endfunction
+
+  function automatic bit read_in_flight();
+    return read_state == RESPONSE;
+  endfunction
+
+  function automatic void complete_write(logic [31:0] value);
+    request_t request = write_requests.pop_front();
+    results[request.ticket] = value;
+    done[request.ticket] = 1;
+    write_state <= IDLE;
+    write_wait = 0;
+  endfunction
+
+  function automatic void complete_read(logic [31:0] value);
+    request_t request = read_requests.pop_front();
+    results[request.ticket] = value;
+    done[request.ticket] = 1;
+    read_state <= IDLE;
+    read_wait = 0;
   endfunction
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (state != IDLE && ++wait_cycles > TIMEOUT) begin
-      error($sformatf("%s %h got no answer", requests[0].write ? "write" : "read",
-                      requests[0].addr));
+    if (!rst_n) begin
+
+      // Drop accesses cut by reset, answered with X
+      if (write_requests.size() > 0 && write_state != IDLE) begin
+        $display("[%0d] reg%0d: write %h dropped by reset", cycle, NODE, write_requests[0].addr);
+        dropped++;
+        complete_write('x);
+      end
+      if (read_requests.size() > 0 && read_state != IDLE) begin
+        $display("[%0d] reg%0d: read %h dropped by reset", cycle, NODE, read_requests[0].addr);
+        dropped++;
+        complete_read('x);
+      end
+      write_state <= IDLE;
+      read_state <= IDLE;
       awvalid <= 1'b0;
       wvalid <= 1'b0;
       arvalid <= 1'b0;
       bready <= 1'b0;
       rready <= 1'b0;
-      complete('x);
+
+      // The slave drives no valid from the second reset cycle on
+      if (reset_cycles > 0 && (bvalid || rvalid))
+        error($sformatf("BVALID %0d RVALID %0d in reset", bvalid, rvalid));
+      reset_cycles++;
     end else begin
-      case (state)
-        IDLE:
-        if (requests.size() > 0) begin
-          wait_cycles = 0;
-          if (requests[0].write) begin
-            awaddr <= requests[0].addr[15:0];
+      reset_cycles = 0;
+
+      // Catch responses with no access outstanding
+      if (bvalid && write_state != RESPONSE) error("BVALID with no write outstanding");
+      if (rvalid && read_state != RESPONSE) error("RVALID with no read outstanding");
+
+      // Write path
+      if (write_state != IDLE && ++write_wait > TIMEOUT) begin
+        error($sformatf("write %h got no answer", write_requests[0].addr));
+        awvalid <= 1'b0;
+        wvalid <= 1'b0;
+        bready <= 1'b0;
+        complete_write('x);
+      end else begin
+        case (write_state)
+          IDLE:
+          if (write_requests.size() > 0) begin
+            write_wait = 0;
+            awaddr <= write_requests[0].addr[15:0];
             awvalid <= 1'b1;
-            wdata <= requests[0].data;
+            wdata <= write_requests[0].data;
             wstrb <= 4'hf;
             wvalid <= 1'b1;
             aw_done = 0;
             w_done = 0;
-            state <= WRITE_ADDR;
-          end else begin
-            araddr <= requests[0].addr[15:0];
+            write_state <= ADDRESS;
+          end
+          ADDRESS: begin
+            if (awvalid && awready) begin
+              aw_done = 1;
+              awvalid <= 1'b0;
+            end
+            if (wvalid && wready) begin
+              w_done = 1;
+              wvalid <= 1'b0;
+            end
+            if (aw_done && w_done) begin
+              bready <= !hold_response;
+              write_state <= RESPONSE;
+            end
+          end
+          default: begin
+            if (bvalid && bready) begin
+              if (bresp != CW_AXI_RESP_OKAY)
+                error($sformatf("write %h BRESP %0d", write_requests[0].addr, bresp));
+              bready <= 1'b0;
+              complete_write('0);
+            end else begin
+              bready <= !hold_response;
+            end
+          end
+        endcase
+      end
+
+      // Read path
+      if (read_state != IDLE && ++read_wait > TIMEOUT) begin
+        error($sformatf("read %h got no answer", read_requests[0].addr));
+        arvalid <= 1'b0;
+        rready <= 1'b0;
+        complete_read('x);
+      end else begin
+        case (read_state)
+          IDLE:
+          if (read_requests.size() > 0) begin
+            read_wait = 0;
+            araddr <= read_requests[0].addr[15:0];
             arvalid <= 1'b1;
-            state <= READ_ADDR;
+            read_state <= ADDRESS;
           end
-        end
-        WRITE_ADDR: begin
-          if (awvalid && awready) begin
-            aw_done = 1;
-            awvalid <= 1'b0;
+          ADDRESS:
+          if (arvalid && arready) begin
+            arvalid <= 1'b0;
+            rready <= !hold_response;
+            read_state <= RESPONSE;
           end
-          if (wvalid && wready) begin
-            w_done = 1;
-            wvalid <= 1'b0;
+          default: begin
+            if (rvalid && rready) begin
+              if (rresp != CW_AXI_RESP_OKAY)
+                error($sformatf("read %h RRESP %0d", read_requests[0].addr, rresp));
+              rready <= 1'b0;
+              complete_read(rdata);
+            end else begin
+              rready <= !hold_response;
+            end
           end
-          if (aw_done && w_done) begin
-            bready <= 1'b1;
-            state <= WRITE_RESP;
-          end
-        end
-        WRITE_RESP:
-        if (bvalid && bready) begin
-          if (bresp != CW_AXI_RESP_OKAY)
-            error($sformatf("write %h BRESP %0d", requests[0].addr, bresp));
-          bready <= 1'b0;
-          complete('0);
-        end
-        READ_ADDR:
-        if (arvalid && arready) begin
-          arvalid <= 1'b0;
-          rready <= 1'b1;
-          state <= READ_DATA;
-        end
-        default:
-        if (rvalid && rready) begin
-          if (rresp != CW_AXI_RESP_OKAY)
-            error($sformatf("read %h RRESP %0d", requests[0].addr, rresp));
-          rready <= 1'b0;
-          complete(rdata);
-        end
-      endcase
+        endcase
+      end
     end
   end
 
@@ -156,9 +228,12 @@ module cw_tb_reg_drv
     cycle = 0;
     errors = 0;
     issued = 0;
-    completed = 0;
-    state = IDLE;
-    wait_cycles = 0;
+    dropped = 0;
+    reset_cycles = 0;
+    write_state = IDLE;
+    read_state = IDLE;
+    write_wait = 0;
+    read_wait = 0;
     awaddr = '0;
     awvalid = 0;
     wdata = '0;

@@ -51,6 +51,7 @@ module cw_tb_switch
   // Settings, changed by tests
   int forward_delay_max = 0;
   int credit_delay_max = 0;
+  int response_delay = 0;
   bit hold[INPUTS];
   bit inject_in_reset = 0;
 
@@ -121,6 +122,10 @@ module cw_tb_switch
       in_queue[INJECT][vc].push_back(beat);
       if (i % 2 == 1) in_flits[INJECT][vc]++;
     end
+  endfunction
+
+  function automatic int queued_beats(int src, int vc);
+    return in_queue[src][vc].size();
   endfunction
 
   function automatic bit idle();
@@ -217,6 +222,7 @@ module cw_tb_switch
           begin
             automatic longint ready_cycle = cycle;
             if (forward_delay_max > 0) ready_cycle += $urandom_range(forward_delay_max);
+            if (vc == 1) ready_cycle += response_delay;
             if (ready_cycle > last_ready[s][vc]) last_ready[s][vc] = ready_cycle;
           end
         end else if (in_head[s]) begin

@@ -390,6 +390,77 @@ module cw_tb_top;
       .out_credit_vc(in_credit_vc)
   );
 
+  // Spare memory model for its own self-test, driven by the test
+  logic check_rst_n = 0;
+  logic [6:0] check_awid = '0;
+  logic [47:0] check_awaddr = '0;
+  logic check_awvalid = 0;
+  logic check_awready;
+  logic [255:0] check_wdata = '0;
+  logic [31:0] check_wstrb = '0;
+  logic check_wvalid = 0;
+  logic check_wready;
+  logic [6:0] check_bid;
+  logic [1:0] check_bresp;
+  logic check_bvalid;
+  logic check_arready;
+  logic [6:0] check_rid;
+  logic [255:0] check_rdata;
+  logic [1:0] check_rresp;
+  logic check_rlast;
+  logic check_rvalid;
+  logic check_log_valid;
+  logic [47:0] check_log_addr;
+  logic [31:0] check_log_strb;
+  logic [255:0] check_log_data;
+  logic [6:0] check_log_id;
+  logic check_log_error;
+  logic [6:0] check_b_ids[$];
+
+  cw_tb_mem #(
+      .NODE(NODES)
+  ) u_mem_check (
+      .clk(clk),
+      .rst_n(check_rst_n),
+      .awid(check_awid),
+      .awaddr(check_awaddr),
+      .awlen(8'd0),
+      .awsize(3'(CW_AXI_SIZE_32B)),
+      .awburst(2'(CW_AXI_BURST_INCR)),
+      .awvalid(check_awvalid),
+      .awready(check_awready),
+      .wdata(check_wdata),
+      .wstrb(check_wstrb),
+      .wlast(1'b1),
+      .wvalid(check_wvalid),
+      .wready(check_wready),
+      .bid(check_bid),
+      .bresp(check_bresp),
+      .bvalid(check_bvalid),
+      .bready(1'b1),
+      .arid(7'd0),
+      .araddr(48'd0),
+      .arlen(8'd0),
+      .arsize(3'(CW_AXI_SIZE_32B)),
+      .arburst(2'(CW_AXI_BURST_INCR)),
+      .arvalid(1'b0),
+      .arready(check_arready),
+      .rid(check_rid),
+      .rdata(check_rdata),
+      .rresp(check_rresp),
+      .rlast(check_rlast),
+      .rvalid(check_rvalid),
+      .rready(1'b1),
+      .log_valid(check_log_valid),
+      .log_addr(check_log_addr),
+      .log_strb(check_log_strb),
+      .log_data(check_log_data),
+      .log_id(check_log_id),
+      .log_error(check_log_error)
+  );
+
+  always @(posedge clk) if (check_rst_n && check_bvalid) check_b_ids.push_back(check_bid);
+
   // Egress credit and wait tracking from the pins
   int egress_credits[NODES][2];
   bit egress_second[NODES][2];
@@ -576,6 +647,7 @@ module cw_tb_top;
 
   `include "cw_tb_util.svh"
   `include "cw_tb_tests.svh"
+  `include "cw_tb_directed.svh"
 
   initial begin
     model = new();

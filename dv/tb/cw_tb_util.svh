@@ -13,7 +13,7 @@
   function automatic int total_errors();
     return tb_errors + model.errors + u_switch.errors + g_node[0].u_mem.protocol_errors +
         g_node[1].u_mem.protocol_errors + g_node[0].u_db.errors + g_node[1].u_db.errors +
-        g_node[0].u_reg.errors + g_node[1].u_reg.errors;
+        g_node[0].u_reg.errors + g_node[1].u_reg.errors + u_mem_check.protocol_errors;
   endfunction
 
   // Register access by node

@@ -541,6 +541,12 @@
       "perf_rate": test_perf_rate();
       "perf_bandwidth": test_perf_bandwidth();
       "perf_arbiter": test_perf_arbiter();
+      "same_address_order": test_same_address_order();
+      "stale_nack": test_stale_nack();
+      "node_disabled": test_node_disabled();
+      "mgmt_put": test_mgmt_put();
+      "reset_mid_burst": test_reset_mid_burst();
+      "reg_reset": test_reg_reset();
       default: tb_error($sformatf("unknown test %s", name));
     endcase
     final_checks();

@@ -1,0 +1,148 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the requirements and the plan.
+They worked concrete cases through it and reported the faults they could show. Each row below gives
+the failing case, its severity, the fix now in the design and the test or run that covers it. A row
+whose test does not exist yet says so, and the test is listed in the known issues of the README.
+
+Architecture review
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR1
+     - Node A is reset while its 4 KB put to node B is half delivered. B waits for the rest forever,
+       or takes A's next header as payload.
+     - high
+     - Every beat carries an abort bit. The switch ends a cut packet with an abort beat, and a head
+       beat inside a packet counts as one. The receiver drops the partial chunk, frees the slot and
+       NACKs.
+     - ``reset_node0``, ``reset_node1`` (a 4 KB put cut by the sender's reset, then traffic again), ``reset_busy0``, ``reset_busy1``.
+   * - DR2
+     - A node is reset, or a context torn down and enabled again, while replies are still in the
+       network. A reused tag accepts an old reply, or the new owner sees an error it never caused.
+     - high
+     - Each context has an 8-bit incarnation set by software at enable, carried in requests and
+       echoed in replies. The origin drops and counts a mismatch.
+     - ``stale_nack`` (a NACK and an ACK in flight while the origin context is disabled and enabled with a new incarnation) and ``first_cycle`` (a stale ACK at reset end). Gets and teardown are not built, so the get half of the case has no test yet.
+   * - DR3
+     - A get's last response passes the tag check and then misses in the TLB. The timeout frees the
+       tag and a new get takes it. The old chunk is then counted against the new get.
+     - high
+     - The response lane reserves its write in the tag in the same update as the check. The scanner
+       frees a tag only when nothing is reserved or waiting for a B. Every update carries the
+       generation.
+     - Not written yet: the get tracker is not built. The message model checks the rule.
+   * - DR4
+     - A 4 KB put's payload read fails after the header has left and the destination also NACKs.
+       The origin writes two error notifications.
+     - medium
+     - The abort bit carries poison. Once the header has left, the origin does not report the read
+       error. The destination sends one NACK per operation, after its last B, with the first error.
+     - ``read_error_late`` (abort flit, one NACK, no origin error) and ``read_error_first`` (origin error, no packet). The case with a second destination fault has no test yet.
+   * - DR5
+     - A TLB hit for page P2 waits in a client's return buffer behind a walk for P1. P2 is
+       invalidated, the old epoch drains, and the stale frame is then used.
+     - high
+     - A translation is charged to the epoch in force when its lookup reads the set (or its walk
+       issues) and keeps it while buffered.
+     - Not written yet: the translation unit is not built. The pipeline model checks the rule.
+   * - DR6
+     - A notification reads a ring's state, software writes the read index, and the notification
+       writes the whole word back. The read index is lost.
+     - high
+     - Every ring-state field has one writer. Register writes and scanner updates go through the
+       notification pipeline with forwarding.
+     - Not written yet: the notification engine is not built.
+   * - DR7
+     - A 4 KB put is followed by a notification put to the same context. The notification is written
+       about 80 cycles before the put's last B.
+     - medium
+     - The request lane retires in arrival order, so a notification waits for every older slot's B.
+     - Not written yet: notification puts are not built. In-order retire is asserted in the
+       completer's checker.
+   * - DR8
+     - At one immediate put every two cycles with the completer notification on, the far node needs
+       a single-beat write every cycle. A bubble per change of writer misses the rate.
+     - high
+     - The write arbiter grants a single-beat burst every cycle with no bubble between writers.
+     - ``perf_rate`` with notification enables clear. The run with the completer notification set, which needs a single-beat write every cycle from two writers, waits for the notification engine.
+   * - DR9
+     - 4 KB puts to pages that miss the destination TLB stop the sender for each walk, giving about
+       76% of the port.
+     - high
+     - The destination header is translated when it enters the ingress buffer, the request buffer
+       is 64 flits, the requester translates at decode, and walks take precedence for read IDs.
+     - ``perf_bandwidth`` with translation bypassed. The run with translation on waits for the translation unit.
+   * - DR10
+     - A fetch-add on word W is mid read-modify-write when an immediate put to W is written. The
+       atomic's write overwrites the put.
+     - medium
+     - Completer writes wait on an overlapping atomic in the hazard table, and atomics wait on an
+       overlapping completer write without its B.
+     - Not written yet: the responder is not built.
+   * - DR11
+     - With operation slots in a RAM, the final B reaches the notification's AWVALID in 5 cycles.
+     - medium
+     - Slot B count, last-chunk, error and context are flops, and the descriptor is read in parallel
+       with the ring state.
+     - Not written yet: the notification engine is not built.
+   * - DR12
+     - W arrives three cycles before AW. The decoder cannot check the beat until the address comes,
+       and the doorbell-to-egress count reaches 12.
+     - medium
+     - WREADY stays low until the beat's AW has been accepted.
+     - ``perf_latency`` with W presented three cycles before AW.
+
+Second review
+-------------
+
+A second reading of the plan against the requirements found these cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R2-1
+     - A put holds no tag at its origin. If the destination is reset while the payload is in its
+       buffer, or a NACK arrives after the source context was torn down, the accepted put is never
+       reported.
+     - high
+     - Every put takes a tag. The destination returns one ACK or NACK after the last B, and timeout
+       and teardown cover puts as they cover gets.
+     - Puts carry no tag until the get tracker is built. ``put_sizes``, ``random_traffic`` and ``nack_errors`` check one ACK or NACK per put. ``put_dest_reset_timeout`` is not written yet.
+   * - R2-2
+     - Two immediate puts from one context to one address take different slots and AXI IDs, so
+       memory may perform the second first and leave the older value.
+     - medium
+     - Every request-lane data write uses one AXI ID, and B responses are matched to slots through a
+       FIFO. Puts from one source to one address land in order.
+     - ``same_address_order`` (host writes committed out of order across AXI IDs) and ``imm_put`` (overwrites from one context).
+   * - R2-3
+     - A put for context 7 waits in the ingress buffer behind a blocked get request. Context 7 is
+       torn down, given to a new owner, and the put then writes the old owner's data.
+     - high
+     - Teardown refuses new inbound requests for the context and completes only when the count of
+       inbound operations already accepted for it reaches zero.
+     - Not written yet: teardown is not built. The message model checks the rule.
+   * - R2-4
+     - The engine is reset in mid-burst while the AXI fabric stays live. The fabric takes the next
+       write's beats as the rest of the old burst.
+     - medium
+     - The specification requires the integrator to reset the fabric ports with the engine and hold
+       reset until their transactions are discarded. The testbench resets each node's memory model
+       with the node.
+     - ``reset_mid_burst`` and the reset tests, whose memory model is reset with its node.
