@@ -68,7 +68,8 @@ Units
    * - Network port
      - ``cw_net``
      - Per-VC packet arbitration, flit-level VC arbitration with credit counters, ingress buffers of
-       64 and 16 flits, packet demux, credit return.
+       64 and 16 flits, packet demux, credit return. A request-VC packet of an unknown type is
+       dropped whole and counted in ``CNT_ABORT_RX``.
    * - Completer
      - ``cw_cmp``
      - Request lane: parses headers as they enter the ingress buffer, owns 64 operation slots,
@@ -155,10 +156,10 @@ RAMs
      - 256 x 256
      - 1R1W
    * - Ingress buffer, request VC
-     - 128 x 259
+     - 128 x 256 data and 128 x 3 flags
      - 1R1W
    * - Ingress buffer, response VC
-     - 32 x 259
+     - 32 x 256 data and 32 x 3 flags
      - 1R1W
    * - Completer slot descriptors
      - 64 x about 100
