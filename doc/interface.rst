@@ -952,7 +952,8 @@ Global registers
    * - 0x0098
      - ``CNT_ABORT_RX``
      - RW
-     - Packets received cut or aborted.
+     - Packets received cut or aborted, and request-VC packets of an unknown type, which are
+       dropped whole.
    * - 0x009c
      - ``CNT_OVERFLOW``
      - RW
