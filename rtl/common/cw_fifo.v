@@ -18,7 +18,7 @@ module cw_fifo #(
 
   localparam integer PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
-  reg  [WIDTH-1:0] data_reg  [0:DEPTH-1];
+  reg  [WIDTH-1:0] data_reg                  [0:DEPTH-1];
   reg  [PTR_W-1:0] wr_ptr_reg;
   reg  [PTR_W-1:0] rd_ptr_reg;
   reg  [CNT_W-1:0] count_reg;

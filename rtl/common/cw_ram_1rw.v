@@ -1,8 +1,8 @@
 // Single-port RAM wrapper
 
 module cw_ram_1rw #(
-    parameter integer DEPTH = 64,
-    parameter integer WIDTH = 32,
+    parameter integer DEPTH  = 64,
+    parameter integer WIDTH  = 32,
     parameter integer ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  wire              clk,

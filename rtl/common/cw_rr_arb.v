@@ -11,10 +11,10 @@ module cw_rr_arb #(
 );
 
   // Priority mask: requesters above the last grant win first
-  reg  [  N-1:0] mask_reg;
-  wire [  N-1:0] req_masked = req & mask_reg;
-  wire [  N-1:0] grant_masked = req_masked & ~(req_masked - 1'b1);
-  wire [  N-1:0] grant_plain = req & ~(req - 1'b1);
+  reg  [N-1:0] mask_reg;
+  wire [N-1:0] req_masked = req & mask_reg;
+  wire [N-1:0] grant_masked = req_masked & ~(req_masked - 1'b1);
+  wire [N-1:0] grant_plain = req & ~(req - 1'b1);
 
   assign grant = (req_masked != {N{1'b0}}) ? grant_masked : grant_plain;
 

@@ -110,7 +110,7 @@ module cw_rma #(
     output wire         m_net_credit_vc
 );
 
-`include "cw_rma_defs.vh"
+  `include "cw_rma_defs.vh"
 
   // Commands supported in this release: put and immediate put
   localparam [7:0] SUPPORTED_CMDS = 8'b0000_0101;
@@ -120,117 +120,117 @@ module cw_rma #(
   localparam integer WRN = CW_WR_CLIENTS;
 
   // Context state and configuration
-  wire [            CW_NODE_W-1:0] node_id;
-  wire                             global_enable;
-  wire [           CW_NUM_CTX-1:0] ctx_enable;
-  wire [           CW_NUM_CTX-1:0] ctx_priv;
-  wire [           CW_NUM_CTX-1:0] ctx_teardown;
+  wire [          CW_NODE_W-1:0] node_id;
+  wire                           global_enable;
+  wire [         CW_NUM_CTX-1:0] ctx_enable;
+  wire [         CW_NUM_CTX-1:0] ctx_priv;
+  wire [         CW_NUM_CTX-1:0] ctx_teardown;
   wire [CW_NUM_CTX*CW_INC_W-1:0] ctx_incarnation;
 
   // Doorbell to command queue
-  wire                             cmdq_space;
-  wire                             cmdq_reserve;
-  wire                             cmdq_release;
-  wire                             db_cmd_valid;
-  wire [              CW_CQ_W-1:0] db_cmd_data;
-  wire                             db_reject;
+  wire                           cmdq_space;
+  wire                           cmdq_reserve;
+  wire                           cmdq_release;
+  wire                           db_cmd_valid;
+  wire [            CW_CQ_W-1:0] db_cmd_data;
+  wire                           db_reject;
 
   // Command queue to requester
-  wire                             cq_cmd_valid;
-  wire                             cq_cmd_ready;
-  wire [              CW_CQ_W-1:0] cq_cmd_data;
+  wire                           cq_cmd_valid;
+  wire                           cq_cmd_ready;
+  wire [            CW_CQ_W-1:0] cq_cmd_data;
 
   // AXI master read clients
-  wire [                  RDN-1:0] rd_req_valid;
-  wire [                  RDN-1:0] rd_req_ready;
-  wire [        RDN*CW_ADDR_W-1:0] rd_req_addr;
-  wire [     RDN*CW_AXI_LEN_W-1:0] rd_req_len;
-  wire [      RDN*CW_RD_TAG_W-1:0] rd_req_tag;
-  wire [                  RDN-1:0] rd_ret_valid;
-  wire [            CW_BEAT_W-1:0] rd_ret_data;
-  wire [                      1:0] rd_ret_resp;
-  wire                             rd_ret_last;
-  wire [          CW_RD_TAG_W-1:0] rd_ret_tag;
+  wire [                RDN-1:0] rd_req_valid;
+  wire [                RDN-1:0] rd_req_ready;
+  wire [      RDN*CW_ADDR_W-1:0] rd_req_addr;
+  wire [   RDN*CW_AXI_LEN_W-1:0] rd_req_len;
+  wire [    RDN*CW_RD_TAG_W-1:0] rd_req_tag;
+  wire [                RDN-1:0] rd_ret_valid;
+  wire [          CW_BEAT_W-1:0] rd_ret_data;
+  wire [                    1:0] rd_ret_resp;
+  wire                           rd_ret_last;
+  wire [        CW_RD_TAG_W-1:0] rd_ret_tag;
 
   // AXI master write clients
-  wire [                  WRN-1:0] wr_aw_valid;
-  wire [                  WRN-1:0] wr_aw_ready;
-  wire [        WRN*CW_ADDR_W-1:0] wr_aw_addr;
-  wire [     WRN*CW_AXI_LEN_W-1:0] wr_aw_len;
-  wire [   WRN*CW_WR_SUB_ID_W-1:0] wr_aw_id;
-  wire [                  WRN-1:0] wr_w_valid;
-  wire [                  WRN-1:0] wr_w_ready;
-  wire [        WRN*CW_BEAT_W-1:0] wr_w_data;
-  wire [        WRN*CW_STRB_W-1:0] wr_w_strb;
-  wire [                  WRN-1:0] wr_w_last;
-  wire [                  WRN-1:0] wr_b_valid;
-  wire [       CW_WR_SUB_ID_W-1:0] wr_b_id;
-  wire [                      1:0] wr_b_resp;
+  wire [                WRN-1:0] wr_aw_valid;
+  wire [                WRN-1:0] wr_aw_ready;
+  wire [      WRN*CW_ADDR_W-1:0] wr_aw_addr;
+  wire [   WRN*CW_AXI_LEN_W-1:0] wr_aw_len;
+  wire [ WRN*CW_WR_SUB_ID_W-1:0] wr_aw_id;
+  wire [                WRN-1:0] wr_w_valid;
+  wire [                WRN-1:0] wr_w_ready;
+  wire [      WRN*CW_BEAT_W-1:0] wr_w_data;
+  wire [      WRN*CW_STRB_W-1:0] wr_w_strb;
+  wire [                WRN-1:0] wr_w_last;
+  wire [                WRN-1:0] wr_b_valid;
+  wire [     CW_WR_SUB_ID_W-1:0] wr_b_id;
+  wire [                    1:0] wr_b_resp;
 
   // Requester packets
-  wire                             req_pkt_valid;
-  wire                             req_pkt_ready;
-  wire [            CW_BEAT_W-1:0] req_pkt_data;
-  wire                             req_pkt_head;
-  wire                             req_pkt_tail;
-  wire                             req_pkt_abort;
+  wire                           req_pkt_valid;
+  wire                           req_pkt_ready;
+  wire [          CW_BEAT_W-1:0] req_pkt_data;
+  wire                           req_pkt_head;
+  wire                           req_pkt_tail;
+  wire                           req_pkt_abort;
 
   // Completer packets
-  wire                             cmp_pkt_valid;
-  wire                             cmp_pkt_ready;
-  wire [            CW_BEAT_W-1:0] cmp_pkt_data;
-  wire                             cmp_pkt_head;
-  wire                             cmp_pkt_tail;
-  wire                             cmp_pkt_abort;
+  wire                           cmp_pkt_valid;
+  wire                           cmp_pkt_ready;
+  wire [          CW_BEAT_W-1:0] cmp_pkt_data;
+  wire                           cmp_pkt_head;
+  wire                           cmp_pkt_tail;
+  wire                           cmp_pkt_abort;
 
   // Request VC ingress, monitor and consumers
-  wire                             mon_req_valid;
-  wire [            CW_BEAT_W-1:0] mon_req_data;
-  wire                             mon_req_head;
-  wire                             mon_req_tail;
-  wire                             mon_req_abort;
-  wire                             in_cmpreq_valid;
-  wire                             in_cmpreq_ready;
-  wire [            CW_BEAT_W-1:0] in_cmpreq_data;
-  wire                             in_cmpreq_head;
-  wire                             in_cmpreq_tail;
-  wire                             in_cmpreq_abort;
+  wire                           mon_req_valid;
+  wire [          CW_BEAT_W-1:0] mon_req_data;
+  wire                           mon_req_head;
+  wire                           mon_req_tail;
+  wire                           mon_req_abort;
+  wire                           in_cmpreq_valid;
+  wire                           in_cmpreq_ready;
+  wire [          CW_BEAT_W-1:0] in_cmpreq_data;
+  wire                           in_cmpreq_head;
+  wire                           in_cmpreq_tail;
+  wire                           in_cmpreq_abort;
   // Get and atomic requests are drained until the responder is built,
   // because no conforming peer sends them in this release.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                             in_rspreq_valid;
-  wire [            CW_BEAT_W-1:0] in_rspreq_data;
-  wire                             in_rspreq_head;
-  wire                             in_rspreq_tail;
-  wire                             in_rspreq_abort;
-  wire                             rsp_pkt_ready;
+  wire                           in_rspreq_valid;
+  wire [          CW_BEAT_W-1:0] in_rspreq_data;
+  wire                           in_rspreq_head;
+  wire                           in_rspreq_tail;
+  wire                           in_rspreq_abort;
+  wire                           rsp_pkt_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Response VC ingress
-  wire                             in_cmprsp_valid;
-  wire                             in_cmprsp_ready;
-  wire [            CW_BEAT_W-1:0] in_cmprsp_data;
-  wire                             in_cmprsp_head;
-  wire                             in_cmprsp_tail;
-  wire                             in_cmprsp_abort;
+  wire                           in_cmprsp_valid;
+  wire                           in_cmprsp_ready;
+  wire [          CW_BEAT_W-1:0] in_cmprsp_data;
+  wire                           in_cmprsp_head;
+  wire                           in_cmprsp_tail;
+  wire                           in_cmprsp_abort;
 
   // Error and event reports
-  wire                             req_err_valid;
-  wire [             CW_ERR_W-1:0] req_err_code;
-  wire [             CW_CTX_W-1:0] req_err_ctx;
-  wire [            CW_NODE_W-1:0] req_err_node;
-  wire [             CW_CMD_W-1:0] req_err_cmd;
-  wire [            CW_ADDR_W-1:0] req_err_addr;
-  wire                             nack_rx_valid;
-  wire [             CW_ERR_W-1:0] nack_rx_code;
-  wire [             CW_CTX_W-1:0] nack_rx_ctx;
-  wire [            CW_NODE_W-1:0] nack_rx_node;
-  wire [             CW_CMD_W-1:0] nack_rx_cmd;
-  wire [            CW_ADDR_W-1:0] nack_rx_addr;
-  wire                             nack_tx;
-  wire                             ack_rx;
-  wire                             stale_drop;
-  wire                             abort_rx;
+  wire                           req_err_valid;
+  wire [           CW_ERR_W-1:0] req_err_code;
+  wire [           CW_CTX_W-1:0] req_err_ctx;
+  wire [          CW_NODE_W-1:0] req_err_node;
+  wire [           CW_CMD_W-1:0] req_err_cmd;
+  wire [          CW_ADDR_W-1:0] req_err_addr;
+  wire                           nack_rx_valid;
+  wire [           CW_ERR_W-1:0] nack_rx_code;
+  wire [           CW_CTX_W-1:0] nack_rx_ctx;
+  wire [          CW_NODE_W-1:0] nack_rx_node;
+  wire [           CW_CMD_W-1:0] nack_rx_cmd;
+  wire [          CW_ADDR_W-1:0] nack_rx_addr;
+  wire                           nack_tx;
+  wire                           ack_rx;
+  wire                           stale_drop;
+  wire                           abort_rx;
 
   // Register file and context control
   cw_reg u_reg (
