@@ -2,11 +2,12 @@
 
 SYN_DIR := $(BUILD)/syn
 SYN_NPROC ?= 2
-SYN_REPORTS := $(SYN_DIR)/reports/asap7/cw_rma/base
+SYN_DESIGN := $(if $(CW_UNIT),cw_$(CW_UNIT),cw_rma)
+SYN_REPORTS := $(SYN_DIR)/reports/asap7/$(SYN_DESIGN)/base
 ORFS := $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
   WORK_HOME=$(abspath $(SYN_DIR)) NUM_CORES=$(SYN_NPROC) TMPDIR=/tmp
 
-.PHONY: flow-home synth-summary pnr-summary
+.PHONY: flow-home synth-summary pnr-summary pnr-units
 
 # Require the OpenROAD flow scripts from the environment
 flow-home:
@@ -14,7 +15,7 @@ flow-home:
 	  { echo "[syn] FAIL: FLOW_HOME does not point at the OpenROAD flow scripts"; exit 1; }
 
 synth: flow-home
-	@echo "[synth] full-size synthesis of cw_rma for ASAP7"
+	@echo "[synth] full-size synthesis of $(SYN_DESIGN) for ASAP7"
 	@mkdir -p $(SYN_DIR)
 	$(ORFS) synth-report
 	@$(MAKE) --no-print-directory synth-summary
@@ -30,19 +31,79 @@ synth-summary:
 	test -n "$$slack" || { echo "[synth] FAIL: no worst slack in $$timing"; exit 1; }; \
 	echo "[synth] cells $$cells, worst setup slack $$slack ps"
 
+# Lay out unit by unit, smallest first, because the whole design is past 40,000 cells
+PNR_DIR := $(BUILD)/pnr
+PNR_NPROC ?= 2
+PNR_UNITS := db cmdq axm reg cmp net req
+PNR_SELECTED := $(if $(CW_UNIT),$(CW_UNIT),$(PNR_UNITS))
+
 pnr: flow-home
-	@echo "[pnr] layout of cw_rma for ASAP7"
-	@mkdir -p $(SYN_DIR)
-	$(ORFS) finish
+	@echo "[pnr] layout of $(addprefix cw_,$(PNR_SELECTED)) for ASAP7"
+	@$(MAKE) --no-print-directory pnr-units
 	@$(MAKE) --no-print-directory pnr-summary
 
-# Fail on missing reports, negative slack at either check or router DRC violations
+# Give make -j2 to run two units at once
+pnr-units: $(addprefix pnr-unit-,$(PNR_SELECTED))
+
+pnr-unit-%: flow-home
+	NUM_CORES=$(PNR_NPROC) syn/pnr_unit.sh $* $(PNR_DIR)/$*
+
+# Fail on a missing figure, negative slack at either corner, open nets or router DRC violations
 pnr-summary:
-	@timing=$(SYN_REPORTS)/6_finish.rpt; drc=$(SYN_REPORTS)/5_route_drc.rpt; \
-	test -f $$timing || { echo "[pnr] FAIL: no $$timing"; exit 1; }; \
-	setup=$$(awk '/^worst slack max / { print $$NF; exit }' $$timing); \
-	hold=$$(awk '/^worst slack min / { print $$NF; exit }' $$timing); \
-	test -n "$$setup" -a -n "$$hold" || { echo "[pnr] FAIL: no slack in $$timing"; exit 1; }; \
-	violations=0; test ! -s $$drc || violations=$$(grep -c 'violation type' $$drc); \
-	echo "[pnr] worst setup slack $$setup ps, worst hold slack $$hold ps, DRC violations $$violations"; \
-	awk -v s=$$setup -v h=$$hold -v v=$$violations 'BEGIN { exit (s < 0 || h < 0 || v > 0) }'
+	@syn/pnr_summary.sh $(PNR_DIR) $(PNR_SELECTED)
+
+# Gate-level checks of the synthesized full design
+GLS_DIR := $(BUILD)/gls
+GLS_NETLIST ?= $(SYN_DIR)/results/asap7/cw_rma/base/1_2_yosys.v
+GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_TEST ?= imm_put
+GLS_SEED ?= 1
+
+# Compile the flat netlist model file by file without optimization, because gcc
+# spends far longer optimizing its large functions than the test takes to run
+GLS_VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique -j 2 \
+	--output-groups 0 --top-module cw_tb_top --timescale 1ns/1ps \
+	-Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
+	--output-split 20000 --output-split-cfuncs 20000 \
+	-Irtl/include -Idv/tb -Idv/tests -CFLAGS -I$(abspath include) -CFLAGS -O0 \
+	-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+
+.PHONY: gls gls-reset gls-test
+
+gls: gls-reset gls-test
+
+# Check the handshake outputs after reset in Icarus, from unknown flops
+gls-reset: flow-home
+	@test -f $(GLS_NETLIST) || { echo "[gls] FAIL: no netlist $(GLS_NETLIST), run make synth"; exit 1; }
+	@mkdir -p $(GLS_DIR)
+	@echo "[gls] compiling the netlist with the ASAP7 cell models"
+	@iverilog -g2005 -o $(GLS_DIR)/reset.vvp -s gls_tb syn/gls_tb.v $(GLS_NETLIST) \
+	  syn/models/*.v $(wildcard $(GLS_CELL_DIR)/*RVT*.v) $(GLS_CELL_DIR)/empty.v \
+	  > $(GLS_DIR)/iverilog.log 2>&1 || { tail -20 $(GLS_DIR)/iverilog.log; exit 1; }
+	@echo "[gls] checking that the testbench sees unknowns without reset"
+	@vvp -n $(GLS_DIR)/reset.vvp +reset_cycles=0 > $(GLS_DIR)/no_reset.log 2>&1; \
+	  grep -q '^\[gls\] FAIL: .* unknown control values' $(GLS_DIR)/no_reset.log || \
+	  { echo "[gls] FAIL: no unknown outputs were seen without reset"; exit 1; }
+	@vvp -n $(GLS_DIR)/reset.vvp +reset_cycles=16 | tee $(GLS_DIR)/reset.log
+	@grep -q '^\[gls\] PASS' $(GLS_DIR)/reset.log
+
+# Run one top-level test on the flattened netlist in Verilator; the unit checkers
+# bind to modules that flattening removes, so they are left out
+gls-test: flow-home
+	@test -f $(GLS_NETLIST) || { echo "[gls] FAIL: no netlist $(GLS_NETLIST), run make synth"; exit 1; }
+	@mkdir -p $(GLS_DIR)
+	@echo "[gls] flattening the netlist with the cell functions from Liberty"
+	@TMPDIR=/tmp GLS_NETLIST=$(GLS_NETLIST) GLS_FLAT=$(GLS_DIR)/cw_rma_flat.v \
+	  $(YOSYS) -q -l $(GLS_DIR)/flatten.log -c syn/gls_flatten.tcl
+	@echo "[gls] building the testbench around the netlist"
+	@$(VERILATOR) $(GLS_VFLAGS) --Mdir $(GLS_DIR)/obj -o Vcw_tb_top $(GLS_DIR)/cw_rma_flat.v \
+	  $(TB_SOURCES) dv/tb/cw_tb_regs.c > $(GLS_DIR)/build.log 2>&1 || \
+	  { tail -40 $(GLS_DIR)/build.log; exit 1; }
+	@echo "[gls] running $(GLS_TEST) seed $(GLS_SEED)"
+	@$(GLS_DIR)/obj/Vcw_tb_top +TEST=$(GLS_TEST) +SEED=$(GLS_SEED) +verilator+seed+$(GLS_SEED) \
+	  +verilator+rand+reset+2 > $(GLS_DIR)/$(GLS_TEST).log 2>&1; \
+	  status=$$?; tail -5 $(GLS_DIR)/$(GLS_TEST).log; \
+	  if [ $$status = 0 ] && grep -q '^PASS $(GLS_TEST)' $(GLS_DIR)/$(GLS_TEST).log && \
+	    ! grep -q '^FAIL' $(GLS_DIR)/$(GLS_TEST).log; then \
+	    echo "[gls] PASS: $(GLS_TEST) on the synthesized netlist"; \
+	  else echo "[gls] FAIL: $(GLS_TEST) on the synthesized netlist (exit $$status)"; exit 1; fi

@@ -2,20 +2,40 @@
 
 CW_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
+# Select the whole design or one unit (CW_UNIT=req gives cw_req)
+CW_UNIT ?=
+CW_UNITS := db cmdq reg req net cmp axm
+
+ifeq ($(CW_UNIT),)
 export DESIGN_NAME = cw_rma
-export DESIGN_NICKNAME = cw_rma
+CW_RTL_LISTS := $(shell sed -n 's/^-f *//p' $(CW_ROOT)/rtl/cw_rma.f)
+CW_TOP_FILES := $(shell grep -v '^[-+]' $(CW_ROOT)/rtl/cw_rma.f)
+else
+ifeq ($(filter $(CW_UNIT),$(CW_UNITS)),)
+$(error CW_UNIT must be one of: $(CW_UNITS))
+endif
+export DESIGN_NAME = cw_$(CW_UNIT)
+CW_RTL_LISTS := rtl/common/common.f rtl/$(CW_UNIT)/$(CW_UNIT).f
+CW_TOP_FILES :=
+endif
+
+export DESIGN_NICKNAME = $(DESIGN_NAME)
 export PLATFORM = asap7
 
 # Sources from the shipped file lists
-CW_RTL_LISTS := $(shell sed -n 's/^-f *//p' $(CW_ROOT)/rtl/cw_rma.f)
 CW_RTL_FILES := $(foreach list,$(CW_RTL_LISTS),$(shell grep -v '^[-+]' $(CW_ROOT)/$(list))) \
-  $(shell grep -v '^[-+]' $(CW_ROOT)/rtl/cw_rma.f)
+  $(CW_TOP_FILES)
 
 export VERILOG_FILES = $(addprefix $(CW_ROOT)/,$(CW_RTL_FILES)) \
   $(CW_ROOT)/rtl/common/cw_ram_1r1w_tiled.v
 export VERILOG_INCLUDE_DIRS = $(CW_ROOT)/rtl/include
 export VERILOG_DEFINES = -DCW_ASAP7_MACROS
 export SDC_FILE = $(CW_ROOT)/syn/constraints.sdc
+
+# Build the doorbell decoder as the top level sets it up (put and immediate put only)
+ifeq ($(CW_UNIT),db)
+export VERILOG_TOP_PARAMS = SUPPORTED_CMDS 5 XLAT_PRESENT 0
+endif
 
 # Synthesis
 export SYNTH_HDL_FRONTEND = slang
@@ -38,3 +58,12 @@ export MACRO_PLACE_HALO = 2 2
 # Floorplan and placement
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
+
+# Allow pins on neighbouring tracks, because cw_axm and cw_reg have more than
+# 2,500 port bits and the default two-track spacing does not fit them on the die edge
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# Repair hold to a small positive margin at CTS and after global routing,
+# because detailed routing adds wire delay that is not repaired afterwards.
+export HOLD_SLACK_MARGIN = 20
+export SETUP_SLACK_MARGIN = 0

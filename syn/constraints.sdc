@@ -8,9 +8,19 @@ set output_delay_min 0
 
 create_clock -name clk -period $clock_period [get_ports clk]
 
+# Time the ports against a virtual clock whose source latency stands for the
+# clock tree insertion delay of the neighbouring unit, because the flops
+# outside the port share this clock tree. Without it an input that reaches a
+# flop or macro directly races a 150 to 260 ps tree and hold repair runs out
+# of buffers. 150 ps is the fast-corner register insertion delay of cw_cmdq.
+# A unit with a shorter tree of its own gets an optimistic port hold check.
+set port_clock_latency 150
+create_clock -name clk_io -period $clock_period
+set_clock_latency -source $port_clock_latency [get_clocks clk_io]
+
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
 
-set_input_delay -clock clk -max $input_delay_max $data_inputs
-set_input_delay -clock clk -min $input_delay_min $data_inputs
-set_output_delay -clock clk -max $output_delay_max [all_outputs]
-set_output_delay -clock clk -min $output_delay_min [all_outputs]
+set_input_delay -clock clk_io -max $input_delay_max $data_inputs
+set_input_delay -clock clk_io -min $input_delay_min $data_inputs
+set_output_delay -clock clk_io -max $output_delay_max [all_outputs]
+set_output_delay -clock clk_io -min $output_delay_min [all_outputs]

@@ -1,0 +1,50 @@
+#!/usr/bin/env bash
+# Layout of one unit
+
+set -u
+
+unit=$1
+work=$(realpath -m "$2")
+root=$(cd "$(dirname "$0")/.." && pwd)
+cores=${NUM_CORES:-2}
+design=cw_$unit
+
+# Keep the calling make's flags and variables away from the flow
+unset MAKEFLAGS MFLAGS MAKELEVEL
+
+flow=(make --no-print-directory -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk"
+  CW_UNIT="$unit" WORK_HOME="$work" NUM_CORES="$cores" TMPDIR=/tmp)
+
+# Start clean so no stale report is read
+rm -rf "$work"
+mkdir -p "$work"
+
+# Run the flow to the final report
+echo "[pnr] $design: layout started on $cores cores, log in $work/flow.log"
+start=$(date +%s)
+"${flow[@]}" finish > "$work/flow.log" 2>&1
+status=$?
+minutes=$(awk -v s=$(( $(date +%s) - start )) 'BEGIN { printf "%.1f", s / 60 }')
+echo "flow_status $status" > "$work/run.txt"
+echo "minutes $minutes" >> "$work/run.txt"
+echo "[pnr] $design: flow exit status $status after $minutes min"
+
+# Report slack per corner and routing state
+if [ "$status" -eq 0 ]; then
+  echo "[pnr] $design: per-corner timing report"
+  "${flow[@]}" run RUN_SCRIPT="$root/syn/pnr_report.tcl" CW_PNR_DIR="$work" \
+    > "$work/report.log" 2>&1 || echo "[pnr] $design: report script failed, see $work/report.log"
+fi
+
+# Count router DRC violations
+drc=$work/reports/asap7/$design/base/5_route_drc.rpt
+if [ -f "$drc" ]; then
+  echo "drc $(grep -c 'violation type' "$drc")" >> "$work/run.txt"
+fi
+
+# Copy the synthesized cell count
+stat=$work/reports/asap7/$design/base/synth_stat.txt
+if [ -f "$stat" ]; then
+  echo "synth_cells $(awk '$3 == "cells" { print $1 }' "$stat" | tail -1)" >> "$work/run.txt"
+fi
+exit 0
