@@ -43,9 +43,17 @@ module cw_fifo #(
     end
   endfunction
 
-  // Store
+  // Store. The entries are cleared in reset although nothing reads them before a
+  // push, because synthesis merges the reset into cones that also read the head
+  // entry, and an unknown entry would then keep the count unknown in gate-level
+  // simulation.
+  integer entry;
   always @(posedge clk) begin
-    if (push) begin
+    if (!rst_n) begin
+      for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+        data_reg[entry] <= {WIDTH{1'b0}};
+      end
+    end else if (push) begin
       data_reg[wr_ptr_reg] <= s_data;
     end
   end
