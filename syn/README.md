@@ -14,7 +14,7 @@ the worst setup slack before placement. Set `CW_UNIT` to synthesize one unit ins
 
 ## Layout
 
-The full design synthesizes to about 127,000 cells, which is past the 40,000 cells that the flow
+The full design synthesizes to about 133,000 cells, which is past the 40,000 cells that the flow
 routes in reasonable time on a shared machine, so the layout is done unit by unit. Every unit keeps
 its full size.
 
