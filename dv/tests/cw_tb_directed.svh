@@ -424,3 +424,27 @@
     $display("[%0d] traffic after the register resets", cycle);
     for (int i = 0; i < 30; i++) random_command($urandom_range(1), $urandom_range(1), 16, 1);
   endtask
+
+  // Foreign request-VC packets ahead of puts to node 1
+  task automatic test_foreign_request();
+    logic [3:0] types[3] = '{4'h5, CW_PKT_GET_REQ, 4'h7};
+    int flits[3] = '{1, 1, 2};
+    logic [255:0] beats[$];
+    logic [255:0] header;
+    for (int i = 0; i < 3; i++) begin
+      header = '0;
+      header[CW_HDR_TYPE_LSB+:CW_PKT_TYPE_W] = types[i];
+      header[CW_HDR_DST_NODE_LSB+:CW_NODE_W] = 1;
+      beats.delete();
+      beats.push_back(header);
+      for (int b = 1; b < 2 * flits[i]; b++) beats.push_back({8{$urandom}});
+      $display("[%0d] inject type %0d, %0d flits, to node 1", cycle, types[i], flits[i]);
+      u_switch.inject(1, 0, beats, cycle);
+
+      // Count the drop of an unknown type as a clean abort
+      if (types[i] != CW_PKT_GET_REQ) model.counts[1].abort_rx++;
+      tick(20);
+      put(0, 1, 1, 1, src_page(i), dst_page(1), 100 + 200 * i);
+    end
+    imm_put(0, 1, 2, 2, 64'h0123_4567_89ab_cdef, dst_page(1) + 8, 8);
+  endtask

@@ -547,6 +547,7 @@
       "mgmt_put": test_mgmt_put();
       "reset_mid_burst": test_reset_mid_burst();
       "reg_reset": test_reg_reset();
+      "foreign_request": test_foreign_request();
       default: tb_error($sformatf("unknown test %s", name));
     endcase
     final_checks();
