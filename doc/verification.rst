@@ -94,6 +94,9 @@ Tests
        new incarnation.
    * - ``node_disabled``, ``mgmt_put``
      - A destination with its global enable clear, and a management immediate put.
+   * - ``foreign_request``
+     - Request-VC packets of an unknown type and a get request injected ahead of puts. The unknown
+       packets are dropped and counted, and the puts behind them are written and acknowledged.
    * - ``reset_mid_burst``, ``reg_reset``
      - Reset of a node in the middle of a write burst, and with register accesses in flight.
    * - ``perf_latency``, ``perf_rate``, ``perf_bandwidth``, ``perf_arbiter``
