@@ -7,8 +7,15 @@ YOSYS ?= yosys
 
 RTL_F := rtl/cw_rma.f
 
-.PHONY: all lint test elab model mutants synth pnr clean
+.PHONY: all ci lint test elab model mutants synth pnr clean
 all: lint elab test
+
+# Checks run on every change
+ci:
+	$(MAKE) lint
+	$(MAKE) elab
+	$(MAKE) test
+	$(MAKE) mutants
 
 include $(wildcard mk/*.mk)
 

@@ -193,3 +193,5 @@ runs the test named in its row. These are deliberate test bugs, never switches i
 lines were drawn once with ``shuf`` by ``scripts/mutants.sh``, half in control logic, and each fault
 was picked from a fixed list of operators. A build error or a wall-clock time-out is not a kill; a
 failed check, an assertion or the testbench's cycle watchdog is.
+The table's columns, the ways a survivor is settled and the rows removed are described in
+``dv/mutants/README.md``.

@@ -2,6 +2,7 @@
 
 MUTANTS_COUNT ?= 30
 MUTANTS_UNITS ?= req
+EQY ?= eqy
 
 .PHONY: mutants mutants-draw
 
@@ -10,4 +11,4 @@ mutants-draw:
 	bash scripts/mutants.sh $(MUTANTS_COUNT) $(MUTANTS_UNITS)
 
 mutants:
-	bash scripts/run_mutants.sh $(MUTANTS_IDS)
+	VERILATOR=$(VERILATOR) EQY=$(EQY) bash scripts/run_mutants.sh $(MUTANTS_IDS)

@@ -142,7 +142,7 @@ if [ ! -f "$table" ]; then
     mkdir -p "$(dirname "$table")"
     {
         printf '# Deliberate test bugs. Each row is applied only to a copy of the tree in build/mutants/<id>/ and run against its test.\n'
-        printf 'id\tfile\tline\told text\tnew text\ttest\tresult\n'
+        printf 'id\tfile\tline\told text\tnew text\ttest\tresult\tsurvivor\n'
     } >"$table"
 fi
 
@@ -184,9 +184,9 @@ while IFS=$'\t' read -r class file line text; do
     unit=${unit%%/*}
     case $unit in
     req) test=unit-test ;;
-    *) test=test ;;
+    *) test=${MUTANTS_TB_TEST:-tb:random_traffic:1} ;;
     esac
-    printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next_id" "$file" "$line" "$text" "$new" "$test" "not run" >>"$table"
+    printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t\n' "$next_id" "$file" "$line" "$text" "$new" "$test" "not run" >>"$table"
     echo "  mutant $next_id ($class) $file:$line"
     next_id=$((next_id + 1))
 done <<<"$draw"

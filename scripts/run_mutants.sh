@@ -1,91 +1,387 @@
 #!/bin/bash
-# Run mutants from the mutant table
+# Mutant runner
 set -uo pipefail
 
 table=${MUTANTS_TABLE:-dv/mutants/table.tsv}
-limit=${MUTANTS_TIMEOUT:-1800}
+out=${MUTANTS_OUT:-build/mutants}
 verilator=${VERILATOR:-verilator}
+eqy=${EQY:-eqy}
+cores=$(nproc 2>/dev/null || echo 2)
+jobs=${MUTANTS_JOBS:-$((cores / 2))}
+[ "$jobs" -ge 1 ] 2>/dev/null || jobs=1
 root=$(pwd)
-[ -f "$table" ] || { echo "no mutant table $table"; exit 1; }
+max_waivers=2
+
+# Keep the outer make's job server away from the builds in the copies
+unset MAKEFLAGS MFLAGS MAKELEVEL
+
+# Print the table row of one mutant
+row_of() {
+    awk -F'\t' -v id="$1" '$1 == id { print; exit }' "$table"
+}
+
+# Copy the tree without build output and history
+copy_tree() {
+    rm -rf "$2"
+    mkdir -p "$2"
+    tar -C "$1" --exclude=./build --exclude=./.git -cf - . | tar -C "$2" -xf -
+}
 
 # Lint the design, errors only
-builds() {
-    "$verilator" --lint-only -Wno-fatal -Wno-lint -Wno-style -f rtl/cw_rma.f --top-module cw_rma \
-        >"$1" 2>&1
+lint_design() {
+    (cd "$1" && "$verilator" --lint-only -Wno-fatal -Wno-lint -Wno-style -f rtl/cw_rma.f \
+        --top-module cw_rma >lint.log 2>&1)
 }
 
-# Record a result in the table
-record() {
-    awk -F'\t' -v OFS='\t' -v id="$1" -v result="$2" '$1 == id { $7 = result } { print }' \
-        "$table" >"$table.new" && mv "$table.new" "$table"
+# Build the testbench a test needs
+build_for() {
+    local dir=$1 test=$2 target
+    case $test in
+    unit-test) target=unit-build ;;
+    tb:*) target=tb-build ;;
+    *) return 2 ;;
+    esac
+    (cd "$dir" && make --no-print-directory "$target" BUILD=build >>"build-$target.log" 2>&1)
 }
 
-# Check the unmutated tree first, so that a broken tree is not read as build errors
-mkdir -p build/mutants
-if ! builds build/mutants/baseline.log; then
-    echo "unmutated design does not build, see build/mutants/baseline.log"
-    exit 1
-fi
+# Run one named test in a built copy. Prints the first failure line, returns 0 on a pass,
+# 124 on a wall-clock time-out and 1 on a failure.
+run_test() {
+    local dir=$1 test=$2 limit=$3 log=$4 name seed status
+    case $test in
+    unit-test)
+        (cd "$dir" && timeout "$limit" make --no-print-directory unit-test BUILD=build) >"$log" 2>&1
+        status=$?
+        [ $status -eq 124 ] && return 124
+        if [ $status -eq 0 ] && grep -Eq '^[0-9]+ passed, 0 failed$' "$log"; then
+            return 0
+        fi
+        grep -m1 -E 'fail|ERROR|Error|Assertion|watchdog' "$log" | cut -c1-160
+        return 1
+        ;;
+    tb:*:*)
+        name=${test#tb:}
+        seed=${name#*:}
+        name=${name%%:*}
+        (cd "$dir" && timeout "$limit" build/tb/obj/Vcw_tb_top +TEST="$name" +SEED="$seed" \
+            +verilator+seed+"$seed" +verilator+rand+reset+2) >"$log" 2>&1
+        status=$?
+        [ $status -eq 124 ] && return 124
+        if [ $status -eq 0 ] && grep -q "^PASS $name" "$log" && ! grep -q '^FAIL' "$log"; then
+            return 0
+        fi
+        {
+            grep -m1 -E '^FAIL|ERROR|Error|Assertion|watchdog' "$log" || echo "exit $status, no PASS line"
+        } | cut -c1-160
+        return 1
+        ;;
+    esac
+    echo "unknown test $test"
+    return 1
+}
 
-killed=0
-survived=0
-other=0
-rows=$(awk -F'\t' '$1 ~ /^[0-9]+$/' "$table")
-while IFS=$'\t' read -r id file line old new test result; do
-    [ -n "$id" ] || continue
-    if [ $# -gt 0 ] && ! printf '%s\n' "$@" | grep -qx "$id"; then
-        continue
+# Time limit for a test, from its unmutated run time
+limit_for() {
+    local seconds
+    if [ -n "${MUTANTS_TIMEOUT:-}" ]; then
+        echo "$MUTANTS_TIMEOUT"
+        return
     fi
-    dir=build/mutants/$id
-    echo "mutant $id: $file:$line, test $test"
+    seconds=$(awk -v t="$1" '$1 == t { print $2; exit }' "$out/baseline/times")
+    seconds=${seconds:-120}
+    echo $((seconds * 5 > 120 ? seconds * 5 : 120))
+}
 
-    # Copy the tree without build output and history
-    rm -rf "$dir"
-    mkdir -p "$dir"
-    tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$dir" -xf -
+# Run one mutant, leave its result line in its directory
+run_one() {
+    local id=$1 row file line old new test result proof dir start outcome detail status added limit
+    row=$(row_of "$id")
+    IFS=$'\t' read -r _ file line old new test result proof <<<"$row"
+    dir=$out/$id
+    start=$(date +%s)
+    copy_tree "$root" "$dir"
+
+    # Keep the unmutated file for the proof
+    mkdir -p "$dir/gold/$(dirname "$file")"
+    cp "$root/$file" "$dir/gold/$file"
 
     # Apply the one-line change
+    outcome=""
+    detail=""
     if ! OLD=$old NEW=$new perl -i -ne '
         if ($. == '"$line"') {
             my $pos = index($_, $ENV{OLD});
             if ($pos < 0) { $gone = 1 } else { substr($_, $pos, length $ENV{OLD}) = $ENV{NEW} }
         }
         print;
-        END { exit($gone ? 3 : 0) }' "$dir/$file"; then
-        echo "  line gone"
-        record "$id" "line gone"
-        other=$((other + 1))
-        continue
-    fi
-
-    # Build, then run the test
-    if ! (cd "$dir" && builds lint.log); then
-        echo "  build error"
-        record "$id" "build error"
-        other=$((other + 1))
-        continue
-    fi
-    # shellcheck disable=SC2086
-    (cd "$dir" && timeout "$limit" make $test BUILD=build >test.log 2>&1)
-    status=$?
-
-    # Classify the run. A testbench watchdog fails the test and kills the mutant, but a
-    # wall-clock time-out or a build error is no kill.
-    if [ $status -eq 0 ]; then
-        outcome=survived
-        survived=$((survived + 1))
-    elif [ $status -eq 124 ]; then
-        outcome="wall-clock time-out"
-        other=$((other + 1))
-    elif grep -q "Exiting due to" "$dir/test.log"; then
+        END { exit($gone ? 3 : 0) }' "$dir/$file" 2>/dev/null; then
+        outcome="line gone"
+        detail="$file:$line no longer holds the old text"
+    elif ! lint_design "$dir"; then
         outcome="build error"
-        other=$((other + 1))
+        detail=$(grep -m1 '%Error' "$dir/lint.log" | cut -c1-160)
+    elif [ "${proof%% *}" = eqy ]; then
+        # Prove the mutant equivalent instead of running its test
+        if (cd "$dir" && TMPDIR=/tmp "$eqy" -f -j 2 -d eqy "$root/${proof#eqy }" >eqy.log 2>&1) &&
+            [ -f "$dir/eqy/PASS" ]; then
+            outcome=equivalent
+            detail="eqy ${proof#eqy }"
+        else
+            outcome="proof failed"
+            detail=$(grep -m1 -E 'ERROR|FAIL|Error' "$dir/eqy.log" | cut -c1-160)
+            detail=${detail:-see $dir/eqy.log}
+        fi
+    elif ! build_for "$dir" "$test"; then
+        outcome="build error"
+        detail=$(grep -h -m1 '%Error' "$dir"/build/*/build.log 2>/dev/null | head -1 | cut -c1-160)
     else
-        outcome=killed
-        killed=$((killed + 1))
+        limit=$(limit_for "$test")
+        detail=$(run_test "$dir" "$test" "$limit" "$dir/test.log")
+        status=$?
+        case $status in
+        0) outcome=survived ;;
+        124)
+            outcome="wall-clock time-out"
+            detail="$test stopped after $limit s"
+            ;;
+        *) outcome=killed ;;
+        esac
+
+        # Give a survivor its added test
+        added=${proof#test }
+        if [ "$outcome" = survived ] && [ "${proof%% *}" = test ]; then
+            if ! build_for "$dir" "$added"; then
+                outcome="added test build error"
+                detail="$added does not build on the mutant"
+            else
+                limit=$(limit_for "$added")
+                detail=$(run_test "$dir" "$added" "$limit" "$dir/added.log")
+                status=$?
+                case $status in
+                0) outcome=survived ;;
+                124)
+                    outcome="wall-clock time-out"
+                    detail="$added stopped after $limit s"
+                    ;;
+                *) outcome=killed ;;
+                esac
+                detail="survived $test, added test $added: ${detail:-passes}"
+            fi
+        fi
     fi
-    echo "  $outcome"
-    record "$id" "$outcome"
-done <<<"$rows"
+
+    # Drop the compiled testbench, each copy holds about 200 MB of it
+    rm -rf "$dir"/build/*/obj
+
+    # Record and show the result
+    printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$test" "$outcome" "$(($(date +%s) - start))" "$detail" \
+        >"$dir/result.tsv"
+    printf 'mutant %-3s %-22s %-20s %4s s  %s\n' "$id" "$test" "$outcome" \
+        "$(($(date +%s) - start))" "$detail"
+}
+
+if [ "${1:-}" = --one ]; then
+    run_one "$2"
+    exit 0
+fi
+
+[ -f "$table" ] || { echo "no mutant table $table"; exit 1; }
+mkdir -p "$out"
+
+# Read the rows to run
+ids=()
+if [ $# -gt 0 ]; then
+    ids=("$@")
+else
+    mapfile -t ids < <(awk -F'\t' '$1 ~ /^[0-9]+$/ { print $1 }' "$table")
+fi
+[ ${#ids[@]} -gt 0 ] || { echo "no mutant rows in $table"; exit 1; }
+
+# Check the rows, their proofs and the waivers
+bad=0
+waivers=0
+tests=()
+for id in "${ids[@]}"; do
+    row=$(row_of "$id")
+    if [ -z "$row" ]; then
+        echo "mutant $id is not in $table"
+        bad=1
+        continue
+    fi
+    IFS=$'\t' read -r _ file line old new test result proof <<<"$row"
+    case $proof in
+    "") tests+=("$test") ;;
+    "test "*)
+        tests+=("$test" "${proof#test }")
+        case ${proof#test } in
+        unit-test | tb:*:*) ;;
+        *)
+            echo "mutant $id: unknown added test '${proof#test }'"
+            bad=1
+            ;;
+        esac
+        ;;
+    "eqy "*)
+        if [ ! -f "${proof#eqy }" ]; then
+            echo "mutant $id: proof script ${proof#eqy } is missing"
+            bad=1
+        elif grep -Eq '^\s*use\s+sat\b' "${proof#eqy }"; then
+            # The sat strategy of eqy passes designs whose registers differ
+            echo "mutant $id: ${proof#eqy } uses the sat strategy, which is not a proof here"
+            bad=1
+        fi
+        ;;
+    waived:*)
+        tests+=("$test")
+        if [ -z "$(echo "${proof#waived:}" | tr -d '[:space:]')" ]; then
+            echo "mutant $id: waiver without a reason"
+            bad=1
+        fi
+        ;;
+    *)
+        echo "mutant $id: unknown proof or waiver '$proof'"
+        bad=1
+        ;;
+    esac
+    case $test in
+    unit-test | tb:*:*) ;;
+    *)
+        echo "mutant $id: unknown test '$test'"
+        bad=1
+        ;;
+    esac
+done
+waivers=$(awk -F'\t' '$1 ~ /^[0-9]+$/ && $8 ~ /^waived:/' "$table" | wc -l)
+if [ "$waivers" -gt "$max_waivers" ]; then
+    echo "$waivers mutants are waived, at most $max_waivers may be"
+    bad=1
+fi
+[ $bad -eq 0 ] || exit 1
+mapfile -t tests < <(printf '%s\n' "${tests[@]}" | grep . | sort -u)
+
+# Check the unmutated tree, so that a broken tree is not read as build errors or kills
+echo "baseline: copying and linting the unmutated tree"
+base=$out/baseline
+copy_tree "$root" "$base"
+if ! lint_design "$base"; then
+    echo "baseline: the unmutated design does not build, see $base/lint.log"
+    exit 1
+fi
+
+# Build each testbench the rows need
+targets=()
+printf '%s\n' "${tests[@]}" | grep -qx unit-test && targets+=(unit-test)
+printf '%s\n' "${tests[@]}" | grep -q '^tb:' && targets+=(tb:any:0)
+for test in "${targets[@]}"; do
+    echo "baseline: building the ${test%%:*} testbench"
+    build_for "$base" "$test" &
+done
+failed=0
+for _ in "${targets[@]}"; do
+    wait -n || failed=1
+done
+if [ $failed -ne 0 ]; then
+    echo "baseline: a testbench does not build on the unmutated tree, see $base/build-*.log"
+    exit 1
+fi
+
+# Run every named test unmutated. A test that fails here would kill every mutant of its rows.
+: >"$base/times"
+mkdir -p "$base/logs"
+baseline_test() {
+    local test=$1 start detail status
+    start=$(date +%s)
+    detail=$(run_test "$base" "$test" "${MUTANTS_TIMEOUT:-1200}" "$base/logs/${test//:/_}.log")
+    status=$?
+    printf '%s\t%s\t%s\n' "$test" "$(($(date +%s) - start))" "$status" >>"$base/times"
+    if [ $status -eq 0 ]; then
+        echo "baseline: $test passes in $(($(date +%s) - start)) s"
+    else
+        echo "baseline: $test FAILS on the unmutated tree (exit $status) $detail"
+    fi
+}
+if [ ${#tests[@]} -gt 0 ]; then
+    echo "baseline: running ${#tests[@]} tests, $jobs at a time"
+    export -f baseline_test run_test
+    export base
+    printf '%s\n' "${tests[@]}" | xargs -P "$jobs" -I{} bash -c 'baseline_test "$1"' _ {}
+    if awk -F'\t' '$3 != 0 { bad = 1 } END { exit !bad }' "$base/times"; then
+        echo "baseline: the rows of a failing test mean nothing, fix the tree or the test first"
+        exit 1
+    fi
+fi
+
+# Run the mutants, each in its own copy
+echo "running ${#ids[@]} mutants, $jobs at a time"
+start=$(date +%s)
+for id in "${ids[@]}"; do
+    rm -f "$out/$id/result.tsv"
+done
+
+# Start the two-node builds first, they take longest
+for id in "${ids[@]}"; do
+    IFS=$'\t' read -r _ file line old new test result proof <<<"$(row_of "$id")"
+    case $proof:$test in
+    eqy*) echo "3 $id" ;;
+    *:unit-test) echo "2 $id" ;;
+    *) echo "1 $id" ;;
+    esac
+done | sort -s -k1,1n | cut -d' ' -f2 | xargs -P "$jobs" -n 1 bash "$0" --one
+
+# Collect the results in table order
+results=$out/results.tsv
+printf 'id\ttest\tresult\tseconds\tdetail\n' >"$results"
+killed=0
+survived=0
+other=0
+failed=0
+equivalent=0
+waived=0
+for id in "${ids[@]}"; do
+    IFS=$'\t' read -r _ file line old new test result proof <<<"$(row_of "$id")"
+    if [ ! -f "$out/$id/result.tsv" ]; then
+        printf '%s\t%s\tnot run\t0\t\n' "$id" "$test" >>"$results"
+        echo "mutant $id was not run"
+        other=$((other + 1))
+        failed=1
+        continue
+    fi
+    cat "$out/$id/result.tsv" >>"$results"
+    outcome=$(cut -f3 "$out/$id/result.tsv")
+    case $outcome in
+    killed) killed=$((killed + 1)) ;;
+    equivalent)
+        survived=$((survived + 1))
+        equivalent=$((equivalent + 1))
+        ;;
+    survived)
+        survived=$((survived + 1))
+        if [ "${proof%%:*}" = waived ]; then
+            waived=$((waived + 1))
+        elif [ "${proof%% *}" = test ]; then
+            echo "mutant $id survived $test and its added test ${proof#test }"
+            failed=1
+        else
+            echo "mutant $id survived $test with no proof, waiver or added test"
+            failed=1
+        fi
+        ;;
+    "proof failed")
+        other=$((other + 1))
+        echo "mutant $id: the equivalence proof did not pass, see $out/$id/eqy.log"
+        failed=1
+        ;;
+    "build error" | "line gone")
+        other=$((other + 1))
+        echo "mutant $id: $outcome, the row leaves the table"
+        ;;
+    *)
+        other=$((other + 1))
+        echo "mutant $id: $outcome, not counted"
+        ;;
+    esac
+done
 
 echo "$killed killed, $survived survived, $other not counted"
+echo "$equivalent proved equivalent, $waived waived, $(($(date +%s) - start)) s for the mutants, results in $results"
+exit $failed

@@ -79,7 +79,7 @@ Each line is a feature not yet built, a test not yet written, or a target not ye
 | Tests not written: `put_dest_reset_timeout`, `teardown_inbound_drain` and the requirements' corner cases for rings, invalidation, late responses, compare-and-swap and teardown | They need units of later releases (doc/verification.rst). |
 | Layout | Only `cw_db` has been laid out to the end (no violations). The other six units have not completed a layout run (syn/README.md). |
 | Coverage and formal targets | Not yet in CI. They join once every unit runs at the top level. |
-| Mutants | 18 of the 30 are drawn, over the units of this release. The rest are drawn with later units. |
+| Mutants | 18 of the 30 are drawn, over the units of this release, and row 17 left the table because its design does not elaborate. The rest are drawn with later units. Rows 9 and 11 are waived because each changes only a reset value that no output or later state can see, and eqy compares the register itself (reasons in the table). |
 
 ## Build and test
 

@@ -1,0 +1,77 @@
+# Mutant table
+
+Each row of `table.tsv` is a deliberate one-line fault in a copy of the RTL. `make mutants` copies
+the tree once per row to `build/mutants/<id>/`, replaces the old text with the new text on the given
+line and runs the test of the row against that copy. The committed tree is never changed.
+
+## Running
+
+```
+make mutants
+make mutants MUTANTS_IDS="6 9"
+MUTANTS_JOBS=2 make mutants
+```
+
+The runner first copies and lints the unmutated tree in `build/mutants/baseline/` and runs every test
+the rows name. If any of them fails there, the run stops, because its rows would be killed by the
+failure and not by the fault. The rows then run `MUTANTS_JOBS` at a time (half the cores by default),
+each with its own testbench build. A test is stopped after five times its unmutated run time, and at
+least 120 s, unless you set `MUTANTS_TIMEOUT` in seconds.
+
+You get one line per mutant as it finishes, the summary `N killed, N survived, N not counted` and the
+results in `build/mutants/results.tsv`. The target fails if a row survives without an equivalence
+proof, an added test that kills it or a waiver, if a proof does not pass, or if a row was not run.
+
+## Columns
+
+| Column | Contents |
+| --- | --- |
+| `id` | Row number, never reused |
+| `file`, `line` | RTL file and line of the fault |
+| `old text`, `new text` | Text replaced on that line and its replacement |
+| `test` | `unit-test` for the requester unit testbench, or `tb:<name>:<seed>` for one two-node test |
+| `result` | Outcome of the last full run |
+| `survivor` | How a surviving row is settled, empty for a killed row |
+
+The first six columns are fixed when the row is drawn. A row leaves the table only if it does not
+build or its line is gone, and later draws only add rows (`make mutants-draw`).
+
+A two-node test passes only if the testbench exits with 0, prints `PASS <name>` and prints no line
+starting with `FAIL`. The unit test passes only if every case passes.
+
+## Survivors
+
+A row that survives its test is settled in the `survivor` column in one of three ways:
+
+| Entry | Meaning |
+| --- | --- |
+| `eqy dv/mutants/eqy/<id>.eqy` | The mutant is equivalent. The runner runs this proof instead of the test. |
+| `test <test>` | A further test kills the mutant. The runner runs it after the row's own test. |
+| `waived: <reason>` | Neither a proof nor a test is possible. At most two rows may be waived. |
+
+The proof scripts are run from the mutant copy. They read the mutated file from its own path and
+the unmutated file from `gold/`, where the runner places it, and compare the unit module. Unchanged
+submodules are read with `-lib` as black boxes, and wide buses are merged into one partition each
+to keep the proof short. Use the `sby` strategy. The `sat` strategy of the installed eqy passes
+designs whose registers differ (a register loading `d` against one loading `!d`), so it proves
+nothing about sequential logic. Set `TMPDIR=/tmp` if you run a proof by hand.
+
+A proof compares every register one to one, so it cannot settle a fault that only changes a reset
+value, even when that value is never seen. Such a row is waived with its reason.
+
+## Outcomes
+
+| Result | Counted as |
+| --- | --- |
+| `killed` | Killed. A failed check, an assertion or the cycle watchdog of the testbench. |
+| `survived` | Survived. The test passed on the mutant. |
+| `equivalent` | Survived, with a passing proof |
+| `proof failed` | Not counted, and the target fails |
+| `build error`, `line gone` | Not counted. The row must leave the table. |
+| `wall-clock time-out` | Not counted |
+
+## Rows removed
+
+| id | Reason |
+| --- | --- |
+| 17 | The fault turns the loop over write clients in `cw_axm_wr.v` into a loop without end. Verilator builds it, but Yosys cannot elaborate it (`make elab` fails), so the mutated design does not build and the row leaves the table. |
