@@ -77,7 +77,7 @@ Each line is a feature not yet built, a test not yet written, or a target not ye
 | Egress arbiter wait | Measured from the pins only. The arbiter's own wait is not observed, and with a partner that returns credits very slowly it can exceed 64 cycles. |
 | Tests not written: `gtrk_put_timeout_during_payload`, `gtrk_get_nack_after_chunk`, `rsp_amo_put_same_word_race`, `tlb_join_stale_walk`, `tlb_join_returning_walk`, `tlb_sweep_lookup_ahead`, `tlb_inval_fill_same_cycle` | Counterexamples of the protocol models (doc/protocol_model.rst). They need the get tracker, responder and translation unit. |
 | Tests not written: `put_dest_reset_timeout`, `teardown_inbound_drain` and the requirements' corner cases for rings, invalidation, late responses, compare-and-swap and teardown | They need units of later releases (doc/verification.rst). |
-| Layout | Only `cw_db` has been laid out to the end (no violations). The other six units have not completed a layout run (syn/README.md). |
+| Layout | `cw_db`, `cw_cmdq` and `cw_axm` are laid out with no violation. `cw_reg`, `cw_cmp`, `cw_net` and `cw_req` have not completed a layout run (syn/README.md). |
 | Coverage and formal targets | Not yet in CI. They join once every unit runs at the top level. |
 | Mutants | 18 of the 30 are drawn, over the units of this release, and row 17 left the table because its design does not elaborate. The rest are drawn with later units. Rows 9 and 11 are waived because each changes only a reset value that no output or later state can see, and eqy compares the register itself (reasons in the table). |
 

@@ -48,10 +48,12 @@ times are wall-clock minutes on 2 cores of a shared machine.
 | Unit | Cells after synthesis | Cells in layout | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Routed | Router DRC | Minutes |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `cw_db` | 4,774 | 6,267 | 858.2 | 97.9 | 956.9 | 5.1 | yes | 0 | 29.9 |
+| `cw_cmdq` | 4,327 | 5,997 (12 macros) | 1,038.9 | 75.5 | 1,353.3 | 16.8 | yes | 0 | 50.9 |
+| `cw_axm` | 9,282 | 11,643 | 599.1 | 53.6 | 836.4 | 1.0 | yes | 0 | 66.2 |
 
-`cw_cmdq` (4,327 cells after synthesis, 12 macros) has no setup or hold violation after global
-routing (worst setup slack 1,048.6 ps), and its detailed routing takes longer than 30 minutes.
-`cw_axm` (9,282 cells), `cw_reg`, `cw_cmp`, `cw_net` and `cw_req` have not been laid out to the end.
+`cw_axm` was laid out before the flop FIFO entries were cleared in reset, which adds reset logic to
+its 4-entry write-order FIFO. `cw_reg`, `cw_cmp`, `cw_net` and `cw_req` have not been laid out to
+the end.
 
 ## Constraints
 
