@@ -192,3 +192,137 @@ are separate clients of the translation unit and do not block each other.
 
 The request VC buffer at the destination is 64 flits, so a destination walk of about 85 cycles
 (43 flits of payload) is absorbed without stopping the sender.
+
+Unit interfaces
+---------------
+
+The units talk over valid/ready streams unless a table says otherwise. A pulse is one cycle long.
+Widths are the names of ``rtl/include/cw_rma_defs.vh``.
+
+Requester and get tracker
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every put, immediate put, get and atomic that sends a packet holds a tag from the cycle its header
+is pushed to the output stage. A command that fails at the origin before its header leaves takes no
+tag. The requester holds the header while no tag is free.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal (tracker side)
+     - Dir
+     - Meaning
+   * - ``alloc_avail``, ``alloc_tag``, ``alloc_gen``
+     - out
+     - A free tag and its generation, from a register. Stable until taken.
+   * - ``alloc_take`` with ``alloc_ctx``, ``alloc_cmd``, ``alloc_node``, ``alloc_peer_ctx``,
+       ``alloc_addr``, ``alloc_len``, ``alloc_irq``, ``alloc_ntf_en``
+     - in
+     - Pulse: the tag is taken. The descriptor holds the source context, command, destination node
+       and context, the local address (put destination, get local destination, atomic target) and
+       the length.
+   * - ``sent_valid``, ``sent_tag``
+     - in
+     - Pulse: the tail beat of the tag's request packet left the requester. The timeout counts
+       from here.
+
+Completer response lane and get tracker
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The response lane checks the context and incarnation of every reply first, then claims the tag.
+One claim is taken per cycle and its result returns exactly two cycles later, in claim order. A
+claim checks that the tag is busy, that the generation matches and that the tag has not failed, and
+in the same update reserves a write (``CW_CLM_CHUNK``), completes an atomic (``CW_CLM_AMO``), frees
+a put's tag (``CW_CLM_ACK``) or fails the tag with the NACK's code (``CW_CLM_NACK``). A claim that
+is not accepted changes nothing and the lane counts it as a late drop.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal (tracker side)
+     - Dir
+     - Meaning
+   * - ``clm_valid``, ``clm_kind``, ``clm_tag``, ``clm_gen``, ``clm_err``, ``clm_value``,
+       ``clm_ofs``
+     - in
+     - Pulse: one claim. ``clm_value`` is the atomic's old value, ``clm_ofs`` the chunk's byte
+       offset within the get.
+   * - ``clm_res_valid``, ``clm_res_ok``, ``clm_res_addr``, ``clm_res_ctx``
+     - out
+     - Pulse two cycles after the claim: accepted or not, and for a chunk the local address
+       (descriptor address plus offset) and the owning context.
+   * - ``wdone_valid``, ``wdone_tag``, ``wdone_gen``, ``wdone_bytes``, ``wdone_err``
+     - in
+     - Pulse: a reserved write has ended, after its B, or without a write when the chunk was cut
+       (``CW_ERR_READ``) or refused. Bytes count only when ``wdone_err`` is zero.
+
+A tag ends when nothing is reserved and either every byte of a get has been written, an atomic's
+response has been claimed, an ACK has been claimed, or the tag has failed (NACK, write or read error,
+timeout). The first cause gives the error code. The tracker then frees the tag, increments its
+generation on a failure and raises one notification request, except for a put's ACK.
+
+Notification requests
+~~~~~~~~~~~~~~~~~~~~~
+
+A notification request carries the context, the interrupt bit of the command and the 128-bit entry
+with the phase bit clear (``ntf_valid``, ``ntf_ready``, ``ntf_ctx``, ``ntf_irq``, ``ntf_entry``).
+The get tracker raises completer notifications of gets (when enabled) and atomics (always), and
+error notifications of every tag that fails. Until the notification engine is built the top level
+holds ``ntf_trk_ready`` high and the testbench reads the requests from the wires ``ntf_trk_valid``,
+``ntf_trk_ctx``, ``ntf_trk_irq`` and ``ntf_trk_entry`` of ``cw_rma``.
+
+Responder
+~~~~~~~~~
+
+The responder takes get and atomic requests from the request-VC ingress buffer, reads with read
+client ``CW_RD_CLIENT_RSP`` and writes atomics with write client ``CW_WR_CLIENT_RSP``. It sends get
+responses, atomic responses and NACKs as whole packets on the response VC, where the network port
+arbitrates it against the completer's replies packet by packet. Read tags with bit
+``CW_RSP_RD_AMO_BIT`` set belong to the atomic engine (low bits: hazard entry), the others to the
+get streamer (low bits: landing slot).
+
+Completer writes pass the responder's hazard gate. The gate sees the AW each completer lane
+presents (``cw_awvalid``, ``cw_awaddr``, ``cw_awlen``) and raises ``cw_awblock`` for a lane whose
+write covers a 32-byte beat that holds a word in the hazard table. The top level masks the lane's
+AWVALID towards the AXI master and its AWREADY with it. The gate also sees each completer AW
+handshake (``cw_awfire``) and each completer B (``cw_bvalid``, ``cw_bid``). An atomic that enters
+the table in cycle t waits, before its read, for the B of every completer write whose AW handshake
+was in cycle t or earlier. It waits for every such write, not only for overlapping ones, because
+the request lane's writes share one AXI ID and are tracked by count.
+
+Completer response lane
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The lane writes get data with write client ``CW_WR_CLIENT_CMP_RSP``. ``awid[3:0]`` is one of 16
+write slots, each with at most one write outstanding. A chunk's AW is issued only once the whole
+response packet is in the ingress buffer, which the lane sees on the response-VC monitor of the
+network port (``mon_rsp_valid``, ``mon_rsp_head``, ``mon_rsp_tail``, ``mon_rsp_abort``).
+
+Translation unit
+~~~~~~~~~~~~~~~~
+
+Four clients (``CW_TLB_CLIENT_REQ``, ``_RSP``, ``_CMPREQ``, ``_CMPRSP``) each have a request stream
+and a result stream. Results come back in each client's request order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal (translation side, one per client)
+     - Dir
+     - Meaning
+   * - ``lk_valid`` / ``lk_ready``, ``lk_page``, ``lk_ctx``, ``lk_read``, ``lk_write``
+     - in / out
+     - A lookup of NLA page ``lk_page`` for context ``lk_ctx`` with the permissions it needs.
+   * - ``res_valid`` / ``res_ready``, ``res_frame``, ``res_fault``, ``res_epoch``
+     - out / in
+     - The frame, or a fault, and the epoch the translation is charged to. A hit with its result
+       taken at once answers two cycles after the lookup handshake.
+   * - ``rel_valid``, ``rel_epoch``
+     - in
+     - Pulse: the access that used a translation (fault or not) has finished, and its charge is
+       released.
+
+The walk reads use read client ``CW_RD_CLIENT_TLB`` with one-beat reads of 32 bytes, the entry being
+the 8 bytes at ``TT_BASE + 8P`` within the beat. Invalidation comes from the register file as a
+command pulse (``inv_valid``, ``inv_kind``, ``inv_ctx``, ``inv_page``) and is answered by
+``inv_busy`` and a ``inv_done`` pulse.

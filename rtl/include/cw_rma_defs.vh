@@ -189,4 +189,57 @@ localparam integer CW_WR_CLIENT_NTF = 3;
 localparam integer CW_INGRESS_REQ_FLITS = 64;
 localparam integer CW_INGRESS_RSP_FLITS = 16;
 localparam integer CW_MIN_PARTNER_FLITS = 16;
+// Get tracker
+localparam integer CW_NUM_TAGS = 256;
+localparam integer CW_TMO_W = 16;
+localparam integer CW_TMO_UNIT_LOG2 = 8;
+
+// Claim kinds, completer response lane to get tracker
+localparam integer CW_CLM_KIND_W = 2;
+localparam [1:0] CW_CLM_CHUNK = 2'd0;
+localparam [1:0] CW_CLM_AMO = 2'd1;
+localparam [1:0] CW_CLM_ACK = 2'd2;
+localparam [1:0] CW_CLM_NACK = 2'd3;
+
+// Notification requests: context, interrupt bit and entry without its phase
+localparam integer CW_WORD_W = 64;
+localparam integer CW_AUX_W = 8;
+localparam integer CW_NE_KIND_W = 2;
+
+// Responder
+localparam integer CW_LAND_SLOTS = 8;
+localparam integer CW_LAND_SLOT_W = 3;
+localparam integer CW_HAZ_ENTRIES = 8;
+localparam integer CW_HAZ_INDEX_W = 3;
+localparam integer CW_HAZ_WORD_LSB = 3;
+localparam integer CW_RSP_CMP_CLIENTS = 2;
+localparam integer CW_RSP_RD_AMO_BIT = 7;
+localparam integer CW_RSP_WSLOTS = 16;
+
+// Completer response lane write slots (AXI sub-ID)
+localparam integer CW_CMPRSP_WSLOTS = 16;
+
+// Translation
+localparam integer CW_PAGE_NUM_W = 36;
+localparam integer CW_FRAME_W = 36;
+localparam integer CW_TT_SIZE_W = 32;
+localparam integer CW_TLB_SETS = 256;
+localparam integer CW_TLB_SET_W = 8;
+localparam integer CW_TLB_WAYS = 4;
+localparam integer CW_TLB_WALKS = 8;
+localparam integer CW_TLB_CLIENTS = 4;
+localparam integer CW_TLB_CLIENT_REQ = 0;
+localparam integer CW_TLB_CLIENT_RSP = 1;
+localparam integer CW_TLB_CLIENT_CMPREQ = 2;
+localparam integer CW_TLB_CLIENT_CMPRSP = 3;
+localparam integer CW_TTE_VALID_BIT = 0;
+localparam integer CW_TTE_READ_BIT = 1;
+localparam integer CW_TTE_WRITE_BIT = 2;
+localparam integer CW_TTE_OWNER_LSB = 4;
+localparam integer CW_TTE_FRAME_LSB = 12;
+localparam integer CW_TTE_W = 64;
+localparam integer CW_INV_KIND_W = 2;
+localparam [1:0] CW_INV_PAGE = 2'd0;
+localparam [1:0] CW_INV_CTX = 2'd1;
+localparam [1:0] CW_INV_ALL = 2'd2;
 /* verilator lint_on UNUSEDPARAM */
