@@ -578,6 +578,53 @@ responder rotate bytes from source to destination alignment.
 A get response carries at most 256 bytes, cut at the destination's 256-byte boundaries, with its own
 header, offset and length, so no response packet holds the response VC for more than five flits.
 
+Header fields of gets and atomics
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Fields not named here are as in the header table. Every reply echoes the request's incarnation, tag,
+generation, command, interrupt bit and notification enables, swaps the node and context fields, and
+carries the replying node as source node.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Packet
+     - Length
+     - Destination address
+     - Source address
+     - Second beat
+   * - Get request
+     - Bytes requested
+     - The origin's local address. The responder uses only bits [7:0], for the byte alignment and
+       the chunk boundaries.
+     - The remote source address.
+     - Command data.
+   * - Get response
+     - Bytes in this packet
+     - The request's destination address plus the offset.
+     - The request's source address plus the offset.
+     - Zero.
+   * - Atomic request
+     - 8, or 4 for compare-and-swap
+     - The target address at the remote node.
+     - Zero.
+     - Command data (operand, or compare and swap values).
+   * - Atomic response
+     - Echo
+     - Echo of the target address.
+     - Zero.
+     - [63:0] old value. A compare-and-swap returns the old 32-bit word in [31:0] and zero in
+       [63:32].
+   * - NACK from the responder
+     - Echo
+     - Echo of the request's destination address.
+     - Echo of the request's source address.
+     - Zero.
+
+A get of L bytes to local address D is answered by response packets in offset order. The first
+covers local bytes [D, min(D + L, (D | 255) + 1)) and each later one the next 256-byte-aligned
+block of local addresses, so every packet is one AXI burst at the origin.
+
 Abort and cut packets
 ~~~~~~~~~~~~~~~~~~~~~
 
