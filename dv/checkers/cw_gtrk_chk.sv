@@ -1,0 +1,228 @@
+// Get tracker checker
+
+module cw_gtrk_chk (
+    input logic clk,
+    input logic rst_n,
+
+    input logic       alloc_avail,
+    input logic [7:0] alloc_tag,
+    input logic [7:0] alloc_gen,
+    input logic       alloc_take,
+    input logic       sent_valid,
+    input logic [7:0] sent_tag,
+    input logic       sent_before,
+
+    input logic       clm_valid,
+    input logic [1:0] clm_kind,
+    input logic [7:0] clm_tag,
+    input logic       clm_res_valid,
+    input logic       clm_res_ok,
+
+    input logic       wdone_valid,
+    input logic [7:0] wdone_tag,
+    input logic [7:0] wdone_gen,
+
+    input logic         ntf_valid,
+    input logic         ntf_ready,
+    input logic [  7:0] ntf_ctx,
+    input logic         ntf_irq,
+    input logic [127:0] ntf_entry,
+
+    input logic       err_valid,
+    input logic [3:0] err_code,
+
+    input logic [255:0] tag_busy,
+
+    input logic       claim_valid,
+    input logic [1:0] claim_kind,
+    input logic       claim_busy,
+    input logic [7:0] claim_gen,
+    input logic [7:0] claim_tag_gen,
+    input logic [4:0] claim_resv,
+    input logic       claim_failed,
+    input logic       wdone_stage,
+    input logic [4:0] wdone_resv,
+    input logic       free_valid,
+    input logic [7:0] free_tag,
+    input logic       free_failed,
+    input logic [4:0] free_resv,
+    input logic       free_sent,
+    input logic       out_valid,
+    input logic       out_notify,
+    input logic       out_room,
+    input logic [7:0] out_tag
+);
+
+  localparam int Tags = 256;
+  localparam logic [1:0] ClmChunk = 2'd0;
+  localparam logic [4:0] ResvMax = 5'd31;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Allocation handshake
+  a_take_avail :
+  assert property (alloc_take |-> alloc_avail);
+  a_take_free :
+  assert property (alloc_take |-> !tag_busy[alloc_tag]);
+  a_offer_free :
+  assert property (alloc_avail |-> !tag_busy[alloc_tag]);
+  a_offer_hold :
+  assert property (alloc_avail && !alloc_take |=> alloc_avail && $stable(
+      alloc_tag
+  ) && $stable(
+      alloc_gen
+  ));
+  a_sent_busy :
+  assert property (sent_valid |-> tag_busy[sent_tag]);
+  a_sent_once :
+  assert property (sent_valid |-> !sent_before);
+
+  // Claims come at most every other cycle and are answered two cycles later
+  a_claim_spacing :
+  assert property (clm_valid |=> !clm_valid);
+  a_claim_result :
+  assert property (clm_valid |-> ##2 clm_res_valid);
+  a_result_claimed :
+  assert property (clm_res_valid |-> $past(clm_valid, 2));
+  a_failed_drops :
+  assert property (claim_valid && claim_failed |=> !clm_res_ok);
+
+  // Reservations stay within the counter
+  a_resv_overflow :
+  assert property (claim_valid && claim_kind == ClmChunk && claim_busy &&
+                   claim_gen == claim_tag_gen |->
+                   claim_resv != ResvMax);
+  a_resv_underflow :
+  assert property (wdone_stage |-> wdone_resv != 5'd0);
+  a_free_unreserved :
+  assert property (free_valid |-> free_resv == 5'd0);
+
+  // Notification requests
+  wire out_push = out_valid && out_notify;
+
+  a_ntf_hold :
+  assert property (ntf_valid && !ntf_ready |=> ntf_valid && $stable(
+      ntf_ctx
+  ) && $stable(
+      ntf_irq
+  ) && $stable(
+      ntf_entry
+  ));
+  a_ntf_phase :
+  assert property (ntf_valid |-> !ntf_entry[127] && ntf_entry[126:110] == 17'd0);
+  a_ntf_kind :
+  assert property (ntf_valid |-> ntf_entry[96]);
+  a_ntf_busy :
+  assert property (out_push |-> tag_busy[out_tag]);
+  a_out_room :
+  assert property (out_push |-> out_room);
+  a_free_busy :
+  assert property (free_valid |-> tag_busy[free_tag] && free_sent);
+  a_err_code :
+  assert property (err_valid |-> err_code != 4'd0);
+
+  // Shadow tag state from the ports
+  int allocs;
+  int frees;
+  logic [7:0] shadow_gen[Tags];
+  logic [7:0] offer_gen[Tags];
+  int shadow_resv[Tags];
+  logic [1:0] kind_pipe[2];
+  logic [7:0] tag_pipe[2];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      allocs <= 0;
+      frees  <= 0;
+      for (int i = 0; i < Tags; i++) begin
+        shadow_gen[i]  <= 8'd0;
+        offer_gen[i]   <= 8'd0;
+        shadow_resv[i] <= 0;
+      end
+    end else begin
+      kind_pipe[0] <= clm_kind;
+      tag_pipe[0]  <= clm_tag;
+      kind_pipe[1] <= kind_pipe[0];
+      tag_pipe[1]  <= tag_pipe[0];
+
+      // Offer a tag again with its generation stepped only after a failure
+      if (alloc_take) begin
+        a_offer_gen : assert (alloc_gen == offer_gen[alloc_tag]);
+        allocs <= allocs + 1;
+        shadow_gen[alloc_tag] <= alloc_gen;
+      end
+      if (free_valid) begin
+        frees <= frees + 1;
+        offer_gen[free_tag] <= shadow_gen[free_tag] + {7'd0, free_failed};
+      end
+
+      // Count reservations from accepted chunk claims and their completions
+      if (wdone_valid) begin
+        a_wdone_busy : assert (tag_busy[wdone_tag]);
+        a_wdone_gen : assert (shadow_gen[wdone_tag] == wdone_gen);
+        a_wdone_reserved : assert (shadow_resv[wdone_tag] > 0);
+      end
+      for (int i = 0; i < Tags; i++) begin
+        shadow_resv[i] <= shadow_resv[i] +
+            ((clm_res_valid && clm_res_ok && kind_pipe[1] == ClmChunk && tag_pipe[1] == 8'(i)) ? 1 : 0) -
+            ((wdone_valid && wdone_tag == 8'(i)) ? 1 : 0);
+      end
+      if (free_valid) begin
+        a_free_shadow_clear : assert (shadow_resv[free_tag] == 0);
+      end
+    end
+  end
+
+  // Busy tags are allocations less frees
+  a_busy_count :
+  assert property ($countones(tag_busy) == allocs - frees);
+
+endmodule
+
+bind cw_gtrk cw_gtrk_chk u_cw_gtrk_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .alloc_avail  (alloc_avail),
+    .alloc_tag    (alloc_tag),
+    .alloc_gen    (alloc_gen),
+    .alloc_take   (alloc_take),
+    .sent_valid   (sent_valid),
+    .sent_tag     (sent_tag),
+    .sent_before  (sent_reg[sent_tag]),
+    .clm_valid    (clm_valid),
+    .clm_kind     (clm_kind),
+    .clm_tag      (clm_tag),
+    .clm_res_valid(clm_res_valid),
+    .clm_res_ok   (clm_res_ok),
+    .wdone_valid  (wdone_valid),
+    .wdone_tag    (wdone_tag),
+    .wdone_gen    (wdone_gen),
+    .ntf_valid    (ntf_valid),
+    .ntf_ready    (ntf_ready),
+    .ntf_ctx      (ntf_ctx),
+    .ntf_irq      (ntf_irq),
+    .ntf_entry    (ntf_entry),
+    .err_valid    (err_valid),
+    .err_code     (err_code),
+    .tag_busy     (tag_busy),
+    .claim_valid  (claim_valid_reg),
+    .claim_kind   (claim_kind_reg),
+    .claim_busy   (busy_reg[claim_tag_reg]),
+    .claim_gen    (claim_gen_reg),
+    .claim_tag_gen(gen_reg[claim_tag_reg]),
+    .claim_resv   (claim_resv),
+    .claim_failed (failed_reg[claim_tag_reg]),
+    .wdone_stage  (wdone_valid_reg),
+    .wdone_resv   (wdone_resv),
+    .free_valid   (free_valid),
+    .free_tag     (free_tag),
+    .free_failed  (free_failed),
+    .free_resv    (resv_reg[free_tag]),
+    .free_sent    (sent_reg[free_tag]),
+    .out_valid    (u_ntf.build_valid_reg),
+    .out_notify   (u_ntf.notify),
+    .out_room     (u_ntf.u_out.s_ready),
+    .out_tag      (u_ntf.build_tag_reg)
+);

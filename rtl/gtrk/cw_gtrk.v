@@ -1,0 +1,616 @@
+// Get tracker
+
+module cw_gtrk (
+    clk,
+    rst_n,
+    timeout,
+    alloc_avail,
+    alloc_tag,
+    alloc_gen,
+    alloc_take,
+    alloc_ctx,
+    alloc_cmd,
+    alloc_node,
+    alloc_peer_ctx,
+    alloc_addr,
+    alloc_len,
+    alloc_irq,
+    alloc_ntf_en,
+    sent_valid,
+    sent_tag,
+    clm_valid,
+    clm_kind,
+    clm_tag,
+    clm_gen,
+    clm_err,
+    clm_value,
+    clm_ofs,
+    clm_res_valid,
+    clm_res_ok,
+    clm_res_addr,
+    clm_res_ctx,
+    wdone_valid,
+    wdone_tag,
+    wdone_gen,
+    wdone_bytes,
+    wdone_err,
+    ntf_valid,
+    ntf_ready,
+    ntf_ctx,
+    ntf_irq,
+    ntf_entry,
+    err_valid,
+    err_code,
+    err_ctx,
+    err_node,
+    err_cmd,
+    err_addr,
+    tag_busy
+);
+
+  `include "cw_rma_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [CW_TMO_W-1:0] timeout;
+
+  // Tag allocation by the requester
+  output wire alloc_avail;
+  output wire [CW_TAG_W-1:0] alloc_tag;
+  output wire [CW_GEN_W-1:0] alloc_gen;
+  input wire alloc_take;
+  input wire [CW_CTX_W-1:0] alloc_ctx;
+  input wire [CW_CMD_W-1:0] alloc_cmd;
+  input wire [CW_NODE_W-1:0] alloc_node;
+  input wire [CW_CTX_W-1:0] alloc_peer_ctx;
+  input wire [CW_ADDR_W-1:0] alloc_addr;
+  input wire [CW_LEN_W-1:0] alloc_len;
+  input wire alloc_irq;
+  input wire [CW_NTF_EN_W-1:0] alloc_ntf_en;
+  input wire sent_valid;
+  input wire [CW_TAG_W-1:0] sent_tag;
+
+  // Claims from the completer response lane
+  input wire clm_valid;
+  input wire [CW_CLM_KIND_W-1:0] clm_kind;
+  input wire [CW_TAG_W-1:0] clm_tag;
+  input wire [CW_GEN_W-1:0] clm_gen;
+  input wire [CW_ERR_W-1:0] clm_err;
+  input wire [CW_WORD_W-1:0] clm_value;
+  input wire [CW_OFS_W-1:0] clm_ofs;
+  output wire clm_res_valid;
+  output wire clm_res_ok;
+  output wire [CW_ADDR_W-1:0] clm_res_addr;
+  output wire [CW_CTX_W-1:0] clm_res_ctx;
+
+  // Reserved writes ended
+  input wire wdone_valid;
+  input wire [CW_TAG_W-1:0] wdone_tag;
+  input wire [CW_GEN_W-1:0] wdone_gen;
+  input wire [CW_LEN_W-1:0] wdone_bytes;
+  input wire [CW_ERR_W-1:0] wdone_err;
+
+  // Notification requests
+  output wire ntf_valid;
+  input wire ntf_ready;
+  output wire [CW_CTX_W-1:0] ntf_ctx;
+  output wire ntf_irq;
+  output wire [CW_NE_W-1:0] ntf_entry;
+
+  // Failures found at this node
+  output wire err_valid;
+  output wire [CW_ERR_W-1:0] err_code;
+  output wire [CW_CTX_W-1:0] err_ctx;
+  output wire [CW_NODE_W-1:0] err_node;
+  output wire [CW_CMD_W-1:0] err_cmd;
+  output wire [CW_ADDR_W-1:0] err_addr;
+
+  output wire [CW_NUM_TAGS-1:0] tag_busy;
+
+  // A get has at most 17 chunks, so five bits leave room for a faulty lane
+  // to be refused rather than wrap
+  localparam integer RESV_W = 5;
+  localparam [RESV_W-1:0] RESV_MAX = {RESV_W{1'b1}};
+
+  // Descriptor layout
+  localparam integer D_CTX_LSB = 0;
+  localparam integer D_CMD_LSB = D_CTX_LSB + CW_CTX_W;
+  localparam integer D_NODE_LSB = D_CMD_LSB + CW_CMD_W;
+  localparam integer D_PEER_LSB = D_NODE_LSB + CW_NODE_W;
+  localparam integer D_ADDR_LSB = D_PEER_LSB + CW_CTX_W;
+  localparam integer D_LEN_LSB = D_ADDR_LSB + CW_ADDR_W;
+  localparam integer D_IRQ_BIT = D_LEN_LSB + CW_LEN_W;
+  localparam integer D_NTF_EN_LSB = D_IRQ_BIT + 1;
+  localparam integer D_W = D_NTF_EN_LSB + CW_NTF_EN_W;
+
+  localparam integer ADDR_HIGH_W = CW_ADDR_W - CW_OFS_W;
+
+  // Per-tag state
+  reg [CW_NUM_TAGS-1:0] busy_reg;
+  reg [CW_NUM_TAGS-1:0] sent_reg;
+  reg [CW_NUM_TAGS-1:0] get_reg;
+  reg [CW_NUM_TAGS-1:0] amo_reg;
+  reg [CW_NUM_TAGS-1:0] failed_reg;
+  reg [CW_NUM_TAGS-1:0] local_reg;
+  reg [CW_NUM_TAGS-1:0] done_reg;
+  reg [CW_NUM_TAGS-1:0] ending_reg;
+  reg [CW_GEN_W-1:0] gen_reg[0:CW_NUM_TAGS-1];
+  reg [CW_ERR_W-1:0] err_reg[0:CW_NUM_TAGS-1];
+  reg [RESV_W-1:0] resv_reg[0:CW_NUM_TAGS-1];
+  reg [CW_LEN_W-1:0] left_reg[0:CW_NUM_TAGS-1];
+
+  // Offer a free tag
+  wire pool_avail;
+  wire [CW_TAG_W-1:0] pool_tag;
+  wire [CW_GEN_W-1:0] pool_gen;
+  wire alloc_fire = alloc_take && pool_avail;
+  wire alloc_get = (alloc_cmd == CW_CMD_GET);
+  wire alloc_amo = (alloc_cmd == CW_CMD_FADD) || (alloc_cmd == CW_CMD_SWAP) ||
+      (alloc_cmd == CW_CMD_CAS);
+
+  wire free_valid;
+  wire [CW_TAG_W-1:0] free_tag;
+  wire free_failed;
+  wire [CW_TAG_W-1:0] pool_next_tag;
+
+  cw_gtrk_pool u_pool (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .busy    (busy_reg),
+      .next_tag(pool_next_tag),
+      .next_gen(gen_reg[pool_next_tag]),
+      .take    (alloc_fire),
+      .avail   (pool_avail),
+      .tag     (pool_tag),
+      .gen     (pool_gen)
+  );
+
+  assign alloc_avail = pool_avail;
+  assign alloc_tag   = pool_tag;
+  assign alloc_gen   = pool_gen;
+
+  // Descriptor RAM, read by claims first and by the end stage in other cycles
+  wire ntf_rd_en;
+  wire [CW_TAG_W-1:0] ntf_rd_tag;
+  wire [D_W-1:0] desc_wr_data;
+  wire [D_W-1:0] desc;
+
+  assign desc_wr_data[D_CTX_LSB+:CW_CTX_W] = alloc_ctx;
+  assign desc_wr_data[D_CMD_LSB+:CW_CMD_W] = alloc_cmd;
+  assign desc_wr_data[D_NODE_LSB+:CW_NODE_W] = alloc_node;
+  assign desc_wr_data[D_PEER_LSB+:CW_CTX_W] = alloc_peer_ctx;
+  assign desc_wr_data[D_ADDR_LSB+:CW_ADDR_W] = alloc_addr;
+  assign desc_wr_data[D_LEN_LSB+:CW_LEN_W] = alloc_len;
+  assign desc_wr_data[D_IRQ_BIT] = alloc_irq;
+  assign desc_wr_data[D_NTF_EN_LSB+:CW_NTF_EN_W] = alloc_ntf_en;
+
+  cw_ram_1r1w #(
+      .DEPTH(CW_NUM_TAGS),
+      .WIDTH(D_W)
+  ) u_desc (
+      .clk    (clk),
+      .wr_en  (alloc_fire),
+      .wr_addr(pool_tag),
+      .wr_data(desc_wr_data),
+      .rd_en  (clm_valid || ntf_rd_en),
+      .rd_addr(clm_valid ? clm_tag : ntf_rd_tag),
+      .rd_data(desc)
+  );
+
+  wire [CW_CTX_W-1:0] desc_ctx = desc[D_CTX_LSB+:CW_CTX_W];
+  wire [CW_ADDR_W-1:0] desc_addr = desc[D_ADDR_LSB+:CW_ADDR_W];
+
+  // Register the claim while its descriptor is read
+  reg claim_valid_reg;
+  reg claim_fresh_reg;
+  reg [CW_CLM_KIND_W-1:0] claim_kind_reg;
+  reg [CW_TAG_W-1:0] claim_tag_reg;
+  reg [CW_GEN_W-1:0] claim_gen_reg;
+  reg [CW_ERR_W-1:0] claim_err_reg;
+  reg [CW_WORD_W-1:0] claim_value_reg;
+  reg [CW_OFS_W-1:0] claim_ofs_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      claim_valid_reg <= 1'b0;
+    end else begin
+      claim_valid_reg <= clm_valid;
+    end
+  end
+
+  // A reply cannot belong to a tag handed out in its own cycle, and its
+  // descriptor read would return the previous owner's words.
+  always @(posedge clk) begin
+    if (clm_valid) begin
+      claim_fresh_reg <= alloc_fire && (pool_tag == clm_tag);
+      claim_kind_reg  <= clm_kind;
+      claim_tag_reg   <= clm_tag;
+      claim_gen_reg   <= clm_gen;
+      claim_err_reg   <= clm_err;
+      claim_value_reg <= clm_value;
+      claim_ofs_reg   <= clm_ofs;
+    end
+  end
+
+  // Check the claim against the tag
+  wire [RESV_W-1:0] claim_resv = resv_reg[claim_tag_reg];
+  wire claim_get = get_reg[claim_tag_reg];
+  wire claim_amo = amo_reg[claim_tag_reg];
+  reg claim_kind_ok;
+
+  always @(*) begin
+    case (claim_kind_reg)
+      CW_CLM_CHUNK: claim_kind_ok = claim_get && (claim_resv != RESV_MAX);
+      CW_CLM_AMO: claim_kind_ok = claim_amo;
+      CW_CLM_ACK: claim_kind_ok = !claim_get && !claim_amo;
+      default: claim_kind_ok = 1'b1;
+    endcase
+  end
+
+  wire claim_ok = claim_valid_reg && !claim_fresh_reg && busy_reg[claim_tag_reg] &&
+      (gen_reg[claim_tag_reg] == claim_gen_reg) && !failed_reg[claim_tag_reg] &&
+      !done_reg[claim_tag_reg] && !ending_reg[claim_tag_reg] && claim_kind_ok;
+  wire claim_chunk = claim_ok && (claim_kind_reg == CW_CLM_CHUNK);
+  wire claim_finish = claim_ok &&
+      ((claim_kind_reg == CW_CLM_AMO) || (claim_kind_reg == CW_CLM_ACK));
+  wire claim_amo_ok = claim_ok && (claim_kind_reg == CW_CLM_AMO);
+  wire claim_nack = claim_ok && (claim_kind_reg == CW_CLM_NACK);
+
+  // Keep atomic old values for the notification
+  wire [CW_WORD_W-1:0] value_rd_data;
+
+  cw_ram_1r1w #(
+      .DEPTH(CW_NUM_TAGS),
+      .WIDTH(CW_WORD_W)
+  ) u_value (
+      .clk    (clk),
+      .wr_en  (claim_amo_ok),
+      .wr_addr(claim_tag_reg),
+      .wr_data(claim_value_reg),
+      .rd_en  (ntf_rd_en),
+      .rd_addr(ntf_rd_tag),
+      .rd_data(value_rd_data)
+  );
+
+  // Return the claim result
+  wire [CW_OFS_W:0] addr_low_sum = {1'b0, desc_addr[0+:CW_OFS_W]} + {1'b0, claim_ofs_reg};
+  wire [ADDR_HIGH_W-1:0] addr_high = desc_addr[CW_OFS_W+:ADDR_HIGH_W];
+  wire [ADDR_HIGH_W-1:0] addr_high_sum = addr_low_sum[CW_OFS_W] ? addr_high + 1'b1 : addr_high;
+
+  reg res_valid_reg;
+  reg res_ok_reg;
+  reg [CW_ADDR_W-1:0] res_addr_reg;
+  reg [CW_CTX_W-1:0] res_ctx_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      res_valid_reg <= 1'b0;
+      res_ok_reg    <= 1'b0;
+    end else begin
+      res_valid_reg <= claim_valid_reg;
+      res_ok_reg    <= claim_ok;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (claim_valid_reg) begin
+      res_addr_reg <= {addr_high_sum, addr_low_sum[CW_OFS_W-1:0]};
+      res_ctx_reg  <= desc_ctx;
+    end
+  end
+
+  assign clm_res_valid = res_valid_reg;
+  assign clm_res_ok    = res_ok_reg;
+  assign clm_res_addr  = res_addr_reg;
+  assign clm_res_ctx   = res_ctx_reg;
+
+  // Register the write completion
+  reg wdone_valid_reg;
+  reg [CW_TAG_W-1:0] wdone_tag_reg;
+  reg [CW_GEN_W-1:0] wdone_gen_reg;
+  reg [CW_LEN_W-1:0] wdone_bytes_reg;
+  reg [CW_ERR_W-1:0] wdone_err_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wdone_valid_reg <= 1'b0;
+    end else begin
+      wdone_valid_reg <= wdone_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wdone_valid) begin
+      wdone_tag_reg   <= wdone_tag;
+      wdone_gen_reg   <= wdone_gen;
+      wdone_bytes_reg <= wdone_bytes;
+      wdone_err_reg   <= wdone_err;
+    end
+  end
+
+  // Release the reservation and count bytes
+  wire [RESV_W-1:0] wdone_resv = resv_reg[wdone_tag_reg];
+  wire wdone_ok = wdone_valid_reg && busy_reg[wdone_tag_reg] &&
+      (gen_reg[wdone_tag_reg] == wdone_gen_reg) && (wdone_resv != {RESV_W{1'b0}});
+  wire wdone_fail = wdone_ok && (wdone_err_reg != CW_ERR_NONE);
+  wire wdone_count = wdone_ok && (wdone_err_reg == CW_ERR_NONE) && !failed_reg[wdone_tag_reg];
+  wire [CW_LEN_W-1:0] wdone_left = left_reg[wdone_tag_reg];
+  wire [CW_LEN_W:0] wdone_diff = {1'b0, wdone_left} - {1'b0, wdone_bytes_reg};
+  wire [CW_LEN_W-1:0] wdone_left_next = wdone_diff[CW_LEN_W] ? {CW_LEN_W{1'b0}} :
+      wdone_diff[CW_LEN_W-1:0];
+  wire wdone_all = wdone_count && (wdone_left_next == {CW_LEN_W{1'b0}});
+
+  // Scan for timeouts. A claim or a write error on the tag in the same
+  // cycle takes precedence, and the scanner sees the tag again a round later.
+  wire [CW_NUM_TAGS-1:0] counting = busy_reg & sent_reg & ~failed_reg & ~done_reg & ~ending_reg;
+  wire scan_valid;
+  wire [CW_TAG_W-1:0] scan_tag;
+
+  cw_gtrk_scan u_scan (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .timeout   (timeout),
+      .alloc_fire(alloc_fire),
+      .alloc_tag (pool_tag),
+      .sent_valid(sent_valid),
+      .sent_tag  (sent_tag),
+      .counting  (counting),
+      .tmo_valid (scan_valid),
+      .tmo_tag   (scan_tag)
+  );
+
+  wire tmo_fire = scan_valid && counting[scan_tag] &&
+      !(claim_ok && (claim_tag_reg == scan_tag)) && !(wdone_fail && (wdone_tag_reg == scan_tag));
+
+  // End a tag when nothing is reserved, it has finished or failed, and its
+  // request has left. A destination can NACK a put while its payload is still
+  // streaming, and a tag freed then would take the old tail's sent pulse as
+  // the next owner's.
+  wire [CW_NUM_TAGS-1:0] resv_clear;
+  wire pick_fire;
+  wire [CW_TAG_W-1:0] pick_tag;
+
+  genvar tag_index;
+  generate
+    for (tag_index = 0; tag_index < CW_NUM_TAGS; tag_index = tag_index + 1) begin : g_clear
+      assign resv_clear[tag_index] = (resv_reg[tag_index] == {RESV_W{1'b0}});
+    end
+  endgenerate
+
+  wire [CW_NUM_TAGS-1:0] end_ready = busy_reg & sent_reg & ~ending_reg & resv_clear &
+      (failed_reg | done_reg);
+
+  wire [CW_TAG_W-1:0] look_tag;
+
+  cw_gtrk_ntf u_ntf (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .end_ready    (end_ready),
+      .pick_fire    (pick_fire),
+      .pick_tag     (pick_tag),
+      .port_busy    (clm_valid),
+      .look_tag     (look_tag),
+      .look_failed  (failed_reg[look_tag]),
+      .look_local   (local_reg[look_tag]),
+      .look_err     (err_reg[look_tag]),
+      .look_get     (get_reg[look_tag]),
+      .look_amo     (amo_reg[look_tag]),
+      .rd_en        (ntf_rd_en),
+      .rd_tag       (ntf_rd_tag),
+      .desc_ctx     (desc_ctx),
+      .desc_cmd     (desc[D_CMD_LSB+:CW_CMD_W]),
+      .desc_node    (desc[D_NODE_LSB+:CW_NODE_W]),
+      .desc_peer_ctx(desc[D_PEER_LSB+:CW_CTX_W]),
+      .desc_addr    (desc_addr),
+      .desc_len     (desc[D_LEN_LSB+:CW_LEN_W]),
+      .desc_irq     (desc[D_IRQ_BIT]),
+      .desc_ntf_en  (desc[D_NTF_EN_LSB+:CW_NTF_EN_W]),
+      .desc_value   (value_rd_data),
+      .free_valid   (free_valid),
+      .free_tag     (free_tag),
+      .free_failed  (free_failed),
+      .ntf_valid    (ntf_valid),
+      .ntf_ready    (ntf_ready),
+      .ntf_ctx      (ntf_ctx),
+      .ntf_irq      (ntf_irq),
+      .ntf_entry    (ntf_entry),
+      .err_valid    (err_valid),
+      .err_code     (err_code),
+      .err_ctx      (err_ctx),
+      .err_node     (err_node),
+      .err_cmd      (err_cmd),
+      .err_addr     (err_addr)
+  );
+
+  // Hold busy from allocation until the end stage frees the tag
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      busy_reg <= {CW_NUM_TAGS{1'b0}};
+    end else begin
+      if (free_valid) begin
+        busy_reg[free_tag] <= 1'b0;
+      end
+      if (alloc_fire) begin
+        busy_reg[pool_tag] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ending_reg <= {CW_NUM_TAGS{1'b0}};
+    end else begin
+      if (free_valid) begin
+        ending_reg[free_tag] <= 1'b0;
+      end
+      if (pick_fire) begin
+        ending_reg[pick_tag] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sent_reg <= {CW_NUM_TAGS{1'b0}};
+    end else begin
+      if (sent_valid) begin
+        sent_reg[sent_tag] <= 1'b1;
+      end
+      if (alloc_fire) begin
+        sent_reg[pool_tag] <= 1'b0;
+      end
+    end
+  end
+
+  // Record the operation class
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      get_reg <= {CW_NUM_TAGS{1'b0}};
+    end else if (alloc_fire) begin
+      get_reg[pool_tag] <= alloc_get;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      amo_reg <= {CW_NUM_TAGS{1'b0}};
+    end else if (alloc_fire) begin
+      amo_reg[pool_tag] <= alloc_amo;
+    end
+  end
+
+  // Step the generation when a failed tag is freed
+  integer gen_index;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (gen_index = 0; gen_index < CW_NUM_TAGS; gen_index = gen_index + 1) begin
+        gen_reg[gen_index] <= {CW_GEN_W{1'b0}};
+      end
+    end else if (free_valid && free_failed) begin
+      gen_reg[free_tag] <= gen_reg[free_tag] + 1'b1;
+    end
+  end
+
+  // Record the first failure. Within one cycle a write error is taken ahead
+  // of a NACK, and both ahead of a timeout.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      failed_reg <= {CW_NUM_TAGS{1'b0}};
+    end else begin
+      if (tmo_fire) begin
+        failed_reg[scan_tag] <= 1'b1;
+      end
+      if (claim_nack) begin
+        failed_reg[claim_tag_reg] <= 1'b1;
+      end
+      if (wdone_fail) begin
+        failed_reg[wdone_tag_reg] <= 1'b1;
+      end
+      if (alloc_fire) begin
+        failed_reg[pool_tag] <= 1'b0;
+      end
+    end
+  end
+
+  wire wdone_first = wdone_fail && !failed_reg[wdone_tag_reg];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      local_reg <= {CW_NUM_TAGS{1'b0}};
+    end else begin
+      if (tmo_fire) begin
+        local_reg[scan_tag] <= 1'b1;
+      end
+      if (claim_nack) begin
+        local_reg[claim_tag_reg] <= 1'b0;
+      end
+      if (wdone_first) begin
+        local_reg[wdone_tag_reg] <= 1'b1;
+      end
+      if (alloc_fire) begin
+        local_reg[pool_tag] <= 1'b0;
+      end
+    end
+  end
+
+  integer err_index;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (err_index = 0; err_index < CW_NUM_TAGS; err_index = err_index + 1) begin
+        err_reg[err_index] <= CW_ERR_NONE;
+      end
+    end else begin
+      if (tmo_fire) begin
+        err_reg[scan_tag] <= CW_ERR_TIMEOUT;
+      end
+      if (claim_nack) begin
+        err_reg[claim_tag_reg] <= claim_err_reg;
+      end
+      if (wdone_first) begin
+        err_reg[wdone_tag_reg] <= wdone_err_reg;
+      end
+      if (alloc_fire) begin
+        err_reg[pool_tag] <= CW_ERR_NONE;
+      end
+    end
+  end
+
+  // Mark success: an atomic response or ACK claimed, or every get byte written
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      done_reg <= {CW_NUM_TAGS{1'b0}};
+    end else begin
+      if (claim_finish) begin
+        done_reg[claim_tag_reg] <= 1'b1;
+      end
+      if (wdone_all) begin
+        done_reg[wdone_tag_reg] <= 1'b1;
+      end
+      if (alloc_fire) begin
+        done_reg[pool_tag] <= 1'b0;
+      end
+    end
+  end
+
+  // Count reservations. A claim and a release of one tag in one cycle cancel.
+  wire resv_both = claim_chunk && wdone_ok && (claim_tag_reg == wdone_tag_reg);
+
+  integer resv_index;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (resv_index = 0; resv_index < CW_NUM_TAGS; resv_index = resv_index + 1) begin
+        resv_reg[resv_index] <= {RESV_W{1'b0}};
+      end
+    end else begin
+      if (wdone_ok && !resv_both) begin
+        resv_reg[wdone_tag_reg] <= wdone_resv - 1'b1;
+      end
+      if (claim_chunk && !resv_both) begin
+        resv_reg[claim_tag_reg] <= claim_resv + 1'b1;
+      end
+      if (alloc_fire) begin
+        resv_reg[pool_tag] <= {RESV_W{1'b0}};
+      end
+    end
+  end
+
+  // Count down the get bytes still to be written
+  integer left_index;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (left_index = 0; left_index < CW_NUM_TAGS; left_index = left_index + 1) begin
+        left_reg[left_index] <= {CW_LEN_W{1'b0}};
+      end
+    end else begin
+      if (wdone_count) begin
+        left_reg[wdone_tag_reg] <= wdone_left_next;
+      end
+      if (alloc_fire) begin
+        left_reg[pool_tag] <= alloc_len;
+      end
+    end
+  end
+
+  assign tag_busy = busy_reg;
+
+endmodule
