@@ -1,0 +1,343 @@
+// Responder atomic engine checker
+
+module cw_rsp_amo_chk (
+    input logic clk,
+    input logic rst_n,
+
+    input logic         s_amo_valid,
+    input logic         s_amo_ready,
+    input logic [255:0] s_amo_hdr,
+    input logic [255:0] s_amo_data,
+
+    input logic        m_rd_valid,
+    input logic        m_rd_ready,
+    input logic [47:0] m_rd_addr,
+    input logic [ 2:0] m_rd_entry,
+    input logic        s_rd_valid,
+    input logic [ 2:0] s_rd_entry,
+
+    input logic         m_wr_awvalid,
+    input logic         m_wr_awready,
+    input logic [ 47:0] m_wr_awaddr,
+    input logic [  7:0] m_wr_awlen,
+    input logic [  3:0] m_wr_awid,
+    input logic         m_wr_wvalid,
+    input logic         m_wr_wready,
+    input logic [255:0] m_wr_wdata,
+    input logic [ 31:0] m_wr_wstrb,
+    input logic         m_wr_wlast,
+    input logic         s_wr_bvalid,
+    input logic [  3:0] s_wr_bid,
+
+    input logic         m_pkt_valid,
+    input logic         m_pkt_ready,
+    input logic [255:0] m_pkt_data,
+    input logic         m_pkt_head,
+    input logic         m_pkt_tail,
+    input logic         nack_tx,
+
+    input logic [ 1:0] cw_awvalid,
+    input logic [95:0] cw_awaddr,
+    input logic [15:0] cw_awlen,
+    input logic [ 1:0] cw_awblock,
+    input logic [ 1:0] cw_awfire,
+    input logic [ 1:0] cw_bvalid,
+
+    input logic         insert,
+    input logic [  2:0] insert_entry,
+    input logic [  7:0] entry_live,
+    input logic [359:0] entry_word,
+    input logic [  7:0] entry_wait,
+    input logic         wq_push,
+    input logic         wq_ready,
+    input logic         pick_load,
+    input logic [  2:0] pick_entry
+);
+
+  localparam int ENTRIES = 8;
+  localparam int WORD_W = 45;
+  localparam logic [3:0] PKT_AMO_RSP = 4'h9;
+  localparam logic [3:0] PKT_NACK = 4'ha;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Hold requests and payload until accepted
+  a_amo_hold :
+  assert property (s_amo_valid && !s_amo_ready |=> s_amo_valid && $stable(
+      s_amo_hdr
+  ) && $stable(
+      s_amo_data
+  ));
+  a_rd_hold :
+  assert property (m_rd_valid && !m_rd_ready |=> m_rd_valid && $stable(
+      m_rd_addr
+  ) && $stable(
+      m_rd_entry
+  ));
+  a_aw_hold :
+  assert property (m_wr_awvalid && !m_wr_awready |=> m_wr_awvalid && $stable(
+      m_wr_awaddr
+  ) && $stable(
+      m_wr_awlen
+  ) && $stable(
+      m_wr_awid
+  ));
+  a_w_hold :
+  assert property (m_wr_wvalid && !m_wr_wready |=> m_wr_wvalid && $stable(
+      m_wr_wdata
+  ) && $stable(
+      m_wr_wstrb
+  ) && $stable(
+      m_wr_wlast
+  ));
+  a_pkt_hold :
+  assert property (m_pkt_valid && !m_pkt_ready |=> m_pkt_valid && $stable(
+      m_pkt_data
+  ) && $stable(
+      m_pkt_head
+  ) && $stable(
+      m_pkt_tail
+  ));
+
+  // Shape the accesses and packets
+  a_rd_aligned :
+  assert property (m_rd_valid |-> m_rd_addr[4:0] == 5'd0);
+  a_aw_single :
+  assert property (m_wr_awvalid |-> m_wr_awlen == 8'd0 && m_wr_awaddr[4:0] == 5'd0 &&
+                   m_wr_awid[3] == 1'b0);
+  function automatic logic strobe_ok(input logic [31:0] strobe);
+    strobe_ok = 1'b0;
+    for (int k = 0; k < 8; k++) if (strobe == 32'hf << (4 * k)) strobe_ok = 1'b1;
+    for (int k = 0; k < 4; k++) if (strobe == 32'hff << (8 * k)) strobe_ok = 1'b1;
+  endfunction
+
+  a_w_single :
+  assert property (m_wr_wvalid |-> m_wr_wlast && strobe_ok(m_wr_wstrb));
+  a_b_sub_id :
+  assert property (s_wr_bvalid |-> s_wr_bid[3] == 1'b0);
+  a_pkt_shape :
+  assert property (m_pkt_valid |-> m_pkt_head != m_pkt_tail);
+  a_pkt_second :
+  assert property (m_pkt_valid && m_pkt_ready && m_pkt_head |=> m_pkt_valid && m_pkt_tail);
+  a_pkt_type :
+  assert property (m_pkt_valid && m_pkt_head |-> m_pkt_data[3:0] == PKT_AMO_RSP ||
+                   m_pkt_data[3:0] == PKT_NACK);
+  a_nack_pulse :
+  assert property (m_pkt_valid && m_pkt_ready && m_pkt_head |=> nack_tx == ($past(
+      m_pkt_data[3:0]
+  ) == PKT_NACK));
+  a_nack_only :
+  assert property (nack_tx |-> $past(m_pkt_valid && m_pkt_ready && m_pkt_head));
+
+  // Keep the write queue from overflowing
+  a_wq_room :
+  assert property (wq_push |-> wq_ready);
+
+  // Hold completer AWs that the gate blocks
+  a_gate_valid :
+  assert property (cw_awfire[0] |-> cw_awvalid[0]);
+  a_gate_valid_rsp :
+  assert property (cw_awfire[1] |-> cw_awvalid[1]);
+  a_gate_fire :
+  assert property (cw_awfire[0] |-> !cw_awblock[0]);
+  a_gate_fire_rsp :
+  assert property (cw_awfire[1] |-> !cw_awblock[1]);
+
+  // Read only after the completer writes the entry waits for
+  a_read_clear :
+  assert property (m_rd_valid && m_rd_ready |-> !entry_wait[m_rd_entry]);
+
+  // Take nothing in reset
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      a_reset_ready : assert (!s_amo_ready);
+    end
+  end
+
+  // Track shadow state
+  logic [ENTRIES-1:0] busy;
+  logic [ENTRIES-1:0] read_out;
+  logic [ENTRIES-1:0] read_back;
+  logic [ENTRIES-1:0] write_out;
+  int req_out;
+  int rsp_out;
+  int req_b;
+  int rsp_b;
+  int req_owed[ENTRIES];
+  int rsp_owed[ENTRIES];
+  int req_b_at[ENTRIES];
+  int rsp_b_at[ENTRIES];
+
+  function automatic logic covers(input logic [42:0] first, input logic [7:0] len,
+                                  input logic [42:0] beat);
+    covers = 1'b0;
+    for (int k = 0; k <= int'(len); k++) begin
+      if (first + 43'(k) == beat) covers = 1'b1;
+    end
+  endfunction
+
+  wire rd_fire = m_rd_valid && m_rd_ready;
+  wire aw_fire = m_wr_awvalid && m_wr_awready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      busy <= '0;
+      read_out <= '0;
+      read_back <= '0;
+      write_out <= '0;
+      req_out <= 0;
+      rsp_out <= 0;
+      req_b <= 0;
+      rsp_b <= 0;
+      for (int i = 0; i < ENTRIES; i++) begin
+        req_owed[i] <= 0;
+        rsp_owed[i] <= 0;
+        req_b_at[i] <= 0;
+        rsp_b_at[i] <= 0;
+      end
+    end else begin
+      // Keep words unique in the table
+      for (int i = 0; i < ENTRIES; i++) begin
+        for (int j = i + 1; j < ENTRIES; j++) begin
+          a_word_unique :
+          assert (!(entry_live[i] && entry_live[j] &&
+                    entry_word[i*WORD_W+:WORD_W] == entry_word[j*WORD_W+:WORD_W]));
+        end
+        a_live_busy : assert (!entry_live[i] || busy[i]);
+      end
+
+      // Insert only into a free entry, never more than the table holds
+      if (insert) begin
+        a_insert_free : assert (!busy[insert_entry]);
+      end
+      a_table_size : assert ($countones(busy) <= ENTRIES);
+
+      // Count completer writes in flight
+      req_out <= req_out + (cw_awfire[0] ? 1 : 0) - (cw_bvalid[0] ? 1 : 0);
+      rsp_out <= rsp_out + (cw_awfire[1] ? 1 : 0) - (cw_bvalid[1] ? 1 : 0);
+      req_b   <= req_b + (cw_bvalid[0] ? 1 : 0);
+      rsp_b   <= rsp_b + (cw_bvalid[1] ? 1 : 0);
+      if (cw_bvalid[0]) begin
+        a_req_b_owed : assert (req_out + (cw_awfire[0] ? 1 : 0) > 0);
+      end
+      if (cw_bvalid[1]) begin
+        a_rsp_b_owed : assert (rsp_out + (cw_awfire[1] ? 1 : 0) > 0);
+      end
+
+      // Block every completer AW that covers a live word
+      for (int lane = 0; lane < 2; lane++) begin
+        if (cw_awfire[lane]) begin
+          for (int i = 0; i < ENTRIES; i++) begin
+            a_gate_cover :
+            assert (!(entry_live[i] && covers(
+                cw_awaddr[lane*48+5+:43], cw_awlen[lane*8+:8], entry_word[i*WORD_W+2+:43]
+            )));
+          end
+        end
+      end
+
+      // Read only after as many completer B responses as were owed at insert
+      if (rd_fire) begin
+        a_read_live : assert (entry_live[m_rd_entry] && busy[m_rd_entry]);
+        a_read_once : assert (!read_out[m_rd_entry] && !read_back[m_rd_entry]);
+        a_read_req_drained : assert (req_b - req_b_at[m_rd_entry] >= req_owed[m_rd_entry]);
+        a_read_rsp_drained : assert (rsp_b - rsp_b_at[m_rd_entry] >= rsp_owed[m_rd_entry]);
+      end
+      if (s_rd_valid) begin
+        a_read_owed : assert (read_out[s_rd_entry] || (rd_fire && m_rd_entry == s_rd_entry));
+      end
+
+      // One write per entry, after its read
+      if (aw_fire) begin
+        a_write_read : assert (read_back[m_wr_awid[2:0]]);
+        a_write_once : assert (!write_out[m_wr_awid[2:0]]);
+        a_write_live : assert (entry_live[m_wr_awid[2:0]]);
+      end
+      if (s_wr_bvalid) begin
+        a_b_owed : assert (write_out[s_wr_bid[2:0]]);
+      end
+
+      // Reply only after the read and the B
+      if (pick_load) begin
+        a_reply_read : assert (read_back[pick_entry]);
+        a_reply_b : assert (!write_out[pick_entry]);
+        a_reply_left : assert (!entry_live[pick_entry]);
+      end
+
+      for (int i = 0; i < ENTRIES; i++) begin
+        if (insert && insert_entry == 3'(i)) begin
+          busy[i] <= 1'b1;
+          read_back[i] <= 1'b0;
+          req_owed[i] <= req_out + (cw_awfire[0] ? 1 : 0) - (cw_bvalid[0] ? 1 : 0);
+          rsp_owed[i] <= rsp_out + (cw_awfire[1] ? 1 : 0) - (cw_bvalid[1] ? 1 : 0);
+          req_b_at[i] <= req_b + (cw_bvalid[0] ? 1 : 0);
+          rsp_b_at[i] <= rsp_b + (cw_bvalid[1] ? 1 : 0);
+        end else if (pick_load && pick_entry == 3'(i)) begin
+          busy[i] <= 1'b0;
+        end
+        if (rd_fire && m_rd_entry == 3'(i)) begin
+          read_out[i] <= 1'b1;
+        end else if (s_rd_valid && s_rd_entry == 3'(i)) begin
+          read_out[i]  <= 1'b0;
+          read_back[i] <= 1'b1;
+        end
+        if (aw_fire && m_wr_awid[2:0] == 3'(i)) begin
+          write_out[i] <= 1'b1;
+        end else if (s_wr_bvalid && s_wr_bid[2:0] == 3'(i)) begin
+          write_out[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+endmodule
+
+bind cw_rsp_amo cw_rsp_amo_chk u_cw_rsp_amo_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .s_amo_valid (s_amo_valid),
+    .s_amo_ready (s_amo_ready),
+    .s_amo_hdr   (s_amo_hdr),
+    .s_amo_data  (s_amo_data),
+    .m_rd_valid  (m_rd_valid),
+    .m_rd_ready  (m_rd_ready),
+    .m_rd_addr   (m_rd_addr),
+    .m_rd_entry  (m_rd_entry),
+    .s_rd_valid  (s_rd_valid),
+    .s_rd_entry  (s_rd_entry),
+    .m_wr_awvalid(m_wr_awvalid),
+    .m_wr_awready(m_wr_awready),
+    .m_wr_awaddr (m_wr_awaddr),
+    .m_wr_awlen  (m_wr_awlen),
+    .m_wr_awid   (m_wr_awid),
+    .m_wr_wvalid (m_wr_wvalid),
+    .m_wr_wready (m_wr_wready),
+    .m_wr_wdata  (m_wr_wdata),
+    .m_wr_wstrb  (m_wr_wstrb),
+    .m_wr_wlast  (m_wr_wlast),
+    .s_wr_bvalid (s_wr_bvalid),
+    .s_wr_bid    (s_wr_bid),
+    .m_pkt_valid (m_pkt_valid),
+    .m_pkt_ready (m_pkt_ready),
+    .m_pkt_data  (m_pkt_data),
+    .m_pkt_head  (m_pkt_head),
+    .m_pkt_tail  (m_pkt_tail),
+    .nack_tx     (nack_tx),
+    .cw_awvalid  (cw_awvalid),
+    .cw_awaddr   (cw_awaddr),
+    .cw_awlen    (cw_awlen),
+    .cw_awblock  (cw_awblock),
+    .cw_awfire   (cw_awfire),
+    .cw_bvalid   (cw_bvalid),
+    .insert      (insert),
+    .insert_entry(free_entry),
+    .entry_live  (entry_live),
+    .entry_word  (entry_word),
+    .entry_wait  (entry_wait),
+    .wq_push     (wq_push),
+    .wq_ready    (wq_ready),
+    .pick_load   (pick_load),
+    .pick_entry  (pick_entry_reg)
+);

@@ -1,0 +1,354 @@
+// Responder get streamer
+
+module cw_rsp_get (
+    clk,
+    rst_n,
+    node_id,
+    s_get_valid,
+    s_get_ready,
+    s_get_hdr,
+    m_rd_valid,
+    m_rd_ready,
+    m_rd_addr,
+    m_rd_len,
+    m_rd_slot,
+    s_rd_valid,
+    s_rd_data,
+    s_rd_resp,
+    s_rd_last,
+    s_rd_slot,
+    m_pkt_valid,
+    m_pkt_ready,
+    m_pkt_data,
+    m_pkt_head,
+    m_pkt_tail
+);
+
+  `include "cw_rma_defs.vh"
+
+  localparam integer BEAT_BYTES_W = $clog2(CW_STRB_W);
+  localparam integer CHUNK_BYTES_W = $clog2(CW_CHUNK_BYTES);
+  localparam integer CHUNK_BEAT_W = CHUNK_BYTES_W - BEAT_BYTES_W;
+  localparam integer PAGE_BEAT_W = CW_PAGE_W - BEAT_BYTES_W;
+  localparam integer PAGE_CHUNK_W = CW_PAGE_W - CHUNK_BYTES_W;
+  localparam integer SLOT_COUNT_W = CW_LAND_SLOT_W + 1;
+  localparam integer REQ_DEPTH = 2;
+
+  // Get descriptor fields
+  localparam integer DESC_SRC_ADDR_LSB = 0;
+  localparam integer DESC_DST_ADDR_LSB = DESC_SRC_ADDR_LSB + CW_ADDR_W;
+  localparam integer DESC_LEN_LSB = DESC_DST_ADDR_LSB + CW_ADDR_W;
+  localparam integer DESC_TAG_LSB = DESC_LEN_LSB + CW_LEN_W;
+  localparam integer DESC_GEN_LSB = DESC_TAG_LSB + CW_TAG_W;
+  localparam integer DESC_CMD_LSB = DESC_GEN_LSB + CW_GEN_W;
+  localparam integer DESC_NTF_EN_LSB = DESC_CMD_LSB + CW_CMD_W;
+  localparam integer DESC_IRQ_BIT = DESC_NTF_EN_LSB + CW_NTF_EN_W;
+  localparam integer DESC_INC_LSB = DESC_IRQ_BIT + 1;
+  localparam integer DESC_SRC_CTX_LSB = DESC_INC_LSB + CW_INC_W;
+  localparam integer DESC_DST_CTX_LSB = DESC_SRC_CTX_LSB + CW_CTX_W;
+  localparam integer DESC_SRC_NODE_LSB = DESC_DST_CTX_LSB + CW_CTX_W;
+  localparam integer DESC_W = DESC_SRC_NODE_LSB + CW_NODE_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [CW_NODE_W-1:0] node_id;
+
+  // Get requests that passed the checks, as their header beat
+  input wire s_get_valid;
+  output wire s_get_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Type, management, bypass and the reserved bits are not used here.
+  input wire [CW_BEAT_W-1:0] s_get_hdr;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Source reads, tagged by landing slot
+  output wire m_rd_valid;
+  input wire m_rd_ready;
+  output wire [CW_ADDR_W-1:0] m_rd_addr;
+  output wire [CW_AXI_LEN_W-1:0] m_rd_len;
+  output wire [CW_LAND_SLOT_W-1:0] m_rd_slot;
+  input wire s_rd_valid;
+  input wire [CW_BEAT_W-1:0] s_rd_data;
+  input wire [1:0] s_rd_resp;
+  input wire s_rd_last;
+  input wire [CW_LAND_SLOT_W-1:0] s_rd_slot;
+
+  // Response packets, whole flits
+  output wire m_pkt_valid;
+  input wire m_pkt_ready;
+  output wire [CW_BEAT_W-1:0] m_pkt_data;
+  output wire m_pkt_head;
+  output wire m_pkt_tail;
+
+  // Slot events between the read engine, the landing flags and the builder
+  wire slot_alloc;
+  wire [CW_LAND_SLOT_W-1:0] slot_alloc_id;
+  wire [CHUNK_BEAT_W-1:0] slot_alloc_beat;
+  wire slot_free;
+  wire [CW_LAND_SLOT_W-1:0] slot_free_id;
+
+  // Queue requests
+  wire [DESC_W-1:0] desc_in;
+  wire req_valid;
+  wire req_pop;
+  wire [DESC_W-1:0] req_desc;
+  wire [$clog2(REQ_DEPTH+1)-1:0] req_count_unused;
+
+  assign desc_in[DESC_SRC_ADDR_LSB+:CW_ADDR_W] = s_get_hdr[CW_HDR_SRC_ADDR_LSB+:CW_ADDR_W];
+  assign desc_in[DESC_DST_ADDR_LSB+:CW_ADDR_W] = s_get_hdr[CW_HDR_DST_ADDR_LSB+:CW_ADDR_W];
+  assign desc_in[DESC_LEN_LSB+:CW_LEN_W] = s_get_hdr[CW_HDR_LEN_LSB+:CW_LEN_W];
+  assign desc_in[DESC_TAG_LSB+:CW_TAG_W] = s_get_hdr[CW_HDR_TAG_LSB+:CW_TAG_W];
+  assign desc_in[DESC_GEN_LSB+:CW_GEN_W] = s_get_hdr[CW_HDR_GEN_LSB+:CW_GEN_W];
+  assign desc_in[DESC_CMD_LSB+:CW_CMD_W] = s_get_hdr[CW_HDR_CMD_LSB+:CW_CMD_W];
+  assign desc_in[DESC_NTF_EN_LSB+:CW_NTF_EN_W] = s_get_hdr[CW_HDR_NTF_EN_LSB+:CW_NTF_EN_W];
+  assign desc_in[DESC_IRQ_BIT] = s_get_hdr[CW_HDR_IRQ_BIT];
+  assign desc_in[DESC_INC_LSB+:CW_INC_W] = s_get_hdr[CW_HDR_INC_LSB+:CW_INC_W];
+  assign desc_in[DESC_SRC_CTX_LSB+:CW_CTX_W] = s_get_hdr[CW_HDR_SRC_CTX_LSB+:CW_CTX_W];
+  assign desc_in[DESC_DST_CTX_LSB+:CW_CTX_W] = s_get_hdr[CW_HDR_DST_CTX_LSB+:CW_CTX_W];
+  assign desc_in[DESC_SRC_NODE_LSB+:CW_NODE_W] = s_get_hdr[CW_HDR_SRC_NODE_LSB+:CW_NODE_W];
+
+  cw_fifo #(
+      .WIDTH(DESC_W),
+      .DEPTH(REQ_DEPTH)
+  ) u_req_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(s_get_valid),
+      .s_ready(s_get_ready),
+      .s_data (desc_in),
+      .m_valid(req_valid),
+      .m_ready(req_pop),
+      .m_data (req_desc),
+      .count  (req_count_unused)
+  );
+
+  // Queue the gets whose reads have started for the builder
+  wire desc_push_ready;
+  wire desc_valid;
+  wire desc_pop;
+  wire [DESC_W-1:0] desc;
+  wire [$clog2(CW_LAND_SLOTS+1)-1:0] desc_count_unused;
+
+  cw_fifo #(
+      .WIDTH(DESC_W),
+      .DEPTH(CW_LAND_SLOTS)
+  ) u_desc_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(req_pop),
+      .s_ready(desc_push_ready),
+      .s_data (req_desc),
+      .m_valid(desc_valid),
+      .m_ready(desc_pop),
+      .m_data (desc),
+      .count  (desc_count_unused)
+  );
+
+  // Read engine
+
+  reg                       rd_busy_reg;
+  reg  [ CW_PAGE_NUM_W-1:0] rd_page_reg;
+  reg  [  PAGE_CHUNK_W-1:0] rd_chunk_reg;
+  reg  [  CHUNK_BEAT_W-1:0] rd_beat_reg;
+  reg  [   PAGE_BEAT_W-1:0] rd_end_reg;
+  reg  [  SLOT_COUNT_W-1:0] used_reg;
+  reg  [CW_LAND_SLOT_W-1:0] alloc_ptr_reg;
+  reg                       ar_valid_reg;
+  reg  [     CW_ADDR_W-1:0] ar_addr_reg;
+  reg  [  CHUNK_BEAT_W-1:0] ar_len_reg;
+  reg  [CW_LAND_SLOT_W-1:0] ar_slot_reg;
+
+  // Find the last source beat of the next get
+  wire [     CW_ADDR_W-1:0] req_src = req_desc[DESC_SRC_ADDR_LSB+:CW_ADDR_W];
+  wire [     CW_PAGE_W-1:0] req_len_low = req_desc[DESC_LEN_LSB+:CW_PAGE_W];
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the page beat of the last byte is kept. A 4 KB get starts at the
+  // page base, so the length wraps to zero here and still ends at the page end.
+  wire [     CW_PAGE_W-1:0] req_end_byte = req_src[CW_PAGE_W-1:0] + req_len_low - 1'b1;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign req_pop = req_valid && !rd_busy_reg && desc_push_ready;
+
+  // Cut the get into 256-byte-aligned bursts
+  wire last_burst = (rd_chunk_reg == rd_end_reg[PAGE_BEAT_W-1:CHUNK_BEAT_W]);
+  wire [CHUNK_BEAT_W-1:0] burst_end =
+      last_burst ? rd_end_reg[CHUNK_BEAT_W-1:0] : {CHUNK_BEAT_W{1'b1}};
+  wire slots_full = (used_reg == CW_LAND_SLOTS[SLOT_COUNT_W-1:0]);
+  wire issue = rd_busy_reg && !slots_full && (!ar_valid_reg || m_rd_ready);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_busy_reg   <= 1'b0;
+      alloc_ptr_reg <= {CW_LAND_SLOT_W{1'b0}};
+      ar_valid_reg  <= 1'b0;
+    end else begin
+      if (req_pop) begin
+        rd_busy_reg <= 1'b1;
+      end else if (issue && last_burst) begin
+        rd_busy_reg <= 1'b0;
+      end
+      if (issue) begin
+        alloc_ptr_reg <= alloc_ptr_reg + 1'b1;
+        ar_valid_reg  <= 1'b1;
+      end else if (m_rd_ready) begin
+        ar_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (req_pop) begin
+      rd_page_reg  <= req_src[CW_ADDR_W-1:CW_PAGE_W];
+      rd_chunk_reg <= req_src[CW_PAGE_W-1:CHUNK_BYTES_W];
+      rd_beat_reg  <= req_src[CHUNK_BYTES_W-1:BEAT_BYTES_W];
+      rd_end_reg   <= req_end_byte[CW_PAGE_W-1:BEAT_BYTES_W];
+    end else if (issue) begin
+      rd_chunk_reg <= rd_chunk_reg + 1'b1;
+      rd_beat_reg  <= {CHUNK_BEAT_W{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue) begin
+      ar_addr_reg <= {rd_page_reg, rd_chunk_reg, rd_beat_reg, {BEAT_BYTES_W{1'b0}}};
+      ar_len_reg  <= burst_end - rd_beat_reg;
+      ar_slot_reg <= alloc_ptr_reg;
+    end
+  end
+
+  // Count slots in use. The builder frees slots in ring order, so the next
+  // slot to hand out is always the one after the last.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      used_reg <= {SLOT_COUNT_W{1'b0}};
+    end else if (issue && !slot_free) begin
+      used_reg <= used_reg + 1'b1;
+    end else if (slot_free && !issue) begin
+      used_reg <= used_reg - 1'b1;
+    end
+  end
+
+  assign slot_alloc      = issue;
+  assign slot_alloc_id   = alloc_ptr_reg;
+  assign slot_alloc_beat = rd_beat_reg;
+
+  assign m_rd_valid      = ar_valid_reg;
+  assign m_rd_addr       = ar_addr_reg;
+  assign m_rd_len        = {{(CW_AXI_LEN_W - CHUNK_BEAT_W) {1'b0}}, ar_len_reg};
+  assign m_rd_slot       = ar_slot_reg;
+
+  // Landing buffer
+  reg [CHUNK_BEAT_W-1:0] fill_reg[0:CW_LAND_SLOTS-1];
+  reg [CW_LAND_SLOTS-1:0] busy_reg;
+  reg [CW_LAND_SLOTS-1:0] landed_reg;
+  reg [CW_LAND_SLOTS-1:0] failed_reg;
+  wire [CW_LAND_SLOTS*CHUNK_BEAT_W-1:0] fill;
+  wire beat_error = (s_rd_resp != CW_AXI_RESP_OKAY);
+
+  // Write each returning beat at its slot and position
+  wire land_rd_en;
+  wire [CW_LAND_SLOT_W+CHUNK_BEAT_W-1:0] land_rd_addr;
+  wire [CW_BEAT_W-1:0] land_rd_data;
+
+  cw_ram_1r1w #(
+      .DEPTH(CW_LAND_SLOTS * CW_CHUNK_BEATS),
+      .WIDTH(CW_BEAT_W)
+  ) u_land_ram (
+      .clk    (clk),
+      .wr_en  (s_rd_valid),
+      .wr_addr({s_rd_slot, fill_reg[s_rd_slot]}),
+      .wr_data(s_rd_data),
+      .rd_en  (land_rd_en),
+      .rd_addr(land_rd_addr),
+      .rd_data(land_rd_data)
+  );
+
+  // Track the fill position of each slot
+  always @(posedge clk) begin : fill_update
+    integer slot_index;
+    if (!rst_n) begin
+      for (slot_index = 0; slot_index < CW_LAND_SLOTS; slot_index = slot_index + 1) begin
+        fill_reg[slot_index] <= {CHUNK_BEAT_W{1'b0}};
+      end
+    end else begin
+      for (slot_index = 0; slot_index < CW_LAND_SLOTS; slot_index = slot_index + 1) begin
+        if (slot_alloc && (slot_alloc_id == slot_index[CW_LAND_SLOT_W-1:0])) begin
+          fill_reg[slot_index] <= slot_alloc_beat;
+        end else if (s_rd_valid && (s_rd_slot == slot_index[CW_LAND_SLOT_W-1:0])) begin
+          fill_reg[slot_index] <= fill_reg[slot_index] + 1'b1;
+        end
+      end
+    end
+  end
+
+  genvar fill_slot;
+  generate
+    for (fill_slot = 0; fill_slot < CW_LAND_SLOTS; fill_slot = fill_slot + 1) begin : g_fill
+      assign fill[fill_slot*CHUNK_BEAT_W+:CHUNK_BEAT_W] = fill_reg[fill_slot];
+    end
+  endgenerate
+
+  // Mark slots in use, and landed and failed bursts, until the slot is freed
+  always @(posedge clk) begin : flag_update
+    integer slot_index;
+    if (!rst_n) begin
+      busy_reg   <= {CW_LAND_SLOTS{1'b0}};
+      landed_reg <= {CW_LAND_SLOTS{1'b0}};
+      failed_reg <= {CW_LAND_SLOTS{1'b0}};
+    end else begin
+      for (slot_index = 0; slot_index < CW_LAND_SLOTS; slot_index = slot_index + 1) begin
+        if (slot_free && (slot_free_id == slot_index[CW_LAND_SLOT_W-1:0])) begin
+          busy_reg[slot_index]   <= 1'b0;
+          landed_reg[slot_index] <= 1'b0;
+          failed_reg[slot_index] <= 1'b0;
+        end else if (slot_alloc && (slot_alloc_id == slot_index[CW_LAND_SLOT_W-1:0])) begin
+          busy_reg[slot_index] <= 1'b1;
+        end else if (s_rd_valid && (s_rd_slot == slot_index[CW_LAND_SLOT_W-1:0])) begin
+          if (s_rd_last) begin
+            landed_reg[slot_index] <= 1'b1;
+          end
+          if (beat_error) begin
+            failed_reg[slot_index] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Packet builder
+
+  cw_rsp_get_out u_out (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .node_id      (node_id),
+      .desc_valid   (desc_valid),
+      .desc_pop     (desc_pop),
+      .desc_src     (desc[DESC_SRC_ADDR_LSB+:CW_ADDR_W]),
+      .desc_dst     (desc[DESC_DST_ADDR_LSB+:CW_ADDR_W]),
+      .desc_len     (desc[DESC_LEN_LSB+:CW_LEN_W]),
+      .desc_tag     (desc[DESC_TAG_LSB+:CW_TAG_W]),
+      .desc_gen     (desc[DESC_GEN_LSB+:CW_GEN_W]),
+      .desc_cmd     (desc[DESC_CMD_LSB+:CW_CMD_W]),
+      .desc_ntf_en  (desc[DESC_NTF_EN_LSB+:CW_NTF_EN_W]),
+      .desc_irq     (desc[DESC_IRQ_BIT]),
+      .desc_inc     (desc[DESC_INC_LSB+:CW_INC_W]),
+      .desc_src_ctx (desc[DESC_SRC_CTX_LSB+:CW_CTX_W]),
+      .desc_dst_ctx (desc[DESC_DST_CTX_LSB+:CW_CTX_W]),
+      .desc_src_node(desc[DESC_SRC_NODE_LSB+:CW_NODE_W]),
+      .busy         (busy_reg),
+      .fill         (fill),
+      .landed       (landed_reg),
+      .failed       (failed_reg),
+      .slot_free    (slot_free),
+      .slot_free_id (slot_free_id),
+      .land_rd_en   (land_rd_en),
+      .land_rd_addr (land_rd_addr),
+      .land_rd_data (land_rd_data),
+      .m_pkt_valid  (m_pkt_valid),
+      .m_pkt_ready  (m_pkt_ready),
+      .m_pkt_data   (m_pkt_data),
+      .m_pkt_head   (m_pkt_head),
+      .m_pkt_tail   (m_pkt_tail)
+  );
+
+endmodule

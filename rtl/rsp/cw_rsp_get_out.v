@@ -1,0 +1,655 @@
+// Responder get packet builder
+
+module cw_rsp_get_out (
+    clk,
+    rst_n,
+    node_id,
+    desc_valid,
+    desc_pop,
+    desc_src,
+    desc_dst,
+    desc_len,
+    desc_tag,
+    desc_gen,
+    desc_cmd,
+    desc_ntf_en,
+    desc_irq,
+    desc_inc,
+    desc_src_ctx,
+    desc_dst_ctx,
+    desc_src_node,
+    busy,
+    fill,
+    landed,
+    failed,
+    slot_free,
+    slot_free_id,
+    land_rd_en,
+    land_rd_addr,
+    land_rd_data,
+    m_pkt_valid,
+    m_pkt_ready,
+    m_pkt_data,
+    m_pkt_head,
+    m_pkt_tail
+);
+
+  `include "cw_rma_defs.vh"
+
+  localparam integer BEAT_BYTES_W = $clog2(CW_STRB_W);
+  localparam integer CHUNK_BYTES_W = $clog2(CW_CHUNK_BYTES);
+  localparam integer CHUNK_BEAT_W = CHUNK_BYTES_W - BEAT_BYTES_W;
+  localparam integer PAGE_BEAT_W = CW_PAGE_W - BEAT_BYTES_W;
+  localparam integer PAGE_CHUNK_W = CW_PAGE_W - CHUNK_BYTES_W;
+  localparam integer LAND_ADDR_W = CW_LAND_SLOT_W + CHUNK_BEAT_W;
+  localparam integer SRC_BEATS_W = PAGE_BEAT_W + 1;
+  localparam integer GET_SLOTS_W = PAGE_CHUNK_W + 1;
+  localparam integer PKT_BEATS_W = CHUNK_BEAT_W + 1;
+  localparam integer ROOM_W = CHUNK_BYTES_W + 1;
+  localparam integer FLIT_DEPTH = 4;
+  localparam integer CREDIT_W = $clog2(FLIT_DEPTH + 1);
+  localparam integer WINDOW_W = 2 * CW_BEAT_W - 8;
+  localparam integer COARSE_W = CW_BEAT_W + 24;
+  localparam integer FLIT_W = 2 * CW_BEAT_W + 2;
+  localparam integer FLIT_HEAD_BIT = 2 * CW_BEAT_W + 1;
+  localparam integer FLIT_TAIL_BIT = 2 * CW_BEAT_W;
+
+  localparam [2:0] PLAN_IDLE = 3'd0;
+  localparam [2:0] PLAN_LOAD = 3'd1;
+  localparam [2:0] PLAN_SIZE = 3'd2;
+  localparam [2:0] PLAN_SHAPE = 3'd3;
+  localparam [2:0] PLAN_WAIT = 3'd4;
+
+  localparam [2:0] BUILD_IDLE = 3'd0;
+  localparam [2:0] BUILD_HEAD = 3'd1;
+  localparam [2:0] BUILD_PAYLOAD = 3'd2;
+  localparam [2:0] BUILD_PAD = 3'd3;
+  localparam [2:0] BUILD_NACK = 3'd4;
+  localparam [2:0] BUILD_DRAIN = 3'd5;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [CW_NODE_W-1:0] node_id;
+
+  // Next get whose reads have started
+  input wire desc_valid;
+  output wire desc_pop;
+  input wire [CW_ADDR_W-1:0] desc_src;
+  input wire [CW_ADDR_W-1:0] desc_dst;
+  input wire [CW_LEN_W-1:0] desc_len;
+  input wire [CW_TAG_W-1:0] desc_tag;
+  input wire [CW_GEN_W-1:0] desc_gen;
+  input wire [CW_CMD_W-1:0] desc_cmd;
+  input wire [CW_NTF_EN_W-1:0] desc_ntf_en;
+  input wire desc_irq;
+  input wire [CW_INC_W-1:0] desc_inc;
+  input wire [CW_CTX_W-1:0] desc_src_ctx;
+  input wire [CW_CTX_W-1:0] desc_dst_ctx;
+  input wire [CW_NODE_W-1:0] desc_src_node;
+
+  // Landing slots
+  input wire [CW_LAND_SLOTS-1:0] busy;
+  input wire [CW_LAND_SLOTS*CHUNK_BEAT_W-1:0] fill;
+  input wire [CW_LAND_SLOTS-1:0] landed;
+  input wire [CW_LAND_SLOTS-1:0] failed;
+  output wire slot_free;
+  output wire [CW_LAND_SLOT_W-1:0] slot_free_id;
+  output wire land_rd_en;
+  output wire [LAND_ADDR_W-1:0] land_rd_addr;
+  input wire [CW_BEAT_W-1:0] land_rd_data;
+
+  // Response packets
+  output wire m_pkt_valid;
+  input wire m_pkt_ready;
+  output wire [CW_BEAT_W-1:0] m_pkt_data;
+  output wire m_pkt_head;
+  output wire m_pkt_tail;
+
+  // Planner registers
+  reg [2:0] plan_state_reg;
+  reg [CW_ADDR_W-1:0] get_src_reg;
+  reg [CW_ADDR_W-1:0] get_dst_reg;
+  reg [CW_LEN_W-1:0] get_len_reg;
+  reg [CW_TAG_W-1:0] get_tag_reg;
+  reg [CW_GEN_W-1:0] get_gen_reg;
+  reg [CW_CMD_W-1:0] get_cmd_reg;
+  reg [CW_NTF_EN_W-1:0] get_ntf_en_reg;
+  reg get_irq_reg;
+  reg [CW_INC_W-1:0] get_inc_reg;
+  reg [CW_CTX_W-1:0] get_src_ctx_reg;
+  reg [CW_CTX_W-1:0] get_dst_ctx_reg;
+  reg [CW_NODE_W-1:0] get_src_node_reg;
+  reg get_lead_reg;
+  reg [BEAT_BYTES_W-1:0] get_rot_reg;
+  reg [SRC_BEATS_W-1:0] get_src_beats_reg;
+  reg [GET_SLOTS_W-1:0] get_slots_reg;
+  reg [ROOM_W-1:0] get_room_reg;
+
+  reg plan_valid_reg;
+  reg plan_first_reg;
+  reg plan_last_reg;
+  reg [CW_OFS_W-1:0] plan_ofs_reg;
+  reg [CW_LEN_W-1:0] plan_rem_reg;
+  reg [CW_LEN_W-1:0] plan_len_reg;
+  reg [CW_ADDR_W-1:0] plan_src_reg;
+  reg [CW_ADDR_W-1:0] plan_dst_reg;
+  reg [PKT_BEATS_W-1:0] plan_beats_reg;
+  reg plan_pad_reg;
+  reg [PAGE_CHUNK_W-1:0] plan_end_chunk_reg;
+  reg [CHUNK_BEAT_W-1:0] plan_end_beat_reg;
+
+  wire plan_take;
+  wire plan_nack;
+
+  // Derive per-get constants
+  localparam [CW_LEN_W-1:0] BEAT_ROUND = CW_STRB_W[CW_LEN_W-1:0] - 1'b1;
+  localparam [CW_LEN_W-1:0] CHUNK_ROUND = CW_CHUNK_BYTES[CW_LEN_W-1:0] - 1'b1;
+  wire [CW_LEN_W-1:0] src_beat_ofs = {
+    {(CW_LEN_W - BEAT_BYTES_W) {1'b0}}, get_src_reg[BEAT_BYTES_W-1:0]
+  };
+  wire [CW_LEN_W-1:0] src_chunk_ofs = {
+    {(CW_LEN_W - CHUNK_BYTES_W) {1'b0}}, get_src_reg[CHUNK_BYTES_W-1:0]
+  };
+  wire [ROOM_W-1:0] dst_chunk_ofs = {1'b0, get_dst_reg[CHUNK_BYTES_W-1:0]};
+  wire [ROOM_W-1:0] first_room = CW_CHUNK_BYTES[ROOM_W-1:0] - dst_chunk_ofs;
+
+  // Size and address the next packet
+  wire [CW_LEN_W-1:0] first_room_wide = {{(CW_LEN_W - ROOM_W) {1'b0}}, get_room_reg};
+  wire [CW_LEN_W-1:0] room = plan_first_reg ? first_room_wide : CW_CHUNK_BYTES[CW_LEN_W-1:0];
+  wire size_last = (plan_rem_reg <= room);
+  wire [CW_PAGE_W-1:0] size_src_low = get_src_reg[CW_PAGE_W-1:0] + plan_ofs_reg;
+  wire [CW_ADDR_W-1:0] size_dst = get_dst_reg + {{(CW_ADDR_W - CW_OFS_W) {1'b0}}, plan_ofs_reg};
+
+  // Find the last source beat and the payload beats
+  wire [CHUNK_BYTES_W:0] shape_dst_ofs = {
+    {(CHUNK_BYTES_W - BEAT_BYTES_W + 1) {1'b0}}, plan_dst_reg[BEAT_BYTES_W-1:0]
+  };
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the beat and chunk bits of these sums are kept.
+  wire [CW_LEN_W-1:0] src_span = src_beat_ofs + get_len_reg + BEAT_ROUND;
+  wire [CW_LEN_W-1:0] slot_span = src_chunk_ofs + get_len_reg + CHUNK_ROUND;
+  wire [CW_PAGE_W-1:0] shape_src_end =
+      plan_src_reg[CW_PAGE_W-1:0] + plan_len_reg[CW_PAGE_W-1:0] - 1'b1;
+  wire [CHUNK_BYTES_W:0] shape_dst_end = shape_dst_ofs + plan_len_reg[CHUNK_BYTES_W:0] - 1'b1;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [CHUNK_BEAT_W-1:0] shape_beats_less = shape_dst_end[CHUNK_BYTES_W-1:BEAT_BYTES_W];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      plan_state_reg <= PLAN_IDLE;
+      plan_valid_reg <= 1'b0;
+      plan_first_reg <= 1'b0;
+      plan_last_reg  <= 1'b0;
+    end else begin
+      case (plan_state_reg)
+        PLAN_IDLE: begin
+          if (desc_valid) begin
+            plan_state_reg <= PLAN_LOAD;
+          end
+        end
+        PLAN_LOAD: begin
+          plan_first_reg <= 1'b1;
+          plan_state_reg <= PLAN_SIZE;
+        end
+        PLAN_SIZE: begin
+          plan_last_reg  <= size_last;
+          plan_state_reg <= PLAN_SHAPE;
+        end
+        PLAN_SHAPE: begin
+          plan_valid_reg <= 1'b1;
+          plan_state_reg <= PLAN_WAIT;
+        end
+        default: begin
+          if (plan_take) begin
+            plan_valid_reg <= 1'b0;
+            plan_first_reg <= 1'b0;
+            plan_state_reg <= (plan_last_reg || plan_nack) ? PLAN_IDLE : PLAN_SIZE;
+          end
+        end
+      endcase
+    end
+  end
+
+  assign desc_pop = (plan_state_reg == PLAN_IDLE) && desc_valid;
+
+  // Load the get and its constants
+  always @(posedge clk) begin
+    if (desc_pop) begin
+      get_src_reg      <= desc_src;
+      get_dst_reg      <= desc_dst;
+      get_len_reg      <= desc_len;
+      get_tag_reg      <= desc_tag;
+      get_gen_reg      <= desc_gen;
+      get_cmd_reg      <= desc_cmd;
+      get_ntf_en_reg   <= desc_ntf_en;
+      get_irq_reg      <= desc_irq;
+      get_inc_reg      <= desc_inc;
+      get_src_ctx_reg  <= desc_src_ctx;
+      get_dst_ctx_reg  <= desc_dst_ctx;
+      get_src_node_reg <= desc_src_node;
+    end
+  end
+
+  // The window starts one byte into the older beat, so a source that leads
+  // the destination by r bytes is rotated by r - 1, and equal alignment by 31.
+  always @(posedge clk) begin
+    if (plan_state_reg == PLAN_LOAD) begin
+      get_lead_reg      <= (get_src_reg[BEAT_BYTES_W-1:0] > get_dst_reg[BEAT_BYTES_W-1:0]);
+      get_rot_reg       <= get_src_reg[BEAT_BYTES_W-1:0] - get_dst_reg[BEAT_BYTES_W-1:0] - 1'b1;
+      get_src_beats_reg <= src_span[BEAT_BYTES_W+:SRC_BEATS_W];
+      get_slots_reg     <= slot_span[CHUNK_BYTES_W+:GET_SLOTS_W];
+      get_room_reg      <= first_room;
+    end
+  end
+
+  // Step through the packets of the get
+  always @(posedge clk) begin
+    case (plan_state_reg)
+      PLAN_LOAD: begin
+        plan_ofs_reg <= {CW_OFS_W{1'b0}};
+        plan_rem_reg <= get_len_reg;
+      end
+      PLAN_SIZE: begin
+        plan_len_reg <= size_last ? plan_rem_reg : room;
+        plan_src_reg <= {get_src_reg[CW_ADDR_W-1:CW_PAGE_W], size_src_low};
+        plan_dst_reg <= size_dst;
+      end
+      PLAN_SHAPE: begin
+        plan_end_chunk_reg <= shape_src_end[CW_PAGE_W-1:CHUNK_BYTES_W];
+        plan_end_beat_reg  <= shape_src_end[CHUNK_BYTES_W-1:BEAT_BYTES_W];
+        plan_beats_reg     <= {1'b0, shape_beats_less} + 1'b1;
+        plan_pad_reg       <= !shape_beats_less[0];
+      end
+      PLAN_WAIT: begin
+        if (plan_take) begin
+          plan_ofs_reg <= plan_ofs_reg + plan_len_reg[CW_OFS_W-1:0];
+          plan_rem_reg <= plan_rem_reg - plan_len_reg;
+        end
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // Builder registers
+  reg [2:0] build_state_reg;
+  reg [CW_LAND_SLOT_W-1:0] slot_reg;
+  reg [CHUNK_BEAT_W-1:0] beat_reg;
+  reg [SRC_BEATS_W-1:0] src_left_reg;
+  reg [PAGE_CHUNK_W-1:0] chunk_reg;
+  reg [GET_SLOTS_W-1:0] slots_left_reg;
+  reg [BEAT_BYTES_W-1:0] rot_reg;
+  reg [PKT_BEATS_W-1:0] dst_left_reg;
+  reg pad_reg;
+  reg second_reg;
+
+  reg [2:0] build_state_next;
+  reg [CW_LAND_SLOT_W-1:0] slot_next;
+  reg [CHUNK_BEAT_W-1:0] beat_next;
+  reg [SRC_BEATS_W-1:0] src_left_next;
+  reg [PAGE_CHUNK_W-1:0] chunk_next;
+  reg [GET_SLOTS_W-1:0] slots_left_next;
+  reg [BEAT_BYTES_W-1:0] rot_next;
+  reg [PKT_BEATS_W-1:0] dst_left_next;
+  reg pad_next;
+  reg second_next;
+
+  reg take;
+  reg nack;
+  reg read;
+  reg free;
+  reg op_valid;
+  reg op_header;
+  reg op_second;
+  reg op_blank;
+  reg op_tail;
+
+  wire flit_credit;
+
+  // Cursor as it stands, or as the first packet of a new get sets it
+  wire loading = (build_state_reg == BUILD_IDLE) && plan_first_reg;
+  wire [SRC_BEATS_W-1:0] start_src_left = loading ? get_src_beats_reg : src_left_reg;
+  wire [PAGE_CHUNK_W-1:0] first_chunk = get_src_reg[CW_PAGE_W-1:CHUNK_BYTES_W];
+  wire [CHUNK_BEAT_W-1:0] first_beat = get_src_reg[CHUNK_BYTES_W-1:BEAT_BYTES_W];
+  wire [PAGE_CHUNK_W-1:0] start_chunk = loading ? first_chunk : chunk_reg;
+  wire [CHUNK_BEAT_W-1:0] start_beat = loading ? first_beat : beat_reg;
+  wire [GET_SLOTS_W-1:0] start_slots_left = loading ? get_slots_reg : slots_left_reg;
+
+  // A packet starts only once every source beat it reads has landed, so a
+  // read error never shows inside a packet. Its reads end in the current slot
+  // or in the one after it, and bursts land in beat order.
+  wire [PAGE_CHUNK_W-1:0] chunk_gap = plan_end_chunk_reg - start_chunk;
+  wire reads_left = (start_src_left != {SRC_BEATS_W{1'b0}});
+  wire need_after = reads_left && (chunk_gap == {{(PAGE_CHUNK_W - 1) {1'b0}}, 1'b1});
+  wire [CW_LAND_SLOT_W-1:0] slot_after = slot_reg + 1'b1;
+  wire [CW_LAND_SLOT_W-1:0] end_slot = need_after ? slot_after : slot_reg;
+  wire [CHUNK_BEAT_W-1:0] end_fill = fill[end_slot*CHUNK_BEAT_W+:CHUNK_BEAT_W];
+  wire end_landed = landed[end_slot] || (busy[end_slot] && (end_fill > plan_end_beat_reg));
+  wire data_landed = !reads_left || (end_landed && (!need_after || landed[slot_reg]));
+  wire data_failed = reads_left && (failed[slot_reg] || (need_after && failed[slot_after]));
+
+  always @(*) begin
+    build_state_next = build_state_reg;
+    slot_next        = slot_reg;
+    beat_next        = beat_reg;
+    src_left_next    = src_left_reg;
+    chunk_next       = chunk_reg;
+    slots_left_next  = slots_left_reg;
+    rot_next         = rot_reg;
+    dst_left_next    = dst_left_reg;
+    pad_next         = pad_reg;
+    second_next      = second_reg;
+    take             = 1'b0;
+    nack             = 1'b0;
+    read             = 1'b0;
+    free             = 1'b0;
+    op_valid         = 1'b0;
+    op_header        = 1'b0;
+    op_second        = 1'b0;
+    op_blank         = 1'b0;
+    op_tail          = 1'b0;
+
+    case (build_state_reg)
+      BUILD_IDLE: begin
+        if (plan_valid_reg && data_landed && flit_credit) begin
+          take      = 1'b1;
+          op_valid  = 1'b1;
+          op_header = 1'b1;
+          if (plan_first_reg) begin
+            src_left_next   = get_src_beats_reg;
+            chunk_next      = start_chunk;
+            beat_next       = start_beat;
+            slots_left_next = get_slots_reg;
+            rot_next        = get_rot_reg;
+          end
+          if (data_failed) begin
+            nack             = 1'b1;
+            src_left_next    = {SRC_BEATS_W{1'b0}};
+            build_state_next = BUILD_NACK;
+          end else begin
+            // Read the first source beat with the header when it leads
+            read             = plan_first_reg && get_lead_reg;
+            dst_left_next    = plan_beats_reg;
+            pad_next         = plan_pad_reg;
+            build_state_next = BUILD_HEAD;
+          end
+        end
+      end
+
+      BUILD_HEAD: begin
+        op_valid         = 1'b1;
+        op_second        = 1'b1;
+        op_blank         = 1'b1;
+        second_next      = 1'b0;
+        build_state_next = BUILD_PAYLOAD;
+      end
+
+      BUILD_PAYLOAD: begin
+        if (second_reg || flit_credit) begin
+          op_valid      = 1'b1;
+          op_second     = second_reg;
+          op_tail       = (dst_left_reg == {{(PKT_BEATS_W - 1) {1'b0}}, 1'b1}) && !pad_reg;
+          read          = reads_left;
+          second_next   = !second_reg;
+          dst_left_next = dst_left_reg - 1'b1;
+          if (dst_left_reg == {{(PKT_BEATS_W - 1) {1'b0}}, 1'b1}) begin
+            build_state_next = pad_reg ? BUILD_PAD : BUILD_IDLE;
+          end
+        end
+      end
+
+      BUILD_PAD, BUILD_NACK: begin
+        op_valid         = 1'b1;
+        op_second        = 1'b1;
+        op_blank         = 1'b1;
+        op_tail          = 1'b1;
+        build_state_next = (build_state_reg == BUILD_PAD) ? BUILD_IDLE : BUILD_DRAIN;
+      end
+
+      default: begin
+        // Free the rest of a failed get as its bursts land
+        if (slots_left_reg == {GET_SLOTS_W{1'b0}}) begin
+          build_state_next = BUILD_IDLE;
+        end else if (landed[slot_reg]) begin
+          free = 1'b1;
+        end
+      end
+    endcase
+
+    // Advance the read cursor, freeing a slot after its last beat
+    if (read) begin
+      beat_next     = start_beat + 1'b1;
+      src_left_next = start_src_left - 1'b1;
+      if ((start_beat == {CHUNK_BEAT_W{1'b1}}) ||
+          (start_src_left == {{(SRC_BEATS_W - 1) {1'b0}}, 1'b1})) begin
+        free = 1'b1;
+      end
+    end
+    if (free) begin
+      slot_next       = slot_after;
+      chunk_next      = start_chunk + 1'b1;
+      slots_left_next = start_slots_left - 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      build_state_reg <= BUILD_IDLE;
+      slot_reg        <= {CW_LAND_SLOT_W{1'b0}};
+      beat_reg        <= {CHUNK_BEAT_W{1'b0}};
+      src_left_reg    <= {SRC_BEATS_W{1'b0}};
+      chunk_reg       <= {PAGE_CHUNK_W{1'b0}};
+      slots_left_reg  <= {GET_SLOTS_W{1'b0}};
+      rot_reg         <= {BEAT_BYTES_W{1'b0}};
+      dst_left_reg    <= {PKT_BEATS_W{1'b0}};
+      pad_reg         <= 1'b0;
+      second_reg      <= 1'b0;
+    end else begin
+      build_state_reg <= build_state_next;
+      slot_reg        <= slot_next;
+      beat_reg        <= beat_next;
+      src_left_reg    <= src_left_next;
+      chunk_reg       <= chunk_next;
+      slots_left_reg  <= slots_left_next;
+      rot_reg         <= rot_next;
+      dst_left_reg    <= dst_left_next;
+      pad_reg         <= pad_next;
+      second_reg      <= second_next;
+    end
+  end
+
+  assign plan_take    = take;
+  assign plan_nack    = nack;
+  assign slot_free    = free;
+  assign slot_free_id = slot_reg;
+  assign land_rd_en   = read;
+  assign land_rd_addr = {slot_reg, start_beat};
+
+  // Build the header of a response, or of the NACK that ends a failed get
+  reg [CW_BEAT_W-1:0] header;
+
+  always @(*) begin
+    header = {CW_BEAT_W{1'b0}};
+    header[CW_HDR_TYPE_LSB+:CW_PKT_TYPE_W] = nack ? CW_PKT_NACK : CW_PKT_GET_RSP;
+    header[CW_HDR_DST_NODE_LSB+:CW_NODE_W] = get_src_node_reg;
+    header[CW_HDR_SRC_NODE_LSB+:CW_NODE_W] = node_id;
+    header[CW_HDR_DST_CTX_LSB+:CW_CTX_W] = get_src_ctx_reg;
+    header[CW_HDR_SRC_CTX_LSB+:CW_CTX_W] = get_dst_ctx_reg;
+    header[CW_HDR_INC_LSB+:CW_INC_W] = get_inc_reg;
+    header[CW_HDR_IRQ_BIT] = get_irq_reg;
+    header[CW_HDR_NTF_EN_LSB+:CW_NTF_EN_W] = get_ntf_en_reg;
+    header[CW_HDR_CMD_LSB+:CW_CMD_W] = get_cmd_reg;
+    header[CW_HDR_LEN_LSB+:CW_LEN_W] = nack ? get_len_reg : plan_len_reg;
+    header[CW_HDR_DST_ADDR_LSB+:CW_ADDR_W] = nack ? get_dst_reg : plan_dst_reg;
+    header[CW_HDR_SRC_ADDR_LSB+:CW_ADDR_W] = nack ? get_src_reg : plan_src_reg;
+    header[CW_HDR_TAG_LSB+:CW_TAG_W] = get_tag_reg;
+    header[CW_HDR_GEN_LSB+:CW_GEN_W] = get_gen_reg;
+    header[CW_HDR_OFS_LSB+:CW_OFS_W] = nack ? {CW_OFS_W{1'b0}} : plan_ofs_reg;
+    header[CW_HDR_ERR_LSB+:CW_ERR_W] = nack ? CW_ERR_READ : CW_ERR_NONE;
+  end
+
+  // Stage one, landing read and coarse rotation by words
+  reg                          s1_valid_reg;
+  reg                          s1_read_reg;
+  reg                          s1_header_reg;
+  reg                          s1_blank_reg;
+  reg                          s1_second_reg;
+  reg                          s1_head_reg;
+  reg                          s1_tail_reg;
+  reg [      BEAT_BYTES_W-1:0] s1_rot_reg;
+  reg [         CW_BEAT_W-1:0] s1_header_data_reg;
+  reg [WINDOW_W-CW_BEAT_W-1:0] prev_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid_reg <= 1'b0;
+      s1_read_reg  <= 1'b0;
+    end else begin
+      s1_valid_reg <= op_valid;
+      s1_read_reg  <= read;
+    end
+  end
+
+  always @(posedge clk) begin
+    s1_header_reg <= op_header;
+    s1_blank_reg  <= op_blank;
+    s1_second_reg <= op_second;
+    s1_head_reg   <= op_header;
+    s1_tail_reg   <= op_tail;
+    s1_rot_reg    <= rot_next;
+    if (op_header) begin
+      s1_header_data_reg <= header;
+    end
+  end
+
+  // Keep the older source beat, less its low byte, for the window
+  always @(posedge clk) begin
+    if (s1_read_reg) begin
+      prev_reg <= land_rd_data[CW_BEAT_W-1:8];
+    end
+  end
+
+  wire [WINDOW_W-1:0] window = {land_rd_data, prev_reg};
+  reg  [COARSE_W-1:0] coarse;
+
+  always @(*) begin
+    case (s1_rot_reg[BEAT_BYTES_W-1:2])
+      3'd0: coarse = window[0+:COARSE_W];
+      3'd1: coarse = window[32+:COARSE_W];
+      3'd2: coarse = window[64+:COARSE_W];
+      3'd3: coarse = window[96+:COARSE_W];
+      3'd4: coarse = window[128+:COARSE_W];
+      3'd5: coarse = window[160+:COARSE_W];
+      3'd6: coarse = window[192+:COARSE_W];
+      default: coarse = window[224+:COARSE_W];
+    endcase
+  end
+
+  // Header beats skip the rotation, and the second header beat and the pad are zero
+  wire [COARSE_W-1:0] s1_header_wide = {{(COARSE_W - CW_BEAT_W) {1'b0}}, s1_header_data_reg};
+  wire [COARSE_W-1:0] s1_data =
+      s1_header_reg ? s1_header_wide : s1_blank_reg ? {COARSE_W{1'b0}} : coarse;
+
+  // Stage two, fine rotation by bytes
+  reg s2_valid_reg;
+  reg s2_second_reg;
+  reg s2_head_reg;
+  reg s2_tail_reg;
+  reg [1:0] s2_fine_reg;
+  reg [COARSE_W-1:0] s2_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid_reg <= 1'b0;
+    end else begin
+      s2_valid_reg <= s1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    s2_second_reg <= s1_second_reg;
+    s2_head_reg   <= s1_head_reg;
+    s2_tail_reg   <= s1_tail_reg;
+    s2_fine_reg   <= (s1_header_reg || s1_blank_reg) ? 2'd0 : s1_rot_reg[1:0];
+    s2_data_reg   <= s1_data;
+  end
+
+  reg [CW_BEAT_W-1:0] beat;
+
+  always @(*) begin
+    case (s2_fine_reg)
+      2'd0: beat = s2_data_reg[0+:CW_BEAT_W];
+      2'd1: beat = s2_data_reg[8+:CW_BEAT_W];
+      2'd2: beat = s2_data_reg[16+:CW_BEAT_W];
+      default: beat = s2_data_reg[24+:CW_BEAT_W];
+    endcase
+  end
+
+  // Pair beats into flits
+  reg [CW_BEAT_W-1:0] first_reg;
+  reg                 first_head_reg;
+
+  always @(posedge clk) begin
+    if (s2_valid_reg && !s2_second_reg) begin
+      first_reg      <= beat;
+      first_head_reg <= s2_head_reg;
+    end
+  end
+
+  wire                flit_push = s2_valid_reg && s2_second_reg;
+
+  // Flit queue in front of the port
+  wire                flit_valid;
+  wire [  FLIT_W-1:0] flit_out;
+  reg                 half_reg;
+  wire                flit_ready_unused;
+  wire [CREDIT_W-1:0] flit_count_unused;
+  wire                flit_pop = flit_valid && m_pkt_ready && half_reg;
+
+  cw_fifo #(
+      .WIDTH(FLIT_W),
+      .DEPTH(FLIT_DEPTH)
+  ) u_flit_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(flit_push),
+      .s_ready(flit_ready_unused),
+      .s_data ({first_head_reg, s2_tail_reg, beat, first_reg}),
+      .m_valid(flit_valid),
+      .m_ready(flit_pop),
+      .m_data (flit_out),
+      .count  (flit_count_unused)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      half_reg <= 1'b0;
+    end else if (flit_valid && m_pkt_ready) begin
+      half_reg <= !half_reg;
+    end
+  end
+
+  // Reserve flit space at issue so the pipeline never stalls
+  reg  [CREDIT_W-1:0] credit_reg;
+  wire                credit_take = op_valid && !op_second;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      credit_reg <= FLIT_DEPTH[CREDIT_W-1:0];
+    end else if (credit_take && !flit_pop) begin
+      credit_reg <= credit_reg - 1'b1;
+    end else if (flit_pop && !credit_take) begin
+      credit_reg <= credit_reg + 1'b1;
+    end
+  end
+
+  assign flit_credit = (credit_reg != {CREDIT_W{1'b0}});
+
+  assign m_pkt_valid = flit_valid;
+  assign m_pkt_data  = half_reg ? flit_out[CW_BEAT_W+:CW_BEAT_W] : flit_out[0+:CW_BEAT_W];
+  assign m_pkt_head  = !half_reg && flit_out[FLIT_HEAD_BIT];
+  assign m_pkt_tail  = half_reg && flit_out[FLIT_TAIL_BIT];
+
+endmodule
