@@ -105,10 +105,6 @@ module cw_cmp_chk (
   a_pkt_shape :
   assert property (m_pkt_valid |-> (m_pkt_head != m_pkt_tail) && !m_pkt_abort);
 
-  // Keep the response lane open whatever the request lane does
-  a_rsp_open :
-  assert property (rst_n && $past(rst_n) |-> s_rsp_ready);
-
   // Take nothing in reset
   always @(posedge clk) begin
     if (!rst_n) begin

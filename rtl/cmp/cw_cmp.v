@@ -1,75 +1,202 @@
 // Completer
 
 module cw_cmp (
-    input wire clk,
-    input wire rst_n,
-
-    // Configuration and context state
-    input wire [  11:0] node_id,
-    input wire          global_enable,
-    input wire [ 255:0] ctx_enable,
-    input wire [ 255:0] ctx_priv,
-    input wire [2047:0] ctx_incarnation,
-
-    // Request VC beats as they are written into the ingress buffer
-    input wire         mon_req_valid,
-    input wire [255:0] mon_req_data,
-    input wire         mon_req_head,
-    input wire         mon_req_tail,
-    input wire         mon_req_abort,
-
-    // Request lane input from the ingress buffer
-    input  wire         s_req_valid,
-    output wire         s_req_ready,
-    input  wire [255:0] s_req_data,
-    input  wire         s_req_head,
-    input  wire         s_req_tail,
-    input  wire         s_req_abort,
-
-    // Response lane input from the ingress buffer
-    input  wire         s_rsp_valid,
-    output wire         s_rsp_ready,
-    input  wire [255:0] s_rsp_data,
-    input  wire         s_rsp_head,
-    input  wire         s_rsp_tail,
-    input  wire         s_rsp_abort,
-
-    // Request lane memory writes
-    output wire         m_wr_awvalid,
-    input  wire         m_wr_awready,
-    output wire [ 47:0] m_wr_awaddr,
-    output wire [  7:0] m_wr_awlen,
-    output wire [  3:0] m_wr_awid,
-    output wire         m_wr_wvalid,
-    input  wire         m_wr_wready,
-    output wire [255:0] m_wr_wdata,
-    output wire [ 31:0] m_wr_wstrb,
-    output wire         m_wr_wlast,
-    input  wire         s_wr_bvalid,
-    input  wire [  3:0] s_wr_bid,
-    input  wire [  1:0] s_wr_bresp,
-
-    // Response VC packets (ACK and NACK)
-    output wire         m_pkt_valid,
-    input  wire         m_pkt_ready,
-    output wire [255:0] m_pkt_data,
-    output wire         m_pkt_head,
-    output wire         m_pkt_tail,
-    output wire         m_pkt_abort,
-
-    // Events
-    output wire        nack_tx,
-    output wire        ack_rx,
-    output wire        stale_drop,
-    output wire        nack_rx_valid,
-    output wire [ 3:0] nack_rx_code,
-    output wire [ 7:0] nack_rx_ctx,
-    output wire [11:0] nack_rx_node,
-    output wire [ 2:0] nack_rx_cmd,
-    output wire [47:0] nack_rx_addr
+    clk,
+    rst_n,
+    node_id,
+    global_enable,
+    ctx_enable,
+    ctx_priv,
+    ctx_incarnation,
+    mon_req_valid,
+    mon_req_data,
+    mon_req_head,
+    mon_req_tail,
+    mon_req_abort,
+    mon_rsp_valid,
+    mon_rsp_head,
+    mon_rsp_tail,
+    mon_rsp_abort,
+    s_req_valid,
+    s_req_ready,
+    s_req_data,
+    s_req_head,
+    s_req_tail,
+    s_req_abort,
+    s_rsp_valid,
+    s_rsp_ready,
+    s_rsp_data,
+    s_rsp_head,
+    s_rsp_tail,
+    s_rsp_abort,
+    m_wr_awvalid,
+    m_wr_awready,
+    m_wr_awaddr,
+    m_wr_awlen,
+    m_wr_awid,
+    m_wr_wvalid,
+    m_wr_wready,
+    m_wr_wdata,
+    m_wr_wstrb,
+    m_wr_wlast,
+    s_wr_bvalid,
+    s_wr_bid,
+    s_wr_bresp,
+    m_rw_awvalid,
+    m_rw_awready,
+    m_rw_awaddr,
+    m_rw_awlen,
+    m_rw_awid,
+    m_rw_wvalid,
+    m_rw_wready,
+    m_rw_wdata,
+    m_rw_wstrb,
+    m_rw_wlast,
+    s_rw_bvalid,
+    s_rw_bid,
+    s_rw_bresp,
+    m_clm_valid,
+    m_clm_kind,
+    m_clm_tag,
+    m_clm_gen,
+    m_clm_err,
+    m_clm_value,
+    m_clm_ofs,
+    s_clm_res_valid,
+    s_clm_res_ok,
+    s_clm_res_addr,
+    s_clm_res_ctx,
+    m_wdone_valid,
+    m_wdone_tag,
+    m_wdone_gen,
+    m_wdone_bytes,
+    m_wdone_err,
+    m_pkt_valid,
+    m_pkt_ready,
+    m_pkt_data,
+    m_pkt_head,
+    m_pkt_tail,
+    m_pkt_abort,
+    nack_tx,
+    ack_rx,
+    stale_drop,
+    late_drop,
+    nack_rx_valid,
+    nack_rx_code,
+    nack_rx_ctx,
+    nack_rx_node,
+    nack_rx_cmd,
+    nack_rx_addr
 );
 
   `include "cw_rma_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // Configuration and context state
+  input wire [CW_NODE_W-1:0] node_id;
+  input wire global_enable;
+  input wire [CW_NUM_CTX-1:0] ctx_enable;
+  input wire [CW_NUM_CTX-1:0] ctx_priv;
+  input wire [CW_NUM_CTX*CW_INC_W-1:0] ctx_incarnation;
+
+  // Request VC beats as they are written into the ingress buffer
+  input wire mon_req_valid;
+  input wire [CW_BEAT_W-1:0] mon_req_data;
+  input wire mon_req_head;
+  input wire mon_req_tail;
+  input wire mon_req_abort;
+
+  // Response VC beats as they are written into the ingress buffer
+  input wire mon_rsp_valid;
+  input wire mon_rsp_head;
+  input wire mon_rsp_tail;
+  input wire mon_rsp_abort;
+
+  // Request lane input from the ingress buffer
+  input wire s_req_valid;
+  output wire s_req_ready;
+  input wire [CW_BEAT_W-1:0] s_req_data;
+  input wire s_req_head;
+  input wire s_req_tail;
+  input wire s_req_abort;
+
+  // Response lane input from the ingress buffer
+  input wire s_rsp_valid;
+  output wire s_rsp_ready;
+  input wire [CW_BEAT_W-1:0] s_rsp_data;
+  input wire s_rsp_head;
+  input wire s_rsp_tail;
+  input wire s_rsp_abort;
+
+  // Request lane memory writes
+  output wire m_wr_awvalid;
+  input wire m_wr_awready;
+  output wire [CW_ADDR_W-1:0] m_wr_awaddr;
+  output wire [CW_AXI_LEN_W-1:0] m_wr_awlen;
+  output wire [CW_WR_SUB_ID_W-1:0] m_wr_awid;
+  output wire m_wr_wvalid;
+  input wire m_wr_wready;
+  output wire [CW_BEAT_W-1:0] m_wr_wdata;
+  output wire [CW_STRB_W-1:0] m_wr_wstrb;
+  output wire m_wr_wlast;
+  input wire s_wr_bvalid;
+  input wire [CW_WR_SUB_ID_W-1:0] s_wr_bid;
+  input wire [1:0] s_wr_bresp;
+
+  // Response lane memory writes, sub-ID is the write slot
+  output wire m_rw_awvalid;
+  input wire m_rw_awready;
+  output wire [CW_ADDR_W-1:0] m_rw_awaddr;
+  output wire [CW_AXI_LEN_W-1:0] m_rw_awlen;
+  output wire [CW_WR_SUB_ID_W-1:0] m_rw_awid;
+  output wire m_rw_wvalid;
+  input wire m_rw_wready;
+  output wire [CW_BEAT_W-1:0] m_rw_wdata;
+  output wire [CW_STRB_W-1:0] m_rw_wstrb;
+  output wire m_rw_wlast;
+  input wire s_rw_bvalid;
+  input wire [CW_WR_SUB_ID_W-1:0] s_rw_bid;
+  input wire [1:0] s_rw_bresp;
+
+  // Tag claims and write completions at the get tracker
+  output wire m_clm_valid;
+  output wire [CW_CLM_KIND_W-1:0] m_clm_kind;
+  output wire [CW_TAG_W-1:0] m_clm_tag;
+  output wire [CW_GEN_W-1:0] m_clm_gen;
+  output wire [CW_ERR_W-1:0] m_clm_err;
+  output wire [CW_WORD_W-1:0] m_clm_value;
+  output wire [CW_OFS_W-1:0] m_clm_ofs;
+  input wire s_clm_res_valid;
+  input wire s_clm_res_ok;
+  input wire [CW_ADDR_W-1:0] s_clm_res_addr;
+  input wire [CW_CTX_W-1:0] s_clm_res_ctx;
+  output wire m_wdone_valid;
+  output wire [CW_TAG_W-1:0] m_wdone_tag;
+  output wire [CW_GEN_W-1:0] m_wdone_gen;
+  output wire [CW_LEN_W-1:0] m_wdone_bytes;
+  output wire [CW_ERR_W-1:0] m_wdone_err;
+
+  // Response VC packets (ACK and NACK)
+  output wire m_pkt_valid;
+  input wire m_pkt_ready;
+  output wire [CW_BEAT_W-1:0] m_pkt_data;
+  output wire m_pkt_head;
+  output wire m_pkt_tail;
+  output wire m_pkt_abort;
+
+  // Events
+  output wire nack_tx;
+  output wire ack_rx;
+  output wire stale_drop;
+  output wire late_drop;
+  output wire nack_rx_valid;
+  output wire [CW_ERR_W-1:0] nack_rx_code;
+  output wire [CW_CTX_W-1:0] nack_rx_ctx;
+  output wire [CW_NODE_W-1:0] nack_rx_node;
+  output wire [CW_CMD_W-1:0] nack_rx_cmd;
+  output wire [CW_ADDR_W-1:0] nack_rx_addr;
 
   // Privileges matter only for management packets, which this release refuses.
   // Write IDs carry one sub-ID, so the B ID needs no check.
@@ -283,20 +410,54 @@ module cw_cmp (
       .nack_tx     (nack_tx)
   );
 
-  // Take responses
+  // Take replies and write get data
   cw_cmp_resp u_resp (
       .clk            (clk),
       .rst_n          (rst_n),
       .ctx_enable     (ctx_enable),
       .ctx_incarnation(ctx_incarnation),
+      .mon_rsp_valid  (mon_rsp_valid),
+      .mon_rsp_head   (mon_rsp_head),
+      .mon_rsp_tail   (mon_rsp_tail),
+      .mon_rsp_abort  (mon_rsp_abort),
       .s_rsp_valid    (s_rsp_valid),
       .s_rsp_ready    (s_rsp_ready),
       .s_rsp_data     (s_rsp_data),
       .s_rsp_head     (s_rsp_head),
       .s_rsp_tail     (s_rsp_tail),
       .s_rsp_abort    (s_rsp_abort),
+      .m_clm_valid    (m_clm_valid),
+      .m_clm_kind     (m_clm_kind),
+      .m_clm_tag      (m_clm_tag),
+      .m_clm_gen      (m_clm_gen),
+      .m_clm_err      (m_clm_err),
+      .m_clm_value    (m_clm_value),
+      .m_clm_ofs      (m_clm_ofs),
+      .s_clm_res_valid(s_clm_res_valid),
+      .s_clm_res_ok   (s_clm_res_ok),
+      .s_clm_res_addr (s_clm_res_addr),
+      .s_clm_res_ctx  (s_clm_res_ctx),
+      .m_wdone_valid  (m_wdone_valid),
+      .m_wdone_tag    (m_wdone_tag),
+      .m_wdone_gen    (m_wdone_gen),
+      .m_wdone_bytes  (m_wdone_bytes),
+      .m_wdone_err    (m_wdone_err),
+      .m_rw_awvalid   (m_rw_awvalid),
+      .m_rw_awready   (m_rw_awready),
+      .m_rw_awaddr    (m_rw_awaddr),
+      .m_rw_awlen     (m_rw_awlen),
+      .m_rw_awid      (m_rw_awid),
+      .m_rw_wvalid    (m_rw_wvalid),
+      .m_rw_wready    (m_rw_wready),
+      .m_rw_wdata     (m_rw_wdata),
+      .m_rw_wstrb     (m_rw_wstrb),
+      .m_rw_wlast     (m_rw_wlast),
+      .s_rw_bvalid    (s_rw_bvalid),
+      .s_rw_bid       (s_rw_bid),
+      .s_rw_bresp     (s_rw_bresp),
       .ack_rx         (ack_rx),
       .stale_drop     (stale_drop),
+      .late_drop      (late_drop),
       .nack_rx_valid  (nack_rx_valid),
       .nack_rx_code   (nack_rx_code),
       .nack_rx_ctx    (nack_rx_ctx),

@@ -1,0 +1,287 @@
+// Completer response lane checker
+
+module cw_cmp_resp_chk (
+    input logic clk,
+    input logic rst_n,
+
+    input logic mon_rsp_valid,
+    input logic mon_rsp_head,
+    input logic mon_rsp_tail,
+    input logic mon_rsp_abort,
+
+    input logic s_rsp_valid,
+    input logic s_rsp_ready,
+    input logic s_rsp_head,
+
+    input logic       m_clm_valid,
+    input logic [1:0] m_clm_kind,
+    input logic [3:0] m_clm_err,
+    input logic       s_clm_res_valid,
+
+    input logic         m_rw_awvalid,
+    input logic         m_rw_awready,
+    input logic [ 47:0] m_rw_awaddr,
+    input logic [  7:0] m_rw_awlen,
+    input logic [  3:0] m_rw_awid,
+    input logic         m_rw_wvalid,
+    input logic         m_rw_wready,
+    input logic [255:0] m_rw_wdata,
+    input logic [ 31:0] m_rw_wstrb,
+    input logic         m_rw_wlast,
+    input logic         s_rw_bvalid,
+    input logic [  3:0] s_rw_bid,
+
+    input logic        m_wdone_valid,
+    input logic [ 7:0] m_wdone_tag,
+    input logic [12:0] m_wdone_bytes,
+    input logic [ 3:0] m_wdone_err,
+
+    input logic       chunk_claim,
+    input logic       beat_valid,
+    input logic       beat_room,
+    input logic       job_valid,
+    input logic       job_ok,
+    input logic       job_push_ready,
+    input logic [7:0] job_tag,
+    input logic       write_go,
+    input logic       cut_go,
+    input logic       refused_go,
+    input logic       head_ok,
+    input logic [7:0] head_tag,
+    input logic       stream,
+    input logic       stream_last,
+    input logic       bf_end,
+    input logic       bf_phantom
+);
+
+  localparam logic [1:0] CLM_NACK = 2'd3;
+  localparam logic [3:0] ERR_NONE = 4'h0;
+  localparam logic [3:0] ERR_READ = 4'h5;
+  localparam logic [3:0] ERR_WRITE = 4'h6;
+  localparam int RECORDS = 32;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Hold write requests until accepted
+  a_aw_hold :
+  assert property (m_rw_awvalid && !m_rw_awready |=> m_rw_awvalid && $stable(
+      m_rw_awaddr
+  ) && $stable(
+      m_rw_awlen
+  ) && $stable(
+      m_rw_awid
+  ));
+  a_w_hold :
+  assert property (m_rw_wvalid && !m_rw_wready |=> m_rw_wvalid && $stable(
+      m_rw_wdata
+  ) && $stable(
+      m_rw_wstrb
+  ) && $stable(
+      m_rw_wlast
+  ));
+  a_aw_aligned :
+  assert property (m_rw_awvalid |-> m_rw_awaddr[4:0] == 5'd0);
+  a_aw_in_block :
+  assert property (m_rw_awvalid |-> {1'b0, m_rw_awaddr[7:5]} + {1'b0, m_rw_awlen[2:0]} <= 4'd7 &&
+                   m_rw_awlen[7:3] == 5'd0);
+  a_w_strobe :
+  assert property (m_rw_wvalid |-> m_rw_wstrb != 32'd0);
+
+  // Space claims and expect each result two cycles later
+  a_claim_spacing :
+  assert property (m_clm_valid |=> !m_clm_valid);
+  a_claim_result :
+  assert property (m_clm_valid |-> ##2 s_clm_res_valid);
+  a_result_claimed :
+  assert property (s_clm_res_valid |-> $past(m_clm_valid, 2));
+  a_claim_err :
+  assert property (m_clm_valid && m_clm_kind != CLM_NACK |-> m_clm_err == ERR_NONE);
+
+  // Keep the lane's buffers within bounds
+  a_beat_room :
+  assert property (beat_valid |-> beat_room);
+  a_job_room :
+  assert property (job_valid |-> job_push_ready);
+  a_stream_clean :
+  assert property (stream |-> !bf_phantom && (!bf_end || stream_last));
+
+  // Write only accepted chunks, and report each once
+  a_write_claimed :
+  assert property (write_go |-> head_ok);
+  a_one_decision :
+  assert property ($onehot0({write_go, cut_go, refused_go}));
+  a_wdone_shape :
+  assert property (m_wdone_valid |-> (m_wdone_err == ERR_NONE || m_wdone_err == ERR_WRITE ||
+                                      (m_wdone_err == ERR_READ && m_wdone_bytes == 13'd0)));
+
+  // Take nothing in reset
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      a_reset_quiet : assert (!s_rsp_ready && !m_clm_valid && !m_rw_awvalid && !m_wdone_valid);
+    end
+  end
+
+  // Track slots, reservations and packet order
+  logic [15:0] slot_busy;
+  int reserved[256];
+  int resolved[256];
+  int mon_heads;
+  int mon_ends;
+  logic mon_open;
+  int lane_heads;
+  int claim_index[$];
+  int job_index[$];
+  int burst_len[$];
+  int w_beat;
+  int aw_count;
+  int w_bursts;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_busy <= 16'd0;
+      for (int i = 0; i < 256; i++) begin
+        reserved[i] <= 0;
+        resolved[i] <= 0;
+      end
+      mon_heads  <= 0;
+      mon_ends   <= 0;
+      mon_open   <= 1'b0;
+      lane_heads <= 0;
+      claim_index.delete();
+      job_index.delete();
+      burst_len.delete();
+      w_beat   <= 0;
+      aw_count <= 0;
+      w_bursts <= 0;
+    end else begin
+      // One write per slot between AW and B
+      if (m_rw_awvalid && m_rw_awready) begin
+        a_slot_free : assert (!slot_busy[m_rw_awid]);
+      end
+      if (s_rw_bvalid) begin
+        a_b_busy : assert (slot_busy[s_rw_bid]);
+      end
+      for (int i = 0; i < 16; i++) begin
+        if (m_rw_awvalid && m_rw_awready && m_rw_awid == 4'(i)) slot_busy[i] <= 1'b1;
+        else if (s_rw_bvalid && s_rw_bid == 4'(i)) slot_busy[i] <= 1'b0;
+      end
+
+      // Follow packets on the monitor and at the lane
+      if (mon_rsp_valid && mon_rsp_head) begin
+        mon_heads <= mon_heads + 1;
+        mon_open  <= !(mon_rsp_tail || mon_rsp_abort);
+        mon_ends  <= mon_ends + (mon_open ? 1 : 0) + ((mon_rsp_tail || mon_rsp_abort) ? 1 : 0);
+      end else if (mon_rsp_valid && mon_open && (mon_rsp_tail || mon_rsp_abort)) begin
+        mon_open <= 1'b0;
+        mon_ends <= mon_ends + 1;
+      end
+      if (s_rsp_valid && s_rsp_ready && s_rsp_head) lane_heads <= lane_heads + 1;
+
+      // Keep the packet index of each chunk from claim to decision
+      if (chunk_claim) claim_index.push_back(lane_heads - 1);
+      if (job_valid) begin
+        a_job_claimed : assert (claim_index.size() != 0);
+        if (claim_index.size() != 0) begin
+          job_index.push_back(claim_index[0]);
+          void'(claim_index.pop_front());
+        end
+      end
+      if (write_go || cut_go || refused_go) begin
+        a_decision_job : assert (job_index.size() != 0);
+        if (job_index.size() != 0) begin
+          // Issue a write only once its packet has ended in the ingress buffer
+          if (write_go) begin
+            a_packet_whole : assert (mon_ends > job_index[0]);
+          end
+          void'(job_index.pop_front());
+        end
+      end
+      if (job_index.size() != 0) begin
+        a_record_window : assert (mon_heads - job_index[0] <= RECORDS);
+      end
+
+      // Count reservations per tag
+      if (write_go || cut_go) begin
+        a_go_reserved : assert (reserved[head_tag] > 0);
+      end
+      if (m_wdone_valid) begin
+        a_wdone_resolved : assert (resolved[m_wdone_tag] > 0);
+      end
+      for (int i = 0; i < 256; i++) begin
+        reserved[i] <= reserved[i] + ((job_valid && job_ok && job_tag == 8'(i)) ? 1 : 0) -
+            (((write_go || cut_go) && head_tag == 8'(i)) ? 1 : 0);
+        resolved[i] <= resolved[i] + (((write_go || cut_go) && head_tag == 8'(i)) ? 1 : 0) -
+            ((m_wdone_valid && m_wdone_tag == 8'(i)) ? 1 : 0);
+      end
+
+      // Match W bursts against AW
+      if (m_rw_awvalid && m_rw_awready) begin
+        aw_count <= aw_count + 1;
+        burst_len.push_back(int'(m_rw_awlen) + 1);
+      end
+      if (m_rw_wvalid && m_rw_wready) begin
+        if (burst_len.size() != 0) begin
+          a_wlast : assert (m_rw_wlast == (w_beat + 1 == burst_len[0]));
+        end
+        if (m_rw_wlast) begin
+          w_bursts <= w_bursts + 1;
+          w_beat   <= 0;
+          if (burst_len.size() != 0) void'(burst_len.pop_front());
+        end else begin
+          w_beat <= w_beat + 1;
+        end
+      end
+    end
+  end
+
+endmodule
+
+bind cw_cmp_resp cw_cmp_resp_chk u_cw_cmp_resp_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .mon_rsp_valid  (mon_rsp_valid),
+    .mon_rsp_head   (mon_rsp_head),
+    .mon_rsp_tail   (mon_rsp_tail),
+    .mon_rsp_abort  (mon_rsp_abort),
+    .s_rsp_valid    (s_rsp_valid),
+    .s_rsp_ready    (s_rsp_ready),
+    .s_rsp_head     (s_rsp_head),
+    .m_clm_valid    (m_clm_valid),
+    .m_clm_kind     (m_clm_kind),
+    .m_clm_err      (m_clm_err),
+    .s_clm_res_valid(s_clm_res_valid),
+    .m_rw_awvalid   (m_rw_awvalid),
+    .m_rw_awready   (m_rw_awready),
+    .m_rw_awaddr    (m_rw_awaddr),
+    .m_rw_awlen     (m_rw_awlen),
+    .m_rw_awid      (m_rw_awid),
+    .m_rw_wvalid    (m_rw_wvalid),
+    .m_rw_wready    (m_rw_wready),
+    .m_rw_wdata     (m_rw_wdata),
+    .m_rw_wstrb     (m_rw_wstrb),
+    .m_rw_wlast     (m_rw_wlast),
+    .s_rw_bvalid    (s_rw_bvalid),
+    .s_rw_bid       (s_rw_bid),
+    .m_wdone_valid  (m_wdone_valid),
+    .m_wdone_tag    (m_wdone_tag),
+    .m_wdone_bytes  (m_wdone_bytes),
+    .m_wdone_err    (m_wdone_err),
+    .chunk_claim    (chunk_claim),
+    .beat_valid     (beat_valid),
+    .beat_room      (beat_room),
+    .job_valid      (job_valid),
+    .job_ok         (accepted),
+    .job_push_ready (u_rwrite.job_push_ready),
+    .job_tag        (wait_tag_reg),
+    .write_go       (u_rwrite.write_go),
+    .cut_go         (u_rwrite.cut_go),
+    .refused_go     (u_rwrite.refused_go),
+    .head_ok        (u_rwrite.head_ok),
+    .head_tag       (u_rwrite.head_tag),
+    .stream         (u_rwrite.stream),
+    .stream_last    (u_rwrite.stream_last),
+    .bf_end         (u_rwrite.bf_end),
+    .bf_phantom     (u_rwrite.bf_phantom)
+);

@@ -1,0 +1,519 @@
+// Completer response lane write engine
+
+module cw_cmp_rwrite #(
+    parameter integer SEQ_W = 5
+) (
+    clk,
+    rst_n,
+    mon_rsp_valid,
+    mon_rsp_head,
+    mon_rsp_tail,
+    mon_rsp_abort,
+    beat_valid,
+    beat_room,
+    beat_data,
+    beat_end,
+    beat_phantom,
+    job_valid,
+    job_ok,
+    job_seq,
+    job_drain,
+    job_tag,
+    job_gen,
+    job_len,
+    job_dst_low,
+    job_addr,
+    job_done,
+    m_rw_awvalid,
+    m_rw_awready,
+    m_rw_awaddr,
+    m_rw_awlen,
+    m_rw_awid,
+    m_rw_wvalid,
+    m_rw_wready,
+    m_rw_wdata,
+    m_rw_wstrb,
+    m_rw_wlast,
+    s_rw_bvalid,
+    s_rw_bid,
+    s_rw_bresp,
+    m_wdone_valid,
+    m_wdone_tag,
+    m_wdone_gen,
+    m_wdone_bytes,
+    m_wdone_err
+);
+
+  `include "cw_rma_defs.vh"
+
+  localparam integer SEQ_N = 1 << SEQ_W;
+  localparam integer LANE_W = $clog2(CW_STRB_W);
+  localparam integer CHUNK_LSB = $clog2(CW_CHUNK_BYTES);
+  localparam integer BEAT_ADDR_W = CW_ADDR_W - LANE_W;
+  localparam integer BEAT_INDEX_W = CHUNK_LSB - LANE_W;
+  localparam integer PKT_BEATS_W = 4;
+  localparam [PKT_BEATS_W-1:0] HEADER_BEATS = 2;
+  localparam integer SLOT_W = CW_WR_SUB_ID_W;
+  localparam integer BEAT_FIFO_DEPTH = 6;
+  localparam integer JOB_FIFO_DEPTH = 4;
+  localparam integer BEAT_ENTRY_W = CW_BEAT_W + 2;
+  localparam integer W_PAYLOAD_W = CW_BEAT_W + CW_STRB_W + 1;
+
+  // Job entry layout
+  localparam integer J_OK_BIT = 0;
+  localparam integer J_FORMED_BIT = 1;
+  localparam integer J_DRAIN_BIT = 2;
+  localparam integer J_SEQ_LSB = 3;
+  localparam integer J_TAG_LSB = J_SEQ_LSB + SEQ_W;
+  localparam integer J_GEN_LSB = J_TAG_LSB + CW_TAG_W;
+  localparam integer J_LEN_LSB = J_GEN_LSB + CW_GEN_W;
+  localparam integer J_BEAT_ADDR_LSB = J_LEN_LSB + CW_LEN_W;
+  localparam integer J_LAST_BEAT_LSB = J_BEAT_ADDR_LSB + BEAT_ADDR_W;
+  localparam integer J_FIRST_LANE_LSB = J_LAST_BEAT_LSB + BEAT_INDEX_W;
+  localparam integer J_LAST_LANE_LSB = J_FIRST_LANE_LSB + LANE_W;
+  localparam integer J_EXPECT_LSB = J_LAST_LANE_LSB + LANE_W;
+  localparam integer JOB_W = J_EXPECT_LSB + PKT_BEATS_W;
+
+  localparam [1:0] W_IDLE = 2'd0;
+  localparam [1:0] W_STREAM = 2'd1;
+  localparam [1:0] W_DRAIN = 2'd2;
+
+  input wire clk;
+  input wire rst_n;
+
+  // Response VC beats as they are written into the ingress buffer
+  input wire mon_rsp_valid;
+  input wire mon_rsp_head;
+  input wire mon_rsp_tail;
+  input wire mon_rsp_abort;
+
+  // Payload beats of claimed chunks
+  input wire beat_valid;
+  output wire beat_room;
+  input wire [CW_BEAT_W-1:0] beat_data;
+  input wire beat_end;
+  input wire beat_phantom;
+
+  // Claimed chunks in packet order
+  input wire job_valid;
+  input wire job_ok;
+  input wire [SEQ_W-1:0] job_seq;
+  input wire job_drain;
+  input wire [CW_TAG_W-1:0] job_tag;
+  input wire [CW_GEN_W-1:0] job_gen;
+  input wire [CW_LEN_W-1:0] job_len;
+  input wire [CHUNK_LSB-1:0] job_dst_low;
+  input wire [CW_ADDR_W-1:0] job_addr;
+  output wire job_done;
+
+  // Memory writes, sub-ID is the write slot
+  output wire m_rw_awvalid;
+  input wire m_rw_awready;
+  output wire [CW_ADDR_W-1:0] m_rw_awaddr;
+  output wire [CW_AXI_LEN_W-1:0] m_rw_awlen;
+  output wire [CW_WR_SUB_ID_W-1:0] m_rw_awid;
+  output wire m_rw_wvalid;
+  input wire m_rw_wready;
+  output wire [CW_BEAT_W-1:0] m_rw_wdata;
+  output wire [CW_STRB_W-1:0] m_rw_wstrb;
+  output wire m_rw_wlast;
+  input wire s_rw_bvalid;
+  input wire [CW_WR_SUB_ID_W-1:0] s_rw_bid;
+  input wire [1:0] s_rw_bresp;
+
+  // Write completions to the get tracker
+  output wire m_wdone_valid;
+  output wire [CW_TAG_W-1:0] m_wdone_tag;
+  output wire [CW_GEN_W-1:0] m_wdone_gen;
+  output wire [CW_LEN_W-1:0] m_wdone_bytes;
+  output wire [CW_ERR_W-1:0] m_wdone_err;
+
+  integer pick;
+  integer slot;
+
+  // Record each packet as the monitor sees it end. The 32 records cover more
+  // packets than the ingress buffer and the beat FIFO can hold together.
+  reg mon_open_reg;
+  reg [SEQ_W-1:0] mon_seq_reg;
+  reg [SEQ_W-1:0] mon_cur_reg;
+  reg [SEQ_N-1:0] ended_reg;
+  reg [SEQ_N-1:0] cut_reg;
+  reg [PKT_BEATS_W-1:0] count_reg[0:SEQ_N-1];
+
+  wire mon_end = mon_rsp_tail || mon_rsp_abort;
+  wire mon_head = mon_rsp_valid && mon_rsp_head;
+  wire mon_body = mon_rsp_valid && !mon_rsp_head && mon_open_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mon_open_reg <= 1'b0;
+      mon_seq_reg <= {SEQ_W{1'b0}};
+      mon_cur_reg <= {SEQ_W{1'b0}};
+      ended_reg <= {SEQ_N{1'b0}};
+      cut_reg <= {SEQ_N{1'b0}};
+    end else if (mon_head) begin
+      // A head inside an open packet ends that packet as cut
+      if (mon_open_reg) begin
+        ended_reg[mon_cur_reg] <= 1'b1;
+        cut_reg[mon_cur_reg]   <= 1'b1;
+      end
+      ended_reg[mon_seq_reg] <= mon_end;
+      cut_reg[mon_seq_reg] <= mon_end;
+      mon_open_reg <= !mon_end;
+      mon_cur_reg <= mon_seq_reg;
+      mon_seq_reg <= mon_seq_reg + 1'b1;
+    end else if (mon_body && mon_end) begin
+      ended_reg[mon_cur_reg] <= 1'b1;
+      cut_reg[mon_cur_reg] <= mon_rsp_abort;
+      mon_open_reg <= 1'b0;
+    end
+  end
+
+  // Count beats per packet, saturating
+  always @(posedge clk) begin
+    if (mon_head) begin
+      count_reg[mon_seq_reg] <= {{(PKT_BEATS_W - 1) {1'b0}}, 1'b1};
+    end else if (mon_body && (count_reg[mon_cur_reg] != {PKT_BEATS_W{1'b1}})) begin
+      count_reg[mon_cur_reg] <= count_reg[mon_cur_reg] + 1'b1;
+    end
+  end
+
+  // Buffer payload beats while claims resolve
+  wire bf_valid;
+  wire bf_pop;
+  wire [BEAT_ENTRY_W-1:0] bf_entry;
+
+  // The lane pops the ingress buffer only while this FIFO has room, so its level is not needed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [$clog2(BEAT_FIFO_DEPTH+1)-1:0] bf_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  cw_fifo #(
+      .WIDTH(BEAT_ENTRY_W),
+      .DEPTH(BEAT_FIFO_DEPTH)
+  ) u_beat_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(beat_valid),
+      .s_ready(beat_room),
+      .s_data ({beat_phantom, beat_end, beat_data}),
+      .m_valid(bf_valid),
+      .m_ready(bf_pop),
+      .m_data (bf_entry),
+      .count  (bf_level)
+  );
+
+  wire [CW_BEAT_W-1:0] bf_data = bf_entry[CW_BEAT_W-1:0];
+  wire bf_end = bf_entry[CW_BEAT_W];
+
+  // The phantom flag marks the end entry of a cut packet. It is kept for the checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire bf_phantom = bf_entry[CW_BEAT_W+1];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Size the burst from the claimed address. A chunk that would leave its
+  // 256-byte block, or whose header disagrees with the tracker on the low
+  // address bits, is written like a cut packet, because its beats do not
+  // line up with the burst.
+  wire [CHUNK_LSB:0] chunk_end = {1'b0, job_addr[CHUNK_LSB-1:0]} + job_len[CHUNK_LSB:0];
+  wire len_fits = (job_len != {CW_LEN_W{1'b0}}) &&
+      (job_len <= CW_CHUNK_BYTES[CW_LEN_W-1:0]) && (chunk_end <= CW_CHUNK_BYTES[CHUNK_LSB:0]);
+  wire formed = len_fits && (job_addr[CHUNK_LSB-1:0] == job_dst_low);
+
+  // Only the beat count of the span is kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CHUNK_LSB:0] span = {{(CHUNK_LSB - LANE_W + 1) {1'b0}}, job_addr[LANE_W-1:0]} +
+      job_len[CHUNK_LSB:0] + {{(CHUNK_LSB - LANE_W + 1) {1'b0}}, {LANE_W{1'b1}}};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [BEAT_INDEX_W:0] payload_beats = span[CHUNK_LSB:LANE_W];
+  wire [BEAT_INDEX_W-1:0] last_beat = payload_beats[BEAT_INDEX_W-1:0] - 1'b1;
+  wire [LANE_W-1:0] last_lane = job_addr[LANE_W-1:0] + job_len[LANE_W-1:0] - 1'b1;
+  wire [PKT_BEATS_W-1:0] expect_beats = HEADER_BEATS + payload_beats +
+      {{(PKT_BEATS_W - 1) {1'b0}}, payload_beats[0]};
+
+  wire [JOB_W-1:0] job_in;
+
+  assign job_in[J_OK_BIT] = job_ok;
+  assign job_in[J_FORMED_BIT] = formed;
+  assign job_in[J_DRAIN_BIT] = job_drain;
+  assign job_in[J_SEQ_LSB+:SEQ_W] = job_seq;
+  assign job_in[J_TAG_LSB+:CW_TAG_W] = job_tag;
+  assign job_in[J_GEN_LSB+:CW_GEN_W] = job_gen;
+  assign job_in[J_LEN_LSB+:CW_LEN_W] = job_len;
+  assign job_in[J_BEAT_ADDR_LSB+:BEAT_ADDR_W] = job_addr[CW_ADDR_W-1:LANE_W];
+  assign job_in[J_LAST_BEAT_LSB+:BEAT_INDEX_W] = last_beat;
+  assign job_in[J_FIRST_LANE_LSB+:LANE_W] = job_addr[LANE_W-1:0];
+  assign job_in[J_LAST_LANE_LSB+:LANE_W] = last_lane;
+  assign job_in[J_EXPECT_LSB+:PKT_BEATS_W] = expect_beats;
+
+  // Queue jobs in packet order
+  wire job_head_valid;
+  wire [JOB_W-1:0] job_head;
+
+  // The lane never claims more chunks than the queue holds, so the push ignores ready.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire job_push_ready;
+  wire [$clog2(JOB_FIFO_DEPTH+1)-1:0] job_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  cw_fifo #(
+      .WIDTH(JOB_W),
+      .DEPTH(JOB_FIFO_DEPTH)
+  ) u_job_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(job_valid),
+      .s_ready(job_push_ready),
+      .s_data (job_in),
+      .m_valid(job_head_valid),
+      .m_ready(job_done),
+      .m_data (job_head),
+      .count  (job_level)
+  );
+
+  wire head_ok = job_head[J_OK_BIT];
+  wire head_formed = job_head[J_FORMED_BIT];
+  wire head_drain = job_head[J_DRAIN_BIT];
+  wire [SEQ_W-1:0] head_seq = job_head[J_SEQ_LSB+:SEQ_W];
+  wire [CW_TAG_W-1:0] head_tag = job_head[J_TAG_LSB+:CW_TAG_W];
+  wire [CW_GEN_W-1:0] head_gen = job_head[J_GEN_LSB+:CW_GEN_W];
+  wire [CW_LEN_W-1:0] head_len = job_head[J_LEN_LSB+:CW_LEN_W];
+  wire [BEAT_ADDR_W-1:0] head_beat_addr = job_head[J_BEAT_ADDR_LSB+:BEAT_ADDR_W];
+  wire [BEAT_INDEX_W-1:0] head_last_beat = job_head[J_LAST_BEAT_LSB+:BEAT_INDEX_W];
+  wire [LANE_W-1:0] head_first_lane = job_head[J_FIRST_LANE_LSB+:LANE_W];
+  wire [LANE_W-1:0] head_last_lane = job_head[J_LAST_LANE_LSB+:LANE_W];
+  wire [PKT_BEATS_W-1:0] head_expect = job_head[J_EXPECT_LSB+:PKT_BEATS_W];
+
+  // Look up the packet of the head job
+  wire rec_ended = ended_reg[head_seq];
+  wire rec_whole = !cut_reg[head_seq] && (count_reg[head_seq] == head_expect);
+
+  // Pick a free write slot
+  reg [CW_CMPRSP_WSLOTS-1:0] busy_reg;
+  reg [SLOT_W-1:0] free_slot;
+  reg slot_avail;
+
+  always @(*) begin
+    free_slot  = {SLOT_W{1'b0}};
+    slot_avail = 1'b0;
+    for (pick = CW_CMPRSP_WSLOTS - 1; pick >= 0; pick = pick - 1) begin
+      if (!busy_reg[pick]) begin
+        free_slot  = pick[SLOT_W-1:0];
+        slot_avail = 1'b1;
+      end
+    end
+  end
+
+  // Decide the head job
+  reg [1:0] state_reg;
+  reg [1:0] state_next;
+  reg aw_valid_reg;
+  reg cut_pending_reg;
+
+  wire in_idle = (state_reg == W_IDLE);
+  wire in_stream = (state_reg == W_STREAM);
+  wire in_drain = (state_reg == W_DRAIN);
+  wire decide = in_idle && job_head_valid;
+  wire refused_go = decide && !head_ok;
+  wire checked = decide && head_ok && rec_ended;
+  wire write_go = checked && head_formed && rec_whole && slot_avail && !aw_valid_reg;
+  wire cut_go = checked && !(head_formed && rec_whole) && !cut_pending_reg;
+
+  assign job_done = refused_go || write_go || cut_go;
+
+  // Stream the burst, then drop the rest of the packet
+  reg [BEAT_INDEX_W-1:0] beats_left_reg;
+  reg first_reg;
+  reg [LANE_W-1:0] first_lane_reg;
+  reg [LANE_W-1:0] last_lane_reg;
+
+  wire w_in_ready;
+  wire stream = in_stream && bf_valid && w_in_ready;
+  wire stream_last = (beats_left_reg == {BEAT_INDEX_W{1'b0}});
+  wire drain = in_drain && bf_valid;
+
+  assign bf_pop = stream || drain;
+
+  always @(*) begin
+    state_next = state_reg;
+    case (state_reg)
+      W_IDLE: begin
+        if (write_go) begin
+          state_next = W_STREAM;
+        end else if ((refused_go || cut_go) && head_drain) begin
+          state_next = W_DRAIN;
+        end
+      end
+      W_STREAM: begin
+        if (stream && stream_last) begin
+          state_next = bf_end ? W_IDLE : W_DRAIN;
+        end
+      end
+      W_DRAIN: begin
+        if (drain && bf_end) begin
+          state_next = W_IDLE;
+        end
+      end
+      default: begin
+        state_next = W_IDLE;
+      end
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg <= W_IDLE;
+    end else begin
+      state_reg <= state_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (write_go) begin
+      beats_left_reg <= head_last_beat;
+      first_reg <= 1'b1;
+      first_lane_reg <= head_first_lane;
+      last_lane_reg <= head_last_lane;
+    end else if (stream) begin
+      beats_left_reg <= beats_left_reg - 1'b1;
+      first_reg <= 1'b0;
+    end
+  end
+
+  // Hold the AW stable until accepted, because the hazard gate may mask it
+  reg [CW_ADDR_W-1:0] aw_addr_reg;
+  reg [CW_AXI_LEN_W-1:0] aw_len_reg;
+  reg [SLOT_W-1:0] aw_slot_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_valid_reg <= 1'b0;
+    end else if (write_go) begin
+      aw_valid_reg <= 1'b1;
+    end else if (m_rw_awready) begin
+      aw_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (write_go) begin
+      aw_addr_reg <= {head_beat_addr, {LANE_W{1'b0}}};
+      aw_len_reg  <= {{(CW_AXI_LEN_W - BEAT_INDEX_W) {1'b0}}, head_last_beat};
+      aw_slot_reg <= free_slot;
+    end
+  end
+
+  assign m_rw_awvalid = aw_valid_reg && rst_n;
+  assign m_rw_awaddr  = aw_addr_reg;
+  assign m_rw_awlen   = aw_len_reg;
+  assign m_rw_awid    = aw_slot_reg;
+
+  // Build write beats with strobes for the chunk's bytes
+  wire [CW_STRB_W-1:0] strb_first = first_reg ? ({CW_STRB_W{1'b1}} << first_lane_reg) :
+      {CW_STRB_W{1'b1}};
+  wire [CW_STRB_W-1:0] strb_last = stream_last ?
+      ({CW_STRB_W{1'b1}} >> ({LANE_W{1'b1}} - last_lane_reg)) : {CW_STRB_W{1'b1}};
+  wire [W_PAYLOAD_W-1:0] w_out;
+  wire w_out_valid;
+
+  cw_skid #(
+      .WIDTH(W_PAYLOAD_W)
+  ) u_w_skid (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(stream),
+      .s_ready(w_in_ready),
+      .s_data ({bf_data, strb_first & strb_last, stream_last}),
+      .m_valid(w_out_valid),
+      .m_ready(m_rw_wready),
+      .m_data (w_out)
+  );
+
+  assign m_rw_wvalid = w_out_valid && rst_n;
+
+  assign m_rw_wdata  = w_out[W_PAYLOAD_W-1-:CW_BEAT_W];
+  assign m_rw_wstrb  = w_out[CW_STRB_W:1];
+  assign m_rw_wlast  = w_out[0];
+
+  // Track write slots
+  reg [CW_TAG_W-1:0] slot_tag_reg  [0:CW_CMPRSP_WSLOTS-1];
+  reg [CW_GEN_W-1:0] slot_gen_reg  [0:CW_CMPRSP_WSLOTS-1];
+  reg [CW_LEN_W-1:0] slot_bytes_reg[0:CW_CMPRSP_WSLOTS-1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      busy_reg <= {CW_CMPRSP_WSLOTS{1'b0}};
+    end else begin
+      for (slot = 0; slot < CW_CMPRSP_WSLOTS; slot = slot + 1) begin
+        if (write_go && (free_slot == slot[SLOT_W-1:0])) begin
+          busy_reg[slot] <= 1'b1;
+        end else if (s_rw_bvalid && (s_rw_bid == slot[SLOT_W-1:0])) begin
+          busy_reg[slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (write_go) begin
+      slot_tag_reg[free_slot]   <= head_tag;
+      slot_gen_reg[free_slot]   <= head_gen;
+      slot_bytes_reg[free_slot] <= head_len;
+    end
+  end
+
+  // Report completions, a B ahead of a cut chunk
+  reg [CW_TAG_W-1:0] cut_tag_reg;
+  reg [CW_GEN_W-1:0] cut_gen_reg;
+  reg wdone_valid_reg;
+  reg [CW_TAG_W-1:0] wdone_tag_reg;
+  reg [CW_GEN_W-1:0] wdone_gen_reg;
+  reg [CW_LEN_W-1:0] wdone_bytes_reg;
+  reg [CW_ERR_W-1:0] wdone_err_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cut_pending_reg <= 1'b0;
+    end else if (cut_go) begin
+      cut_pending_reg <= 1'b1;
+    end else if (!s_rw_bvalid) begin
+      cut_pending_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cut_go) begin
+      cut_tag_reg <= head_tag;
+      cut_gen_reg <= head_gen;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wdone_valid_reg <= 1'b0;
+    end else begin
+      wdone_valid_reg <= s_rw_bvalid || cut_pending_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_rw_bvalid) begin
+      wdone_tag_reg   <= slot_tag_reg[s_rw_bid];
+      wdone_gen_reg   <= slot_gen_reg[s_rw_bid];
+      wdone_bytes_reg <= slot_bytes_reg[s_rw_bid];
+      wdone_err_reg   <= (s_rw_bresp == CW_AXI_RESP_OKAY) ? CW_ERR_NONE : CW_ERR_WRITE;
+    end else begin
+      wdone_tag_reg   <= cut_tag_reg;
+      wdone_gen_reg   <= cut_gen_reg;
+      wdone_bytes_reg <= {CW_LEN_W{1'b0}};
+      wdone_err_reg   <= CW_ERR_READ;
+    end
+  end
+
+  assign m_wdone_valid = wdone_valid_reg && rst_n;
+  assign m_wdone_tag   = wdone_tag_reg;
+  assign m_wdone_gen   = wdone_gen_reg;
+  assign m_wdone_bytes = wdone_bytes_reg;
+  assign m_wdone_err   = wdone_err_reg;
+
+endmodule
