@@ -10,6 +10,7 @@ UNIT_TB := \
 	$(UNIT_DIR)/cw_req_cmd_driver.sv \
 	$(UNIT_DIR)/cw_req_rd_model.sv \
 	$(UNIT_DIR)/cw_req_pkt_sink.sv \
+	$(UNIT_DIR)/cw_req_tag_model.sv \
 	$(UNIT_DIR)/cw_req_tb.sv
 
 # Bound checker and any shared checker package
@@ -34,6 +35,9 @@ UNIT_CASES ?= \
 	immediate_rate:22 \
 	reset_traffic:23 \
 	slow_sink:24 \
+	get_atomic:25 \
+	get_atomic_errors:26 \
+	tag_starve:27 \
 	random_long:1 \
 	random_long:2 \
 	random_long:3 \

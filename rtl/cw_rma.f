@@ -6,5 +6,7 @@
 -f rtl/req/req.f
 -f rtl/net/net.f
 -f rtl/cmp/cmp.f
+-f rtl/gtrk/gtrk.f
+-f rtl/rsp/rsp.f
 -f rtl/axm/axm.f
 rtl/top/cw_rma.v

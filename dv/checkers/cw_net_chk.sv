@@ -288,6 +288,28 @@ module cw_net_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       m_rspreq_valid && !m_rspreq_head |-> route_open[1]);
 
+  // Alternate the completer and the responder packet by packet when both wait
+  logic rsp_arb_started;
+  logic rsp_arb_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_arb_started <= 1'b0;
+      rsp_arb_last    <= 1'b0;
+    end else if (u_rsp_arb.start) begin
+      rsp_arb_started <= 1'b1;
+      rsp_arb_last    <= u_rsp_arb.grant[1];
+    end
+  end
+
+  a_rsp_vc_one_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_rsp_arb.start |-> $onehot(u_rsp_arb.grant));
+  a_rsp_vc_round_robin :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_rsp_arb.start && rsp_arb_started && (u_rsp_arb.s_valid == 2'b11) |->
+      u_rsp_arb.grant[1] != rsp_arb_last);
+
 endmodule
 
 bind cw_net cw_net_chk #(

@@ -20,7 +20,14 @@ module cw_reg_chk (
     input wire [  1:0] s_reg_rresp,
     input wire         s_reg_rvalid,
     input wire         s_reg_rready,
-    input wire [255:0] ctx_teardown
+    input wire [255:0] ctx_teardown,
+    input wire         req_err_valid,
+    input wire [  3:0] req_err_code,
+    input wire         trk_err_valid,
+    input wire [  3:0] trk_err_code,
+    input wire         nack_rx_valid,
+    input wire         nack_tx,
+    input wire         rsp_nack_tx
 );
 
   wire aw_hs = s_reg_awvalid && s_reg_awready;
@@ -112,6 +119,39 @@ module cw_reg_chk (
   a_no_teardown :
   assert property (@(posedge clk) disable iff (!rst_n) ctx_teardown == '0);
 
+  // Capture the requester's error first, then the tracker's, then a NACK
+  a_capture_req :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_err.capture && req_err_valid |=>
+      u_err.err_code_reg == $past(req_err_code) && !u_err.err_remote_reg);
+  a_capture_trk :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_err.capture && !req_err_valid && trk_err_valid |=>
+      u_err.err_code_reg == $past(trk_err_code) && !u_err.err_remote_reg);
+  a_capture_nack :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_err.capture && !req_err_valid && !trk_err_valid |-> nack_rx_valid ##1 u_err.err_remote_reg);
+
+  // Count both origin error sources and both NACK senders in one cycle
+  localparam int LocalErr = 1;
+  localparam int NackTx = 2;
+
+  logic [31:0] local_err_count;
+  logic [31:0] nack_tx_count;
+
+  assign local_err_count = u_err.count_value[LocalErr*32+:32];
+  assign nack_tx_count   = u_err.count_value[NackTx*32+:32];
+
+  a_local_err_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !u_err.count_clear[LocalErr] && local_err_count < 32'hffff_fff0 |=>
+      local_err_count ==
+      $past(local_err_count) + 32'($past(req_err_valid)) + 32'($past(trk_err_valid)));
+  a_nack_tx_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !u_err.count_clear[NackTx] && nack_tx_count < 32'hffff_fff0 |=>
+      nack_tx_count == $past(nack_tx_count) + 32'($past(nack_tx)) + 32'($past(rsp_nack_tx)));
+
   // Nothing accepted in reset
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n && $past(
@@ -140,5 +180,12 @@ bind cw_reg cw_reg_chk u_cw_reg_chk (
     .s_reg_rresp  (s_reg_rresp),
     .s_reg_rvalid (s_reg_rvalid),
     .s_reg_rready (s_reg_rready),
-    .ctx_teardown (ctx_teardown)
+    .ctx_teardown (ctx_teardown),
+    .req_err_valid(req_err_valid),
+    .req_err_code (req_err_code),
+    .trk_err_valid(trk_err_valid),
+    .trk_err_code (trk_err_code),
+    .nack_rx_valid(nack_rx_valid),
+    .nack_tx      (nack_tx),
+    .rsp_nack_tx  (rsp_nack_tx)
 );

@@ -23,6 +23,13 @@ module cw_req_chk (
     input logic         m_pkt_tail,
     input logic         m_pkt_abort,
 
+    input logic       tag_avail,
+    input logic [7:0] tag_id,
+    input logic [7:0] tag_gen,
+    input logic       tag_take,
+    input logic       tag_sent_valid,
+    input logic [7:0] tag_sent_tag,
+
     input logic       slot_alloc,
     input logic [4:0] slot_alloc_id,
     input logic       slot_free,
@@ -152,6 +159,55 @@ module cw_req_chk (
   flit_contiguous :
   assert property (beat_taken && !second_beat |=> m_pkt_valid);
 
+  // Take a tag only while one is offered
+  tag_take_avail :
+  assert property (tag_take |-> tag_avail);
+
+  tag_offer_stable :
+  assert property (tag_avail && !tag_take |=> tag_avail && $stable({tag_id, tag_gen}));
+
+  // Report a tag sent exactly on each accepted tail beat
+  tag_sent_on_tail :
+  assert property (tag_sent_valid == (beat_taken && m_pkt_tail));
+
+  // Follow taken tags to their header and tail beats
+  localparam int TagsInFlight = 8;
+  localparam int TagRing = 16;
+
+  logic [15:0] taken_ring      [TagRing];
+  int unsigned taken_wr;
+  int unsigned header_rd;
+  int unsigned sent_rd;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      taken_wr  <= 0;
+      header_rd <= 0;
+      sent_rd   <= 0;
+    end else begin
+      if (tag_take) begin
+        taken_ring[taken_wr%TagRing] <= {tag_gen, tag_id};
+        taken_wr <= taken_wr + 1;
+      end
+      if (beat_taken && m_pkt_head) header_rd <= header_rd + 1;
+      if (tag_sent_valid) sent_rd <= sent_rd + 1;
+    end
+  end
+
+  tag_in_flight_limit :
+  assert property (taken_wr - sent_rd <= TagsInFlight);
+
+  tag_header_taken :
+  assert property (beat_taken && m_pkt_head |-> header_rd < taken_wr);
+
+  tag_header_fields :
+  assert property (beat_taken && m_pkt_head && header_rd < taken_wr |->
+      m_pkt_data[186:171] == taken_ring[header_rd%TagRing]);
+
+  tag_sent_order :
+  assert property (tag_sent_valid |->
+      sent_rd < header_rd && tag_sent_tag == taken_ring[sent_rd%TagRing][7:0]);
+
 endmodule
 
 bind cw_req cw_req_chk u_cw_req_chk (
@@ -173,6 +229,12 @@ bind cw_req cw_req_chk u_cw_req_chk (
     .m_pkt_head   (m_pkt_head),
     .m_pkt_tail   (m_pkt_tail),
     .m_pkt_abort  (m_pkt_abort),
+    .tag_avail     (tag_avail),
+    .tag_id        (tag_id),
+    .tag_gen       (tag_gen),
+    .tag_take      (tag_take),
+    .tag_sent_valid(tag_sent_valid),
+    .tag_sent_tag  (tag_sent_tag),
     .slot_alloc   (slot_alloc),
     .slot_alloc_id(slot_alloc_id),
     .slot_free    (slot_free),

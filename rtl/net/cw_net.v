@@ -58,6 +58,12 @@ module cw_net #(
     output wire         mon_req_tail,
     output wire         mon_req_abort,
 
+    // Response VC beats as they are written into the buffer
+    output wire mon_rsp_valid,
+    output wire mon_rsp_head,
+    output wire mon_rsp_tail,
+    output wire mon_rsp_abort,
+
     // Request VC to the completer request lane (put types)
     output wire         m_cmpreq_valid,
     input  wire         m_cmpreq_ready,
@@ -252,6 +258,10 @@ module cw_net #(
   assign mon_req_head  = rx_head;
   assign mon_req_tail  = rx_tail;
   assign mon_req_abort = rx_abort;
+  assign mon_rsp_valid = rx_rsp_valid;
+  assign mon_rsp_head  = rx_head;
+  assign mon_rsp_tail  = rx_tail;
+  assign mon_rsp_abort = rx_abort;
 
   // Buffer each VC
   cw_net_rx_buf #(

@@ -1,57 +1,118 @@
 // Register file and context control
 
 module cw_reg (
-    input wire clk,
-    input wire rst_n,
-
-    // AXI4-Lite slave
-    input  wire [15:0] s_reg_awaddr,
-    input  wire        s_reg_awvalid,
-    output wire        s_reg_awready,
-    input  wire [31:0] s_reg_wdata,
-    input  wire [ 3:0] s_reg_wstrb,
-    input  wire        s_reg_wvalid,
-    output wire        s_reg_wready,
-    output wire [ 1:0] s_reg_bresp,
-    output wire        s_reg_bvalid,
-    input  wire        s_reg_bready,
-    input  wire [15:0] s_reg_araddr,
-    input  wire        s_reg_arvalid,
-    output wire        s_reg_arready,
-    output wire [31:0] s_reg_rdata,
-    output wire [ 1:0] s_reg_rresp,
-    output wire        s_reg_rvalid,
-    input  wire        s_reg_rready,
-
-    // Configuration and context state
-    output wire [  11:0] node_id,
-    output wire          global_enable,
-    output wire [ 255:0] ctx_enable,
-    output wire [ 255:0] ctx_priv,
-    output wire [ 255:0] ctx_teardown,
-    output wire [2047:0] ctx_incarnation,
-
-    // Events
-    input wire        db_reject,
-    input wire        req_err_valid,
-    input wire [ 3:0] req_err_code,
-    input wire [ 7:0] req_err_ctx,
-    input wire [11:0] req_err_node,
-    input wire [ 2:0] req_err_cmd,
-    input wire [47:0] req_err_addr,
-    input wire        nack_rx_valid,
-    input wire [ 3:0] nack_rx_code,
-    input wire [ 7:0] nack_rx_ctx,
-    input wire [11:0] nack_rx_node,
-    input wire [ 2:0] nack_rx_cmd,
-    input wire [47:0] nack_rx_addr,
-    input wire        nack_tx,
-    input wire        ack_rx,
-    input wire        stale_drop,
-    input wire        abort_rx
+    clk,
+    rst_n,
+    s_reg_awaddr,
+    s_reg_awvalid,
+    s_reg_awready,
+    s_reg_wdata,
+    s_reg_wstrb,
+    s_reg_wvalid,
+    s_reg_wready,
+    s_reg_bresp,
+    s_reg_bvalid,
+    s_reg_bready,
+    s_reg_araddr,
+    s_reg_arvalid,
+    s_reg_arready,
+    s_reg_rdata,
+    s_reg_rresp,
+    s_reg_rvalid,
+    s_reg_rready,
+    node_id,
+    global_enable,
+    ctx_enable,
+    ctx_priv,
+    ctx_teardown,
+    ctx_incarnation,
+    timeout,
+    db_reject,
+    req_err_valid,
+    req_err_code,
+    req_err_ctx,
+    req_err_node,
+    req_err_cmd,
+    req_err_addr,
+    trk_err_valid,
+    trk_err_code,
+    trk_err_ctx,
+    trk_err_node,
+    trk_err_cmd,
+    trk_err_addr,
+    nack_rx_valid,
+    nack_rx_code,
+    nack_rx_ctx,
+    nack_rx_node,
+    nack_rx_cmd,
+    nack_rx_addr,
+    nack_tx,
+    rsp_nack_tx,
+    late_drop,
+    ack_rx,
+    stale_drop,
+    abort_rx
 );
 
   `include "cw_rma_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // AXI4-Lite slave
+  input wire [15:0] s_reg_awaddr;
+  input wire s_reg_awvalid;
+  output wire s_reg_awready;
+  input wire [31:0] s_reg_wdata;
+  input wire [3:0] s_reg_wstrb;
+  input wire s_reg_wvalid;
+  output wire s_reg_wready;
+  output wire [1:0] s_reg_bresp;
+  output wire s_reg_bvalid;
+  input wire s_reg_bready;
+  input wire [15:0] s_reg_araddr;
+  input wire s_reg_arvalid;
+  output wire s_reg_arready;
+  output wire [31:0] s_reg_rdata;
+  output wire [1:0] s_reg_rresp;
+  output wire s_reg_rvalid;
+  input wire s_reg_rready;
+
+  // Configuration and context state
+  output wire [CW_NODE_W-1:0] node_id;
+  output wire global_enable;
+  output wire [CW_NUM_CTX-1:0] ctx_enable;
+  output wire [CW_NUM_CTX-1:0] ctx_priv;
+  output wire [CW_NUM_CTX-1:0] ctx_teardown;
+  output wire [CW_NUM_CTX*CW_INC_W-1:0] ctx_incarnation;
+  output wire [CW_TMO_W-1:0] timeout;
+
+  // Events
+  input wire db_reject;
+  input wire req_err_valid;
+  input wire [CW_ERR_W-1:0] req_err_code;
+  input wire [CW_CTX_W-1:0] req_err_ctx;
+  input wire [CW_NODE_W-1:0] req_err_node;
+  input wire [CW_CMD_W-1:0] req_err_cmd;
+  input wire [CW_ADDR_W-1:0] req_err_addr;
+  input wire trk_err_valid;
+  input wire [CW_ERR_W-1:0] trk_err_code;
+  input wire [CW_CTX_W-1:0] trk_err_ctx;
+  input wire [CW_NODE_W-1:0] trk_err_node;
+  input wire [CW_CMD_W-1:0] trk_err_cmd;
+  input wire [CW_ADDR_W-1:0] trk_err_addr;
+  input wire nack_rx_valid;
+  input wire [CW_ERR_W-1:0] nack_rx_code;
+  input wire [CW_CTX_W-1:0] nack_rx_ctx;
+  input wire [CW_NODE_W-1:0] nack_rx_node;
+  input wire [CW_CMD_W-1:0] nack_rx_cmd;
+  input wire [CW_ADDR_W-1:0] nack_rx_addr;
+  input wire nack_tx;
+  input wire rsp_nack_tx;
+  input wire late_drop;
+  input wire ack_rx;
+  input wire stale_drop;
+  input wire abort_rx;
 
   // Register offsets, as in the software header
   localparam [15:0] REG_ID = 16'h0000;
@@ -98,6 +159,7 @@ module cw_reg (
   localparam integer CNT_ABORT_RX = 6;
   localparam integer CNT_OVERFLOW = 7;
   localparam integer CNT_ACK_RX = 8;
+  localparam integer COUNT_ADD_W = 2;
 
   // Register selects
   localparam [4:0] SEL_NONE = 5'd0;
@@ -140,7 +202,7 @@ module cw_reg (
   reg [31:0] msi_addr_hi_reg;
 
   // Counters, first error and context table
-  wire [COUNTERS-1:0] count_event;
+  wire [COUNTERS*COUNT_ADD_W-1:0] count_add;
   reg [COUNTERS-1:0] count_clear;
   wire [COUNTERS*32-1:0] count_value;
   wire [CNT_INDEX_W-1:0] wr_count_index = wr_addr[CNT_INDEX_LSB+:CNT_INDEX_W];
@@ -159,6 +221,7 @@ module cw_reg (
 
   assign node_id = node_id_reg[CW_NODE_W-1:0];
   assign global_enable = ctrl_reg[CTRL_ENABLE_BIT];
+  assign timeout = timeout_reg[CW_TMO_W-1:0];
   assign ctx_teardown = {CW_NUM_CTX{1'b0}};
 
   // Decode a word address
@@ -267,16 +330,17 @@ module cw_reg (
     end
   end
 
-  // Route events and clears to the counters
-  assign count_event[CNT_DB_REJECT]  = db_reject;
-  assign count_event[CNT_LOCAL_ERR]  = req_err_valid;
-  assign count_event[CNT_NACK_TX]    = nack_tx;
-  assign count_event[CNT_NACK_RX]    = nack_rx_valid;
-  assign count_event[CNT_STALE_DROP] = stale_drop;
-  assign count_event[CNT_LATE_DROP]  = 1'b0;
-  assign count_event[CNT_ABORT_RX]   = abort_rx;
-  assign count_event[CNT_OVERFLOW]   = 1'b0;
-  assign count_event[CNT_ACK_RX]     = ack_rx;
+  // Route events and clears to the counters, two sources may count at once
+  assign count_add[CNT_DB_REJECT*COUNT_ADD_W+:COUNT_ADD_W] = {1'b0, db_reject};
+  assign count_add[CNT_LOCAL_ERR*COUNT_ADD_W+:COUNT_ADD_W] =
+      {1'b0, req_err_valid} + {1'b0, trk_err_valid};
+  assign count_add[CNT_NACK_TX*COUNT_ADD_W+:COUNT_ADD_W] = {1'b0, nack_tx} + {1'b0, rsp_nack_tx};
+  assign count_add[CNT_NACK_RX*COUNT_ADD_W+:COUNT_ADD_W] = {1'b0, nack_rx_valid};
+  assign count_add[CNT_STALE_DROP*COUNT_ADD_W+:COUNT_ADD_W] = {1'b0, stale_drop};
+  assign count_add[CNT_LATE_DROP*COUNT_ADD_W+:COUNT_ADD_W] = {1'b0, late_drop};
+  assign count_add[CNT_ABORT_RX*COUNT_ADD_W+:COUNT_ADD_W] = {1'b0, abort_rx};
+  assign count_add[CNT_OVERFLOW*COUNT_ADD_W+:COUNT_ADD_W] = 2'd0;
+  assign count_add[CNT_ACK_RX*COUNT_ADD_W+:COUNT_ADD_W] = {1'b0, ack_rx};
 
   integer n;
   always @* begin
@@ -286,11 +350,12 @@ module cw_reg (
   end
 
   cw_reg_err #(
-      .COUNTERS(COUNTERS)
+      .COUNTERS   (COUNTERS),
+      .COUNT_ADD_W(COUNT_ADD_W)
   ) u_err (
       .clk          (clk),
       .rst_n        (rst_n),
-      .count_event  (count_event),
+      .count_add    (count_add),
       .count_clear  (count_clear),
       .count_value  (count_value),
       .req_err_valid(req_err_valid),
@@ -299,6 +364,12 @@ module cw_reg (
       .req_err_node (req_err_node),
       .req_err_cmd  (req_err_cmd),
       .req_err_addr (req_err_addr),
+      .trk_err_valid(trk_err_valid),
+      .trk_err_code (trk_err_code),
+      .trk_err_ctx  (trk_err_ctx),
+      .trk_err_node (trk_err_node),
+      .trk_err_cmd  (trk_err_cmd),
+      .trk_err_addr (trk_err_addr),
       .nack_rx_valid(nack_rx_valid),
       .nack_rx_code (nack_rx_code),
       .nack_rx_ctx  (nack_rx_ctx),

@@ -1,54 +1,115 @@
 // Requester
 
 module cw_req (
-    input wire clk,
-    input wire rst_n,
-
-    // Configuration
-    input wire [  11:0] node_id,
-    input wire [ 255:0] ctx_priv,
-    input wire [2047:0] ctx_incarnation,
-
-    // Commands
-    input  wire         s_cmd_valid,
-    output wire         s_cmd_ready,
-    input  wire [164:0] s_cmd_data,
-
-    // Payload reads
-    output wire         m_rd_valid,
-    input  wire         m_rd_ready,
-    output wire [ 47:0] m_rd_addr,
-    output wire [  7:0] m_rd_len,
-    output wire [  7:0] m_rd_tag,
-    input  wire         s_rd_valid,
-    input  wire [255:0] s_rd_data,
-    input  wire [  1:0] s_rd_resp,
-    input  wire         s_rd_last,
-    input  wire [  7:0] s_rd_tag,
-
-    // Request VC packets
-    output wire         m_pkt_valid,
-    input  wire         m_pkt_ready,
-    output wire [255:0] m_pkt_data,
-    output wire         m_pkt_head,
-    output wire         m_pkt_tail,
-    output wire         m_pkt_abort,
-
-    // Errors found at the origin
-    output wire        err_valid,
-    output wire [ 3:0] err_code,
-    output wire [ 7:0] err_ctx,
-    output wire [11:0] err_node,
-    output wire [ 2:0] err_cmd,
-    output wire [47:0] err_addr
+    clk,
+    rst_n,
+    node_id,
+    ctx_priv,
+    ctx_incarnation,
+    s_cmd_valid,
+    s_cmd_ready,
+    s_cmd_data,
+    m_rd_valid,
+    m_rd_ready,
+    m_rd_addr,
+    m_rd_len,
+    m_rd_tag,
+    s_rd_valid,
+    s_rd_data,
+    s_rd_resp,
+    s_rd_last,
+    s_rd_tag,
+    m_pkt_valid,
+    m_pkt_ready,
+    m_pkt_data,
+    m_pkt_head,
+    m_pkt_tail,
+    m_pkt_abort,
+    tag_avail,
+    tag_id,
+    tag_gen,
+    tag_take,
+    tag_ctx,
+    tag_cmd,
+    tag_node,
+    tag_peer_ctx,
+    tag_addr,
+    tag_len,
+    tag_irq,
+    tag_ntf_en,
+    tag_sent_valid,
+    tag_sent_tag,
+    err_valid,
+    err_code,
+    err_ctx,
+    err_node,
+    err_cmd,
+    err_addr
 );
 
   `include "cw_rma_defs.vh"
 
+  input wire clk;
+  input wire rst_n;
+
+  // Configuration
+  input wire [CW_NODE_W-1:0] node_id;
+  input wire [CW_NUM_CTX-1:0] ctx_priv;
+  input wire [CW_NUM_CTX*CW_INC_W-1:0] ctx_incarnation;
+
+  // Commands
+  input wire s_cmd_valid;
+  output wire s_cmd_ready;
+  input wire [CW_CQ_W-1:0] s_cmd_data;
+
+  // Payload reads
+  output wire m_rd_valid;
+  input wire m_rd_ready;
+  output wire [CW_ADDR_W-1:0] m_rd_addr;
+  output wire [CW_AXI_LEN_W-1:0] m_rd_len;
+  output wire [CW_RD_TAG_W-1:0] m_rd_tag;
+  input wire s_rd_valid;
+  input wire [CW_BEAT_W-1:0] s_rd_data;
+  input wire [1:0] s_rd_resp;
+  input wire s_rd_last;
+  input wire [CW_RD_TAG_W-1:0] s_rd_tag;
+
+  // Request VC packets
+  output wire m_pkt_valid;
+  input wire m_pkt_ready;
+  output wire [CW_BEAT_W-1:0] m_pkt_data;
+  output wire m_pkt_head;
+  output wire m_pkt_tail;
+  output wire m_pkt_abort;
+
+  // Tags from the get tracker
+  input wire tag_avail;
+  input wire [CW_TAG_W-1:0] tag_id;
+  input wire [CW_GEN_W-1:0] tag_gen;
+  output wire tag_take;
+  output wire [CW_CTX_W-1:0] tag_ctx;
+  output wire [CW_CMD_W-1:0] tag_cmd;
+  output wire [CW_NODE_W-1:0] tag_node;
+  output wire [CW_CTX_W-1:0] tag_peer_ctx;
+  output wire [CW_ADDR_W-1:0] tag_addr;
+  output wire [CW_LEN_W-1:0] tag_len;
+  output wire tag_irq;
+  output wire [CW_NTF_EN_W-1:0] tag_ntf_en;
+  output wire tag_sent_valid;
+  output wire [CW_TAG_W-1:0] tag_sent_tag;
+
+  // Errors found at the origin
+  output wire err_valid;
+  output wire [CW_ERR_W-1:0] err_code;
+  output wire [CW_CTX_W-1:0] err_ctx;
+  output wire [CW_NODE_W-1:0] err_node;
+  output wire [CW_CMD_W-1:0] err_cmd;
+  output wire [CW_ADDR_W-1:0] err_addr;
+
   // Decode to builder
   wire         build_valid;
   wire         build_ready;
-  wire [  1:0] build_kind;
+  wire [  2:0] build_kind;
   wire [ 11:0] build_dst_node;
   wire [  7:0] build_dst_ctx;
   wire [  7:0] build_src_ctx;
@@ -95,6 +156,13 @@ module cw_req (
   wire [511:0] head_flit;
   wire         flit_credit;
   wire         pipe_empty;
+
+  // Output stage
+  wire         pkt_valid;
+  wire         pkt_tail;
+
+  localparam integer SENT_DEPTH = 8;
+  localparam integer SENT_CNT_W = 4;
 
   cw_req_dec u_dec (
       .clk              (clk),
@@ -208,6 +276,18 @@ module cw_req (
       .head_flit        (head_flit),
       .flit_credit      (flit_credit),
       .pipe_empty       (pipe_empty),
+      .tag_avail        (tag_avail),
+      .tag_id           (tag_id),
+      .tag_gen          (tag_gen),
+      .tag_take         (tag_take),
+      .tag_ctx          (tag_ctx),
+      .tag_cmd          (tag_cmd),
+      .tag_node         (tag_node),
+      .tag_peer_ctx     (tag_peer_ctx),
+      .tag_addr         (tag_addr),
+      .tag_len          (tag_len),
+      .tag_irq          (tag_irq),
+      .tag_ntf_en       (tag_ntf_en),
       .err_valid        (err_valid),
       .err_code         (err_code),
       .err_ctx          (err_ctx),
@@ -231,12 +311,41 @@ module cw_req (
       .rd_data    (rob_rd_data),
       .flit_credit(flit_credit),
       .pipe_empty (pipe_empty),
-      .m_pkt_valid(m_pkt_valid),
+      .m_pkt_valid(pkt_valid),
       .m_pkt_ready(m_pkt_ready),
       .m_pkt_data (m_pkt_data),
       .m_pkt_head (m_pkt_head),
-      .m_pkt_tail (m_pkt_tail),
+      .m_pkt_tail (pkt_tail),
       .m_pkt_abort(m_pkt_abort)
   );
+
+  assign m_pkt_valid = pkt_valid;
+  assign m_pkt_tail  = pkt_tail;
+
+  // Tags of packets between header push and tail beat. Headers enter the
+  // output stage in packet order, and at most one packet per flit of its
+  // queue plus the one being built is in flight, so the FIFO never fills.
+  wire                  sent_pop = pkt_valid && m_pkt_ready && pkt_tail;
+  wire                  sent_ready_unused;
+  wire                  sent_valid_unused;
+  wire [SENT_CNT_W-1:0] sent_count_unused;
+
+  cw_fifo #(
+      .WIDTH(CW_TAG_W),
+      .DEPTH(SENT_DEPTH),
+      .CNT_W(SENT_CNT_W)
+  ) u_sent_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(tag_take),
+      .s_ready(sent_ready_unused),
+      .s_data (tag_id),
+      .m_valid(sent_valid_unused),
+      .m_ready(sent_pop),
+      .m_data (tag_sent_tag),
+      .count  (sent_count_unused)
+  );
+
+  assign tag_sent_valid = sent_pop;
 
 endmodule

@@ -14,7 +14,7 @@ module cw_req_dec (
     // Packet builder
     output wire         m_build_valid,
     input  wire         m_build_ready,
-    output wire [  1:0] m_build_kind,
+    output wire [  2:0] m_build_kind,
     output wire [ 11:0] m_build_dst_node,
     output wire [  7:0] m_build_dst_ctx,
     output wire [  7:0] m_build_src_ctx,
@@ -41,45 +41,56 @@ module cw_req_dec (
   `include "cw_rma_defs.vh"
 
   // Command kinds towards the packet builder
-  localparam [1:0] KIND_ERR = 2'd0;
-  localparam [1:0] KIND_IMM = 2'd1;
-  localparam [1:0] KIND_PUT = 2'd2;
+  localparam [2:0] KIND_ERR = 3'd0;
+  localparam [2:0] KIND_IMM = 3'd1;
+  localparam [2:0] KIND_PUT = 3'd2;
+  localparam [2:0] KIND_GET = 3'd3;
+  localparam [2:0] KIND_AMO = 3'd4;
 
-  reg          pace_reg;
+  reg pace_reg;
 
-  wire         take = s_cmd_valid && s_cmd_ready;
+  wire take = s_cmd_valid && s_cmd_ready;
 
   // Split the queue entry
   wire [127:0] data = s_cmd_data[CW_CQ_DATA_LSB+:128];
-  wire [  2:0] cmd = s_cmd_data[CW_CQ_CMD_LSB+:CW_CMD_W];
-  wire [  7:0] src_ctx = s_cmd_data[CW_CQ_SRC_CTX_LSB+:CW_CTX_W];
+  wire [CW_CMD_W-1:0] cmd = s_cmd_data[CW_CQ_CMD_LSB+:CW_CMD_W];
+  wire [CW_CTX_W-1:0] src_ctx = s_cmd_data[CW_CQ_SRC_CTX_LSB+:CW_CTX_W];
 
-  wire [ 47:0] put_src = data[CW_CD_SRC_ADDR_LSB+:CW_ADDR_W];
-  wire [ 47:0] put_dst = data[CW_CD_DST_ADDR_LSB+:CW_ADDR_W];
-  wire [ 12:0] put_len = data[CW_CD_LEN_LSB+:CW_LEN_W];
-  wire [ 47:0] imm_dst = data[CW_CD_IMM_ADDR_LSB+:CW_ADDR_W];
-  wire [  3:0] imm_len = data[CW_CD_IMM_LEN_LSB+:CW_CD_IMM_LEN_W];
+  wire [CW_ADDR_W-1:0] put_src = data[CW_CD_SRC_ADDR_LSB+:CW_ADDR_W];
+  wire [CW_ADDR_W-1:0] put_dst = data[CW_CD_DST_ADDR_LSB+:CW_ADDR_W];
+  wire [CW_LEN_W-1:0] put_len = data[CW_CD_LEN_LSB+:CW_LEN_W];
+  wire [CW_ADDR_W-1:0] imm_dst = data[CW_CD_IMM_ADDR_LSB+:CW_ADDR_W];
+  wire [CW_CD_IMM_LEN_W-1:0] imm_len = data[CW_CD_IMM_LEN_LSB+:CW_CD_IMM_LEN_W];
+  wire [CW_ADDR_W-1:0] amo_target = data[CW_CD_AMO_ADDR_LSB+:CW_ADDR_W];
 
-  wire         is_put = (cmd == CW_CMD_PUT);
-  wire         is_imm = (cmd == CW_CMD_IMM_PUT);
+  wire is_put = (cmd == CW_CMD_PUT);
+  wire is_get = (cmd == CW_CMD_GET);
+  wire is_imm = (cmd == CW_CMD_IMM_PUT);
+  wire is_word = (cmd == CW_CMD_FADD) || (cmd == CW_CMD_SWAP);
+  wire is_cas = (cmd == CW_CMD_CAS);
 
   // Check put length and pages
-  wire [ 13:0] src_reach = {2'b00, put_src[11:0]} + {1'b0, put_len};
-  wire [ 13:0] dst_reach = {2'b00, put_dst[11:0]} + {1'b0, put_len};
-  wire         put_len_bad = (put_len == 13'd0) || (put_len > CW_MAX_LEN[12:0]);
-  wire         src_cross = (src_reach > CW_MAX_LEN[13:0]);
-  wire         dst_cross = (dst_reach > CW_MAX_LEN[13:0]);
+  wire [13:0] src_reach = {2'b00, put_src[11:0]} + {1'b0, put_len};
+  wire [13:0] dst_reach = {2'b00, put_dst[11:0]} + {1'b0, put_len};
+  wire put_len_bad = (put_len == 13'd0) || (put_len > CW_MAX_LEN[12:0]);
+  wire src_cross = (src_reach > CW_MAX_LEN[13:0]);
+  wire dst_cross = (dst_reach > CW_MAX_LEN[13:0]);
 
   // Check immediate length and word
-  wire [  4:0] imm_reach = {2'b00, imm_dst[2:0]} + {1'b0, imm_len};
-  wire         imm_bad = (imm_len == 4'd0) || (imm_reach > 5'd8);
+  wire [4:0] imm_reach = {2'b00, imm_dst[2:0]} + {1'b0, imm_len};
+  wire imm_bad = (imm_len == 4'd0) || (imm_reach > 5'd8);
 
-  reg  [  3:0] err_code;
-  reg  [ 47:0] err_addr;
+  // Check atomic target alignment
+  wire amo_bad = (is_word && (amo_target[2:0] != 3'd0)) || (is_cas && (amo_target[1:0] != 2'd0));
+
+  reg [CW_ERR_W-1:0] err_code;
+  reg [CW_ADDR_W-1:0] err_addr;
+  reg [2:0] build_kind;
+
   always @(*) begin
     err_code = CW_ERR_NONE;
     err_addr = {CW_ADDR_W{1'b0}};
-    if (is_put) begin
+    if (is_put || is_get) begin
       if (put_len_bad) begin
         err_code = CW_ERR_BAD_LENGTH;
         err_addr = put_dst;
@@ -95,14 +106,14 @@ module cw_req_dec (
         err_code = CW_ERR_BAD_LENGTH;
         err_addr = imm_dst;
       end
-    end else begin
-      // Report the target address of a refused command where it has one
-      err_code = CW_ERR_UNSUPPORTED;
-      if (cmd == CW_CMD_GET) begin
-        err_addr = put_dst;
-      end else if ((cmd == CW_CMD_FADD) || (cmd == CW_CMD_SWAP) || (cmd == CW_CMD_CAS)) begin
-        err_addr = data[CW_CD_AMO_ADDR_LSB+:CW_ADDR_W];
+    end else if (is_word || is_cas) begin
+      if (amo_bad) begin
+        err_code = CW_ERR_BAD_ALIGN;
+        err_addr = amo_target;
       end
+    end else begin
+      // Notification put and reserved codes have no destination address here
+      err_code = CW_ERR_UNSUPPORTED;
     end
   end
 
@@ -133,11 +144,25 @@ module cw_req_dec (
   end
 
   // Gate with reset so a command is never taken in the first reset cycle
-  assign s_cmd_ready = rst_n && pace_reg && m_build_ready && m_fetch_ready;
+  assign s_cmd_ready   = rst_n && pace_reg && m_build_ready && m_fetch_ready;
 
   // Hand the command on
   assign m_build_valid = take;
-  assign m_build_kind = failed ? KIND_ERR : (is_put ? KIND_PUT : KIND_IMM);
+  always @(*) begin
+    if (failed) begin
+      build_kind = KIND_ERR;
+    end else if (is_put) begin
+      build_kind = KIND_PUT;
+    end else if (is_get) begin
+      build_kind = KIND_GET;
+    end else if (is_imm) begin
+      build_kind = KIND_IMM;
+    end else begin
+      build_kind = KIND_AMO;
+    end
+  end
+
+  assign m_build_kind = build_kind;
   assign m_build_dst_node = s_cmd_data[CW_CQ_DST_NODE_LSB+:CW_NODE_W];
   assign m_build_dst_ctx = s_cmd_data[CW_CQ_DST_CTX_LSB+:CW_CTX_W];
   assign m_build_src_ctx = src_ctx;

@@ -9,7 +9,7 @@ module cw_req_seq (
     // Decoded commands
     input  wire         s_build_valid,
     output wire         s_build_ready,
-    input  wire [  1:0] s_build_kind,
+    input  wire [  2:0] s_build_kind,
     input  wire [ 11:0] s_build_dst_node,
     input  wire [  7:0] s_build_dst_ctx,
     input  wire [  7:0] s_build_src_ctx,
@@ -47,6 +47,20 @@ module cw_req_seq (
     input  wire         flit_credit,
     input  wire         pipe_empty,
 
+    // Tag allocation
+    input  wire        tag_avail,
+    input  wire [ 7:0] tag_id,
+    input  wire [ 7:0] tag_gen,
+    output wire        tag_take,
+    output wire [ 7:0] tag_ctx,
+    output wire [ 2:0] tag_cmd,
+    output wire [11:0] tag_node,
+    output wire [ 7:0] tag_peer_ctx,
+    output wire [47:0] tag_addr,
+    output wire [12:0] tag_len,
+    output wire        tag_irq,
+    output wire [ 2:0] tag_ntf_en,
+
     output wire        err_valid,
     output wire [ 3:0] err_code,
     output wire [ 7:0] err_ctx,
@@ -57,8 +71,10 @@ module cw_req_seq (
 
   `include "cw_rma_defs.vh"
 
-  localparam [1:0] KIND_IMM = 2'd1;
-  localparam [1:0] KIND_PUT = 2'd2;
+  localparam [2:0] KIND_IMM = 3'd1;
+  localparam [2:0] KIND_PUT = 3'd2;
+  localparam [2:0] KIND_GET = 3'd3;
+  localparam [2:0] KIND_AMO = 3'd4;
 
   // Header flag bits as packed by the decoder
   localparam integer FLAG_BYPASS = 0;
@@ -72,7 +88,7 @@ module cw_req_seq (
   localparam [1:0] ST_DRAIN = 2'd3;
 
   localparam integer CMD_DEPTH = 16;
-  localparam integer CMD_W = 252;
+  localparam integer CMD_W = 253;
 
   // Command queue entry
   wire             cmd_valid;
@@ -112,7 +128,7 @@ module cw_req_seq (
       .count(cmd_count_unused)
   );
 
-  wire [  1:0] kind;
+  wire [  2:0] kind;
   wire [ 11:0] dst_node;
   wire [  7:0] dst_ctx;
   wire [  7:0] src_ctx;
@@ -150,11 +166,33 @@ module cw_req_seq (
 
   wire [47:0] put_src = data[CW_CD_SRC_ADDR_LSB+:CW_ADDR_W];
 
-  // Build the header flit
+  // Pick the header fields of the command
   wire is_put = (kind == KIND_PUT);
-  wire [255:0] header;
+  wire is_get = (kind == KIND_GET);
+  wire is_amo = (kind == KIND_AMO);
+  wire is_move = is_put || is_get;
+  reg [CW_PKT_TYPE_W-1:0] pkt_type;
+  wire [CW_LEN_W-1:0] amo_len = (cmd == CW_CMD_CAS) ? 13'd4 : 13'd8;
+  wire [CW_LEN_W-1:0] imm_len = {9'd0, data[CW_CD_IMM_LEN_LSB+:CW_CD_IMM_LEN_W]};
+  wire [CW_LEN_W-1:0] hdr_len =
+      is_move ? data[CW_CD_LEN_LSB+:CW_LEN_W] : (is_amo ? amo_len : imm_len);
+  wire [CW_ADDR_W-1:0] hdr_dst =
+      is_move ? data[CW_CD_DST_ADDR_LSB+:CW_ADDR_W] : data[CW_CD_IMM_ADDR_LSB+:CW_ADDR_W];
+  wire [CW_ADDR_W-1:0] hdr_src = is_move ? put_src : {CW_ADDR_W{1'b0}};
 
-  assign header[CW_HDR_TYPE_LSB+:CW_PKT_TYPE_W] = is_put ? CW_PKT_PUT : CW_PKT_IMM_PUT;
+  always @(*) begin
+    case (kind)
+      KIND_PUT: pkt_type = CW_PKT_PUT;
+      KIND_GET: pkt_type = CW_PKT_GET_REQ;
+      KIND_AMO: pkt_type = CW_PKT_AMO_REQ;
+      default:  pkt_type = CW_PKT_IMM_PUT;
+    endcase
+  end
+
+  // Build the header flit
+  wire [CW_BEAT_W-1:0] header;
+
+  assign header[CW_HDR_TYPE_LSB+:CW_PKT_TYPE_W] = pkt_type;
   assign header[CW_HDR_DST_NODE_LSB+:CW_NODE_W] = dst_node;
   assign header[CW_HDR_SRC_NODE_LSB+:CW_NODE_W] = node_id;
   assign header[CW_HDR_DST_CTX_LSB+:CW_CTX_W] = dst_ctx;
@@ -166,12 +204,12 @@ module cw_req_seq (
   assign header[CW_HDR_BYPASS_BIT] = flags[FLAG_BYPASS];
   assign header[CW_HDR_NTF_EN_LSB+:CW_NTF_EN_W] = ntf_en;
   assign header[CW_HDR_CMD_LSB+:CW_CMD_W] = cmd;
-  assign header[CW_HDR_LEN_LSB+:CW_LEN_W] =
-      is_put ? data[CW_CD_LEN_LSB+:CW_LEN_W] : {9'd0, data[CW_CD_IMM_LEN_LSB+:CW_CD_IMM_LEN_W]};
-  assign header[CW_HDR_DST_ADDR_LSB+:CW_ADDR_W] =
-      is_put ? data[CW_CD_DST_ADDR_LSB+:CW_ADDR_W] : data[CW_CD_IMM_ADDR_LSB+:CW_ADDR_W];
-  assign header[CW_HDR_SRC_ADDR_LSB+:CW_ADDR_W] = is_put ? put_src : {CW_ADDR_W{1'b0}};
-  assign header[CW_BEAT_W-1:CW_HDR_TAG_LSB] = {(CW_BEAT_W - CW_HDR_TAG_LSB) {1'b0}};
+  assign header[CW_HDR_LEN_LSB+:CW_LEN_W] = hdr_len;
+  assign header[CW_HDR_DST_ADDR_LSB+:CW_ADDR_W] = hdr_dst;
+  assign header[CW_HDR_SRC_ADDR_LSB+:CW_ADDR_W] = hdr_src;
+  assign header[CW_HDR_TAG_LSB+:CW_TAG_W] = tag_id;
+  assign header[CW_HDR_GEN_LSB+:CW_GEN_W] = tag_gen;
+  assign header[CW_BEAT_W-1:CW_HDR_OFS_LSB] = {(CW_BEAT_W - CW_HDR_OFS_LSB) {1'b0}};
 
   assign head_flit = {128'd0, data, header};
 
@@ -219,7 +257,7 @@ module cw_req_seq (
 
   // Push a header only while no payload beat is in the rotation stages, so a
   // header that skips them cannot overtake the packet before it.
-  wire        head_room = pipe_empty && flit_credit;
+  wire        head_room = pipe_empty && flit_credit && tag_avail;
 
   always @(*) begin
     state_next      = state_reg;
@@ -276,7 +314,7 @@ module cw_req_seq (
                 slots_left_next = {1'b0, bursts} + {4'd0, !free};
               end
             end
-            KIND_IMM: begin
+            KIND_IMM, KIND_GET, KIND_AMO: begin
               if (head_room) begin
                 pop  = 1'b1;
                 push = 1'b1;
@@ -384,6 +422,17 @@ module cw_req_seq (
   assign op_rot       = rot_reg;
   assign head_push    = push;
   assign head_tail    = !is_put;
+
+  // Take the tag with the header
+  assign tag_take     = push;
+  assign tag_ctx      = src_ctx;
+  assign tag_cmd      = cmd;
+  assign tag_node     = dst_node;
+  assign tag_peer_ctx = dst_ctx;
+  assign tag_addr     = hdr_dst;
+  assign tag_len      = hdr_len;
+  assign tag_irq      = flags[FLAG_IRQ];
+  assign tag_ntf_en   = ntf_en;
 
   // Report origin errors
   reg        err_valid_reg;

@@ -112,8 +112,8 @@ module cw_rma #(
 
   `include "cw_rma_defs.vh"
 
-  // Commands supported in this release: put and immediate put
-  localparam [7:0] SUPPORTED_CMDS = 8'b0000_0101;
+  // Commands supported in this release: put, get, immediate put and the atomics
+  localparam [7:0] SUPPORTED_CMDS = 8'b0111_0111;
   localparam XLAT_PRESENT = 1'b0;
 
   localparam integer RDN = CW_RD_CLIENTS;
@@ -126,6 +126,7 @@ module cw_rma #(
   wire [         CW_NUM_CTX-1:0] ctx_priv;
   wire [         CW_NUM_CTX-1:0] ctx_teardown;
   wire [CW_NUM_CTX*CW_INC_W-1:0] ctx_incarnation;
+  wire [           CW_TMO_W-1:0] timeout;
 
   // Doorbell to command queue
   wire                           cmdq_space;
@@ -195,16 +196,26 @@ module cw_rma #(
   wire                           in_cmpreq_head;
   wire                           in_cmpreq_tail;
   wire                           in_cmpreq_abort;
-  // Get and atomic requests are drained until the responder is built,
-  // because no conforming peer sends them in this release.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                           in_rspreq_valid;
+  wire                           in_rspreq_ready;
   wire [          CW_BEAT_W-1:0] in_rspreq_data;
   wire                           in_rspreq_head;
   wire                           in_rspreq_tail;
   wire                           in_rspreq_abort;
+
+  // Responder packets
+  wire                           rsp_pkt_valid;
   wire                           rsp_pkt_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [          CW_BEAT_W-1:0] rsp_pkt_data;
+  wire                           rsp_pkt_head;
+  wire                           rsp_pkt_tail;
+  wire                           rsp_pkt_abort;
+
+  // Response VC monitor
+  wire                           mon_rsp_valid;
+  wire                           mon_rsp_head;
+  wire                           mon_rsp_tail;
+  wire                           mon_rsp_abort;
 
   // Response VC ingress
   wire                           in_cmprsp_valid;
@@ -228,9 +239,75 @@ module cw_rma #(
   wire [           CW_CMD_W-1:0] nack_rx_cmd;
   wire [          CW_ADDR_W-1:0] nack_rx_addr;
   wire                           nack_tx;
+  wire                           rsp_nack_tx;
   wire                           ack_rx;
   wire                           stale_drop;
+  wire                           late_drop;
   wire                           abort_rx;
+  wire                           trk_err_valid;
+  wire [           CW_ERR_W-1:0] trk_err_code;
+  wire [           CW_CTX_W-1:0] trk_err_ctx;
+  wire [          CW_NODE_W-1:0] trk_err_node;
+  wire [           CW_CMD_W-1:0] trk_err_cmd;
+  wire [          CW_ADDR_W-1:0] trk_err_addr;
+
+  // Tags between requester and get tracker
+  wire                           tag_avail;
+  wire [           CW_TAG_W-1:0] tag_id;
+  wire [           CW_GEN_W-1:0] tag_gen;
+  wire                           tag_take;
+  wire [           CW_CTX_W-1:0] tag_ctx;
+  wire [           CW_CMD_W-1:0] tag_cmd;
+  wire [          CW_NODE_W-1:0] tag_node;
+  wire [           CW_CTX_W-1:0] tag_peer_ctx;
+  wire [          CW_ADDR_W-1:0] tag_addr;
+  wire [           CW_LEN_W-1:0] tag_len;
+  wire                           tag_irq;
+  wire [        CW_NTF_EN_W-1:0] tag_ntf_en;
+  wire                           tag_sent_valid;
+  wire [           CW_TAG_W-1:0] tag_sent_tag;
+  wire [        CW_NUM_TAGS-1:0] tag_busy;
+
+  // Claims and write completions of the response lane
+  wire                           clm_valid;
+  wire [      CW_CLM_KIND_W-1:0] clm_kind;
+  wire [           CW_TAG_W-1:0] clm_tag;
+  wire [           CW_GEN_W-1:0] clm_gen;
+  wire [           CW_ERR_W-1:0] clm_err;
+  wire [          CW_WORD_W-1:0] clm_value;
+  wire [           CW_OFS_W-1:0] clm_ofs;
+  wire                           clm_res_valid;
+  wire                           clm_res_ok;
+  wire [          CW_ADDR_W-1:0] clm_res_addr;
+  wire [           CW_CTX_W-1:0] clm_res_ctx;
+  wire                           wdone_valid;
+  wire [           CW_TAG_W-1:0] wdone_tag;
+  wire [           CW_GEN_W-1:0] wdone_gen;
+  wire [           CW_LEN_W-1:0] wdone_bytes;
+  wire [           CW_ERR_W-1:0] wdone_err;
+
+  // Notification requests of the get tracker. Only the testbench reads them
+  // until the notification engine exists.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                           ntf_trk_valid;
+  wire [           CW_CTX_W-1:0] ntf_trk_ctx;
+  wire                           ntf_trk_irq;
+  wire [            CW_NE_W-1:0] ntf_trk_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                           ntf_trk_ready;
+
+  // Completer write lanes ahead of the hazard gate, index as cw_awblock
+  localparam integer GATEN = CW_RSP_CMP_CLIENTS;
+  localparam integer GATE_REQ = 0;
+  localparam integer GATE_RSP = 1;
+
+  wire [             GATEN-1:0] lane_awvalid;
+  wire [             GATEN-1:0] lane_awready;
+  wire [   GATEN*CW_ADDR_W-1:0] lane_awaddr;
+  wire [GATEN*CW_AXI_LEN_W-1:0] lane_awlen;
+  wire [             GATEN-1:0] cw_awblock;
+  wire [             GATEN-1:0] cw_awfire;
+  wire [             GATEN-1:0] cw_bvalid;
 
   // Register file and context control
   cw_reg u_reg (
@@ -259,6 +336,7 @@ module cw_rma #(
       .ctx_priv       (ctx_priv),
       .ctx_teardown   (ctx_teardown),
       .ctx_incarnation(ctx_incarnation),
+      .timeout        (timeout),
       .db_reject      (db_reject),
       .req_err_valid  (req_err_valid),
       .req_err_code   (req_err_code),
@@ -266,6 +344,12 @@ module cw_rma #(
       .req_err_node   (req_err_node),
       .req_err_cmd    (req_err_cmd),
       .req_err_addr   (req_err_addr),
+      .trk_err_valid  (trk_err_valid),
+      .trk_err_code   (trk_err_code),
+      .trk_err_ctx    (trk_err_ctx),
+      .trk_err_node   (trk_err_node),
+      .trk_err_cmd    (trk_err_cmd),
+      .trk_err_addr   (trk_err_addr),
       .nack_rx_valid  (nack_rx_valid),
       .nack_rx_code   (nack_rx_code),
       .nack_rx_ctx    (nack_rx_ctx),
@@ -273,6 +357,8 @@ module cw_rma #(
       .nack_rx_cmd    (nack_rx_cmd),
       .nack_rx_addr   (nack_rx_addr),
       .nack_tx        (nack_tx),
+      .rsp_nack_tx    (rsp_nack_tx),
+      .late_drop      (late_drop),
       .ack_rx         (ack_rx),
       .stale_drop     (stale_drop),
       .abort_rx       (abort_rx)
@@ -367,6 +453,20 @@ module cw_rma #(
       .m_pkt_head     (req_pkt_head),
       .m_pkt_tail     (req_pkt_tail),
       .m_pkt_abort    (req_pkt_abort),
+      .tag_avail      (tag_avail),
+      .tag_id         (tag_id),
+      .tag_gen        (tag_gen),
+      .tag_take       (tag_take),
+      .tag_ctx        (tag_ctx),
+      .tag_cmd        (tag_cmd),
+      .tag_node       (tag_node),
+      .tag_peer_ctx   (tag_peer_ctx),
+      .tag_addr       (tag_addr),
+      .tag_len        (tag_len),
+      .tag_irq        (tag_irq),
+      .tag_ntf_en     (tag_ntf_en),
+      .tag_sent_valid (tag_sent_valid),
+      .tag_sent_tag   (tag_sent_tag),
       .err_valid      (req_err_valid),
       .err_code       (req_err_code),
       .err_ctx        (req_err_ctx),
@@ -410,17 +510,21 @@ module cw_rma #(
       .s_cmp_head        (cmp_pkt_head),
       .s_cmp_tail        (cmp_pkt_tail),
       .s_cmp_abort       (cmp_pkt_abort),
-      .s_rsp_valid       (1'b0),
+      .s_rsp_valid       (rsp_pkt_valid),
       .s_rsp_ready       (rsp_pkt_ready),
-      .s_rsp_data        ({CW_BEAT_W{1'b0}}),
-      .s_rsp_head        (1'b0),
-      .s_rsp_tail        (1'b0),
-      .s_rsp_abort       (1'b0),
+      .s_rsp_data        (rsp_pkt_data),
+      .s_rsp_head        (rsp_pkt_head),
+      .s_rsp_tail        (rsp_pkt_tail),
+      .s_rsp_abort       (rsp_pkt_abort),
       .mon_req_valid     (mon_req_valid),
       .mon_req_data      (mon_req_data),
       .mon_req_head      (mon_req_head),
       .mon_req_tail      (mon_req_tail),
       .mon_req_abort     (mon_req_abort),
+      .mon_rsp_valid     (mon_rsp_valid),
+      .mon_rsp_head      (mon_rsp_head),
+      .mon_rsp_tail      (mon_rsp_tail),
+      .mon_rsp_abort     (mon_rsp_abort),
       .m_cmpreq_valid    (in_cmpreq_valid),
       .m_cmpreq_ready    (in_cmpreq_ready),
       .m_cmpreq_data     (in_cmpreq_data),
@@ -428,7 +532,7 @@ module cw_rma #(
       .m_cmpreq_tail     (in_cmpreq_tail),
       .m_cmpreq_abort    (in_cmpreq_abort),
       .m_rspreq_valid    (in_rspreq_valid),
-      .m_rspreq_ready    (1'b1),
+      .m_rspreq_ready    (in_rspreq_ready),
       .m_rspreq_data     (in_rspreq_data),
       .m_rspreq_head     (in_rspreq_head),
       .m_rspreq_tail     (in_rspreq_tail),
@@ -456,6 +560,10 @@ module cw_rma #(
       .mon_req_head   (mon_req_head),
       .mon_req_tail   (mon_req_tail),
       .mon_req_abort  (mon_req_abort),
+      .mon_rsp_valid  (mon_rsp_valid),
+      .mon_rsp_head   (mon_rsp_head),
+      .mon_rsp_tail   (mon_rsp_tail),
+      .mon_rsp_abort  (mon_rsp_abort),
       .s_req_valid    (in_cmpreq_valid),
       .s_req_ready    (in_cmpreq_ready),
       .s_req_data     (in_cmpreq_data),
@@ -468,10 +576,10 @@ module cw_rma #(
       .s_rsp_head     (in_cmprsp_head),
       .s_rsp_tail     (in_cmprsp_tail),
       .s_rsp_abort    (in_cmprsp_abort),
-      .m_wr_awvalid   (wr_aw_valid[CW_WR_CLIENT_CMP_REQ]),
-      .m_wr_awready   (wr_aw_ready[CW_WR_CLIENT_CMP_REQ]),
-      .m_wr_awaddr    (wr_aw_addr[CW_WR_CLIENT_CMP_REQ*CW_ADDR_W+:CW_ADDR_W]),
-      .m_wr_awlen     (wr_aw_len[CW_WR_CLIENT_CMP_REQ*CW_AXI_LEN_W+:CW_AXI_LEN_W]),
+      .m_wr_awvalid   (lane_awvalid[GATE_REQ]),
+      .m_wr_awready   (lane_awready[GATE_REQ]),
+      .m_wr_awaddr    (lane_awaddr[GATE_REQ*CW_ADDR_W+:CW_ADDR_W]),
+      .m_wr_awlen     (lane_awlen[GATE_REQ*CW_AXI_LEN_W+:CW_AXI_LEN_W]),
       .m_wr_awid      (wr_aw_id[CW_WR_CLIENT_CMP_REQ*CW_WR_SUB_ID_W+:CW_WR_SUB_ID_W]),
       .m_wr_wvalid    (wr_w_valid[CW_WR_CLIENT_CMP_REQ]),
       .m_wr_wready    (wr_w_ready[CW_WR_CLIENT_CMP_REQ]),
@@ -481,6 +589,36 @@ module cw_rma #(
       .s_wr_bvalid    (wr_b_valid[CW_WR_CLIENT_CMP_REQ]),
       .s_wr_bid       (wr_b_id),
       .s_wr_bresp     (wr_b_resp),
+      .m_rw_awvalid   (lane_awvalid[GATE_RSP]),
+      .m_rw_awready   (lane_awready[GATE_RSP]),
+      .m_rw_awaddr    (lane_awaddr[GATE_RSP*CW_ADDR_W+:CW_ADDR_W]),
+      .m_rw_awlen     (lane_awlen[GATE_RSP*CW_AXI_LEN_W+:CW_AXI_LEN_W]),
+      .m_rw_awid      (wr_aw_id[CW_WR_CLIENT_CMP_RSP*CW_WR_SUB_ID_W+:CW_WR_SUB_ID_W]),
+      .m_rw_wvalid    (wr_w_valid[CW_WR_CLIENT_CMP_RSP]),
+      .m_rw_wready    (wr_w_ready[CW_WR_CLIENT_CMP_RSP]),
+      .m_rw_wdata     (wr_w_data[CW_WR_CLIENT_CMP_RSP*CW_BEAT_W+:CW_BEAT_W]),
+      .m_rw_wstrb     (wr_w_strb[CW_WR_CLIENT_CMP_RSP*CW_STRB_W+:CW_STRB_W]),
+      .m_rw_wlast     (wr_w_last[CW_WR_CLIENT_CMP_RSP]),
+      .s_rw_bvalid    (wr_b_valid[CW_WR_CLIENT_CMP_RSP]),
+      .s_rw_bid       (wr_b_id),
+      .s_rw_bresp     (wr_b_resp),
+      .m_clm_valid    (clm_valid),
+      .m_clm_kind     (clm_kind),
+      .m_clm_tag      (clm_tag),
+      .m_clm_gen      (clm_gen),
+      .m_clm_err      (clm_err),
+      .m_clm_value    (clm_value),
+      .m_clm_ofs      (clm_ofs),
+      .s_clm_res_valid(clm_res_valid),
+      .s_clm_res_ok   (clm_res_ok),
+      .s_clm_res_addr (clm_res_addr),
+      .s_clm_res_ctx  (clm_res_ctx),
+      .m_wdone_valid  (wdone_valid),
+      .m_wdone_tag    (wdone_tag),
+      .m_wdone_gen    (wdone_gen),
+      .m_wdone_bytes  (wdone_bytes),
+      .m_wdone_err    (wdone_err),
+      .late_drop      (late_drop),
       .m_pkt_valid    (cmp_pkt_valid),
       .m_pkt_ready    (cmp_pkt_ready),
       .m_pkt_data     (cmp_pkt_data),
@@ -498,21 +636,152 @@ module cw_rma #(
       .nack_rx_addr   (nack_rx_addr)
   );
 
-  // Read clients not present in this release
-  assign rd_req_valid[CW_RD_CLIENTS-1:1] = {(CW_RD_CLIENTS - 1) {1'b0}};
-  assign rd_req_addr[RDN*CW_ADDR_W-1:CW_ADDR_W] = {((RDN - 1) * CW_ADDR_W) {1'b0}};
-  assign rd_req_len[RDN*CW_AXI_LEN_W-1:CW_AXI_LEN_W] = {((RDN - 1) * CW_AXI_LEN_W) {1'b0}};
-  assign rd_req_tag[RDN*CW_RD_TAG_W-1:CW_RD_TAG_W] = {((RDN - 1) * CW_RD_TAG_W) {1'b0}};
+  // Gate completer writes behind atomics in the hazard table
+  assign wr_aw_valid[CW_WR_CLIENT_CMP_REQ] = lane_awvalid[GATE_REQ] && !cw_awblock[GATE_REQ];
+  assign wr_aw_valid[CW_WR_CLIENT_CMP_RSP] = lane_awvalid[GATE_RSP] && !cw_awblock[GATE_RSP];
+  assign lane_awready[GATE_REQ] = wr_aw_ready[CW_WR_CLIENT_CMP_REQ] && !cw_awblock[GATE_REQ];
+  assign lane_awready[GATE_RSP] = wr_aw_ready[CW_WR_CLIENT_CMP_RSP] && !cw_awblock[GATE_RSP];
+  assign cw_awfire[GATE_REQ] = wr_aw_valid[CW_WR_CLIENT_CMP_REQ] &&
+      wr_aw_ready[CW_WR_CLIENT_CMP_REQ];
+  assign cw_awfire[GATE_RSP] = wr_aw_valid[CW_WR_CLIENT_CMP_RSP] &&
+      wr_aw_ready[CW_WR_CLIENT_CMP_RSP];
+  assign cw_bvalid[GATE_REQ] = wr_b_valid[CW_WR_CLIENT_CMP_REQ];
+  assign cw_bvalid[GATE_RSP] = wr_b_valid[CW_WR_CLIENT_CMP_RSP];
 
-  // Write clients not present in this release
-  assign wr_aw_valid[WRN-1:1] = {(WRN - 1) {1'b0}};
-  assign wr_aw_addr[WRN*CW_ADDR_W-1:CW_ADDR_W] = {((WRN - 1) * CW_ADDR_W) {1'b0}};
-  assign wr_aw_len[WRN*CW_AXI_LEN_W-1:CW_AXI_LEN_W] = {((WRN - 1) * CW_AXI_LEN_W) {1'b0}};
-  assign wr_aw_id[WRN*CW_WR_SUB_ID_W-1:CW_WR_SUB_ID_W] = {((WRN - 1) * CW_WR_SUB_ID_W) {1'b0}};
-  assign wr_w_valid[WRN-1:1] = {(WRN - 1) {1'b0}};
-  assign wr_w_data[WRN*CW_BEAT_W-1:CW_BEAT_W] = {((WRN - 1) * CW_BEAT_W) {1'b0}};
-  assign wr_w_strb[WRN*CW_STRB_W-1:CW_STRB_W] = {((WRN - 1) * CW_STRB_W) {1'b0}};
-  assign wr_w_last[WRN-1:1] = {(WRN - 1) {1'b0}};
+  assign wr_aw_addr[CW_WR_CLIENT_CMP_REQ*CW_ADDR_W+:CW_ADDR_W] =
+      lane_awaddr[GATE_REQ*CW_ADDR_W+:CW_ADDR_W];
+  assign wr_aw_addr[CW_WR_CLIENT_CMP_RSP*CW_ADDR_W+:CW_ADDR_W] =
+      lane_awaddr[GATE_RSP*CW_ADDR_W+:CW_ADDR_W];
+  assign wr_aw_len[CW_WR_CLIENT_CMP_REQ*CW_AXI_LEN_W+:CW_AXI_LEN_W] =
+      lane_awlen[GATE_REQ*CW_AXI_LEN_W+:CW_AXI_LEN_W];
+  assign wr_aw_len[CW_WR_CLIENT_CMP_RSP*CW_AXI_LEN_W+:CW_AXI_LEN_W] =
+      lane_awlen[GATE_RSP*CW_AXI_LEN_W+:CW_AXI_LEN_W];
+
+  // Get tracker
+  cw_gtrk u_gtrk (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .timeout       (timeout),
+      .alloc_avail   (tag_avail),
+      .alloc_tag     (tag_id),
+      .alloc_gen     (tag_gen),
+      .alloc_take    (tag_take),
+      .alloc_ctx     (tag_ctx),
+      .alloc_cmd     (tag_cmd),
+      .alloc_node    (tag_node),
+      .alloc_peer_ctx(tag_peer_ctx),
+      .alloc_addr    (tag_addr),
+      .alloc_len     (tag_len),
+      .alloc_irq     (tag_irq),
+      .alloc_ntf_en  (tag_ntf_en),
+      .sent_valid    (tag_sent_valid),
+      .sent_tag      (tag_sent_tag),
+      .clm_valid     (clm_valid),
+      .clm_kind      (clm_kind),
+      .clm_tag       (clm_tag),
+      .clm_gen       (clm_gen),
+      .clm_err       (clm_err),
+      .clm_value     (clm_value),
+      .clm_ofs       (clm_ofs),
+      .clm_res_valid (clm_res_valid),
+      .clm_res_ok    (clm_res_ok),
+      .clm_res_addr  (clm_res_addr),
+      .clm_res_ctx   (clm_res_ctx),
+      .wdone_valid   (wdone_valid),
+      .wdone_tag     (wdone_tag),
+      .wdone_gen     (wdone_gen),
+      .wdone_bytes   (wdone_bytes),
+      .wdone_err     (wdone_err),
+      .ntf_valid     (ntf_trk_valid),
+      .ntf_ready     (ntf_trk_ready),
+      .ntf_ctx       (ntf_trk_ctx),
+      .ntf_irq       (ntf_trk_irq),
+      .ntf_entry     (ntf_trk_entry),
+      .err_valid     (trk_err_valid),
+      .err_code      (trk_err_code),
+      .err_ctx       (trk_err_ctx),
+      .err_node      (trk_err_node),
+      .err_cmd       (trk_err_cmd),
+      .err_addr      (trk_err_addr),
+      .tag_busy      (tag_busy)
+  );
+
+  // Accept every notification request until the notification engine exists
+  assign ntf_trk_ready = 1'b1;
+
+  // Responder
+  cw_rsp u_rsp (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .node_id      (node_id),
+      .global_enable(global_enable),
+      .ctx_enable   (ctx_enable),
+      .ctx_teardown (ctx_teardown),
+      .s_req_valid  (in_rspreq_valid),
+      .s_req_ready  (in_rspreq_ready),
+      .s_req_data   (in_rspreq_data),
+      .s_req_head   (in_rspreq_head),
+      .s_req_tail   (in_rspreq_tail),
+      .s_req_abort  (in_rspreq_abort),
+      .m_pkt_valid  (rsp_pkt_valid),
+      .m_pkt_ready  (rsp_pkt_ready),
+      .m_pkt_data   (rsp_pkt_data),
+      .m_pkt_head   (rsp_pkt_head),
+      .m_pkt_tail   (rsp_pkt_tail),
+      .m_pkt_abort  (rsp_pkt_abort),
+      .m_rd_valid   (rd_req_valid[CW_RD_CLIENT_RSP]),
+      .m_rd_ready   (rd_req_ready[CW_RD_CLIENT_RSP]),
+      .m_rd_addr    (rd_req_addr[CW_RD_CLIENT_RSP*CW_ADDR_W+:CW_ADDR_W]),
+      .m_rd_len     (rd_req_len[CW_RD_CLIENT_RSP*CW_AXI_LEN_W+:CW_AXI_LEN_W]),
+      .m_rd_tag     (rd_req_tag[CW_RD_CLIENT_RSP*CW_RD_TAG_W+:CW_RD_TAG_W]),
+      .s_rd_valid   (rd_ret_valid[CW_RD_CLIENT_RSP]),
+      .s_rd_data    (rd_ret_data),
+      .s_rd_resp    (rd_ret_resp),
+      .s_rd_last    (rd_ret_last),
+      .s_rd_tag     (rd_ret_tag),
+      .m_wr_awvalid (wr_aw_valid[CW_WR_CLIENT_RSP]),
+      .m_wr_awready (wr_aw_ready[CW_WR_CLIENT_RSP]),
+      .m_wr_awaddr  (wr_aw_addr[CW_WR_CLIENT_RSP*CW_ADDR_W+:CW_ADDR_W]),
+      .m_wr_awlen   (wr_aw_len[CW_WR_CLIENT_RSP*CW_AXI_LEN_W+:CW_AXI_LEN_W]),
+      .m_wr_awid    (wr_aw_id[CW_WR_CLIENT_RSP*CW_WR_SUB_ID_W+:CW_WR_SUB_ID_W]),
+      .m_wr_wvalid  (wr_w_valid[CW_WR_CLIENT_RSP]),
+      .m_wr_wready  (wr_w_ready[CW_WR_CLIENT_RSP]),
+      .m_wr_wdata   (wr_w_data[CW_WR_CLIENT_RSP*CW_BEAT_W+:CW_BEAT_W]),
+      .m_wr_wstrb   (wr_w_strb[CW_WR_CLIENT_RSP*CW_STRB_W+:CW_STRB_W]),
+      .m_wr_wlast   (wr_w_last[CW_WR_CLIENT_RSP]),
+      .s_wr_bvalid  (wr_b_valid[CW_WR_CLIENT_RSP]),
+      .s_wr_bid     (wr_b_id),
+      .s_wr_bresp   (wr_b_resp),
+      .cw_awvalid   (lane_awvalid),
+      .cw_awaddr    (lane_awaddr),
+      .cw_awlen     (lane_awlen),
+      .cw_awblock   (cw_awblock),
+      .cw_awfire    (cw_awfire),
+      .cw_bvalid    (cw_bvalid),
+      .cw_bid       (wr_b_id),
+      .nack_tx      (rsp_nack_tx)
+  );
+
+  // Tag states are read by teardown, which comes later
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_tag_busy = ^tag_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Translation walks are not present in this release
+  assign rd_req_valid[CW_RD_CLIENT_TLB] = 1'b0;
+  assign rd_req_addr[CW_RD_CLIENT_TLB*CW_ADDR_W+:CW_ADDR_W] = {CW_ADDR_W{1'b0}};
+  assign rd_req_len[CW_RD_CLIENT_TLB*CW_AXI_LEN_W+:CW_AXI_LEN_W] = {CW_AXI_LEN_W{1'b0}};
+  assign rd_req_tag[CW_RD_CLIENT_TLB*CW_RD_TAG_W+:CW_RD_TAG_W] = {CW_RD_TAG_W{1'b0}};
+
+  // Notification writes are not present in this release
+  assign wr_aw_valid[CW_WR_CLIENT_NTF] = 1'b0;
+  assign wr_aw_addr[CW_WR_CLIENT_NTF*CW_ADDR_W+:CW_ADDR_W] = {CW_ADDR_W{1'b0}};
+  assign wr_aw_len[CW_WR_CLIENT_NTF*CW_AXI_LEN_W+:CW_AXI_LEN_W] = {CW_AXI_LEN_W{1'b0}};
+  assign wr_aw_id[CW_WR_CLIENT_NTF*CW_WR_SUB_ID_W+:CW_WR_SUB_ID_W] = {CW_WR_SUB_ID_W{1'b0}};
+  assign wr_w_valid[CW_WR_CLIENT_NTF] = 1'b0;
+  assign wr_w_data[CW_WR_CLIENT_NTF*CW_BEAT_W+:CW_BEAT_W] = {CW_BEAT_W{1'b0}};
+  assign wr_w_strb[CW_WR_CLIENT_NTF*CW_STRB_W+:CW_STRB_W] = {CW_STRB_W{1'b0}};
+  assign wr_w_last[CW_WR_CLIENT_NTF] = 1'b0;
 
   // Host AXI master
   cw_axm u_axm (

@@ -20,7 +20,15 @@ module cw_req_tb;
     LOST
   } status_t;
 
+  typedef enum int {
+    KIND_PUT,
+    KIND_IMM,
+    KIND_GET,
+    KIND_AMO
+  } kind_t;
+
   typedef struct {
+    kind_t        kind;
     bit           immediate;
     logic [164:0] entry;
     logic [47:0]  source;
@@ -28,6 +36,8 @@ module cw_req_tb;
     int           length;
     expect_t      expected;
     logic [3:0]   error_code;
+    logic [47:0]  error_address;
+    logic [7:0]   tag;
     int           beats;
     logic [31:0]  bad_chunks;
     status_t      status;
@@ -75,6 +85,20 @@ module cw_req_tb;
   wire [11:0] err_node;
   wire [2:0] err_cmd;
   wire [47:0] err_addr;
+  wire tag_avail;
+  wire [7:0] tag_id;
+  wire [7:0] tag_gen;
+  wire tag_take;
+  wire [7:0] tag_ctx;
+  wire [2:0] tag_cmd;
+  wire [11:0] tag_node;
+  wire [7:0] tag_peer_ctx;
+  wire [47:0] tag_addr;
+  wire [12:0] tag_len;
+  wire tag_irq;
+  wire [2:0] tag_ntf_en;
+  wire tag_sent_valid;
+  wire [7:0] tag_sent_tag;
 
   cw_req dut (
       .clk            (clk),
@@ -101,6 +125,20 @@ module cw_req_tb;
       .m_pkt_head     (m_pkt_head),
       .m_pkt_tail     (m_pkt_tail),
       .m_pkt_abort    (m_pkt_abort),
+      .tag_avail      (tag_avail),
+      .tag_id         (tag_id),
+      .tag_gen        (tag_gen),
+      .tag_take       (tag_take),
+      .tag_ctx        (tag_ctx),
+      .tag_cmd        (tag_cmd),
+      .tag_node       (tag_node),
+      .tag_peer_ctx   (tag_peer_ctx),
+      .tag_addr       (tag_addr),
+      .tag_len        (tag_len),
+      .tag_irq        (tag_irq),
+      .tag_ntf_en     (tag_ntf_en),
+      .tag_sent_valid (tag_sent_valid),
+      .tag_sent_tag   (tag_sent_tag),
       .err_valid      (err_valid),
       .err_code       (err_code),
       .err_ctx        (err_ctx),
@@ -144,6 +182,25 @@ module cw_req_tb;
       .pkt_abort(m_pkt_abort)
   );
 
+  cw_req_tag_model tag_model (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .tag_avail     (tag_avail),
+      .tag_id        (tag_id),
+      .tag_gen       (tag_gen),
+      .tag_take      (tag_take),
+      .tag_ctx       (tag_ctx),
+      .tag_cmd       (tag_cmd),
+      .tag_node      (tag_node),
+      .tag_peer_ctx  (tag_peer_ctx),
+      .tag_addr      (tag_addr),
+      .tag_len       (tag_len),
+      .tag_irq       (tag_irq),
+      .tag_ntf_en    (tag_ntf_en),
+      .tag_sent_valid(tag_sent_valid),
+      .tag_sent_tag  (tag_sent_tag)
+  );
+
   // Reference model state
   command_t commands[$];
   int source_page_owner[longint unsigned];
@@ -166,6 +223,9 @@ module cw_req_tb;
   longint errors_reported = 0;
   longint aborts_seen = 0;
   longint extra_read_beats = 0;
+  int get_atomic_percent = 0;
+  longint gets_sent = 0;
+  longint atomics_sent = 0;
 
   // Return the number of payload beats of a put
   function automatic int payload_beats(input logic [47:0] destination, input int length);
@@ -176,9 +236,11 @@ module cw_req_tb;
   function automatic void predict(inout command_t c);
     c.bad_chunks = '0;
     c.error_code = CW_ERR_NONE;
+    c.error_address = c.destination;
     c.expected = EXPECT_PACKET;
     c.status = OPEN;
-    if (c.immediate) begin
+    c.immediate = (c.kind == KIND_IMM);
+    if (c.kind == KIND_IMM) begin
       c.beats = 2;
       if (c.length == 0 || c.length > 8 || int'(c.destination[2:0]) + c.length > 8) begin
         c.expected   = EXPECT_ERROR;
@@ -186,16 +248,28 @@ module cw_req_tb;
       end
       return;
     end
-    c.beats = 2 + payload_beats(c.destination, c.length);
+    if (c.kind == KIND_AMO) begin
+      c.beats = 2;
+      if (c.entry[CW_CQ_CMD_LSB+:3] == CW_CMD_CAS ? c.destination[1:0] != 0 :
+          c.destination[2:0] != 0) begin
+        c.expected   = EXPECT_ERROR;
+        c.error_code = CW_ERR_BAD_ALIGN;
+      end
+      return;
+    end
+    c.beats = (c.kind == KIND_GET) ? 2 : 2 + payload_beats(c.destination, c.length);
     c.beats += c.beats % 2;
     if (c.length == 0 || c.length > CW_MAX_LEN) begin
       c.expected   = EXPECT_ERROR;
       c.error_code = CW_ERR_BAD_LENGTH;
-    end else if (int'(c.source[11:0]) + c.length > 4096
-                 || int'(c.destination[11:0]) + c.length > 4096) begin
+    end else if (int'(c.source[11:0]) + c.length > 4096) begin
+      c.expected      = EXPECT_ERROR;
+      c.error_code    = CW_ERR_PAGE_CROSS;
+      c.error_address = c.source;
+    end else if (int'(c.destination[11:0]) + c.length > 4096) begin
       c.expected   = EXPECT_ERROR;
       c.error_code = CW_ERR_PAGE_CROSS;
-    end else begin
+    end else if (c.kind == KIND_PUT) begin
       logic [47:0] beat_address;
       beat_address = {c.source[47:5], 5'd0};
       while (beat_address < c.source + 48'(c.length)) begin
@@ -204,8 +278,9 @@ module cw_req_tb;
         beat_address += 48'd32;
       end
       if (c.bad_chunks[0]) begin
-        c.expected   = EXPECT_ERROR;
-        c.error_code = CW_ERR_READ;
+        c.expected      = EXPECT_ERROR;
+        c.error_code    = CW_ERR_READ;
+        c.error_address = c.source;
       end else if (c.bad_chunks != 0) begin
         c.expected = EXPECT_EITHER;
       end
@@ -213,23 +288,25 @@ module cw_req_tb;
   endfunction
 
   // Fill the routing fields of a command queue entry
-  function automatic logic [164:0] random_entry(input bit immediate);
+  function automatic logic [164:0] random_entry(input logic [2:0] command);
     logic [164:0] entry;
     logic [7:0] source_ctx;
+    bit is_immediate;
+    is_immediate = (command == CW_CMD_IMM_PUT);
     entry = 165'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
     source_ctx = 8'($urandom);
-    entry[CW_CQ_CMD_LSB+:3] = immediate ? CW_CMD_IMM_PUT : CW_CMD_PUT;
+    entry[CW_CQ_CMD_LSB+:3] = command;
     entry[CW_CQ_SRC_CTX_LSB+:8] = source_ctx;
     entry[CW_CQ_BYPASS_BIT] = 1'b1;
-    entry[CW_CQ_MGMT_BIT] = immediate && ctx_priv[source_ctx] && chance(20);
+    entry[CW_CQ_MGMT_BIT] = is_immediate && ctx_priv[source_ctx] && chance(20);
     return entry;
   endfunction
 
   // Queue one put
   task automatic put(input logic [47:0] source, input logic [47:0] destination, input int length);
     command_t c;
-    c.immediate = 0;
-    c.entry = random_entry(0);
+    c.kind = KIND_PUT;
+    c.entry = random_entry(CW_CMD_PUT);
     c.entry[CW_CD_SRC_ADDR_LSB+:48] = source;
     c.entry[CW_CD_DST_ADDR_LSB+:48] = destination;
     c.entry[CW_CD_LEN_LSB+:13] = 13'(length);
@@ -245,13 +322,43 @@ module cw_req_tb;
   // Queue one immediate put
   task automatic immediate(input logic [47:0] destination, input int length);
     command_t c;
-    c.immediate = 1;
-    c.entry = random_entry(1);
+    c.kind = KIND_IMM;
+    c.entry = random_entry(CW_CMD_IMM_PUT);
     c.entry[CW_CD_IMM_ADDR_LSB+:48] = destination;
     c.entry[CW_CD_IMM_LEN_LSB+:4] = 4'(length);
     c.source = '0;
     c.destination = destination;
     c.length = length;
+    predict(c);
+    commands.push_back(c);
+    command_driver.push(c.entry);
+  endtask
+
+  // Queue one get, whose source is read only at the remote node
+  task automatic get(input logic [47:0] source, input logic [47:0] destination, input int length);
+    command_t c;
+    c.kind = KIND_GET;
+    c.entry = random_entry(CW_CMD_GET);
+    c.entry[CW_CD_SRC_ADDR_LSB+:48] = source;
+    c.entry[CW_CD_DST_ADDR_LSB+:48] = destination;
+    c.entry[CW_CD_LEN_LSB+:13] = 13'(length);
+    c.source = source;
+    c.destination = destination;
+    c.length = length;
+    predict(c);
+    commands.push_back(c);
+    command_driver.push(c.entry);
+  endtask
+
+  // Queue one atomic
+  task automatic atomic(input logic [2:0] command, input logic [47:0] target);
+    command_t c;
+    c.kind = KIND_AMO;
+    c.entry = random_entry(command);
+    c.entry[CW_CD_AMO_ADDR_LSB+:48] = target;
+    c.source = '0;
+    c.destination = target;
+    c.length = (command == CW_CMD_CAS) ? 4 : 8;
     predict(c);
     commands.push_back(c);
     command_driver.push(c.entry);
@@ -289,10 +396,51 @@ module cw_req_tb;
     endcase
   endfunction
 
-  // Queue a random put or immediate put, with the given error rates
+  // Queue a random get or atomic
+  task automatic random_get_atomic(input int origin_error_percent);
+    if (chance(50)) begin
+      int length;
+      logic [47:0] source;
+      logic [47:0] destination;
+      length = random_length();
+      source = destination_address(random_range(0, 4096 - length));
+      destination = destination_address(random_range(0, 4096 - length));
+      if (chance(origin_error_percent)) begin
+        case ($urandom % 5)
+          0: length = 0;
+          1: length = random_range(4097, 8191);
+          2: source[11:0] = 12'(random_range(4097 - length, 4095));
+          3: destination[11:0] = 12'(random_range(4097 - length, 4095));
+          default: begin
+            source[11:0] = 12'(random_range(4097 - length, 4095));
+            destination[11:0] = 12'(random_range(4097 - length, 4095));
+          end
+        endcase
+        if (length == 4096 && source[11:0] == 0 && destination[11:0] == 0) length = 4097;
+      end
+      get(source, destination, length);
+    end else begin
+      logic [2:0] command;
+      logic [47:0] target;
+      command = (chance(34)) ? CW_CMD_FADD : (chance(50) ? CW_CMD_SWAP : CW_CMD_CAS);
+      target = destination_address(random_range(0, 4095));
+      if (chance(origin_error_percent)) begin
+        if (command == CW_CMD_CAS) target[1:0] = 2'(random_range(1, 3));
+        else target[2:0] = 3'(random_range(1, 7));
+      end else begin
+        target[1:0] = 2'b00;
+        if (command != CW_CMD_CAS) target[2] = 1'b0;
+      end
+      atomic(command, target);
+    end
+  endtask
+
+  // Queue a random put or immediate put, with the given error rates, and
+  // in a share of the cases a get or atomic
   task automatic random_command(input int immediate_percent, input int origin_error_percent,
                                 input int read_error_percent);
-    if (chance(immediate_percent)) begin
+    if (chance(get_atomic_percent)) random_get_atomic(origin_error_percent);
+    else if (chance(immediate_percent)) begin
       int length;
       logic [47:0] destination;
       destination = destination_address(random_range(0, 4095));
@@ -342,14 +490,23 @@ module cw_req_tb;
                              expected));
   endfunction
 
+  // Return the packet type of a command
+  function automatic logic [3:0] packet_type(input int index);
+    case (commands[index].kind)
+      KIND_PUT: return CW_PKT_PUT;
+      KIND_IMM: return CW_PKT_IMM_PUT;
+      KIND_GET: return CW_PKT_GET_REQ;
+      default:  return CW_PKT_AMO_REQ;
+    endcase
+  endfunction
+
   // Compare the header beat against a command
   function automatic void check_header(input logic [255:0] beat, input int index);
     command_t c;
     logic [7:0] source_ctx;
     c = commands[index];
     source_ctx = c.entry[CW_CQ_SRC_CTX_LSB+:8];
-    check_field("TYPE", 64'(beat[CW_HDR_TYPE_LSB+:4]),
-                c.immediate ? 64'(CW_PKT_IMM_PUT) : 64'(CW_PKT_PUT), index);
+    check_field("TYPE", 64'(beat[CW_HDR_TYPE_LSB+:4]), 64'(packet_type(index)), index);
     check_field("DST_NODE", 64'(beat[CW_HDR_DST_NODE_LSB+:12]),
                 64'(c.entry[CW_CQ_DST_NODE_LSB+:12]), index);
     check_field("SRC_NODE", 64'(beat[CW_HDR_SRC_NODE_LSB+:12]), 64'(node_id), index);
@@ -367,22 +524,43 @@ module cw_req_tb;
     check_field("CMD", 64'(beat[CW_HDR_CMD_LSB+:3]), 64'(c.entry[CW_CQ_CMD_LSB+:3]), index);
     check_field("LEN", 64'(beat[CW_HDR_LEN_LSB+:13]), 64'(c.length), index);
     check_field("DST_ADDR", 64'(beat[CW_HDR_DST_ADDR_LSB+:48]), 64'(c.destination), index);
-    if (!c.immediate)
-      check_field("SRC_ADDR", 64'(beat[CW_HDR_SRC_ADDR_LSB+:48]), 64'(c.source), index);
-    check_field("TAG", 64'(beat[CW_HDR_TAG_LSB+:8]), 64'(0), index);
-    check_field("GEN", 64'(beat[CW_HDR_GEN_LSB+:8]), 64'(0), index);
+    check_field("SRC_ADDR", 64'(beat[CW_HDR_SRC_ADDR_LSB+:48]), 64'(c.source), index);
     check_field("OFS", 64'(beat[CW_HDR_OFS_LSB+:12]), 64'(0), index);
     check_field("ERR", 64'(beat[CW_HDR_ERR_LSB+:4]), 64'(0), index);
+    check_field("RSVD", 64'(beat[255:CW_HDR_USED_W] != 0), 64'(0), index);
+  endfunction
+
+  // Match a header to the oldest tag taken and check the tag's descriptor
+  function automatic void check_take(input logic [255:0] beat, input int index);
+    command_t c;
+    take_t t;
+    c = commands[index];
+    if (tag_model.takes.size() == 0) begin
+      report_error($sformatf("command %0d header sent without a tag taken", index));
+      return;
+    end
+    t = tag_model.takes.pop_front();
+    commands[index].tag = t.tag;
+    check_field("TAG", 64'(beat[CW_HDR_TAG_LSB+:8]), 64'(t.tag), index);
+    check_field("GEN", 64'(beat[CW_HDR_GEN_LSB+:8]), 64'(t.generation), index);
+    check_field("take ctx", 64'(t.ctx), 64'(c.entry[CW_CQ_SRC_CTX_LSB+:8]), index);
+    check_field("take cmd", 64'(t.cmd), 64'(c.entry[CW_CQ_CMD_LSB+:3]), index);
+    check_field("take node", 64'(t.node), 64'(c.entry[CW_CQ_DST_NODE_LSB+:12]), index);
+    check_field("take peer ctx", 64'(t.peer_ctx), 64'(c.entry[CW_CQ_DST_CTX_LSB+:8]), index);
+    check_field("take addr", 64'(t.address), 64'(c.destination), index);
+    check_field("take len", 64'(t.length), 64'(c.length), index);
+    check_field("take irq", 64'(t.irq), 64'(c.entry[CW_CQ_IRQ_BIT]), index);
+    check_field("take ntf_en", 64'(t.ntf_en), 64'(c.entry[CW_CQ_NTF_EN_LSB+:3]), index);
   endfunction
 
   // Return whether a header beat belongs to a command
   function automatic bit header_matches(input logic [255:0] beat, input int index);
     command_t c;
     c = commands[index];
-    if (c.immediate)
-      return beat[CW_HDR_TYPE_LSB+:4] == CW_PKT_IMM_PUT
-          && beat[CW_HDR_DST_ADDR_LSB+:48] == c.destination;
-    return beat[CW_HDR_TYPE_LSB+:4] == CW_PKT_PUT && beat[CW_HDR_SRC_ADDR_LSB+:48] == c.source;
+    if (beat[CW_HDR_TYPE_LSB+:4] != packet_type(index)) return 0;
+    if (c.kind == KIND_IMM || c.kind == KIND_AMO)
+      return beat[CW_HDR_DST_ADDR_LSB+:48] == c.destination;
+    return beat[CW_HDR_SRC_ADDR_LSB+:48] == c.source;
   endfunction
 
   // Find the command that a new packet must belong to
@@ -475,6 +653,7 @@ module cw_req_tb;
         if (current < 0) report_error("packet with no command left to send");
         else begin
           check_header(m_pkt_data, current);
+          check_take(m_pkt_data, current);
           commands[current].status = SENDING;
         end
       end
@@ -488,6 +667,11 @@ module cw_req_tb;
         if (m_pkt_tail) begin
           command_t c;
           c = commands[current];
+          if (!tag_sent_valid || tag_sent_tag !== c.tag)
+            report_error($sformatf("command %0d tail beat with tag sent %0b tag %0d, expected tag %0d",
+                                   current, tag_sent_valid, tag_sent_tag, c.tag));
+          if (c.kind == KIND_GET) gets_sent++;
+          if (c.kind == KIND_AMO) atomics_sent++;
           if (m_pkt_abort) begin
             aborts_seen++;
             if (c.expected != EXPECT_EITHER)
@@ -499,7 +683,7 @@ module cw_req_tb;
             if (beat_index != c.beats)
               report_error($sformatf("command %0d packet of %0d beats, expected %0d", current,
                                      beat_index, c.beats));
-            if (!c.immediate) payload_bytes += longint'(c.length);
+            if (c.kind == KIND_PUT) payload_bytes += longint'(c.length);
           end
           commands[current].status = SENT;
           packets_done++;
@@ -517,7 +701,7 @@ module cw_req_tb;
     code = (c.expected == EXPECT_EITHER) ? CW_ERR_READ : c.error_code;
     return err_code == code && err_ctx == c.entry[CW_CQ_SRC_CTX_LSB+:8]
         && err_node == c.entry[CW_CQ_DST_NODE_LSB+:12] && err_cmd == c.entry[CW_CQ_CMD_LSB+:3]
-        && (err_addr == c.destination || (!c.immediate && err_addr == c.source));
+        && err_addr == ((c.expected == EXPECT_EITHER) ? c.source : c.error_address);
   endfunction
 
   // Origin error monitor
@@ -608,10 +792,24 @@ module cw_req_tb;
               random_range(1, 120), chance(50) ? 0 : random_range(1, 150),
               chance(40) ? 0 : random_range(1, 40), chance(70), chance(30) ? 0 :
               random_range(1, 80));
+    configure_tags(chance(60) ? 100 : random_range(20, 100), chance(80) ? 256 : random_range(1, 8),
+                   random_range(1, 10), random_range(10, 300));
     $display("[%0t] knobs: sink ready %0d%%, read ready %0d%%, latency %0d+%0d, R gaps %0d%%, interleave %0d, command gaps %0d%%",
              $time, packet_sink.ready_percent, read_model.ready_percent, read_model.latency,
              read_model.jitter, read_model.gap_percent, read_model.interleave,
              command_driver.gap_percent);
+    $display("[%0t] tags: offered %0d%% of cycles, pool %0d, released %0d to %0d cycles after sending",
+             $time, tag_model.avail_percent, tag_model.pool, tag_model.release_min,
+             tag_model.release_max);
+  endtask
+
+  // Set the tag source knobs
+  task automatic configure_tags(input int avail, input int pool, input int release_min,
+                                input int release_max);
+    tag_model.avail_percent = avail;
+    tag_model.pool = pool;
+    tag_model.release_min = release_min;
+    tag_model.release_max = release_max;
   endtask
 
   task automatic reset_engine(input int cycles);
@@ -648,6 +846,8 @@ module cw_req_tb;
   endtask
 
   task automatic finish_test();
+    if (tag_model.takes.size() != 0)
+      report_error($sformatf("%0d tags taken without a header sent", tag_model.takes.size()));
     for (int i = 0; i < commands.size(); i++)
       if (commands[i].status == MUST_REPORT) begin
         report_error($sformatf("command %0d sent no packet and reported no read error", i));
@@ -656,6 +856,9 @@ module cw_req_tb;
     $display("packets %0d, origin errors %0d, aborted packets %0d, peak reads outstanding %0d, leading read beats outside the source %0d",
              packets_done, errors_reported, aborts_seen, read_model.peak_outstanding,
              extra_read_beats);
+    $display("gets %0d, atomics %0d, tags taken %0d, tags sent %0d, cycles without a tag offered %0d",
+             gets_sent, atomics_sent, tag_model.taken, tag_model.sent_count,
+             tag_model.wait_cycles);
     if (error_count == 0) begin
       $display("PASS %s", test_name);
       $finish;
@@ -745,6 +948,7 @@ module cw_req_tb;
 
   task automatic case_random_long(input int count);
     configure_random();
+    get_atomic_percent = 15;
     for (int i = 0; i < count; i++) random_command(30, 4, 4);
     wait_done(test_name);
   endtask
@@ -841,6 +1045,7 @@ module cw_req_tb;
 
   // Reset in mid-traffic, then offer a command in the first cycle after reset
   task automatic case_reset_traffic();
+    get_atomic_percent = 15;
     for (int round = 0; round < 4; round++) begin
       configure_random();
       for (int i = 0; i < 200; i++) random_command(30, 3, 3);
@@ -859,6 +1064,59 @@ module cw_req_tb;
       rst_n <= 1'b1;
       wait_done($sformatf("after reset %0d", round));
     end
+  endtask
+
+  // Gets and atomics among puts, with origin errors
+  task automatic case_get_atomic();
+    configure(80, 90, 20, 30, 10, 1, 10);
+    configure_tags(90, 256, 1, 100);
+    get_atomic_percent = 40;
+    for (int i = 0; i < 3000; i++) random_command(30, 8, 3);
+    wait_done(test_name);
+    if (gets_sent == 0 || atomics_sent == 0)
+      report_error($sformatf("only %0d gets and %0d atomics sent", gets_sent, atomics_sent));
+  endtask
+
+  // Each origin check of gets and atomics, next to commands that pass
+  task automatic case_get_atomic_errors();
+    configure(100, 100, 10, 0, 0, 0, 0);
+    configure_tags(100, 256, 1, 20);
+    get(destination_address(0), destination_address(0), 0);
+    get(destination_address(0), destination_address(0), 4097);
+    get(destination_address(0), destination_address(0), 8191);
+    get(destination_address(0), destination_address(0), 4096);
+    get(destination_address(1), destination_address(0), 4096);
+    get(destination_address(0), destination_address(1), 4096);
+    get(destination_address(4095), destination_address(4095), 2);
+    get(destination_address(4095), destination_address(4094), 1);
+    get(destination_address(4094), destination_address(4095), 2);
+    get(destination_address(4095), destination_address(0), 1);
+    for (int a = 0; a < 8; a++) begin
+      atomic(CW_CMD_FADD, destination_address(8 * random_range(0, 511) + a));
+      atomic(CW_CMD_SWAP, destination_address(8 * random_range(0, 511) + a));
+      atomic(CW_CMD_CAS, destination_address(8 * random_range(0, 511) + a));
+    end
+    atomic(CW_CMD_FADD, destination_address(4088));
+    atomic(CW_CMD_CAS, destination_address(4092));
+    for (int length = 1; length <= 40; length++)
+      get(destination_address(random_range(0, 4096 - length)),
+          destination_address(random_range(0, 4096 - length)), length);
+    wait_done(test_name);
+    if (gets_sent == 0 || atomics_sent == 0)
+      report_error($sformatf("only %0d gets and %0d atomics sent", gets_sent, atomics_sent));
+  endtask
+
+  // Offer few tags, rarely, so headers wait for them
+  task automatic case_tag_starve();
+    configure(90, 100, 15, 10, 5, 1, 0);
+    configure_tags(30, 2, 20, 200);
+    get_atomic_percent = 30;
+    for (int i = 0; i < 400; i++) random_command(30, 5, 3);
+    wait_done("two tags");
+    configure_tags(5, 256, 1, 5);
+    for (int i = 0; i < 200; i++) random_command(30, 5, 3);
+    wait_done("tags offered in 5% of cycles");
+    if (tag_model.wait_cycles == 0) report_error("the tag source never withheld a tag");
   endtask
 
   // Test sequence
@@ -891,6 +1149,9 @@ module cw_req_tb;
       "throughput_4k": case_throughput_4k();
       "immediate_rate": case_immediate_rate();
       "reset_traffic": case_reset_traffic();
+      "get_atomic": case_get_atomic();
+      "get_atomic_errors": case_get_atomic_errors();
+      "tag_starve": case_tag_starve();
       default: report_error($sformatf("unknown test %s", test_name));
     endcase
 

@@ -6,6 +6,20 @@ package cw_req_tb_pkg;
   int unsigned error_print_limit = 30;
   longint unsigned memory_salt = 64'h5a17_c0de_0000_0001;
 
+  // A tag taken by the requester, with its descriptor
+  typedef struct {
+    logic [7:0]  tag;
+    logic [7:0]  generation;
+    logic [7:0]  ctx;
+    logic [2:0]  cmd;
+    logic [11:0] node;
+    logic [7:0]  peer_ctx;
+    logic [47:0] address;
+    logic [12:0] length;
+    logic        irq;
+    logic [2:0]  ntf_en;
+  } take_t;
+
   // Source beats (address >> 5) that answer SLVERR
   bit bad_beat[longint unsigned];
 
