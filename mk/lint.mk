@@ -1,13 +1,16 @@
 # Lint
 
-CHECKERS := $(wildcard dv/checkers/*.sv)
+# The translation unit is not in cw_rma yet, so its checker is linted with the unit alone
+TLB_ONLY_CHECKERS := dv/checkers/cw_tlb_chk.sv
+CHECKERS := $(filter-out $(TLB_ONLY_CHECKERS),$(wildcard dv/checkers/*.sv))
+TLB_LINT_FILES := -f rtl/common/common.f -f rtl/tlb/tlb.f $(TLB_ONLY_CHECKERS)
 
 VERILATOR_LINT := $(VERILATOR) --lint-only -Wall
 SLANG_LINT := $(SLANG) -Wextra -Werror
 
-.PHONY: lint-rtl lint-checkers
+.PHONY: lint-rtl lint-checkers lint-tlb
 
-lint: lint-rtl lint-checkers
+lint: lint-rtl lint-checkers lint-tlb
 
 lint-rtl:
 	@echo "[lint] verilator -Wall, shipped build"
@@ -24,3 +27,9 @@ else
 	@echo "[lint] slang, test build with bound checkers"
 	$(SLANG_LINT) -f $(RTL_F) $(CHECKERS) --top cw_rma
 endif
+
+lint-tlb:
+	@echo "[lint] verilator -Wall, translation unit with its checker"
+	$(VERILATOR_LINT) -Irtl/include $(TLB_LINT_FILES) --top-module cw_tlb
+	@echo "[lint] slang, translation unit with its checker"
+	$(SLANG_LINT) -Irtl/include $(TLB_LINT_FILES) --top cw_tlb
