@@ -184,6 +184,7 @@ while IFS=$'\t' read -r class file line text; do
     unit=${unit%%/*}
     case $unit in
     req) test=unit-test ;;
+    tlb) test=tlb-test ;;
     *) test=${MUTANTS_TB_TEST:-tb:random_traffic:1} ;;
     esac
     printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t\n' "$next_id" "$file" "$line" "$text" "$new" "$test" "not run" >>"$table"

@@ -38,6 +38,7 @@ build_for() {
     local dir=$1 test=$2 target
     case $test in
     unit-test) target=unit-build ;;
+    tlb-test) target=tlb-build ;;
     tb:*) target=tb-build ;;
     *) return 2 ;;
     esac
@@ -49,8 +50,8 @@ build_for() {
 run_test() {
     local dir=$1 test=$2 limit=$3 log=$4 name seed status
     case $test in
-    unit-test)
-        (cd "$dir" && timeout "$limit" make --no-print-directory unit-test BUILD=build) >"$log" 2>&1
+    unit-test | tlb-test)
+        (cd "$dir" && timeout "$limit" make --no-print-directory "$test" BUILD=build) >"$log" 2>&1
         status=$?
         [ $status -eq 124 ] && return 124
         if [ $status -eq 0 ] && grep -Eq '^[0-9]+ passed, 0 failed$' "$log"; then
@@ -214,7 +215,7 @@ for id in "${ids[@]}"; do
     "test "*)
         tests+=("$test" "${proof#test }")
         case ${proof#test } in
-        unit-test | tb:*:*) ;;
+        unit-test | tlb-test | tb:*:*) ;;
         *)
             echo "mutant $id: unknown added test '${proof#test }'"
             bad=1
@@ -244,7 +245,7 @@ for id in "${ids[@]}"; do
         ;;
     esac
     case $test in
-    unit-test | tb:*:*) ;;
+    unit-test | tlb-test | tb:*:*) ;;
     *)
         echo "mutant $id: unknown test '$test'"
         bad=1
@@ -271,6 +272,7 @@ fi
 # Build each testbench the rows need
 targets=()
 printf '%s\n' "${tests[@]}" | grep -qx unit-test && targets+=(unit-test)
+printf '%s\n' "${tests[@]}" | grep -qx tlb-test && targets+=(tlb-test)
 printf '%s\n' "${tests[@]}" | grep -q '^tb:' && targets+=(tb:any:0)
 for test in "${targets[@]}"; do
     echo "baseline: building the ${test%%:*} testbench"
@@ -323,7 +325,7 @@ for id in "${ids[@]}"; do
     IFS=$'\t' read -r _ file line old new test result proof <<<"$(row_of "$id")"
     case $proof:$test in
     eqy*) echo "3 $id" ;;
-    *:unit-test) echo "2 $id" ;;
+    *:unit-test | *:tlb-test) echo "2 $id" ;;
     *) echo "1 $id" ;;
     esac
 done | sort -s -k1,1n | cut -d' ' -f2 | xargs -P "$jobs" -n 1 bash "$0" --one

@@ -29,7 +29,7 @@ proof, an added test that kills it or a waiver, if a proof does not pass, or if 
 | `id` | Row number, never reused |
 | `file`, `line` | RTL file and line of the fault |
 | `old text`, `new text` | Text replaced on that line and its replacement |
-| `test` | `unit-test` for the requester unit testbench, or `tb:<name>:<seed>` for one two-node test |
+| `test` | `unit-test` for the requester unit testbench, `tlb-test` for the translation unit testbench, or `tb:<name>:<seed>` for one two-node test |
 | `result` | Outcome of the last full run |
 | `survivor` | How a surviving row is settled, empty for a killed row |
 
@@ -37,7 +37,7 @@ The first six columns are fixed when the row is drawn. A row leaves the table on
 build or its line is gone, and later draws only add rows (`make mutants-draw`).
 
 A two-node test passes only if the testbench exits with 0, prints `PASS <name>` and prints no line
-starting with `FAIL`. The unit test passes only if every case passes.
+starting with `FAIL`. A unit test passes only if every case passes.
 
 ## Survivors
 
