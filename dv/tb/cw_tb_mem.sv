@@ -79,6 +79,11 @@ module cw_tb_mem
   bit out_of_order = 1;
   bit commit_on_b = 0;
   int w_stall_after = -1;
+  int read_latency_ramp = 0;
+  int ramp_reads = 0;
+  longint unsigned slow_write_lo = 0;
+  longint unsigned slow_write_hi = 0;
+  int slow_write_latency = 0;
   longint unsigned read_error_lo[$];
   longint unsigned read_error_hi[$];
   longint unsigned write_error_lo[$];
@@ -285,6 +290,8 @@ module cw_tb_mem
         if (last_expected) begin
           burst = aw_queue.pop_front();
           burst.ready_cycle = cycle + latency(write_latency_min, write_latency_max);
+          if (burst.addr < slow_write_hi && burst.addr >= slow_write_lo)
+            burst.ready_cycle += slow_write_latency;
           write_list.push_back(burst);
         end else begin
           aw_queue[0].beat++;
@@ -304,7 +311,8 @@ module cw_tb_mem
         burst.addr = araddr;
         burst.len = int'(arlen);
         burst.beat = 0;
-        burst.ready_cycle = cycle + latency(read_latency_min, read_latency_max);
+        burst.ready_cycle = cycle + latency(read_latency_min, read_latency_max) +
+            read_latency_ramp * ramp_reads++;
         burst.error = 0;
         read_list.push_back(burst);
       end

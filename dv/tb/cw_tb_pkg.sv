@@ -18,8 +18,16 @@ package cw_tb_pkg;
     OUT_NONE,
     OUT_ACK,
     OUT_NACK,
-    OUT_ORIGIN
+    OUT_ORIGIN,
+    OUT_LOCAL
   } outcome_e;
+
+  // Expected entries on the notification request bus
+  typedef enum int {
+    NTF_NONE,
+    NTF_CMP,
+    NTF_ERR
+  } ntf_expect_e;
 
   // Import register map constants
   import "DPI-C" function longint cw_tb_reg_const(input string name);
@@ -83,6 +91,30 @@ package cw_tb_pkg;
     data[CW_CD_IMM_ADDR_LSB+:CW_ADDR_W] = dst[CW_ADDR_W-1:0];
     data[CW_CD_IMM_LEN_LSB+:CW_CD_IMM_LEN_W] = len[CW_CD_IMM_LEN_W-1:0];
     return data;
+  endfunction
+
+  // Build get command data, remote source and local destination
+  function automatic logic [127:0] get_data(longint unsigned remote, longint unsigned local_addr,
+                                            int len);
+    return put_data(remote, local_addr, len);
+  endfunction
+
+  // Build atomic command data
+  function automatic logic [127:0] amo_data(logic [63:0] operand, longint unsigned target);
+    logic [127:0] data;
+    data = '0;
+    data[CW_CD_AMO_OPERAND_LSB+:64] = operand;
+    data[CW_CD_AMO_ADDR_LSB+:CW_ADDR_W] = target[CW_ADDR_W-1:0];
+    return data;
+  endfunction
+
+  function automatic logic [127:0] cas_data(logic [31:0] compare, logic [31:0] swap,
+                                            longint unsigned target);
+    return amo_data({swap, compare}, target);
+  endfunction
+
+  function automatic bit is_atomic(int cmd);
+    return cmd == CW_CMD_FADD || cmd == CW_CMD_SWAP || cmd == CW_CMD_CAS;
   endfunction
 
   function automatic string err_name(int code);

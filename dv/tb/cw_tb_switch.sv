@@ -52,6 +52,7 @@ module cw_tb_switch
   int forward_delay_max = 0;
   int credit_delay_max = 0;
   int response_delay = 0;
+  int response_delay_from[INPUTS];
   bit hold[INPUTS];
   bit inject_in_reset = 0;
 
@@ -222,7 +223,7 @@ module cw_tb_switch
           begin
             automatic longint ready_cycle = cycle;
             if (forward_delay_max > 0) ready_cycle += $urandom_range(forward_delay_max);
-            if (vc == 1) ready_cycle += response_delay;
+            if (vc == 1) ready_cycle += response_delay + response_delay_from[s];
             if (ready_cycle > last_ready[s][vc]) last_ready[s][vc] = ready_cycle;
           end
         end else if (in_head[s]) begin
@@ -370,6 +371,7 @@ module cw_tb_switch
     in_credit_vc = '0;
     for (int s = 0; s < INPUTS; s++) begin
       hold[s] = 0;
+      response_delay_from[s] = 0;
       for (int vc = 0; vc < 2; vc++) begin
         last_ready[s][vc] = 0;
         in_flits[s][vc] = 0;

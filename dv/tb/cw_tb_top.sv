@@ -364,6 +364,19 @@ module cw_tb_top;
     always @(posedge clk)
       if (rst_n[n] && eg_valid[n])
         model.egress_beat(n, eg_vc[n], eg_data[n], eg_head[n], eg_tail[n], eg_abort[n]);
+
+    // Track response lane writes until their B
+    always @(posedge clk) begin
+      if (rst_n[n] && axi_awvalid && axi_awready && axi_awid[6:4] == 3'(CW_WR_CLIENT_CMP_RSP))
+        model.response_write_aw(n, int'(axi_awid[3:0]), axi_awaddr, int'(axi_awlen) + 1);
+      if (rst_n[n] && axi_bvalid && axi_bready && axi_bid[6:4] == 3'(CW_WR_CLIENT_CMP_RSP))
+        model.response_write_b(n, int'(axi_bid[3:0]));
+    end
+
+    // Feed the get tracker's notification requests to the scoreboard
+    always @(posedge clk)
+      if (rst_n[n] && u_rma.ntf_trk_valid && u_rma.ntf_trk_ready)
+        model.ntf_request(n, int'(u_rma.ntf_trk_ctx), u_rma.ntf_trk_irq, u_rma.ntf_trk_entry);
   end
 
   cw_tb_switch #(
@@ -541,6 +554,9 @@ module cw_tb_top;
   longint egress_tail_cycles[NODES][$];
   longint ingress_tail_cycles[NODES][$];
   longint host_aw_cycles[NODES][$];
+  longint ingress_rsp_head_cycles[NODES][$];
+  longint ingress_rsp_tail_cycles[NODES][$];
+  longint ingress_rsp_bytes[NODES];
   bit record_events = 0;
 
   always @(negedge clk) begin
@@ -556,6 +572,13 @@ module cw_tb_top;
           ingress_tail_cycles[n].push_back(cycle);
         if (host_aw_new[n] && host_awid_client[n] == 3'(CW_WR_CLIENT_CMP_REQ))
           host_aw_cycles[n].push_back(cycle);
+        if (in_valid[n] && in_head[n] && in_vc[n] == CW_VC_RSP &&
+            in_data[n][CW_HDR_TYPE_LSB+:CW_PKT_TYPE_W] == CW_PKT_GET_RSP) begin
+          ingress_rsp_head_cycles[n].push_back(cycle);
+          ingress_rsp_bytes[n] += model.field(in_data[n], CW_HDR_LEN_LSB, CW_LEN_W);
+        end
+        if (in_valid[n] && in_tail[n] && in_vc[n] == CW_VC_RSP)
+          ingress_rsp_tail_cycles[n].push_back(cycle);
       end
     end
   end
@@ -567,6 +590,9 @@ module cw_tb_top;
       egress_tail_cycles[n].delete();
       ingress_tail_cycles[n].delete();
       host_aw_cycles[n].delete();
+      ingress_rsp_head_cycles[n].delete();
+      ingress_rsp_tail_cycles[n].delete();
+      ingress_rsp_bytes[n] = 0;
     end
   endfunction
 
@@ -588,7 +614,8 @@ module cw_tb_top;
         request_starve[n] = 0;
       end else begin
         // Count data writes of each arriving put
-        if (in_valid[n] && in_head[n] && in_vc[n] == CW_VC_REQ) begin
+        if (in_valid[n] && in_head[n] && in_vc[n] == CW_VC_REQ &&
+            in_data[n][CW_HDR_TYPE_LSB+:4] inside {CW_PKT_PUT, CW_PKT_IMM_PUT}) begin
           automatic longint unsigned dst = model.field(in_data[n], CW_HDR_DST_ADDR_LSB, CW_ADDR_W);
           automatic int len = int'(model.field(in_data[n], CW_HDR_LEN_LSB, CW_LEN_W));
           if (in_data[n][CW_HDR_TYPE_LSB+:4] == CW_PKT_IMM_PUT) chunks_left[n].push_back(1);
@@ -606,7 +633,7 @@ module cw_tb_top;
         end
 
         // Send replies only after their last B
-        if (eg_valid[n] && eg_head[n] && eg_vc[n] == CW_VC_RSP) begin
+        if (eg_valid[n] && eg_head[n] && eg_vc[n] == CW_VC_RSP && put_reply(eg_data[n])) begin
           if (reply_owed[n].size() == 0) tb_error($sformatf("node %0d sent a reply before the last B of its put", n));
           else void'(reply_owed[n].pop_front());
           reply_wait[n] = 0;
@@ -626,6 +653,14 @@ module cw_tb_top;
       end
     end
   end
+
+  // ACK, or a NACK of the completer's request lane
+  function automatic bit put_reply(logic [255:0] header);
+    logic [2:0] cmd = header[CW_HDR_CMD_LSB+:CW_CMD_W];
+    return header[CW_HDR_TYPE_LSB+:CW_PKT_TYPE_W] == CW_PKT_ACK ||
+        header[CW_HDR_TYPE_LSB+:CW_PKT_TYPE_W] == CW_PKT_NACK &&
+        (cmd == CW_CMD_PUT || cmd == CW_CMD_IMM_PUT);
+  endfunction
 
   function automatic bit g_node_bvalid(int n);
     return (n == 0) ? g_node[0].axi_bvalid && g_node[0].axi_bready :
@@ -648,9 +683,11 @@ module cw_tb_top;
   `include "cw_tb_util.svh"
   `include "cw_tb_tests.svh"
   `include "cw_tb_directed.svh"
+  `include "cw_tb_gets.svh"
 
   initial begin
     model = new();
+    model.verbose = $test$plusargs("VERBOSE");
     rst_n = '0;
     for (int n = 0; n < NODES; n++) begin
       egress_gap_max[n] = 0;

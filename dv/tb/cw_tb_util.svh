@@ -189,16 +189,24 @@
     logic [31:0] reject;
     bit matched = 0;
     counts_t expected = model.counts[node];
-    $display("[%0d] node %0d counters: ack %0d nack_rx %0d local %0d nack_tx %0d reject %0d",
+    $display("[%0d] node %0d counters: ack %0d nack_rx %0d local %0d nack_tx %0d reject %0d stale %0d late %0d",
              cycle, node, expected.ack_rx, expected.nack_rx, expected.local_err, expected.nack_tx,
-             expected.db_reject);
+             expected.db_reject, expected.stale_drop, expected.late_drop);
     reg_expect(node, "CW_REG_CNT_ACK_RX", expected.ack_rx);
     reg_expect(node, "CW_REG_CNT_NACK_RX", expected.nack_rx);
     reg_expect(node, "CW_REG_CNT_LOCAL_ERR", expected.local_err);
     reg_expect(node, "CW_REG_CNT_NACK_TX", expected.nack_tx);
     reg_expect(node, "CW_REG_CNT_STALE_DROP", expected.stale_drop);
     reg_expect(node, "CW_REG_CNT_ABORT_RX", expected.abort_rx);
-    reg_expect(node, "CW_REG_CNT_LATE_DROP", 0);
+    if (expected.late_drop_slack == 0) begin
+      reg_expect(node, "CW_REG_CNT_LATE_DROP", expected.late_drop);
+    end else begin
+      logic [31:0] late;
+      reg_read(node, reg_offset("CW_REG_CNT_LATE_DROP"), late);
+      if (late < expected.late_drop || late > expected.late_drop + expected.late_drop_slack)
+        tb_error($sformatf("node %0d CNT_LATE_DROP = %0d, expected %0d to %0d", node, late,
+                           expected.late_drop, expected.late_drop + expected.late_drop_slack));
+    end
     reg_expect(node, "CW_REG_CNT_OVERFLOW", 0);
     reg_read(node, reg_offset("CW_REG_CNT_DB_REJECT"), reject);
     if (reject != expected.db_reject)
@@ -222,7 +230,8 @@
         if (info[3:0] == event_info.code && info[11:4] == event_info.ctx &&
             info[14:12] == event_info.cmd && info[15] == event_info.remote &&
             peer[11:0] == event_info.peer &&
-            (addr == event_info.addr || addr == event_info.alt_addr))
+            (addr == event_info.addr || addr == event_info.alt_addr ||
+             addr > event_info.addr && addr < event_info.addr + event_info.range_len))
           matched = 1;
       end
       if (!matched) begin
@@ -277,15 +286,63 @@
                              egress_credits[n][vc]));
   endfunction
 
+  // Check every word that atomics touched against one serial order
+  function automatic void check_atomic_words(int node);
+    longint unsigned words[$];
+    int errors_before = model.errors;
+    model.atomic_words(node, words);
+    foreach (words[i]) model.check_word(node, words[i], mem_word(node, words[i]));
+    if (words.size() > 0)
+      $display("[%0d] node %0d: %0d atomic words checked for one serial order, %0d failed", cycle,
+               node, words.size(), model.errors - errors_before);
+  endfunction
+
   // Run every end-of-test check
   task automatic final_checks(bit counters = 1);
     wait_done();
     check_credits();
     for (int n = 0; n < NODES; n++) begin
       check_memory(n);
+      check_atomic_words(n);
       if (counters) check_counters(n);
     end
+    $display("[%0d] %0d notification requests checked", cycle, model.ntf_total);
   endtask
+
+  // Gets and atomics
+  function automatic void get(int src_node, int dst_node, int src_ctx, int dst_ctx,
+                              longint unsigned remote, longint unsigned local_addr, int len,
+                              int ntf = 1 << CW_NTF_EN_CMP, db_mode_e mode = DB_TOGETHER,
+                              int lead = 0, int gap = 0, bit irq = 0);
+    db_store(src_node, db_addr(dst_node, dst_ctx, src_ctx, CW_CMD_GET, 1, 0, irq, ntf),
+             get_data(remote, local_addr, len), mode, lead, gap);
+  endfunction
+
+  function automatic void atomic(int src_node, int dst_node, int src_ctx, int dst_ctx, int cmd,
+                                 logic [63:0] operand, longint unsigned target,
+                                 db_mode_e mode = DB_TOGETHER, int lead = 0, int gap = 0,
+                                 bit irq = 0);
+    db_store(src_node, db_addr(dst_node, dst_ctx, src_ctx, cmd, 1, 0, irq),
+             amo_data(operand, target), mode, lead, gap);
+  endfunction
+
+  function automatic void cas(int src_node, int dst_node, int src_ctx, int dst_ctx,
+                              logic [31:0] compare, logic [31:0] swap, longint unsigned target,
+                              db_mode_e mode = DB_TOGETHER, int lead = 0, int gap = 0);
+    db_store(src_node, db_addr(dst_node, dst_ctx, src_ctx, CW_CMD_CAS),
+             cas_data(compare, swap, target), mode, lead, gap);
+  endfunction
+
+  task automatic set_timeout(int node, int units);
+    reg_write(node, reg_offset("CW_REG_TIMEOUT"), units);
+    reg_expect(node, "CW_REG_TIMEOUT", units, 32'hffff);
+  endtask
+
+  function automatic logic [63:0] init_word(int node, longint unsigned addr);
+    logic [63:0] value;
+    for (int i = 0; i < 8; i++) value[i*8+:8] = init_byte(node, addr + i);
+    return value;
+  endfunction
 
   task automatic finish_test();
     int errors = total_errors();

@@ -427,10 +427,11 @@
 
   // Foreign request-VC packets ahead of puts to node 1
   task automatic test_foreign_request();
-    logic [3:0] types[3] = '{4'h5, CW_PKT_GET_REQ, 4'h7};
+    logic [3:0] types[3] = '{4'h5, 4'h6, 4'h7};
     int flits[3] = '{1, 1, 2};
     logic [255:0] beats[$];
     logic [255:0] header;
+
     for (int i = 0; i < 3; i++) begin
       header = '0;
       header[CW_HDR_TYPE_LSB+:CW_PKT_TYPE_W] = types[i];

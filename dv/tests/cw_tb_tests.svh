@@ -194,7 +194,7 @@
     db_store(0, db_addr(1, 0, 0, CW_CMD_PUT, 0), data);
     db_store(0, db_addr(1, 0, 0, CW_CMD_IMM_PUT, 0), imm_data(64'h1, dst_page(1), 1));
     for (int cmd = 1; cmd < 8; cmd++)
-      if (cmd != CW_CMD_IMM_PUT) db_store(0, db_addr(1, 0, 0, cmd), data);
+      if (!model.command_supported(cmd)) db_store(0, db_addr(1, 0, 0, cmd), data);
     wait_done();
     if (egress_beats[0] != 0) tb_error($sformatf("node 0 sent %0d beats", egress_beats[0]));
 
@@ -548,7 +548,11 @@
       "reset_mid_burst": test_reset_mid_burst();
       "reg_reset": test_reg_reset();
       "foreign_request": test_foreign_request();
-      default: tb_error($sformatf("unknown test %s", name));
+      default: begin
+        bit known;
+        run_get_test(name, known);
+        if (!known) tb_error($sformatf("unknown test %s", name));
+      end
     endcase
     final_checks();
     finish_test();
