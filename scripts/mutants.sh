@@ -114,6 +114,8 @@ if ($mode eq 'candidates') {
             }
             next if $t eq '' || $t =~ m{^(//|/\*|\*|`)};
             next if $t =~ /^(wire|reg|logic|input|output|localparam|parameter|integer|genvar|module|endmodule)\b/;
+            # A loop header fault gives a loop without end, which does not elaborate
+            next if $t =~ /^for\s*\(/;
             next if $t =~ m{//} || $t =~ /\t/;
             next if $taken{"$file:$."};
             next unless applies($t);
