@@ -24,7 +24,7 @@ Block diagram
                         |                                   |
    +----------+   +-----v-----+        +----------+   +-----+-----+
    | cw_tlb   |<->|  cw_req   |<-tags->| cw_gtrk  |<->|  cw_cmp   |
-   | (later)  |   | reorder   |        | (later)  |   | request & |
+   | (unit)   |   | reorder   |        |          |   | request & |
    +----^-----+   | 256 x 256 |        +----------+   | response  |
         |         +--+-----+--+                       |  lanes    |
         |     reads  |     | request VC               +--+---^--+-+
@@ -41,8 +41,10 @@ Block diagram
    +---------------------------+----------------------------+
                                | host AXI4 master, 256-bit, 7-bit IDs
 
-The responder (``cw_rsp``) and the notification engine (``cw_ntf``) sit beside the completer and
-use the same master and network port. Units marked later are specified but not in the first release.
+The responder (``cw_rsp``) sits beside the completer and uses the same master and network port. It
+takes get and atomic requests from the request-VC ingress buffer and sends its replies on the
+response VC. The translation unit (``cw_tlb``) is built and tested on its own and joins the engine
+later, and so does the notification engine (``cw_ntf``).
 
 Units
 -----
@@ -83,13 +85,15 @@ Units
      - ``cw_reg``
      - AXI4-Lite slave, node ID, enables, per-context flags and incarnations, counters, first-error
        capture.
-   * - Get tracker (later)
+   * - Get tracker
      - ``cw_gtrk``
-     - 256 tags for every put, get and atomic, generations, timeout scanner, late-reply discard.
-   * - Responder (later)
+     - 256 tags for every put, get and atomic, generations, timeout scanner, late-reply discard,
+       per-tag write reservations and byte counts, notification requests.
+   * - Responder
      - ``cw_rsp``
-     - Get streaming, atomics under an 8-entry hazard table.
-   * - Translation unit (later)
+     - Get streaming through 8 landing slots, atomics under an 8-entry hazard table, and the gate
+       that holds completer writes behind atomics on the same word.
+   * - Translation unit (unit testbench only)
      - ``cw_tlb``
      - 1,024-entry 4-way TLB, two-cycle hit, eight walks, invalidation by epochs.
    * - Notification engine (later)
@@ -164,14 +168,14 @@ RAMs
    * - Completer slot descriptors
      - 64 x about 100
      - 1R1W
-   * - Responder landing buffer (later)
+   * - Responder landing buffer
      - 64 x 256
      - 1R1W
-   * - TLB (later)
+   * - TLB (not yet in the engine)
      - 256 x 300
      - 1R1W
-   * - Tag table (later)
-     - 256 x about 100
+   * - Tag descriptors and atomic old values
+     - 256 x 96 and 256 x 64
      - 1R1W
    * - Ring table (later)
      - 256 x about 128
@@ -288,7 +292,9 @@ AWVALID towards the AXI master and its AWREADY with it. The gate also sees each 
 handshake (``cw_awfire``) and each completer B (``cw_bvalid``, ``cw_bid``). An atomic that enters
 the table in cycle t waits, before its read, for the B of every completer write whose AW handshake
 was in cycle t or earlier. It waits for every such write, not only for overlapping ones, because
-the request lane's writes share one AXI ID and are tracked by count.
+the request lane's writes share one AXI ID and are tracked by count. The gate does not see the
+response lane's write slots, so an atomic that finds a response-lane write outstanding waits until
+that lane has none, and the lane's AWs are held until then.
 
 Completer response lane
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -32,7 +32,7 @@ Architecture review
      - high
      - Each context has an 8-bit incarnation set by software at enable, carried in requests and
        echoed in replies. The origin drops and counts a mismatch.
-     - ``stale_nack`` (a NACK and an ACK in flight while the origin context is disabled and enabled with a new incarnation) and ``first_cycle`` (a stale ACK at reset end). Gets and teardown are not built, so the get half of the case has no test yet.
+     - ``stale_nack`` (a NACK and an ACK in flight while the origin context is disabled and enabled with a new incarnation), ``stale_get`` (the same with get responses in flight), ``first_cycle`` (a stale ACK at reset end) and ``reset_gets0``, ``reset_gets1`` (reset of the origin with gets outstanding, then new gets on the same tags). Teardown is not built, so the teardown half has no test yet.
    * - DR3
      - A get's last response passes the tag check and then misses in the TLB. The timeout frees the
        tag and a new get takes it. The old chunk is then counted against the new get.
@@ -40,7 +40,7 @@ Architecture review
      - The response lane reserves its write in the tag in the same update as the check. The scanner
        frees a tag only when nothing is reserved or waiting for a B. Every update carries the
        generation.
-     - Not written yet: the get tracker is not built. The message model checks the rule.
+     - ``dr3_timeout_reserved`` (a chunk's write in flight when the timeout fires), ``get_after_timeout`` (responses after the timeout, dropped and counted, tag reused) and the message model. The variant with a destination walk in flight waits for translation in the engine.
    * - DR4
      - A 4 KB put's payload read fails after the header has left and the destination also NACKs.
        The origin writes two error notifications.
@@ -54,7 +54,7 @@ Architecture review
      - high
      - A translation is charged to the epoch in force when its lookup reads the set (or its walk
        issues) and keeps it while buffered.
-     - Not written yet: the translation unit is not built. The pipeline model checks the rule.
+     - The translation unit testbench (``inv_hold``, ``tlb_join_stale_walk``, ``tlb_sweep_lookup_ahead``, random invalidations of all three kinds with held translations) and the pipeline model. The top-level run waits for translation in the engine.
    * - DR6
      - A notification reads a ring's state, software writes the read index, and the notification
        writes the whole word back. The read index is lost.
@@ -81,14 +81,14 @@ Architecture review
      - high
      - The destination header is translated when it enters the ingress buffer, the request buffer
        is 64 flits, the requester translates at decode, and walks take precedence for read IDs.
-     - ``perf_bandwidth`` with translation bypassed. The run with translation on waits for the translation unit.
+     - ``perf_bandwidth`` with translation bypassed. The run with translation on waits for translation in the engine.
    * - DR10
      - A fetch-add on word W is mid read-modify-write when an immediate put to W is written. The
        atomic's write overwrites the put.
      - medium
      - Completer writes wait on an overlapping atomic in the hazard table, and atomics wait on an
        overlapping completer write without its B.
-     - Not written yet: the responder is not built.
+     - ``dr10_amo_put_word`` (atomics, puts and immediate puts on one word from two nodes) and ``rsp_amo_put_same_word_race``. The reference model accepts only results that fit one serial order.
    * - DR11
      - With operation slots in a RAM, the final B reaches the notification's AWVALID in 5 cycles.
      - medium
@@ -123,7 +123,7 @@ A second reading of the plan against the requirements found these cases.
      - high
      - Every put takes a tag. The destination returns one ACK or NACK after the last B, and timeout
        and teardown cover puts as they cover gets.
-     - Puts carry no tag until the get tracker is built. ``put_sizes``, ``random_traffic`` and ``nack_errors`` check one ACK or NACK per put. ``put_dest_reset_timeout`` is not written yet.
+     - ``put_dest_reset_timeout`` (the put ends with ``TIMEOUT``), ``gtrk_put_timeout_during_payload``, and ``put_sizes``, ``random_traffic`` and ``nack_errors``, which check one ACK or NACK per put. Teardown is not built, so the teardown half has no test yet.
    * - R2-2
      - Two immediate puts from one context to one address take different slots and AXI IDs, so
        memory may perform the second first and leave the older value.

@@ -19,11 +19,11 @@ reset, ``rst_n``.
 Release status
 --------------
 
-The first release carries put and immediate put between nodes with translation bypassed. Get,
-atomics, notification put, remote management, the translation unit, the get tracker, the responder,
-the notification engine and teardown are specified here and come in later releases. Where a rule
-below applies only once a unit exists, the current behaviour is stated in the section
-`Behaviour of the first release`_.
+This release carries put, immediate put, get and the three atomics between nodes with translation
+bypassed. Notification put, remote management, the notification engine and teardown are specified
+here and come in a later release, and so does the translation unit's place in the engine. Where a
+rule below applies only once a unit exists, the current behaviour is stated in the section
+`Behaviour of this release`_.
 
 Ports
 -----
@@ -532,8 +532,8 @@ command is the destination.
        Immediate put: 1 to 8. ACK and NACK: echo.
    * - [122:75]
      - Destination address
-     - Where the bytes are written. In a get request, the origin's local address (only its bits
-       [4:0] are used by the responder). ACK and NACK echo the put's destination address.
+     - Where the bytes are written. In a get request, the origin's local address (the responder
+       uses only bits [7:0]). ACK and NACK echo the put's destination address.
    * - [170:123]
      - Source address
      - Where the bytes are read. In a get request, the remote address.
@@ -674,7 +674,7 @@ Get
 ~~~
 
 The requester allocates a tag and sends a one-flit get request with the remote source address, the
-length, the local destination's bits [4:0], the tag and generation. The responder translates the
+length, the local destination address, the tag and generation. The responder translates the
 source (read permission, owner equal to the request's destination context), reads it in 256-byte
 bursts, rotates the bytes to the destination alignment and sends 256-byte response packets. A
 failure at the responder is returned as a NACK with its error. The origin's response lane checks the
@@ -796,6 +796,24 @@ context, or all). The status bit ``INV_STATUS[1]`` sets when no operation still 
 that the invalidation removed. Software may then reuse the frames. One invalidation runs at a time;
 a command written while one is busy is answered SLVERR.
 
+The translation unit settles these points, which its testbench checks:
+
+* The set index is page number bits [7:0]. A fill replaces a valid way that holds the same page,
+  else the first invalid way, else the pseudo-LRU victim. Entries that are not valid, and walk read
+  errors, fault the waiting lookups and are never filled.
+* A walk reads the 32-byte beat that holds the entry (``TT_BASE + 8P`` with bits [4:0] cleared,
+  ``TT_BASE[2:0]`` ignored).
+* Every lookup is charged to the epoch in force in the cycle it is accepted, which is its set-read
+  cycle, joiners included. Each client's in-order return buffer holds 8 results, and a client's
+  lookups are refused while its 8 places are taken.
+* A page invalidation reads its set in the command cycle, and a fill reads its set and writes it
+  back in the next cycle, because the RAM has no write mask. No lookup is accepted in those read
+  cycles, and a clear or fill written in a lookup's set-read cycle is forwarded to that lookup.
+* Every invalidation command marks all walks in flight stale. A fill whose write falls in a command
+  cycle is dropped. An invalidation of all entries clears the valid bits in its command cycle, and a
+  context invalidation sweeps one set per cycle, sharing the read port with lookups.
+* ``inv_done`` pulses one cycle after the old epoch's count is seen to be zero.
+
 Errors
 ------
 
@@ -857,8 +875,8 @@ context's ring at the origin and no completer notification anywhere.
      - NACK. The destination's global enable is clear.
    * - 12
      - ``UNSUPPORTED``
-     - Any unit, first release only
-     - A feature that is not built yet (see `Behaviour of the first release`_).
+     - Any unit, for features not yet built
+     - A feature that is not built yet (see `Behaviour of this release`_).
 
 A destination sends exactly one ACK or NACK for every request packet it parses, after the last B of
 the operation, carrying the first error. A NACK or response is dropped at the origin, and
@@ -888,6 +906,11 @@ context and the node its destination node. The address is the one at fault:
      - Destination address of the command, zero when it has none
    * - Any NACK
      - The put's destination address, echoed by the NACK
+   * - ``TIMEOUT``, and ``READ`` or ``WRITE`` found by the origin's response lane
+     - The command's destination address (put destination, get local destination, atomic target)
+
+When several sources report in one cycle, the requester's error is captured first, then the get
+tracker's, then a NACK. A counter that two sources increment in one cycle counts both events.
 
 A destination checks a request in this order and reports the first failure: global enable
 (``NODE_DISABLED``), destination context (``CTX_DISABLED``), management or an unsupported type
@@ -1189,6 +1212,29 @@ translation unit.
   in the cycle the walk returns takes its result in that cycle. A walk that returns in the cycle of
   an invalidation command is stale and is not filled. A sweep marks walks stale when it starts and
   flips the epoch after it has cleared its last set.
+* A tag ends only after the tail of its request packet has left the requester. A destination with
+  no write to make may NACK a put before the put's tail has arrived, and the origin then waits for
+  the tail before it frees the tag.
+* ``CNT_LATE_DROP`` counts every reply that the get tracker refuses: free tag, generation mismatch
+  or a tag that has already failed. ``CNT_LOCAL_ERR`` also counts timeouts and the failures found by
+  the origin's response lane (``READ`` for a cut or malformed response, ``WRITE``).
+* The response lane drops a reply whose header flit is cut, without a claim; the network port counts
+  it in ``CNT_ABORT_RX``. A get response is written only when it ended without abort, its beat
+  count fits its length and alignment, it holds 1 to 256 bytes within one 256-byte block, and its
+  destination address bits [7:0] equal those of the tag's local address plus the offset. Otherwise
+  nothing of it is written and the tag fails with ``READ``.
+* The responder checks a request in the destination order of `Errors`_: ``NODE_DISABLED``,
+  ``CTX_DISABLED``, ``UNSUPPORTED`` (management, or an atomic request whose command is not an
+  atomic), ``XLAT_FAULT``, then ``BAD_LENGTH`` and ``PAGE_CROSS`` of a get's source or
+  ``BAD_ALIGN`` of an atomic's target, then ``READ`` for a request cut by an abort.
+* The responder starts a get response packet only once every source beat it carries has landed,
+  and a read error fails the whole burst. The get then ends with one NACK ``READ`` (offset 0) in
+  place of its remaining packets; packets sent before it are written at the origin as usual.
+* The atomic engine reads and writes the 32-byte beat that holds the word, with strobes for the
+  word alone. An atomic waits, before its read, for the B of every completer write whose AW was
+  accepted before it entered the hazard table, overlapping or not. While it waits for the response
+  lane, that lane issues no new write. Replies from different hazard entries may leave in any order.
+* Replies carry zero in the management, privileged and bypass bits.
 
 Targets and their measurement
 -----------------------------
@@ -1207,7 +1253,7 @@ The targets are the requirements' figures. The testbench measures each in clock 
        before AW. Counted from the W handshake cycle to the cycle ``m_net_valid`` is first high.
    * - Last ingress beat to the data write's AWVALID
      - 10 cycles
-     - Idle destination, TLB hit (bypass in the first release). From the cycle of the last beat of
+     - Idle destination, TLB hit (bypass in this release). From the cycle of the last beat of
        the packet (or of a 256-byte chunk) at ``s_net`` to the cycle ``m_axi_awvalid`` is high for
        its write.
    * - Final B to the notification's AWVALID
@@ -1230,20 +1276,22 @@ The targets are the requirements' figures. The testbench measures each in clock 
      - Full random backpressure on credits and memory. The longest time a packet's head is ready at
        the egress arbiter before its first beat leaves.
 
-Behaviour of the first release
-------------------------------
+Behaviour of this release
+-------------------------
 
-The first release builds the doorbell decoder, command queue, requester, network port, completer
-request lane, the response lane's ACK and NACK handling, the AXI master and the register file.
+This release builds the doorbell decoder, command queue, requester, get tracker, responder, network
+port, completer, AXI master and register file. Put, immediate put, get and the three atomics run
+end to end with translation bypassed. The translation unit is built and tested on its own but is
+not yet in the engine.
 
-* The decoder refuses, with SLVERR, every command other than put and immediate put, and every
-  doorbell without the bypass bit.
-* Puts carry tag 0 and generation 0, because the get tracker is not built. The destination returns
-  ACK and NACK as specified. The origin counts them (``CNT_ACK_RX``, ``CNT_NACK_RX``,
-  ``CNT_LOCAL_ERR``) and captures the first error, but writes no notification, and a put whose reply
-  never arrives is not reported.
-* Errors found by the requester are counted and captured in the error registers.
+* The decoder refuses, with SLVERR, notification puts, management commands it cannot carry and
+  every doorbell without the bypass bit.
+* The get tracker raises its notification requests (completer notifications of gets and atomics,
+  error notifications of failed tags), but no ring entry is written, because the notification
+  engine is not built. Requester and responder notifications are not raised. Errors are counted and
+  the first one is captured in the error registers as specified.
 * The completer NACKs a put-type packet without the bypass flag (``XLAT_FAULT``), and notification
-  puts and management packets (``UNSUPPORTED``).
+  puts and management packets (``UNSUPPORTED``). The responder NACKs a get or atomic request
+  without the bypass flag (``XLAT_FAULT``) and a management get (``UNSUPPORTED``).
 * Registers of the translation unit, teardown, rings, interrupt moderation and MSI data answer
   SLVERR. ``TIMEOUT``, ``TT_BASE``, ``TT_SIZE`` and ``MSI_ADDR`` are stored.

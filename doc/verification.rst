@@ -1,22 +1,22 @@
 Verification plan
 =================
 
-The engine is verified at two levels. A two-node testbench runs two ``cw_rma`` instances joined by
-a switch model, with a host memory model and drivers per node, and checks every result against one
-transaction-level reference model. The requester, the hardest unit of the put path, also has a
-testbench of its own. Every unit carries a bound checker with concurrent assertions, and every
-simulation runs with assertions on, random initial state (``+verilator+rand+reset+2``) and a fixed
-seed. The tests and the reference model are written from doc/interface.rst and the top's ports,
-never from the RTL.
+The engine is verified at two levels. A two-node testbench runs two ``cw_rma`` instances joined by a
+switch model, with a host memory model and drivers per node, and checks every result against one
+transaction-level reference model. The requester and the translation unit, the hardest units, also
+have testbenches of their own. Every unit carries a bound checker with concurrent assertions, and
+every simulation runs with assertions on, random initial state (``+verilator+rand+reset+2``) and a
+fixed seed. The tests and the reference model are written from doc/interface.rst and the top's
+ports, never from the RTL.
 
 Running
 -------
 
-``make test`` builds the requester testbench and the two-node testbench once each and runs every
-case listed in ``dv/unit/req/run_cases.sh`` and ``dv/tests/cases/regression.txt``. Each prints one
-line, and the run ends with ``N passed, N failed``. A test listed in a ``known_issues.txt`` file
-still runs and is reported as a known failure with its reason. Any other failure, a build failure,
-a crash or a time-out fails the target.
+``make test`` builds the requester testbench, the translation unit testbench and the two-node
+testbench once each and runs every case listed in ``mk/unit.mk``, ``mk/tlb.mk`` and
+``dv/tests/cases/regression.txt``. Each prints one line, and the run ends with
+``N passed, N failed``. A test listed in a ``known_issues.txt`` file still runs and is reported as a
+known failure with its reason. Any other failure, a build failure, a crash or a time-out fails the target.
 
 Two-node testbench
 ------------------
@@ -45,10 +45,15 @@ Two-node testbench
      - Predicts every packet, reply, memory image, counter and first-error capture from the
        accepted doorbells.
 
-The scoreboard checks these invariants of the requirements that apply to the first release:
-every accepted command has exactly one outcome (ACK, NACK or origin error), destination bytes equal
-source bytes, nothing is written that no command asked for, and no reply is sent before the last B
-of its operation. The final memory images must match exactly.
+The scoreboard checks these invariants of the requirements as far as this release builds them:
+every accepted command has exactly one outcome (ACK, NACK, origin error, or one entry on the get
+tracker's notification request bus), destination bytes equal source bytes, nothing is written that
+no command asked for, no reply is sent before the last B of its operation, a get's notification
+request comes only after every byte of it was written and acknowledged, and atomics are
+linearizable per 8-byte word: the old values returned and the final value fit one serial order,
+with puts to the word free to fall anywhere in it. The final memory images must match exactly.
+Until the notification engine is built, the outcomes at the origin are read from the get tracker's
+notification request wires inside each node (``ntf_trk_*``).
 
 Tests
 -----
@@ -95,12 +100,45 @@ Tests
    * - ``node_disabled``, ``mgmt_put``
      - A destination with its global enable clear, and a management immediate put.
    * - ``foreign_request``
-     - Request-VC packets of an unknown type and a get request injected ahead of puts. The unknown
-       packets are dropped and counted, and the puts behind them are written and acknowledged.
+     - Request-VC packets of unknown types injected ahead of puts. The unknown packets are dropped
+       and counted, and the puts behind them are written and acknowledged.
    * - ``reset_mid_burst``, ``reg_reset``
      - Reset of a node in the middle of a write burst, and with register accesses in flight.
-   * - ``perf_latency``, ``perf_rate``, ``perf_bandwidth``, ``perf_arbiter``
-     - The target measurements below.
+   * - ``get_sizes``
+     - Gets of 1 to 4,096 bytes over source and destination alignments both ways, both directions.
+   * - ``atomics``
+     - Each atomic, compare-and-swap that succeeds and fails, 4-byte compare-and-swap in both halves
+       of a word.
+   * - ``random_mixed``, ``random_mixed_errors``
+     - Puts, immediate puts, gets and atomics from several contexts both ways with random
+       backpressure, then with read and write errors at both ends, disabled contexts and a disabled
+       node.
+   * - ``cas_race``
+     - Compare-and-swaps from two nodes on one word in consecutive cycles. One succeeds, the other
+       sees its result.
+   * - ``get_after_timeout``
+     - Get responses held past the timeout. One ``TIMEOUT`` outcome, the late responses dropped and
+       counted, and the tag reused safely.
+   * - ``put_dest_reset_timeout``
+     - The destination is reset with a put's payload in its ingress buffer. The put ends with
+       ``TIMEOUT`` at the origin.
+   * - ``gtrk_put_timeout_during_payload``, ``gtrk_get_nack_after_chunk``,
+       ``rsp_amo_put_same_word_race``
+     - The message model's counterexamples (doc/protocol_model.rst).
+   * - ``dr3_timeout_reserved``
+     - A get chunk whose write is in flight when the timeout fires. The tag is not reused before
+       the B, and the get ends once with ``TIMEOUT``.
+   * - ``dr10_amo_put_word``
+     - Atomics, puts and immediate puts on one word from two nodes. Memory and old values fit one
+       order.
+   * - ``reset_gets0``, ``reset_gets1``, ``first_cycle_get``
+     - Reset of each node alone with gets and atomics in flight at both ends, then traffic again,
+       and a get in the first cycle after reset.
+   * - ``stale_get``
+     - The origin context is disabled and enabled again with a new incarnation while get responses
+       are in flight. They are dropped and counted.
+   * - ``perf_latency``, ``perf_rate``, ``perf_bandwidth``, ``perf_arbiter``, ``perf_get_bandwidth``
+     - The target measurements below, and the get stream bandwidth, which has no limit.
 
 Measurements
 ------------
@@ -143,11 +181,26 @@ over all 32 x 32 alignments, 4,095 and 4,096 bytes over every alignment pair, pa
 on the first and later bursts, reset in mid-traffic, a slow sink and long random runs, and measure
 the 4 KB throughput and the immediate-put rate.
 
+Translation unit testbench
+--------------------------
+
+The translation unit has a testbench of its own (``dv/unit/tlb``, ``make tlb-test``) with its own
+model of the translation table. Four client models send lookups with random backpressure and
+release each result after a random hold, and a walk memory answers out of order with random latency
+and read errors. It checks every result against the table entry in force, per-client order, the
+two-cycle hit, at most eight walks, joins, hit under miss, that an invalidation completes only after
+every translation charged before it is released and that nothing removed is used after it
+completes, reset in mid-traffic with a lookup in the first cycle after it, and the four
+counterexamples of the translation pipeline model (``tlb_join_stale_walk``,
+``tlb_join_returning_walk``, ``tlb_sweep_lookup_ahead``, ``tlb_inval_fill_same_cycle``). The
+pseudo-LRU victim is not specified, so the model never requires a hit on a page that may have been
+evicted.
+
 Tests still to write
 --------------------
 
-These tests need units of later releases. They stand in the known-issues list of the README until
-they are written.
+These tests need units that are not in the engine yet. They stand in the known-issues list of the
+README until they are written.
 
 .. list-table::
    :header-rows: 1
@@ -155,26 +208,6 @@ they are written.
    * - Test
      - Source
      - Stimulus and expected result
-   * - ``gtrk_put_timeout_during_payload``
-     - Message model
-     - A 4 KB put whose payload takes longer to leave than the shortest timeout. No timeout before
-       its last beat leaves.
-   * - ``gtrk_get_nack_after_chunk``
-     - Message model
-     - A get whose second burst fails at the responder while the first chunk's write is held. The
-       chunk's B comes before the one error notification.
-   * - ``rsp_amo_put_same_word_race``
-     - Message model
-     - An immediate put and a fetch-add to one word, swept across the hazard check cycle. Memory
-       and the old value match one order.
-   * - ``tlb_join_stale_walk``, ``tlb_join_returning_walk``, ``tlb_sweep_lookup_ahead``,
-       ``tlb_inval_fill_same_cycle``
-     - Translation model
-     - See doc/protocol_model.rst, section Findings and directed tests.
-   * - ``put_dest_reset_timeout``
-     - Second review, case 1
-     - Node 1 is reset with a put's payload in its ingress buffer. The put ends at the origin with
-       ``TIMEOUT``.
    * - ``teardown_inbound_drain``
      - Second review, case 3
      - A put for context 7 waits behind a blocked get request while context 7 is torn down. The
@@ -182,8 +215,8 @@ they are written.
    * - Requirement corner cases
      - Requirements
      - A ring filling while gets stream in, an invalidation racing an operation that has already
-       translated, a get response after its timeout, compare-and-swaps from two nodes on one word in
-       consecutive cycles, and teardown of a context whose gets are outstanding remotely.
+       translated (at the top level, with translation in the engine), and teardown of a context
+       whose gets are outstanding remotely.
 
 Mutation tests
 --------------

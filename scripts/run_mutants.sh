@@ -15,6 +15,9 @@ max_waivers=2
 # Keep the outer make's job server away from the builds in the copies
 unset MAKEFLAGS MFLAGS MAKELEVEL
 
+# Share one compiler cache between the copies, so each build compiles only what its fault changed
+export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
+
 # Print the table row of one mutant
 row_of() {
     awk -F'\t' -v id="$1" '$1 == id { print; exit }' "$table"

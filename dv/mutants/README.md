@@ -56,8 +56,12 @@ to keep the proof short. Use the `sby` strategy. The `sat` strategy of the insta
 designs whose registers differ (a register loading `d` against one loading `!d`), so it proves
 nothing about sequential logic. Set `TMPDIR=/tmp` if you run a proof by hand.
 
-A proof compares every register one to one, so it cannot settle a fault that only changes a reset
-value, even when that value is never seen. Such a row is waived with its reason.
+By default a proof compares every register one to one, so it cannot settle a fault that only
+changes a reset value, even when that value is never seen. Such a row is either waived with its
+reason, or proved as row 21 is: the register and the state register that decides when it is read
+are left unmatched on both sides (`gold-nomatch`, `gate-nomatch`), so they stay inside the
+partitions, and the `abc pdr` engine searches for an invariant from their reset. With an observable
+fault added to the flag's load, the same script fails, which was checked once by hand.
 
 ## Outcomes
 
