@@ -229,7 +229,11 @@ Findings and directed tests
 ---------------------------
 
 Each finding below is a counterexample to the rule as first written. The fixed
-rule is given in the previous section, and the RTL needs the test.
+rule is given in the previous section. The first three run as two-node tests of
+``make test``, and the four translation findings as cases of the translation
+unit testbench (``make tlb-test``), because the translation unit is not yet in
+the engine. In ``gtrk_get_nack_after_chunk`` the first chunk's write is held by
+slow B responses at the origin instead of a TLB miss, for the same reason.
 
 .. list-table::
    :header-rows: 1
