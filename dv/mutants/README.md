@@ -80,3 +80,4 @@ fault added to the flag's load, the same script fails, which was checked once by
 | --- | --- |
 | 17 | The fault turns the loop over write clients in `cw_axm_wr.v` into a loop without end. Verilator builds it, but Yosys cannot elaborate it (`make elab` fails), so the mutated design does not build and the row leaves the table. |
 | 24, 26 | The faults turn the loops over landing slots in `cw_rsp_get.v` and over hazard entries in `cw_rsp_amo.v` into loops without end. Verilator builds them and the simulation hangs at one time step, and Yosys stops with its unroll limit exhausted (`make elab` fails), so the mutated designs do not build and the rows leave the table. The draw no longer offers loop headers. |
+| 2, 7, 14, 15 | Their lines are gone: `cw_reg_err.v`, `cw_reg.v` and `cw_req_seq.v` were changed for the tracker's errors, tags, and get and atomic requests. Four rows were drawn over the requester and the register file in their place (rows 30 to 33). |
