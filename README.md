@@ -113,4 +113,6 @@ Test command: `make ci`
 | `make synth` | ASAP7 synthesis of the full design (outside CI) |
 | `make ci` | `lint`, `elab`, `test` and `mutants` |
 
+A full `bash .ci/run` on a clean clone took 22 minutes on 6 cores. On 2 cores (`taskset -c 0,1`) the same suite took 36 minutes, measured before the last four mutant rows were exchanged for four new ones.
+
 Verilator 5.052, slang, Yosys with read_slang, eqy and SymbiYosys, ccache (Debian package, used for the testbench builds when present) and for the models rumur (Debian package) are used.
