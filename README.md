@@ -96,6 +96,7 @@ Each line is a feature not yet built, a test not yet written, or a target not ye
 | Atomic wait on the response lane | The hazard gate does not see the response lane's write slots, so an atomic that finds any response-lane write outstanding waits for all of them and holds that lane's new writes meanwhile. The result is correct, but a saturated get stream slows atomics and the reverse. |
 | Get tracker size | Every per-tag counter is a flop, as the architecture places it. A synthesis of the unit alone gave about 122,000 cells, most of them the 256 age and byte counters and their selection logic. Full-design synthesis has not been rerun. |
 | Layout | `cw_db`, `cw_cmdq` and `cw_axm` are laid out with no violation. `cw_reg`, `cw_cmp`, `cw_net` and `cw_req` have not completed a layout run, and the get tracker, responder and translation unit have not been laid out (syn/README.md). |
+| Named widths in port lists | The units of the first release keep literal widths in their port lists. The new units and the requester and register file top modules use the names of the shared definitions in non-ANSI port lists, because the include file sits inside the module body. One style for every unit is still to be chosen. |
 | Coverage and formal targets | Not yet in CI. They join once every unit runs at the top level. |
 | Mutants | 26 of the 30 are in the table, drawn over the units of both releases and the translation unit. Rows 17, 24 and 26 left it because their designs do not elaborate, rows 2, 7, 14 and 15 because the requester and register file changes removed their lines, and the remaining rows are drawn with the notification engine. 21 are killed, rows 13, 16 and 21 are proved equivalent with eqy, and rows 9 and 11 are waived because each changes only a reset value that no output or later state can see (reasons in the table). |
 
