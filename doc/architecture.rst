@@ -268,12 +268,179 @@ generation on a failure and raises one notification request, except for a put's 
 Notification requests
 ~~~~~~~~~~~~~~~~~~~~~
 
-A notification request carries the context, the interrupt bit of the command and the 128-bit entry
-with the phase bit clear (``ntf_valid``, ``ntf_ready``, ``ntf_ctx``, ``ntf_irq``, ``ntf_entry``).
-The get tracker raises completer notifications of gets (when enabled) and atomics (always), and
-error notifications of every tag that fails. Until the notification engine is built the top level
-holds ``ntf_trk_ready`` high and the testbench reads the requests from the wires ``ntf_trk_valid``,
-``ntf_trk_ctx``, ``ntf_trk_irq`` and ``ntf_trk_entry`` of ``cw_rma``.
+A notification request carries the context whose ring takes the entry, the interrupt bit of the
+command and the 128-bit entry with the phase bit clear (``ntf_valid``, ``ntf_ready``, ``ntf_ctx``,
+``ntf_irq``, ``ntf_entry``). Four units raise them, each on a stream of its own into the
+notification engine (``cw_ntf``), indexed by ``CW_NTF_SRC_*``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Unit
+     - Entries
+   * - ``CW_NTF_SRC_REQ``
+     - ``cw_req``
+     - Requester notifications, and error notifications of failures found before the header left
+       (checks, source translation, read error, ``ABORTED``).
+   * - ``CW_NTF_SRC_TRK``
+     - ``cw_gtrk``
+     - Completer notifications of gets and atomics at the origin, error notifications of every tag
+       that fails (NACK, timeout, response-lane errors).
+   * - ``CW_NTF_SRC_RSP``
+     - ``cw_rsp``
+     - Responder notifications.
+   * - ``CW_NTF_SRC_CMP``
+     - ``cw_cmp``
+     - Completer notifications of puts, immediate puts and notification puts, from the request lane
+       in retire order.
+
+A source keeps at most its output register of requests outside the engine's view, so that the
+teardown check below sees every request of a context either in the source or in the engine.
+
+Notification engine
+~~~~~~~~~~~~~~~~~~~
+
+The engine arbitrates the four sources and its own operations round-robin, one per cycle, reads the
+ring state of the context, forwards the state of an operation on the same context still in the
+pipeline, and writes each entry with one single-beat burst of write client ``CW_WR_CLIENT_NTF``
+(sub-ID ``CW_NTF_SUB_ENTRY``). MSIs use the same client with sub-ID ``CW_NTF_SUB_MSI``. The budget
+from the final B of a completer operation to the notification's AWVALID is: request register in
+the completer (1), arbitration and ring state read (1), address and overflow check (1), AXI master
+output register (1).
+
+Register accesses to ring state enter the same pipeline as operations of their own. The register
+file sends one operation per access of a per-context register at offsets +0x04 to +0x20 and waits
+for its answer before it answers the AXI4-Lite access. Answers come back in order, one per
+operation, writes included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal (engine side)
+     - Dir
+     - Meaning
+   * - ``s_rop_valid`` / ``s_rop_ready``, ``s_rop_write``, ``s_rop_ctx``, ``s_rop_index``,
+       ``s_rop_wdata``, ``s_rop_wstrb``
+     - in / out
+     - One register operation. ``s_rop_index`` is (offset - 4) / 4 of the per-context register
+       (``CW_ROP_*``).
+   * - ``m_rop_valid``, ``m_rop_rdata``
+     - out
+     - Pulse: the operation has taken effect, with the read data (zero for a write).
+   * - ``msi_addr``
+     - in
+     - ``MSI_ADDR`` from the register file.
+   * - ``overflow``
+     - out
+     - Pulse: an entry was dropped on a full ring (``CNT_OVERFLOW``).
+   * - ``td_ctx``, ``td_idle``
+     - in, out
+     - ``td_idle`` is high while no operation for context ``td_ctx`` is in the pipeline and no entry
+       or MSI of it waits for its B.
+
+Translation clients
+~~~~~~~~~~~~~~~~~~~
+
+Each client unit carries the stream signals of the translation unit's client table with its own
+prefix: ``m_lk_*``, ``s_res_*`` and ``m_rel_*`` in ``cw_req`` and ``cw_rsp``, ``m_qlk_*``,
+``s_qres_*``, ``m_qrel_*`` (request lane) and ``m_rlk_*``, ``s_rres_*``, ``m_rrel_*`` (response
+lane) in ``cw_cmp``. A command or packet with the bypass bit is not translated. A client releases a
+translation (``rel_valid`` with the result's epoch) once the last access that used it has finished:
+last R beat for a source, last B for a destination, and at once for a fault or an operation that
+ends without an access.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Client
+     - Lookup
+     - Owner, permission
+     - Fault
+   * - ``cw_req``
+     - Put source, at decode
+     - Source context, read
+     - Error notification ``XLAT_FAULT``, nothing sent, no tag
+   * - ``cw_rsp``
+     - Get source, atomic target
+     - Request's destination context, read (get) or read and write (atomic)
+     - NACK ``XLAT_FAULT``
+   * - ``cw_cmp`` request lane
+     - Put and immediate put destination, as the header enters the ingress buffer
+     - Destination context, write
+     - NACK ``XLAT_FAULT``
+   * - ``cw_cmp`` response lane
+     - Get destination at the origin, per response packet after its claim
+     - Tag's context (``clm_res_ctx``), write, bypass from ``clm_res_bypass``
+     - Write done with ``XLAT_FAULT``, the tag fails
+
+The get tracker keeps the command's bypass bit in the tag (``alloc_bypass``) and returns it with a
+chunk's claim result (``clm_res_bypass``). The AXI master serves the walk client
+``CW_RD_CLIENT_TLB`` ahead of the payload clients whenever a read ID is free.
+
+Management access
+~~~~~~~~~~~~~~~~~
+
+A management immediate put reaches the register file through the completer's request lane, a
+management get through the responder. Both are 4-byte accesses at destination address bits
+[15:2].
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal (register file side)
+     - Dir
+     - Meaning
+   * - ``s_mw_valid`` / ``s_mw_ready``, ``s_mw_addr``, ``s_mw_data``, ``s_mw_strb``
+     - in / out
+     - A register write from the request lane.
+   * - ``m_mw_done``, ``m_mw_err``
+     - out
+     - Pulse: the write has taken effect, ``m_mw_err`` when it would have been answered SLVERR.
+   * - ``s_mr_valid`` / ``s_mr_ready``, ``s_mr_addr``
+     - in / out
+     - A register read from the responder.
+   * - ``m_mr_valid``, ``m_mr_data``, ``m_mr_err``
+     - out
+     - Pulse: the read data, ``m_mr_err`` when it would have been answered SLVERR.
+
+The register file serves the AXI4-Lite slave and the two management ports round-robin, one access
+at a time, so the ring operations and teardown commands that they start are ordered.
+
+Teardown
+~~~~~~~~
+
+``TD_CMD`` sets the context's teardown flag (``ctx_teardown``), which the decoder, the completer
+and the responder see at once, and then runs these steps. The teardown completes when all of them
+hold in one cycle, after which the register file clears the context's enable and teardown flags and
+sets ``TD_STATUS[1]``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Signals
+     - Meaning
+   * - Queue marker
+     - ``td_mark_valid`` / ``td_mark_ready``, ``td_mark_ctx`` into ``cw_db``, ``td_marker_done``
+       from ``cw_req``
+     - The decoder pushes a marker command (code 7, source context ``td_mark_ctx``) behind every
+       doorbell it has already accepted. The requester passes the marker through its pipeline in
+       command order and pulses ``td_marker_done`` once every command ahead of it has sent its
+       packet tail or failed and its notification requests have been taken by the engine.
+   * - Tags
+     - ``td_ctx`` into ``cw_gtrk``, ``td_tags_clear``
+     - No tag of the context is busy and no notification request of it waits in the tracker.
+   * - Inbound work
+     - ``inb_epoch`` into ``cw_cmp`` and ``cw_rsp``, ``inb_open[1:0]`` from each
+     - Every inbound operation is charged to ``inb_epoch`` when the completer accepts its header or
+       the responder its request. It ends when its ACK, NACK, last response packet or atomic
+       response has been sent and its notification request, if any, has been taken by the engine.
+       ``inb_open[e]`` is high while an operation of epoch ``e`` is open. ``TD_CMD`` flips the
+       epoch and the step holds when the old epoch has no open operation in either unit.
+   * - Notifications
+     - ``td_ctx``, ``td_idle`` of ``cw_ntf``
+     - No operation of the context is in the engine.
 
 Responder
 ~~~~~~~~~

@@ -733,6 +733,52 @@ write at ring base + 16 x (write index mod size).
      - Phase
      - 1 during the first pass through the ring, flipped on each wrap.
 
+The fields of an entry depend on its kind and command. The peer is the node and context at the
+other end of the operation, and the length is that of the command (8 for fetch-add and swap, 4 for
+compare-and-swap, 0 for a notification put).
+
+.. list-table:: Entry contents
+   :header-rows: 1
+
+   * - Kind
+     - Ring
+     - Written
+     - Data
+     - Auxiliary
+   * - Requester
+     - Source context, origin
+     - Put: after the last payload beat has been read. Other commands: after the packet's tail has
+       left.
+     - Put: source address. Get: local destination address. Immediate put: destination address.
+       Notification put: the 64-bit value. Atomic: target address.
+     - Notification put: the 8-bit value. Otherwise 0.
+   * - Responder
+     - Request's destination context, remote node
+     - After the last response packet or the atomic response has been sent.
+     - Get: source address at the responder. Atomic: target address.
+     - 0
+   * - Completer, destination
+     - Destination context
+     - After every B of the operation and of every older operation of the request lane.
+     - Put and immediate put: destination address. Notification put: the 64-bit value.
+     - Notification put: the 8-bit value. Otherwise 0.
+   * - Completer, origin
+     - Source context
+     - Get: after every byte has been written and every B is back. Atomic: when the response
+       arrives.
+     - Get: local destination address. Atomic: the old value (for compare-and-swap, zero-extended
+       32 bits).
+     - 0
+   * - Error
+     - Source context, origin
+     - When the failure is known, after every reserved write of the tag has its B.
+     - The command's destination address (put and immediate put destination, get local
+       destination, atomic target). Zero for a notification put.
+     - Error code
+
+Addresses in entries are the command's addresses as written in the doorbell, network logical or,
+with the bypass bit, physical.
+
 Ring rules:
 
 * The size is 2^n entries, n from 0 to 15 (``RING_SIZE``). The write and read indices count entries
@@ -922,7 +968,9 @@ Registers
 
 All registers are 32 bits at word addresses. Address bits [1:0] are ignored, and write strobes
 select the bytes written. Reset clears every register to zero. A read answers two cycles after the
-AR handshake, and B comes two cycles after both AW and W are held.
+AR handshake, and B comes two cycles after both AW and W are held, except for the per-context ring,
+interrupt and MSI registers (offsets +0x04 to +0x20), which are kept by the notification engine and
+answer within 16 cycles.
 
 * Counters saturate at 0xffffffff. A write with any strobe set clears a counter. An event in the
   same cycle as the clear leaves the counter at 1.
@@ -1107,10 +1155,23 @@ every notification for the context has been written. The context is then disable
 ``TD_STATUS[1]`` sets. One teardown runs at a time; a command written while one is busy is answered
 SLVERR.
 
-A management immediate put or a 4-byte management get reaches the destination's register file
-instead of memory, at the register offset given by destination address bits [15:0]. The origin's
-decoder requires a privileged source context. The destination requires the packet's privileged bit
-and a privileged destination context, and NACKs with ``MGMT_DENIED`` otherwise.
+Teardown waits for every inbound operation that the completer or responder accepted before the
+command, of any context, because the engine counts inbound work by epoch rather than by context.
+While a teardown waits, the ring of the context still takes the ``ABORTED`` error notifications and
+the notifications of operations that end. A teardown of a context whose gets are outstanding at a
+remote node waits until each has been answered or has timed out, so it completes only if
+``TIMEOUT`` is not zero or every remote node answers.
+
+A management immediate put or a management get reaches the destination's register file instead of
+memory, at the register offset given by the destination address (immediate put) or the source
+address (get), bits [15:0]. Both move exactly 4 bytes at a 4-byte aligned address, otherwise the
+origin requester fails the command with ``BAD_LENGTH``. Management puts and gets are never
+translated. The origin's decoder requires a privileged source context and refuses the management bit
+on every other command. The destination requires the packet's privileged bit and a privileged
+destination context, and NACKs with ``MGMT_DENIED`` otherwise. A register access that the register
+file would answer with SLVERR is NACKed with ``WRITE`` (put) or ``READ`` (get). A management get's
+4 bytes are written at the origin like any get response. Remote register accesses and the local
+AXI4-Lite slave take turns, one access at a time.
 
 Reset
 -----

@@ -6,7 +6,7 @@ TB_SOURCES := dv/tb/cw_tb_pkg.sv dv/tb/cw_tb_model.sv dv/tb/cw_tb_mem.sv dv/tb/c
 	dv/tb/cw_tb_db_drv.sv dv/tb/cw_tb_reg_drv.sv dv/tb/cw_tb_top.sv
 TB_CHECKERS := $(sort $(filter-out dv/checkers/cw_tlb_chk.sv,$(wildcard dv/checkers/*.sv)))
 TB_DEPS := $(TB_SOURCES) $(TB_CHECKERS) dv/tb/cw_tb_regs.c dv/tb/cw_tb_util.svh \
-	dv/tests/cw_tb_tests.svh dv/tests/cw_tb_directed.svh dv/tests/cw_tb_gets.svh include/cw_rma_regs.h $(wildcard rtl/*/*.v rtl/*/*.vh rtl/*/*.f rtl/*.f)
+	$(wildcard dv/tests/*.svh) include/cw_rma_regs.h $(wildcard rtl/*/*.v rtl/*/*.vh rtl/*/*.f rtl/*.f)
 TB_VFLAGS := --binary --timing --assert --x-initial unique -j 2 --top-module cw_tb_top \
 	--timescale 1ns/1ps \
 	-Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \

@@ -684,6 +684,8 @@ module cw_tb_top;
   `include "cw_tb_tests.svh"
   `include "cw_tb_directed.svh"
   `include "cw_tb_gets.svh"
+  `include "cw_tb_xlat.svh"
+  `include "cw_tb_ntf.svh"
 
   initial begin
     model = new();

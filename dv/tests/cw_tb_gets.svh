@@ -744,6 +744,6 @@
       "first_cycle_get": test_first_cycle_get();
       "perf_get_bandwidth": test_perf_get_bandwidth();
       "stale_get": test_stale_get();
-      default: known = 0;
+      default: run_xlat_test(name, known);
     endcase
   endtask

@@ -242,4 +242,41 @@ localparam integer CW_INV_KIND_W = 2;
 localparam [1:0] CW_INV_PAGE = 2'd0;
 localparam [1:0] CW_INV_CTX = 2'd1;
 localparam [1:0] CW_INV_ALL = 2'd2;
+// Notification engine sources and write sub-IDs
+localparam integer CW_NTF_SRCS = 4;
+localparam integer CW_NTF_SRC_REQ = 0;
+localparam integer CW_NTF_SRC_TRK = 1;
+localparam integer CW_NTF_SRC_RSP = 2;
+localparam integer CW_NTF_SRC_CMP = 3;
+localparam [3:0] CW_NTF_SUB_ENTRY = 4'd0;
+localparam [3:0] CW_NTF_SUB_MSI = 4'd1;
+localparam integer CW_NE_BYTES = 16;
+
+// Ring state
+localparam integer CW_RING_IDX_W = 16;
+localparam integer CW_RING_LOG_W = 5;
+localparam integer CW_RING_MAX_LOG = 15;
+localparam integer CW_RING_BASE_LSB = 4;
+localparam integer CW_IRQ_COUNT_W = 16;
+localparam integer CW_IRQ_HOLDOFF_W = 16;
+localparam integer CW_IRQ_UNIT_LOG2 = 8;
+localparam integer CW_MSI_DATA_W = 32;
+localparam integer CW_MSI_ADDR_LSB = 2;
+
+// Register operations on ring state, index = (per-context offset - 4) / 4
+localparam integer CW_ROP_INDEX_W = 3;
+localparam [2:0] CW_ROP_RING_BASE_LO = 3'd0;
+localparam [2:0] CW_ROP_RING_BASE_HI = 3'd1;
+localparam [2:0] CW_ROP_RING_SIZE = 3'd2;
+localparam [2:0] CW_ROP_RING_WRITE = 3'd3;
+localparam [2:0] CW_ROP_RING_READ = 3'd4;
+localparam [2:0] CW_ROP_RING_STATUS = 3'd5;
+localparam [2:0] CW_ROP_IRQ_MOD = 3'd6;
+localparam [2:0] CW_ROP_MSI_DATA = 3'd7;
+
+// Register file access
+localparam integer CW_REG_ADDR_W = 16;
+localparam integer CW_REG_DATA_W = 32;
+localparam integer CW_REG_STRB_W = 4;
+localparam integer CW_MGMT_LEN = 4;
 /* verilator lint_on UNUSEDPARAM */
