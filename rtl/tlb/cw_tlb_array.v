@@ -93,7 +93,9 @@ module cw_tlb_array (
   reg [CW_TLB_WAYS-1:0] valid_reg[0:CW_TLB_SETS-1];
   reg [PLRU_W-1:0] plru_reg[0:CW_TLB_SETS-1];
   integer set;
+  integer plru_set;
   integer way;
+  integer mask_way;
 
   // Point the tree away from the way just used
   function [PLRU_W-1:0] plru_touch;
@@ -203,6 +205,9 @@ module cw_tlb_array (
   reg [WAY_SEL_W-1:0] victim_way;
   reg [ROW_W-1:0] merged_row;
 
+  // Evaluate the tree outside the choice, so its argument is never held
+  wire [WAY_SEL_W-1:0] plru_way = plru_victim(plru_reg[fill_set]);
+
   always @* begin
     fill_row = rd_row;
     if (bypass) begin
@@ -224,7 +229,7 @@ module cw_tlb_array (
     end else if (!(&fill_valid)) begin
       victim_way = free_way;
     end else begin
-      victim_way = plru_victim(plru_reg[fill_set]);
+      victim_way = plru_way;
     end
     merged_row = fill_row;
     merged_row[victim_way*WAY_W+:WAY_W] = fill_entry_reg;
@@ -264,9 +269,9 @@ module cw_tlb_array (
   reg [CW_TLB_WAYS-1:0] sweep_mask;
 
   always @* begin
-    for (way = 0; way < CW_TLB_WAYS; way = way + 1) begin
-      page_mask[way] = page_stage_reg && (rd_row[way*WAY_W+WAY_TAG_LSB+:TAG_W] == page_tag);
-      sweep_mask[way] = sweep_stage_reg && (rd_row[way*WAY_W+WAY_OWNER_LSB+:CW_CTX_W] == sweep_ctx);
+    for (mask_way = 0; mask_way < CW_TLB_WAYS; mask_way = mask_way + 1) begin
+      page_mask[mask_way] = page_stage_reg && (rd_row[mask_way*WAY_W+WAY_TAG_LSB+:TAG_W] == page_tag);
+      sweep_mask[mask_way] = sweep_stage_reg && (rd_row[mask_way*WAY_W+WAY_OWNER_LSB+:CW_CTX_W] == sweep_ctx);
     end
   end
 
@@ -332,15 +337,15 @@ module cw_tlb_array (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (set = 0; set < CW_TLB_SETS; set = set + 1) begin
-        plru_reg[set] <= {PLRU_W{1'b0}};
+      for (plru_set = 0; plru_set < CW_TLB_SETS; plru_set = plru_set + 1) begin
+        plru_reg[plru_set] <= {PLRU_W{1'b0}};
       end
     end else begin
-      for (set = 0; set < CW_TLB_SETS; set = set + 1) begin
-        plru_reg[set] <= plru_after(
-            plru_reg[set],
-            wr_en && (fill_set == set[CW_TLB_SET_W-1:0]),
-            hit && (hit_set == set[CW_TLB_SET_W-1:0])
+      for (plru_set = 0; plru_set < CW_TLB_SETS; plru_set = plru_set + 1) begin
+        plru_reg[plru_set] <= plru_after(
+            plru_reg[plru_set],
+            wr_en && (fill_set == plru_set[CW_TLB_SET_W-1:0]),
+            hit && (hit_set == plru_set[CW_TLB_SET_W-1:0])
         );
       end
     end

@@ -90,6 +90,7 @@ module cw_tlb_walk (
   reg [CW_TTE_W-1:0] ret_tte_reg;
   reg ret_error_reg;
   integer walk;
+  integer slot;
 
   assign busy = busy_reg;
 
@@ -127,17 +128,17 @@ module cw_tlb_walk (
       stale_reg <= {CW_TLB_WALKS{1'b0}};
       epoch_reg <= {CW_TLB_WALKS{1'b0}};
     end else begin
-      for (walk = 0; walk < CW_TLB_WALKS; walk = walk + 1) begin
-        if (issue && free_walk == walk[WALK_W-1:0]) begin
-          busy_reg[walk]  <= 1'b1;
-          stale_reg[walk] <= 1'b0;
-          epoch_reg[walk] <= issue_epoch;
+      for (slot = 0; slot < CW_TLB_WALKS; slot = slot + 1) begin
+        if (issue && free_walk == slot[WALK_W-1:0]) begin
+          busy_reg[slot]  <= 1'b1;
+          stale_reg[slot] <= 1'b0;
+          epoch_reg[slot] <= issue_epoch;
         end else begin
-          if (ret_done && ret_walk_reg == walk[WALK_W-1:0]) begin
-            busy_reg[walk] <= 1'b0;
+          if (ret_done && ret_walk_reg == slot[WALK_W-1:0]) begin
+            busy_reg[slot] <= 1'b0;
           end
-          if (mark_stale && busy_reg[walk]) begin
-            stale_reg[walk] <= 1'b1;
+          if (mark_stale && busy_reg[slot]) begin
+            stale_reg[slot] <= 1'b1;
           end
         end
       end
