@@ -11,6 +11,8 @@ UNIT_TB := \
 	$(UNIT_DIR)/cw_req_rd_model.sv \
 	$(UNIT_DIR)/cw_req_pkt_sink.sv \
 	$(UNIT_DIR)/cw_req_tag_model.sv \
+	$(UNIT_DIR)/cw_req_tlb_model.sv \
+	$(UNIT_DIR)/cw_req_ntf_sink.sv \
 	$(UNIT_DIR)/cw_req_tb.sv
 
 # Bound checker and any shared checker package
@@ -38,6 +40,11 @@ UNIT_CASES ?= \
 	get_atomic:25 \
 	get_atomic_errors:26 \
 	tag_starve:27 \
+	translate:28 \
+	translate:29 \
+	notify:30 \
+	manage:31 \
+	teardown:32 \
 	random_long:1 \
 	random_long:2 \
 	random_long:3 \

@@ -34,6 +34,10 @@ module cw_db_chk #(
     input wire               cmdq_reserve,
     input wire               cmdq_release,
     input wire               m_cmd_valid,
+    input wire [      164:0] m_cmd_data,
+    input wire               td_mark_valid,
+    input wire               td_mark_ready,
+    input wire [        7:0] td_mark_ctx,
     input wire               reject,
     input wire               resp_valid_reg,
     input wire               b_fifo_ready
@@ -44,6 +48,12 @@ module cw_db_chk #(
   wire b_hs = s_db_bvalid && s_db_bready;
   wire ar_hs = s_db_arvalid && s_db_arready;
   wire r_hs = s_db_rvalid && s_db_rready;
+  wire mark_hs = td_mark_valid && td_mark_ready;
+
+  // Queue entry fields
+  wire [2:0] cmd_code = m_cmd_data[133:131];
+  wire cmd_mgmt = m_cmd_data[136];
+  wire [7:0] cmd_src_ctx = m_cmd_data[144:137];
 
   // Track bursts from AW to B
   // The model updates in program order within an edge, so blocking
@@ -86,6 +96,13 @@ module cw_db_chk #(
           else $error("cw_db_chk: B ID %0h out of AW order, expected %0h", s_db_bid, b_order[0]);
           void'(b_order.pop_front());
         end
+      end
+      if (mark_hs) begin
+        assert (w_len.size() == 0)
+        else
+          $error(
+              "cw_db_chk: marker queued ahead of %0d doorbells still waiting for W", w_len.size()
+          );
       end
       if (aw_hs) begin
         b_order.push_back(s_db_awid);
@@ -159,7 +176,32 @@ module cw_db_chk #(
 
   // Queue slots
   a_reserve :
-  assert property (@(posedge clk) disable iff (!rst_n) cmdq_reserve == aw_hs);
+  assert property (@(posedge clk) disable iff (!rst_n) cmdq_reserve == (aw_hs || mark_hs));
+
+  // Teardown markers
+  a_mark_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      td_mark_valid && !td_mark_ready |=> td_mark_valid && $stable(
+      td_mark_ctx
+  ));
+  a_mark_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) td_mark_ready |-> td_mark_valid);
+  a_mark_blocks_aw :
+  assert property (@(posedge clk) disable iff (!rst_n) td_mark_valid |-> !s_db_awready);
+  a_mark_push :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mark_hs |=> m_cmd_valid && (cmd_code == 3'd7) && (cmd_src_ctx == $past(
+      td_mark_ctx
+  )) && (m_cmd_data[136:0] == {3'b000, 3'd7, 131'd0}) && (m_cmd_data[164:145] == 20'd0));
+  a_code7_marker :
+  assert property (@(posedge clk) disable iff (!rst_n) m_cmd_valid && (cmd_code == 3'd7) |-> $past(
+      mark_hs
+  ));
+
+  // Management only on immediate puts and gets
+  a_mgmt_cmd :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_cmd_valid && cmd_mgmt |-> (cmd_code == 3'd2) || (cmd_code == 3'd1));
   a_aw_space :
   assert property (@(posedge clk) disable iff (!rst_n) s_db_awready |-> cmdq_space);
   a_one_result :
@@ -212,6 +254,10 @@ bind cw_db cw_db_chk #(
     .cmdq_reserve  (cmdq_reserve),
     .cmdq_release  (cmdq_release),
     .m_cmd_valid   (m_cmd_valid),
+    .m_cmd_data    (m_cmd_data),
+    .td_mark_valid (td_mark_valid),
+    .td_mark_ready (td_mark_ready),
+    .td_mark_ctx   (td_mark_ctx),
     .reject        (reject),
     .resp_valid_reg(resp_valid_reg),
     .b_fifo_ready  (b_fifo_ready)

@@ -33,7 +33,28 @@ module cw_req_chk (
     input logic       slot_alloc,
     input logic [4:0] slot_alloc_id,
     input logic       slot_free,
-    input logic [4:0] slot_free_id
+    input logic [4:0] slot_free_id,
+
+    input logic        m_lk_valid,
+    input logic        m_lk_ready,
+    input logic [35:0] m_lk_page,
+    input logic [ 7:0] m_lk_ctx,
+    input logic        m_lk_read,
+    input logic        m_lk_write,
+    input logic        s_res_valid,
+    input logic        s_res_ready,
+    input logic [35:0] s_res_frame,
+    input logic        s_res_fault,
+    input logic        s_res_epoch,
+    input logic        m_rel_valid,
+    input logic        m_rel_epoch,
+
+    input logic         m_ntf_valid,
+    input logic         m_ntf_ready,
+    input logic [  7:0] m_ntf_ctx,
+    input logic         m_ntf_irq,
+    input logic [127:0] m_ntf_entry,
+    input logic         td_marker_done
 );
 
   localparam int Slots = 32;
@@ -174,10 +195,10 @@ module cw_req_chk (
   localparam int TagsInFlight = 8;
   localparam int TagRing = 16;
 
-  logic [15:0] taken_ring      [TagRing];
-  int unsigned taken_wr;
-  int unsigned header_rd;
-  int unsigned sent_rd;
+  logic        [15:0] taken_ring[TagRing];
+  int unsigned        taken_wr;
+  int unsigned        header_rd;
+  int unsigned        sent_rd;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -208,35 +229,131 @@ module cw_req_chk (
   assert property (tag_sent_valid |->
       sent_rd < header_rd && tag_sent_tag == taken_ring[sent_rd%TagRing][7:0]);
 
+  // Source lookups ask for read permission only
+  lk_stable :
+  assert property (m_lk_valid && !m_lk_ready |=> m_lk_valid && $stable(
+      {m_lk_page, m_lk_ctx, m_lk_read, m_lk_write}
+  ));
+
+  lk_read_only :
+  assert property (m_lk_valid |-> m_lk_read && !m_lk_write);
+
+  res_stable :
+  assert property (s_res_valid && !s_res_ready |=> s_res_valid && $stable(
+      {s_res_frame, s_res_fault, s_res_epoch}
+  ));
+
+  // Release each result once, in the epoch it was charged to
+  longint unsigned lookups;
+  longint unsigned results;
+  longint unsigned charged [2];
+  longint unsigned released[2];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lookups     <= 0;
+      results     <= 0;
+      charged[0]  <= 0;
+      charged[1]  <= 0;
+      released[0] <= 0;
+      released[1] <= 0;
+    end else begin
+      if (m_lk_valid && m_lk_ready) lookups <= lookups + 1;
+      if (s_res_valid && s_res_ready) begin
+        results <= results + 1;
+        charged[s_res_epoch] <= charged[s_res_epoch] + 1;
+      end
+      if (m_rel_valid) released[m_rel_epoch] <= released[m_rel_epoch] + 1;
+    end
+  end
+
+  result_after_lookup :
+  assert property (s_res_valid && s_res_ready |-> results < lookups);
+
+  release_after_result :
+  assert property (m_rel_valid |-> released[m_rel_epoch] < charged[m_rel_epoch]);
+
+  // Notification requests
+  ntf_stable :
+  assert property (m_ntf_valid && !m_ntf_ready |=> m_ntf_valid && $stable(
+      {m_ntf_ctx, m_ntf_irq, m_ntf_entry}
+  ));
+
+  ntf_phase_clear :
+  assert property (m_ntf_valid |-> m_ntf_entry[127:110] == '0);
+
+  ntf_kind_known :
+  assert property (m_ntf_valid |-> m_ntf_entry[96:95] == 2'd0 || m_ntf_entry[96:95] == 2'd3);
+
+  // Markers finish in order, each after it was taken from the queue
+  longint unsigned markers_taken;
+  longint unsigned markers_done;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      markers_taken <= 0;
+      markers_done  <= 0;
+    end else begin
+      if (s_cmd_valid && s_cmd_ready && s_cmd_data[133:131] == 3'd7)
+        markers_taken <= markers_taken + 1;
+      if (td_marker_done) markers_done <= markers_done + 1;
+    end
+  end
+
+  marker_after_taken :
+  assert property (td_marker_done |-> markers_done < markers_taken);
+
+  marker_no_request :
+  assert property (td_marker_done |-> !$past(m_ntf_valid && !m_ntf_ready));
+
 endmodule
 
 bind cw_req cw_req_chk u_cw_req_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .s_cmd_valid  (s_cmd_valid),
-    .s_cmd_ready  (s_cmd_ready),
-    .s_cmd_data   (s_cmd_data),
-    .m_rd_valid   (m_rd_valid),
-    .m_rd_ready   (m_rd_ready),
-    .m_rd_addr    (m_rd_addr),
-    .m_rd_len     (m_rd_len),
-    .m_rd_tag     (m_rd_tag),
-    .s_rd_valid   (s_rd_valid),
-    .s_rd_tag     (s_rd_tag),
-    .m_pkt_valid  (m_pkt_valid),
-    .m_pkt_ready  (m_pkt_ready),
-    .m_pkt_data   (m_pkt_data),
-    .m_pkt_head   (m_pkt_head),
-    .m_pkt_tail   (m_pkt_tail),
-    .m_pkt_abort  (m_pkt_abort),
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_cmd_valid   (s_cmd_valid),
+    .s_cmd_ready   (s_cmd_ready),
+    .s_cmd_data    (s_cmd_data),
+    .m_rd_valid    (m_rd_valid),
+    .m_rd_ready    (m_rd_ready),
+    .m_rd_addr     (m_rd_addr),
+    .m_rd_len      (m_rd_len),
+    .m_rd_tag      (m_rd_tag),
+    .s_rd_valid    (s_rd_valid),
+    .s_rd_tag      (s_rd_tag),
+    .m_pkt_valid   (m_pkt_valid),
+    .m_pkt_ready   (m_pkt_ready),
+    .m_pkt_data    (m_pkt_data),
+    .m_pkt_head    (m_pkt_head),
+    .m_pkt_tail    (m_pkt_tail),
+    .m_pkt_abort   (m_pkt_abort),
     .tag_avail     (tag_avail),
     .tag_id        (tag_id),
     .tag_gen       (tag_gen),
     .tag_take      (tag_take),
     .tag_sent_valid(tag_sent_valid),
     .tag_sent_tag  (tag_sent_tag),
-    .slot_alloc   (slot_alloc),
-    .slot_alloc_id(slot_alloc_id),
-    .slot_free    (slot_free),
-    .slot_free_id (slot_free_id)
+    .slot_alloc    (slot_alloc),
+    .slot_alloc_id (slot_alloc_id),
+    .slot_free     (slot_free),
+    .slot_free_id  (slot_free_id),
+    .m_lk_valid    (m_lk_valid),
+    .m_lk_ready    (m_lk_ready),
+    .m_lk_page     (m_lk_page),
+    .m_lk_ctx      (m_lk_ctx),
+    .m_lk_read     (m_lk_read),
+    .m_lk_write    (m_lk_write),
+    .s_res_valid   (s_res_valid),
+    .s_res_ready   (s_res_ready),
+    .s_res_frame   (s_res_frame),
+    .s_res_fault   (s_res_fault),
+    .s_res_epoch   (s_res_epoch),
+    .m_rel_valid   (m_rel_valid),
+    .m_rel_epoch   (m_rel_epoch),
+    .m_ntf_valid   (m_ntf_valid),
+    .m_ntf_ready   (m_ntf_ready),
+    .m_ntf_ctx     (m_ntf_ctx),
+    .m_ntf_irq     (m_ntf_irq),
+    .m_ntf_entry   (m_ntf_entry),
+    .td_marker_done(td_marker_done)
 );

@@ -1,9 +1,7 @@
 // Doorbell decoder
 
 module cw_db #(
-    parameter integer DB_ID_W = 8,
-    parameter [7:0] SUPPORTED_CMDS = 8'b0111_1111,
-    parameter XLAT_PRESENT = 1'b1
+    parameter integer DB_ID_W = 8
 ) (
     input wire clk,
     input wire rst_n,
@@ -52,6 +50,11 @@ module cw_db #(
     output wire         m_cmd_valid,
     output wire [164:0] m_cmd_data,
 
+    // Teardown marker
+    input  wire       td_mark_valid,
+    output wire       td_mark_ready,
+    input  wire [7:0] td_mark_ctx,
+
     // Rejected doorbell, one pulse each
     output wire reject
 );
@@ -82,8 +85,9 @@ module cw_db #(
                       (s_db_awsize == CW_DB_AWSIZE) &&
                       (s_db_awburst != BURST_RSVD) &&
                       (s_db_awaddr[CW_DB_RSVD_LSB+:CW_DB_RSVD_W] == {CW_DB_RSVD_W{1'b0}});
-  wire aw_cmd_ok = (aw_cmd != CW_CMD_RSVD) && SUPPORTED_CMDS[aw_cmd] &&
-                   ((XLAT_PRESENT != 0) || s_db_awaddr[CW_DB_BYPASS_BIT]);
+  wire aw_mgmt_ok = !s_db_awaddr[CW_DB_MGMT_BIT] || (aw_cmd == CW_CMD_IMM_PUT) ||
+                    (aw_cmd == CW_CMD_GET);
+  wire aw_cmd_ok = (aw_cmd != CW_CMD_RSVD) && aw_mgmt_ok;
 
   reg live_reg;
   wire aw_fifo_ready;
@@ -123,6 +127,12 @@ module cw_db #(
   wire check_accept = check_ok_reg && global_enable && ctx_enable[check_src] &&
                       !ctx_teardown[check_src] && (!check_rights || ctx_priv[check_src]);
 
+  // Push a teardown marker once every accepted doorbell is queued
+  wire mark_issue = td_mark_valid && live_reg && cmdq_space && !head_valid && !check_valid_reg;
+  wire [CW_CQ_W-1:0] mark_entry = {
+    {(CW_CQ_W - CW_CQ_DST_CTX_LSB) {1'b0}}, td_mark_ctx, 3'b000, CW_CMD_RSVD, {CW_CQ_CMD_LSB{1'b0}}
+  };
+
   // Register the outcome
   reg cmd_valid_reg;
   reg [CW_CQ_W-1:0] cmd_data_reg;
@@ -153,9 +163,9 @@ module cw_db #(
                      s_db_araddr, s_db_arsize, s_db_arburst, b_fifo_ready, aw_count, b_count};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign s_db_awready = live_reg && cmdq_space && aw_fifo_ready;
+  assign s_db_awready = live_reg && cmdq_space && aw_fifo_ready && !td_mark_valid;
   assign s_db_wready = head_valid && (credit_reg != {CREDIT_W{1'b0}});
-  assign cmdq_reserve = aw_hs;
+  assign cmdq_reserve = aw_hs || mark_issue;
   assign cmdq_release = refuse_reg;
   assign reject = refuse_reg;
   assign m_cmd_valid = cmd_valid_reg;
@@ -163,6 +173,7 @@ module cw_db #(
   assign s_db_bid = b_entry[B_ENTRY_W-1:2];
   assign s_db_bresp = b_entry[1:0];
   assign s_db_arready = ar_ready_reg;
+  assign td_mark_ready = mark_issue;
   assign s_db_rvalid = r_valid_reg;
   assign s_db_rid = r_id_reg;
   assign s_db_rlast = r_last_reg;
@@ -225,7 +236,7 @@ module cw_db #(
       live_reg        <= 1'b1;
       credit_reg      <= credit_next;
       check_valid_reg <= burst_done;
-      cmd_valid_reg   <= check_valid_reg && check_accept;
+      cmd_valid_reg   <= (check_valid_reg && check_accept) || mark_issue;
       refuse_reg      <= check_valid_reg && !check_accept;
       resp_valid_reg  <= check_valid_reg;
       if (w_hs) begin
@@ -246,8 +257,12 @@ module cw_db #(
 
   // Build the queue entry and the response
   always @(posedge clk) begin
+    if (mark_issue) begin
+      cmd_data_reg <= mark_entry;
+    end else if (check_valid_reg) begin
+      cmd_data_reg <= {check_fields_reg, check_data_reg};
+    end
     if (check_valid_reg) begin
-      cmd_data_reg  <= {check_fields_reg, check_data_reg};
       resp_id_reg   <= check_id_reg;
       resp_code_reg <= check_accept ? CW_AXI_RESP_OKAY : CW_AXI_RESP_SLVERR;
     end

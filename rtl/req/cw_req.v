@@ -44,7 +44,28 @@ module cw_req (
     err_ctx,
     err_node,
     err_cmd,
-    err_addr
+    err_addr,
+    m_lk_valid,
+    m_lk_ready,
+    m_lk_page,
+    m_lk_ctx,
+    m_lk_read,
+    m_lk_write,
+    s_res_valid,
+    s_res_ready,
+    s_res_frame,
+    s_res_fault,
+    s_res_epoch,
+    m_rel_valid,
+    m_rel_epoch,
+    tag_bypass,
+    m_ntf_valid,
+    m_ntf_ready,
+    m_ntf_ctx,
+    m_ntf_irq,
+    m_ntf_entry,
+    ctx_teardown,
+    td_marker_done
 );
 
   `include "cw_rma_defs.vh"
@@ -106,6 +127,33 @@ module cw_req (
   output wire [CW_CMD_W-1:0] err_cmd;
   output wire [CW_ADDR_W-1:0] err_addr;
 
+  // Source translation
+  output wire m_lk_valid;
+  input wire m_lk_ready;
+  output wire [CW_PAGE_NUM_W-1:0] m_lk_page;
+  output wire [CW_CTX_W-1:0] m_lk_ctx;
+  output wire m_lk_read;
+  output wire m_lk_write;
+  input wire s_res_valid;
+  output wire s_res_ready;
+  input wire [CW_FRAME_W-1:0] s_res_frame;
+  input wire s_res_fault;
+  input wire s_res_epoch;
+  output wire m_rel_valid;
+  output wire m_rel_epoch;
+  output wire tag_bypass;
+
+  // Notification requests
+  output wire m_ntf_valid;
+  input wire m_ntf_ready;
+  output wire [CW_CTX_W-1:0] m_ntf_ctx;
+  output wire m_ntf_irq;
+  output wire [CW_NE_W-1:0] m_ntf_entry;
+
+  // Teardown
+  input wire [CW_NUM_CTX-1:0] ctx_teardown;
+  output wire td_marker_done;
+
   // Decode to builder
   wire         build_valid;
   wire         build_ready;
@@ -125,12 +173,19 @@ module cw_req (
   wire [  3:0] build_bursts;
   wire [  3:0] build_err_code;
   wire [ 47:0] build_err_addr;
+  wire         build_xlat;
 
   // Decode to read engine
   wire         fetch_valid;
   wire         fetch_ready;
   wire [ 42:0] fetch_src_beat;
   wire [  6:0] fetch_end_beat;
+  wire         fetch_xlat;
+
+  // Translation outcome to the sequencer
+  wire         xlat_valid;
+  wire         xlat_pop;
+  wire         xlat_fault;
 
   // Reorder slots
   wire         slot_alloc;
@@ -156,6 +211,18 @@ module cw_req (
   wire [511:0] head_flit;
   wire         flit_credit;
   wire         pipe_empty;
+  wire         sent_empty;
+
+  // Notification requests
+  wire         ntf_valid;
+  wire         ntf_ready;
+  wire         ntf_marker;
+  wire         ntf_wait;
+  wire [  7:0] ntf_ctx;
+  wire         ntf_irq;
+  wire [109:0] ntf_entry;
+  wire         head_ntf;
+  wire         tail_ntf;
 
   // Output stage
   wire         pkt_valid;
@@ -169,6 +236,7 @@ module cw_req (
       .rst_n            (rst_n),
       .ctx_priv         (ctx_priv),
       .ctx_incarnation  (ctx_incarnation),
+      .ctx_teardown     (ctx_teardown),
       .s_cmd_valid      (s_cmd_valid),
       .s_cmd_ready      (s_cmd_ready),
       .s_cmd_data       (s_cmd_data),
@@ -190,10 +258,18 @@ module cw_req (
       .m_build_bursts   (build_bursts),
       .m_build_err_code (build_err_code),
       .m_build_err_addr (build_err_addr),
+      .m_build_xlat     (build_xlat),
       .m_fetch_valid    (fetch_valid),
       .m_fetch_ready    (fetch_ready),
       .m_fetch_src_beat (fetch_src_beat),
-      .m_fetch_end_beat (fetch_end_beat)
+      .m_fetch_end_beat (fetch_end_beat),
+      .m_fetch_xlat     (fetch_xlat),
+      .m_lk_valid       (m_lk_valid),
+      .m_lk_ready       (m_lk_ready),
+      .m_lk_page        (m_lk_page),
+      .m_lk_ctx         (m_lk_ctx),
+      .m_lk_read        (m_lk_read),
+      .m_lk_write       (m_lk_write)
   );
 
   cw_req_rd u_rd (
@@ -203,6 +279,17 @@ module cw_req (
       .s_fetch_ready   (fetch_ready),
       .s_fetch_src_beat(fetch_src_beat),
       .s_fetch_end_beat(fetch_end_beat),
+      .s_fetch_xlat    (fetch_xlat),
+      .s_res_valid     (s_res_valid),
+      .s_res_ready     (s_res_ready),
+      .s_res_frame     (s_res_frame),
+      .s_res_fault     (s_res_fault),
+      .s_res_epoch     (s_res_epoch),
+      .m_rel_valid     (m_rel_valid),
+      .m_rel_epoch     (m_rel_epoch),
+      .m_xlat_valid    (xlat_valid),
+      .m_xlat_ready    (xlat_pop),
+      .m_xlat_fault    (xlat_fault),
       .m_rd_valid      (m_rd_valid),
       .m_rd_ready      (m_rd_ready),
       .m_rd_addr       (m_rd_addr),
@@ -211,7 +298,9 @@ module cw_req (
       .slot_alloc      (slot_alloc),
       .slot_alloc_id   (slot_alloc_id),
       .slot_alloc_beat (slot_alloc_beat),
-      .slot_free       (slot_free)
+      .slot_free       (slot_free),
+      .rd_last_valid   (s_rd_valid && s_rd_last),
+      .rd_last_slot    (s_rd_tag[4:0])
   );
 
   // Read tags carry only the slot, so the upper bits come back as zero.
@@ -259,6 +348,10 @@ module cw_req (
       .s_build_bursts   (build_bursts),
       .s_build_err_code (build_err_code),
       .s_build_err_addr (build_err_addr),
+      .s_build_xlat     (build_xlat),
+      .xlat_valid       (xlat_valid),
+      .xlat_pop         (xlat_pop),
+      .xlat_fault       (xlat_fault),
       .landed           (slot_landed),
       .failed           (slot_failed),
       .slot_free        (slot_free),
@@ -276,6 +369,15 @@ module cw_req (
       .head_flit        (head_flit),
       .flit_credit      (flit_credit),
       .pipe_empty       (pipe_empty),
+      .sent_empty       (sent_empty),
+      .ntf_valid        (ntf_valid),
+      .ntf_ready        (ntf_ready),
+      .ntf_marker       (ntf_marker),
+      .ntf_wait         (ntf_wait),
+      .ntf_ctx          (ntf_ctx),
+      .ntf_irq          (ntf_irq),
+      .ntf_entry        (ntf_entry),
+      .head_ntf         (head_ntf),
       .tag_avail        (tag_avail),
       .tag_id           (tag_id),
       .tag_gen          (tag_gen),
@@ -288,6 +390,7 @@ module cw_req (
       .tag_len          (tag_len),
       .tag_irq          (tag_irq),
       .tag_ntf_en       (tag_ntf_en),
+      .tag_bypass       (tag_bypass),
       .err_valid        (err_valid),
       .err_code         (err_code),
       .err_ctx          (err_ctx),
@@ -328,10 +431,10 @@ module cw_req (
   wire                  sent_pop = pkt_valid && m_pkt_ready && pkt_tail;
   wire                  sent_ready_unused;
   wire                  sent_valid_unused;
-  wire [SENT_CNT_W-1:0] sent_count_unused;
+  wire [SENT_CNT_W-1:0] sent_count;
 
   cw_fifo #(
-      .WIDTH(CW_TAG_W),
+      .WIDTH(CW_TAG_W + 1),
       .DEPTH(SENT_DEPTH),
       .CNT_W(SENT_CNT_W)
   ) u_sent_fifo (
@@ -339,13 +442,34 @@ module cw_req (
       .rst_n  (rst_n),
       .s_valid(tag_take),
       .s_ready(sent_ready_unused),
-      .s_data (tag_id),
+      .s_data ({head_ntf, tag_id}),
       .m_valid(sent_valid_unused),
       .m_ready(sent_pop),
-      .m_data (tag_sent_tag),
-      .count  (sent_count_unused)
+      .m_data ({tail_ntf, tag_sent_tag}),
+      .count  (sent_count)
   );
 
   assign tag_sent_valid = sent_pop;
+  assign sent_empty = (sent_count == {SENT_CNT_W{1'b0}});
+
+  // Notification requests in command order
+  cw_req_ntf u_ntf (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .s_valid    (ntf_valid),
+      .s_ready    (ntf_ready),
+      .s_marker   (ntf_marker),
+      .s_wait     (ntf_wait),
+      .s_ctx      (ntf_ctx),
+      .s_irq      (ntf_irq),
+      .s_entry    (ntf_entry),
+      .tail_done  (sent_pop && tail_ntf),
+      .m_ntf_valid(m_ntf_valid),
+      .m_ntf_ready(m_ntf_ready),
+      .m_ntf_ctx  (m_ntf_ctx),
+      .m_ntf_irq  (m_ntf_irq),
+      .m_ntf_entry(m_ntf_entry),
+      .marker_done(td_marker_done)
+  );
 
 endmodule

@@ -6,6 +6,7 @@ module cw_req_dec (
 
     input wire [ 255:0] ctx_priv,
     input wire [2047:0] ctx_incarnation,
+    input wire [ 255:0] ctx_teardown,
 
     input  wire         s_cmd_valid,
     output wire         s_cmd_ready,
@@ -30,12 +31,22 @@ module cw_req_dec (
     output wire [  3:0] m_build_bursts,
     output wire [  3:0] m_build_err_code,
     output wire [ 47:0] m_build_err_addr,
+    output wire         m_build_xlat,
 
     // Read engine
     output wire        m_fetch_valid,
     input  wire        m_fetch_ready,
     output wire [42:0] m_fetch_src_beat,
-    output wire [ 6:0] m_fetch_end_beat
+    output wire [ 6:0] m_fetch_end_beat,
+    output wire        m_fetch_xlat,
+
+    // Source translation lookups
+    output wire        m_lk_valid,
+    input  wire        m_lk_ready,
+    output wire [35:0] m_lk_page,
+    output wire [ 7:0] m_lk_ctx,
+    output wire        m_lk_read,
+    output wire        m_lk_write
 );
 
   `include "cw_rma_defs.vh"
@@ -46,8 +57,14 @@ module cw_req_dec (
   localparam [2:0] KIND_PUT = 3'd2;
   localparam [2:0] KIND_GET = 3'd3;
   localparam [2:0] KIND_AMO = 3'd4;
+  localparam [2:0] KIND_NTF = 3'd5;
+  localparam [2:0] KIND_MARK = 3'd6;
+
+  localparam integer LK_DEPTH = 2;
+  localparam integer LK_W = CW_PAGE_NUM_W + CW_CTX_W;
 
   reg pace_reg;
+  wire lk_fifo_ready;
 
   wire take = s_cmd_valid && s_cmd_ready;
 
@@ -68,6 +85,10 @@ module cw_req_dec (
   wire is_imm = (cmd == CW_CMD_IMM_PUT);
   wire is_word = (cmd == CW_CMD_FADD) || (cmd == CW_CMD_SWAP);
   wire is_cas = (cmd == CW_CMD_CAS);
+  wire is_ntf = (cmd == CW_CMD_NTF_PUT);
+  wire is_mark = (cmd == CW_CMD_RSVD);
+  wire mgmt = s_cmd_data[CW_CQ_MGMT_BIT];
+  wire aborted = ctx_teardown[src_ctx];
 
   // Check put length and pages
   wire [13:0] src_reach = {2'b00, put_src[11:0]} + {1'b0, put_len};
@@ -80,6 +101,11 @@ module cw_req_dec (
   wire [4:0] imm_reach = {2'b00, imm_dst[2:0]} + {1'b0, imm_len};
   wire imm_bad = (imm_len == 4'd0) || (imm_reach > 5'd8);
 
+  // Check management accesses, one aligned word
+  wire mgmt_other = mgmt && !is_imm && !is_get;
+  wire mgmt_imm_bad = mgmt && ((imm_len != CW_MGMT_LEN[3:0]) || (imm_dst[1:0] != 2'd0));
+  wire mgmt_get_bad = mgmt && ((put_len != CW_MGMT_LEN[12:0]) || (put_src[1:0] != 2'd0));
+
   // Check atomic target alignment
   wire amo_bad = (is_word && (amo_target[2:0] != 3'd0)) || (is_cas && (amo_target[1:0] != 2'd0));
 
@@ -87,11 +113,23 @@ module cw_req_dec (
   reg [CW_ADDR_W-1:0] err_addr;
   reg [2:0] build_kind;
 
+  // Destination of the command, zero for a notification put
+  wire [CW_ADDR_W-1:0] cmd_dst = (is_put || is_get) ? put_dst : (is_ntf ? {CW_ADDR_W{1'b0}} : imm_dst);
+
   always @(*) begin
     err_code = CW_ERR_NONE;
     err_addr = {CW_ADDR_W{1'b0}};
-    if (is_put || is_get) begin
-      if (put_len_bad) begin
+    // A marker passes even though its context is in teardown
+    if (is_mark) begin
+      err_code = CW_ERR_NONE;
+    end else if (aborted) begin
+      err_code = CW_ERR_ABORTED;
+      err_addr = cmd_dst;
+    end else if (mgmt_other) begin
+      err_code = CW_ERR_UNSUPPORTED;
+      err_addr = cmd_dst;
+    end else if (is_put || is_get) begin
+      if (put_len_bad || (is_get && mgmt_get_bad)) begin
         err_code = CW_ERR_BAD_LENGTH;
         err_addr = put_dst;
       end else if (src_cross) begin
@@ -102,7 +140,7 @@ module cw_req_dec (
         err_addr = put_dst;
       end
     end else if (is_imm) begin
-      if (imm_bad) begin
+      if (imm_bad || mgmt_imm_bad) begin
         err_code = CW_ERR_BAD_LENGTH;
         err_addr = imm_dst;
       end
@@ -111,9 +149,6 @@ module cw_req_dec (
         err_code = CW_ERR_BAD_ALIGN;
         err_addr = amo_target;
       end
-    end else begin
-      // Notification put and reserved codes have no destination address here
-      err_code = CW_ERR_UNSUPPORTED;
     end
   end
 
@@ -144,7 +179,7 @@ module cw_req_dec (
   end
 
   // Gate with reset so a command is never taken in the first reset cycle
-  assign s_cmd_ready   = rst_n && pace_reg && m_build_ready && m_fetch_ready;
+  assign s_cmd_ready   = rst_n && pace_reg && m_build_ready && m_fetch_ready && lk_fifo_ready;
 
   // Hand the command on
   assign m_build_valid = take;
@@ -157,6 +192,10 @@ module cw_req_dec (
       build_kind = KIND_GET;
     end else if (is_imm) begin
       build_kind = KIND_IMM;
+    end else if (is_ntf) begin
+      build_kind = KIND_NTF;
+    end else if (is_mark) begin
+      build_kind = KIND_MARK;
     end else begin
       build_kind = KIND_AMO;
     end
@@ -182,5 +221,33 @@ module cw_req_dec (
   assign m_fetch_valid = take && is_put && !failed;
   assign m_fetch_src_beat = put_src[47:5];
   assign m_fetch_end_beat = src_end_beat;
+
+  // Translate the source of a put that passed its checks
+  wire xlat = is_put && !failed && !s_cmd_data[CW_CQ_BYPASS_BIT];
+  wire [LK_W-1:0] lk_head;
+  wire [$clog2(LK_DEPTH+1)-1:0] lk_count_unused;
+
+  assign m_build_xlat = xlat;
+  assign m_fetch_xlat = xlat;
+
+  cw_fifo #(
+      .WIDTH(LK_W),
+      .DEPTH(LK_DEPTH)
+  ) u_lk_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(take && xlat),
+      .s_ready(lk_fifo_ready),
+      .s_data ({put_src[CW_ADDR_W-1:CW_PAGE_W], src_ctx}),
+      .m_valid(m_lk_valid),
+      .m_ready(m_lk_ready),
+      .m_data (lk_head),
+      .count  (lk_count_unused)
+  );
+
+  assign m_lk_page  = lk_head[LK_W-1:CW_CTX_W];
+  assign m_lk_ctx   = lk_head[CW_CTX_W-1:0];
+  assign m_lk_read  = 1'b1;
+  assign m_lk_write = 1'b0;
 
 endmodule

@@ -8,6 +8,21 @@ module cw_req_rd (
     output wire        s_fetch_ready,
     input  wire [42:0] s_fetch_src_beat,
     input  wire [ 6:0] s_fetch_end_beat,
+    input  wire        s_fetch_xlat,
+
+    // Translation results and releases
+    input  wire        s_res_valid,
+    output wire        s_res_ready,
+    input  wire [35:0] s_res_frame,
+    input  wire        s_res_fault,
+    input  wire        s_res_epoch,
+    output wire        m_rel_valid,
+    output wire        m_rel_epoch,
+
+    // Translation outcome of each translated put, in command order
+    output wire m_xlat_valid,
+    input  wire m_xlat_ready,
+    output wire m_xlat_fault,
 
     output wire        m_rd_valid,
     input  wire        m_rd_ready,
@@ -19,7 +34,11 @@ module cw_req_rd (
     output wire       slot_alloc,
     output wire [4:0] slot_alloc_id,
     output wire [2:0] slot_alloc_beat,
-    input  wire       slot_free
+    input  wire       slot_free,
+
+    // Last R beat of a burst
+    input wire       rd_last_valid,
+    input wire [4:0] rd_last_slot
 );
 
   `include "cw_rma_defs.vh"
@@ -28,23 +47,40 @@ module cw_req_rd (
   localparam integer BEAT_BYTES_W = 5;
   localparam integer SRC_BEAT_W = CW_ADDR_W - BEAT_BYTES_W;
   localparam integer END_BEAT_W = CW_PAGE_W - BEAT_BYTES_W;
-  localparam integer FETCH_W = SRC_BEAT_W + END_BEAT_W;
+  localparam integer FETCH_W = SRC_BEAT_W + END_BEAT_W + 1;
   localparam integer SLOTS = 32;
+  localparam integer XLAT_DEPTH = 16;
 
-  wire               head_valid;
-  wire [FETCH_W-1:0] head_data;
-  wire               head_pop;
-  wire [        4:0] fetch_count_unused;
+  wire                  head_valid;
+  wire [   FETCH_W-1:0] head_data;
+  wire                  head_pop;
+  wire [           4:0] fetch_count_unused;
+  wire                  xlat_fifo_ready;
+  wire [           4:0] xlat_count_unused;
 
-  reg                first_reg;
-  reg  [        3:0] chunk_reg;
-  reg  [        4:0] alloc_ptr_reg;
-  reg  [        5:0] used_reg;
+  // Translation of the head put
+  reg                   have_reg;
+  reg  [CW_FRAME_W-1:0] frame_reg;
+  reg                   epoch_reg;
 
-  reg                ar_valid_reg;
-  reg  [       47:0] ar_addr_reg;
-  reg  [        2:0] ar_len_reg;
-  reg  [        4:0] ar_slot_reg;
+  // Release walk over the slots in allocation order
+  reg  [     SLOTS-1:0] done_reg;
+  reg  [     SLOTS-1:0] rel_flag_reg;
+  reg  [     SLOTS-1:0] rel_epoch_reg;
+  reg  [           4:0] walk_ptr_reg;
+  reg  [           5:0] walk_used_reg;
+  reg                   rel_valid_reg;
+  reg                   rel_epoch_out_reg;
+
+  reg                   first_reg;
+  reg  [           3:0] chunk_reg;
+  reg  [           4:0] alloc_ptr_reg;
+  reg  [           5:0] used_reg;
+
+  reg                   ar_valid_reg;
+  reg  [          47:0] ar_addr_reg;
+  reg  [           2:0] ar_len_reg;
+  reg  [           4:0] ar_slot_reg;
 
   // Queue of puts waiting for reads
   cw_fifo #(
@@ -55,26 +91,33 @@ module cw_req_rd (
       .rst_n  (rst_n),
       .s_valid(s_fetch_valid),
       .s_ready(s_fetch_ready),
-      .s_data ({s_fetch_src_beat, s_fetch_end_beat}),
+      .s_data ({s_fetch_xlat, s_fetch_src_beat, s_fetch_end_beat}),
       .m_valid(head_valid),
       .m_ready(head_pop),
       .m_data (head_data),
       .count  (fetch_count_unused)
   );
 
-  wire [SRC_BEAT_W-1:0] head_src_beat = head_data[FETCH_W-1:END_BEAT_W];
+  wire head_xlat = head_data[FETCH_W-1];
+  wire [SRC_BEAT_W-1:0] head_src_beat = head_data[FETCH_W-2:END_BEAT_W];
   wire [END_BEAT_W-1:0] head_end_beat = head_data[END_BEAT_W-1:0];
 
+  // Take the result once the put reaches the head, a fault drops the put
+  wire res_take = head_valid && head_xlat && !have_reg && xlat_fifo_ready;
+  wire fault_pop = res_take && s_res_valid && s_res_fault;
+  wire [CW_FRAME_W-1:0] page = head_xlat ? frame_reg : head_src_beat[SRC_BEAT_W-1:7];
+
   // Cut the head put into 256-byte bursts
-  wire [           3:0] chunk = first_reg ? head_src_beat[6:3] : chunk_reg;
-  wire [           2:0] start_beat = first_reg ? head_src_beat[2:0] : 3'd0;
-  wire                  last_chunk = (chunk == head_end_beat[6:3]);
-  wire [           2:0] end_beat = last_chunk ? head_end_beat[2:0] : 3'd7;
+  wire [3:0] chunk = first_reg ? head_src_beat[6:3] : chunk_reg;
+  wire [2:0] start_beat = first_reg ? head_src_beat[2:0] : 3'd0;
+  wire last_chunk = (chunk == head_end_beat[6:3]);
+  wire [2:0] end_beat = last_chunk ? head_end_beat[2:0] : 3'd7;
 
   // Issue when a slot is free and the request register is empty
-  wire                  slots_full = (used_reg == SLOTS[5:0]);
-  wire                  issue = head_valid && !slots_full && (!ar_valid_reg || m_rd_ready);
-  assign head_pop = issue && last_chunk;
+  wire slots_full = (used_reg == SLOTS[5:0]) || (walk_used_reg == SLOTS[5:0]);
+  wire issue = head_valid && (!head_xlat || have_reg) && !slots_full &&
+               (!ar_valid_reg || m_rd_ready);
+  assign head_pop = (issue && last_chunk) || fault_pop;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -96,7 +139,7 @@ module cw_req_rd (
 
   always @(posedge clk) begin
     if (issue) begin
-      ar_addr_reg <= {head_src_beat[42:7], chunk, start_beat, 5'd0};
+      ar_addr_reg <= {page, chunk, start_beat, 5'd0};
       ar_len_reg  <= end_beat - start_beat;
       ar_slot_reg <= alloc_ptr_reg;
     end
@@ -113,6 +156,89 @@ module cw_req_rd (
       used_reg <= used_reg - 6'd1;
     end
   end
+
+  // Hold the frame until the last burst of the put is issued
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      have_reg <= 1'b0;
+    end else if (issue && last_chunk) begin
+      have_reg <= 1'b0;
+    end else if (res_take && s_res_valid && !s_res_fault) begin
+      have_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (res_take && s_res_valid) begin
+      frame_reg <= s_res_frame;
+      epoch_reg <= s_res_epoch;
+    end
+  end
+
+  // Tell the sequencer the outcome of each lookup
+  cw_fifo #(
+      .WIDTH(1),
+      .DEPTH(XLAT_DEPTH)
+  ) u_xlat_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(res_take && s_res_valid),
+      .s_ready(xlat_fifo_ready),
+      .s_data (s_res_fault),
+      .m_valid(m_xlat_valid),
+      .m_ready(m_xlat_ready),
+      .m_data (m_xlat_fault),
+      .count  (xlat_count_unused)
+  );
+
+  assign s_res_ready = res_take;
+
+  // Walk the slots as their last R beats arrive. A release is due when the
+  // walk passes the last burst of a translated put, so every burst of the put
+  // has finished even when the bursts complete out of order. A fault takes
+  // the release port first and the walk waits a cycle.
+  wire walk = (walk_used_reg != 6'd0) && done_reg[walk_ptr_reg] && !fault_pop;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      done_reg      <= {SLOTS{1'b0}};
+      walk_ptr_reg  <= 5'd0;
+      walk_used_reg <= 6'd0;
+      rel_valid_reg <= 1'b0;
+    end else begin
+      if (rd_last_valid) begin
+        done_reg[rd_last_slot] <= 1'b1;
+      end
+      if (walk) begin
+        done_reg[walk_ptr_reg] <= 1'b0;
+        walk_ptr_reg <= walk_ptr_reg + 5'd1;
+      end
+      if (issue && !walk) begin
+        walk_used_reg <= walk_used_reg + 6'd1;
+      end else if (walk && !issue) begin
+        walk_used_reg <= walk_used_reg - 6'd1;
+      end
+      rel_valid_reg <= fault_pop || (walk && rel_flag_reg[walk_ptr_reg]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue) begin
+      rel_flag_reg[alloc_ptr_reg]  <= head_xlat && last_chunk;
+      rel_epoch_reg[alloc_ptr_reg] <= epoch_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fault_pop) begin
+      rel_epoch_out_reg <= s_res_epoch;
+    end else if (walk) begin
+      rel_epoch_out_reg <= rel_epoch_reg[walk_ptr_reg];
+    end
+  end
+
+  assign m_rel_valid     = rel_valid_reg;
+  assign m_rel_epoch     = rel_epoch_out_reg;
 
   assign m_rd_valid      = ar_valid_reg;
   assign m_rd_addr       = ar_addr_reg;

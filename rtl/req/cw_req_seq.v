@@ -25,6 +25,12 @@ module cw_req_seq (
     input  wire [  3:0] s_build_bursts,
     input  wire [  3:0] s_build_err_code,
     input  wire [ 47:0] s_build_err_addr,
+    input  wire         s_build_xlat,
+
+    // Translation outcome of translated puts
+    input  wire xlat_valid,
+    output wire xlat_pop,
+    input  wire xlat_fault,
 
     // Reorder buffer
     input  wire [31:0] landed,
@@ -46,6 +52,17 @@ module cw_req_seq (
     output wire [511:0] head_flit,
     input  wire         flit_credit,
     input  wire         pipe_empty,
+    input  wire         sent_empty,
+
+    // Notification requests
+    output wire         ntf_valid,
+    input  wire         ntf_ready,
+    output wire         ntf_marker,
+    output wire         ntf_wait,
+    output wire [  7:0] ntf_ctx,
+    output wire         ntf_irq,
+    output wire [109:0] ntf_entry,
+    output wire         head_ntf,
 
     // Tag allocation
     input  wire        tag_avail,
@@ -60,6 +77,7 @@ module cw_req_seq (
     output wire [12:0] tag_len,
     output wire        tag_irq,
     output wire [ 2:0] tag_ntf_en,
+    output wire        tag_bypass,
 
     output wire        err_valid,
     output wire [ 3:0] err_code,
@@ -75,6 +93,8 @@ module cw_req_seq (
   localparam [2:0] KIND_PUT = 3'd2;
   localparam [2:0] KIND_GET = 3'd3;
   localparam [2:0] KIND_AMO = 3'd4;
+  localparam [2:0] KIND_NTF = 3'd5;
+  localparam [2:0] KIND_MARK = 3'd6;
 
   // Header flag bits as packed by the decoder
   localparam integer FLAG_BYPASS = 0;
@@ -88,7 +108,7 @@ module cw_req_seq (
   localparam [1:0] ST_DRAIN = 2'd3;
 
   localparam integer CMD_DEPTH = 16;
-  localparam integer CMD_W = 253;
+  localparam integer CMD_W = 254;
 
   // Command queue entry
   wire             cmd_valid;
@@ -120,7 +140,8 @@ module cw_req_seq (
         s_build_dst_beats,
         s_build_bursts,
         s_build_err_code,
-        s_build_err_addr
+        s_build_err_addr,
+        s_build_xlat
       }),
       .m_valid(cmd_valid),
       .m_ready(cmd_pop),
@@ -144,6 +165,7 @@ module cw_req_seq (
   wire [  3:0] bursts;
   wire [  3:0] entry_err_code;
   wire [ 47:0] entry_err_addr;
+  wire         xlat;
 
   assign {
     kind,
@@ -161,7 +183,8 @@ module cw_req_seq (
     dst_beats,
     bursts,
     entry_err_code,
-    entry_err_addr
+    entry_err_addr,
+    xlat
   } = cmd_entry;
 
   wire [47:0] put_src = data[CW_CD_SRC_ADDR_LSB+:CW_ADDR_W];
@@ -170,14 +193,17 @@ module cw_req_seq (
   wire is_put = (kind == KIND_PUT);
   wire is_get = (kind == KIND_GET);
   wire is_amo = (kind == KIND_AMO);
+  wire is_ntf = (kind == KIND_NTF);
   wire is_move = is_put || is_get;
   reg [CW_PKT_TYPE_W-1:0] pkt_type;
   wire [CW_LEN_W-1:0] amo_len = (cmd == CW_CMD_CAS) ? 13'd4 : 13'd8;
   wire [CW_LEN_W-1:0] imm_len = {9'd0, data[CW_CD_IMM_LEN_LSB+:CW_CD_IMM_LEN_W]};
   wire [CW_LEN_W-1:0] hdr_len =
-      is_move ? data[CW_CD_LEN_LSB+:CW_LEN_W] : (is_amo ? amo_len : imm_len);
+      is_move ? data[CW_CD_LEN_LSB+:CW_LEN_W] :
+      (is_amo ? amo_len : (is_ntf ? {CW_LEN_W{1'b0}} : imm_len));
   wire [CW_ADDR_W-1:0] hdr_dst =
-      is_move ? data[CW_CD_DST_ADDR_LSB+:CW_ADDR_W] : data[CW_CD_IMM_ADDR_LSB+:CW_ADDR_W];
+      is_move ? data[CW_CD_DST_ADDR_LSB+:CW_ADDR_W] :
+      (is_ntf ? {CW_ADDR_W{1'b0}} : data[CW_CD_IMM_ADDR_LSB+:CW_ADDR_W]);
   wire [CW_ADDR_W-1:0] hdr_src = is_move ? put_src : {CW_ADDR_W{1'b0}};
 
   always @(*) begin
@@ -185,6 +211,7 @@ module cw_req_seq (
       KIND_PUT: pkt_type = CW_PKT_PUT;
       KIND_GET: pkt_type = CW_PKT_GET_REQ;
       KIND_AMO: pkt_type = CW_PKT_AMO_REQ;
+      KIND_NTF: pkt_type = CW_PKT_NTF_PUT;
       default:  pkt_type = CW_PKT_IMM_PUT;
     endcase
   end
@@ -213,51 +240,106 @@ module cw_req_seq (
 
   assign head_flit = {128'd0, data, header};
 
+  // Destination and length of the command as written in the doorbell
+  localparam integer NE_BODY_W = CW_NE_LEN_LSB + CW_LEN_W;
+
+  reg [CW_ADDR_W-1:0] cmd_dst;
+  reg [ CW_LEN_W-1:0] cmd_len;
+
+  always @(*) begin
+    case (cmd)
+      CW_CMD_PUT, CW_CMD_GET: begin
+        cmd_dst = data[CW_CD_DST_ADDR_LSB+:CW_ADDR_W];
+        cmd_len = data[CW_CD_LEN_LSB+:CW_LEN_W];
+      end
+      CW_CMD_IMM_PUT: begin
+        cmd_dst = data[CW_CD_IMM_ADDR_LSB+:CW_ADDR_W];
+        cmd_len = imm_len;
+      end
+      CW_CMD_FADD, CW_CMD_SWAP: begin
+        cmd_dst = data[CW_CD_AMO_ADDR_LSB+:CW_ADDR_W];
+        cmd_len = 13'd8;
+      end
+      CW_CMD_CAS: begin
+        cmd_dst = data[CW_CD_AMO_ADDR_LSB+:CW_ADDR_W];
+        cmd_len = 13'd4;
+      end
+      default: begin
+        cmd_dst = {CW_ADDR_W{1'b0}};
+        cmd_len = {CW_LEN_W{1'b0}};
+      end
+    endcase
+  end
+
+  // Fill the entry fields of a requester or error notification
+  wire is_ntf_put = (cmd == CW_CMD_NTF_PUT);
+  wire [CW_WORD_W-1:0] req_data =
+      is_put ? {16'd0, put_src} :
+      (is_ntf_put ? data[CW_CD_NTF_VALUE_LSB+:CW_WORD_W] : {16'd0, hdr_dst});
+  wire [CW_AUX_W-1:0] req_aux = is_ntf_put ? data[CW_CD_NTF_VALUE8_LSB+:CW_AUX_W] : 8'd0;
+  wire [NE_BODY_W-1:0] req_entry = {
+    cmd_len, CW_NE_KIND_REQ, cmd, dst_ctx, dst_node, req_aux, req_data
+  };
+
   // Sequencer state
-  reg  [ 1:0] state_reg;
-  reg  [ 4:0] slot_reg;
-  reg  [ 2:0] beat_reg;
-  reg  [ 7:0] src_left_reg;
-  reg  [ 7:0] dst_left_reg;
-  reg  [ 4:0] slots_left_reg;
-  reg         second_reg;
-  reg         pad_reg;
-  reg         abort_reg;
-  reg  [ 4:0] rot_reg;
+  reg [1:0] state_reg;
+  reg [4:0] slot_reg;
+  reg [2:0] beat_reg;
+  reg [7:0] src_left_reg;
+  reg [7:0] dst_left_reg;
+  reg [4:0] slots_left_reg;
+  reg second_reg;
+  reg pad_reg;
+  reg abort_reg;
+  reg [4:0] rot_reg;
 
-  reg  [ 1:0] state_next;
-  reg  [ 4:0] slot_next;
-  reg  [ 2:0] beat_next;
-  reg  [ 7:0] src_left_next;
-  reg  [ 7:0] dst_left_next;
-  reg  [ 4:0] slots_left_next;
-  reg         second_next;
-  reg         pad_next;
-  reg         abort_next;
-  reg  [ 4:0] rot_next;
+  reg [1:0] state_next;
+  reg [4:0] slot_next;
+  reg [2:0] beat_next;
+  reg [7:0] src_left_next;
+  reg [7:0] dst_left_next;
+  reg [4:0] slots_left_next;
+  reg second_next;
+  reg pad_next;
+  reg abort_next;
+  reg [4:0] rot_next;
 
-  reg         pop;
-  reg         free;
-  reg         read;
-  reg  [ 2:0] read_beat;
-  reg         beat;
-  reg         beat_tail;
-  reg         beat_abort;
-  reg         push;
-  reg         report;
-  reg  [ 3:0] report_code;
-  reg  [47:0] report_addr;
+  reg pop;
+  reg mark;
+  reg xlat_take;
+  reg free;
+  reg read;
+  reg [2:0] read_beat;
+  reg beat;
+  reg beat_tail;
+  reg beat_abort;
+  reg push;
+  reg report;
+  reg [3:0] report_code;
+  reg [47:0] report_addr;
 
-  wire        slot_landed = landed[slot_reg];
-  wire        slot_failed = failed[slot_reg];
-  wire        need_read = (src_left_reg != 8'd0);
-  wire        slot_done = (beat_reg == 3'd7) || (src_left_reg == 8'd1);
-  wire        prime_done = (put_src[7:5] == 3'd7) || (src_beats == 7'd0);
-  wire        room = second_reg || flit_credit;
+  // Requester notification of the put being sent
+  reg put_ntf_en_reg;
+  reg [NE_BODY_W-1:0] put_ntf_entry_reg;
+  reg [7:0] put_ntf_ctx_reg;
+  reg put_ntf_irq_reg;
+
+  wire slot_landed = landed[slot_reg];
+  wire slot_failed = failed[slot_reg];
+  wire need_read = (src_left_reg != 8'd0);
+  wire slot_done = (beat_reg == 3'd7) || (src_left_reg == 8'd1);
+  wire prime_done = (put_src[7:5] == 3'd7) || (src_beats == 7'd0);
+  wire room = second_reg || flit_credit;
+  wire req_en = ntf_en[CW_NTF_EN_REQ];
+  wire last_read = need_read && (src_left_reg == 8'd1);
+  wire ntf_hold = put_ntf_en_reg && last_read && !ntf_ready;
+  wire put_fails = (xlat && xlat_valid && xlat_fault) || (slot_landed && slot_failed);
+  wire sends = is_put || (kind == KIND_IMM) || is_get || is_amo || is_ntf;
+  wire ntf_free = !req_en && sends && !(is_put && put_fails);
 
   // Push a header only while no payload beat is in the rotation stages, so a
   // header that skips them cannot overtake the packet before it.
-  wire        head_room = pipe_empty && flit_credit && tag_avail;
+  wire head_room = pipe_empty && flit_credit && tag_avail;
 
   always @(*) begin
     state_next      = state_reg;
@@ -271,6 +353,8 @@ module cw_req_seq (
     abort_next      = abort_reg;
     rot_next        = rot_reg;
     pop             = 1'b0;
+    mark            = 1'b0;
+    xlat_take       = 1'b0;
     free            = 1'b0;
     read            = 1'b0;
     read_beat       = beat_reg;
@@ -284,11 +368,21 @@ module cw_req_seq (
 
     case (state_reg)
       ST_IDLE: begin
-        if (cmd_valid) begin
+        // Wait for notification room unless the command cannot raise one
+        if (cmd_valid && (ntf_ready || ntf_free)) begin
           case (kind)
             KIND_PUT: begin
-              // Drop the whole put when its first burst failed
-              if (slot_landed && slot_failed) begin
+              // End a put whose source translation faulted. A translated
+              // put's first burst lands only after its outcome is queued.
+              if (xlat && xlat_valid && xlat_fault) begin
+                pop         = 1'b1;
+                xlat_take   = 1'b1;
+                report      = 1'b1;
+                report_code = CW_ERR_XLAT_FAULT;
+                report_addr = put_src;
+              end else if (slot_landed && slot_failed) begin
+                // Drop the whole put when its first burst failed
+                xlat_take       = xlat;
                 pop             = 1'b1;
                 report          = 1'b1;
                 report_code     = CW_ERR_READ;
@@ -296,6 +390,7 @@ module cw_req_seq (
                 slots_left_next = {1'b0, bursts} + 5'd1;
                 state_next      = ST_DRAIN;
               end else if (slot_landed && head_room) begin
+                xlat_take       = xlat;
                 pop             = 1'b1;
                 push            = 1'b1;
                 rot_next        = rot;
@@ -314,10 +409,17 @@ module cw_req_seq (
                 slots_left_next = {1'b0, bursts} + {4'd0, !free};
               end
             end
-            KIND_IMM, KIND_GET, KIND_AMO: begin
+            KIND_IMM, KIND_GET, KIND_AMO, KIND_NTF: begin
               if (head_room) begin
                 pop  = 1'b1;
                 push = 1'b1;
+              end
+            end
+            KIND_MARK: begin
+              // Pass the marker once every packet ahead has sent its tail
+              if (sent_empty) begin
+                pop  = 1'b1;
+                mark = 1'b1;
               end
             end
             default: begin
@@ -337,7 +439,7 @@ module cw_req_seq (
           beat_abort = second_reg;
           abort_next = 1'b1;
           state_next = second_reg ? ST_DRAIN : ST_LAST;
-        end else if ((!need_read || slot_landed) && room) begin
+        end else if ((!need_read || slot_landed) && room && !ntf_hold) begin
           // Send the next payload beat
           beat          = 1'b1;
           read          = need_read;
@@ -408,7 +510,43 @@ module cw_req_seq (
     end
   end
 
+  // Raise requester and error notifications
+  wire put_ntf_first = push && is_put && lead && (src_beats == 7'd0) && req_en;
+  wire put_ntf_last = (state_reg == ST_PAYLOAD) && beat && read && last_read && put_ntf_en_reg;
+  wire tail_ntf = push && !is_put && req_en;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      put_ntf_en_reg <= 1'b0;
+    end else if (push && is_put) begin
+      put_ntf_en_reg <= req_en && !put_ntf_first;
+    end else if (put_ntf_last) begin
+      put_ntf_en_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (push && is_put) begin
+      put_ntf_entry_reg <= req_entry;
+      put_ntf_ctx_reg   <= src_ctx;
+      put_ntf_irq_reg   <= flags[FLAG_IRQ];
+    end
+  end
+
+  wire [NE_BODY_W-1:0] err_entry = {
+    cmd_len, CW_NE_KIND_ERR, cmd, dst_ctx, dst_node, {4'd0, report_code}, {16'd0, cmd_dst}
+  };
+
+  assign ntf_valid    = report || put_ntf_first || put_ntf_last || tail_ntf || mark;
+  assign ntf_marker   = mark;
+  assign ntf_wait     = tail_ntf;
+  assign ntf_ctx      = put_ntf_last ? put_ntf_ctx_reg : src_ctx;
+  assign ntf_irq      = put_ntf_last ? put_ntf_irq_reg : flags[FLAG_IRQ];
+  assign ntf_entry    = put_ntf_last ? put_ntf_entry_reg : (report ? err_entry : req_entry);
+  assign head_ntf     = tail_ntf;
+
   assign cmd_pop      = pop;
+  assign xlat_pop     = xlat_take;
   assign slot_free    = free;
   assign slot_free_id = slot_reg;
   assign rd_en        = read;
@@ -433,6 +571,7 @@ module cw_req_seq (
   assign tag_len      = hdr_len;
   assign tag_irq      = flags[FLAG_IRQ];
   assign tag_ntf_en   = ntf_en;
+  assign tag_bypass   = flags[FLAG_BYPASS];
 
   // Report origin errors
   reg        err_valid_reg;

@@ -8,8 +8,16 @@ module cw_req_tb;
   typedef enum int {
     EXPECT_PACKET,
     EXPECT_ERROR,
-    EXPECT_EITHER
+    EXPECT_EITHER,
+    EXPECT_MARKER
   } expect_t;
+
+  typedef enum int {
+    NTF_NONE,
+    NTF_REQ,
+    NTF_ERR,
+    NTF_MAYBE
+  } ntf_t;
 
   typedef enum int {
     OPEN,
@@ -24,7 +32,9 @@ module cw_req_tb;
     KIND_PUT,
     KIND_IMM,
     KIND_GET,
-    KIND_AMO
+    KIND_AMO,
+    KIND_NTF,
+    KIND_MARK
   } kind_t;
 
   typedef struct {
@@ -32,6 +42,7 @@ module cw_req_tb;
     bit           immediate;
     logic [164:0] entry;
     logic [47:0]  source;
+    logic [47:0]  physical;
     logic [47:0]  destination;
     int           length;
     expect_t      expected;
@@ -41,14 +52,20 @@ module cw_req_tb;
     int           beats;
     logic [31:0]  bad_chunks;
     status_t      status;
+    ntf_t         ntf;
+    bit           ntf_done;
+    logic [7:0]   ntf_ctx;
+    logic         ntf_irq;
+    logic [127:0] ntf_entry;
+    logic [127:0] ntf_read_error;
   } command_t;
 
   localparam longint WatchdogCycles = 20000;
 
   // Clock and reset
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  logic driver_rst_n = 1'b0;
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
+  logic   driver_rst_n = 1'b0;
   longint cycle = 0;
 
   always #1.302 clk = ~clk;
@@ -99,6 +116,27 @@ module cw_req_tb;
   wire [2:0] tag_ntf_en;
   wire tag_sent_valid;
   wire [7:0] tag_sent_tag;
+  wire tag_bypass;
+  wire lk_valid;
+  wire lk_ready;
+  wire [35:0] lk_page;
+  wire [7:0] lk_ctx;
+  wire lk_read;
+  wire lk_write;
+  wire res_valid;
+  wire res_ready;
+  wire [35:0] res_frame;
+  wire res_fault;
+  wire res_epoch;
+  wire rel_valid;
+  wire rel_epoch;
+  wire ntf_valid;
+  wire ntf_ready;
+  wire [7:0] ntf_ctx;
+  wire ntf_irq;
+  wire [127:0] ntf_entry;
+  logic [255:0] ctx_teardown = '0;
+  wire td_marker_done;
 
   cw_req dut (
       .clk            (clk),
@@ -144,7 +182,56 @@ module cw_req_tb;
       .err_ctx        (err_ctx),
       .err_node       (err_node),
       .err_cmd        (err_cmd),
-      .err_addr       (err_addr)
+      .err_addr       (err_addr),
+      .m_lk_valid     (lk_valid),
+      .m_lk_ready     (lk_ready),
+      .m_lk_page      (lk_page),
+      .m_lk_ctx       (lk_ctx),
+      .m_lk_read      (lk_read),
+      .m_lk_write     (lk_write),
+      .s_res_valid    (res_valid),
+      .s_res_ready    (res_ready),
+      .s_res_frame    (res_frame),
+      .s_res_fault    (res_fault),
+      .s_res_epoch    (res_epoch),
+      .m_rel_valid    (rel_valid),
+      .m_rel_epoch    (rel_epoch),
+      .tag_bypass     (tag_bypass),
+      .m_ntf_valid    (ntf_valid),
+      .m_ntf_ready    (ntf_ready),
+      .m_ntf_ctx      (ntf_ctx),
+      .m_ntf_irq      (ntf_irq),
+      .m_ntf_entry    (ntf_entry),
+      .ctx_teardown   (ctx_teardown),
+      .td_marker_done (td_marker_done)
+  );
+
+  cw_req_ntf_sink ntf_sink (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .ntf_valid(ntf_valid),
+      .ntf_ready(ntf_ready),
+      .ntf_ctx  (ntf_ctx),
+      .ntf_irq  (ntf_irq),
+      .ntf_entry(ntf_entry)
+  );
+
+  cw_req_tlb_model tlb_model (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .lk_valid (lk_valid),
+      .lk_ready (lk_ready),
+      .lk_page  (lk_page),
+      .lk_ctx   (lk_ctx),
+      .lk_read  (lk_read),
+      .lk_write (lk_write),
+      .res_valid(res_valid),
+      .res_ready(res_ready),
+      .res_frame(res_frame),
+      .res_fault(res_fault),
+      .res_epoch(res_epoch),
+      .rel_valid(rel_valid),
+      .rel_epoch(rel_epoch)
   );
 
   cw_req_cmd_driver command_driver (
@@ -205,6 +292,11 @@ module cw_req_tb;
   command_t commands[$];
   int source_page_owner[longint unsigned];
   int oldest_open = 0;
+  int ntf_oldest = 0;
+  int ctx_pool = 0;
+  int management_percent = 20;
+  longint notifications = 0;
+  longint markers_done = 0;
   int lost_limit = 0;
   longint unsigned page_counter = 0;
   string test_name = "random_long";
@@ -224,6 +316,8 @@ module cw_req_tb;
   longint aborts_seen = 0;
   longint extra_read_beats = 0;
   int get_atomic_percent = 0;
+  int translate_percent = 0;
+  int fault_percent = 0;
   longint gets_sent = 0;
   longint atomics_sent = 0;
 
@@ -233,16 +327,32 @@ module cw_req_tb;
   endfunction
 
   // Build the expected outcome of a command
-  function automatic void predict(inout command_t c);
+  function automatic void predict_outcome(inout command_t c);
     c.bad_chunks = '0;
     c.error_code = CW_ERR_NONE;
     c.error_address = c.destination;
     c.expected = EXPECT_PACKET;
     c.status = OPEN;
     c.immediate = (c.kind == KIND_IMM);
+    if (c.kind == KIND_MARK) begin
+      c.beats = 0;
+      c.expected = EXPECT_MARKER;
+      return;
+    end
+    if (c.kind == KIND_NTF) begin
+      c.beats = 2;
+      return;
+    end
+    if (c.entry[CW_CQ_MGMT_BIT] && c.kind != KIND_IMM && c.kind != KIND_GET) begin
+      c.beats      = 2;
+      c.expected   = EXPECT_ERROR;
+      c.error_code = CW_ERR_UNSUPPORTED;
+      return;
+    end
     if (c.kind == KIND_IMM) begin
       c.beats = 2;
-      if (c.length == 0 || c.length > 8 || int'(c.destination[2:0]) + c.length > 8) begin
+      if (c.length == 0 || c.length > 8 || int'(c.destination[2:0]) + c.length > 8 ||
+          (c.entry[CW_CQ_MGMT_BIT] && (c.length != 4 || c.destination[1:0] != 0))) begin
         c.expected   = EXPECT_ERROR;
         c.error_code = CW_ERR_BAD_LENGTH;
       end
@@ -259,7 +369,8 @@ module cw_req_tb;
     end
     c.beats = (c.kind == KIND_GET) ? 2 : 2 + payload_beats(c.destination, c.length);
     c.beats += c.beats % 2;
-    if (c.length == 0 || c.length > CW_MAX_LEN) begin
+    if (c.length == 0 || c.length > CW_MAX_LEN ||
+        (c.entry[CW_CQ_MGMT_BIT] && (c.length != 4 || c.source[1:0] != 0))) begin
       c.expected   = EXPECT_ERROR;
       c.error_code = CW_ERR_BAD_LENGTH;
     end else if (int'(c.source[11:0]) + c.length > 4096) begin
@@ -269,7 +380,21 @@ module cw_req_tb;
     end else if (int'(c.destination[11:0]) + c.length > 4096) begin
       c.expected   = EXPECT_ERROR;
       c.error_code = CW_ERR_PAGE_CROSS;
-    end else if (c.kind == KIND_PUT) begin
+    end else if (c.kind == KIND_PUT && !c.entry[CW_CQ_BYPASS_BIT]) begin
+      lookup_t l;
+      l.page = c.source[47:12];
+      l.ctx  = c.entry[CW_CQ_SRC_CTX_LSB+:8];
+      tlb_model.expected.push_back(l);
+      if (!tlb_model.owner.exists(
+              longint'(c.source[47:12])
+          ) || tlb_model.owner[longint'(c.source[47:12])] != int'(l.ctx)) begin
+        c.expected      = EXPECT_ERROR;
+        c.error_code    = CW_ERR_XLAT_FAULT;
+        c.error_address = c.source;
+        return;
+      end
+    end
+    if (c.expected == EXPECT_PACKET && c.kind == KIND_PUT) begin
       logic [47:0] beat_address;
       beat_address = {c.source[47:5], 5'd0};
       while (beat_address < c.source + 48'(c.length)) begin
@@ -287,6 +412,61 @@ module cw_req_tb;
     end
   endfunction
 
+  // Return the notification entry of a command, with the phase bit clear
+  function automatic logic [127:0] notification_entry(input command_t c, input logic [1:0] kind,
+                                                      input logic [3:0] code);
+    logic [127:0] e;
+    logic [  2:0] command;
+    command = c.entry[CW_CQ_CMD_LSB+:3];
+    e = '0;
+    e[CW_NE_PEER_NODE_LSB+:12] = c.entry[CW_CQ_DST_NODE_LSB+:12];
+    e[CW_NE_PEER_CTX_LSB+:8] = c.entry[CW_CQ_DST_CTX_LSB+:8];
+    e[CW_NE_CMD_LSB+:3] = command;
+    e[CW_NE_KIND_LSB+:2] = kind;
+    e[CW_NE_LEN_LSB+:13] = (c.kind == KIND_IMM) ? 13'(c.length[3:0]) : 13'(c.length);
+    if (kind == CW_NE_KIND_ERR) begin
+      e[CW_NE_DATA_LSB+:64] = 64'(c.destination);
+      e[CW_NE_AUX_LSB+:8]   = 8'(code);
+    end else if (c.kind == KIND_NTF) begin
+      e[CW_NE_DATA_LSB+:64] = c.entry[CW_CD_NTF_VALUE_LSB+:64];
+      e[CW_NE_AUX_LSB+:8]   = c.entry[CW_CD_NTF_VALUE8_LSB+:8];
+    end else begin
+      e[CW_NE_DATA_LSB+:64] = 64'((c.kind == KIND_PUT) ? c.source : c.destination);
+    end
+    return e;
+  endfunction
+
+  // Predict the outcome and the notification of a command
+  function automatic void predict(inout command_t c);
+    logic [7:0] source_ctx;
+    source_ctx = c.entry[CW_CQ_SRC_CTX_LSB+:8];
+    if (c.kind != KIND_MARK && ctx_teardown[source_ctx]) begin
+      c.bad_chunks    = '0;
+      c.expected      = EXPECT_ERROR;
+      c.error_code    = CW_ERR_ABORTED;
+      c.error_address = c.destination;
+      c.status        = OPEN;
+      c.immediate     = 0;
+      c.beats         = 2;
+    end else predict_outcome(c);
+    c.ntf_done = 0;
+    c.ntf_ctx = source_ctx;
+    c.ntf_irq = c.entry[CW_CQ_IRQ_BIT];
+    c.ntf_read_error = notification_entry(c, CW_NE_KIND_ERR, CW_ERR_READ);
+    case (c.expected)
+      EXPECT_ERROR: begin
+        c.ntf = NTF_ERR;
+        c.ntf_entry = notification_entry(c, CW_NE_KIND_ERR, c.error_code);
+      end
+      EXPECT_EITHER: c.ntf = NTF_MAYBE;
+      EXPECT_PACKET: begin
+        c.ntf = c.entry[CW_CQ_NTF_EN_LSB+CW_NTF_EN_REQ] ? NTF_REQ : NTF_NONE;
+        c.ntf_entry = notification_entry(c, CW_NE_KIND_REQ, 4'd0);
+      end
+      default: c.ntf = NTF_NONE;
+    endcase
+  endfunction
+
   // Fill the routing fields of a command queue entry
   function automatic logic [164:0] random_entry(input logic [2:0] command);
     logic [164:0] entry;
@@ -294,11 +474,12 @@ module cw_req_tb;
     bit is_immediate;
     is_immediate = (command == CW_CMD_IMM_PUT);
     entry = 165'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
-    source_ctx = 8'($urandom);
+    source_ctx = (ctx_pool > 0) ? 8'($urandom % ctx_pool) : 8'($urandom);
     entry[CW_CQ_CMD_LSB+:3] = command;
     entry[CW_CQ_SRC_CTX_LSB+:8] = source_ctx;
     entry[CW_CQ_BYPASS_BIT] = 1'b1;
-    entry[CW_CQ_MGMT_BIT] = is_immediate && ctx_priv[source_ctx] && chance(20);
+    entry[CW_CQ_MGMT_BIT] = (is_immediate || command == CW_CMD_GET) && ctx_priv[source_ctx] &&
+        chance(management_percent);
     return entry;
   endfunction
 
@@ -311,10 +492,20 @@ module cw_req_tb;
     c.entry[CW_CD_DST_ADDR_LSB+:48] = destination;
     c.entry[CW_CD_LEN_LSB+:13] = 13'(length);
     c.source = source;
+    c.physical = source;
     c.destination = destination;
     c.length = length;
+    if (chance(translate_percent)) begin
+      logic [7:0] source_ctx;
+      source_ctx = c.entry[CW_CQ_SRC_CTX_LSB+:8];
+      c.entry[CW_CQ_BYPASS_BIT] = 1'b0;
+      c.physical = {tlb_model.frame_of(source[47:12]), source[11:0]};
+      if (!chance(fault_percent)) tlb_model.owner[longint'(source[47:12])] = int'(source_ctx);
+      else if (chance(50)) tlb_model.owner[longint'(source[47:12])] = int'(8'(source_ctx + 8'd1));
+    end
     predict(c);
     source_page_owner[longint'(source[47:12])] = commands.size();
+    source_page_owner[longint'(c.physical[47:12])] = commands.size();
     commands.push_back(c);
     command_driver.push(c.entry);
   endtask
@@ -359,6 +550,81 @@ module cw_req_tb;
     c.source = '0;
     c.destination = target;
     c.length = (command == CW_CMD_CAS) ? 4 : 8;
+    predict(c);
+    commands.push_back(c);
+    command_driver.push(c.entry);
+  endtask
+
+  // Queue one notification put
+  task automatic notification_put();
+    command_t c;
+    c.kind = KIND_NTF;
+    c.entry = random_entry(CW_CMD_NTF_PUT);
+    c.source = '0;
+    c.physical = '0;
+    c.destination = '0;
+    c.length = 0;
+    predict(c);
+    commands.push_back(c);
+    command_driver.push(c.entry);
+  endtask
+
+  // Queue a management immediate put or get from a privileged context
+  task automatic management(input bit is_get, input logic [47:0] address, input int length);
+    command_t c;
+    int source_ctx;
+    source_ctx = 0;
+    while (!ctx_priv[source_ctx]) source_ctx++;
+    c.kind = is_get ? KIND_GET : KIND_IMM;
+    c.entry = random_entry(is_get ? CW_CMD_GET : CW_CMD_IMM_PUT);
+    c.entry[CW_CQ_SRC_CTX_LSB+:8] = 8'(source_ctx);
+    c.entry[CW_CQ_MGMT_BIT] = 1'b1;
+    c.destination = is_get ? destination_address(random_range(0, 4088)) : address;
+    c.source = is_get ? address : '0;
+    c.physical = c.source;
+    c.length = length;
+    if (is_get) begin
+      c.entry[CW_CD_SRC_ADDR_LSB+:48] = c.source;
+      c.entry[CW_CD_DST_ADDR_LSB+:48] = c.destination;
+      c.entry[CW_CD_LEN_LSB+:13] = 13'(length);
+    end else begin
+      c.entry[CW_CD_IMM_ADDR_LSB+:48] = c.destination;
+      c.entry[CW_CD_IMM_LEN_LSB+:4]   = 4'(length);
+    end
+    predict(c);
+    commands.push_back(c);
+    command_driver.push(c.entry);
+  endtask
+
+  // Queue a put with the management bit, which the requester refuses
+  task automatic management_put();
+    command_t c;
+    c.kind = KIND_PUT;
+    c.entry = random_entry(CW_CMD_PUT);
+    c.entry[CW_CQ_MGMT_BIT] = 1'b1;
+    c.source = source_address(0);
+    c.physical = c.source;
+    c.destination = destination_address(0);
+    c.length = 4;
+    c.entry[CW_CD_SRC_ADDR_LSB+:48] = c.source;
+    c.entry[CW_CD_DST_ADDR_LSB+:48] = c.destination;
+    c.entry[CW_CD_LEN_LSB+:13] = 13'd4;
+    predict(c);
+    commands.push_back(c);
+    command_driver.push(c.entry);
+  endtask
+
+  // Queue a teardown marker of a context
+  task automatic marker(input logic [7:0] ctx);
+    command_t c;
+    c.kind = KIND_MARK;
+    c.entry = '0;
+    c.entry[CW_CQ_CMD_LSB+:3] = CW_CMD_RSVD;
+    c.entry[CW_CQ_SRC_CTX_LSB+:8] = ctx;
+    c.source = '0;
+    c.physical = '0;
+    c.destination = '0;
+    c.length = 0;
     predict(c);
     commands.push_back(c);
     command_driver.push(c.entry);
@@ -420,10 +686,10 @@ module cw_req_tb;
       end
       get(source, destination, length);
     end else begin
-      logic [2:0] command;
+      logic [ 2:0] command;
       logic [47:0] target;
       command = (chance(34)) ? CW_CMD_FADD : (chance(50) ? CW_CMD_SWAP : CW_CMD_CAS);
-      target = destination_address(random_range(0, 4095));
+      target  = destination_address(random_range(0, 4095));
       if (chance(origin_error_percent)) begin
         if (command == CW_CMD_CAS) target[1:0] = 2'(random_range(1, 3));
         else target[2:0] = 3'(random_range(1, 7));
@@ -440,6 +706,7 @@ module cw_req_tb;
   task automatic random_command(input int immediate_percent, input int origin_error_percent,
                                 input int read_error_percent);
     if (chance(get_atomic_percent)) random_get_atomic(origin_error_percent);
+    else if (chance(get_atomic_percent / 3)) notification_put();
     else if (chance(immediate_percent)) begin
       int length;
       logic [47:0] destination;
@@ -472,13 +739,16 @@ module cw_req_tb;
 
   // Mark the source beat holding an address as failing
   function automatic void mark_bad(input logic [47:0] address);
+    logic [47:0] physical;
+    physical = {tlb_model.frame_of(address[47:12]), address[11:0]};
     bad_beat[longint'(address[47:5])] = 1;
+    bad_beat[longint'(physical[47:5])] = 1;
   endfunction
 
   function automatic bit all_resolved();
     while (oldest_open < commands.size()
            && commands[oldest_open].status inside {SENT, REPORTED, LOST})
-      oldest_open++;
+    oldest_open++;
     return oldest_open == commands.size();
   endfunction
 
@@ -486,8 +756,8 @@ module cw_req_tb;
   function automatic void check_field(input string name, input logic [63:0] seen,
                                       input logic [63:0] expected, input int index);
     if (seen !== expected)
-      report_error($sformatf("command %0d header %s 0x%0h, expected 0x%0h", index, name, seen,
-                             expected));
+      report_error($sformatf(
+                   "command %0d header %s 0x%0h, expected 0x%0h", index, name, seen, expected));
   endfunction
 
   // Return the packet type of a command
@@ -496,6 +766,7 @@ module cw_req_tb;
       KIND_PUT: return CW_PKT_PUT;
       KIND_IMM: return CW_PKT_IMM_PUT;
       KIND_GET: return CW_PKT_GET_REQ;
+      KIND_NTF: return CW_PKT_NTF_PUT;
       default:  return CW_PKT_AMO_REQ;
     endcase
   endfunction
@@ -510,11 +781,10 @@ module cw_req_tb;
     check_field("DST_NODE", 64'(beat[CW_HDR_DST_NODE_LSB+:12]),
                 64'(c.entry[CW_CQ_DST_NODE_LSB+:12]), index);
     check_field("SRC_NODE", 64'(beat[CW_HDR_SRC_NODE_LSB+:12]), 64'(node_id), index);
-    check_field("DST_CTX", 64'(beat[CW_HDR_DST_CTX_LSB+:8]),
-                64'(c.entry[CW_CQ_DST_CTX_LSB+:8]), index);
-    check_field("SRC_CTX", 64'(beat[CW_HDR_SRC_CTX_LSB+:8]), 64'(source_ctx), index);
-    check_field("INC", 64'(beat[CW_HDR_INC_LSB+:8]), 64'(ctx_incarnation[source_ctx*8+:8]),
+    check_field("DST_CTX", 64'(beat[CW_HDR_DST_CTX_LSB+:8]), 64'(c.entry[CW_CQ_DST_CTX_LSB+:8]),
                 index);
+    check_field("SRC_CTX", 64'(beat[CW_HDR_SRC_CTX_LSB+:8]), 64'(source_ctx), index);
+    check_field("INC", 64'(beat[CW_HDR_INC_LSB+:8]), 64'(ctx_incarnation[source_ctx*8+:8]), index);
     check_field("MGMT", 64'(beat[CW_HDR_MGMT_BIT]), 64'(c.entry[CW_CQ_MGMT_BIT]), index);
     check_field("PRIV", 64'(beat[CW_HDR_PRIV_BIT]), 64'(ctx_priv[source_ctx]), index);
     check_field("IRQ", 64'(beat[CW_HDR_IRQ_BIT]), 64'(c.entry[CW_CQ_IRQ_BIT]), index);
@@ -558,6 +828,8 @@ module cw_req_tb;
     command_t c;
     c = commands[index];
     if (beat[CW_HDR_TYPE_LSB+:4] != packet_type(index)) return 0;
+    if (c.kind == KIND_MARK) return 0;
+    if (c.kind == KIND_NTF) return 1;
     if (c.kind == KIND_IMM || c.kind == KIND_AMO)
       return beat[CW_HDR_DST_ADDR_LSB+:48] == c.destination;
     return beat[CW_HDR_SRC_ADDR_LSB+:48] == c.source;
@@ -567,7 +839,8 @@ module cw_req_tb;
   function automatic int packet_owner(input logic [255:0] beat);
     void'(all_resolved());
     for (int i = oldest_open; i < commands.size(); i++) begin
-      if (commands[i].status != OPEN || commands[i].expected == EXPECT_ERROR) continue;
+      if (commands[i].status != OPEN || commands[i].expected inside {EXPECT_ERROR, EXPECT_MARKER})
+        continue;
       if (header_matches(beat, i)) return i;
 
       // A put whose later burst failed may have been reported instead of sent
@@ -578,14 +851,15 @@ module cw_req_tb;
 
       // Name a failing or later command that the packet belongs to
       for (int j = oldest_open; j < commands.size() && j < i + 256; j++)
-        if (j != i && commands[j].status == OPEN && header_matches(beat, j)) begin
-          if (commands[j].expected == EXPECT_ERROR)
-            report_error($sformatf("command %0d sent a packet, expected origin error code %0d",
-                                   j, commands[j].error_code));
-          else
-            report_error($sformatf("command %0d sent a packet ahead of command %0d", j, i));
-          return j;
-        end
+      if (j != i && commands[j].status == OPEN && header_matches(beat, j)) begin
+        if (commands[j].expected == EXPECT_ERROR)
+          report_error(
+              $sformatf(
+              "command %0d sent a packet, expected origin error code %0d", j, commands[j].error_code
+              ));
+        else report_error($sformatf("command %0d sent a packet ahead of command %0d", j, i));
+        return j;
+      end
       return i;
     end
     return -1;
@@ -604,11 +878,11 @@ module cw_req_tb;
       logic [47:0] source;
       address = base + 48'(j);
       if (address < c.destination || address >= c.destination + 48'(c.length)) continue;
-      source = c.source + (address - c.destination);
-      if (c.bad_chunks[5'(source[47:8]-c.source[47:8])]) begin
+      source = c.physical + (address - c.destination);
+      if (c.bad_chunks[5'(source[47:8]-c.physical[47:8])]) begin
         report_error($sformatf(
-                     "command %0d payload beat %0d carries failed read data without abort",
-                     index, k));
+                     "command %0d payload beat %0d carries failed read data without abort", index, k
+                     ));
         return;
       end
       if (beat[8*j+:8] !== memory_byte(source)) mismatches++;
@@ -616,7 +890,13 @@ module cw_req_tb;
     if (mismatches > 0)
       report_error($sformatf(
                    "command %0d payload beat %0d: %0d bytes differ (src 0x%012h dst 0x%012h len %0d)",
-                   index, k, mismatches, c.source, c.destination, c.length));
+                   index,
+                   k,
+                   mismatches,
+                   c.source,
+                   c.destination,
+                   c.length
+                   ));
   endfunction
 
   // Compare a whole flit once its second beat shows whether it aborts
@@ -627,8 +907,12 @@ module cw_req_tb;
     if (abort) return;
     if (flit == 0) begin
       if (second[127:0] !== c.entry[127:0])
-        report_error($sformatf("command %0d command data beat 0x%032h, expected 0x%032h",
-                               current, second[127:0], c.entry[127:0]));
+        report_error($sformatf(
+                     "command %0d command data beat 0x%032h, expected 0x%032h",
+                     current,
+                     second[127:0],
+                     c.entry[127:0]
+                     ));
       return;
     end
     if (2 * flit - 2 < c.beats - 2) check_payload(first, current, 2 * flit - 2);
@@ -642,7 +926,7 @@ module cw_req_tb;
       if (current >= 0 && commands[current].status == SENDING) commands[current].status = LOST;
       current = -1;
       for (int i = oldest_open; i < lost_limit && i < commands.size(); i++)
-        if (commands[i].status inside {OPEN, SENDING, MUST_REPORT}) commands[i].status = LOST;
+      if (commands[i].status inside {OPEN, SENDING, MUST_REPORT}) commands[i].status = LOST;
     end else if (m_pkt_valid && m_pkt_ready) begin
       last_progress = cycle;
       if (first_beat_cycle < 0) first_beat_cycle = cycle;
@@ -662,14 +946,20 @@ module cw_req_tb;
         else check_flit(held_beat, m_pkt_data, beat_index / 2, m_pkt_abort);
         beat_index++;
         if (beat_index > commands[current].beats)
-          report_error($sformatf("command %0d packet longer than %0d beats", current,
-                                 commands[current].beats));
+          report_error($sformatf(
+                       "command %0d packet longer than %0d beats", current, commands[current].beats
+                       ));
         if (m_pkt_tail) begin
           command_t c;
           c = commands[current];
           if (!tag_sent_valid || tag_sent_tag !== c.tag)
-            report_error($sformatf("command %0d tail beat with tag sent %0b tag %0d, expected tag %0d",
-                                   current, tag_sent_valid, tag_sent_tag, c.tag));
+            report_error($sformatf(
+                         "command %0d tail beat with tag sent %0b tag %0d, expected tag %0d",
+                         current,
+                         tag_sent_valid,
+                         tag_sent_tag,
+                         c.tag
+                         ));
           if (c.kind == KIND_GET) gets_sent++;
           if (c.kind == KIND_AMO) atomics_sent++;
           if (m_pkt_abort) begin
@@ -678,11 +968,12 @@ module cw_req_tb;
               report_error($sformatf("command %0d packet aborted without a failed read", current));
           end else begin
             if (c.expected != EXPECT_PACKET)
-              report_error($sformatf("command %0d packet completed although a read failed",
-                                     current));
+              report_error($sformatf("command %0d packet completed although a read failed", current
+                           ));
             if (beat_index != c.beats)
-              report_error($sformatf("command %0d packet of %0d beats, expected %0d", current,
-                                     beat_index, c.beats));
+              report_error(
+                  $sformatf(
+                  "command %0d packet of %0d beats, expected %0d", current, beat_index, c.beats));
             if (c.kind == KIND_PUT) payload_bytes += longint'(c.length);
           end
           commands[current].status = SENT;
@@ -716,7 +1007,7 @@ module cw_req_tb;
       void'(all_resolved());
       for (int i = oldest_open; i < commands.size() && found < 0; i++) begin
         if (!(commands[i].status inside {OPEN, MUST_REPORT})) continue;
-        if (commands[i].expected == EXPECT_PACKET) continue;
+        if (commands[i].expected inside {EXPECT_PACKET, EXPECT_MARKER}) continue;
         if (first_candidate < 0) first_candidate = i;
         if (error_matches(i)) found = i;
       end
@@ -724,12 +1015,104 @@ module cw_req_tb;
       else if (first_candidate >= 0)
         report_error($sformatf(
                      "origin error code %0d ctx %0d node %0d cmd %0d addr 0x%012h matches no command, oldest candidate %0d expects code %0d addr 0x%012h",
-                     err_code, err_ctx, err_node, err_cmd, err_addr, first_candidate,
+                     err_code,
+                     err_ctx,
+                     err_node,
+                     err_cmd,
+                     err_addr,
+                     first_candidate,
                      (commands[first_candidate].expected == EXPECT_EITHER) ? CW_ERR_READ :
-                     commands[first_candidate].error_code, commands[first_candidate].destination));
+                     commands[first_candidate].error_code,
+                     commands[first_candidate].destination
+                     ));
       else
-        report_error($sformatf("origin error code %0d addr 0x%012h with no failing command",
-                               err_code, err_addr));
+        report_error(
+            $sformatf(
+            "origin error code %0d addr 0x%012h with no failing command", err_code, err_addr));
+    end
+  end
+
+  // Return whether a command still owes a notification
+  function automatic bit ntf_owed(input int index);
+    command_t c;
+    c = commands[index];
+    if (c.ntf_done || c.status == LOST) return 0;
+    if (c.ntf == NTF_ERR || c.ntf == NTF_REQ) return 1;
+    return c.ntf == NTF_MAYBE && c.status != SENT;
+  endfunction
+
+  // Notification monitor, requests leave in command order
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = ntf_oldest; i < lost_limit && i < commands.size(); i++) commands[i].ntf_done = 1;
+    end else if (ntf_valid && ntf_ready) begin
+      int found;
+      last_progress = cycle;
+      notifications++;
+      found = -1;
+      while (ntf_oldest < commands.size() && !ntf_owed(
+          ntf_oldest
+      ) && commands[ntf_oldest].status != OPEN)
+      ntf_oldest++;
+      if (ntf_entry[CW_NE_PHASE_BIT] !== 1'b0 || ntf_entry[126:110] !== '0)
+        report_error($sformatf("notification with phase or reserved bits set: 0x%032h", ntf_entry));
+      for (int i = ntf_oldest; i < commands.size() && found < 0; i++) begin
+        command_t c;
+        c = commands[i];
+        if (!ntf_owed(i)) continue;
+        if (c.ntf == NTF_MAYBE) begin
+          if (ntf_entry === c.ntf_read_error && ntf_ctx === c.ntf_ctx && ntf_irq === c.ntf_irq)
+            found = i;
+          continue;
+        end
+        if (ntf_entry !== c.ntf_entry || ntf_ctx !== c.ntf_ctx || ntf_irq !== c.ntf_irq) begin
+          report_error($sformatf(
+                       "notification ctx %0d irq %0b entry 0x%032h, command %0d expects ctx %0d irq %0b entry 0x%032h",
+                       ntf_ctx,
+                       ntf_irq,
+                       ntf_entry,
+                       i,
+                       c.ntf_ctx,
+                       c.ntf_irq,
+                       c.ntf_entry
+                       ));
+          found = -2;
+          break;
+        end
+        found = i;
+        if (c.ntf == NTF_REQ && c.kind != KIND_PUT && c.status != SENT)
+          report_error($sformatf("command %0d requester notification before its tail left", i));
+      end
+      if (found >= 0) commands[found].ntf_done = 1;
+      else if (found == -1)
+        report_error($sformatf(
+                     "notification ctx %0d entry 0x%032h owed by no command", ntf_ctx, ntf_entry));
+    end
+  end
+
+  // Marker monitor
+  always @(posedge clk) begin
+    if (rst_n && td_marker_done) begin
+      int index;
+      last_progress = cycle;
+      index = -1;
+      for (int i = oldest_open; i < commands.size(); i++)
+      if (commands[i].kind == KIND_MARK && commands[i].status == OPEN) begin
+        index = i;
+        break;
+      end
+      if (index < 0) report_error("marker done with no marker queued");
+      else begin
+        for (int i = oldest_open; i < index; i++) begin
+          if (!(commands[i].status inside {SENT, REPORTED, LOST}))
+            report_error($sformatf("marker %0d done before command %0d ended", index, i));
+          else if (ntf_owed(i))
+            report_error($sformatf(
+                         "marker %0d done before command %0d's notification was taken", index, i));
+        end
+        commands[index].status = SENT;
+        markers_done++;
+      end
     end
   end
 
@@ -749,16 +1132,31 @@ module cw_req_tb;
         first = {m_rd_addr[47:5], 5'd0};
         last = first + 48'(32 * int'(m_rd_len));
         if (c.expected == EXPECT_ERROR && c.error_code != CW_ERR_READ)
-          report_error($sformatf("read of 0x%012h for command %0d that fails its origin checks",
-                                 m_rd_addr, source_page_owner[page]));
+          report_error($sformatf(
+                       "read of 0x%012h for command %0d that fails its origin checks",
+                       m_rd_addr,
+                       source_page_owner[page]
+                       ));
         else if (c.status == LOST)
-          report_error($sformatf("read of 0x%012h for command %0d lost in reset", m_rd_addr,
-                                 source_page_owner[page]));
-        else if (last + 48'd32 <= c.source || first >= c.source + 48'(c.length))
-          report_error($sformatf("read of 0x%012h len %0d misses the source of command %0d",
-                                 m_rd_addr, m_rd_len, source_page_owner[page]));
-        if (first < {c.source[47:5], 5'd0})
-          extra_read_beats += longint'(43'(c.source[47:5] - first[47:5]));
+          report_error(
+              $sformatf(
+              "read of 0x%012h for command %0d lost in reset", m_rd_addr, source_page_owner[page]));
+        else if (last + 48'd32 <= c.physical || first >= c.physical + 48'(c.length))
+          report_error($sformatf(
+                       "read of 0x%012h len %0d misses the source of command %0d",
+                       m_rd_addr,
+                       m_rd_len,
+                       source_page_owner[page]
+                       ));
+        if (m_rd_addr[47:12] !== c.physical[47:12])
+          report_error($sformatf(
+                       "read of 0x%012h for command %0d, its source page is at 0x%012h",
+                       m_rd_addr,
+                       source_page_owner[page],
+                       c.physical
+                       ));
+        if (first < {c.physical[47:5], 5'd0})
+          extra_read_beats += longint'(43'(c.physical[47:5] - first[47:5]));
       end
     end
     if (rst_n && s_rd_valid) last_progress = cycle;
@@ -768,8 +1166,12 @@ module cw_req_tb;
   // Watchdog
   always @(posedge clk) begin
     if (rst_n && !all_resolved() && cycle - last_progress > WatchdogCycles) begin
-      report_error($sformatf("watchdog time-out: no transfer for %0d cycles, %0d of %0d commands resolved",
-                             WatchdogCycles, oldest_open, commands.size()));
+      report_error($sformatf(
+                   "watchdog time-out: no transfer for %0d cycles, %0d of %0d commands resolved",
+                   WatchdogCycles,
+                   oldest_open,
+                   commands.size()
+                   ));
       finish_test();
     end
   end
@@ -789,18 +1191,32 @@ module cw_req_tb;
 
   task automatic configure_random();
     configure(chance(20) ? 100 : random_range(30, 100), chance(30) ? 100 : random_range(20, 100),
-              random_range(1, 120), chance(50) ? 0 : random_range(1, 150),
-              chance(40) ? 0 : random_range(1, 40), chance(70), chance(30) ? 0 :
-              random_range(1, 80));
+              random_range(1, 120), chance(50) ? 0 : random_range(1, 150), chance(40
+              ) ? 0 : random_range(1, 40), chance(70), chance(30) ? 0 : random_range(1, 80));
     configure_tags(chance(60) ? 100 : random_range(20, 100), chance(80) ? 256 : random_range(1, 8),
                    random_range(1, 10), random_range(10, 300));
-    $display("[%0t] knobs: sink ready %0d%%, read ready %0d%%, latency %0d+%0d, R gaps %0d%%, interleave %0d, command gaps %0d%%",
-             $time, packet_sink.ready_percent, read_model.ready_percent, read_model.latency,
-             read_model.jitter, read_model.gap_percent, read_model.interleave,
-             command_driver.gap_percent);
-    $display("[%0t] tags: offered %0d%% of cycles, pool %0d, released %0d to %0d cycles after sending",
-             $time, tag_model.avail_percent, tag_model.pool, tag_model.release_min,
-             tag_model.release_max);
+    $display(
+        "[%0t] knobs: sink ready %0d%%, read ready %0d%%, latency %0d+%0d, R gaps %0d%%, interleave %0d, command gaps %0d%%",
+        $time, packet_sink.ready_percent, read_model.ready_percent, read_model.latency,
+        read_model.jitter, read_model.gap_percent, read_model.interleave,
+        command_driver.gap_percent);
+    $display(
+        "[%0t] tags: offered %0d%% of cycles, pool %0d, released %0d to %0d cycles after sending",
+        $time, tag_model.avail_percent, tag_model.pool, tag_model.release_min,
+        tag_model.release_max);
+  endtask
+
+  // Set the translation knobs
+  task automatic configure_translation(input int translate, input int fault, input int ready,
+                                       input int latency_min, input int latency_max);
+    translate_percent = translate;
+    fault_percent = fault;
+    tlb_model.ready_percent = ready;
+    tlb_model.latency_min = latency_min;
+    tlb_model.latency_max = latency_max;
+    $display(
+        "[%0t] translation: %0d%% of puts, %0d%% faults, lookup ready %0d%%, latency %0d to %0d",
+        $time, translate, fault, ready, latency_min, latency_max);
   endtask
 
   // Set the tag source knobs
@@ -835,8 +1251,7 @@ module cw_req_tb;
              && command_driver.idle())) begin
       @(posedge clk);
       if (oldest_open >= next_report && oldest_open < commands.size()) begin
-        $display("[%0t] %s: %0d of %0d commands done", $time, label, oldest_open,
-                 commands.size());
+        $display("[%0t] %s: %0d of %0d commands done", $time, label, oldest_open, commands.size());
         next_report += step;
       end
     end
@@ -846,6 +1261,22 @@ module cw_req_tb;
   endtask
 
   task automatic finish_test();
+    if (tlb_model.expected.size() != 0)
+      report_error($sformatf("%0d expected lookups never made", tlb_model.expected.size()));
+    if (tlb_model.charged[0] != 0 || tlb_model.charged[1] != 0)
+      report_error($sformatf(
+                   "translations never released: %0d in epoch 0, %0d in epoch 1",
+                   tlb_model.charged[0],
+                   tlb_model.charged[1]
+                   ));
+    $display("lookups %0d, faults %0d, releases %0d", tlb_model.lookups, tlb_model.faults,
+             tlb_model.releases);
+    for (int i = 0; i < commands.size(); i++)
+      if (ntf_owed(i)) begin
+        report_error($sformatf("command %0d never raised its notification", i));
+        break;
+      end
+    $display("notifications %0d, markers %0d", notifications, markers_done);
     if (tag_model.takes.size() != 0)
       report_error($sformatf("%0d tags taken without a header sent", tag_model.takes.size()));
     for (int i = 0; i < commands.size(); i++)
@@ -853,12 +1284,12 @@ module cw_req_tb;
         report_error($sformatf("command %0d sent no packet and reported no read error", i));
         break;
       end
-    $display("packets %0d, origin errors %0d, aborted packets %0d, peak reads outstanding %0d, leading read beats outside the source %0d",
-             packets_done, errors_reported, aborts_seen, read_model.peak_outstanding,
-             extra_read_beats);
-    $display("gets %0d, atomics %0d, tags taken %0d, tags sent %0d, cycles without a tag offered %0d",
-             gets_sent, atomics_sent, tag_model.taken, tag_model.sent_count,
-             tag_model.wait_cycles);
+    $display(
+        "packets %0d, origin errors %0d, aborted packets %0d, peak reads outstanding %0d, leading read beats outside the source %0d",
+        packets_done, errors_reported, aborts_seen, read_model.peak_outstanding, extra_read_beats);
+    $display(
+        "gets %0d, atomics %0d, tags taken %0d, tags sent %0d, cycles without a tag offered %0d",
+        gets_sent, atomics_sent, tag_model.taken, tag_model.sent_count, tag_model.wait_cycles);
     if (error_count == 0) begin
       $display("PASS %s", test_name);
       $finish;
@@ -873,9 +1304,9 @@ module cw_req_tb;
     configure(100, 100, 8, 6, 5, 1, 0);
     for (int length = first_length; length <= last_length; length++) begin
       for (int a = 0; a < 32; a++)
-        for (int b = 0; b < 32; b++)
-          put(source_address(aligned_offset(a, length)),
-              destination_address(aligned_offset(b, length)), length);
+      for (int b = 0; b < 32; b++)
+      put(source_address(aligned_offset(a, length)), destination_address(aligned_offset(b, length)),
+          length);
       if (length % 8 == 0) $display("[%0t] queued lengths up to %0d", $time, length);
     end
     wait_done(test_name);
@@ -885,9 +1316,9 @@ module cw_req_tb;
     configure(80, 90, 20, 40, 10, 1, 10);
     for (int length = 255; length <= 257; length++) begin
       for (int a = 0; a < 32; a++)
-        for (int b = 0; b < 32; b++)
-          put(source_address(aligned_offset(a, length)),
-              destination_address(aligned_offset(b, length)), length);
+      for (int b = 0; b < 32; b++)
+      put(source_address(aligned_offset(a, length)), destination_address(aligned_offset(b, length)),
+          length);
       wait_done($sformatf("length %0d", length));
     end
   endtask
@@ -915,15 +1346,14 @@ module cw_req_tb;
       int length;
       int over;
       length = random_length();
-      over = (i % 5 == 4) ? 1 : 0;
+      over   = (i % 5 == 4) ? 1 : 0;
       case (i % 3)
         0:
-        put(source_address(4096 - length + over), destination_address(random_range(0, 4096 -
-                                                                                   length)),
-            length);
+        put(source_address(4096 - length + over), destination_address(random_range(0, 4096 - length)
+            ), length);
         1:
-        put(source_address(random_range(0, 4096 - length)), destination_address(
-            4096 - length + over), length);
+        put(source_address(random_range(0, 4096 - length)), destination_address(4096 - length + over
+            ), length);
         default:
         put(source_address(4096 - length + over), destination_address(4096 - length + over),
             length);
@@ -948,6 +1378,9 @@ module cw_req_tb;
 
   task automatic case_random_long(input int count);
     configure_random();
+    if (chance(70))
+      configure_translation(random_range(10, 100), random_range(0, 20), random_range(30, 100), 2,
+                            random_range(2, 120));
     get_atomic_percent = 15;
     for (int i = 0; i < count; i++) random_command(30, 4, 4);
     wait_done(test_name);
@@ -967,8 +1400,9 @@ module cw_req_tb;
         chosen = first_burst ? 0 : random_range(1, chunks - 1);
         if (!first_burst && chunks < 2) chosen = 0;
         if (chosen == 0)
-          mark_bad(source + 48'(random_range(0, 255 - int'(source[7:0]) < length - 1 ?
-                                             255 - int'(source[7:0]) : length - 1)));
+          mark_bad(source + 48'(random_range(
+                   0, 255 - int'(source[7:0]) < length - 1 ? 255 - int'(source[7:0]) : length - 1
+                   )));
         else mark_bad({source[47:8] + 40'(chosen), 8'(random_range(0, 255))});
         if (chance(20)) mark_bad(source + 48'(random_range(0, length - 1)));
       end
@@ -1028,8 +1462,9 @@ module cw_req_tb;
     $display("4 KB put payload rate %.2f bytes per cycle (%.1f%% of 32), limit %.2f",
              bytes_per_cycle, 100.0 * bytes_per_cycle / 32.0, limit);
     if (bytes_per_cycle < limit)
-      report_error($sformatf("4 KB put payload rate %.2f below %.2f bytes per cycle",
-                             bytes_per_cycle, limit));
+      report_error($sformatf(
+                   "4 KB put payload rate %.2f below %.2f bytes per cycle", bytes_per_cycle, limit
+                   ));
   endtask
 
   task automatic case_immediate_rate();
@@ -1039,8 +1474,9 @@ module cw_req_tb;
     wait_done(test_name);
     rate = real'(command_driver.accepted - 1) / real'(command_driver.last_accept_cycle -
                                                       command_driver.first_accept_cycle);
-    $display("immediate put rate %.3f commands per cycle (target 0.500), %.3f packet beats per cycle",
-             rate, real'(2 * packets_done) / real'(last_beat_cycle - first_beat_cycle + 1));
+    $display(
+        "immediate put rate %.3f commands per cycle (target 0.500), %.3f packet beats per cycle",
+        rate, real'(2 * packets_done) / real'(last_beat_cycle - first_beat_cycle + 1));
   endtask
 
   // Reset in mid-traffic, then offer a command in the first cycle after reset
@@ -1048,6 +1484,8 @@ module cw_req_tb;
     get_atomic_percent = 15;
     for (int round = 0; round < 4; round++) begin
       configure_random();
+      configure_translation(chance(50) ? 0 : 60, 10, random_range(50, 100), 2,
+                            random_range(2, 60));
       for (int i = 0; i < 200; i++) random_command(30, 3, 3);
       repeat (random_range(50, 3000)) @(posedge clk);
       $display("[%0t] reset %0d with %0d commands unresolved", $time, round,
@@ -1057,6 +1495,7 @@ module cw_req_tb;
       driver_rst_n <= 1'b0;
       lost_limit = commands.size();
       command_driver.flush();
+      tlb_model.flush();
       repeat (random_range(2, 10)) @(posedge clk);
       for (int i = 0; i < 100; i++) random_command(30, 3, 3);
       driver_rst_n <= 1'b1;
@@ -1099,8 +1538,8 @@ module cw_req_tb;
     atomic(CW_CMD_FADD, destination_address(4088));
     atomic(CW_CMD_CAS, destination_address(4092));
     for (int length = 1; length <= 40; length++)
-      get(destination_address(random_range(0, 4096 - length)),
-          destination_address(random_range(0, 4096 - length)), length);
+      get(destination_address(random_range(0, 4096 - length)), destination_address(
+          random_range(0, 4096 - length)), length);
     wait_done(test_name);
     if (gets_sent == 0 || atomics_sent == 0)
       report_error($sformatf("only %0d gets and %0d atomics sent", gets_sent, atomics_sent));
@@ -1117,6 +1556,90 @@ module cw_req_tb;
     for (int i = 0; i < 200; i++) random_command(30, 5, 3);
     wait_done("tags offered in 5% of cycles");
     if (tag_model.wait_cycles == 0) report_error("the tag source never withheld a tag");
+  endtask
+
+  // Translated puts among bypassed ones, with faults and slow walks
+  task automatic case_translate();
+    configure(90, 90, 20, 30, 10, 1, 10);
+    configure_translation(70, 15, 70, 2, 90);
+    get_atomic_percent = 15;
+    for (int i = 0; i < 2000; i++) random_command(25, 3, 3);
+    wait_done("random walks");
+    configure(100, 100, 77, 0, 0, 0, 0);
+    configure_translation(100, 0, 100, 2, 2);
+    get_atomic_percent = 0;
+    for (int i = 0; i < 64; i++) put(source_address(0), destination_address(0), 4096);
+    wait_done("every put translated, hits");
+    configure_translation(100, 100, 100, 2, 40);
+    for (int i = 0; i < 300; i++) random_command(20, 10, 0);
+    wait_done("every lookup faults");
+    if (tlb_model.lookups == 0 || tlb_model.faults == 0)
+      report_error($sformatf("only %0d lookups and %0d faults", tlb_model.lookups, tlb_model.faults
+                   ));
+  endtask
+
+  // Notification sink stalls, with requester enables and errors of every kind
+  task automatic case_notify();
+    configure(80, 90, 20, 30, 10, 1, 10);
+    configure_translation(40, 20, 80, 2, 40);
+    get_atomic_percent = 30;
+    ntf_sink.ready_percent = 30;
+    for (int i = 0; i < 1500; i++) random_command(30, 10, 5);
+    wait_done("sink ready 30%");
+    ntf_sink.ready_percent = 100;
+    for (int i = 0; i < 200; i++) notification_put();
+    wait_done("notification puts");
+    ntf_sink.ready_percent = 5;
+    for (int i = 0; i < 300; i++) random_command(30, 20, 5);
+    wait_done("sink ready 5%");
+    if (notifications == 0) report_error("no notification raised");
+  endtask
+
+  // Management accesses, good and bad, next to a put that may not carry the bit
+  task automatic case_manage();
+    configure(90, 100, 10, 0, 0, 0, 0);
+    management_percent = 0;
+    for (int i = 0; i < 200; i++) begin
+      int offset;
+      offset = 4 * random_range(0, 1000);
+      case (i % 8)
+        0: management(0, destination_address(offset), 4);
+        1: management(1, destination_address(offset), 4);
+        2: management(0, destination_address(offset + random_range(1, 3)), 4);
+        3: management(1, destination_address(offset + random_range(1, 3)), 4);
+        4: management(0, destination_address(offset), random_range(1, 8) == 4 ? 2 : 8);
+        5: management(1, destination_address(offset), random_range(5, 300));
+        6: management_put();
+        default: random_command(30, 5, 0);
+      endcase
+    end
+    wait_done(test_name);
+  endtask
+
+  // Commands of contexts in teardown end ABORTED, markers follow every command ahead
+  task automatic case_teardown();
+    configure(70, 90, 30, 20, 10, 1, 20);
+    configure_translation(50, 10, 80, 2, 30);
+    get_atomic_percent = 20;
+    ntf_sink.ready_percent = 60;
+    ctx_pool = 8;
+    for (int round = 0; round < 6; round++) begin
+      logic [7:0] ctx;
+      ctx = 8'(random_range(0, 7));
+      wait_done($sformatf("before teardown %0d", round));
+      ctx_teardown = '0;
+      ctx_teardown[ctx] = 1'b1;
+      if (chance(50)) ctx_teardown[8'(random_range(0, 7))] = 1'b1;
+      for (int i = 0; i < 150; i++) random_command(30, 5, 3);
+      marker(ctx);
+      for (int i = 0; i < 50; i++) random_command(30, 5, 3);
+      marker(ctx);
+      marker(ctx);
+      wait_done($sformatf("teardown %0d of ctx %0d", round, ctx));
+    end
+    if (markers_done != 18) report_error($sformatf("%0d markers done, expected 18", markers_done));
+    ctx_teardown = '0;
+    ctx_pool = 0;
   endtask
 
   // Test sequence
@@ -1152,6 +1675,10 @@ module cw_req_tb;
       "get_atomic": case_get_atomic();
       "get_atomic_errors": case_get_atomic_errors();
       "tag_starve": case_tag_starve();
+      "translate": case_translate();
+      "notify": case_notify();
+      "manage": case_manage();
+      "teardown": case_teardown();
       default: report_error($sformatf("unknown test %s", test_name));
     endcase
 

@@ -20,6 +20,12 @@ package cw_req_tb_pkg;
     logic [2:0]  ntf_en;
   } take_t;
 
+  // A source lookup the requester should make
+  typedef struct {
+    logic [35:0] page;
+    logic [7:0]  ctx;
+  } lookup_t;
+
   // Source beats (address >> 5) that answer SLVERR
   bit bad_beat[longint unsigned];
 
