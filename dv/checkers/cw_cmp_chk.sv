@@ -53,7 +53,49 @@ module cw_cmp_chk (
     input logic       close_valid,
     input logic [5:0] close_slot,
     input logic       close_cut,
-    input logic       w_take
+    input logic       w_take,
+
+    input logic        m_qlk_valid,
+    input logic        m_qlk_ready,
+    input logic [35:0] m_qlk_page,
+    input logic [ 7:0] m_qlk_ctx,
+    input logic        m_qlk_read,
+    input logic        m_qlk_write,
+    input logic        s_qres_valid,
+    input logic        s_qres_ready,
+    input logic        s_qres_epoch,
+    input logic        m_qrel_valid,
+    input logic        m_qrel_epoch,
+    input logic        lookup_push,
+    input logic        lookup_full,
+    input logic        start_hold,
+    input logic [ 7:0] rel_pending0,
+    input logic [ 7:0] rel_pending1,
+
+    input logic         m_ntf_valid,
+    input logic         m_ntf_ready,
+    input logic [  7:0] m_ntf_ctx,
+    input logic         m_ntf_irq,
+    input logic [127:0] m_ntf_entry,
+    input logic         ntf_load,
+    input logic         pick_notify,
+
+    input logic        m_mw_valid,
+    input logic        m_mw_ready,
+    input logic [15:0] m_mw_addr,
+    input logic [31:0] m_mw_data,
+    input logic [ 3:0] m_mw_strb,
+    input logic        s_mw_done,
+    input logic        mw_busy,
+
+    input logic       charge_valid,
+    input logic       charge_epoch,
+    input logic       ntf_epoch,
+    input logic       reply_epoch,
+    input logic       ret_epoch,
+    input logic [1:0] inb_open,
+    input logic [7:0] inb_count0,
+    input logic [7:0] inb_count1
 );
 
   localparam logic [3:0] PKT_PUT = 4'h0;
@@ -105,6 +147,40 @@ module cw_cmp_chk (
   a_pkt_shape :
   assert property (m_pkt_valid |-> (m_pkt_head != m_pkt_tail) && !m_pkt_abort);
 
+  // Hold lookups, notification requests and register writes until taken
+  a_qlk_hold :
+  assert property (m_qlk_valid && !m_qlk_ready |=> m_qlk_valid && $stable(
+      m_qlk_page
+  ) && $stable(
+      m_qlk_ctx
+  ));
+  a_qlk_write :
+  assert property (m_qlk_valid |-> m_qlk_write && !m_qlk_read);
+  a_qres_taken_valid :
+  assert property (s_qres_ready |-> s_qres_valid);
+  a_lookup_room :
+  assert property (lookup_push |-> !lookup_full);
+  a_ntf_hold :
+  assert property (m_ntf_valid && !m_ntf_ready |=> m_ntf_valid && $stable(
+      m_ntf_ctx
+  ) && $stable(
+      m_ntf_irq
+  ) && $stable(
+      m_ntf_entry
+  ));
+  a_ntf_kind :
+  assert property (m_ntf_valid |-> m_ntf_entry[96:95] == 2'd2 && m_ntf_entry[127:110] == '0);
+  a_mw_hold :
+  assert property (m_mw_valid && !m_mw_ready |=> m_mw_valid && $stable(
+      m_mw_addr
+  ) && $stable(
+      m_mw_data
+  ) && $stable(
+      m_mw_strb
+  ));
+  a_mw_done_owed :
+  assert property (s_mw_done |-> mw_busy);
+
   // Take nothing in reset
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -134,6 +210,10 @@ module cw_cmp_chk (
   logic [63:0] failed;
   int outstanding[64];
   int unsigned burst_len[$];
+  int held[2];
+  logic [63:0] hold_slot;
+  logic [63:0] hold_epoch;
+  int inbound[2];
 
   wire [3:0] mon_type = mon_req_type;
   wire mon_put = (mon_type == PKT_PUT) || (mon_type == PKT_IMM_PUT) || (mon_type == PKT_NTF_PUT);
@@ -155,6 +235,12 @@ module cw_cmp_chk (
       failed <= 64'd0;
       for (int i = 0; i < 64; i++) outstanding[i] <= 0;
       burst_len.delete();
+      held[0] <= 0;
+      held[1] <= 0;
+      hold_slot <= 64'd0;
+      hold_epoch <= 64'd0;
+      inbound[0] <= 0;
+      inbound[1] <= 0;
     end else begin
       // Count put beats in the ingress buffer
       if (mon_req_valid) begin
@@ -198,9 +284,65 @@ module cw_cmp_chk (
       if (retire_pick) begin
         a_retire_order : assert (retire_slot == retire_expect);
         a_retire_live : assert (live[retire_slot]);
-        a_retire_drained : assert (outstanding[retire_slot] == 0);
+        a_retire_drained :
+        assert (outstanding[retire_slot] == ((s_wr_bvalid && b_slot == retire_slot) ? 1 : 0));
         retire_expect <= retire_expect + 6'd1;
       end
+
+      // Notify only a successful slot whose writes, and those of every older
+      // slot, have their B. Older slots have retired, so the slot is the oldest.
+      if (pick_notify) begin
+        a_notify_retire : assert (retire_pick);
+        a_notify_drained :
+        assert (outstanding[retire_slot] == ((s_wr_bvalid && b_slot == retire_slot) ? 1 : 0));
+        a_notify_ok :
+        assert (!failed[retire_slot] &&
+                              !(s_wr_bvalid && s_wr_bresp != 2'b00 && b_slot == retire_slot));
+        for (int i = 0; i < 64; i++) begin
+          if (outstanding[i] - ((s_wr_bvalid && b_slot == 6'(i)) ? 1 : 0) > 0) begin
+            a_notify_older : assert (live[i] && 6'(i) != retire_slot);
+          end
+        end
+      end
+
+      // Match each translation taken to exactly one release
+      if (m_qrel_valid) begin
+        a_release_owed : assert (held[m_qrel_epoch] > 0);
+      end
+      for (int e = 0; e < 2; e++) begin
+        held[e] <= held[e] + ((s_qres_valid && s_qres_ready && int'(s_qres_epoch) == e) ? 1 : 0) -
+            ((m_qrel_valid && int'(m_qrel_epoch) == e) ? 1 : 0);
+      end
+      for (int i = 0; i < 64; i++) begin
+        if (op_pop && slot_next == 6'(i)) begin
+          hold_slot[i]  <= start_hold;
+          hold_epoch[i] <= s_qres_epoch;
+        end else if (retire_pick && retire_slot == 6'(i)) begin
+          hold_slot[i] <= 1'b0;
+        end
+      end
+      begin
+        int slot_holds[2];
+        slot_holds[0] = 0;
+        slot_holds[1] = 0;
+        for (int i = 0; i < 64; i++) begin
+          if (hold_slot[i]) slot_holds[hold_epoch[i]]++;
+        end
+        a_release_balance0 : assert (held[0] == slot_holds[0] + int'(rel_pending0));
+        a_release_balance1 : assert (held[1] == slot_holds[1] + int'(rel_pending1));
+      end
+
+      // Count inbound work per epoch from its own events
+      for (int e = 0; e < 2; e++) begin
+        inbound[e] <= inbound[e] + ((charge_valid && int'(charge_epoch) == e) ? 1 : 0) +
+            ((ntf_load && int'(ntf_epoch) == e) ? 1 : 0) -
+            ((m_pkt_valid && m_pkt_ready && m_pkt_tail && int'(reply_epoch) == e) ? 1 : 0) -
+            ((m_ntf_valid && m_ntf_ready && int'(ret_epoch) == e) ? 1 : 0);
+        a_inbound_positive : assert (inbound[e] >= 0);
+      end
+      a_inbound_count0 : assert (inbound[0] == int'(inb_count0));
+      a_inbound_count1 : assert (inbound[1] == int'(inb_count1));
+      a_inbound_open : assert (inb_open == {inb_count1 != 8'd0, inb_count0 != 8'd0});
       for (int i = 0; i < 64; i++) begin
         if (op_pop && slot_next == 6'(i)) live[i] <= 1'b1;
         else if (retire_pick && retire_slot == 6'(i)) live[i] <= 1'b0;
@@ -277,7 +419,7 @@ bind cw_cmp cw_cmp_chk u_cw_cmp_chk (
     .m_pkt_abort  (m_pkt_abort),
     .op_count     (op_count),
     .op_pop       (op_pop),
-    .op_err       (op_err),
+    .op_err       (start_err),
     .slot_next    (slot_next),
     .issue_valid  (issue_valid),
     .issue_slot   (issue_slot),
@@ -292,5 +434,43 @@ bind cw_cmp cw_cmp_chk u_cw_cmp_chk (
     .close_valid  (pkt_finish),
     .close_slot   (finish_slot),
     .close_cut    (pkt_cut),
-    .w_take       (u_write.stream)
+    .w_take       (u_write.stream),
+    .m_qlk_valid  (m_qlk_valid),
+    .m_qlk_ready  (m_qlk_ready),
+    .m_qlk_page   (m_qlk_page),
+    .m_qlk_ctx    (m_qlk_ctx),
+    .m_qlk_read   (m_qlk_read),
+    .m_qlk_write  (m_qlk_write),
+    .s_qres_valid (s_qres_valid),
+    .s_qres_ready (s_qres_ready),
+    .s_qres_epoch (s_qres_epoch),
+    .m_qrel_valid (m_qrel_valid),
+    .m_qrel_epoch (m_qrel_epoch),
+    .lookup_push  (lookup_push),
+    .lookup_full  (lookup_full),
+    .start_hold   (start_hold),
+    .rel_pending0 (rel_pending0),
+    .rel_pending1 (rel_pending1),
+    .m_ntf_valid  (m_ntf_valid),
+    .m_ntf_ready  (m_ntf_ready),
+    .m_ntf_ctx    (m_ntf_ctx),
+    .m_ntf_irq    (m_ntf_irq),
+    .m_ntf_entry  (m_ntf_entry),
+    .ntf_load     (ntf_load),
+    .pick_notify  (u_slot.pick_notify),
+    .m_mw_valid   (m_mw_valid),
+    .m_mw_ready   (m_mw_ready),
+    .m_mw_addr    (m_mw_addr),
+    .m_mw_data    (m_mw_data),
+    .m_mw_strb    (m_mw_strb),
+    .s_mw_done    (s_mw_done),
+    .mw_busy      (u_slot.mw_busy_reg),
+    .charge_valid (charge_valid),
+    .charge_epoch (charge_epoch),
+    .ntf_epoch    (ntf_epoch),
+    .reply_epoch  (reply_epoch),
+    .ret_epoch    (ret_epoch),
+    .inb_open     (inb_open),
+    .inb_count0   (inb_count0),
+    .inb_count1   (inb_count1)
 );

@@ -51,13 +51,33 @@ module cw_cmp_resp_chk (
     input logic       stream,
     input logic       stream_last,
     input logic       bf_end,
-    input logic       bf_phantom
+    input logic       bf_phantom,
+
+    input logic        m_rlk_valid,
+    input logic        m_rlk_ready,
+    input logic [35:0] m_rlk_page,
+    input logic [ 7:0] m_rlk_ctx,
+    input logic        m_rlk_read,
+    input logic        m_rlk_write,
+    input logic        s_rres_valid,
+    input logic        s_rres_ready,
+    input logic        s_rres_fault,
+    input logic        s_rres_epoch,
+    input logic        m_rrel_valid,
+    input logic        m_rrel_epoch,
+    input logic        job_xlat,
+    input logic        lookup_room,
+    input logic        head_xlat,
+    input logic [ 3:0] free_slot,
+    input logic [ 7:0] rel_pending0,
+    input logic [ 7:0] rel_pending1
 );
 
   localparam logic [1:0] CLM_NACK = 2'd3;
   localparam logic [3:0] ERR_NONE = 4'h0;
   localparam logic [3:0] ERR_READ = 4'h5;
   localparam logic [3:0] ERR_WRITE = 4'h6;
+  localparam logic [3:0] ERR_XLAT_FAULT = 4'h4;
   localparam int RECORDS = 32;
 
   default clocking cb @(posedge clk);
@@ -114,7 +134,24 @@ module cw_cmp_resp_chk (
   assert property ($onehot0({write_go, cut_go, refused_go}));
   a_wdone_shape :
   assert property (m_wdone_valid |-> (m_wdone_err == ERR_NONE || m_wdone_err == ERR_WRITE ||
-                                      (m_wdone_err == ERR_READ && m_wdone_bytes == 13'd0)));
+                                      ((m_wdone_err == ERR_READ || m_wdone_err == ERR_XLAT_FAULT) &&
+                                       m_wdone_bytes == 13'd0)));
+
+  // Hold lookups until taken, and take a result only for the job at the head
+  a_rlk_hold :
+  assert property (m_rlk_valid && !m_rlk_ready |=> m_rlk_valid && $stable(
+      m_rlk_page
+  ) && $stable(
+      m_rlk_ctx
+  ));
+  a_rlk_write :
+  assert property (m_rlk_valid |-> m_rlk_write && !m_rlk_read);
+  a_rres_taken_valid :
+  assert property (s_rres_ready |-> s_rres_valid && head_xlat && (write_go || cut_go));
+  a_lookup_room :
+  assert property (job_xlat |-> lookup_room);
+  a_no_write_on_fault :
+  assert property (write_go && head_xlat |-> !s_rres_fault);
 
   // Take nothing in reset
   always @(posedge clk) begin
@@ -137,6 +174,9 @@ module cw_cmp_resp_chk (
   int w_beat;
   int aw_count;
   int w_bursts;
+  int held[2];
+  logic [15:0] hold_slot;
+  logic [15:0] hold_epoch;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -152,10 +192,42 @@ module cw_cmp_resp_chk (
       claim_index.delete();
       job_index.delete();
       burst_len.delete();
-      w_beat   <= 0;
+      w_beat <= 0;
       aw_count <= 0;
       w_bursts <= 0;
+      held[0] <= 0;
+      held[1] <= 0;
+      hold_slot <= 16'd0;
+      hold_epoch <= 16'd0;
     end else begin
+      // Match each translation taken to exactly one release, held by a write
+      // slot until its B
+      if (m_rrel_valid) begin
+        a_release_owed : assert (held[m_rrel_epoch] > 0);
+      end
+      for (int e = 0; e < 2; e++) begin
+        held[e] <= held[e] + ((s_rres_valid && s_rres_ready && int'(s_rres_epoch) == e) ? 1 : 0) -
+            ((m_rrel_valid && int'(m_rrel_epoch) == e) ? 1 : 0);
+      end
+      for (int i = 0; i < 16; i++) begin
+        if (write_go && free_slot == 4'(i)) begin
+          hold_slot[i]  <= head_xlat;
+          hold_epoch[i] <= s_rres_epoch;
+        end else if (s_rw_bvalid && s_rw_bid == 4'(i)) begin
+          hold_slot[i] <= 1'b0;
+        end
+      end
+      begin
+        int slot_holds[2];
+        slot_holds[0] = 0;
+        slot_holds[1] = 0;
+        for (int i = 0; i < 16; i++) begin
+          if (hold_slot[i]) slot_holds[hold_epoch[i]]++;
+        end
+        a_release_balance0 : assert (held[0] == slot_holds[0] + int'(rel_pending0));
+        a_release_balance1 : assert (held[1] == slot_holds[1] + int'(rel_pending1));
+      end
+
       // One write per slot between AW and B
       if (m_rw_awvalid && m_rw_awready) begin
         a_slot_free : assert (!slot_busy[m_rw_awid]);
@@ -283,5 +355,23 @@ bind cw_cmp_resp cw_cmp_resp_chk u_cw_cmp_resp_chk (
     .stream         (u_rwrite.stream),
     .stream_last    (u_rwrite.stream_last),
     .bf_end         (u_rwrite.bf_end),
-    .bf_phantom     (u_rwrite.bf_phantom)
+    .bf_phantom     (u_rwrite.bf_phantom),
+    .m_rlk_valid    (m_rlk_valid),
+    .m_rlk_ready    (m_rlk_ready),
+    .m_rlk_page     (m_rlk_page),
+    .m_rlk_ctx      (m_rlk_ctx),
+    .m_rlk_read     (m_rlk_read),
+    .m_rlk_write    (m_rlk_write),
+    .s_rres_valid   (s_rres_valid),
+    .s_rres_ready   (s_rres_ready),
+    .s_rres_fault   (s_rres_fault),
+    .s_rres_epoch   (s_rres_epoch),
+    .m_rrel_valid   (m_rrel_valid),
+    .m_rrel_epoch   (m_rrel_epoch),
+    .job_xlat       (job_xlat),
+    .lookup_room    (lookup_room),
+    .head_xlat      (u_rwrite.head_xlat),
+    .free_slot      (u_rwrite.free_slot),
+    .rel_pending0   (rel_pending0),
+    .rel_pending1   (rel_pending1)
 );

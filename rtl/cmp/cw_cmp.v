@@ -86,7 +86,49 @@ module cw_cmp (
     nack_rx_ctx,
     nack_rx_node,
     nack_rx_cmd,
-    nack_rx_addr
+    nack_rx_addr,
+    m_qlk_valid,
+    m_qlk_ready,
+    m_qlk_page,
+    m_qlk_ctx,
+    m_qlk_read,
+    m_qlk_write,
+    s_qres_valid,
+    s_qres_ready,
+    s_qres_frame,
+    s_qres_fault,
+    s_qres_epoch,
+    m_qrel_valid,
+    m_qrel_epoch,
+    m_rlk_valid,
+    m_rlk_ready,
+    m_rlk_page,
+    m_rlk_ctx,
+    m_rlk_read,
+    m_rlk_write,
+    s_rres_valid,
+    s_rres_ready,
+    s_rres_frame,
+    s_rres_fault,
+    s_rres_epoch,
+    m_rrel_valid,
+    m_rrel_epoch,
+    s_clm_res_bypass,
+    m_ntf_valid,
+    m_ntf_ready,
+    m_ntf_ctx,
+    m_ntf_irq,
+    m_ntf_entry,
+    m_mw_valid,
+    m_mw_ready,
+    m_mw_addr,
+    m_mw_data,
+    m_mw_strb,
+    s_mw_done,
+    s_mw_err,
+    ctx_teardown,
+    inb_epoch,
+    inb_open
 );
 
   `include "cw_rma_defs.vh"
@@ -198,49 +240,121 @@ module cw_cmp (
   output wire [CW_CMD_W-1:0] nack_rx_cmd;
   output wire [CW_ADDR_W-1:0] nack_rx_addr;
 
-  // Privileges matter only for management packets, which this release refuses.
+  // Request lane translation
+  output wire m_qlk_valid;
+  input wire m_qlk_ready;
+  output wire [CW_PAGE_NUM_W-1:0] m_qlk_page;
+  output wire [CW_CTX_W-1:0] m_qlk_ctx;
+  output wire m_qlk_read;
+  output wire m_qlk_write;
+  input wire s_qres_valid;
+  output wire s_qres_ready;
+  input wire [CW_FRAME_W-1:0] s_qres_frame;
+  input wire s_qres_fault;
+  input wire s_qres_epoch;
+  output wire m_qrel_valid;
+  output wire m_qrel_epoch;
+
+  // Response lane translation
+  output wire m_rlk_valid;
+  input wire m_rlk_ready;
+  output wire [CW_PAGE_NUM_W-1:0] m_rlk_page;
+  output wire [CW_CTX_W-1:0] m_rlk_ctx;
+  output wire m_rlk_read;
+  output wire m_rlk_write;
+  input wire s_rres_valid;
+  output wire s_rres_ready;
+  input wire [CW_FRAME_W-1:0] s_rres_frame;
+  input wire s_rres_fault;
+  input wire s_rres_epoch;
+  output wire m_rrel_valid;
+  output wire m_rrel_epoch;
+  input wire s_clm_res_bypass;
+
+  // Notification requests
+  output wire m_ntf_valid;
+  input wire m_ntf_ready;
+  output wire [CW_CTX_W-1:0] m_ntf_ctx;
+  output wire m_ntf_irq;
+  output wire [CW_NE_W-1:0] m_ntf_entry;
+
+  // Management register writes
+  output wire m_mw_valid;
+  input wire m_mw_ready;
+  output wire [CW_REG_ADDR_W-1:0] m_mw_addr;
+  output wire [CW_REG_DATA_W-1:0] m_mw_data;
+  output wire [CW_REG_STRB_W-1:0] m_mw_strb;
+  input wire s_mw_done;
+  input wire s_mw_err;
+
+  // Teardown
+  input wire [CW_NUM_CTX-1:0] ctx_teardown;
+  input wire inb_epoch;
+  output wire [1:0] inb_open;
+
   // Write IDs carry one sub-ID, so the B ID needs no check.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                 unused_inputs = &{1'b0, ctx_priv, s_wr_bid};
+  wire unused_inputs = &{1'b0, s_wr_bid};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Queue levels, slot numbers and retire picks are read only by the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [          6:0] op_count;
-  wire [          3:0] issue_beats;
-  wire [          5:0] b_slot;
-  wire                 b_queued;
-  wire [          6:0] b_level;
-  wire                 retire_pick;
-  wire [          5:0] retire_slot;
+  wire [6:0] op_count;
+  wire [3:0] issue_beats;
+  wire [5:0] b_slot;
+  wire b_queued;
+  wire [6:0] b_level;
+  wire retire_pick;
+  wire [5:0] retire_slot;
+  wire [6:0] lookup_count;
+  wire lookup_full;
+  wire [7:0] rel_pending0;
+  wire [7:0] rel_pending1;
+  wire [7:0] inb_count0;
+  wire [7:0] inb_count1;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Parse headers and queue operations
-  wire                 pkt_finish;
-  wire                 pkt_ended;
-  wire                 pkt_cut;
-  wire [          7:0] pkt_avail;
-  wire                 op_valid;
-  wire                 op_pop;
-  wire                 op_imm;
-  wire [ CW_ERR_W-1:0] op_err;
+  wire pkt_finish;
+  wire pkt_ended;
+  wire pkt_cut;
+  wire [7:0] pkt_avail;
+  wire lookup_push;
+  wire [CW_PAGE_NUM_W-1:0] lookup_page;
+  wire [CW_CTX_W-1:0] lookup_ctx;
+  wire charge_valid;
+  wire charge_epoch;
+  wire op_valid;
+  wire op_pop;
+  wire op_imm;
+  wire [CW_ERR_W-1:0] op_err;
   wire [CW_ADDR_W-1:0] op_addr;
-  wire [ CW_LEN_W-1:0] op_len;
-  wire [          7:0] op_beats;
-  wire [          4:0] op_last_lane;
+  wire [CW_LEN_W-1:0] op_len;
+  wire [7:0] op_beats;
+  wire [4:0] op_last_lane;
   wire [CW_NODE_W-1:0] op_src_node;
-  wire [ CW_CTX_W-1:0] op_src_ctx;
-  wire [ CW_CTX_W-1:0] op_dst_ctx;
-  wire [ CW_INC_W-1:0] op_inc;
-  wire [ CW_CMD_W-1:0] op_cmd;
-  wire [ CW_TAG_W-1:0] op_tag;
-  wire [ CW_GEN_W-1:0] op_gen;
+  wire [CW_CTX_W-1:0] op_src_ctx;
+  wire [CW_CTX_W-1:0] op_dst_ctx;
+  wire [CW_INC_W-1:0] op_inc;
+  wire [CW_CMD_W-1:0] op_cmd;
+  wire [CW_TAG_W-1:0] op_tag;
+  wire [CW_GEN_W-1:0] op_gen;
+  wire op_xlat;
+  wire op_notify;
+  wire op_ntf_put;
+  wire op_mgmt;
+  wire op_irq;
+  wire op_epoch;
+  wire [CW_NTF_EN_W-1:0] op_ntf_en;
 
   cw_cmp_parse u_parse (
       .clk          (clk),
       .rst_n        (rst_n),
       .global_enable(global_enable),
       .ctx_enable   (ctx_enable),
+      .ctx_priv     (ctx_priv),
+      .ctx_teardown (ctx_teardown),
+      .inb_epoch    (inb_epoch),
       .mon_req_valid(mon_req_valid),
       .mon_req_data (mon_req_data),
       .mon_req_head (mon_req_head),
@@ -251,6 +365,11 @@ module cw_cmp (
       .pkt_ended    (pkt_ended),
       .pkt_cut      (pkt_cut),
       .pkt_avail    (pkt_avail),
+      .lookup_push  (lookup_push),
+      .lookup_page  (lookup_page),
+      .lookup_ctx   (lookup_ctx),
+      .charge_valid (charge_valid),
+      .charge_epoch (charge_epoch),
       .op_valid     (op_valid),
       .op_pop       (op_pop),
       .op_imm       (op_imm),
@@ -266,19 +385,59 @@ module cw_cmp (
       .op_cmd       (op_cmd),
       .op_tag       (op_tag),
       .op_gen       (op_gen),
+      .op_xlat      (op_xlat),
+      .op_notify    (op_notify),
+      .op_ntf_put   (op_ntf_put),
+      .op_mgmt      (op_mgmt),
+      .op_irq       (op_irq),
+      .op_epoch     (op_epoch),
+      .op_ntf_en    (op_ntf_en),
       .op_count     (op_count)
   );
 
+  // Queue destination lookups. Every queued operation may hold one, so the
+  // queue is as deep as the operation queue.
+  localparam integer LOOKUP_W = CW_PAGE_NUM_W + CW_CTX_W;
+
+  wire [LOOKUP_W-1:0] lookup_head;
+  wire lookup_valid;
+
+  cw_cmp_queue #(
+      .WIDTH(LOOKUP_W),
+      .DEPTH(64)
+  ) u_lookup_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (lookup_push),
+      .push_data ({lookup_page, lookup_ctx}),
+      .full      (lookup_full),
+      .head_valid(lookup_valid),
+      .pop       (m_qlk_valid && m_qlk_ready),
+      .head_data (lookup_head),
+      .count     (lookup_count)
+  );
+
+  assign m_qlk_valid = lookup_valid && rst_n;
+  assign m_qlk_page  = lookup_head[CW_CTX_W+:CW_PAGE_NUM_W];
+  assign m_qlk_ctx   = lookup_head[CW_CTX_W-1:0];
+  assign m_qlk_read  = 1'b0;
+  assign m_qlk_write = 1'b1;
+
   // Write chunks
-  wire       slot_free;
+  wire slot_free;
   wire [5:0] slot_next;
-  wire       issue_space;
-  wire       issue_valid;
+  wire issue_space;
+  wire issue_valid;
   wire [5:0] issue_slot;
-  wire       fail_valid;
+  wire fail_valid;
   wire [5:0] fail_slot;
   wire [5:0] finish_slot;
-  wire       write_error;
+  wire write_error;
+  wire [CW_ERR_W-1:0] start_err;
+  wire start_hold;
+  wire start_drop;
+  wire value_valid;
+  wire [CW_WORD_W+CW_AUX_W-1:0] value_data;
 
   cw_cmp_write u_write (
       .clk             (clk),
@@ -296,6 +455,17 @@ module cw_cmp (
       .op_addr         (op_addr),
       .op_beats        (op_beats),
       .op_last_lane    (op_last_lane),
+      .op_xlat         (op_xlat),
+      .op_no_write     (op_ntf_put || op_mgmt),
+      .s_qres_valid    (s_qres_valid),
+      .s_qres_ready    (s_qres_ready),
+      .s_qres_frame    (s_qres_frame),
+      .s_qres_fault    (s_qres_fault),
+      .start_err       (start_err),
+      .start_hold      (start_hold),
+      .start_drop      (start_drop),
+      .value_valid     (value_valid),
+      .value_data      (value_data),
       .pkt_ended       (pkt_ended),
       .pkt_cut         (pkt_cut),
       .pkt_avail       (pkt_avail),
@@ -325,66 +495,120 @@ module cw_cmp (
   assign m_wr_awid = {CW_WR_SUB_ID_W{1'b0}};
 
   // Track slots and retire in order
-  wire                 ret_valid;
-  wire                 ret_ready;
-  wire [ CW_ERR_W-1:0] ret_err;
-  wire [ CW_CTX_W-1:0] ret_ctx;
+  wire ret_valid;
+  wire ret_ready;
+  wire [CW_ERR_W-1:0] ret_err;
+  wire [CW_CTX_W-1:0] ret_ctx;
   wire [CW_NODE_W-1:0] ret_src_node;
-  wire [ CW_CTX_W-1:0] ret_src_ctx;
-  wire [ CW_INC_W-1:0] ret_inc;
-  wire [ CW_CMD_W-1:0] ret_cmd;
-  wire [ CW_TAG_W-1:0] ret_tag;
-  wire [ CW_GEN_W-1:0] ret_gen;
-  wire [ CW_LEN_W-1:0] ret_len;
+  wire [CW_CTX_W-1:0] ret_src_ctx;
+  wire [CW_INC_W-1:0] ret_inc;
+  wire [CW_CMD_W-1:0] ret_cmd;
+  wire [CW_TAG_W-1:0] ret_tag;
+  wire [CW_GEN_W-1:0] ret_gen;
+  wire [CW_LEN_W-1:0] ret_len;
   wire [CW_ADDR_W-1:0] ret_addr;
+  wire ret_epoch;
+  wire ret_irq;
+  wire [CW_NTF_EN_W-1:0] ret_ntf_en;
+  wire ntf_load;
+  wire ntf_epoch;
+  wire retire_rel_valid;
+  wire retire_rel_epoch;
 
   cw_cmp_slot u_slot (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .alloc         (op_pop),
-      .slot_free     (slot_free),
-      .slot_next     (slot_next),
-      .alloc_err     (op_err),
-      .alloc_ctx     (op_dst_ctx),
-      .alloc_src_node(op_src_node),
-      .alloc_src_ctx (op_src_ctx),
-      .alloc_inc     (op_inc),
-      .alloc_cmd     (op_cmd),
-      .alloc_tag     (op_tag),
-      .alloc_gen     (op_gen),
-      .alloc_len     (op_len),
-      .alloc_addr    (op_addr),
-      .issue_space   (issue_space),
-      .issue_valid   (issue_valid),
-      .issue_slot    (issue_slot),
-      .fail_valid    (fail_valid),
-      .fail_slot     (fail_slot),
-      .close_valid   (pkt_finish),
-      .close_slot    (finish_slot),
-      .close_cut     (pkt_cut),
-      .s_wr_bvalid   (s_wr_bvalid),
-      .s_wr_bresp    (s_wr_bresp),
-      .b_slot        (b_slot),
-      .b_queued      (b_queued),
-      .b_level       (b_level),
-      .write_error   (write_error),
-      .retire_pick   (retire_pick),
-      .retire_slot   (retire_slot),
-      .ret_valid     (ret_valid),
-      .ret_ready     (ret_ready),
-      .ret_err       (ret_err),
-      .ret_ctx       (ret_ctx),
-      .ret_src_node  (ret_src_node),
-      .ret_src_ctx   (ret_src_ctx),
-      .ret_inc       (ret_inc),
-      .ret_cmd       (ret_cmd),
-      .ret_tag       (ret_tag),
-      .ret_gen       (ret_gen),
-      .ret_len       (ret_len),
-      .ret_addr      (ret_addr)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .alloc           (op_pop),
+      .slot_free       (slot_free),
+      .slot_next       (slot_next),
+      .alloc_err       (start_err),
+      .alloc_ctx       (op_dst_ctx),
+      .alloc_src_node  (op_src_node),
+      .alloc_src_ctx   (op_src_ctx),
+      .alloc_inc       (op_inc),
+      .alloc_cmd       (op_cmd),
+      .alloc_tag       (op_tag),
+      .alloc_gen       (op_gen),
+      .alloc_len       (op_len),
+      .alloc_addr      (op_addr),
+      .alloc_notify    (op_notify),
+      .alloc_ntf_put   (op_ntf_put),
+      .alloc_mgmt      (op_mgmt),
+      .alloc_irq       (op_irq),
+      .alloc_ntf_en    (op_ntf_en),
+      .alloc_epoch     (op_epoch),
+      .alloc_xlat      (start_hold),
+      .alloc_xlat_epoch(s_qres_epoch),
+      .value_valid     (value_valid),
+      .value_slot      (finish_slot),
+      .value_data      (value_data),
+      .issue_space     (issue_space),
+      .issue_valid     (issue_valid),
+      .issue_slot      (issue_slot),
+      .fail_valid      (fail_valid),
+      .fail_slot       (fail_slot),
+      .close_valid     (pkt_finish),
+      .close_slot      (finish_slot),
+      .close_cut       (pkt_cut),
+      .s_wr_bvalid     (s_wr_bvalid),
+      .s_wr_bresp      (s_wr_bresp),
+      .b_slot          (b_slot),
+      .b_queued        (b_queued),
+      .b_level         (b_level),
+      .write_error     (write_error),
+      .retire_pick     (retire_pick),
+      .retire_slot     (retire_slot),
+      .ret_valid       (ret_valid),
+      .ret_ready       (ret_ready),
+      .ret_err         (ret_err),
+      .ret_ctx         (ret_ctx),
+      .ret_src_node    (ret_src_node),
+      .ret_src_ctx     (ret_src_ctx),
+      .ret_inc         (ret_inc),
+      .ret_cmd         (ret_cmd),
+      .ret_tag         (ret_tag),
+      .ret_gen         (ret_gen),
+      .ret_len         (ret_len),
+      .ret_addr        (ret_addr),
+      .ret_epoch       (ret_epoch),
+      .ret_irq         (ret_irq),
+      .ret_ntf_en      (ret_ntf_en),
+      .m_ntf_valid     (m_ntf_valid),
+      .m_ntf_ready     (m_ntf_ready),
+      .m_ntf_ctx       (m_ntf_ctx),
+      .m_ntf_irq       (m_ntf_irq),
+      .m_ntf_entry     (m_ntf_entry),
+      .ntf_load        (ntf_load),
+      .ntf_epoch       (ntf_epoch),
+      .m_mw_valid      (m_mw_valid),
+      .m_mw_ready      (m_mw_ready),
+      .m_mw_addr       (m_mw_addr),
+      .m_mw_data       (m_mw_data),
+      .m_mw_strb       (m_mw_strb),
+      .s_mw_done       (s_mw_done),
+      .s_mw_err        (s_mw_err),
+      .rel_valid       (retire_rel_valid),
+      .rel_epoch       (retire_rel_epoch)
+  );
+
+  // Release translations, at once for an operation that writes nothing
+  cw_cmp_release u_release (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .first_valid (start_drop),
+      .first_epoch (s_qres_epoch),
+      .second_valid(retire_rel_valid),
+      .second_epoch(retire_rel_epoch),
+      .m_rel_valid (m_qrel_valid),
+      .m_rel_epoch (m_qrel_epoch),
+      .pending0    (rel_pending0),
+      .pending1    (rel_pending1)
   );
 
   // Reply to the origin
+  wire reply_sent;
+  wire reply_epoch;
+
   cw_cmp_reply u_reply (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -401,69 +625,105 @@ module cw_cmp (
       .ret_gen     (ret_gen),
       .ret_len     (ret_len),
       .ret_addr    (ret_addr),
+      .ret_epoch   (ret_epoch),
+      .ret_irq     (ret_irq),
+      .ret_ntf_en  (ret_ntf_en),
       .m_pkt_valid (m_pkt_valid),
       .m_pkt_ready (m_pkt_ready),
       .m_pkt_data  (m_pkt_data),
       .m_pkt_head  (m_pkt_head),
       .m_pkt_tail  (m_pkt_tail),
       .m_pkt_abort (m_pkt_abort),
-      .nack_tx     (nack_tx)
+      .nack_tx     (nack_tx),
+      .sent_valid  (reply_sent),
+      .sent_epoch  (reply_epoch)
+  );
+
+  // Count inbound work per epoch for teardown
+  cw_cmp_inbound u_inbound (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .charge_valid(charge_valid),
+      .charge_epoch(charge_epoch),
+      .extra_valid (ntf_load),
+      .extra_epoch (ntf_epoch),
+      .reply_valid (reply_sent),
+      .reply_epoch (reply_epoch),
+      .taken_valid (m_ntf_valid && m_ntf_ready),
+      .taken_epoch (ret_epoch),
+      .inb_open    (inb_open),
+      .open0       (inb_count0),
+      .open1       (inb_count1)
   );
 
   // Take replies and write get data
   cw_cmp_resp u_resp (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .ctx_enable     (ctx_enable),
-      .ctx_incarnation(ctx_incarnation),
-      .mon_rsp_valid  (mon_rsp_valid),
-      .mon_rsp_head   (mon_rsp_head),
-      .mon_rsp_tail   (mon_rsp_tail),
-      .mon_rsp_abort  (mon_rsp_abort),
-      .s_rsp_valid    (s_rsp_valid),
-      .s_rsp_ready    (s_rsp_ready),
-      .s_rsp_data     (s_rsp_data),
-      .s_rsp_head     (s_rsp_head),
-      .s_rsp_tail     (s_rsp_tail),
-      .s_rsp_abort    (s_rsp_abort),
-      .m_clm_valid    (m_clm_valid),
-      .m_clm_kind     (m_clm_kind),
-      .m_clm_tag      (m_clm_tag),
-      .m_clm_gen      (m_clm_gen),
-      .m_clm_err      (m_clm_err),
-      .m_clm_value    (m_clm_value),
-      .m_clm_ofs      (m_clm_ofs),
-      .s_clm_res_valid(s_clm_res_valid),
-      .s_clm_res_ok   (s_clm_res_ok),
-      .s_clm_res_addr (s_clm_res_addr),
-      .s_clm_res_ctx  (s_clm_res_ctx),
-      .m_wdone_valid  (m_wdone_valid),
-      .m_wdone_tag    (m_wdone_tag),
-      .m_wdone_gen    (m_wdone_gen),
-      .m_wdone_bytes  (m_wdone_bytes),
-      .m_wdone_err    (m_wdone_err),
-      .m_rw_awvalid   (m_rw_awvalid),
-      .m_rw_awready   (m_rw_awready),
-      .m_rw_awaddr    (m_rw_awaddr),
-      .m_rw_awlen     (m_rw_awlen),
-      .m_rw_awid      (m_rw_awid),
-      .m_rw_wvalid    (m_rw_wvalid),
-      .m_rw_wready    (m_rw_wready),
-      .m_rw_wdata     (m_rw_wdata),
-      .m_rw_wstrb     (m_rw_wstrb),
-      .m_rw_wlast     (m_rw_wlast),
-      .s_rw_bvalid    (s_rw_bvalid),
-      .s_rw_bid       (s_rw_bid),
-      .s_rw_bresp     (s_rw_bresp),
-      .ack_rx         (ack_rx),
-      .stale_drop     (stale_drop),
-      .late_drop      (late_drop),
-      .nack_rx_valid  (nack_rx_valid),
-      .nack_rx_code   (nack_rx_code),
-      .nack_rx_ctx    (nack_rx_ctx),
-      .nack_rx_node   (nack_rx_node),
-      .nack_rx_cmd    (nack_rx_cmd),
-      .nack_rx_addr   (nack_rx_addr)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ctx_enable      (ctx_enable),
+      .ctx_incarnation (ctx_incarnation),
+      .mon_rsp_valid   (mon_rsp_valid),
+      .mon_rsp_head    (mon_rsp_head),
+      .mon_rsp_tail    (mon_rsp_tail),
+      .mon_rsp_abort   (mon_rsp_abort),
+      .s_rsp_valid     (s_rsp_valid),
+      .s_rsp_ready     (s_rsp_ready),
+      .s_rsp_data      (s_rsp_data),
+      .s_rsp_head      (s_rsp_head),
+      .s_rsp_tail      (s_rsp_tail),
+      .s_rsp_abort     (s_rsp_abort),
+      .m_clm_valid     (m_clm_valid),
+      .m_clm_kind      (m_clm_kind),
+      .m_clm_tag       (m_clm_tag),
+      .m_clm_gen       (m_clm_gen),
+      .m_clm_err       (m_clm_err),
+      .m_clm_value     (m_clm_value),
+      .m_clm_ofs       (m_clm_ofs),
+      .s_clm_res_valid (s_clm_res_valid),
+      .s_clm_res_ok    (s_clm_res_ok),
+      .s_clm_res_addr  (s_clm_res_addr),
+      .s_clm_res_ctx   (s_clm_res_ctx),
+      .s_clm_res_bypass(s_clm_res_bypass),
+      .m_rlk_valid     (m_rlk_valid),
+      .m_rlk_ready     (m_rlk_ready),
+      .m_rlk_page      (m_rlk_page),
+      .m_rlk_ctx       (m_rlk_ctx),
+      .m_rlk_read      (m_rlk_read),
+      .m_rlk_write     (m_rlk_write),
+      .s_rres_valid    (s_rres_valid),
+      .s_rres_ready    (s_rres_ready),
+      .s_rres_frame    (s_rres_frame),
+      .s_rres_fault    (s_rres_fault),
+      .s_rres_epoch    (s_rres_epoch),
+      .m_rrel_valid    (m_rrel_valid),
+      .m_rrel_epoch    (m_rrel_epoch),
+      .m_wdone_valid   (m_wdone_valid),
+      .m_wdone_tag     (m_wdone_tag),
+      .m_wdone_gen     (m_wdone_gen),
+      .m_wdone_bytes   (m_wdone_bytes),
+      .m_wdone_err     (m_wdone_err),
+      .m_rw_awvalid    (m_rw_awvalid),
+      .m_rw_awready    (m_rw_awready),
+      .m_rw_awaddr     (m_rw_awaddr),
+      .m_rw_awlen      (m_rw_awlen),
+      .m_rw_awid       (m_rw_awid),
+      .m_rw_wvalid     (m_rw_wvalid),
+      .m_rw_wready     (m_rw_wready),
+      .m_rw_wdata      (m_rw_wdata),
+      .m_rw_wstrb      (m_rw_wstrb),
+      .m_rw_wlast      (m_rw_wlast),
+      .s_rw_bvalid     (s_rw_bvalid),
+      .s_rw_bid        (s_rw_bid),
+      .s_rw_bresp      (s_rw_bresp),
+      .ack_rx          (ack_rx),
+      .stale_drop      (stale_drop),
+      .late_drop       (late_drop),
+      .nack_rx_valid   (nack_rx_valid),
+      .nack_rx_code    (nack_rx_code),
+      .nack_rx_ctx     (nack_rx_ctx),
+      .nack_rx_node    (nack_rx_node),
+      .nack_rx_cmd     (nack_rx_cmd),
+      .nack_rx_addr    (nack_rx_addr)
   );
 
 endmodule

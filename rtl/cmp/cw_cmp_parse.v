@@ -7,6 +7,9 @@ module cw_cmp_parse (
     // Configuration and context state
     input wire         global_enable,
     input wire [255:0] ctx_enable,
+    input wire [255:0] ctx_priv,
+    input wire [255:0] ctx_teardown,
+    input wire         inb_epoch,
 
     // Request VC beats as they are written into the ingress buffer
     input wire         mon_req_valid,
@@ -21,6 +24,15 @@ module cw_cmp_parse (
     output wire       pkt_ended,
     output wire       pkt_cut,
     output wire [7:0] pkt_avail,
+
+    // Destination lookups in header order
+    output wire        lookup_push,
+    output wire [35:0] lookup_page,
+    output wire [ 7:0] lookup_ctx,
+
+    // Header accepted, for the inbound count
+    output wire charge_valid,
+    output wire charge_epoch,
 
     // Operation queue head
     output wire        op_valid,
@@ -38,6 +50,13 @@ module cw_cmp_parse (
     output wire [ 2:0] op_cmd,
     output wire [ 7:0] op_tag,
     output wire [ 7:0] op_gen,
+    output wire        op_xlat,
+    output wire        op_notify,
+    output wire        op_ntf_put,
+    output wire        op_mgmt,
+    output wire        op_irq,
+    output wire        op_epoch,
+    output wire [ 2:0] op_ntf_en,
 
     // Queue state for the checker
     output wire [6:0] op_count
@@ -63,7 +82,14 @@ module cw_cmp_parse (
   localparam integer OP_CMD_LSB = OP_INC_LSB + CW_INC_W;
   localparam integer OP_TAG_LSB = OP_CMD_LSB + CW_CMD_W;
   localparam integer OP_GEN_LSB = OP_TAG_LSB + CW_TAG_W;
-  localparam integer OP_W = OP_GEN_LSB + CW_GEN_W;
+  localparam integer OP_XLAT_BIT = OP_GEN_LSB + CW_GEN_W;
+  localparam integer OP_NOTIFY_BIT = OP_XLAT_BIT + 1;
+  localparam integer OP_NTF_PUT_BIT = OP_NOTIFY_BIT + 1;
+  localparam integer OP_MGMT_BIT = OP_NTF_PUT_BIT + 1;
+  localparam integer OP_IRQ_BIT = OP_MGMT_BIT + 1;
+  localparam integer OP_EPOCH_BIT = OP_IRQ_BIT + 1;
+  localparam integer OP_NTF_EN_LSB = OP_EPOCH_BIT + 1;
+  localparam integer OP_W = OP_NTF_EN_LSB + CW_NTF_EN_W;
 
   // Decode raw header fields
   wire [CW_PKT_TYPE_W-1:0] mon_type = mon_req_data[CW_HDR_TYPE_LSB+:CW_PKT_TYPE_W];
@@ -71,7 +97,10 @@ module cw_cmp_parse (
   wire [CW_LEN_W-1:0] mon_len = mon_req_data[CW_HDR_LEN_LSB+:CW_LEN_W];
   wire mon_is_put = (mon_type == CW_PKT_PUT);
   wire mon_is_imm = (mon_type == CW_PKT_IMM_PUT);
-  wire mon_is_put_type = mon_is_put || mon_is_imm || (mon_type == CW_PKT_NTF_PUT);
+  wire mon_is_ntf = (mon_type == CW_PKT_NTF_PUT);
+  wire mon_is_put_type = mon_is_put || mon_is_imm || mon_is_ntf;
+  wire mon_mgmt = mon_req_data[CW_HDR_MGMT_BIT];
+  wire mon_bypass = mon_req_data[CW_HDR_BYPASS_BIT];
 
   // Track packet framing on the monitor
   reg put_open_reg;
@@ -158,12 +187,25 @@ module cw_cmp_parse (
   assign pkt_cut   = head_cut_reg;
   assign pkt_avail = avail_reg;
 
+  // Look up the destination of a translated put as its header arrives
+  wire mon_xlat = (mon_is_put || mon_is_imm) && !mon_mgmt && !mon_bypass;
+
+  assign lookup_push = mon_put_head && mon_xlat;
+  assign lookup_page = mon_addr[CW_ADDR_W-1:CW_PAGE_W];
+  assign lookup_ctx  = mon_req_data[CW_HDR_DST_CTX_LSB+:CW_CTX_W];
+
   // Capture put-type headers
   reg hdr_valid_reg;
   reg hdr_imm_reg;
   reg hdr_ntf_reg;
   reg hdr_mgmt_reg;
-  reg hdr_bypass_reg;
+  reg hdr_xlat_reg;
+  reg hdr_priv_reg;
+  reg hdr_irq_reg;
+  reg hdr_notify_reg;
+  reg hdr_mgmt_len_reg;
+  reg hdr_epoch_reg;
+  reg [CW_NTF_EN_W-1:0] hdr_ntf_en_reg;
   reg hdr_bad_len_reg;
   reg hdr_page_cross_reg;
   reg [CW_ADDR_W-1:0] hdr_addr_reg;
@@ -197,7 +239,13 @@ module cw_cmp_parse (
       hdr_imm_reg <= mon_is_imm;
       hdr_ntf_reg <= (mon_type == CW_PKT_NTF_PUT);
       hdr_mgmt_reg <= mon_req_data[CW_HDR_MGMT_BIT];
-      hdr_bypass_reg <= mon_req_data[CW_HDR_BYPASS_BIT];
+      hdr_xlat_reg <= mon_xlat;
+      hdr_priv_reg <= mon_req_data[CW_HDR_PRIV_BIT];
+      hdr_irq_reg <= mon_req_data[CW_HDR_IRQ_BIT];
+      hdr_notify_reg <= mon_is_ntf || mon_req_data[CW_HDR_NTF_EN_LSB+CW_NTF_EN_CMP];
+      hdr_mgmt_len_reg <= (mon_len != CW_MGMT_LEN[CW_LEN_W-1:0]) || (mon_addr[1:0] != 2'd0);
+      hdr_epoch_reg <= inb_epoch;
+      hdr_ntf_en_reg <= mon_req_data[CW_HDR_NTF_EN_LSB+:CW_NTF_EN_W];
       hdr_bad_len_reg <= mon_is_imm ? imm_bad_len : put_bad_len;
       hdr_page_cross_reg <= !mon_is_imm && (page_end > CW_MAX_LEN[CW_PAGE_W:0]);
       hdr_addr_reg <= mon_addr;
@@ -214,19 +262,26 @@ module cw_cmp_parse (
     end
   end
 
-  // Check node, context, features, translation and length
+  // Check node, context, management and length. A translation fault ranks
+  // between management and length and is merged when the result is taken.
   reg [CW_ERR_W-1:0] hdr_err;
+
+  wire mgmt_imm = hdr_mgmt_reg && hdr_imm_reg;
+  wire mgmt_other = hdr_mgmt_reg && !hdr_imm_reg;
+  wire mgmt_allowed = hdr_priv_reg && ctx_priv[hdr_dst_ctx_reg];
 
   always @(*) begin
     if (!global_enable) begin
       hdr_err = CW_ERR_NODE_DISABLED;
-    end else if (!ctx_enable[hdr_dst_ctx_reg]) begin
+    end else if (!ctx_enable[hdr_dst_ctx_reg] || ctx_teardown[hdr_dst_ctx_reg]) begin
       hdr_err = CW_ERR_CTX_DISABLED;
-    end else if (hdr_mgmt_reg || hdr_ntf_reg) begin
+    end else if (mgmt_other) begin
       hdr_err = CW_ERR_UNSUPPORTED;
-    end else if (!hdr_bypass_reg) begin
-      hdr_err = CW_ERR_XLAT_FAULT;
-    end else if (hdr_bad_len_reg) begin
+    end else if (mgmt_imm && !mgmt_allowed) begin
+      hdr_err = CW_ERR_MGMT_DENIED;
+    end else if (hdr_ntf_reg) begin
+      hdr_err = CW_ERR_NONE;
+    end else if (hdr_bad_len_reg || (mgmt_imm && hdr_mgmt_len_reg)) begin
       hdr_err = CW_ERR_BAD_LENGTH;
     end else if (hdr_page_cross_reg) begin
       hdr_err = CW_ERR_PAGE_CROSS;
@@ -250,6 +305,16 @@ module cw_cmp_parse (
   assign push_data[OP_CMD_LSB+:CW_CMD_W] = hdr_cmd_reg;
   assign push_data[OP_TAG_LSB+:CW_TAG_W] = hdr_tag_reg;
   assign push_data[OP_GEN_LSB+:CW_GEN_W] = hdr_gen_reg;
+  assign push_data[OP_XLAT_BIT] = hdr_xlat_reg;
+  assign push_data[OP_NOTIFY_BIT] = hdr_notify_reg;
+  assign push_data[OP_NTF_PUT_BIT] = hdr_ntf_reg;
+  assign push_data[OP_MGMT_BIT] = hdr_mgmt_reg;
+  assign push_data[OP_IRQ_BIT] = hdr_irq_reg;
+  assign push_data[OP_EPOCH_BIT] = hdr_epoch_reg;
+  assign push_data[OP_NTF_EN_LSB+:CW_NTF_EN_W] = hdr_ntf_en_reg;
+
+  assign charge_valid = hdr_valid_reg;
+  assign charge_epoch = hdr_epoch_reg;
 
   // Queue operations in RAM behind a fall-through head register
   reg  [     6:0] queue_count_reg;
@@ -326,6 +391,13 @@ module cw_cmp_parse (
   assign op_cmd = head[OP_CMD_LSB+:CW_CMD_W];
   assign op_tag = head[OP_TAG_LSB+:CW_TAG_W];
   assign op_gen = head[OP_GEN_LSB+:CW_GEN_W];
+  assign op_xlat = head[OP_XLAT_BIT];
+  assign op_notify = head[OP_NOTIFY_BIT];
+  assign op_ntf_put = head[OP_NTF_PUT_BIT];
+  assign op_mgmt = head[OP_MGMT_BIT];
+  assign op_irq = head[OP_IRQ_BIT];
+  assign op_epoch = head[OP_EPOCH_BIT];
+  assign op_ntf_en = head[OP_NTF_EN_LSB+:CW_NTF_EN_W];
   assign op_count = queue_count_reg;
 
 endmodule

@@ -19,6 +19,9 @@ module cw_cmp_reply (
     input  wire [ 7:0] ret_gen,
     input  wire [12:0] ret_len,
     input  wire [47:0] ret_addr,
+    input  wire        ret_epoch,
+    input  wire        ret_irq,
+    input  wire [ 2:0] ret_ntf_en,
 
     // Response VC packets
     output wire         m_pkt_valid,
@@ -28,7 +31,11 @@ module cw_cmp_reply (
     output wire         m_pkt_tail,
     output wire         m_pkt_abort,
 
-    output wire nack_tx
+    output wire nack_tx,
+
+    // Reply sent, for the inbound count
+    output wire sent_valid,
+    output wire sent_epoch
 );
 
   `include "cw_rma_defs.vh"
@@ -36,6 +43,7 @@ module cw_cmp_reply (
   reg                  flit_valid_reg;
   reg                  second_reg;
   reg                  nack_reg;
+  reg                  epoch_reg;
   reg  [CW_BEAT_W-1:0] header_reg;
   reg                  nack_tx_reg;
 
@@ -59,6 +67,8 @@ module cw_cmp_reply (
     header[CW_HDR_SRC_CTX_LSB+:CW_CTX_W] = ret_ctx;
     header[CW_HDR_INC_LSB+:CW_INC_W] = ret_inc;
     header[CW_HDR_CMD_LSB+:CW_CMD_W] = ret_cmd;
+    header[CW_HDR_IRQ_BIT] = ret_irq;
+    header[CW_HDR_NTF_EN_LSB+:CW_NTF_EN_W] = ret_ntf_en;
     header[CW_HDR_LEN_LSB+:CW_LEN_W] = ret_len;
     header[CW_HDR_DST_ADDR_LSB+:CW_ADDR_W] = ret_addr;
     header[CW_HDR_TAG_LSB+:CW_TAG_W] = ret_tag;
@@ -90,6 +100,7 @@ module cw_cmp_reply (
     if (load) begin
       header_reg <= header;
       nack_reg   <= failed;
+      epoch_reg  <= ret_epoch;
     end
   end
 
@@ -99,5 +110,7 @@ module cw_cmp_reply (
   assign m_pkt_tail = second_reg;
   assign m_pkt_abort = 1'b0;
   assign nack_tx = nack_tx_reg;
+  assign sent_valid = tail_sent;
+  assign sent_epoch = epoch_reg;
 
 endmodule

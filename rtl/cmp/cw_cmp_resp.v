@@ -26,6 +26,20 @@ module cw_cmp_resp (
     s_clm_res_ok,
     s_clm_res_addr,
     s_clm_res_ctx,
+    s_clm_res_bypass,
+    m_rlk_valid,
+    m_rlk_ready,
+    m_rlk_page,
+    m_rlk_ctx,
+    m_rlk_read,
+    m_rlk_write,
+    s_rres_valid,
+    s_rres_ready,
+    s_rres_frame,
+    s_rres_fault,
+    s_rres_epoch,
+    m_rrel_valid,
+    m_rrel_epoch,
     m_wdone_valid,
     m_wdone_tag,
     m_wdone_gen,
@@ -95,6 +109,22 @@ module cw_cmp_resp (
   input wire s_clm_res_ok;
   input wire [CW_ADDR_W-1:0] s_clm_res_addr;
   input wire [CW_CTX_W-1:0] s_clm_res_ctx;
+  input wire s_clm_res_bypass;
+
+  // Destination translation
+  output wire m_rlk_valid;
+  input wire m_rlk_ready;
+  output wire [CW_PAGE_NUM_W-1:0] m_rlk_page;
+  output wire [CW_CTX_W-1:0] m_rlk_ctx;
+  output wire m_rlk_read;
+  output wire m_rlk_write;
+  input wire s_rres_valid;
+  output wire s_rres_ready;
+  input wire [CW_FRAME_W-1:0] s_rres_frame;
+  input wire s_rres_fault;
+  input wire s_rres_epoch;
+  output wire m_rrel_valid;
+  output wire m_rrel_epoch;
 
   // Write completions to the get tracker
   output wire m_wdone_valid;
@@ -128,11 +158,6 @@ module cw_cmp_resp (
   output wire [CW_NODE_W-1:0] nack_rx_node;
   output wire [CW_CMD_W-1:0] nack_rx_cmd;
   output wire [CW_ADDR_W-1:0] nack_rx_addr;
-
-  // The owning context is for the translation of later releases.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_res_ctx = &{1'b0, s_clm_res_ctx};
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Take beats while the write engine has room
   reg run_reg;
@@ -400,6 +425,66 @@ module cw_cmp_resp (
   assign nack_rx_cmd = nack_cmd_reg;
   assign nack_rx_addr = nack_addr_reg;
 
+  // Look up the destination of each accepted chunk
+  localparam integer LOOKUP_W = CW_PAGE_NUM_W + CW_CTX_W;
+
+  wire job_xlat = accepted && wait_chunk && !s_clm_res_bypass;
+  wire lookup_valid;
+  wire [LOOKUP_W-1:0] lookup_out;
+
+  // The lane holds at most JOB_LIMIT chunks between claim and decision, so
+  // the lookup FIFO never fills and its level is not needed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire lookup_room;
+  wire [$clog2(JOB_LIMIT+1)-1:0] lookup_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  cw_fifo #(
+      .WIDTH(LOOKUP_W),
+      .DEPTH(JOB_LIMIT)
+  ) u_lookup_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(job_xlat),
+      .s_ready(lookup_room),
+      .s_data ({s_clm_res_addr[CW_ADDR_W-1:CW_PAGE_W], s_clm_res_ctx}),
+      .m_valid(lookup_valid),
+      .m_ready(m_rlk_ready),
+      .m_data (lookup_out),
+      .count  (lookup_level)
+  );
+
+  assign m_rlk_valid = lookup_valid && rst_n;
+  assign m_rlk_page  = lookup_out[CW_CTX_W+:CW_PAGE_NUM_W];
+  assign m_rlk_ctx   = lookup_out[CW_CTX_W-1:0];
+  assign m_rlk_read  = 1'b0;
+  assign m_rlk_write = 1'b1;
+
+  // Release translations one per cycle
+  wire rel_now_valid;
+  wire rel_now_epoch;
+  wire rel_b_valid;
+  wire rel_b_epoch;
+
+  // Pending counts are read only by the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [7:0] rel_pending0;
+  wire [7:0] rel_pending1;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  cw_cmp_release u_release (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .first_valid (rel_now_valid),
+      .first_epoch (rel_now_epoch),
+      .second_valid(rel_b_valid),
+      .second_epoch(rel_b_epoch),
+      .m_rel_valid (m_rrel_valid),
+      .m_rel_epoch (m_rrel_epoch),
+      .pending0    (rel_pending0),
+      .pending1    (rel_pending1)
+  );
+
   // Write chunks
   cw_cmp_rwrite #(
       .SEQ_W(SEQ_W)
@@ -424,7 +509,17 @@ module cw_cmp_resp (
       .job_len      (wait_len_reg),
       .job_dst_low  (wait_addr_reg[CHUNK_LSB-1:0]),
       .job_addr     (s_clm_res_addr),
+      .job_xlat     (job_xlat),
       .job_done     (job_done),
+      .s_rres_valid (s_rres_valid),
+      .s_rres_ready (s_rres_ready),
+      .s_rres_frame (s_rres_frame),
+      .s_rres_fault (s_rres_fault),
+      .s_rres_epoch (s_rres_epoch),
+      .rel_now_valid(rel_now_valid),
+      .rel_now_epoch(rel_now_epoch),
+      .rel_b_valid  (rel_b_valid),
+      .rel_b_epoch  (rel_b_epoch),
       .m_rw_awvalid (m_rw_awvalid),
       .m_rw_awready (m_rw_awready),
       .m_rw_awaddr  (m_rw_awaddr),

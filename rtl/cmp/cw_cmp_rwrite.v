@@ -23,7 +23,17 @@ module cw_cmp_rwrite #(
     job_len,
     job_dst_low,
     job_addr,
+    job_xlat,
     job_done,
+    s_rres_valid,
+    s_rres_ready,
+    s_rres_frame,
+    s_rres_fault,
+    s_rres_epoch,
+    rel_now_valid,
+    rel_now_epoch,
+    rel_b_valid,
+    rel_b_epoch,
     m_rw_awvalid,
     m_rw_awready,
     m_rw_awaddr,
@@ -63,7 +73,8 @@ module cw_cmp_rwrite #(
   localparam integer J_OK_BIT = 0;
   localparam integer J_FORMED_BIT = 1;
   localparam integer J_DRAIN_BIT = 2;
-  localparam integer J_SEQ_LSB = 3;
+  localparam integer J_XLAT_BIT = 3;
+  localparam integer J_SEQ_LSB = 4;
   localparam integer J_TAG_LSB = J_SEQ_LSB + SEQ_W;
   localparam integer J_GEN_LSB = J_TAG_LSB + CW_TAG_W;
   localparam integer J_LEN_LSB = J_GEN_LSB + CW_GEN_W;
@@ -104,7 +115,21 @@ module cw_cmp_rwrite #(
   input wire [CW_LEN_W-1:0] job_len;
   input wire [CHUNK_LSB-1:0] job_dst_low;
   input wire [CW_ADDR_W-1:0] job_addr;
+  input wire job_xlat;
   output wire job_done;
+
+  // Destination translation results in job order
+  input wire s_rres_valid;
+  output wire s_rres_ready;
+  input wire [CW_FRAME_W-1:0] s_rres_frame;
+  input wire s_rres_fault;
+  input wire s_rres_epoch;
+
+  // Translations to release, at the decision and at the B
+  output wire rel_now_valid;
+  output wire rel_now_epoch;
+  output wire rel_b_valid;
+  output wire rel_b_epoch;
 
   // Memory writes, sub-ID is the write slot
   output wire m_rw_awvalid;
@@ -236,6 +261,7 @@ module cw_cmp_rwrite #(
   assign job_in[J_OK_BIT] = job_ok;
   assign job_in[J_FORMED_BIT] = formed;
   assign job_in[J_DRAIN_BIT] = job_drain;
+  assign job_in[J_XLAT_BIT] = job_xlat;
   assign job_in[J_SEQ_LSB+:SEQ_W] = job_seq;
   assign job_in[J_TAG_LSB+:CW_TAG_W] = job_tag;
   assign job_in[J_GEN_LSB+:CW_GEN_W] = job_gen;
@@ -274,6 +300,7 @@ module cw_cmp_rwrite #(
   wire head_ok = job_head[J_OK_BIT];
   wire head_formed = job_head[J_FORMED_BIT];
   wire head_drain = job_head[J_DRAIN_BIT];
+  wire head_xlat = job_head[J_XLAT_BIT];
   wire [SEQ_W-1:0] head_seq = job_head[J_SEQ_LSB+:SEQ_W];
   wire [CW_TAG_W-1:0] head_tag = job_head[J_TAG_LSB+:CW_TAG_W];
   wire [CW_GEN_W-1:0] head_gen = job_head[J_GEN_LSB+:CW_GEN_W];
@@ -315,9 +342,19 @@ module cw_cmp_rwrite #(
   wire in_drain = (state_reg == W_DRAIN);
   wire decide = in_idle && job_head_valid;
   wire refused_go = decide && !head_ok;
-  wire checked = decide && head_ok && rec_ended;
-  wire write_go = checked && head_formed && rec_whole && slot_avail && !aw_valid_reg;
-  wire cut_go = checked && !(head_formed && rec_whole) && !cut_pending_reg;
+  wire checked = decide && head_ok && rec_ended && (!head_xlat || s_rres_valid);
+  wire fault = head_xlat && s_rres_fault;
+  wire write_go = checked && !fault && head_formed && rec_whole && slot_avail && !aw_valid_reg;
+  wire cut_go = checked && (fault || !(head_formed && rec_whole)) && !cut_pending_reg;
+
+  // A fault ranks ahead of a cut or malformed packet
+  wire [CW_ERR_W-1:0] cut_err = fault ? CW_ERR_XLAT_FAULT : CW_ERR_READ;
+  wire [BEAT_ADDR_W-1:0] write_beat_addr = head_xlat ?
+      {s_rres_frame, head_beat_addr[CW_PAGE_W-LANE_W-1:0]} : head_beat_addr;
+
+  assign s_rres_ready = (write_go || cut_go) && head_xlat;
+  assign rel_now_valid = cut_go && head_xlat;
+  assign rel_now_epoch = s_rres_epoch;
 
   assign job_done = refused_go || write_go || cut_go;
 
@@ -397,7 +434,7 @@ module cw_cmp_rwrite #(
 
   always @(posedge clk) begin
     if (write_go) begin
-      aw_addr_reg <= {head_beat_addr, {LANE_W{1'b0}}};
+      aw_addr_reg <= {write_beat_addr, {LANE_W{1'b0}}};
       aw_len_reg  <= {{(CW_AXI_LEN_W - BEAT_INDEX_W) {1'b0}}, head_last_beat};
       aw_slot_reg <= free_slot;
     end
@@ -436,14 +473,22 @@ module cw_cmp_rwrite #(
   assign m_rw_wlast  = w_out[0];
 
   // Track write slots
-  reg [CW_TAG_W-1:0] slot_tag_reg  [0:CW_CMPRSP_WSLOTS-1];
-  reg [CW_GEN_W-1:0] slot_gen_reg  [0:CW_CMPRSP_WSLOTS-1];
+  reg [CW_TAG_W-1:0] slot_tag_reg[0:CW_CMPRSP_WSLOTS-1];
+  reg [CW_GEN_W-1:0] slot_gen_reg[0:CW_CMPRSP_WSLOTS-1];
   reg [CW_LEN_W-1:0] slot_bytes_reg[0:CW_CMPRSP_WSLOTS-1];
+  reg [CW_CMPRSP_WSLOTS-1:0] slot_xlat_reg;
+  reg [CW_CMPRSP_WSLOTS-1:0] slot_epoch_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       busy_reg <= {CW_CMPRSP_WSLOTS{1'b0}};
+      slot_xlat_reg <= {CW_CMPRSP_WSLOTS{1'b0}};
+      slot_epoch_reg <= {CW_CMPRSP_WSLOTS{1'b0}};
     end else begin
+      if (write_go) begin
+        slot_xlat_reg[free_slot]  <= head_xlat;
+        slot_epoch_reg[free_slot] <= s_rres_epoch;
+      end
       for (slot = 0; slot < CW_CMPRSP_WSLOTS; slot = slot + 1) begin
         if (write_go && (free_slot == slot[SLOT_W-1:0])) begin
           busy_reg[slot] <= 1'b1;
@@ -462,9 +507,14 @@ module cw_cmp_rwrite #(
     end
   end
 
+  // Release the translation of a written chunk at its B
+  assign rel_b_valid = s_rw_bvalid && slot_xlat_reg[s_rw_bid];
+  assign rel_b_epoch = slot_epoch_reg[s_rw_bid];
+
   // Report completions, a B ahead of a cut chunk
   reg [CW_TAG_W-1:0] cut_tag_reg;
   reg [CW_GEN_W-1:0] cut_gen_reg;
+  reg [CW_ERR_W-1:0] cut_err_reg;
   reg wdone_valid_reg;
   reg [CW_TAG_W-1:0] wdone_tag_reg;
   reg [CW_GEN_W-1:0] wdone_gen_reg;
@@ -485,6 +535,7 @@ module cw_cmp_rwrite #(
     if (cut_go) begin
       cut_tag_reg <= head_tag;
       cut_gen_reg <= head_gen;
+      cut_err_reg <= cut_err;
     end
   end
 
@@ -506,7 +557,7 @@ module cw_cmp_rwrite #(
       wdone_tag_reg   <= cut_tag_reg;
       wdone_gen_reg   <= cut_gen_reg;
       wdone_bytes_reg <= {CW_LEN_W{1'b0}};
-      wdone_err_reg   <= CW_ERR_READ;
+      wdone_err_reg   <= cut_err_reg;
     end
   end
 

@@ -18,6 +18,19 @@ module cw_cmp_slot (
     input  wire [ 7:0] alloc_gen,
     input  wire [12:0] alloc_len,
     input  wire [47:0] alloc_addr,
+    input  wire        alloc_notify,
+    input  wire        alloc_ntf_put,
+    input  wire        alloc_mgmt,
+    input  wire        alloc_irq,
+    input  wire [ 2:0] alloc_ntf_en,
+    input  wire        alloc_epoch,
+    input  wire        alloc_xlat,
+    input  wire        alloc_xlat_epoch,
+
+    // Second header beat of notification and management puts
+    input wire        value_valid,
+    input wire [ 5:0] value_slot,
+    input wire [71:0] value_data,
 
     // Writes issued, failures found and packets closed by the write engine
     output wire       issue_space,
@@ -51,7 +64,32 @@ module cw_cmp_slot (
     output wire [ 7:0] ret_tag,
     output wire [ 7:0] ret_gen,
     output wire [12:0] ret_len,
-    output wire [47:0] ret_addr
+    output wire [47:0] ret_addr,
+    output wire        ret_epoch,
+    output wire        ret_irq,
+    output wire [ 2:0] ret_ntf_en,
+
+    // Completer notification request
+    output wire         m_ntf_valid,
+    input  wire         m_ntf_ready,
+    output wire [  7:0] m_ntf_ctx,
+    output wire         m_ntf_irq,
+    output wire [127:0] m_ntf_entry,
+    output wire         ntf_load,
+    output wire         ntf_epoch,
+
+    // Management register write
+    output wire        m_mw_valid,
+    input  wire        m_mw_ready,
+    output wire [15:0] m_mw_addr,
+    output wire [31:0] m_mw_data,
+    output wire [ 3:0] m_mw_strb,
+    input  wire        s_mw_done,
+    input  wire        s_mw_err,
+
+    // Translation held until the slot retires
+    output wire rel_valid,
+    output wire rel_epoch
 );
 
   `include "cw_rma_defs.vh"
@@ -69,7 +107,10 @@ module cw_cmp_slot (
   localparam integer D_GEN_LSB = D_TAG_LSB + CW_TAG_W;
   localparam integer D_LEN_LSB = D_GEN_LSB + CW_GEN_W;
   localparam integer D_ADDR_LSB = D_LEN_LSB + CW_LEN_W;
-  localparam integer D_W = D_ADDR_LSB + CW_ADDR_W;
+  localparam integer D_IRQ_BIT = D_ADDR_LSB + CW_ADDR_W;
+  localparam integer D_NTF_PUT_BIT = D_IRQ_BIT + 1;
+  localparam integer D_NTF_EN_LSB = D_NTF_PUT_BIT + 1;
+  localparam integer D_W = D_NTF_EN_LSB + CW_NTF_EN_W;
 
   reg  [         5:0] alloc_ptr_reg;
   reg  [         5:0] retire_ptr_reg;
@@ -80,6 +121,11 @@ module cw_cmp_slot (
   reg  [   SLOTS-1:0] done_reg;
   reg  [CW_ERR_W-1:0] err_reg                                    [0:SLOTS-1];
   reg  [CW_CTX_W-1:0] ctx_reg                                    [0:SLOTS-1];
+  reg  [   SLOTS-1:0] notify_reg;
+  reg  [   SLOTS-1:0] mgmt_reg;
+  reg  [   SLOTS-1:0] epoch_reg;
+  reg  [   SLOTS-1:0] xlat_reg;
+  reg  [   SLOTS-1:0] xlat_epoch_reg;
 
   // Queue slot numbers in AW order
   wire                b_fifo_valid;
@@ -144,14 +190,91 @@ module cw_cmp_slot (
     end
   end
 
-  // Retire the oldest slot once every write has its B
+  // Keep the retire flags of each slot
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      notify_reg <= {SLOTS{1'b0}};
+      mgmt_reg <= {SLOTS{1'b0}};
+      epoch_reg <= {SLOTS{1'b0}};
+      xlat_reg <= {SLOTS{1'b0}};
+      xlat_epoch_reg <= {SLOTS{1'b0}};
+    end else if (alloc) begin
+      notify_reg[slot_next] <= alloc_notify;
+      mgmt_reg[slot_next] <= alloc_mgmt;
+      epoch_reg[slot_next] <= alloc_epoch;
+      xlat_reg[slot_next] <= alloc_xlat;
+      xlat_epoch_reg[slot_next] <= alloc_xlat_epoch;
+    end
+  end
+
+  // Retire the oldest slot once every write has its B. The B of the slot is
+  // forwarded, so the final B retires in its own cycle and the notification
+  // request is raised in the next.
   reg ret_valid_reg;
   reg [CW_ERR_W-1:0] ret_err_reg;
   reg [CW_CTX_W-1:0] ret_ctx_reg;
+  reg ret_epoch_reg;
+  reg ntf_valid_reg;
+  reg mw_valid_reg;
+  reg mw_busy_reg;
+  reg mw_notify_reg;
 
-  wire oldest_ready = (used_reg != 7'd0) && done_reg[retire_ptr_reg] &&
-      (bcount_reg[retire_ptr_reg] == {COUNT_W{1'b0}});
-  wire pick = oldest_ready && (!ret_valid_reg || ret_ready);
+  wire b_hit = b_pop && (b_slot == retire_ptr_reg);
+  wire [COUNT_W-1:0] oldest_count = bcount_reg[retire_ptr_reg];
+  wire oldest_drained = (oldest_count == {COUNT_W{1'b0}}) ||
+      ((oldest_count == {{(COUNT_W - 1) {1'b0}}, 1'b1}) && b_hit);
+  wire oldest_ready = (used_reg != 7'd0) && done_reg[retire_ptr_reg] && oldest_drained;
+  wire stage_free = (!ret_valid_reg || ret_ready) && (!ntf_valid_reg || m_ntf_ready) &&
+      !mw_busy_reg;
+  wire pick = oldest_ready && stage_free;
+
+  wire [CW_ERR_W-1:0] oldest_err = err_reg[retire_ptr_reg];
+  wire [CW_ERR_W-1:0] pick_err = ((oldest_err == CW_ERR_NONE) && b_hit && b_error) ?
+      CW_ERR_WRITE : oldest_err;
+  wire pick_ok = (pick_err == CW_ERR_NONE);
+  wire pick_mgmt = pick && pick_ok && mgmt_reg[retire_ptr_reg];
+  wire pick_notify = pick && pick_ok && !mgmt_reg[retire_ptr_reg] && notify_reg[retire_ptr_reg];
+
+  // Write the management register, then reply
+  wire mw_take = mw_valid_reg && m_mw_ready;
+  wire mw_end = mw_busy_reg && !mw_valid_reg && s_mw_done;
+  wire mw_notify = mw_end && !s_mw_err && mw_notify_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mw_valid_reg <= 1'b0;
+      mw_busy_reg  <= 1'b0;
+    end else begin
+      if (pick_mgmt) begin
+        mw_valid_reg <= 1'b1;
+        mw_busy_reg  <= 1'b1;
+      end else begin
+        if (mw_take) begin
+          mw_valid_reg <= 1'b0;
+        end
+        if (mw_end) begin
+          mw_busy_reg <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pick_mgmt) begin
+      mw_notify_reg <= notify_reg[retire_ptr_reg];
+    end
+  end
+
+  // Raise the notification request
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ntf_valid_reg <= 1'b0;
+    end else if (pick_notify || mw_notify) begin
+      ntf_valid_reg <= 1'b1;
+    end else if (m_ntf_ready) begin
+      ntf_valid_reg <= 1'b0;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -168,7 +291,7 @@ module cw_cmp_slot (
       end
       used_reg <= used_reg + {6'd0, alloc} - {6'd0, pick};
 
-      if (pick) begin
+      if ((pick && !pick_mgmt) || mw_end) begin
         ret_valid_reg <= 1'b1;
       end else if (ret_ready) begin
         ret_valid_reg <= 1'b0;
@@ -178,8 +301,11 @@ module cw_cmp_slot (
 
   always @(posedge clk) begin
     if (pick) begin
-      ret_err_reg <= err_reg[retire_ptr_reg];
-      ret_ctx_reg <= ctx_reg[retire_ptr_reg];
+      ret_err_reg   <= pick_err;
+      ret_ctx_reg   <= ctx_reg[retire_ptr_reg];
+      ret_epoch_reg <= epoch_reg[retire_ptr_reg];
+    end else if (mw_end) begin
+      ret_err_reg <= s_mw_err ? CW_ERR_WRITE : CW_ERR_NONE;
     end
   end
 
@@ -200,6 +326,9 @@ module cw_cmp_slot (
   assign desc_in[D_GEN_LSB+:CW_GEN_W] = alloc_gen;
   assign desc_in[D_LEN_LSB+:CW_LEN_W] = alloc_len;
   assign desc_in[D_ADDR_LSB+:CW_ADDR_W] = alloc_addr;
+  assign desc_in[D_IRQ_BIT] = alloc_irq;
+  assign desc_in[D_NTF_PUT_BIT] = alloc_ntf_put;
+  assign desc_in[D_NTF_EN_LSB+:CW_NTF_EN_W] = alloc_ntf_en;
 
   cw_ram_1r1w #(
       .DEPTH(SLOTS),
@@ -225,5 +354,59 @@ module cw_cmp_slot (
   assign ret_gen = desc_out[D_GEN_LSB+:CW_GEN_W];
   assign ret_len = desc_out[D_LEN_LSB+:CW_LEN_W];
   assign ret_addr = desc_out[D_ADDR_LSB+:CW_ADDR_W];
+  assign ret_epoch = ret_epoch_reg;
+  assign ret_irq = desc_out[D_IRQ_BIT];
+  assign ret_ntf_en = desc_out[D_NTF_EN_LSB+:CW_NTF_EN_W];
+
+  // Keep the values of notification and management puts
+  wire [CW_WORD_W+CW_AUX_W-1:0] value_out;
+
+  cw_ram_1r1w #(
+      .DEPTH(SLOTS),
+      .WIDTH(CW_WORD_W + CW_AUX_W)
+  ) u_value_ram (
+      .clk    (clk),
+      .wr_en  (value_valid),
+      .wr_addr(value_slot),
+      .wr_data(value_data),
+      .rd_en  (pick),
+      .rd_addr(retire_ptr_reg),
+      .rd_data(value_out)
+  );
+
+  // Build the completer entry from the descriptor read at the pick
+  wire ntf_put = desc_out[D_NTF_PUT_BIT];
+  reg [CW_NE_W-1:0] entry;
+
+  always @(*) begin
+    entry = {CW_NE_W{1'b0}};
+    if (ntf_put) begin
+      entry[CW_NE_DATA_LSB+:CW_WORD_W] = value_out[CW_WORD_W-1:0];
+      entry[CW_NE_AUX_LSB+:CW_AUX_W]   = value_out[CW_WORD_W+:CW_AUX_W];
+    end else begin
+      entry[CW_NE_DATA_LSB+:CW_ADDR_W] = ret_addr;
+      entry[CW_NE_LEN_LSB+:CW_LEN_W]   = ret_len;
+    end
+    entry[CW_NE_PEER_NODE_LSB+:CW_NODE_W] = ret_src_node;
+    entry[CW_NE_PEER_CTX_LSB+:CW_CTX_W] = ret_src_ctx;
+    entry[CW_NE_CMD_LSB+:CW_CMD_W] = ret_cmd;
+    entry[CW_NE_KIND_LSB+:CW_NE_KIND_W] = CW_NE_KIND_CMP;
+  end
+
+  assign m_ntf_valid = ntf_valid_reg && rst_n;
+  assign m_ntf_ctx = ret_ctx_reg;
+  assign m_ntf_irq = desc_out[D_IRQ_BIT];
+  assign m_ntf_entry = entry;
+  assign ntf_load = pick_notify || mw_notify;
+  assign ntf_epoch = pick_notify ? epoch_reg[retire_ptr_reg] : ret_epoch_reg;
+
+  assign m_mw_valid = mw_valid_reg && rst_n;
+  assign m_mw_addr = {ret_addr[CW_REG_ADDR_W-1:2], 2'b00};
+  assign m_mw_data = value_out[CW_REG_DATA_W-1:0];
+  assign m_mw_strb = {CW_REG_STRB_W{1'b1}};
+
+  // Release a held translation when its slot retires
+  assign rel_valid = pick && xlat_reg[retire_ptr_reg];
+  assign rel_epoch = xlat_epoch_reg[retire_ptr_reg];
 
 endmodule

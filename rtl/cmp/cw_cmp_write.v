@@ -20,6 +20,23 @@ module cw_cmp_write (
     input  wire [47:0] op_addr,
     input  wire [ 7:0] op_beats,
     input  wire [ 4:0] op_last_lane,
+    input  wire        op_xlat,
+    input  wire        op_no_write,
+
+    // Destination translation results in header order
+    input  wire        s_qres_valid,
+    output wire        s_qres_ready,
+    input  wire [35:0] s_qres_frame,
+    input  wire        s_qres_fault,
+
+    // Operation started, with the translation fault merged into its error
+    output wire [3:0] start_err,
+    output wire       start_hold,
+    output wire       start_drop,
+
+    // Second header beat of an operation without a data write
+    output wire        value_valid,
+    output wire [71:0] value_data,
 
     // Packet progress from the monitor
     input  wire       pkt_ended,
@@ -68,6 +85,7 @@ module cw_cmp_write (
   reg [2:0] state_next;
   reg [5:0] slot_reg;
   reg imm_reg;
+  reg no_write_reg;
   reg [BEAT_ADDR_W-1:0] beat_addr_reg;
   reg [7:0] beats_left_reg;
   reg [3:0] chunk_left_reg;
@@ -121,7 +139,19 @@ module cw_cmp_write (
   wire in_chunk = (state_reg == S_CHUNK);
   wire in_data = (state_reg == S_DATA);
 
-  wire start = in_head && s_req_valid && s_req_head && op_valid && slot_free;
+  wire start = in_head && s_req_valid && s_req_head && op_valid && slot_free &&
+      (!op_xlat || s_qres_valid);
+
+  // Rank a translation fault after the node, context and management checks
+  wire late_err = (op_err == CW_ERR_NONE) || (op_err == CW_ERR_BAD_LENGTH) ||
+      (op_err == CW_ERR_PAGE_CROSS);
+  wire fault = op_xlat && s_qres_fault && late_err;
+  wire [CW_ERR_W-1:0] op_err_final = fault ? CW_ERR_XLAT_FAULT : op_err;
+  wire [BEAT_ADDR_W-1:0] op_beat_addr = op_xlat ? {s_qres_frame, op_addr[CW_PAGE_W-1:5]} :
+      op_addr[CW_ADDR_W-1:5];
+
+  // Take the second header beat of a notification or management put
+  wire value_go = in_hdr1 && no_write_reg && s_req_valid && !s_req_head && !s_req_abort;
   wire stray = in_head && s_req_valid && !s_req_head;
   wire imm_go = in_hdr1 && imm_reg && s_req_valid && !s_req_head && !s_req_abort && can_issue;
   wire chunk_go = in_chunk && !chunk_cut && !abandon_reg && chunk_ready && s_req_valid && can_issue;
@@ -150,7 +180,7 @@ module cw_cmp_write (
           take = 1'b1;
           if (s_req_tail) begin
             state_next = S_FINISH;
-          end else if (op_err != CW_ERR_NONE) begin
+          end else if (op_err_final != CW_ERR_NONE) begin
             state_next = S_DRAIN;
           end else begin
             state_next = S_HDR1;
@@ -162,12 +192,12 @@ module cw_cmp_write (
           if (s_req_head) begin
             fail  = 1'b1;
             leave = 1'b1;
-          end else if (imm_reg) begin
+          end else if (imm_reg || no_write_reg) begin
             if (s_req_abort) begin
               take  = 1'b1;
               fail  = 1'b1;
               leave = 1'b1;
-            end else if (imm_go) begin
+            end else if (imm_go || value_go) begin
               take = 1'b1;
               leave = s_req_tail;
               state_next = S_DRAIN;
@@ -232,6 +262,12 @@ module cw_cmp_write (
   assign pkt_finish_slot = slot_reg;
   assign s_req_ready = take && rst_n;
   assign op_pop = start;
+  assign s_qres_ready = start && op_xlat;
+  assign start_err = op_err_final;
+  assign start_hold = op_xlat && (op_err_final == CW_ERR_NONE);
+  assign start_drop = start && op_xlat && (op_err_final != CW_ERR_NONE);
+  assign value_valid = value_go;
+  assign value_data = s_req_data[CW_HDR1_CMD_DATA_LSB+:CW_WORD_W+CW_AUX_W];
 
   // Track the current operation
   always @(posedge clk) begin
@@ -245,8 +281,9 @@ module cw_cmp_write (
   always @(posedge clk) begin
     if (start) begin
       slot_reg <= slot_next;
-      imm_reg <= op_imm;
-      beat_addr_reg <= op_addr[CW_ADDR_W-1:5];
+      imm_reg <= op_imm && !op_no_write;
+      no_write_reg <= op_no_write;
+      beat_addr_reg <= op_beat_addr;
       beats_left_reg <= op_beats;
       first_reg <= 1'b1;
       head_mask_reg <= {CW_STRB_W{1'b1}} << op_addr[4:0];

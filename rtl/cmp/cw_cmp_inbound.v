@@ -1,0 +1,51 @@
+// Completer inbound work count
+
+module cw_cmp_inbound #(
+    parameter integer COUNT_W = 8
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Headers accepted and notifications raised
+    input wire charge_valid,
+    input wire charge_epoch,
+    input wire extra_valid,
+    input wire extra_epoch,
+
+    // Replies sent and notifications taken
+    input wire reply_valid,
+    input wire reply_epoch,
+    input wire taken_valid,
+    input wire taken_epoch,
+
+    output wire [1:0] inb_open,
+
+    output wire [COUNT_W-1:0] open0,
+    output wire [COUNT_W-1:0] open1
+);
+
+  // Count one unit per operation from its header to its reply, and one more
+  // per notification from the retire to the engine taking it.
+  reg [COUNT_W-1:0] count0_reg;
+  reg [COUNT_W-1:0] count1_reg;
+
+  wire [1:0] add0 = {1'b0, charge_valid && !charge_epoch} + {1'b0, extra_valid && !extra_epoch};
+  wire [1:0] add1 = {1'b0, charge_valid && charge_epoch} + {1'b0, extra_valid && extra_epoch};
+  wire [1:0] sub0 = {1'b0, reply_valid && !reply_epoch} + {1'b0, taken_valid && !taken_epoch};
+  wire [1:0] sub1 = {1'b0, reply_valid && reply_epoch} + {1'b0, taken_valid && taken_epoch};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      count0_reg <= {COUNT_W{1'b0}};
+      count1_reg <= {COUNT_W{1'b0}};
+    end else begin
+      count0_reg <= count0_reg + {{(COUNT_W - 2) {1'b0}}, add0} - {{(COUNT_W - 2) {1'b0}}, sub0};
+      count1_reg <= count1_reg + {{(COUNT_W - 2) {1'b0}}, add1} - {{(COUNT_W - 2) {1'b0}}, sub1};
+    end
+  end
+
+  assign inb_open = {count1_reg != {COUNT_W{1'b0}}, count0_reg != {COUNT_W{1'b0}}};
+  assign open0 = count0_reg;
+  assign open1 = count1_reg;
+
+endmodule
