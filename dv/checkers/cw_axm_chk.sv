@@ -2,7 +2,8 @@
 
 module cw_axm_chk #(
     parameter int RDN = 3,
-    parameter int WRN = 4
+    parameter int WRN = 4,
+    parameter int ReadIds = 32
 ) (
     input logic clk,
     input logic rst_n,
@@ -34,14 +35,21 @@ module cw_axm_chk #(
     input logic        m_axi_rvalid,
     input logic        m_axi_rready,
 
+    input logic [RDN-1:0] s_rd_valid,
     input logic [RDN-1:0] s_rd_ready,
+    input logic [RDN*48-1:0] s_rd_addr,
+    input logic [ RDN*8-1:0] s_rd_len,
+    input logic [ RDN*8-1:0] s_rd_tag,
+    input logic [ReadIds-1:0] id_free,
+    input logic ar_room,
     input logic [RDN-1:0] m_rd_valid,
     input logic [WRN-1:0] s_wr_awready,
     input logic [WRN-1:0] s_wr_wready,
     input logic [WRN-1:0] m_wr_bvalid
 );
 
-  localparam int ReadIds = 32;
+  localparam int WalkClient = 2;
+  localparam logic [RDN-1:0] WalkMask = RDN'(1) << WalkClient;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -179,6 +187,36 @@ module cw_axm_chk #(
     end
   end
 
+  // Walk reads take precedence: while a walk waits and a read ID is free,
+  // no payload read is granted, and the walk is taken once the AR register
+  // has room
+  wire walk_waits = s_rd_valid[WalkClient] && (id_free != '0);
+
+  walk_blocks_payload :
+  assert property (walk_waits |-> (s_rd_ready & ~WalkMask) == '0);
+
+  walk_served :
+  assert property (walk_waits && ar_room |-> s_rd_ready[WalkClient]);
+
+  // Clients hold their requests until taken
+  for (genvar c = 0; c < RDN; c++) begin : g_client
+    client_rd_stable :
+    assert property (s_rd_valid[c] && !s_rd_ready[c] |=> s_rd_valid[c] && $stable(
+        {s_rd_addr[c*48+:48], s_rd_len[c*8+:8], s_rd_tag[c*8+:8]}
+    ));
+  end
+
+  // A grant goes only to a requesting client and only with a free ID
+  grant_requested :
+  assert property ((s_rd_ready & ~s_rd_valid) == '0 && $onehot0(s_rd_ready));
+
+  grant_needs_id :
+  assert property ((s_rd_ready & s_rd_valid) != '0 |-> id_free != '0);
+
+  // Cover the precedence case with a payload client waiting too
+  walk_over_payload :
+  cover property (walk_waits && (s_rd_valid & ~WalkMask) != '0 && s_rd_ready[WalkClient]);
+
 endmodule
 
 // Bind with the default client counts. Verilator 5.052 rejects a bind
@@ -212,7 +250,13 @@ bind cw_axm cw_axm_chk u_axm_chk (
     .m_axi_rlast  (m_axi_rlast),
     .m_axi_rvalid (m_axi_rvalid),
     .m_axi_rready (m_axi_rready),
+    .s_rd_valid   (s_rd_valid),
     .s_rd_ready   (s_rd_ready),
+    .s_rd_addr    (s_rd_addr),
+    .s_rd_len     (s_rd_len),
+    .s_rd_tag     (s_rd_tag),
+    .id_free      (u_rd.free_reg),
+    .ar_room      (u_rd.ar_slot_ready),
     .m_rd_valid   (m_rd_valid),
     .s_wr_awready (s_wr_awready),
     .s_wr_wready  (s_wr_wready),

@@ -8,6 +8,8 @@ module cw_gtrk_chk (
     input logic [7:0] alloc_tag,
     input logic [7:0] alloc_gen,
     input logic       alloc_take,
+    input logic [7:0] alloc_ctx,
+    input logic       alloc_bypass,
     input logic       sent_valid,
     input logic [7:0] sent_tag,
     input logic       sent_before,
@@ -17,6 +19,7 @@ module cw_gtrk_chk (
     input logic [7:0] clm_tag,
     input logic       clm_res_valid,
     input logic       clm_res_ok,
+    input logic       clm_res_bypass,
 
     input logic       wdone_valid,
     input logic [7:0] wdone_tag,
@@ -50,7 +53,11 @@ module cw_gtrk_chk (
     input logic       out_valid,
     input logic       out_notify,
     input logic       out_room,
-    input logic [7:0] out_tag
+    input logic [7:0] out_tag,
+    input logic [7:0] out_ctx,
+
+    input logic [7:0] td_ctx,
+    input logic       td_tags_clear
 );
 
   localparam int Tags = 256;
@@ -175,6 +182,59 @@ module cw_gtrk_chk (
     end
   end
 
+  // Bypass bit of each chunk claim comes from its allocation
+  logic [7:0] shadow_ctx[Tags];
+  logic shadow_bypass[Tags];
+  logic [7:0] queued_ctx[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      queued_ctx.delete();
+    end else begin
+      if (alloc_take) begin
+        shadow_ctx[alloc_tag] <= alloc_ctx;
+        shadow_bypass[alloc_tag] <= alloc_bypass;
+      end
+      if (clm_res_valid && clm_res_ok && kind_pipe[1] == ClmChunk) begin
+        a_res_bypass : assert (clm_res_bypass == shadow_bypass[tag_pipe[1]]);
+      end
+      if (ntf_valid && ntf_ready) begin
+        a_queue_order : assert (queued_ctx.size() != 0 && queued_ctx[0] == ntf_ctx);
+        void'(queued_ctx.pop_front());
+      end
+      if (out_push) queued_ctx.push_back(out_ctx);
+    end
+  end
+
+  // Teardown check against the shadow tags and queue
+  logic td_model_hit;
+
+  always_comb begin
+    td_model_hit = 1'b0;
+    for (int i = 0; i < Tags; i++) begin
+      if (tag_busy[i] && shadow_ctx[i] == td_ctx) td_model_hit = 1'b1;
+    end
+    foreach (queued_ctx[i]) begin
+      if (queued_ctx[i] == td_ctx) td_model_hit = 1'b1;
+    end
+  end
+
+  a_td_clear_sound :
+  assert property (td_tags_clear |-> !td_model_hit);
+
+  a_td_alloc_drops :
+  assert property (alloc_take && alloc_ctx == td_ctx |-> !td_tags_clear);
+
+  a_td_clear_live :
+  assert property ($past(rst_n) && !td_model_hit && $past(!td_model_hit) && $stable(td_ctx) &&
+                   !(alloc_take && alloc_ctx == td_ctx) |-> td_tags_clear);
+
+  a_td_ctx_change :
+  assert property (!$stable(td_ctx) |-> !td_tags_clear);
+
+  c_td_clear :
+  cover property (td_tags_clear && $past(!td_tags_clear));
+
   // Busy tags are allocations less frees
   a_busy_count :
   assert property ($countones(tag_busy) == allocs - frees);
@@ -188,6 +248,8 @@ bind cw_gtrk cw_gtrk_chk u_cw_gtrk_chk (
     .alloc_tag    (alloc_tag),
     .alloc_gen    (alloc_gen),
     .alloc_take   (alloc_take),
+    .alloc_ctx    (alloc_ctx),
+    .alloc_bypass (alloc_bypass),
     .sent_valid   (sent_valid),
     .sent_tag     (sent_tag),
     .sent_before  (sent_reg[sent_tag]),
@@ -196,6 +258,7 @@ bind cw_gtrk cw_gtrk_chk u_cw_gtrk_chk (
     .clm_tag      (clm_tag),
     .clm_res_valid(clm_res_valid),
     .clm_res_ok   (clm_res_ok),
+    .clm_res_bypass(clm_res_bypass),
     .wdone_valid  (wdone_valid),
     .wdone_tag    (wdone_tag),
     .wdone_gen    (wdone_gen),
@@ -224,5 +287,8 @@ bind cw_gtrk cw_gtrk_chk u_cw_gtrk_chk (
     .out_valid    (u_ntf.build_valid_reg),
     .out_notify   (u_ntf.notify),
     .out_room     (u_ntf.u_out.s_ready),
-    .out_tag      (u_ntf.build_tag_reg)
+    .out_tag      (u_ntf.build_tag_reg),
+    .out_ctx      (u_ntf.desc_ctx),
+    .td_ctx       (td_ctx),
+    .td_tags_clear(td_tags_clear)
 );

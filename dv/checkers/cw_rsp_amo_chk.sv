@@ -51,7 +51,15 @@ module cw_rsp_amo_chk (
     input logic         wq_push,
     input logic         wq_ready,
     input logic         pick_load,
-    input logic [  2:0] pick_entry
+    input logic [  2:0] pick_entry,
+
+    input logic         in_xlat,
+    input logic         m_rec_ntf,
+    input logic [  7:0] m_rec_ctx,
+    input logic         m_rec_irq,
+    input logic [127:0] m_rec_entry,
+    input logic         m_rec_inb,
+    input logic [  3:0] rel_count
 );
 
   localparam int ENTRIES = 8;
@@ -292,6 +300,39 @@ module cw_rsp_amo_chk (
     end
   end
 
+  // The operation record stays with its packet
+  rec_stable :
+  assert property (m_pkt_valid && !m_pkt_ready |=> $stable(
+      {m_rec_ntf, m_rec_ctx, m_rec_irq, m_rec_entry, m_rec_inb}
+  ));
+
+  rec_ntf_on_response :
+  assert property (m_pkt_valid && m_pkt_head && m_rec_ntf |-> m_pkt_data[3:0] == 4'h9);
+
+  rec_ntf_target :
+  assert property (m_pkt_valid && m_pkt_head && m_rec_ntf |->
+                   m_rec_entry[47:0] == m_pkt_data[122:75] && m_rec_entry[96:95] == 2'd1);
+
+  // Every translated atomic releases once, after it leaves the table
+  int held;
+  int released;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held <= 0;
+      released <= 0;
+    end else begin
+      held <= held + int'(insert && in_xlat);
+      released <= released + int'(rel_count[1:0]) + int'(rel_count[3:2]);
+    end
+  end
+
+  release_bounded :
+  assert property (released <= held);
+
+  release_complete :
+  assert property (entry_live == '0 |-> released == held);
+
 endmodule
 
 bind cw_rsp_amo cw_rsp_amo_chk u_cw_rsp_amo_chk (
@@ -339,5 +380,12 @@ bind cw_rsp_amo cw_rsp_amo_chk u_cw_rsp_amo_chk (
     .wq_push     (wq_push),
     .wq_ready    (wq_ready),
     .pick_load   (pick_load),
-    .pick_entry  (pick_entry_reg)
+    .pick_entry  (pick_entry_reg),
+    .in_xlat     (in_xlat_reg),
+    .m_rec_ntf   (m_rec_ntf),
+    .m_rec_ctx   (m_rec_ctx),
+    .m_rec_irq   (m_rec_irq),
+    .m_rec_entry (m_rec_entry),
+    .m_rec_inb   (m_rec_inb),
+    .rel_count   (rel_count)
 );

@@ -71,7 +71,48 @@ module cw_rsp_chk (
     input logic       build_idle,
     input logic       plan_valid,
     input logic       reads_left,
-    input logic [3:0] chunk_gap
+    input logic [3:0] chunk_gap,
+
+    // Translation client
+    input logic        m_lk_valid,
+    input logic        m_lk_ready,
+    input logic [35:0] m_lk_page,
+    input logic [ 7:0] m_lk_ctx,
+    input logic        m_lk_read,
+    input logic        m_lk_write,
+    input logic        s_res_valid,
+    input logic        s_res_ready,
+    input logic [35:0] s_res_frame,
+    input logic        s_res_fault,
+    input logic        s_res_epoch,
+    input logic        m_rel_valid,
+    input logic        m_rel_epoch,
+    input logic        rel_idle,
+
+    // Notification requests
+    input logic         m_ntf_valid,
+    input logic         m_ntf_ready,
+    input logic [  7:0] m_ntf_ctx,
+    input logic         m_ntf_irq,
+    input logic [127:0] m_ntf_entry,
+
+    // Management reads
+    input logic        m_mr_valid,
+    input logic        m_mr_ready,
+    input logic [15:0] m_mr_addr,
+    input logic        s_mr_valid,
+    input logic        mr_taken,
+    input logic [ 2:0] mr_slot,
+
+    // Inbound accounting
+    input logic       inb_epoch,
+    input logic [1:0] inb_open,
+    input logic       req_emit,
+    input logic       end_sent,
+    input logic       out_end,
+    input logic       rec_valid,
+    input logic       get_end_take,
+    input logic       get_rec_valid
 );
 
   localparam int Slots = 8;
@@ -206,11 +247,13 @@ module cw_rsp_chk (
     end else begin
       for (int i = 0; i < Slots; i++) begin
         beats_owed[i] <= beats_owed[i] +
-            ((get_rd_taken && get_rd_slot == 3'(i)) ? 32'(get_rd_len) + 1 : 0) -
+            ((get_rd_taken && get_rd_slot == 3'(i)) ? 32'(get_rd_len) + 1 : 0) +
+            ((mr_taken && mr_slot == 3'(i)) ? 1 : 0) -
             ((get_r_valid && get_r_slot == 3'(i)) ? 1 : 0);
       end
       if (slot_alloc) issued[slot_alloc_id] <= 1'b0;
       if (get_rd_taken) issued[get_rd_slot] <= 1'b1;
+      if (mr_taken) issued[mr_slot] <= 1'b1;
     end
   end
 
@@ -259,6 +302,110 @@ module cw_rsp_chk (
   packet_two_slots :
   assert property (build_idle && plan_valid && reads_left |-> chunk_gap <= 4'd1);
 
+  // Keep the new clients quiet through reset
+  clients_in_reset :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !m_lk_valid && !s_res_ready &&
+                   !m_ntf_valid && !m_mr_valid);
+
+  // Lookup and result handshakes
+  lk_stable :
+  assert property (m_lk_valid && !m_lk_ready |=> m_lk_valid && $stable(
+      {m_lk_page, m_lk_ctx, m_lk_read, m_lk_write}
+  ));
+
+  lk_read :
+  assert property (m_lk_valid |-> m_lk_read);
+
+  res_stable :
+  assert property (s_res_valid && !s_res_ready |=> s_res_valid && $stable(
+      {s_res_frame, s_res_fault, s_res_epoch}
+  ));
+
+  // One lookup per accepted request at most, one result per lookup, and one
+  // release per result, the releases never ahead of the results
+  int requests;
+  int lookups;
+  int results[2];
+  int releases[2];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      requests <= 0;
+      lookups <= 0;
+      results <= '{0, 0};
+      releases <= '{0, 0};
+    end else begin
+      requests <= requests + int'(req_emit);
+      lookups <= lookups + int'(m_lk_valid && m_lk_ready);
+      if (s_res_valid && s_res_ready) results[s_res_epoch] <= results[s_res_epoch] + 1;
+      if (m_rel_valid) releases[m_rel_epoch] <= releases[m_rel_epoch] + 1;
+    end
+  end
+
+  lookup_per_request :
+  assert property (lookups <= requests);
+
+  result_per_lookup :
+  assert property (results[0] + results[1] <= lookups);
+
+  release_after_result :
+  assert property (releases[0] <= results[0] && releases[1] <= results[1]);
+
+  // Once nothing is open every translation taken has been released
+  release_all :
+  assert property (inb_open == 2'b00 && rel_idle && !s_res_valid && !m_lk_valid &&
+                   lookups == results[0] + results[1] |->
+                   releases[0] == results[0] && releases[1] == results[1]);
+
+  // Notification requests are stable, responder kind, phase and reserved clear
+  ntf_stable :
+  assert property (m_ntf_valid && !m_ntf_ready |=> m_ntf_valid && $stable(
+      {m_ntf_ctx, m_ntf_irq, m_ntf_entry}
+  ));
+
+  ntf_shape :
+  assert property (m_ntf_valid |-> m_ntf_entry[96:95] == 2'd1 && m_ntf_entry[127:110] == '0 &&
+                   m_ntf_entry[71:64] == 8'd0);
+
+  // Management reads: stable, aligned, and one outstanding at a time
+  logic mr_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) mr_open <= 1'b0;
+    else if (m_mr_valid && m_mr_ready) mr_open <= 1'b1;
+    else if (s_mr_valid) mr_open <= 1'b0;
+  end
+
+  mr_stable :
+  assert property (m_mr_valid && !m_mr_ready |=> m_mr_valid && $stable(m_mr_addr));
+
+  mr_aligned :
+  assert property (m_mr_valid |-> m_mr_addr[1:0] == 2'b00);
+
+  mr_single :
+  assert property (m_mr_valid |-> !mr_open);
+
+  // Every packet and notification belongs to an open operation, and a request
+  // is open from the cycle after it is accepted
+  pkt_open :
+  assert property (m_pkt_valid |-> inb_open != 2'b00);
+
+  ntf_open :
+  assert property (m_ntf_valid |-> inb_open != 2'b00);
+
+  accept_open :
+  assert property (req_emit |=> inb_open[$past(inb_epoch)]);
+
+  // Records are there when their tails are taken and sent
+  end_record :
+  assert property (end_sent |-> rec_valid);
+
+  get_end_record :
+  assert property (get_end_take |-> get_rec_valid);
+
+  end_is_tail :
+  assert property (m_pkt_valid && out_end |-> m_pkt_tail);
+
 endmodule
 
 bind cw_rsp cw_rsp_chk u_cw_rsp_chk (
@@ -294,15 +441,15 @@ bind cw_rsp cw_rsp_chk u_cw_rsp_chk (
     .amo_beat     (source_beats[773:516]),
     .s_get_valid  (to_get),
     .s_get_ready  (get_ready),
-    .s_get_hdr    (req_hdr_reg),
+    .s_get_hdr    (req_hdr),
     .get_rd_valid (get_rd_valid),
     .get_rd_ready (get_rd_ready),
     .get_rd_addr  (get_rd_addr),
     .get_rd_len   (get_rd_len),
     .get_rd_slot  (get_rd_slot),
-    .get_r_valid  (u_get.s_rd_valid),
-    .get_r_slot   (u_get.s_rd_slot),
-    .get_r_last   (u_get.s_rd_last),
+    .get_r_valid  (u_get.land_valid),
+    .get_r_slot   (u_get.land_slot),
+    .get_r_last   (u_get.land_last),
     .slot_alloc   (u_get.slot_alloc),
     .slot_alloc_id(u_get.slot_alloc_id),
     .slot_free    (u_get.slot_free),
@@ -321,5 +468,39 @@ bind cw_rsp cw_rsp_chk u_cw_rsp_chk (
     .build_idle   (u_get.u_out.build_state_reg == 3'd0),
     .plan_valid   (u_get.u_out.plan_valid_reg),
     .reads_left   (u_get.u_out.reads_left),
-    .chunk_gap    (u_get.u_out.chunk_gap)
+    .chunk_gap    (u_get.u_out.chunk_gap),
+    .m_lk_valid   (m_lk_valid),
+    .m_lk_ready   (m_lk_ready),
+    .m_lk_page    (m_lk_page),
+    .m_lk_ctx     (m_lk_ctx),
+    .m_lk_read    (m_lk_read),
+    .m_lk_write   (m_lk_write),
+    .s_res_valid  (s_res_valid),
+    .s_res_ready  (s_res_ready),
+    .s_res_frame  (s_res_frame),
+    .s_res_fault  (s_res_fault),
+    .s_res_epoch  (s_res_epoch),
+    .m_rel_valid  (m_rel_valid),
+    .m_rel_epoch  (m_rel_epoch),
+    .rel_idle     (rel_pend0_reg == 0 && rel_pend1_reg == 0 && !u_get.rel_valid &&
+                   u_amo.rel_count == 4'd0),
+    .m_ntf_valid  (m_ntf_valid),
+    .m_ntf_ready  (m_ntf_ready),
+    .m_ntf_ctx    (m_ntf_ctx),
+    .m_ntf_irq    (m_ntf_irq),
+    .m_ntf_entry  (m_ntf_entry),
+    .m_mr_valid   (m_mr_valid),
+    .m_mr_ready   (m_mr_ready),
+    .m_mr_addr    (m_mr_addr),
+    .s_mr_valid   (s_mr_valid),
+    .mr_taken     (m_mr_valid && m_mr_ready),
+    .mr_slot      (u_get.ar_slot_reg),
+    .inb_epoch    (inb_epoch),
+    .inb_open     (inb_open),
+    .req_emit     (req_accept),
+    .end_sent     (end_sent),
+    .out_end      (out_end),
+    .rec_valid    (rec_valid),
+    .get_end_take (get_rec_ready),
+    .get_rec_valid(get_rec_valid)
 );

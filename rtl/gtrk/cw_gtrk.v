@@ -16,6 +16,7 @@ module cw_gtrk (
     alloc_len,
     alloc_irq,
     alloc_ntf_en,
+    alloc_bypass,
     sent_valid,
     sent_tag,
     clm_valid,
@@ -29,6 +30,7 @@ module cw_gtrk (
     clm_res_ok,
     clm_res_addr,
     clm_res_ctx,
+    clm_res_bypass,
     wdone_valid,
     wdone_tag,
     wdone_gen,
@@ -45,7 +47,9 @@ module cw_gtrk (
     err_node,
     err_cmd,
     err_addr,
-    tag_busy
+    tag_busy,
+    td_ctx,
+    td_tags_clear
 );
 
   `include "cw_rma_defs.vh"
@@ -67,6 +71,7 @@ module cw_gtrk (
   input wire [CW_LEN_W-1:0] alloc_len;
   input wire alloc_irq;
   input wire [CW_NTF_EN_W-1:0] alloc_ntf_en;
+  input wire alloc_bypass;
   input wire sent_valid;
   input wire [CW_TAG_W-1:0] sent_tag;
 
@@ -82,6 +87,7 @@ module cw_gtrk (
   output wire clm_res_ok;
   output wire [CW_ADDR_W-1:0] clm_res_addr;
   output wire [CW_CTX_W-1:0] clm_res_ctx;
+  output wire clm_res_bypass;
 
   // Reserved writes ended
   input wire wdone_valid;
@@ -107,6 +113,10 @@ module cw_gtrk (
 
   output wire [CW_NUM_TAGS-1:0] tag_busy;
 
+  // Teardown check
+  input wire [CW_CTX_W-1:0] td_ctx;
+  output wire td_tags_clear;
+
   // A get has at most 17 chunks, so five bits leave room for a faulty lane
   // to be refused rather than wrap
   localparam integer RESV_W = 5;
@@ -121,7 +131,8 @@ module cw_gtrk (
   localparam integer D_LEN_LSB = D_ADDR_LSB + CW_ADDR_W;
   localparam integer D_IRQ_BIT = D_LEN_LSB + CW_LEN_W;
   localparam integer D_NTF_EN_LSB = D_IRQ_BIT + 1;
-  localparam integer D_W = D_NTF_EN_LSB + CW_NTF_EN_W;
+  localparam integer D_BYPASS_BIT = D_NTF_EN_LSB + CW_NTF_EN_W;
+  localparam integer D_W = D_BYPASS_BIT + 1;
 
   localparam integer ADDR_HIGH_W = CW_ADDR_W - CW_OFS_W;
 
@@ -183,6 +194,7 @@ module cw_gtrk (
   assign desc_wr_data[D_LEN_LSB+:CW_LEN_W] = alloc_len;
   assign desc_wr_data[D_IRQ_BIT] = alloc_irq;
   assign desc_wr_data[D_NTF_EN_LSB+:CW_NTF_EN_W] = alloc_ntf_en;
+  assign desc_wr_data[D_BYPASS_BIT] = alloc_bypass;
 
   cw_ram_1r1w #(
       .DEPTH(CW_NUM_TAGS),
@@ -281,6 +293,7 @@ module cw_gtrk (
   reg res_ok_reg;
   reg [CW_ADDR_W-1:0] res_addr_reg;
   reg [CW_CTX_W-1:0] res_ctx_reg;
+  reg res_bypass_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -295,7 +308,8 @@ module cw_gtrk (
   always @(posedge clk) begin
     if (claim_valid_reg) begin
       res_addr_reg <= {addr_high_sum, addr_low_sum[CW_OFS_W-1:0]};
-      res_ctx_reg  <= desc_ctx;
+      res_ctx_reg    <= desc_ctx;
+      res_bypass_reg <= desc[D_BYPASS_BIT];
     end
   end
 
@@ -303,6 +317,7 @@ module cw_gtrk (
   assign clm_res_ok    = res_ok_reg;
   assign clm_res_addr  = res_addr_reg;
   assign clm_res_ctx   = res_ctx_reg;
+  assign clm_res_bypass = res_bypass_reg;
 
   // Register the write completion
   reg wdone_valid_reg;
@@ -381,6 +396,7 @@ module cw_gtrk (
       (failed_reg | done_reg);
 
   wire [CW_TAG_W-1:0] look_tag;
+  wire queue_hit;
 
   cw_gtrk_ntf u_ntf (
       .clk          (clk),
@@ -419,7 +435,9 @@ module cw_gtrk (
       .err_ctx      (err_ctx),
       .err_node     (err_node),
       .err_cmd      (err_cmd),
-      .err_addr     (err_addr)
+      .err_addr     (err_addr),
+      .td_ctx       (td_ctx),
+      .queue_hit    (queue_hit)
   );
 
   // Hold busy from allocation until the end stage frees the tag
@@ -612,5 +630,43 @@ module cw_gtrk (
   end
 
   assign tag_busy = busy_reg;
+
+  // Keep the owning context of every tag for the teardown check
+  reg [CW_CTX_W-1:0] ctx_reg[0:CW_NUM_TAGS-1];
+
+  always @(posedge clk) begin
+    if (alloc_fire) begin
+      ctx_reg[pool_tag] <= alloc_ctx;
+    end
+  end
+
+  // Look for a busy tag of the context. A tag taken in this cycle is not
+  // busy yet, so it is matched on the allocation port.
+  wire [CW_NUM_TAGS-1:0] td_match;
+
+  generate
+    for (tag_index = 0; tag_index < CW_NUM_TAGS; tag_index = tag_index + 1) begin : g_td
+      assign td_match[tag_index] = busy_reg[tag_index] && (ctx_reg[tag_index] == td_ctx);
+    end
+  endgenerate
+
+  wire td_alloc_hit = alloc_fire && (alloc_ctx == td_ctx);
+  wire td_hit = (td_match != {CW_NUM_TAGS{1'b0}}) || td_alloc_hit || queue_hit;
+
+  // Answer only for the context the last check was made for
+  reg td_clear_reg;
+  reg [CW_CTX_W-1:0] td_ctx_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      td_clear_reg <= 1'b0;
+      td_ctx_reg   <= {CW_CTX_W{1'b0}};
+    end else begin
+      td_clear_reg <= !td_hit;
+      td_ctx_reg   <= td_ctx;
+    end
+  end
+
+  assign td_tags_clear = td_clear_reg && (td_ctx_reg == td_ctx) && !td_alloc_hit;
 
 endmodule

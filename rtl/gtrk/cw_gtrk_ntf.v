@@ -37,7 +37,9 @@ module cw_gtrk_ntf (
     err_ctx,
     err_node,
     err_cmd,
-    err_addr
+    err_addr,
+    td_ctx,
+    queue_hit
 );
 
   `include "cw_rma_defs.vh"
@@ -97,6 +99,10 @@ module cw_gtrk_ntf (
   output wire [CW_NODE_W-1:0] err_node;
   output wire [CW_CMD_W-1:0] err_cmd;
   output wire [CW_ADDR_W-1:0] err_addr;
+
+  // Teardown check on the queued requests
+  input wire [CW_CTX_W-1:0] td_ctx;
+  output wire queue_hit;
 
   // Pick round robin, starting after the last tag taken
   reg [CW_TAG_W-1:0] start_reg;
@@ -214,6 +220,57 @@ module cw_gtrk_ntf (
       .count  (out_count)
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  // Track the context of every queued request
+  localparam integer OUT_PTR_W = $clog2(OUT_DEPTH);
+
+  reg [CW_CTX_W-1:0] queue_ctx_reg[0:OUT_DEPTH-1];
+  reg [OUT_DEPTH-1:0] queue_live_reg;
+  reg [OUT_PTR_W-1:0] queue_wr_reg;
+  reg [OUT_PTR_W-1:0] queue_rd_reg;
+  wire queue_push = build_valid_reg && notify;
+  wire queue_pop = ntf_valid && ntf_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      queue_live_reg <= {OUT_DEPTH{1'b0}};
+      queue_wr_reg   <= {OUT_PTR_W{1'b0}};
+      queue_rd_reg   <= {OUT_PTR_W{1'b0}};
+    end else begin
+      if (queue_push) begin
+        queue_wr_reg <= queue_wr_reg + 1'b1;
+      end
+      if (queue_pop) begin
+        queue_rd_reg <= queue_rd_reg + 1'b1;
+      end
+      if (queue_pop) begin
+        queue_live_reg[queue_rd_reg] <= 1'b0;
+      end
+      if (queue_push) begin
+        queue_live_reg[queue_wr_reg] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (queue_push) begin
+      queue_ctx_reg[queue_wr_reg] <= desc_ctx;
+    end
+  end
+
+  reg queue_match;
+  integer queue_index;
+
+  always @(*) begin
+    queue_match = 1'b0;
+    for (queue_index = 0; queue_index < OUT_DEPTH; queue_index = queue_index + 1) begin
+      if (queue_live_reg[queue_index] && (queue_ctx_reg[queue_index] == td_ctx)) begin
+        queue_match = 1'b1;
+      end
+    end
+  end
+
+  assign queue_hit = queue_match;
 
   assign ntf_ctx   = out_data[CW_NE_W+1+:CW_CTX_W];
   assign ntf_irq   = out_data[CW_NE_W];

@@ -49,7 +49,34 @@ module cw_rsp (
     cw_awfire,
     cw_bvalid,
     cw_bid,
-    nack_tx
+    nack_tx,
+    m_lk_valid,
+    m_lk_ready,
+    m_lk_page,
+    m_lk_ctx,
+    m_lk_read,
+    m_lk_write,
+    s_res_valid,
+    s_res_ready,
+    s_res_frame,
+    s_res_fault,
+    s_res_epoch,
+    m_rel_valid,
+    m_rel_epoch,
+    m_ntf_valid,
+    m_ntf_ready,
+    m_ntf_ctx,
+    m_ntf_irq,
+    m_ntf_entry,
+    m_mr_valid,
+    m_mr_ready,
+    m_mr_addr,
+    s_mr_valid,
+    s_mr_data,
+    s_mr_err,
+    ctx_priv,
+    inb_epoch,
+    inb_open
 );
 
   `include "cw_rma_defs.vh"
@@ -65,6 +92,9 @@ module cw_rsp (
   localparam integer PKT_W = CW_BEAT_W + 2;
   localparam integer RD_W = CW_ADDR_W + CW_AXI_LEN_W + CW_RD_TAG_W;
   localparam [CW_RD_TAG_W-1:0] RD_TAG_AMO = 1 << CW_RSP_RD_AMO_BIT;
+  localparam integer REC_W = 1 + 1 + CW_CTX_W + 1 + CW_NE_W;
+  localparam integer OPEN_W = 7;
+  localparam integer PEND_W = 7;
 
   input wire clk;
   input wire rst_n;
@@ -130,117 +160,106 @@ module cw_rsp (
 
   output wire nack_tx;
 
-  // Assemble requests
-  reg                  pend_reg;
-  reg  [CW_BEAT_W-1:0] pend_hdr_reg;
-  reg                  req_valid_reg;
-  reg                  req_amo_reg;
-  reg  [ CW_ERR_W-1:0] req_err_reg;
-  reg  [CW_BEAT_W-1:0] req_hdr_reg;
-  reg  [CW_BEAT_W-1:0] req_data_reg;
-  wire                 req_go;
+  // Translation client
+  output wire m_lk_valid;
+  input wire m_lk_ready;
+  output wire [CW_PAGE_NUM_W-1:0] m_lk_page;
+  output wire [CW_CTX_W-1:0] m_lk_ctx;
+  output wire m_lk_read;
+  output wire m_lk_write;
+  input wire s_res_valid;
+  output wire s_res_ready;
+  input wire [CW_FRAME_W-1:0] s_res_frame;
+  input wire s_res_fault;
+  input wire s_res_epoch;
+  output wire m_rel_valid;
+  output wire m_rel_epoch;
 
-  assign s_req_ready = rst_n && (!req_valid_reg || req_go);
+  // Notification requests
+  output wire m_ntf_valid;
+  input wire m_ntf_ready;
+  output wire [CW_CTX_W-1:0] m_ntf_ctx;
+  output wire m_ntf_irq;
+  output wire [CW_NE_W-1:0] m_ntf_entry;
 
-  // A request is its header beat and the beat after it. A head beat inside
-  // an open request ends it as cut, as does an abort beat, and beats after
-  // the second one of a longer packet are dropped.
-  wire beat = s_req_valid && s_req_ready;
-  wire emit = beat && pend_reg;
-  wire emit_cut = s_req_head || s_req_abort;
+  // Management reads
+  output wire m_mr_valid;
+  input wire m_mr_ready;
+  output wire [CW_REG_ADDR_W-1:0] m_mr_addr;
+  input wire s_mr_valid;
+  input wire [CW_REG_DATA_W-1:0] s_mr_data;
+  input wire s_mr_err;
+  input wire [CW_NUM_CTX-1:0] ctx_priv;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      pend_reg <= 1'b0;
-    end else if (beat) begin
-      pend_reg <= s_req_head && !s_req_tail;
-    end
-  end
+  // Teardown accounting
+  input wire inb_epoch;
+  output wire [1:0] inb_open;
 
-  always @(posedge clk) begin
-    if (beat && s_req_head) begin
-      pend_hdr_reg <= s_req_data;
-    end
-  end
+  // Check, translate and queue requests
+  wire                  req_accept;
+  wire                  req_valid;
+  wire                  req_go;
+  wire                  req_amo;
+  wire                  req_mgmt;
+  wire                  req_xlat;
+  wire                  req_xepoch;
+  wire                  req_inb;
+  wire [  CW_ERR_W-1:0] req_err;
+  wire [ CW_BEAT_W-1:0] req_hdr;
+  wire [ CW_BEAT_W-1:0] req_data;
+  wire [CW_FRAME_W-1:0] req_frame;
+  wire                  fail_release;
+  wire                  fail_release_epoch;
 
-  // Check the request in the specified order
-  wire [CW_PKT_TYPE_W-1:0] check_type = pend_hdr_reg[CW_HDR_TYPE_LSB+:CW_PKT_TYPE_W];
-  wire [CW_CTX_W-1:0] check_ctx = pend_hdr_reg[CW_HDR_DST_CTX_LSB+:CW_CTX_W];
-  wire [CW_CMD_W-1:0] check_cmd = pend_hdr_reg[CW_HDR_CMD_LSB+:CW_CMD_W];
-  wire [CW_LEN_W-1:0] check_len = pend_hdr_reg[CW_HDR_LEN_LSB+:CW_LEN_W];
-  wire [CW_PAGE_W-1:0] check_src_low = pend_hdr_reg[CW_HDR_SRC_ADDR_LSB+:CW_PAGE_W];
-  wire [CW_HAZ_WORD_LSB-1:0] check_dst_low = pend_hdr_reg[CW_HDR_DST_ADDR_LSB+:CW_HAZ_WORD_LSB];
-  wire check_amo = (check_type == CW_PKT_AMO_REQ);
-  wire check_amo_cmd = (check_cmd == CW_CMD_FADD) || (check_cmd == CW_CMD_SWAP) ||
-      (check_cmd == CW_CMD_CAS);
-  wire check_ctx_off = !ctx_enable[check_ctx] || ctx_teardown[check_ctx];
-  wire check_unsupported = pend_hdr_reg[CW_HDR_MGMT_BIT] || (check_amo && !check_amo_cmd);
-
-  // Refuse a request without the bypass flag, because no translation client
-  // is attached yet. A translation result replaces this term.
-  wire check_xlat_fault = !pend_hdr_reg[CW_HDR_BYPASS_BIT];
-
-  wire [CW_LEN_W:0] check_src_low_wide = {{(CW_LEN_W + 1 - CW_PAGE_W) {1'b0}}, check_src_low};
-  wire [CW_LEN_W:0] check_src_end = check_src_low_wide + {1'b0, check_len};
-  wire check_bad_length = !check_amo &&
-      ((check_len == {CW_LEN_W{1'b0}}) || (check_len > CW_MAX_LEN[CW_LEN_W-1:0]));
-  wire check_page_cross = !check_amo && (check_src_end > CW_MAX_LEN[CW_LEN_W:0]);
-  wire check_word_off = (check_dst_low != {CW_HAZ_WORD_LSB{1'b0}});
-  wire check_half_off = (check_dst_low[CW_HAZ_WORD_LSB-2:0] != {(CW_HAZ_WORD_LSB - 1) {1'b0}});
-  wire check_bad_align = check_amo && ((check_cmd == CW_CMD_CAS) ? check_half_off : check_word_off);
-
-  reg [CW_ERR_W-1:0] check_err;
-
-  always @(*) begin
-    if (!global_enable) begin
-      check_err = CW_ERR_NODE_DISABLED;
-    end else if (check_ctx_off) begin
-      check_err = CW_ERR_CTX_DISABLED;
-    end else if (check_unsupported) begin
-      check_err = CW_ERR_UNSUPPORTED;
-    end else if (check_xlat_fault) begin
-      check_err = CW_ERR_XLAT_FAULT;
-    end else if (check_bad_length) begin
-      check_err = CW_ERR_BAD_LENGTH;
-    end else if (check_page_cross) begin
-      check_err = CW_ERR_PAGE_CROSS;
-    end else if (check_bad_align) begin
-      check_err = CW_ERR_BAD_ALIGN;
-    end else if (emit_cut) begin
-      check_err = CW_ERR_READ;
-    end else begin
-      check_err = CW_ERR_NONE;
-    end
-  end
-
-  // Hold the checked request until its queue takes it
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      req_valid_reg <= 1'b0;
-    end else if (emit) begin
-      req_valid_reg <= 1'b1;
-    end else if (req_go) begin
-      req_valid_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (emit) begin
-      req_amo_reg  <= check_amo;
-      req_err_reg  <= check_err;
-      req_hdr_reg  <= pend_hdr_reg;
-      req_data_reg <= s_req_data;
-    end
-  end
+  cw_rsp_in u_in (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .global_enable(global_enable),
+      .ctx_enable   (ctx_enable),
+      .ctx_teardown (ctx_teardown),
+      .ctx_priv     (ctx_priv),
+      .inb_epoch    (inb_epoch),
+      .s_req_valid  (s_req_valid),
+      .s_req_ready  (s_req_ready),
+      .s_req_data   (s_req_data),
+      .s_req_head   (s_req_head),
+      .s_req_tail   (s_req_tail),
+      .s_req_abort  (s_req_abort),
+      .m_lk_valid   (m_lk_valid),
+      .m_lk_ready   (m_lk_ready),
+      .m_lk_page    (m_lk_page),
+      .m_lk_ctx     (m_lk_ctx),
+      .m_lk_read    (m_lk_read),
+      .m_lk_write   (m_lk_write),
+      .s_res_valid  (s_res_valid),
+      .s_res_ready  (s_res_ready),
+      .s_res_frame  (s_res_frame),
+      .s_res_fault  (s_res_fault),
+      .s_res_epoch  (s_res_epoch),
+      .accept       (req_accept),
+      .m_req_valid  (req_valid),
+      .m_req_ready  (req_go),
+      .m_req_amo    (req_amo),
+      .m_req_mgmt   (req_mgmt),
+      .m_req_xlat   (req_xlat),
+      .m_req_xepoch (req_xepoch),
+      .m_req_inb    (req_inb),
+      .m_req_err    (req_err),
+      .m_req_hdr    (req_hdr),
+      .m_req_data   (req_data),
+      .m_req_frame  (req_frame),
+      .rel_valid    (fail_release),
+      .rel_epoch    (fail_release_epoch)
+  );
 
   // Dispatch to the NACK builder, the atomic engine or the get streamer
   wire nack_push_ready;
   wire amo_push_ready;
   wire get_ready;
-  wire req_failed = (req_err_reg != CW_ERR_NONE);
-  wire to_nack = req_valid_reg && req_failed;
-  wire to_amo = req_valid_reg && !req_failed && req_amo_reg;
-  wire to_get = req_valid_reg && !req_failed && !req_amo_reg;
+  wire req_failed = (req_err != CW_ERR_NONE);
+  wire to_nack = req_valid && req_failed;
+  wire to_amo = req_valid && !req_failed && req_amo;
+  wire to_get = req_valid && !req_failed && !req_amo;
 
   assign req_go = (to_nack && nack_push_ready) || (to_amo && amo_push_ready) ||
       (to_get && get_ready);
@@ -251,20 +270,20 @@ module cw_rsp (
   always @(*) begin
     nack_hdr = {CW_BEAT_W{1'b0}};
     nack_hdr[CW_HDR_TYPE_LSB+:CW_PKT_TYPE_W] = CW_PKT_NACK;
-    nack_hdr[CW_HDR_DST_NODE_LSB+:CW_NODE_W] = req_hdr_reg[CW_HDR_SRC_NODE_LSB+:CW_NODE_W];
+    nack_hdr[CW_HDR_DST_NODE_LSB+:CW_NODE_W] = req_hdr[CW_HDR_SRC_NODE_LSB+:CW_NODE_W];
     nack_hdr[CW_HDR_SRC_NODE_LSB+:CW_NODE_W] = node_id;
-    nack_hdr[CW_HDR_DST_CTX_LSB+:CW_CTX_W] = req_hdr_reg[CW_HDR_SRC_CTX_LSB+:CW_CTX_W];
-    nack_hdr[CW_HDR_SRC_CTX_LSB+:CW_CTX_W] = req_hdr_reg[CW_HDR_DST_CTX_LSB+:CW_CTX_W];
-    nack_hdr[CW_HDR_INC_LSB+:CW_INC_W] = req_hdr_reg[CW_HDR_INC_LSB+:CW_INC_W];
-    nack_hdr[CW_HDR_IRQ_BIT] = req_hdr_reg[CW_HDR_IRQ_BIT];
-    nack_hdr[CW_HDR_NTF_EN_LSB+:CW_NTF_EN_W] = req_hdr_reg[CW_HDR_NTF_EN_LSB+:CW_NTF_EN_W];
-    nack_hdr[CW_HDR_CMD_LSB+:CW_CMD_W] = req_hdr_reg[CW_HDR_CMD_LSB+:CW_CMD_W];
-    nack_hdr[CW_HDR_LEN_LSB+:CW_LEN_W] = req_hdr_reg[CW_HDR_LEN_LSB+:CW_LEN_W];
-    nack_hdr[CW_HDR_DST_ADDR_LSB+:CW_ADDR_W] = req_hdr_reg[CW_HDR_DST_ADDR_LSB+:CW_ADDR_W];
-    nack_hdr[CW_HDR_SRC_ADDR_LSB+:CW_ADDR_W] = req_hdr_reg[CW_HDR_SRC_ADDR_LSB+:CW_ADDR_W];
-    nack_hdr[CW_HDR_TAG_LSB+:CW_TAG_W] = req_hdr_reg[CW_HDR_TAG_LSB+:CW_TAG_W];
-    nack_hdr[CW_HDR_GEN_LSB+:CW_GEN_W] = req_hdr_reg[CW_HDR_GEN_LSB+:CW_GEN_W];
-    nack_hdr[CW_HDR_ERR_LSB+:CW_ERR_W] = req_err_reg;
+    nack_hdr[CW_HDR_DST_CTX_LSB+:CW_CTX_W] = req_hdr[CW_HDR_SRC_CTX_LSB+:CW_CTX_W];
+    nack_hdr[CW_HDR_SRC_CTX_LSB+:CW_CTX_W] = req_hdr[CW_HDR_DST_CTX_LSB+:CW_CTX_W];
+    nack_hdr[CW_HDR_INC_LSB+:CW_INC_W] = req_hdr[CW_HDR_INC_LSB+:CW_INC_W];
+    nack_hdr[CW_HDR_IRQ_BIT] = req_hdr[CW_HDR_IRQ_BIT];
+    nack_hdr[CW_HDR_NTF_EN_LSB+:CW_NTF_EN_W] = req_hdr[CW_HDR_NTF_EN_LSB+:CW_NTF_EN_W];
+    nack_hdr[CW_HDR_CMD_LSB+:CW_CMD_W] = req_hdr[CW_HDR_CMD_LSB+:CW_CMD_W];
+    nack_hdr[CW_HDR_LEN_LSB+:CW_LEN_W] = req_hdr[CW_HDR_LEN_LSB+:CW_LEN_W];
+    nack_hdr[CW_HDR_DST_ADDR_LSB+:CW_ADDR_W] = req_hdr[CW_HDR_DST_ADDR_LSB+:CW_ADDR_W];
+    nack_hdr[CW_HDR_SRC_ADDR_LSB+:CW_ADDR_W] = req_hdr[CW_HDR_SRC_ADDR_LSB+:CW_ADDR_W];
+    nack_hdr[CW_HDR_TAG_LSB+:CW_TAG_W] = req_hdr[CW_HDR_TAG_LSB+:CW_TAG_W];
+    nack_hdr[CW_HDR_GEN_LSB+:CW_GEN_W] = req_hdr[CW_HDR_GEN_LSB+:CW_GEN_W];
+    nack_hdr[CW_HDR_ERR_LSB+:CW_ERR_W] = req_err;
   end
 
   // Send each NACK as one flit
@@ -275,18 +294,20 @@ module cw_rsp (
   reg                              nack_second_reg;
   wire [              SOURCES-1:0] source_ready;
 
+  wire                             nack_inb;
+
   cw_fifo #(
-      .WIDTH(CW_BEAT_W),
+      .WIDTH(CW_BEAT_W + 1),
       .DEPTH(QUEUE_DEPTH)
   ) u_nack_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
       .s_valid(to_nack),
       .s_ready(nack_push_ready),
-      .s_data (nack_hdr),
+      .s_data ({req_inb, nack_hdr}),
       .m_valid(nack_valid),
       .m_ready(nack_pop),
-      .m_data (nack_head_beat),
+      .m_data ({nack_inb, nack_head_beat}),
       .count  (nack_count_unused)
   );
 
@@ -301,24 +322,29 @@ module cw_rsp (
   end
 
   // Queue atomics
-  wire                             amo_valid;
-  wire                             amo_ready;
-  wire [          2*CW_BEAT_W-1:0] amo_request;
+  wire amo_valid;
+  wire amo_ready;
+  wire [2*CW_BEAT_W-1:0] amo_request;
+  wire [CW_ADDR_W-1:0] amo_paddr;
+  wire amo_xlat;
+  wire amo_xepoch;
+  wire amo_inb;
   wire [$clog2(QUEUE_DEPTH+1)-1:0] amo_count_unused;
+  wire [CW_ADDR_W-1:0] req_amo_paddr = {req_frame, req_hdr[CW_HDR_DST_ADDR_LSB+:CW_PAGE_W]};
 
   cw_fifo #(
-      .WIDTH(2 * CW_BEAT_W),
+      .WIDTH(2 * CW_BEAT_W + CW_ADDR_W + 3),
       .DEPTH(QUEUE_DEPTH)
   ) u_amo_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
+      .clk(clk),
+      .rst_n(rst_n),
       .s_valid(to_amo),
       .s_ready(amo_push_ready),
-      .s_data ({req_data_reg, req_hdr_reg}),
+      .s_data({req_inb, req_xepoch, req_xlat, req_amo_paddr, req_data, req_hdr}),
       .m_valid(amo_valid),
       .m_ready(amo_ready),
-      .m_data (amo_request),
-      .count  (amo_count_unused)
+      .m_data({amo_inb, amo_xepoch, amo_xlat, amo_paddr, amo_request}),
+      .count(amo_count_unused)
   );
 
   // Get streamer
@@ -331,30 +357,64 @@ module cw_rsp (
   wire [     CW_BEAT_W-1:0] get_pkt_data;
   wire                      get_pkt_head;
   wire                      get_pkt_tail;
+  wire                      get_pkt_end;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // A record is always there when its tail is taken, the checker verifies it
+  wire                      get_rec_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                      get_rec_ready;
+  wire                      get_rec_ntf;
+  wire [      CW_CTX_W-1:0] get_rec_ctx;
+  wire                      get_rec_irq;
+  wire [       CW_NE_W-1:0] get_rec_entry;
+  wire                      get_rec_inb;
+  wire                      get_rel_valid;
+  wire                      get_rel_epoch;
   wire                      rd_to_amo = s_rd_tag[CW_RSP_RD_AMO_BIT];
 
   cw_rsp_get u_get (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .node_id    (node_id),
-      .s_get_valid(to_get),
-      .s_get_ready(get_ready),
-      .s_get_hdr  (req_hdr_reg),
-      .m_rd_valid (get_rd_valid),
-      .m_rd_ready (get_rd_ready),
-      .m_rd_addr  (get_rd_addr),
-      .m_rd_len   (get_rd_len),
-      .m_rd_slot  (get_rd_slot),
-      .s_rd_valid (s_rd_valid && !rd_to_amo),
-      .s_rd_data  (s_rd_data),
-      .s_rd_resp  (s_rd_resp),
-      .s_rd_last  (s_rd_last),
-      .s_rd_slot  (s_rd_tag[CW_LAND_SLOT_W-1:0]),
-      .m_pkt_valid(get_pkt_valid),
-      .m_pkt_ready(source_ready[SOURCE_GET]),
-      .m_pkt_data (get_pkt_data),
-      .m_pkt_head (get_pkt_head),
-      .m_pkt_tail (get_pkt_tail)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .node_id     (node_id),
+      .s_get_valid (to_get),
+      .s_get_ready (get_ready),
+      .s_get_hdr   (req_hdr),
+      .s_get_frame (req_frame),
+      .s_get_xlat  (req_xlat),
+      .s_get_xepoch(req_xepoch),
+      .s_get_inb   (req_inb),
+      .s_get_mgmt  (req_mgmt),
+      .m_rd_valid  (get_rd_valid),
+      .m_rd_ready  (get_rd_ready),
+      .m_rd_addr   (get_rd_addr),
+      .m_rd_len    (get_rd_len),
+      .m_rd_slot   (get_rd_slot),
+      .s_rd_valid  (s_rd_valid && !rd_to_amo),
+      .s_rd_data   (s_rd_data),
+      .s_rd_resp   (s_rd_resp),
+      .s_rd_last   (s_rd_last),
+      .s_rd_slot   (s_rd_tag[CW_LAND_SLOT_W-1:0]),
+      .m_pkt_valid (get_pkt_valid),
+      .m_pkt_ready (source_ready[SOURCE_GET]),
+      .m_pkt_data  (get_pkt_data),
+      .m_pkt_head  (get_pkt_head),
+      .m_pkt_tail  (get_pkt_tail),
+      .m_pkt_end   (get_pkt_end),
+      .m_rec_valid (get_rec_valid),
+      .m_rec_ready (get_rec_ready),
+      .m_rec_ntf   (get_rec_ntf),
+      .m_rec_ctx   (get_rec_ctx),
+      .m_rec_irq   (get_rec_irq),
+      .m_rec_entry (get_rec_entry),
+      .m_rec_inb   (get_rec_inb),
+      .rel_valid   (get_rel_valid),
+      .rel_epoch   (get_rel_epoch),
+      .m_mr_valid  (m_mr_valid),
+      .m_mr_ready  (m_mr_ready),
+      .m_mr_addr   (m_mr_addr),
+      .s_mr_valid  (s_mr_valid),
+      .s_mr_data   (s_mr_data),
+      .s_mr_err    (s_mr_err)
   );
 
   // Atomic engine
@@ -366,6 +426,12 @@ module cw_rsp (
   wire [     CW_BEAT_W-1:0] amo_pkt_data;
   wire                      amo_pkt_head;
   wire                      amo_pkt_tail;
+  wire                      amo_rec_ntf;
+  wire [      CW_CTX_W-1:0] amo_rec_ctx;
+  wire                      amo_rec_irq;
+  wire [       CW_NE_W-1:0] amo_rec_entry;
+  wire                      amo_rec_inb;
+  wire [               3:0] amo_rel_count;
   /* verilator lint_off UNUSEDSIGNAL */
   // NACKs are counted once, as they leave at m_pkt.
   wire                      amo_nack_tx;
@@ -379,6 +445,10 @@ module cw_rsp (
       .s_amo_ready (amo_ready),
       .s_amo_hdr   (amo_request[0+:CW_BEAT_W]),
       .s_amo_data  (amo_request[CW_BEAT_W+:CW_BEAT_W]),
+      .s_amo_paddr (amo_paddr),
+      .s_amo_xlat  (amo_xlat),
+      .s_amo_xepoch(amo_xepoch),
+      .s_amo_inb   (amo_inb),
       .m_rd_valid  (amo_rd_valid),
       .m_rd_ready  (amo_rd_ready),
       .m_rd_addr   (amo_rd_addr),
@@ -405,6 +475,12 @@ module cw_rsp (
       .m_pkt_data  (amo_pkt_data),
       .m_pkt_head  (amo_pkt_head),
       .m_pkt_tail  (amo_pkt_tail),
+      .m_rec_ntf   (amo_rec_ntf),
+      .m_rec_ctx   (amo_rec_ctx),
+      .m_rec_irq   (amo_rec_irq),
+      .m_rec_entry (amo_rec_entry),
+      .m_rec_inb   (amo_rec_inb),
+      .rel_count   (amo_rel_count),
       .cw_awvalid  (cw_awvalid),
       .cw_awaddr   (cw_awaddr),
       .cw_awlen    (cw_awlen),
@@ -429,17 +505,35 @@ module cw_rsp (
   assign source_beats[SOURCE_GET*PKT_W+:PKT_W] = {get_pkt_head, get_pkt_tail, get_pkt_data};
   assign source_beats[SOURCE_AMO*PKT_W+:PKT_W] = {amo_pkt_head, amo_pkt_tail, amo_pkt_data};
 
+  // Each source marks the tail that ends an operation and offers its record
+  wire [SOURCES-1:0] source_end = {amo_pkt_tail, get_pkt_end, nack_second_reg};
+  wire [SOURCES*REC_W-1:0] source_recs;
+  wire [REC_W-1:0] nack_rec = {nack_inb, 1'b0, {CW_CTX_W{1'b0}}, 1'b0, {CW_NE_W{1'b0}}};
+
+  assign source_recs[SOURCE_NACK*REC_W+:REC_W] = nack_rec;
+  assign source_recs[SOURCE_GET*REC_W+:REC_W] = {
+    get_rec_inb, get_rec_ntf, get_rec_ctx, get_rec_irq, get_rec_entry
+  };
+  assign source_recs[SOURCE_AMO*REC_W+:REC_W] = {
+    amo_rec_inb, amo_rec_ntf, amo_rec_ctx, amo_rec_irq, amo_rec_entry
+  };
+
   wire    [SOURCES-1:0] select = open_reg ? owner_reg : source_grant;
-  wire                  select_valid = |(source_valid & select);
+  wire                  select_end = |(source_end & select);
+  wire                  ends_room;
+  wire                  select_valid = |(source_valid & select) && (open_reg || ends_room);
   wire                  select_take = select_valid && out_ready;
+  reg     [  REC_W-1:0] select_rec;
   reg     [  PKT_W-1:0] select_beat;
   integer               source;
 
   always @(*) begin
     select_beat = {PKT_W{1'b0}};
+    select_rec  = {REC_W{1'b0}};
     for (source = 0; source < SOURCES; source = source + 1) begin
       if (select[source]) begin
         select_beat = select_beat | source_beats[source*PKT_W+:PKT_W];
+        select_rec  = select_rec | source_recs[source*REC_W+:REC_W];
       end
     end
   end
@@ -466,31 +560,148 @@ module cw_rsp (
     end
   end
 
-  assign source_ready = select & {SOURCES{out_ready}};
+  assign source_ready  = select & {SOURCES{out_ready && (open_reg || ends_room)}};
+  assign get_rec_ready = select_take && select_end && select[SOURCE_GET];
 
   // Register the output
-  wire [PKT_W-1:0] out_beat;
-  wire             pkt_out_valid;
+  wire [PKT_W:0] out_beat;
+  wire           pkt_out_valid;
 
   cw_skid #(
-      .WIDTH(PKT_W)
+      .WIDTH(PKT_W + 1)
   ) u_pkt_skid (
       .clk    (clk),
       .rst_n  (rst_n),
       .s_valid(select_valid),
       .s_ready(out_ready),
-      .s_data (select_beat),
+      .s_data ({select_end, select_beat}),
       .m_valid(pkt_out_valid),
       .m_ready(m_pkt_ready),
       .m_data (out_beat)
   );
 
+  // Keep the records of the operation tails still in the output stage. A
+  // packet starts only while the records and the queued notifications leave
+  // room for one more, so neither queue can overflow and a tail never waits.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                             rec_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [                REC_W-1:0] rec_out;
+  wire                             out_end = out_beat[PKT_W];
+  wire                             end_sent;
+  wire [$clog2(QUEUE_DEPTH+1)-1:0] rec_count;
+  wire [$clog2(QUEUE_DEPTH+1)-1:0] ntf_count;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                             rec_push_ready;
+  wire                             ntf_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  localparam integer COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam [COUNT_W:0] ENDS_MAX = QUEUE_DEPTH[COUNT_W:0];
+
+  assign ends_room = ({1'b0, rec_count} + {1'b0, ntf_count}) < ENDS_MAX;
+
+  cw_fifo #(
+      .WIDTH(REC_W),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_rec_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(select_take && select_end),
+      .s_ready(rec_push_ready),
+      .s_data (select_rec),
+      .m_valid(rec_valid),
+      .m_ready(end_sent),
+      .m_data (rec_out),
+      .count  (rec_count)
+  );
+
+  assign end_sent = m_pkt_valid && m_pkt_ready && out_end;
+
   // Drive no valid in reset
   assign m_pkt_valid = pkt_out_valid && rst_n;
-  assign m_pkt_data  = out_beat[0+:CW_BEAT_W];
-  assign m_pkt_tail  = out_beat[CW_BEAT_W];
-  assign m_pkt_head  = out_beat[CW_BEAT_W+1];
+  assign m_pkt_data = out_beat[0+:CW_BEAT_W];
+  assign m_pkt_tail = out_beat[CW_BEAT_W];
+  assign m_pkt_head = out_beat[CW_BEAT_W+1];
   assign m_pkt_abort = 1'b0;
+
+  // Queue the responder notifications of operations whose last packet left
+  wire rec_inb = rec_out[REC_W-1];
+  wire rec_ntf = rec_out[REC_W-2];
+  wire ntf_inb;
+  wire ntf_out_valid;
+
+  cw_fifo #(
+      .WIDTH(REC_W - 1),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_ntf_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(end_sent && rec_ntf),
+      .s_ready(ntf_push_ready),
+      .s_data ({rec_inb, rec_out[0+:REC_W-2]}),
+      .m_valid(ntf_out_valid),
+      .m_ready(m_ntf_ready),
+      .m_data ({ntf_inb, m_ntf_ctx, m_ntf_irq, m_ntf_entry}),
+      .count  (ntf_count)
+  );
+
+  assign m_ntf_valid = ntf_out_valid && rst_n;
+
+  // Count open inbound operations per epoch. An operation ends when its last
+  // packet has left and its notification, if any, has been taken.
+  wire end_plain = end_sent && !rec_ntf;
+  wire end_ntf = m_ntf_valid && m_ntf_ready;
+  reg [OPEN_W-1:0] inb_count0_reg;
+  reg [OPEN_W-1:0] inb_count1_reg;
+  wire [1:0] open_add = {req_accept && inb_epoch, req_accept && !inb_epoch};
+  wire [1:0] open_sub_plain = {end_plain && rec_inb, end_plain && !rec_inb};
+  wire [1:0] open_sub_ntf = {end_ntf && ntf_inb, end_ntf && !ntf_inb};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inb_count0_reg <= {OPEN_W{1'b0}};
+      inb_count1_reg <= {OPEN_W{1'b0}};
+    end else begin
+      inb_count0_reg <= inb_count0_reg + {{(OPEN_W - 1) {1'b0}}, open_add[0]} -
+          {{(OPEN_W - 1) {1'b0}}, open_sub_plain[0]} - {{(OPEN_W - 1) {1'b0}}, open_sub_ntf[0]};
+      inb_count1_reg <= inb_count1_reg + {{(OPEN_W - 1) {1'b0}}, open_add[1]} -
+          {{(OPEN_W - 1) {1'b0}}, open_sub_plain[1]} - {{(OPEN_W - 1) {1'b0}}, open_sub_ntf[1]};
+    end
+  end
+
+  assign inb_open = {inb_count1_reg != {OPEN_W{1'b0}}, inb_count0_reg != {OPEN_W{1'b0}}};
+
+  // Merge the translation releases, one a cycle, counting those that wait
+  reg [PEND_W-1:0] rel_pend0_reg;
+  reg [PEND_W-1:0] rel_pend1_reg;
+  reg rel_valid_reg;
+  reg rel_epoch_reg;
+  wire [2:0] rel_add0 = {1'b0, amo_rel_count[1:0]} +
+      {2'b00, fail_release && !fail_release_epoch} + {2'b00, get_rel_valid && !get_rel_epoch};
+  wire [2:0] rel_add1 = {1'b0, amo_rel_count[3:2]} +
+      {2'b00, fail_release && fail_release_epoch} + {2'b00, get_rel_valid && get_rel_epoch};
+  wire rel_emit = (rel_pend0_reg != {PEND_W{1'b0}}) || (rel_pend1_reg != {PEND_W{1'b0}});
+  wire rel_emit_new = (rel_pend0_reg == {PEND_W{1'b0}});
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rel_pend0_reg <= {PEND_W{1'b0}};
+      rel_pend1_reg <= {PEND_W{1'b0}};
+      rel_valid_reg <= 1'b0;
+      rel_epoch_reg <= 1'b0;
+    end else begin
+      rel_pend0_reg <= rel_pend0_reg + {{(PEND_W - 3) {1'b0}}, rel_add0} -
+          {{(PEND_W - 1) {1'b0}}, rel_emit && !rel_emit_new};
+      rel_pend1_reg <= rel_pend1_reg + {{(PEND_W - 3) {1'b0}}, rel_add1} -
+          {{(PEND_W - 1) {1'b0}}, rel_emit && rel_emit_new};
+      rel_valid_reg <= rel_emit;
+      rel_epoch_reg <= rel_emit_new;
+    end
+  end
+
+  assign m_rel_valid = rel_valid_reg;
+  assign m_rel_epoch = rel_epoch_reg;
 
   // Count each NACK as its head leaves
   reg nack_tx_reg;

@@ -8,6 +8,10 @@ module cw_rsp_amo (
     s_amo_ready,
     s_amo_hdr,
     s_amo_data,
+    s_amo_paddr,
+    s_amo_xlat,
+    s_amo_xepoch,
+    s_amo_inb,
     m_rd_valid,
     m_rd_ready,
     m_rd_addr,
@@ -34,6 +38,12 @@ module cw_rsp_amo (
     m_pkt_data,
     m_pkt_head,
     m_pkt_tail,
+    m_rec_ntf,
+    m_rec_ctx,
+    m_rec_irq,
+    m_rec_entry,
+    m_rec_inb,
+    rel_count,
     cw_awvalid,
     cw_awaddr,
     cw_awlen,
@@ -57,6 +67,11 @@ module cw_rsp_amo (
   localparam integer DESC_W = CW_HDR_USED_W;
   localparam integer WQ_W = CW_HAZ_INDEX_W + HALF_ADDR_W + 1 + CW_WORD_W;
   localparam integer SUB_PAD_W = CW_WR_SUB_ID_W - CW_HAZ_INDEX_W;
+  localparam integer NE_RSVD_LSB = CW_NE_LEN_LSB + CW_LEN_W;
+  localparam integer NE_RSVD_W = CW_NE_PHASE_BIT - NE_RSVD_LSB;
+  localparam integer WORD_BYTES = CW_WORD_W / 8;
+  localparam [CW_LEN_W-1:0] LEN_WORD = WORD_BYTES[CW_LEN_W-1:0];
+  localparam [CW_LEN_W-1:0] LEN_HALF = HALF_BYTES[CW_LEN_W-1:0];
 
   // Entry states
   localparam integer STATE_W = 3;
@@ -79,6 +94,11 @@ module cw_rsp_amo (
   input wire [CW_BEAT_W-1:0] s_amo_hdr;
   input wire [CW_BEAT_W-1:0] s_amo_data;
   /* verilator lint_on UNUSEDSIGNAL */
+  // Translated target, and the translation and inbound epochs it holds
+  input wire [CW_ADDR_W-1:0] s_amo_paddr;
+  input wire s_amo_xlat;
+  input wire s_amo_xepoch;
+  input wire s_amo_inb;
 
   // One-beat reads
   output wire m_rd_valid;
@@ -114,6 +134,16 @@ module cw_rsp_amo (
   output wire m_pkt_head;
   output wire m_pkt_tail;
 
+  // Operation record, valid with the packet
+  output wire m_rec_ntf;
+  output wire [CW_CTX_W-1:0] m_rec_ctx;
+  output wire m_rec_irq;
+  output wire [CW_NE_W-1:0] m_rec_entry;
+  output wire m_rec_inb;
+
+  // Translations released in this cycle, per epoch
+  output wire [3:0] rel_count;
+
   // Completer write gate
   input wire [CW_RSP_CMP_CLIENTS-1:0] cw_awvalid;
   input wire [CW_RSP_CMP_CLIENTS*CW_ADDR_W-1:0] cw_awaddr;
@@ -134,6 +164,9 @@ module cw_rsp_amo (
   reg  [             CW_CMD_W-1:0] cmd_reg        [0:CW_HAZ_ENTRIES-1];
   reg  [       CW_HAZ_ENTRIES-1:0] half_reg;
   reg  [             CW_ERR_W-1:0] err_reg        [0:CW_HAZ_ENTRIES-1];
+  reg  [       CW_HAZ_ENTRIES-1:0] xlat_reg;
+  reg  [       CW_HAZ_ENTRIES-1:0] xepoch_reg;
+  reg  [       CW_HAZ_ENTRIES-1:0] inb_reg;
 
   wire [CW_HAZ_ENTRIES*WORD_W-1:0] entry_word;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -145,6 +178,10 @@ module cw_rsp_amo (
   reg                              in_valid_reg;
   reg  [               DESC_W-1:0] in_desc_reg;
   reg  [            CW_WORD_W-1:0] in_operand_reg;
+  reg  [            CW_ADDR_W-1:0] in_paddr_reg;
+  reg                              in_xlat_reg;
+  reg                              in_xepoch_reg;
+  reg                              in_inb_reg;
   wire                             lookup_hit;
   wire                             insert;
 
@@ -182,10 +219,14 @@ module cw_rsp_amo (
     if (s_amo_valid && s_amo_ready) begin
       in_desc_reg    <= template;
       in_operand_reg <= s_amo_data[CW_HDR1_CMD_DATA_LSB+:CW_WORD_W];
+      in_paddr_reg   <= s_amo_paddr;
+      in_xlat_reg    <= s_amo_xlat;
+      in_xepoch_reg  <= s_amo_xepoch;
+      in_inb_reg     <= s_amo_inb;
     end
   end
 
-  wire    [     CW_ADDR_W-1:0] in_addr = in_desc_reg[CW_HDR_DST_ADDR_LSB+:CW_ADDR_W];
+  wire    [     CW_ADDR_W-1:0] in_addr = in_paddr_reg;
   wire    [        WORD_W-1:0] in_word = in_addr[CW_HAZ_WORD_LSB+:WORD_W];
   wire    [      CW_CMD_W-1:0] in_cmd = in_desc_reg[CW_HDR_CMD_LSB+:CW_CMD_W];
 
@@ -487,6 +528,25 @@ module cw_rsp_amo (
 
   assign remove = remove_mask;
 
+  // Release the translations of the entries that leave the table
+  wire [CW_HAZ_ENTRIES-1:0] release_old = remove_mask & xlat_reg & ~xepoch_reg;
+  wire [CW_HAZ_ENTRIES-1:0] release_new = remove_mask & xlat_reg & xepoch_reg;
+  reg [1:0] release_old_count;
+  reg [1:0] release_new_count;
+
+  // Only a B and a read without a write remove entries, two at most
+  integer release_index;
+  always @* begin
+    release_old_count = 2'd0;
+    release_new_count = 2'd0;
+    for (release_index = 0; release_index < CW_HAZ_ENTRIES; release_index = release_index + 1) begin
+      release_old_count = release_old_count + {1'b0, release_old[release_index]};
+      release_new_count = release_new_count + {1'b0, release_new[release_index]};
+    end
+  end
+
+  assign rel_count = {release_new_count, release_old_count};
+
   // Pick a finished entry for the reply
   reg     [CW_HAZ_ENTRIES-1:0] reply_request;
   wire    [CW_HAZ_ENTRIES-1:0] reply_grant;
@@ -565,9 +625,12 @@ module cw_rsp_amo (
   always @(posedge clk) begin
     for (field_index = 0; field_index < CW_HAZ_ENTRIES; field_index = field_index + 1) begin
       if (insert && (free_entry == field_index[CW_HAZ_INDEX_W-1:0])) begin
-        cmd_reg[field_index]  <= in_cmd;
+        cmd_reg[field_index] <= in_cmd;
         half_reg[field_index] <= in_addr[HALF_BIT];
-        err_reg[field_index]  <= CW_ERR_NONE;
+        err_reg[field_index] <= CW_ERR_NONE;
+        xlat_reg[field_index] <= in_xlat_reg;
+        xepoch_reg[field_index] <= in_xepoch_reg;
+        inb_reg[field_index] <= in_inb_reg;
       end else if (calc_valid_reg && (calc_entry_reg == field_index[CW_HAZ_INDEX_W-1:0])) begin
         err_reg[field_index] <= calc_err_reg ? CW_ERR_READ : CW_ERR_NONE;
       end else if (s_wr_bvalid && (b_entry == field_index[CW_HAZ_INDEX_W-1:0])) begin
@@ -584,6 +647,14 @@ module cw_rsp_amo (
   reg  [CW_WORD_W-1:0] out_value_reg;
   reg                  nack_tx_reg;
   reg  [CW_BEAT_W-1:0] reply_header;
+  reg                  out_ntf_reg;
+  reg  [ CW_CTX_W-1:0] out_ctx_reg;
+  reg                  out_irq_reg;
+  reg  [  CW_NE_W-1:0] out_entry_reg;
+  reg                  out_inb_reg;
+  wire [  CW_NE_W-1:0] pick_entry;
+  wire [ CW_CMD_W-1:0] pick_cmd = desc_data[CW_HDR_CMD_LSB+:CW_CMD_W];
+  wire [ CW_LEN_W-1:0] pick_len = (pick_cmd == CW_CMD_CAS) ? LEN_HALF : LEN_WORD;
 
   wire                 head_sent = out_valid_reg && !out_second_reg && m_pkt_ready;
   wire                 tail_sent = out_valid_reg && out_second_reg && m_pkt_ready;
@@ -626,8 +697,32 @@ module cw_rsp_amo (
       out_header_reg <= reply_header;
       out_value_reg  <= pick_nack ? {CW_WORD_W{1'b0}} : old_data;
       out_nack_reg   <= pick_nack;
+      out_ntf_reg    <= !pick_nack && desc_data[CW_HDR_NTF_EN_LSB+CW_NTF_EN_RSP];
+      out_ctx_reg    <= desc_data[CW_HDR_SRC_CTX_LSB+:CW_CTX_W];
+      out_irq_reg    <= desc_data[CW_HDR_IRQ_BIT];
+      out_entry_reg  <= pick_entry;
+      out_inb_reg    <= inb_reg[pick_entry_reg];
     end
   end
+
+  // Responder notification: target address, the origin as peer
+  assign pick_entry[CW_NE_DATA_LSB+:CW_WORD_W] = {
+    {(CW_WORD_W - CW_ADDR_W) {1'b0}}, desc_data[CW_HDR_DST_ADDR_LSB+:CW_ADDR_W]
+  };
+  assign pick_entry[CW_NE_AUX_LSB+:CW_AUX_W] = {CW_AUX_W{1'b0}};
+  assign pick_entry[CW_NE_PEER_NODE_LSB+:CW_NODE_W] = desc_data[CW_HDR_DST_NODE_LSB+:CW_NODE_W];
+  assign pick_entry[CW_NE_PEER_CTX_LSB+:CW_CTX_W] = desc_data[CW_HDR_DST_CTX_LSB+:CW_CTX_W];
+  assign pick_entry[CW_NE_CMD_LSB+:CW_CMD_W] = pick_cmd;
+  assign pick_entry[CW_NE_KIND_LSB+:CW_NE_KIND_W] = CW_NE_KIND_RSP;
+  assign pick_entry[CW_NE_LEN_LSB+:CW_LEN_W] = pick_len;
+  assign pick_entry[NE_RSVD_LSB+:NE_RSVD_W] = {NE_RSVD_W{1'b0}};
+  assign pick_entry[CW_NE_PHASE_BIT] = 1'b0;
+
+  assign m_rec_ntf = out_ntf_reg;
+  assign m_rec_ctx = out_ctx_reg;
+  assign m_rec_irq = out_irq_reg;
+  assign m_rec_entry = out_entry_reg;
+  assign m_rec_inb = out_inb_reg;
 
   assign m_pkt_valid = out_valid_reg;
   assign m_pkt_head = !out_second_reg;

@@ -7,6 +7,11 @@ module cw_rsp_get (
     s_get_valid,
     s_get_ready,
     s_get_hdr,
+    s_get_frame,
+    s_get_xlat,
+    s_get_xepoch,
+    s_get_inb,
+    s_get_mgmt,
     m_rd_valid,
     m_rd_ready,
     m_rd_addr,
@@ -21,7 +26,23 @@ module cw_rsp_get (
     m_pkt_ready,
     m_pkt_data,
     m_pkt_head,
-    m_pkt_tail
+    m_pkt_tail,
+    m_pkt_end,
+    m_rec_valid,
+    m_rec_ready,
+    m_rec_ntf,
+    m_rec_ctx,
+    m_rec_irq,
+    m_rec_entry,
+    m_rec_inb,
+    rel_valid,
+    rel_epoch,
+    m_mr_valid,
+    m_mr_ready,
+    m_mr_addr,
+    s_mr_valid,
+    s_mr_data,
+    s_mr_err
 );
 
   `include "cw_rma_defs.vh"
@@ -47,7 +68,14 @@ module cw_rsp_get (
   localparam integer DESC_SRC_CTX_LSB = DESC_INC_LSB + CW_INC_W;
   localparam integer DESC_DST_CTX_LSB = DESC_SRC_CTX_LSB + CW_CTX_W;
   localparam integer DESC_SRC_NODE_LSB = DESC_DST_CTX_LSB + CW_CTX_W;
-  localparam integer DESC_W = DESC_SRC_NODE_LSB + CW_NODE_W;
+  localparam integer DESC_FRAME_LSB = DESC_SRC_NODE_LSB + CW_NODE_W;
+  localparam integer DESC_XLAT_BIT = DESC_FRAME_LSB + CW_FRAME_W;
+  localparam integer DESC_XEPOCH_BIT = DESC_XLAT_BIT + 1;
+  localparam integer DESC_INB_BIT = DESC_XEPOCH_BIT + 1;
+  localparam integer DESC_MGMT_BIT = DESC_INB_BIT + 1;
+  localparam integer DESC_W = DESC_MGMT_BIT + 1;
+  localparam integer WORD_SEL_W = BEAT_BYTES_W - 2;
+  localparam integer REG_WORDS = CW_BEAT_W / CW_REG_DATA_W;
 
   input wire clk;
   input wire rst_n;
@@ -60,6 +88,11 @@ module cw_rsp_get (
   // Type, management, bypass and the reserved bits are not used here.
   input wire [CW_BEAT_W-1:0] s_get_hdr;
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire [CW_FRAME_W-1:0] s_get_frame;
+  input wire s_get_xlat;
+  input wire s_get_xepoch;
+  input wire s_get_inb;
+  input wire s_get_mgmt;
 
   // Source reads, tagged by landing slot
   output wire m_rd_valid;
@@ -79,6 +112,28 @@ module cw_rsp_get (
   output wire [CW_BEAT_W-1:0] m_pkt_data;
   output wire m_pkt_head;
   output wire m_pkt_tail;
+  output wire m_pkt_end;
+
+  // Operation records, one per get, taken with the get's last tail
+  output wire m_rec_valid;
+  input wire m_rec_ready;
+  output wire m_rec_ntf;
+  output wire [CW_CTX_W-1:0] m_rec_ctx;
+  output wire m_rec_irq;
+  output wire [CW_NE_W-1:0] m_rec_entry;
+  output wire m_rec_inb;
+
+  // Translation release, one pulse per translated get
+  output wire rel_valid;
+  output wire rel_epoch;
+
+  // Register reads of management gets
+  output wire m_mr_valid;
+  input wire m_mr_ready;
+  output wire [CW_REG_ADDR_W-1:0] m_mr_addr;
+  input wire s_mr_valid;
+  input wire [CW_REG_DATA_W-1:0] s_mr_data;
+  input wire s_mr_err;
 
   // Slot events between the read engine, the landing flags and the builder
   wire slot_alloc;
@@ -106,6 +161,11 @@ module cw_rsp_get (
   assign desc_in[DESC_SRC_CTX_LSB+:CW_CTX_W] = s_get_hdr[CW_HDR_SRC_CTX_LSB+:CW_CTX_W];
   assign desc_in[DESC_DST_CTX_LSB+:CW_CTX_W] = s_get_hdr[CW_HDR_DST_CTX_LSB+:CW_CTX_W];
   assign desc_in[DESC_SRC_NODE_LSB+:CW_NODE_W] = s_get_hdr[CW_HDR_SRC_NODE_LSB+:CW_NODE_W];
+  assign desc_in[DESC_FRAME_LSB+:CW_FRAME_W] = s_get_frame;
+  assign desc_in[DESC_XLAT_BIT] = s_get_xlat;
+  assign desc_in[DESC_XEPOCH_BIT] = s_get_xepoch;
+  assign desc_in[DESC_INB_BIT] = s_get_inb;
+  assign desc_in[DESC_MGMT_BIT] = s_get_mgmt;
 
   cw_fifo #(
       .WIDTH(DESC_W),
@@ -147,6 +207,8 @@ module cw_rsp_get (
   // Read engine
 
   reg                       rd_busy_reg;
+  reg                       rd_mgmt_reg;
+  reg  [    WORD_SEL_W-1:0] rd_word_reg;
   reg  [ CW_PAGE_NUM_W-1:0] rd_page_reg;
   reg  [  PAGE_CHUNK_W-1:0] rd_chunk_reg;
   reg  [  CHUNK_BEAT_W-1:0] rd_beat_reg;
@@ -157,9 +219,12 @@ module cw_rsp_get (
   reg  [     CW_ADDR_W-1:0] ar_addr_reg;
   reg  [  CHUNK_BEAT_W-1:0] ar_len_reg;
   reg  [CW_LAND_SLOT_W-1:0] ar_slot_reg;
+  reg                       ar_mgmt_reg;
+  reg  [    WORD_SEL_W-1:0] ar_word_reg;
+  reg                       mr_busy_reg;
 
   // Find the last source beat of the next get
-  wire [     CW_ADDR_W-1:0] req_src = req_desc[DESC_SRC_ADDR_LSB+:CW_ADDR_W];
+  wire [     CW_PAGE_W-1:0] req_src = req_desc[DESC_SRC_ADDR_LSB+:CW_PAGE_W];
   wire [     CW_PAGE_W-1:0] req_len_low = req_desc[DESC_LEN_LSB+:CW_PAGE_W];
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the page beat of the last byte is kept. A 4 KB get starts at the
@@ -174,7 +239,12 @@ module cw_rsp_get (
   wire [CHUNK_BEAT_W-1:0] burst_end =
       last_burst ? rd_end_reg[CHUNK_BEAT_W-1:0] : {CHUNK_BEAT_W{1'b1}};
   wire slots_full = (used_reg == CW_LAND_SLOTS[SLOT_COUNT_W-1:0]);
-  wire issue = rd_busy_reg && !slots_full && (!ar_valid_reg || m_rd_ready);
+
+  // A management get reads one register in place of its burst. One register
+  // read is outstanding at a time, so a second one waits in the AR register.
+  wire mr_open = !mr_busy_reg;
+  wire ar_ready = ar_mgmt_reg ? (m_mr_ready && mr_open) : m_rd_ready;
+  wire issue = rd_busy_reg && !slots_full && (!ar_valid_reg || ar_ready);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -190,7 +260,7 @@ module cw_rsp_get (
       if (issue) begin
         alloc_ptr_reg <= alloc_ptr_reg + 1'b1;
         ar_valid_reg  <= 1'b1;
-      end else if (m_rd_ready) begin
+      end else if (ar_ready) begin
         ar_valid_reg <= 1'b0;
       end
     end
@@ -198,7 +268,9 @@ module cw_rsp_get (
 
   always @(posedge clk) begin
     if (req_pop) begin
-      rd_page_reg  <= req_src[CW_ADDR_W-1:CW_PAGE_W];
+      rd_mgmt_reg  <= req_desc[DESC_MGMT_BIT];
+      rd_word_reg  <= req_src[BEAT_BYTES_W-1:2];
+      rd_page_reg  <= req_desc[DESC_FRAME_LSB+:CW_FRAME_W];
       rd_chunk_reg <= req_src[CW_PAGE_W-1:CHUNK_BYTES_W];
       rd_beat_reg  <= req_src[CHUNK_BYTES_W-1:BEAT_BYTES_W];
       rd_end_reg   <= req_end_byte[CW_PAGE_W-1:BEAT_BYTES_W];
@@ -213,6 +285,8 @@ module cw_rsp_get (
       ar_addr_reg <= {rd_page_reg, rd_chunk_reg, rd_beat_reg, {BEAT_BYTES_W{1'b0}}};
       ar_len_reg  <= burst_end - rd_beat_reg;
       ar_slot_reg <= alloc_ptr_reg;
+      ar_mgmt_reg <= rd_mgmt_reg;
+      ar_word_reg <= rd_word_reg;
     end
   end
 
@@ -232,10 +306,56 @@ module cw_rsp_get (
   assign slot_alloc_id   = alloc_ptr_reg;
   assign slot_alloc_beat = rd_beat_reg;
 
-  assign m_rd_valid      = ar_valid_reg;
+  assign m_rd_valid      = ar_valid_reg && !ar_mgmt_reg;
   assign m_rd_addr       = ar_addr_reg;
   assign m_rd_len        = {{(CW_AXI_LEN_W - CHUNK_BEAT_W) {1'b0}}, ar_len_reg};
   assign m_rd_slot       = ar_slot_reg;
+
+  assign m_mr_valid      = ar_valid_reg && ar_mgmt_reg && mr_open && rst_n;
+  assign m_mr_addr       = {ar_addr_reg[CW_REG_ADDR_W-1:BEAT_BYTES_W], ar_word_reg, 2'b00};
+
+  // Hold the register answer until the landing write port is free
+  reg mr_hold_reg;
+  reg [CW_LAND_SLOT_W-1:0] mr_slot_reg;
+  reg [CW_REG_DATA_W-1:0] mr_data_reg;
+  reg mr_err_reg;
+  wire mr_land = mr_hold_reg && !s_rd_valid;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mr_busy_reg <= 1'b0;
+      mr_hold_reg <= 1'b0;
+    end else begin
+      if (m_mr_valid && m_mr_ready) begin
+        mr_busy_reg <= 1'b1;
+      end else if (mr_land) begin
+        mr_busy_reg <= 1'b0;
+      end
+      if (s_mr_valid) begin
+        mr_hold_reg <= 1'b1;
+      end else if (mr_land) begin
+        mr_hold_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (m_mr_valid && m_mr_ready) begin
+      mr_slot_reg <= ar_slot_reg;
+    end
+    if (s_mr_valid) begin
+      mr_data_reg <= s_mr_data;
+      mr_err_reg  <= s_mr_err;
+    end
+  end
+
+  // Merge register answers into the landing writes. The word is repeated
+  // across the beat, so it sits under the source offset whatever it is.
+  wire land_valid = s_rd_valid || mr_land;
+  wire [CW_LAND_SLOT_W-1:0] land_slot = s_rd_valid ? s_rd_slot : mr_slot_reg;
+  wire [CW_BEAT_W-1:0] land_data = s_rd_valid ? s_rd_data : {REG_WORDS{mr_data_reg}};
+  wire land_last = s_rd_valid ? s_rd_last : 1'b1;
+  wire land_error = s_rd_valid ? (s_rd_resp != CW_AXI_RESP_OKAY) : mr_err_reg;
 
   // Landing buffer
   reg [CHUNK_BEAT_W-1:0] fill_reg[0:CW_LAND_SLOTS-1];
@@ -243,7 +363,6 @@ module cw_rsp_get (
   reg [CW_LAND_SLOTS-1:0] landed_reg;
   reg [CW_LAND_SLOTS-1:0] failed_reg;
   wire [CW_LAND_SLOTS*CHUNK_BEAT_W-1:0] fill;
-  wire beat_error = (s_rd_resp != CW_AXI_RESP_OKAY);
 
   // Write each returning beat at its slot and position
   wire land_rd_en;
@@ -255,9 +374,9 @@ module cw_rsp_get (
       .WIDTH(CW_BEAT_W)
   ) u_land_ram (
       .clk    (clk),
-      .wr_en  (s_rd_valid),
-      .wr_addr({s_rd_slot, fill_reg[s_rd_slot]}),
-      .wr_data(s_rd_data),
+      .wr_en  (land_valid),
+      .wr_addr({land_slot, fill_reg[land_slot]}),
+      .wr_data(land_data),
       .rd_en  (land_rd_en),
       .rd_addr(land_rd_addr),
       .rd_data(land_rd_data)
@@ -274,7 +393,7 @@ module cw_rsp_get (
       for (slot_index = 0; slot_index < CW_LAND_SLOTS; slot_index = slot_index + 1) begin
         if (slot_alloc && (slot_alloc_id == slot_index[CW_LAND_SLOT_W-1:0])) begin
           fill_reg[slot_index] <= slot_alloc_beat;
-        end else if (s_rd_valid && (s_rd_slot == slot_index[CW_LAND_SLOT_W-1:0])) begin
+        end else if (land_valid && (land_slot == slot_index[CW_LAND_SLOT_W-1:0])) begin
           fill_reg[slot_index] <= fill_reg[slot_index] + 1'b1;
         end
       end
@@ -303,11 +422,11 @@ module cw_rsp_get (
           failed_reg[slot_index] <= 1'b0;
         end else if (slot_alloc && (slot_alloc_id == slot_index[CW_LAND_SLOT_W-1:0])) begin
           busy_reg[slot_index] <= 1'b1;
-        end else if (s_rd_valid && (s_rd_slot == slot_index[CW_LAND_SLOT_W-1:0])) begin
-          if (s_rd_last) begin
+        end else if (land_valid && (land_slot == slot_index[CW_LAND_SLOT_W-1:0])) begin
+          if (land_last) begin
             landed_reg[slot_index] <= 1'b1;
           end
-          if (beat_error) begin
+          if (land_error) begin
             failed_reg[slot_index] <= 1'b1;
           end
         end
@@ -335,6 +454,9 @@ module cw_rsp_get (
       .desc_src_ctx (desc[DESC_SRC_CTX_LSB+:CW_CTX_W]),
       .desc_dst_ctx (desc[DESC_DST_CTX_LSB+:CW_CTX_W]),
       .desc_src_node(desc[DESC_SRC_NODE_LSB+:CW_NODE_W]),
+      .desc_xlat    (desc[DESC_XLAT_BIT]),
+      .desc_xepoch  (desc[DESC_XEPOCH_BIT]),
+      .desc_inb     (desc[DESC_INB_BIT]),
       .busy         (busy_reg),
       .fill         (fill),
       .landed       (landed_reg),
@@ -348,7 +470,17 @@ module cw_rsp_get (
       .m_pkt_ready  (m_pkt_ready),
       .m_pkt_data   (m_pkt_data),
       .m_pkt_head   (m_pkt_head),
-      .m_pkt_tail   (m_pkt_tail)
+      .m_pkt_tail   (m_pkt_tail),
+      .m_pkt_end    (m_pkt_end),
+      .m_rec_valid  (m_rec_valid),
+      .m_rec_ready  (m_rec_ready),
+      .m_rec_ntf    (m_rec_ntf),
+      .m_rec_ctx    (m_rec_ctx),
+      .m_rec_irq    (m_rec_irq),
+      .m_rec_entry  (m_rec_entry),
+      .m_rec_inb    (m_rec_inb),
+      .rel_valid    (rel_valid),
+      .rel_epoch    (rel_epoch)
   );
 
 endmodule

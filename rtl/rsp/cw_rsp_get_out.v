@@ -18,6 +18,9 @@ module cw_rsp_get_out (
     desc_src_ctx,
     desc_dst_ctx,
     desc_src_node,
+    desc_xlat,
+    desc_xepoch,
+    desc_inb,
     busy,
     fill,
     landed,
@@ -31,7 +34,17 @@ module cw_rsp_get_out (
     m_pkt_ready,
     m_pkt_data,
     m_pkt_head,
-    m_pkt_tail
+    m_pkt_tail,
+    m_pkt_end,
+    m_rec_valid,
+    m_rec_ready,
+    m_rec_ntf,
+    m_rec_ctx,
+    m_rec_irq,
+    m_rec_entry,
+    m_rec_inb,
+    rel_valid,
+    rel_epoch
 );
 
   `include "cw_rma_defs.vh"
@@ -50,9 +63,13 @@ module cw_rsp_get_out (
   localparam integer CREDIT_W = $clog2(FLIT_DEPTH + 1);
   localparam integer WINDOW_W = 2 * CW_BEAT_W - 8;
   localparam integer COARSE_W = CW_BEAT_W + 24;
-  localparam integer FLIT_W = 2 * CW_BEAT_W + 2;
+  localparam integer FLIT_W = 2 * CW_BEAT_W + 3;
+  localparam integer FLIT_END_BIT = 2 * CW_BEAT_W + 2;
   localparam integer FLIT_HEAD_BIT = 2 * CW_BEAT_W + 1;
   localparam integer FLIT_TAIL_BIT = 2 * CW_BEAT_W;
+  localparam integer REC_W = 1 + CW_CTX_W + 1 + CW_NE_W + 1;
+  localparam integer NE_RSVD_LSB = CW_NE_LEN_LSB + CW_LEN_W;
+  localparam integer NE_RSVD_W = CW_NE_PHASE_BIT - NE_RSVD_LSB;
 
   localparam [2:0] PLAN_IDLE = 3'd0;
   localparam [2:0] PLAN_LOAD = 3'd1;
@@ -86,6 +103,9 @@ module cw_rsp_get_out (
   input wire [CW_CTX_W-1:0] desc_src_ctx;
   input wire [CW_CTX_W-1:0] desc_dst_ctx;
   input wire [CW_NODE_W-1:0] desc_src_node;
+  input wire desc_xlat;
+  input wire desc_xepoch;
+  input wire desc_inb;
 
   // Landing slots
   input wire [CW_LAND_SLOTS-1:0] busy;
@@ -104,6 +124,20 @@ module cw_rsp_get_out (
   output wire [CW_BEAT_W-1:0] m_pkt_data;
   output wire m_pkt_head;
   output wire m_pkt_tail;
+  output wire m_pkt_end;
+
+  // Operation records
+  output wire m_rec_valid;
+  input wire m_rec_ready;
+  output wire m_rec_ntf;
+  output wire [CW_CTX_W-1:0] m_rec_ctx;
+  output wire m_rec_irq;
+  output wire [CW_NE_W-1:0] m_rec_entry;
+  output wire m_rec_inb;
+
+  // Translation release
+  output wire rel_valid;
+  output wire rel_epoch;
 
   // Planner registers
   reg [2:0] plan_state_reg;
@@ -119,6 +153,9 @@ module cw_rsp_get_out (
   reg [CW_CTX_W-1:0] get_src_ctx_reg;
   reg [CW_CTX_W-1:0] get_dst_ctx_reg;
   reg [CW_NODE_W-1:0] get_src_node_reg;
+  reg get_xlat_reg;
+  reg get_xepoch_reg;
+  reg get_inb_reg;
   reg get_lead_reg;
   reg [BEAT_BYTES_W-1:0] get_rot_reg;
   reg [SRC_BEATS_W-1:0] get_src_beats_reg;
@@ -229,6 +266,9 @@ module cw_rsp_get_out (
       get_src_ctx_reg  <= desc_src_ctx;
       get_dst_ctx_reg  <= desc_dst_ctx;
       get_src_node_reg <= desc_src_node;
+      get_xlat_reg     <= desc_xlat;
+      get_xepoch_reg   <= desc_xepoch;
+      get_inb_reg      <= desc_inb;
     end
   end
 
@@ -284,6 +324,9 @@ module cw_rsp_get_out (
   reg [PKT_BEATS_W-1:0] dst_left_reg;
   reg pad_reg;
   reg second_reg;
+  reg end_reg;
+  reg xlat_reg;
+  reg xepoch_reg;
 
   reg [2:0] build_state_next;
   reg [CW_LAND_SLOT_W-1:0] slot_next;
@@ -295,6 +338,9 @@ module cw_rsp_get_out (
   reg [PKT_BEATS_W-1:0] dst_left_next;
   reg pad_next;
   reg second_next;
+  reg end_next;
+  reg xlat_next;
+  reg xepoch_next;
 
   reg take;
   reg nack;
@@ -305,6 +351,7 @@ module cw_rsp_get_out (
   reg op_second;
   reg op_blank;
   reg op_tail;
+  reg op_end;
 
   wire flit_credit;
 
@@ -341,6 +388,9 @@ module cw_rsp_get_out (
     dst_left_next    = dst_left_reg;
     pad_next         = pad_reg;
     second_next      = second_reg;
+    end_next         = end_reg;
+    xlat_next        = xlat_reg;
+    xepoch_next      = xepoch_reg;
     take             = 1'b0;
     nack             = 1'b0;
     read             = 1'b0;
@@ -350,6 +400,7 @@ module cw_rsp_get_out (
     op_second        = 1'b0;
     op_blank         = 1'b0;
     op_tail          = 1'b0;
+    op_end           = 1'b0;
 
     case (build_state_reg)
       BUILD_IDLE: begin
@@ -363,7 +414,10 @@ module cw_rsp_get_out (
             beat_next       = start_beat;
             slots_left_next = get_slots_reg;
             rot_next        = get_rot_reg;
+            xlat_next       = get_xlat_reg;
+            xepoch_next     = get_xepoch_reg;
           end
+          end_next = plan_last_reg || data_failed;
           if (data_failed) begin
             nack             = 1'b1;
             src_left_next    = {SRC_BEATS_W{1'b0}};
@@ -391,6 +445,7 @@ module cw_rsp_get_out (
           op_valid      = 1'b1;
           op_second     = second_reg;
           op_tail       = (dst_left_reg == {{(PKT_BEATS_W - 1) {1'b0}}, 1'b1}) && !pad_reg;
+          op_end        = op_tail && end_reg;
           read          = reads_left;
           second_next   = !second_reg;
           dst_left_next = dst_left_reg - 1'b1;
@@ -405,6 +460,7 @@ module cw_rsp_get_out (
         op_second        = 1'b1;
         op_blank         = 1'b1;
         op_tail          = 1'b1;
+        op_end           = end_reg;
         build_state_next = (build_state_reg == BUILD_PAD) ? BUILD_IDLE : BUILD_DRAIN;
       end
 
@@ -446,6 +502,9 @@ module cw_rsp_get_out (
       dst_left_reg    <= {PKT_BEATS_W{1'b0}};
       pad_reg         <= 1'b0;
       second_reg      <= 1'b0;
+      end_reg         <= 1'b0;
+      xlat_reg        <= 1'b0;
+      xepoch_reg      <= 1'b0;
     end else begin
       build_state_reg <= build_state_next;
       slot_reg        <= slot_next;
@@ -457,8 +516,64 @@ module cw_rsp_get_out (
       dst_left_reg    <= dst_left_next;
       pad_reg         <= pad_next;
       second_reg      <= second_next;
+      end_reg         <= end_next;
+      xlat_reg        <= xlat_next;
+      xepoch_reg      <= xepoch_next;
     end
   end
+
+  // Release the translation once the last slot of the get is freed, after
+  // its last R beat. A failed get frees its slots as they land.
+  wire last_free = free && (start_slots_left == {{(GET_SLOTS_W - 1) {1'b0}}, 1'b1});
+  wire free_xlat = loading ? get_xlat_reg : xlat_reg;
+  wire free_xepoch = loading ? get_xepoch_reg : xepoch_reg;
+
+  assign rel_valid = last_free && free_xlat;
+  assign rel_epoch = free_xepoch;
+
+  // Record the end of the get as its last packet is taken
+  wire rec_push = take && (plan_last_reg || nack);
+  wire [CW_NE_W-1:0] rec_entry;
+
+  assign rec_entry[CW_NE_DATA_LSB+:CW_WORD_W] = {{(CW_WORD_W - CW_ADDR_W) {1'b0}}, get_src_reg};
+  assign rec_entry[CW_NE_AUX_LSB+:CW_AUX_W] = {CW_AUX_W{1'b0}};
+  assign rec_entry[CW_NE_PEER_NODE_LSB+:CW_NODE_W] = get_src_node_reg;
+  assign rec_entry[CW_NE_PEER_CTX_LSB+:CW_CTX_W] = get_src_ctx_reg;
+  assign rec_entry[CW_NE_CMD_LSB+:CW_CMD_W] = get_cmd_reg;
+  assign rec_entry[CW_NE_KIND_LSB+:CW_NE_KIND_W] = CW_NE_KIND_RSP;
+  assign rec_entry[CW_NE_LEN_LSB+:CW_LEN_W] = get_len_reg;
+  assign rec_entry[NE_RSVD_LSB+:NE_RSVD_W] = {NE_RSVD_W{1'b0}};
+  assign rec_entry[CW_NE_PHASE_BIT] = 1'b0;
+
+  wire rec_ntf = !nack && get_ntf_en_reg[CW_NTF_EN_RSP];
+  wire [REC_W-1:0] rec_out;
+  wire [CREDIT_W-1:0] rec_count_unused;
+  // Every record belongs to a packet that holds a flit credit until its tail
+  // leaves, so the queue cannot overflow
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire rec_room;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  cw_fifo #(
+      .WIDTH(REC_W),
+      .DEPTH(FLIT_DEPTH)
+  ) u_rec_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(rec_push),
+      .s_ready(rec_room),
+      .s_data ({get_inb_reg, rec_ntf, get_dst_ctx_reg, get_irq_reg, rec_entry}),
+      .m_valid(m_rec_valid),
+      .m_ready(m_rec_ready),
+      .m_data (rec_out),
+      .count  (rec_count_unused)
+  );
+
+  assign m_rec_entry = rec_out[0+:CW_NE_W];
+  assign m_rec_irq   = rec_out[CW_NE_W];
+  assign m_rec_ctx   = rec_out[CW_NE_W+1+:CW_CTX_W];
+  assign m_rec_ntf   = rec_out[CW_NE_W+1+CW_CTX_W];
+  assign m_rec_inb   = rec_out[CW_NE_W+2+CW_CTX_W];
 
   assign plan_take    = take;
   assign plan_nack    = nack;
@@ -498,6 +613,7 @@ module cw_rsp_get_out (
   reg                          s1_second_reg;
   reg                          s1_head_reg;
   reg                          s1_tail_reg;
+  reg                          s1_end_reg;
   reg [      BEAT_BYTES_W-1:0] s1_rot_reg;
   reg [         CW_BEAT_W-1:0] s1_header_data_reg;
   reg [WINDOW_W-CW_BEAT_W-1:0] prev_reg;
@@ -518,6 +634,7 @@ module cw_rsp_get_out (
     s1_second_reg <= op_second;
     s1_head_reg   <= op_header;
     s1_tail_reg   <= op_tail;
+    s1_end_reg    <= op_end;
     s1_rot_reg    <= rot_next;
     if (op_header) begin
       s1_header_data_reg <= header;
@@ -557,6 +674,7 @@ module cw_rsp_get_out (
   reg s2_second_reg;
   reg s2_head_reg;
   reg s2_tail_reg;
+  reg s2_end_reg;
   reg [1:0] s2_fine_reg;
   reg [COARSE_W-1:0] s2_data_reg;
 
@@ -572,6 +690,7 @@ module cw_rsp_get_out (
     s2_second_reg <= s1_second_reg;
     s2_head_reg   <= s1_head_reg;
     s2_tail_reg   <= s1_tail_reg;
+    s2_end_reg    <= s1_end_reg;
     s2_fine_reg   <= (s1_header_reg || s1_blank_reg) ? 2'd0 : s1_rot_reg[1:0];
     s2_data_reg   <= s1_data;
   end
@@ -616,7 +735,7 @@ module cw_rsp_get_out (
       .rst_n  (rst_n),
       .s_valid(flit_push),
       .s_ready(flit_ready_unused),
-      .s_data ({first_head_reg, s2_tail_reg, beat, first_reg}),
+      .s_data ({s2_end_reg, first_head_reg, s2_tail_reg, beat, first_reg}),
       .m_valid(flit_valid),
       .m_ready(flit_pop),
       .m_data (flit_out),
@@ -651,5 +770,6 @@ module cw_rsp_get_out (
   assign m_pkt_data  = half_reg ? flit_out[CW_BEAT_W+:CW_BEAT_W] : flit_out[0+:CW_BEAT_W];
   assign m_pkt_head  = !half_reg && flit_out[FLIT_HEAD_BIT];
   assign m_pkt_tail  = half_reg && flit_out[FLIT_TAIL_BIT];
+  assign m_pkt_end   = half_reg && flit_out[FLIT_END_BIT];
 
 endmodule

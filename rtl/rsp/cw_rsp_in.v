@@ -1,0 +1,372 @@
+// Responder request intake
+
+module cw_rsp_in (
+    clk,
+    rst_n,
+    global_enable,
+    ctx_enable,
+    ctx_teardown,
+    ctx_priv,
+    inb_epoch,
+    s_req_valid,
+    s_req_ready,
+    s_req_data,
+    s_req_head,
+    s_req_tail,
+    s_req_abort,
+    m_lk_valid,
+    m_lk_ready,
+    m_lk_page,
+    m_lk_ctx,
+    m_lk_read,
+    m_lk_write,
+    s_res_valid,
+    s_res_ready,
+    s_res_frame,
+    s_res_fault,
+    s_res_epoch,
+    accept,
+    m_req_valid,
+    m_req_ready,
+    m_req_amo,
+    m_req_mgmt,
+    m_req_xlat,
+    m_req_xepoch,
+    m_req_inb,
+    m_req_err,
+    m_req_hdr,
+    m_req_data,
+    m_req_frame,
+    rel_valid,
+    rel_epoch
+);
+
+  `include "cw_rma_defs.vh"
+
+  localparam integer LK_W = CW_PAGE_NUM_W + CW_CTX_W + 2;
+  localparam integer WAIT_DATA_W = 2 * CW_WORD_W;
+  localparam integer WAIT_W = CW_HDR_USED_W + WAIT_DATA_W + 2 * CW_ERR_W + 4;
+  localparam integer WAIT_DEPTH = 4;
+
+  input wire clk;
+  input wire rst_n;
+  input wire global_enable;
+  input wire [CW_NUM_CTX-1:0] ctx_enable;
+  input wire [CW_NUM_CTX-1:0] ctx_teardown;
+  input wire [CW_NUM_CTX-1:0] ctx_priv;
+  input wire inb_epoch;
+
+  // Get and atomic requests from the request-VC ingress buffer
+  input wire s_req_valid;
+  output wire s_req_ready;
+  input wire [CW_BEAT_W-1:0] s_req_data;
+  input wire s_req_head;
+  input wire s_req_tail;
+  input wire s_req_abort;
+
+  // Translation client
+  output wire m_lk_valid;
+  input wire m_lk_ready;
+  output wire [CW_PAGE_NUM_W-1:0] m_lk_page;
+  output wire [CW_CTX_W-1:0] m_lk_ctx;
+  output wire m_lk_read;
+  output wire m_lk_write;
+  input wire s_res_valid;
+  output wire s_res_ready;
+  input wire [CW_FRAME_W-1:0] s_res_frame;
+  input wire s_res_fault;
+  input wire s_res_epoch;
+
+  // Pulse: a request is accepted and charged to the inbound epoch
+  output wire accept;
+
+  // Checked and translated requests, the frame being the untranslated page
+  // when no lookup was made
+  output wire m_req_valid;
+  input wire m_req_ready;
+  output wire m_req_amo;
+  output wire m_req_mgmt;
+  output wire m_req_xlat;
+  output wire m_req_xepoch;
+  output wire m_req_inb;
+  output wire [CW_ERR_W-1:0] m_req_err;
+  output wire [CW_BEAT_W-1:0] m_req_hdr;
+  output wire [CW_BEAT_W-1:0] m_req_data;
+  output wire [CW_FRAME_W-1:0] m_req_frame;
+
+  // Pulse: the translation of a failed request is released
+  output wire rel_valid;
+  output wire rel_epoch;
+
+  // Assemble requests
+  reg                  pend_reg;
+  reg  [CW_BEAT_W-1:0] pend_hdr_reg;
+  reg                  chk_valid_reg;
+  wire                 chk_go;
+
+  assign s_req_ready = rst_n && (!chk_valid_reg || chk_go);
+
+  // A request is its header beat and the beat after it. A head beat inside
+  // an open request ends it as cut, as does an abort beat, and beats after
+  // the second one of a longer packet are dropped.
+  wire beat = s_req_valid && s_req_ready;
+  wire emit = beat && pend_reg;
+  wire emit_cut = s_req_head || s_req_abort;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pend_reg <= 1'b0;
+    end else if (beat) begin
+      pend_reg <= s_req_head && !s_req_tail;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (beat && s_req_head) begin
+      pend_hdr_reg <= s_req_data;
+    end
+  end
+
+  // Check the request in the specified order
+  wire [CW_PKT_TYPE_W-1:0] check_type = pend_hdr_reg[CW_HDR_TYPE_LSB+:CW_PKT_TYPE_W];
+  wire [CW_CTX_W-1:0] check_ctx = pend_hdr_reg[CW_HDR_DST_CTX_LSB+:CW_CTX_W];
+  wire [CW_CMD_W-1:0] check_cmd = pend_hdr_reg[CW_HDR_CMD_LSB+:CW_CMD_W];
+  wire [CW_LEN_W-1:0] check_len = pend_hdr_reg[CW_HDR_LEN_LSB+:CW_LEN_W];
+  wire [CW_PAGE_W-1:0] check_src_low = pend_hdr_reg[CW_HDR_SRC_ADDR_LSB+:CW_PAGE_W];
+  wire [CW_HAZ_WORD_LSB-1:0] check_dst_low = pend_hdr_reg[CW_HDR_DST_ADDR_LSB+:CW_HAZ_WORD_LSB];
+  wire check_amo = (check_type == CW_PKT_AMO_REQ);
+  wire check_mgmt = pend_hdr_reg[CW_HDR_MGMT_BIT];
+  wire check_amo_cmd = (check_cmd == CW_CMD_FADD) || (check_cmd == CW_CMD_SWAP) ||
+      (check_cmd == CW_CMD_CAS);
+  wire check_ctx_off = !ctx_enable[check_ctx] || ctx_teardown[check_ctx];
+  wire check_denied = check_mgmt && !(pend_hdr_reg[CW_HDR_PRIV_BIT] && ctx_priv[check_ctx]);
+  wire check_unsupported = check_amo && (check_mgmt || !check_amo_cmd);
+
+  // A management get reads exactly one aligned register
+  wire check_mgmt_shape = (check_len == CW_MGMT_LEN[CW_LEN_W-1:0]) && (check_src_low[1:0] == 2'b00);
+  wire [CW_LEN_W:0] check_src_low_wide = {{(CW_LEN_W + 1 - CW_PAGE_W) {1'b0}}, check_src_low};
+  wire [CW_LEN_W:0] check_src_end = check_src_low_wide + {1'b0, check_len};
+  wire check_bad_length = !check_amo && ((check_len == {CW_LEN_W{1'b0}}) ||
+      (check_len > CW_MAX_LEN[CW_LEN_W-1:0]) || (check_mgmt && !check_mgmt_shape));
+  wire check_page_cross = !check_amo && (check_src_end > CW_MAX_LEN[CW_LEN_W:0]);
+  wire check_word_off = (check_dst_low != {CW_HAZ_WORD_LSB{1'b0}});
+  wire check_half_off = (check_dst_low[CW_HAZ_WORD_LSB-2:0] != {(CW_HAZ_WORD_LSB - 1) {1'b0}});
+  wire check_bad_align = check_amo && ((check_cmd == CW_CMD_CAS) ? check_half_off : check_word_off);
+
+  // Failures ahead of the translation, and those after it
+  reg [CW_ERR_W-1:0] check_early;
+  reg [CW_ERR_W-1:0] check_late;
+
+  always @(*) begin
+    if (!global_enable) begin
+      check_early = CW_ERR_NODE_DISABLED;
+    end else if (check_ctx_off) begin
+      check_early = CW_ERR_CTX_DISABLED;
+    end else if (check_denied) begin
+      check_early = CW_ERR_MGMT_DENIED;
+    end else if (check_unsupported) begin
+      check_early = CW_ERR_UNSUPPORTED;
+    end else begin
+      check_early = CW_ERR_NONE;
+    end
+  end
+
+  always @(*) begin
+    if (check_bad_length) begin
+      check_late = CW_ERR_BAD_LENGTH;
+    end else if (check_page_cross) begin
+      check_late = CW_ERR_PAGE_CROSS;
+    end else if (check_bad_align) begin
+      check_late = CW_ERR_BAD_ALIGN;
+    end else if (emit_cut) begin
+      check_late = CW_ERR_READ;
+    end else begin
+      check_late = CW_ERR_NONE;
+    end
+  end
+
+  // A request that passes the first checks is translated unless it bypasses
+  // translation or is a management get
+  wire check_lookup = (check_early == CW_ERR_NONE) && !pend_hdr_reg[CW_HDR_BYPASS_BIT] &&
+      !check_mgmt;
+
+  reg chk_amo_reg;
+  reg chk_mgmt_reg;
+  reg chk_lookup_reg;
+  reg chk_inb_reg;
+  reg [CW_ERR_W-1:0] chk_early_reg;
+  reg [CW_ERR_W-1:0] chk_late_reg;
+  reg [CW_HDR_USED_W-1:0] chk_hdr_reg;
+  reg [WAIT_DATA_W-1:0] chk_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      chk_valid_reg <= 1'b0;
+    end else if (emit) begin
+      chk_valid_reg <= 1'b1;
+    end else if (chk_go) begin
+      chk_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (emit) begin
+      chk_amo_reg    <= check_amo;
+      chk_mgmt_reg   <= check_mgmt;
+      chk_lookup_reg <= check_lookup;
+      chk_inb_reg    <= inb_epoch;
+      chk_early_reg  <= check_early;
+      chk_late_reg   <= check_late;
+      chk_hdr_reg    <= pend_hdr_reg[0+:CW_HDR_USED_W];
+      chk_data_reg   <= s_req_data[0+:WAIT_DATA_W];
+    end
+  end
+
+  // Look up the get source or the atomic target as the request moves on
+  wire [CW_PAGE_NUM_W-1:0] chk_src_page = chk_hdr_reg[CW_HDR_SRC_ADDR_LSB+CW_PAGE_W+:CW_PAGE_NUM_W];
+  wire [CW_PAGE_NUM_W-1:0] chk_dst_page = chk_hdr_reg[CW_HDR_DST_ADDR_LSB+CW_PAGE_W+:CW_PAGE_NUM_W];
+  wire [LK_W-1:0] lk_in = {
+    chk_amo_reg ? chk_dst_page : chk_src_page,
+    chk_hdr_reg[CW_HDR_DST_CTX_LSB+:CW_CTX_W],
+    1'b1,
+    chk_amo_reg
+  };
+  wire lk_slot_ready;
+  wire [LK_W-1:0] lk_out;
+  wire lk_out_valid;
+  wire wait_push_ready;
+  wire chk_move = chk_valid_reg && wait_push_ready && (!chk_lookup_reg || lk_slot_ready);
+
+  assign chk_go = chk_move;
+
+  cw_skid #(
+      .WIDTH(LK_W)
+  ) u_lk_skid (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(chk_move && chk_lookup_reg),
+      .s_ready(lk_slot_ready),
+      .s_data (lk_in),
+      .m_valid(lk_out_valid),
+      .m_ready(m_lk_ready),
+      .m_data (lk_out)
+  );
+
+  assign m_lk_valid = lk_out_valid && rst_n;
+  assign m_lk_page  = lk_out[CW_CTX_W+2+:CW_PAGE_NUM_W];
+  assign m_lk_ctx   = lk_out[2+:CW_CTX_W];
+  assign m_lk_read  = lk_out[1];
+  assign m_lk_write = lk_out[0];
+
+  // Wait for the results in request order
+  wire                            wait_valid;
+  wire                            wait_pop;
+  wire [              WAIT_W-1:0] wait_out;
+  wire [$clog2(WAIT_DEPTH+1)-1:0] wait_count_unused;
+
+  cw_fifo #(
+      .WIDTH(WAIT_W),
+      .DEPTH(WAIT_DEPTH)
+  ) u_wait_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(chk_move),
+      .s_ready(wait_push_ready),
+      .s_data({
+        chk_amo_reg,
+        chk_mgmt_reg,
+        chk_lookup_reg,
+        chk_inb_reg,
+        chk_early_reg,
+        chk_late_reg,
+        chk_data_reg,
+        chk_hdr_reg
+      }),
+      .m_valid(wait_valid),
+      .m_ready(wait_pop),
+      .m_data(wait_out),
+      .count(wait_count_unused)
+  );
+
+  wire [CW_HDR_USED_W-1:0] wait_hdr = wait_out[0+:CW_HDR_USED_W];
+  wire [  WAIT_DATA_W-1:0] wait_data = wait_out[CW_HDR_USED_W+:WAIT_DATA_W];
+  wire [     CW_ERR_W-1:0] wait_late = wait_out[CW_HDR_USED_W+WAIT_DATA_W+:CW_ERR_W];
+  wire [     CW_ERR_W-1:0] wait_early = wait_out[CW_HDR_USED_W+WAIT_DATA_W+CW_ERR_W+:CW_ERR_W];
+  wire                     wait_inb = wait_out[WAIT_W-4];
+  wire                     wait_lookup = wait_out[WAIT_W-3];
+  wire                     wait_mgmt = wait_out[WAIT_W-2];
+  wire                     wait_amo = wait_out[WAIT_W-1];
+
+  // Take the head with its result
+  reg                      req_valid_reg;
+  reg                      req_amo_reg;
+  reg                      req_mgmt_reg;
+  reg                      req_xlat_reg;
+  reg                      req_xepoch_reg;
+  reg                      req_inb_reg;
+  reg  [     CW_ERR_W-1:0] req_err_reg;
+  reg  [    CW_BEAT_W-1:0] req_hdr_reg;
+  reg  [    CW_BEAT_W-1:0] req_data_reg;
+  reg  [   CW_FRAME_W-1:0] req_frame_reg;
+  wire                     req_open = !req_valid_reg || m_req_ready;
+
+  assign wait_pop = wait_valid && req_open && (!wait_lookup || s_res_valid);
+  assign s_res_ready = rst_n && wait_valid && wait_lookup && req_open;
+
+  wire wait_fault = wait_lookup && s_res_fault;
+  wire [CW_PAGE_NUM_W-1:0] wait_page = wait_amo ?
+      wait_hdr[CW_HDR_DST_ADDR_LSB+CW_PAGE_W+:CW_PAGE_NUM_W] :
+      wait_hdr[CW_HDR_SRC_ADDR_LSB+CW_PAGE_W+:CW_PAGE_NUM_W];
+  reg [CW_ERR_W-1:0] wait_err;
+
+  always @(*) begin
+    if (wait_early != CW_ERR_NONE) begin
+      wait_err = wait_early;
+    end else if (wait_fault) begin
+      wait_err = CW_ERR_XLAT_FAULT;
+    end else begin
+      wait_err = wait_late;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      req_valid_reg <= 1'b0;
+    end else if (wait_pop) begin
+      req_valid_reg <= 1'b1;
+    end else if (m_req_ready) begin
+      req_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wait_pop) begin
+      req_amo_reg    <= wait_amo;
+      req_mgmt_reg   <= wait_mgmt;
+      req_xlat_reg   <= wait_lookup && (wait_err == CW_ERR_NONE);
+      req_xepoch_reg <= s_res_epoch;
+      req_inb_reg    <= wait_inb;
+      req_err_reg    <= wait_err;
+      req_hdr_reg    <= {{(CW_BEAT_W - CW_HDR_USED_W) {1'b0}}, wait_hdr};
+      req_data_reg   <= {{(CW_BEAT_W - WAIT_DATA_W) {1'b0}}, wait_data};
+      req_frame_reg  <= wait_lookup ? s_res_frame : wait_page;
+    end
+  end
+
+  assign m_req_valid  = req_valid_reg;
+  assign m_req_amo    = req_amo_reg;
+  assign m_req_mgmt   = req_mgmt_reg;
+  assign m_req_xlat   = req_xlat_reg;
+  assign m_req_xepoch = req_xepoch_reg;
+  assign m_req_inb    = req_inb_reg;
+  assign m_req_err    = req_err_reg;
+  assign m_req_hdr    = req_hdr_reg;
+  assign m_req_data   = req_data_reg;
+  assign m_req_frame  = req_frame_reg;
+
+  // Release at once a translation whose request fails
+  assign rel_valid = wait_pop && wait_lookup && (wait_err != CW_ERR_NONE);
+  assign rel_epoch = s_res_epoch;
+  assign accept    = emit;
+
+endmodule
