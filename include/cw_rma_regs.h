@@ -54,6 +54,8 @@
 /* Field values */
 #define CW_REG_ID_VALUE           0x43574d41u /* "CWMA" */
 #define CW_CTRL_ENABLE            0x00000001u
+#define CW_STATUS_TD_BUSY         0x00000001u
+#define CW_STATUS_INV_BUSY        0x00000002u
 #define CW_CTX_CTRL_ENABLE        0x00000001u
 #define CW_CTX_CTRL_PRIV          0x00000002u
 #define CW_CTX_CTRL_INC_SHIFT     8
@@ -62,6 +64,11 @@
 #define CW_INV_CMD_CONTEXT        0x00000001u
 #define CW_INV_CMD_ALL            0x00000002u
 #define CW_INV_CMD_CTX_SHIFT      8
+#define CW_INV_STATUS_BUSY        0x00000001u
+#define CW_INV_STATUS_DONE        0x00000002u
+#define CW_TD_STATUS_BUSY         0x00000001u
+#define CW_TD_STATUS_DONE         0x00000002u
+#define CW_TD_STATUS_CTX_SHIFT    8
 #define CW_ERR_INFO_VALID         0x80000000u
 
 #endif

@@ -27,7 +27,41 @@ module cw_reg_chk (
     input wire [  3:0] trk_err_code,
     input wire         nack_rx_valid,
     input wire         nack_tx,
-    input wire         rsp_nack_tx
+    input wire         rsp_nack_tx,
+    input wire         m_inv_valid,
+    input wire         inv_busy,
+    input wire         inv_done,
+    input wire         m_rop_valid,
+    input wire         m_rop_ready,
+    input wire         m_rop_write,
+    input wire [  7:0] m_rop_ctx,
+    input wire [  2:0] m_rop_index,
+    input wire [ 31:0] m_rop_wdata,
+    input wire [  3:0] m_rop_wstrb,
+    input wire         s_rop_valid,
+    input wire         s_mw_valid,
+    input wire         s_mw_ready,
+    input wire [ 15:0] s_mw_addr,
+    input wire [ 31:0] s_mw_data,
+    input wire [  3:0] s_mw_strb,
+    input wire         m_mw_done,
+    input wire         m_mw_err,
+    input wire         s_mr_valid,
+    input wire         s_mr_ready,
+    input wire [ 15:0] s_mr_addr,
+    input wire         m_mr_valid,
+    input wire [ 31:0] m_mr_data,
+    input wire         m_mr_err,
+    input wire         td_mark_valid,
+    input wire         td_mark_ready,
+    input wire [  7:0] td_mark_ctx,
+    input wire         td_marker_done,
+    input wire [  7:0] td_ctx,
+    input wire         td_tags_clear,
+    input wire         inb_epoch,
+    input wire [  1:0] cmp_inb_open,
+    input wire [  1:0] rsp_inb_open,
+    input wire         td_ntf_idle
 );
 
   wire aw_hs = s_reg_awvalid && s_reg_awready;
@@ -112,22 +146,35 @@ module cw_reg_chk (
   a_r_error_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_reg_rvalid && (s_reg_rresp == 2'b10) |-> s_reg_rdata == 32'h0);
+
+  // Local registers answer in two cycles while the slave has the issue stage to itself
+  function automatic bit ring_reg(logic [1:0] region, logic [3:0] word);
+    return region == 2'b01 && word >= 4'd1 && word <= 4'd8;
+  endfunction
+
+  wire alone = !u_issue.busy_reg && !u_mgmt.wr_req && !u_mgmt.rd_req;
+  wire ar_local = !ring_reg(s_reg_araddr[15:14], s_reg_araddr[5:2]);
+  wire aw_local = !ring_reg(s_reg_awaddr[15:14], s_reg_awaddr[5:2]);
+
   a_r_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_hs |-> ##2 s_reg_rvalid);
+  assert property (@(posedge clk) disable iff (!rst_n) ar_hs && ar_local ##1 alone |=> s_reg_rvalid);
   a_b_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_hs && w_hs |-> ##2 s_reg_bvalid);
-  a_no_teardown :
-  assert property (@(posedge clk) disable iff (!rst_n) ctx_teardown == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aw_hs && w_hs && aw_local ##1 alone |=> s_reg_bvalid);
 
   // Capture the requester's error first, then the tracker's, then a NACK
   a_capture_req :
   assert property (@(posedge clk) disable iff (!rst_n)
       u_err.capture && req_err_valid |=>
-      u_err.err_code_reg == $past(req_err_code) && !u_err.err_remote_reg);
+      u_err.err_code_reg == $past(
+      req_err_code
+  ) && !u_err.err_remote_reg);
   a_capture_trk :
   assert property (@(posedge clk) disable iff (!rst_n)
       u_err.capture && !req_err_valid && trk_err_valid |=>
-      u_err.err_code_reg == $past(trk_err_code) && !u_err.err_remote_reg);
+      u_err.err_code_reg == $past(
+      trk_err_code
+  ) && !u_err.err_remote_reg);
   a_capture_nack :
   assert property (@(posedge clk) disable iff (!rst_n)
       u_err.capture && !req_err_valid && !trk_err_valid |-> nack_rx_valid ##1 u_err.err_remote_reg);
@@ -146,46 +193,204 @@ module cw_reg_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       !u_err.count_clear[LocalErr] && local_err_count < 32'hffff_fff0 |=>
       local_err_count ==
-      $past(local_err_count) + 32'($past(req_err_valid)) + 32'($past(trk_err_valid)));
+      $past(
+      local_err_count
+  ) + 32'($past(
+      req_err_valid
+  )) + 32'($past(
+      trk_err_valid
+  )));
   a_nack_tx_count :
   assert property (@(posedge clk) disable iff (!rst_n)
       !u_err.count_clear[NackTx] && nack_tx_count < 32'hffff_fff0 |=>
-      nack_tx_count == $past(nack_tx_count) + 32'($past(nack_tx)) + 32'($past(rsp_nack_tx)));
+      nack_tx_count == $past(
+      nack_tx_count
+  ) + 32'($past(
+      nack_tx
+  )) + 32'($past(
+      rsp_nack_tx
+  )));
+
+  // Invalidation commands only to an idle unit, one pulse each
+  a_inv_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) m_inv_valid |-> !inv_busy);
+  a_inv_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) m_inv_valid |=> !m_inv_valid);
+
+  // A pulse counts as busy until the unit shows busy or done
+  logic inv_unseen;
+  always @(posedge clk) begin
+    if (!rst_n) inv_unseen <= 1'b0;
+    else if (m_inv_valid) inv_unseen <= 1'b1;
+    else if (inv_busy || inv_done) inv_unseen <= 1'b0;
+  end
+  a_inv_unseen :
+  assert property (@(posedge clk) disable iff (!rst_n) m_inv_valid |-> !inv_unseen);
+
+  // One ring operation at a time, each answered once
+  int unsigned rop_open;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rop_open <= 0;
+    end else begin
+      rop_open <= rop_open + ((m_rop_valid && m_rop_ready) ? 1 : 0) - (s_rop_valid ? 1 : 0);
+    end
+  end
+
+  a_rop_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_rop_valid && !m_rop_ready |=> m_rop_valid && $stable(
+      {m_rop_write, m_rop_ctx, m_rop_index, m_rop_wdata, m_rop_wstrb}
+  ));
+  a_rop_single :
+  assert property (@(posedge clk) disable iff (!rst_n) m_rop_valid |-> rop_open == 0);
+  a_rop_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) s_rop_valid |-> rop_open == 1);
+
+  // Management handshakes and one answer per access
+  int unsigned mw_open;
+  int unsigned mr_open;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mw_open <= 0;
+      mr_open <= 0;
+    end else begin
+      mw_open <= mw_open + ((s_mw_valid && s_mw_ready) ? 1 : 0) - (m_mw_done ? 1 : 0);
+      mr_open <= mr_open + ((s_mr_valid && s_mr_ready) ? 1 : 0) - (m_mr_valid ? 1 : 0);
+    end
+  end
+
+  a_mw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_mw_valid && !s_mw_ready |=> s_mw_valid && $stable(
+      {s_mw_addr, s_mw_data, s_mw_strb}
+  ));
+  a_mr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_mr_valid && !s_mr_ready |=> s_mr_valid && $stable(
+      s_mr_addr
+  ));
+  a_mw_done :
+  assert property (@(posedge clk) disable iff (!rst_n) m_mw_done |-> mw_open == 1);
+  a_mr_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) m_mr_valid |-> mr_open == 1);
+  a_mw_single :
+  assert property (@(posedge clk) disable iff (!rst_n) mw_open <= 1);
+  a_mr_single :
+  assert property (@(posedge clk) disable iff (!rst_n) mr_open <= 1);
+  a_mw_err_done :
+  assert property (@(posedge clk) disable iff (!rst_n) m_mw_err |-> m_mw_done);
+  a_mr_err_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) m_mr_err |-> m_mr_valid && m_mr_data == 32'h0);
+
+  // Teardown of one context at a time, the epoch flips as it starts
+  wire  td_running = |ctx_teardown;
+  logic td_marker_seen;
+  always @(posedge clk) begin
+    if (!rst_n || !td_running) td_marker_seen <= 1'b0;
+    else if (td_marker_done) td_marker_seen <= 1'b1;
+  end
+
+  wire td_old_epoch = !inb_epoch;
+  wire td_can_end = (td_marker_seen || td_marker_done) && td_tags_clear &&
+      !cmp_inb_open[td_old_epoch] && !rsp_inb_open[td_old_epoch] && td_ntf_idle;
+
+  a_td_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ctx_teardown));
+  a_td_flag_ctx :
+  assert property (@(posedge clk) disable iff (!rst_n) td_running |-> ctx_teardown[td_ctx]);
+  a_td_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      td_running
+  ) == (inb_epoch != $past(
+      inb_epoch
+  )));
+  a_td_end_when_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) td_running && td_can_end |=> !td_running);
+  a_td_end_only_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) td_running && !td_can_end |=> td_running);
+  a_td_end_disables :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      td_running && td_can_end |=> !u_ctx.enable_reg[$past(
+      td_ctx
+  )]);
+  a_td_mark_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      td_mark_valid && !td_mark_ready |=> td_mark_valid && $stable(
+      td_mark_ctx
+  ));
+  a_td_mark_ctx :
+  assert property (@(posedge clk) disable iff (!rst_n) td_mark_valid |-> td_running && td_mark_ctx == td_ctx);
 
   // Nothing accepted in reset
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n && $past(
       !rst_n
-  ) |-> !s_reg_awready && !s_reg_wready && !s_reg_arready && !s_reg_bvalid && !s_reg_rvalid);
+  ) |-> !s_reg_awready && !s_reg_wready && !s_reg_arready && !s_reg_bvalid && !s_reg_rvalid &&
+      !s_mw_ready && !s_mr_ready && !m_rop_valid && !td_mark_valid);
 
 endmodule
 
 bind cw_reg cw_reg_chk u_cw_reg_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .s_reg_awaddr (s_reg_awaddr),
-    .s_reg_awvalid(s_reg_awvalid),
-    .s_reg_awready(s_reg_awready),
-    .s_reg_wdata  (s_reg_wdata),
-    .s_reg_wstrb  (s_reg_wstrb),
-    .s_reg_wvalid (s_reg_wvalid),
-    .s_reg_wready (s_reg_wready),
-    .s_reg_bresp  (s_reg_bresp),
-    .s_reg_bvalid (s_reg_bvalid),
-    .s_reg_bready (s_reg_bready),
-    .s_reg_araddr (s_reg_araddr),
-    .s_reg_arvalid(s_reg_arvalid),
-    .s_reg_arready(s_reg_arready),
-    .s_reg_rdata  (s_reg_rdata),
-    .s_reg_rresp  (s_reg_rresp),
-    .s_reg_rvalid (s_reg_rvalid),
-    .s_reg_rready (s_reg_rready),
-    .ctx_teardown (ctx_teardown),
-    .req_err_valid(req_err_valid),
-    .req_err_code (req_err_code),
-    .trk_err_valid(trk_err_valid),
-    .trk_err_code (trk_err_code),
-    .nack_rx_valid(nack_rx_valid),
-    .nack_tx      (nack_tx),
-    .rsp_nack_tx  (rsp_nack_tx)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_reg_awaddr  (s_reg_awaddr),
+    .s_reg_awvalid (s_reg_awvalid),
+    .s_reg_awready (s_reg_awready),
+    .s_reg_wdata   (s_reg_wdata),
+    .s_reg_wstrb   (s_reg_wstrb),
+    .s_reg_wvalid  (s_reg_wvalid),
+    .s_reg_wready  (s_reg_wready),
+    .s_reg_bresp   (s_reg_bresp),
+    .s_reg_bvalid  (s_reg_bvalid),
+    .s_reg_bready  (s_reg_bready),
+    .s_reg_araddr  (s_reg_araddr),
+    .s_reg_arvalid (s_reg_arvalid),
+    .s_reg_arready (s_reg_arready),
+    .s_reg_rdata   (s_reg_rdata),
+    .s_reg_rresp   (s_reg_rresp),
+    .s_reg_rvalid  (s_reg_rvalid),
+    .s_reg_rready  (s_reg_rready),
+    .ctx_teardown  (ctx_teardown),
+    .req_err_valid (req_err_valid),
+    .req_err_code  (req_err_code),
+    .trk_err_valid (trk_err_valid),
+    .trk_err_code  (trk_err_code),
+    .nack_rx_valid (nack_rx_valid),
+    .nack_tx       (nack_tx),
+    .rsp_nack_tx   (rsp_nack_tx),
+    .m_inv_valid   (m_inv_valid),
+    .inv_busy      (inv_busy),
+    .inv_done      (inv_done),
+    .m_rop_valid   (m_rop_valid),
+    .m_rop_ready   (m_rop_ready),
+    .m_rop_write   (m_rop_write),
+    .m_rop_ctx     (m_rop_ctx),
+    .m_rop_index   (m_rop_index),
+    .m_rop_wdata   (m_rop_wdata),
+    .m_rop_wstrb   (m_rop_wstrb),
+    .s_rop_valid   (s_rop_valid),
+    .s_mw_valid    (s_mw_valid),
+    .s_mw_ready    (s_mw_ready),
+    .s_mw_addr     (s_mw_addr),
+    .s_mw_data     (s_mw_data),
+    .s_mw_strb     (s_mw_strb),
+    .m_mw_done     (m_mw_done),
+    .m_mw_err      (m_mw_err),
+    .s_mr_valid    (s_mr_valid),
+    .s_mr_ready    (s_mr_ready),
+    .s_mr_addr     (s_mr_addr),
+    .m_mr_valid    (m_mr_valid),
+    .m_mr_data     (m_mr_data),
+    .m_mr_err      (m_mr_err),
+    .td_mark_valid (td_mark_valid),
+    .td_mark_ready (td_mark_ready),
+    .td_mark_ctx   (td_mark_ctx),
+    .td_marker_done(td_marker_done),
+    .td_ctx        (td_ctx),
+    .td_tags_clear (td_tags_clear),
+    .inb_epoch     (inb_epoch),
+    .cmp_inb_open  (cmp_inb_open),
+    .rsp_inb_open  (rsp_inb_open),
+    .td_ntf_idle   (td_ntf_idle)
 );

@@ -51,7 +51,49 @@ module cw_reg (
     late_drop,
     ack_rx,
     stale_drop,
-    abort_rx
+    abort_rx,
+    tt_base,
+    tt_size,
+    msi_addr,
+    m_inv_valid,
+    m_inv_kind,
+    m_inv_ctx,
+    m_inv_page,
+    inv_busy,
+    inv_done,
+    m_rop_valid,
+    m_rop_ready,
+    m_rop_write,
+    m_rop_ctx,
+    m_rop_index,
+    m_rop_wdata,
+    m_rop_wstrb,
+    s_rop_valid,
+    s_rop_rdata,
+    overflow,
+    s_mw_valid,
+    s_mw_ready,
+    s_mw_addr,
+    s_mw_data,
+    s_mw_strb,
+    m_mw_done,
+    m_mw_err,
+    s_mr_valid,
+    s_mr_ready,
+    s_mr_addr,
+    m_mr_valid,
+    m_mr_data,
+    m_mr_err,
+    td_mark_valid,
+    td_mark_ready,
+    td_mark_ctx,
+    td_marker_done,
+    td_ctx,
+    td_tags_clear,
+    inb_epoch,
+    cmp_inb_open,
+    rsp_inb_open,
+    td_ntf_idle
 );
 
   `include "cw_rma_defs.vh"
@@ -60,20 +102,20 @@ module cw_reg (
   input wire rst_n;
 
   // AXI4-Lite slave
-  input wire [15:0] s_reg_awaddr;
+  input wire [CW_REG_ADDR_W-1:0] s_reg_awaddr;
   input wire s_reg_awvalid;
   output wire s_reg_awready;
-  input wire [31:0] s_reg_wdata;
-  input wire [3:0] s_reg_wstrb;
+  input wire [CW_REG_DATA_W-1:0] s_reg_wdata;
+  input wire [CW_REG_STRB_W-1:0] s_reg_wstrb;
   input wire s_reg_wvalid;
   output wire s_reg_wready;
   output wire [1:0] s_reg_bresp;
   output wire s_reg_bvalid;
   input wire s_reg_bready;
-  input wire [15:0] s_reg_araddr;
+  input wire [CW_REG_ADDR_W-1:0] s_reg_araddr;
   input wire s_reg_arvalid;
   output wire s_reg_arready;
-  output wire [31:0] s_reg_rdata;
+  output wire [CW_REG_DATA_W-1:0] s_reg_rdata;
   output wire [1:0] s_reg_rresp;
   output wire s_reg_rvalid;
   input wire s_reg_rready;
@@ -114,6 +156,56 @@ module cw_reg (
   input wire stale_drop;
   input wire abort_rx;
 
+  // Translation table and invalidation
+  output wire [CW_ADDR_W-1:0] tt_base;
+  output wire [CW_TT_SIZE_W-1:0] tt_size;
+  output wire [CW_ADDR_W-1:0] msi_addr;
+  output wire m_inv_valid;
+  output wire [CW_INV_KIND_W-1:0] m_inv_kind;
+  output wire [CW_CTX_W-1:0] m_inv_ctx;
+  output wire [CW_PAGE_NUM_W-1:0] m_inv_page;
+  input wire inv_busy;
+  input wire inv_done;
+
+  // Ring register operations
+  output wire m_rop_valid;
+  input wire m_rop_ready;
+  output wire m_rop_write;
+  output wire [CW_CTX_W-1:0] m_rop_ctx;
+  output wire [CW_ROP_INDEX_W-1:0] m_rop_index;
+  output wire [CW_REG_DATA_W-1:0] m_rop_wdata;
+  output wire [CW_REG_STRB_W-1:0] m_rop_wstrb;
+  input wire s_rop_valid;
+  input wire [CW_REG_DATA_W-1:0] s_rop_rdata;
+  input wire overflow;
+
+  // Management access
+  input wire s_mw_valid;
+  output wire s_mw_ready;
+  input wire [CW_REG_ADDR_W-1:0] s_mw_addr;
+  input wire [CW_REG_DATA_W-1:0] s_mw_data;
+  input wire [CW_REG_STRB_W-1:0] s_mw_strb;
+  output wire m_mw_done;
+  output wire m_mw_err;
+  input wire s_mr_valid;
+  output wire s_mr_ready;
+  input wire [CW_REG_ADDR_W-1:0] s_mr_addr;
+  output wire m_mr_valid;
+  output wire [CW_REG_DATA_W-1:0] m_mr_data;
+  output wire m_mr_err;
+
+  // Teardown
+  output wire td_mark_valid;
+  input wire td_mark_ready;
+  output wire [CW_CTX_W-1:0] td_mark_ctx;
+  input wire td_marker_done;
+  output wire [CW_CTX_W-1:0] td_ctx;
+  input wire td_tags_clear;
+  output wire inb_epoch;
+  input wire [1:0] cmp_inb_open;
+  input wire [1:0] rsp_inb_open;
+  input wire td_ntf_idle;
+
   // Register offsets, as in the software header
   localparam [15:0] REG_ID = 16'h0000;
   localparam [15:0] REG_CTRL = 16'h0004;
@@ -123,6 +215,12 @@ module cw_reg (
   localparam [15:0] REG_TT_BASE_LO = 16'h0020;
   localparam [15:0] REG_TT_BASE_HI = 16'h0024;
   localparam [15:0] REG_TT_SIZE = 16'h0028;
+  localparam [15:0] REG_INV_CMD = 16'h0030;
+  localparam [15:0] REG_INV_PAGE_LO = 16'h0034;
+  localparam [15:0] REG_INV_PAGE_HI = 16'h0038;
+  localparam [15:0] REG_INV_STATUS = 16'h003c;
+  localparam [15:0] REG_TD_CMD = 16'h0040;
+  localparam [15:0] REG_TD_STATUS = 16'h0044;
   localparam [15:0] REG_MSI_ADDR_LO = 16'h0050;
   localparam [15:0] REG_MSI_ADDR_HI = 16'h0054;
   localparam [15:0] REG_CNT_FIRST = 16'h0080;
@@ -133,6 +231,8 @@ module cw_reg (
   localparam [15:0] REG_ERR_ADDR_HI = 16'h00cc;
   localparam [15:0] REG_CTX_BASE = 16'h4000;
   localparam [5:0] CTX_CTRL = 6'h00;
+  localparam [5:0] CTX_RING_FIRST = 6'h04;
+  localparam [5:0] CTX_RING_LAST = 6'h20;
   localparam integer CTX_INDEX_LSB = 6;
   localparam integer CNT_INDEX_LSB = 2;
   localparam integer CNT_INDEX_W = 4;
@@ -145,8 +245,20 @@ module cw_reg (
   localparam [31:0] TIMEOUT_MASK = 32'h0000_ffff;
   localparam [31:0] TT_BASE_LO_MASK = 32'hffff_fff8;
   localparam [31:0] HI_MASK = 32'h0000_ffff;
-  localparam [31:0] TT_SIZE_MASK = 32'hffff_ffff;
+  localparam [31:0] WORD_MASK = 32'hffff_ffff;
   localparam [31:0] MSI_ADDR_LO_MASK = 32'hffff_fffc;
+  localparam [31:0] INV_PAGE_HI_MASK = 32'h0000_000f;
+
+  // Field positions
+  localparam integer INV_KIND_LSB = 0;
+  localparam integer INV_CTX_LSB = 8;
+  localparam integer TD_CTX_LSB = 0;
+  localparam integer TD_STATUS_CTX_LSB = 8;
+  localparam integer TT_BASE_LSB = 3;
+  localparam integer STATUS_TD_BIT = 0;
+  localparam integer STATUS_INV_BIT = 1;
+  localparam integer BUSY_BIT = 0;
+  localparam integer DONE_BIT = 1;
 
   // Counter order, index is the word offset from CNT_DB_REJECT
   localparam integer COUNTERS = 9;
@@ -162,34 +274,74 @@ module cw_reg (
   localparam integer COUNT_ADD_W = 2;
 
   // Register selects
-  localparam [4:0] SEL_NONE = 5'd0;
-  localparam [4:0] SEL_ID = 5'd1;
-  localparam [4:0] SEL_CTRL = 5'd2;
-  localparam [4:0] SEL_NODE_ID = 5'd3;
-  localparam [4:0] SEL_STATUS = 5'd4;
-  localparam [4:0] SEL_TIMEOUT = 5'd5;
-  localparam [4:0] SEL_TT_BASE_LO = 5'd6;
-  localparam [4:0] SEL_TT_BASE_HI = 5'd7;
-  localparam [4:0] SEL_TT_SIZE = 5'd8;
-  localparam [4:0] SEL_MSI_ADDR_LO = 5'd9;
-  localparam [4:0] SEL_MSI_ADDR_HI = 5'd10;
-  localparam [4:0] SEL_COUNTER = 5'd11;
-  localparam [4:0] SEL_ERR_INFO = 5'd12;
-  localparam [4:0] SEL_ERR_NODE = 5'd13;
-  localparam [4:0] SEL_ERR_ADDR_LO = 5'd14;
-  localparam [4:0] SEL_ERR_ADDR_HI = 5'd15;
-  localparam [4:0] SEL_CTX_CTRL = 5'd16;
+  localparam integer SEL_W = 5;
+  localparam [SEL_W-1:0] SEL_NONE = 5'd0;
+  localparam [SEL_W-1:0] SEL_ID = 5'd1;
+  localparam [SEL_W-1:0] SEL_CTRL = 5'd2;
+  localparam [SEL_W-1:0] SEL_NODE_ID = 5'd3;
+  localparam [SEL_W-1:0] SEL_STATUS = 5'd4;
+  localparam [SEL_W-1:0] SEL_TIMEOUT = 5'd5;
+  localparam [SEL_W-1:0] SEL_TT_BASE_LO = 5'd6;
+  localparam [SEL_W-1:0] SEL_TT_BASE_HI = 5'd7;
+  localparam [SEL_W-1:0] SEL_TT_SIZE = 5'd8;
+  localparam [SEL_W-1:0] SEL_MSI_ADDR_LO = 5'd9;
+  localparam [SEL_W-1:0] SEL_MSI_ADDR_HI = 5'd10;
+  localparam [SEL_W-1:0] SEL_COUNTER = 5'd11;
+  localparam [SEL_W-1:0] SEL_ERR_INFO = 5'd12;
+  localparam [SEL_W-1:0] SEL_ERR_NODE = 5'd13;
+  localparam [SEL_W-1:0] SEL_ERR_ADDR_LO = 5'd14;
+  localparam [SEL_W-1:0] SEL_ERR_ADDR_HI = 5'd15;
+  localparam [SEL_W-1:0] SEL_CTX_CTRL = 5'd16;
+  localparam [SEL_W-1:0] SEL_INV_CMD = 5'd17;
+  localparam [SEL_W-1:0] SEL_INV_PAGE_LO = 5'd18;
+  localparam [SEL_W-1:0] SEL_INV_PAGE_HI = 5'd19;
+  localparam [SEL_W-1:0] SEL_INV_STATUS = 5'd20;
+  localparam [SEL_W-1:0] SEL_TD_CMD = 5'd21;
+  localparam [SEL_W-1:0] SEL_TD_STATUS = 5'd22;
+  localparam [SEL_W-1:0] SEL_CTX_RING = 5'd23;
 
-  // Register bus
+  // Accesses waiting at the slave and the management ports
+  wire axi_wr_req;
+  wire [CW_REG_ADDR_W-1:0] axi_wr_addr;
+  wire [CW_REG_DATA_W-1:0] axi_wr_data;
+  wire [CW_REG_STRB_W-1:0] axi_wr_strb;
+  wire axi_rd_req;
+  wire [CW_REG_ADDR_W-1:0] axi_rd_addr;
+  wire mw_req;
+  wire [CW_REG_ADDR_W-1:0] mw_addr;
+  wire [CW_REG_DATA_W-1:0] mw_data;
+  wire [CW_REG_STRB_W-1:0] mw_strb;
+  wire mr_req;
+  wire [CW_REG_ADDR_W-1:0] mr_addr;
+
+  // Issue and answer strobes
+  wire axi_wr_issue;
+  wire axi_rd_issue;
+  wire mw_issue;
+  wire mr_issue;
+  wire axi_wr_answer;
+  wire axi_rd_answer;
+  wire mw_answer;
+  wire mr_answer;
+  wire ring_answer;
+
+  // Register bus, one write and one read per cycle
   wire wr_valid;
-  wire [15:0] wr_addr;
-  wire [31:0] wr_data;
-  wire [3:0] wr_strb;
-  wire [15:0] rd_addr;
-  reg [31:0] rd_data;
-  wire [4:0] wr_sel = decode(wr_addr[15:2]);
-  wire [4:0] rd_sel = decode(rd_addr[15:2]);
-  wire wr_any = wr_valid && (wr_strb != 4'h0);
+  wire [CW_REG_ADDR_W-1:0] wr_addr = mw_issue ? mw_addr : axi_wr_addr;
+  wire [CW_REG_DATA_W-1:0] wr_data = mw_issue ? mw_data : axi_wr_data;
+  wire [CW_REG_STRB_W-1:0] wr_strb = mw_issue ? mw_strb : axi_wr_strb;
+  wire [CW_REG_ADDR_W-1:0] rd_addr = mr_issue ? mr_addr : axi_rd_addr;
+  reg [CW_REG_DATA_W-1:0] rd_data;
+  wire [SEL_W-1:0] wr_sel = decode(wr_addr[15:2]);
+  wire [SEL_W-1:0] rd_sel = decode(rd_addr[15:2]);
+  wire wr_any = wr_valid && (wr_strb != {CW_REG_STRB_W{1'b0}});
+  wire wr_error;
+  wire rd_error = (rd_sel == SEL_NONE);
+
+  // Answers to the ports, ring answers never meet a local access
+  wire answer_wr_error = wr_error && !ring_answer;
+  wire answer_rd_error = rd_error && !ring_answer;
+  wire [CW_REG_DATA_W-1:0] answer_rd_data = ring_answer ? s_rop_rdata : rd_data;
 
   // Stored global registers
   reg [31:0] ctrl_reg;
@@ -200,6 +352,39 @@ module cw_reg (
   reg [31:0] tt_size_reg;
   reg [31:0] msi_addr_lo_reg;
   reg [31:0] msi_addr_hi_reg;
+  reg [31:0] inv_page_lo_reg;
+  reg [31:0] inv_page_hi_reg;
+
+  // Invalidation command
+  reg inv_valid_reg;
+  reg [CW_INV_KIND_W-1:0] inv_kind_reg;
+  reg [CW_CTX_W-1:0] inv_ctx_reg;
+  reg inv_wait_reg;
+  reg inv_done_reg;
+  wire inv_busy_seen = inv_busy || inv_wait_reg;
+  wire inv_refuse = (wr_sel == SEL_INV_CMD) && inv_busy_seen;
+  wire inv_start = wr_any && (wr_sel == SEL_INV_CMD) && !inv_busy_seen;
+  wire inv_done_clear = wr_valid && (wr_sel == SEL_INV_STATUS) && wr_strb[0] && wr_data[DONE_BIT];
+  wire [CW_INV_KIND_W-1:0] inv_command_kind =
+      wr_data[INV_KIND_LSB+:CW_INV_KIND_W] & {CW_INV_KIND_W{wr_strb[0]}};
+  wire [CW_CTX_W-1:0] inv_command_ctx = wr_data[INV_CTX_LSB+:CW_CTX_W] & {CW_CTX_W{wr_strb[1]}};
+
+  // Teardown command
+  wire td_busy;
+  wire td_done;
+  wire [CW_CTX_W-1:0] td_status_ctx;
+  wire td_finish;
+  wire td_refuse = (wr_sel == SEL_TD_CMD) && td_busy;
+  wire td_start = wr_any && (wr_sel == SEL_TD_CMD) && !td_busy;
+  wire td_done_clear = wr_valid && (wr_sel == SEL_TD_STATUS) && wr_strb[0] && wr_data[DONE_BIT];
+  wire [CW_CTX_W-1:0] td_command_ctx = wr_data[TD_CTX_LSB+:CW_CTX_W] & {CW_CTX_W{wr_strb[0]}};
+
+  assign wr_error = (wr_sel == SEL_NONE) || inv_refuse || td_refuse;
+
+  // Status words
+  reg [31:0] status_value;
+  reg [31:0] inv_status_value;
+  reg [31:0] td_status_value;
 
   // Counters, first error and context table
   wire [COUNTERS*COUNT_ADD_W-1:0] count_add;
@@ -222,11 +407,21 @@ module cw_reg (
   assign node_id = node_id_reg[CW_NODE_W-1:0];
   assign global_enable = ctrl_reg[CTRL_ENABLE_BIT];
   assign timeout = timeout_reg[CW_TMO_W-1:0];
-  assign ctx_teardown = {CW_NUM_CTX{1'b0}};
+  assign tt_base = {
+    tt_base_hi_reg[CW_ADDR_W-33:0], tt_base_lo_reg[31:TT_BASE_LSB], {TT_BASE_LSB{1'b0}}
+  };
+  assign tt_size = tt_size_reg[CW_TT_SIZE_W-1:0];
+  assign msi_addr = {
+    msi_addr_hi_reg[CW_ADDR_W-33:0], msi_addr_lo_reg[31:CW_MSI_ADDR_LSB], {CW_MSI_ADDR_LSB{1'b0}}
+  };
+  assign m_inv_valid = inv_valid_reg;
+  assign m_inv_kind = inv_kind_reg;
+  assign m_inv_ctx = inv_ctx_reg;
+  assign m_inv_page = {inv_page_hi_reg[CW_PAGE_NUM_W-33:0], inv_page_lo_reg};
 
-  // Decode a word address
-  function [4:0] decode;
-    input [13:0] index;
+  // Decode a register address
+  function [SEL_W-1:0] decode;
+    input [CW_REG_ADDR_W-3:0] index;
     reg [15:0] word;
     begin
       word   = {index, 2'b00};
@@ -234,6 +429,8 @@ module cw_reg (
       if (word[15:14] == REG_CTX_BASE[15:14]) begin
         if (word[5:0] == CTX_CTRL) begin
           decode = SEL_CTX_CTRL;
+        end else if (word[5:0] <= CTX_RING_LAST) begin
+          decode = SEL_CTX_RING;
         end
       end else if ((word >= REG_CNT_FIRST) && (word <= REG_CNT_LAST)) begin
         decode = SEL_COUNTER;
@@ -247,6 +444,12 @@ module cw_reg (
           REG_TT_BASE_LO:  decode = SEL_TT_BASE_LO;
           REG_TT_BASE_HI:  decode = SEL_TT_BASE_HI;
           REG_TT_SIZE:     decode = SEL_TT_SIZE;
+          REG_INV_CMD:     decode = SEL_INV_CMD;
+          REG_INV_PAGE_LO: decode = SEL_INV_PAGE_LO;
+          REG_INV_PAGE_HI: decode = SEL_INV_PAGE_HI;
+          REG_INV_STATUS:  decode = SEL_INV_STATUS;
+          REG_TD_CMD:      decode = SEL_TD_CMD;
+          REG_TD_STATUS:   decode = SEL_TD_STATUS;
           REG_MSI_ADDR_LO: decode = SEL_MSI_ADDR_LO;
           REG_MSI_ADDR_HI: decode = SEL_MSI_ADDR_HI;
           REG_ERR_INFO:    decode = SEL_ERR_INFO;
@@ -256,6 +459,16 @@ module cw_reg (
           default:         decode = SEL_NONE;
         endcase
       end
+    end
+  endfunction
+
+  // Tell whether an address is a ring register kept by the engine
+  function ring;
+    input [1:0] region;
+    input [3:0] word;
+    begin
+      ring = (region == REG_CTX_BASE[15:14]) && (word >= CTX_RING_FIRST[5:2]) &&
+          (word <= CTX_RING_LAST[5:2]);
     end
   endfunction
 
@@ -293,14 +506,87 @@ module cw_reg (
       .s_reg_rresp  (s_reg_rresp),
       .s_reg_rvalid (s_reg_rvalid),
       .s_reg_rready (s_reg_rready),
-      .wr_valid     (wr_valid),
+      .wr_req       (axi_wr_req),
+      .wr_addr      (axi_wr_addr),
+      .wr_data      (axi_wr_data),
+      .wr_strb      (axi_wr_strb),
+      .wr_issue     (axi_wr_issue),
+      .wr_answer    (axi_wr_answer),
+      .wr_error     (answer_wr_error),
+      .rd_req       (axi_rd_req),
+      .rd_addr      (axi_rd_addr),
+      .rd_issue     (axi_rd_issue),
+      .rd_answer    (axi_rd_answer),
+      .rd_data      (answer_rd_data),
+      .rd_error     (answer_rd_error)
+  );
+
+  // Management ports
+  cw_reg_mgmt u_mgmt (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .s_mw_valid(s_mw_valid),
+      .s_mw_ready(s_mw_ready),
+      .s_mw_addr (s_mw_addr),
+      .s_mw_data (s_mw_data),
+      .s_mw_strb (s_mw_strb),
+      .m_mw_done (m_mw_done),
+      .m_mw_err  (m_mw_err),
+      .s_mr_valid(s_mr_valid),
+      .s_mr_ready(s_mr_ready),
+      .s_mr_addr (s_mr_addr),
+      .m_mr_valid(m_mr_valid),
+      .m_mr_data (m_mr_data),
+      .m_mr_err  (m_mr_err),
+      .wr_req    (mw_req),
+      .wr_addr   (mw_addr),
+      .wr_data   (mw_data),
+      .wr_strb   (mw_strb),
+      .wr_issue  (mw_issue),
+      .wr_answer (mw_answer),
+      .wr_error  (answer_wr_error),
+      .rd_req    (mr_req),
+      .rd_addr   (mr_addr),
+      .rd_issue  (mr_issue),
+      .rd_answer (mr_answer),
+      .rd_data   (answer_rd_data),
+      .rd_error  (answer_rd_error)
+  );
+
+  // Access issue and ring register operations
+  cw_reg_issue u_issue (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .axi_wr_req   (axi_wr_req),
+      .axi_wr_ring  (ring(axi_wr_addr[15:14], axi_wr_addr[5:2])),
+      .axi_rd_req   (axi_rd_req),
+      .axi_rd_ring  (ring(axi_rd_addr[15:14], axi_rd_addr[5:2])),
+      .mw_req       (mw_req),
+      .mw_ring      (ring(mw_addr[15:14], mw_addr[5:2])),
+      .mr_req       (mr_req),
+      .mr_ring      (ring(mr_addr[15:14], mr_addr[5:2])),
+      .axi_wr_issue (axi_wr_issue),
+      .axi_rd_issue (axi_rd_issue),
+      .mw_issue     (mw_issue),
+      .mr_issue     (mr_issue),
+      .wr_local     (wr_valid),
+      .axi_wr_answer(axi_wr_answer),
+      .axi_rd_answer(axi_rd_answer),
+      .mw_answer    (mw_answer),
+      .mr_answer    (mr_answer),
+      .ring_answer  (ring_answer),
       .wr_addr      (wr_addr),
       .wr_data      (wr_data),
       .wr_strb      (wr_strb),
-      .wr_error     (wr_sel == SEL_NONE),
       .rd_addr      (rd_addr),
-      .rd_data      (rd_data),
-      .rd_error     (rd_sel == SEL_NONE)
+      .m_rop_valid  (m_rop_valid),
+      .m_rop_ready  (m_rop_ready),
+      .m_rop_write  (m_rop_write),
+      .m_rop_ctx    (m_rop_ctx),
+      .m_rop_index  (m_rop_index),
+      .m_rop_wdata  (m_rop_wdata),
+      .m_rop_wstrb  (m_rop_wstrb),
+      .s_rop_valid  (s_rop_valid)
   );
 
   // Write the global registers
@@ -314,6 +600,8 @@ module cw_reg (
       tt_size_reg     <= 32'h0;
       msi_addr_lo_reg <= 32'h0;
       msi_addr_hi_reg <= 32'h0;
+      inv_page_lo_reg <= 32'h0;
+      inv_page_hi_reg <= 32'h0;
     end else if (wr_valid) begin
       case (wr_sel)
         SEL_CTRL: ctrl_reg <= merge(ctrl_reg, wr_data, wr_strb, CTRL_MASK);
@@ -321,14 +609,70 @@ module cw_reg (
         SEL_TIMEOUT: timeout_reg <= merge(timeout_reg, wr_data, wr_strb, TIMEOUT_MASK);
         SEL_TT_BASE_LO: tt_base_lo_reg <= merge(tt_base_lo_reg, wr_data, wr_strb, TT_BASE_LO_MASK);
         SEL_TT_BASE_HI: tt_base_hi_reg <= merge(tt_base_hi_reg, wr_data, wr_strb, HI_MASK);
-        SEL_TT_SIZE: tt_size_reg <= merge(tt_size_reg, wr_data, wr_strb, TT_SIZE_MASK);
+        SEL_TT_SIZE: tt_size_reg <= merge(tt_size_reg, wr_data, wr_strb, WORD_MASK);
         SEL_MSI_ADDR_LO:
         msi_addr_lo_reg <= merge(msi_addr_lo_reg, wr_data, wr_strb, MSI_ADDR_LO_MASK);
         SEL_MSI_ADDR_HI: msi_addr_hi_reg <= merge(msi_addr_hi_reg, wr_data, wr_strb, HI_MASK);
+        SEL_INV_PAGE_LO: inv_page_lo_reg <= merge(inv_page_lo_reg, wr_data, wr_strb, WORD_MASK);
+        SEL_INV_PAGE_HI:
+        inv_page_hi_reg <= merge(inv_page_hi_reg, wr_data, wr_strb, INV_PAGE_HI_MASK);
         default: ;
       endcase
     end
   end
+
+  // Start an invalidation and hold it busy until the unit shows it
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inv_valid_reg <= 1'b0;
+      inv_kind_reg  <= {CW_INV_KIND_W{1'b0}};
+      inv_ctx_reg   <= {CW_CTX_W{1'b0}};
+      inv_wait_reg  <= 1'b0;
+    end else begin
+      inv_valid_reg <= inv_start;
+      if (inv_start) begin
+        inv_kind_reg <= inv_command_kind;
+        inv_ctx_reg  <= inv_command_ctx;
+        inv_wait_reg <= 1'b1;
+      end else if (inv_busy || inv_done) begin
+        inv_wait_reg <= 1'b0;
+      end
+    end
+  end
+
+  // Latch the invalidation done flag, a new done wins over the clear
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inv_done_reg <= 1'b0;
+    end else if (inv_done) begin
+      inv_done_reg <= 1'b1;
+    end else if (inv_done_clear) begin
+      inv_done_reg <= 1'b0;
+    end
+  end
+
+  // Teardown sequencer
+  cw_reg_td u_td (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (td_start),
+      .start_ctx     (td_command_ctx),
+      .done_clear    (td_done_clear),
+      .busy          (td_busy),
+      .done          (td_done),
+      .ctx           (td_status_ctx),
+      .finish        (td_finish),
+      .inb_epoch     (inb_epoch),
+      .td_mark_valid (td_mark_valid),
+      .td_mark_ready (td_mark_ready),
+      .td_mark_ctx   (td_mark_ctx),
+      .td_marker_done(td_marker_done),
+      .td_ctx        (td_ctx),
+      .td_tags_clear (td_tags_clear),
+      .cmp_inb_open  (cmp_inb_open),
+      .rsp_inb_open  (rsp_inb_open),
+      .td_ntf_idle   (td_ntf_idle)
+  );
 
   // Route events and clears to the counters, two sources may count at once
   assign count_add[CNT_DB_REJECT*COUNT_ADD_W+:COUNT_ADD_W] = {1'b0, db_reject};
@@ -339,7 +683,7 @@ module cw_reg (
   assign count_add[CNT_STALE_DROP*COUNT_ADD_W+:COUNT_ADD_W] = {1'b0, stale_drop};
   assign count_add[CNT_LATE_DROP*COUNT_ADD_W+:COUNT_ADD_W] = {1'b0, late_drop};
   assign count_add[CNT_ABORT_RX*COUNT_ADD_W+:COUNT_ADD_W] = {1'b0, abort_rx};
-  assign count_add[CNT_OVERFLOW*COUNT_ADD_W+:COUNT_ADD_W] = 2'd0;
+  assign count_add[CNT_OVERFLOW*COUNT_ADD_W+:COUNT_ADD_W] = {1'b0, overflow};
   assign count_add[CNT_ACK_RX*COUNT_ADD_W+:COUNT_ADD_W] = {1'b0, ack_rx};
 
   integer n;
@@ -392,21 +736,45 @@ module cw_reg (
       .wr_strb        (wr_strb[1:0]),
       .rd_ctx         (rd_addr[CTX_INDEX_LSB+:CW_CTX_W]),
       .rd_ctrl        (rd_ctx_ctrl),
+      .td_start       (td_start),
+      .td_start_ctx   (td_command_ctx),
+      .td_finish      (td_finish),
+      .td_finish_ctx  (td_status_ctx),
       .ctx_enable     (ctx_enable),
       .ctx_priv       (ctx_priv),
+      .ctx_teardown   (ctx_teardown),
       .ctx_incarnation(ctx_incarnation)
   );
 
-  // Select the read data
+  // Status words
+  always @* begin
+    status_value = 32'h0;
+    status_value[STATUS_TD_BIT] = td_busy;
+    status_value[STATUS_INV_BIT] = inv_busy_seen;
+    inv_status_value = 32'h0;
+    inv_status_value[BUSY_BIT] = inv_busy_seen;
+    inv_status_value[DONE_BIT] = inv_done_reg;
+    td_status_value = 32'h0;
+    td_status_value[BUSY_BIT] = td_busy;
+    td_status_value[DONE_BIT] = td_done;
+    td_status_value[TD_STATUS_CTX_LSB+:CW_CTX_W] = td_status_ctx;
+  end
+
+  // Select the read data, write-only commands read zero
   always @* begin
     case (rd_sel)
       SEL_ID:          rd_data = ID_VALUE;
       SEL_CTRL:        rd_data = ctrl_reg;
       SEL_NODE_ID:     rd_data = node_id_reg;
+      SEL_STATUS:      rd_data = status_value;
       SEL_TIMEOUT:     rd_data = timeout_reg;
       SEL_TT_BASE_LO:  rd_data = tt_base_lo_reg;
       SEL_TT_BASE_HI:  rd_data = tt_base_hi_reg;
       SEL_TT_SIZE:     rd_data = tt_size_reg;
+      SEL_INV_PAGE_LO: rd_data = inv_page_lo_reg;
+      SEL_INV_PAGE_HI: rd_data = inv_page_hi_reg;
+      SEL_INV_STATUS:  rd_data = inv_status_value;
+      SEL_TD_STATUS:   rd_data = td_status_value;
       SEL_MSI_ADDR_LO: rd_data = msi_addr_lo_reg;
       SEL_MSI_ADDR_HI: rd_data = msi_addr_hi_reg;
       SEL_COUNTER:     rd_data = count_value[rd_count_index*32+:32];

@@ -1,0 +1,206 @@
+// Register access issue and ring operations
+
+module cw_reg_issue (
+    clk,
+    rst_n,
+    axi_wr_req,
+    axi_wr_ring,
+    axi_rd_req,
+    axi_rd_ring,
+    mw_req,
+    mw_ring,
+    mr_req,
+    mr_ring,
+    axi_wr_issue,
+    axi_rd_issue,
+    mw_issue,
+    mr_issue,
+    wr_local,
+    axi_wr_answer,
+    axi_rd_answer,
+    mw_answer,
+    mr_answer,
+    ring_answer,
+    wr_addr,
+    wr_data,
+    wr_strb,
+    rd_addr,
+    m_rop_valid,
+    m_rop_ready,
+    m_rop_write,
+    m_rop_ctx,
+    m_rop_index,
+    m_rop_wdata,
+    m_rop_wstrb,
+    s_rop_valid
+);
+
+  `include "cw_rma_defs.vh"
+
+  localparam integer SOURCES = 3;
+  localparam integer SRC_AXI = 0;
+  localparam integer SRC_MW = 1;
+  localparam integer SRC_MR = 2;
+  localparam integer OWNER_W = 2;
+  localparam [OWNER_W-1:0] OWN_AXI_WR = 2'd0;
+  localparam [OWNER_W-1:0] OWN_AXI_RD = 2'd1;
+  localparam [OWNER_W-1:0] OWN_MW = 2'd2;
+  localparam [OWNER_W-1:0] OWN_MR = 2'd3;
+  localparam integer CTX_LSB = 6;
+  localparam integer WORD_LSB = 2;
+  localparam integer WORD_W = 4;
+
+  input wire clk;
+  input wire rst_n;
+
+  // Pending accesses, with the ring register flag of each
+  input wire axi_wr_req;
+  input wire axi_wr_ring;
+  input wire axi_rd_req;
+  input wire axi_rd_ring;
+  input wire mw_req;
+  input wire mw_ring;
+  input wire mr_req;
+  input wire mr_ring;
+
+  // Issue and answer strobes
+  output wire axi_wr_issue;
+  output wire axi_rd_issue;
+  output wire mw_issue;
+  output wire mr_issue;
+  output wire wr_local;
+  output wire axi_wr_answer;
+  output wire axi_rd_answer;
+  output wire mw_answer;
+  output wire mr_answer;
+  output wire ring_answer;
+
+  // Selected write and read accesses
+  input wire [CW_REG_ADDR_W-1:0] wr_addr;
+  input wire [CW_REG_DATA_W-1:0] wr_data;
+  input wire [CW_REG_STRB_W-1:0] wr_strb;
+  input wire [CW_REG_ADDR_W-1:0] rd_addr;
+
+  // Ring register operations to the notification engine
+  output wire m_rop_valid;
+  input wire m_rop_ready;
+  output wire m_rop_write;
+  output wire [CW_CTX_W-1:0] m_rop_ctx;
+  output wire [CW_ROP_INDEX_W-1:0] m_rop_index;
+  output wire [CW_REG_DATA_W-1:0] m_rop_wdata;
+  output wire [CW_REG_STRB_W-1:0] m_rop_wstrb;
+  input wire s_rop_valid;
+
+  reg                       busy_reg;
+  reg  [       OWNER_W-1:0] owner_reg;
+  reg                       rop_valid_reg;
+  reg                       rop_write_reg;
+  reg  [      CW_CTX_W-1:0] rop_ctx_reg;
+  reg  [CW_ROP_INDEX_W-1:0] rop_index_reg;
+  reg  [ CW_REG_DATA_W-1:0] rop_wdata_reg;
+  reg  [ CW_REG_STRB_W-1:0] rop_wstrb_reg;
+
+  // Grant one port a turn while no ring operation is outstanding
+  wire [       SOURCES-1:0] request;
+  wire [       SOURCES-1:0] grant;
+
+  assign request[SRC_AXI] = !busy_reg && (axi_wr_req || axi_rd_req);
+  assign request[SRC_MW]  = !busy_reg && mw_req;
+  assign request[SRC_MR]  = !busy_reg && mr_req;
+
+  cw_rr_arb #(
+      .N(SOURCES)
+  ) u_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (request),
+      .advance(1'b1),
+      .grant  (grant)
+  );
+
+  // The slave's write and read go together unless both need the engine
+  wire both_ring = axi_wr_req && axi_wr_ring && axi_rd_ring;
+
+  assign axi_wr_issue = grant[SRC_AXI] && axi_wr_req;
+  assign axi_rd_issue = grant[SRC_AXI] && axi_rd_req && !both_ring;
+  assign mw_issue = grant[SRC_MW];
+  assign mr_issue = grant[SRC_MR];
+
+  wire wr_ring = (axi_wr_issue && axi_wr_ring) || (mw_issue && mw_ring);
+  wire rd_ring = (axi_rd_issue && axi_rd_ring) || (mr_issue && mr_ring);
+  wire rop_start = wr_ring || rd_ring;
+
+  assign wr_local = (axi_wr_issue || mw_issue) && !wr_ring;
+
+  // Route the engine's answer to the access that started the operation
+  assign ring_answer = busy_reg && !rop_valid_reg && s_rop_valid;
+  assign axi_wr_answer = (axi_wr_issue && !axi_wr_ring) ||
+      (ring_answer && (owner_reg == OWN_AXI_WR));
+  assign axi_rd_answer = (axi_rd_issue && !axi_rd_ring) ||
+      (ring_answer && (owner_reg == OWN_AXI_RD));
+  assign mw_answer = (mw_issue && !mw_ring) || (ring_answer && (owner_reg == OWN_MW));
+  assign mr_answer = (mr_issue && !mr_ring) || (ring_answer && (owner_reg == OWN_MR));
+
+  // Pick the owner of a new operation
+  reg [OWNER_W-1:0] owner_next;
+  always @* begin
+    if (axi_wr_issue && axi_wr_ring) begin
+      owner_next = OWN_AXI_WR;
+    end else if (axi_rd_issue && axi_rd_ring) begin
+      owner_next = OWN_AXI_RD;
+    end else if (mw_issue) begin
+      owner_next = OWN_MW;
+    end else begin
+      owner_next = OWN_MR;
+    end
+  end
+
+  // Index is the word offset less one, never below zero for a ring register
+  wire [CW_REG_ADDR_W-1:0] rop_addr = wr_ring ? wr_addr : rd_addr;
+  wire [WORD_W-1:0] rop_word = rop_addr[WORD_LSB+:WORD_W] - 1'b1;
+
+  // Operation state
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      busy_reg      <= 1'b0;
+      owner_reg     <= OWN_AXI_WR;
+      rop_valid_reg <= 1'b0;
+    end else begin
+      if (rop_start) begin
+        busy_reg  <= 1'b1;
+        owner_reg <= owner_next;
+      end else if (ring_answer) begin
+        busy_reg <= 1'b0;
+      end
+      if (rop_start) begin
+        rop_valid_reg <= 1'b1;
+      end else if (m_rop_ready) begin
+        rop_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  // Operation payload
+  always @(posedge clk) begin
+    if (rop_start) begin
+      rop_write_reg <= wr_ring;
+      rop_ctx_reg   <= rop_addr[CTX_LSB+:CW_CTX_W];
+      rop_index_reg <= rop_word[CW_ROP_INDEX_W-1:0];
+      rop_wdata_reg <= wr_ring ? wr_data : {CW_REG_DATA_W{1'b0}};
+      rop_wstrb_reg <= wr_ring ? wr_strb : {CW_REG_STRB_W{1'b0}};
+    end
+  end
+
+  assign m_rop_valid = rop_valid_reg;
+  assign m_rop_write = rop_write_reg;
+  assign m_rop_ctx   = rop_ctx_reg;
+  assign m_rop_index = rop_index_reg;
+  assign m_rop_wdata = rop_wdata_reg;
+  assign m_rop_wstrb = rop_wstrb_reg;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_ok = &{1'b0, rop_word[WORD_W-1], rop_addr[CW_REG_ADDR_W-1:CTX_LSB+CW_CTX_W],
+                     rop_addr[WORD_LSB-1:0]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
