@@ -1,0 +1,244 @@
+// Notification engine checker
+
+module cw_ntf_chk #(
+    parameter int SRCS = 4,
+    parameter int ST_W = 179
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [   SRCS-1:0] s_ntf_valid,
+    input logic [   SRCS-1:0] s_ntf_ready,
+    input logic [ SRCS*8-1:0] s_ntf_ctx,
+    input logic [   SRCS-1:0] s_ntf_irq,
+    input logic [SRCS*128-1:0] s_ntf_entry,
+
+    input logic        s_rop_valid,
+    input logic        s_rop_ready,
+    input logic        s_rop_write,
+    input logic [ 7:0] s_rop_ctx,
+    input logic [ 2:0] s_rop_index,
+    input logic [31:0] s_rop_wdata,
+    input logic [ 3:0] s_rop_wstrb,
+    input logic        m_rop_valid,
+    input logic [31:0] m_rop_rdata,
+
+    input logic         m_wr_awvalid,
+    input logic         m_wr_awready,
+    input logic [ 47:0] m_wr_awaddr,
+    input logic [  7:0] m_wr_awlen,
+    input logic [  3:0] m_wr_awid,
+    input logic         m_wr_wvalid,
+    input logic         m_wr_wready,
+    input logic [255:0] m_wr_wdata,
+    input logic [ 31:0] m_wr_wstrb,
+    input logic         m_wr_wlast,
+    input logic         s_wr_bvalid,
+    input logic [  3:0] s_wr_bid,
+
+    input logic            scan_grant,
+    input logic            ex_valid,
+    input logic [     7:0] ex_ctx,
+    input logic [ST_W-1:0] ex_state,
+    input logic [    15:0] ex_widx,
+    input logic [    15:0] ex_new_widx,
+    input logic            wb_valid,
+    input logic [     7:0] wb_ctx,
+    input logic [ST_W-1:0] wb_state,
+    input logic            entry_push,
+    input logic            entry_room,
+    input logic            msi_push,
+    input logic            msi_room
+);
+
+  localparam logic [3:0] SUB_ENTRY = 4'd0;
+  localparam logic [3:0] SUB_MSI = 4'd1;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Hold source requests until taken
+  for (genvar s = 0; s < SRCS; s++) begin : g_src
+    a_ntf_hold :
+    assert property (s_ntf_valid[s] && !s_ntf_ready[s] |=> s_ntf_valid[s] && $stable(
+        s_ntf_ctx[s*8+:8]
+    ) && $stable(
+        s_ntf_irq[s]
+    ) && $stable(
+        s_ntf_entry[s*128+:128]
+    ));
+    a_ntf_ready_valid :
+    assert property (s_ntf_ready[s] |-> s_ntf_valid[s]);
+    a_ntf_phase_clear :
+    assert property (s_ntf_valid[s] |-> !s_ntf_entry[s*128+127]);
+  end
+
+  // Hold register operations until taken
+  a_rop_hold :
+  assert property (s_rop_valid && !s_rop_ready |=> s_rop_valid && $stable(
+      s_rop_write
+  ) && $stable(
+      s_rop_ctx
+  ) && $stable(
+      s_rop_index
+  ) && $stable(
+      s_rop_wdata
+  ) && $stable(
+      s_rop_wstrb
+  ));
+
+  // Take at most one operation per cycle
+  wire [SRCS+1:0] taken = {scan_grant, s_rop_valid && s_rop_ready, s_ntf_valid & s_ntf_ready};
+  a_one_taken :
+  assert property ($onehot0(taken));
+
+  // Answer every register operation two cycles after it is taken, in order
+  wire rop_taken = s_rop_valid && s_rop_ready;
+  a_rop_answer :
+  assert property (rop_taken |-> ##2 m_rop_valid);
+  a_rop_owed :
+  assert property (m_rop_valid |-> $past(rop_taken, 2));
+  a_rop_write_zero :
+  assert property (rop_taken && s_rop_write |-> ##2 m_rop_rdata == 32'd0);
+
+  // Hold AXI writes until accepted, one beat each
+  a_aw_hold :
+  assert property (m_wr_awvalid && !m_wr_awready |=> m_wr_awvalid && $stable(
+      m_wr_awaddr
+  ) && $stable(
+      m_wr_awlen
+  ) && $stable(
+      m_wr_awid
+  ));
+  a_w_hold :
+  assert property (m_wr_wvalid && !m_wr_wready |=> m_wr_wvalid && $stable(
+      m_wr_wdata
+  ) && $stable(
+      m_wr_wstrb
+  ) && $stable(
+      m_wr_wlast
+  ));
+  a_aw_single :
+  assert property (m_wr_awvalid |-> m_wr_awlen == 8'd0);
+  a_aw_sub_id :
+  assert property (m_wr_awvalid |-> m_wr_awid == SUB_ENTRY || m_wr_awid == SUB_MSI);
+  a_entry_aligned :
+  assert property (m_wr_awvalid && m_wr_awid == SUB_ENTRY |-> m_wr_awaddr[3:0] == 4'd0);
+  a_msi_aligned :
+  assert property (m_wr_awvalid && m_wr_awid == SUB_MSI |-> m_wr_awaddr[1:0] == 2'd0);
+  a_w_last :
+  assert property (m_wr_wvalid |-> m_wr_wlast);
+  a_w_strobe :
+  assert property (m_wr_wvalid |-> m_wr_wstrb == 32'h0000_ffff || m_wr_wstrb == 32'hffff_0000 ||
+                   $countones(
+      m_wr_wstrb
+  ) == 4);
+
+  // Take nothing in reset
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      a_reset_ready : assert (s_ntf_ready == '0 && !s_rop_ready);
+      a_reset_quiet : assert (!m_wr_awvalid && !m_wr_wvalid && !m_rop_valid);
+    end
+  end
+
+  // Queue room
+  a_entry_room :
+  assert property (entry_push |-> entry_room);
+  a_msi_room :
+  assert property (msi_push |-> msi_room);
+
+  // Advance the write index by one per entry written
+  a_widx_step :
+  assert property (ex_valid |-> ex_new_widx == ex_widx + {15'd0, entry_push});
+
+  // Forwarding: execute sees exactly the last state written for its context
+  logic [ST_W-1:0] shadow[256];
+  logic [255:0] shadow_known;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_known <= '0;
+    end else if (wb_valid) begin
+      shadow[wb_ctx] <= wb_state;
+      shadow_known[wb_ctx] <= 1'b1;
+    end
+  end
+
+  wire [ST_W-1:0] shadow_now = (wb_valid && wb_ctx == ex_ctx) ? wb_state :
+                               shadow_known[ex_ctx] ? shadow[ex_ctx] : '0;
+  a_forward :
+  assert property (ex_valid |-> ex_state == shadow_now);
+
+  // MSIs wait for the B of every entry queued up to them
+  int entries_queued;
+  int entry_bs;
+  int msi_need[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      entries_queued <= 0;
+      entry_bs <= 0;
+      msi_need.delete();
+    end else begin
+      if (m_wr_awvalid && m_wr_awready && m_wr_awid == SUB_MSI) begin
+        a_msi_owed : assert (msi_need.size() > 0);
+        if (msi_need.size() > 0) begin
+          a_msi_after_b : assert (entry_bs >= msi_need[0]);
+          void'(msi_need.pop_front());
+        end
+      end
+      if (msi_push) msi_need.push_back(entries_queued + int'(entry_push));
+      entries_queued <= entries_queued + int'(entry_push);
+      entry_bs <= entry_bs + int'(s_wr_bvalid && s_wr_bid == SUB_ENTRY);
+    end
+  end
+
+endmodule
+
+bind cw_ntf cw_ntf_chk #(
+    .SRCS(CW_NTF_SRCS)
+) u_cw_ntf_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .s_ntf_valid (s_ntf_valid),
+    .s_ntf_ready (s_ntf_ready),
+    .s_ntf_ctx   (s_ntf_ctx),
+    .s_ntf_irq   (s_ntf_irq),
+    .s_ntf_entry (s_ntf_entry),
+    .s_rop_valid (s_rop_valid),
+    .s_rop_ready (s_rop_ready),
+    .s_rop_write (s_rop_write),
+    .s_rop_ctx   (s_rop_ctx),
+    .s_rop_index (s_rop_index),
+    .s_rop_wdata (s_rop_wdata),
+    .s_rop_wstrb (s_rop_wstrb),
+    .m_rop_valid (m_rop_valid),
+    .m_rop_rdata (m_rop_rdata),
+    .m_wr_awvalid(m_wr_awvalid),
+    .m_wr_awready(m_wr_awready),
+    .m_wr_awaddr (m_wr_awaddr),
+    .m_wr_awlen  (m_wr_awlen),
+    .m_wr_awid   (m_wr_awid),
+    .m_wr_wvalid (m_wr_wvalid),
+    .m_wr_wready (m_wr_wready),
+    .m_wr_wdata  (m_wr_wdata),
+    .m_wr_wstrb  (m_wr_wstrb),
+    .m_wr_wlast  (m_wr_wlast),
+    .s_wr_bvalid (s_wr_bvalid),
+    .s_wr_bid    (s_wr_bid),
+    .scan_grant  (u_arb.scan_grant),
+    .ex_valid    (u_pipe.ex_valid_reg),
+    .ex_ctx      (u_pipe.ex_ctx_reg),
+    .ex_state    (u_pipe.cur_state),
+    .ex_widx     (u_pipe.cur_widx),
+    .ex_new_widx (u_pipe.new_widx),
+    .wb_valid    (u_pipe.wb_valid_reg),
+    .wb_ctx      (u_pipe.wb_ctx_reg),
+    .wb_state    (u_pipe.wb_state_reg),
+    .entry_push  (u_pipe.entry_push),
+    .entry_room  (u_out.u_entry_q.s_ready),
+    .msi_push    (u_pipe.msi_push),
+    .msi_room    (u_out.u_msi_q.s_ready)
+);

@@ -1,0 +1,228 @@
+// Notification engine
+
+module cw_ntf (
+    clk,
+    rst_n,
+    s_ntf_valid,
+    s_ntf_ready,
+    s_ntf_ctx,
+    s_ntf_irq,
+    s_ntf_entry,
+    s_rop_valid,
+    s_rop_ready,
+    s_rop_write,
+    s_rop_ctx,
+    s_rop_index,
+    s_rop_wdata,
+    s_rop_wstrb,
+    m_rop_valid,
+    m_rop_rdata,
+    msi_addr,
+    overflow,
+    td_ctx,
+    td_idle,
+    m_wr_awvalid,
+    m_wr_awready,
+    m_wr_awaddr,
+    m_wr_awlen,
+    m_wr_awid,
+    m_wr_wvalid,
+    m_wr_wready,
+    m_wr_wdata,
+    m_wr_wstrb,
+    m_wr_wlast,
+    s_wr_bvalid,
+    s_wr_bid,
+    s_wr_bresp
+);
+
+  `include "cw_rma_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [CW_NTF_SRCS-1:0] s_ntf_valid;
+  output wire [CW_NTF_SRCS-1:0] s_ntf_ready;
+  input wire [CW_NTF_SRCS*CW_CTX_W-1:0] s_ntf_ctx;
+  input wire [CW_NTF_SRCS-1:0] s_ntf_irq;
+  input wire [CW_NTF_SRCS*CW_NE_W-1:0] s_ntf_entry;
+  input wire s_rop_valid;
+  output wire s_rop_ready;
+  input wire s_rop_write;
+  input wire [CW_CTX_W-1:0] s_rop_ctx;
+  input wire [CW_ROP_INDEX_W-1:0] s_rop_index;
+  input wire [CW_REG_DATA_W-1:0] s_rop_wdata;
+  input wire [CW_REG_STRB_W-1:0] s_rop_wstrb;
+  output wire m_rop_valid;
+  output wire [CW_REG_DATA_W-1:0] m_rop_rdata;
+  input wire [CW_ADDR_W-1:0] msi_addr;
+  output wire overflow;
+  input wire [CW_CTX_W-1:0] td_ctx;
+  output wire td_idle;
+  output wire m_wr_awvalid;
+  input wire m_wr_awready;
+  output wire [CW_ADDR_W-1:0] m_wr_awaddr;
+  output wire [CW_AXI_LEN_W-1:0] m_wr_awlen;
+  output wire [CW_WR_SUB_ID_W-1:0] m_wr_awid;
+  output wire m_wr_wvalid;
+  input wire m_wr_wready;
+  output wire [CW_BEAT_W-1:0] m_wr_wdata;
+  output wire [CW_STRB_W-1:0] m_wr_wstrb;
+  output wire m_wr_wlast;
+  input wire s_wr_bvalid;
+  input wire [CW_WR_SUB_ID_W-1:0] s_wr_bid;
+  input wire [1:0] s_wr_bresp;
+
+  localparam integer BASE_W = CW_ADDR_W - CW_RING_BASE_LSB;
+
+  // Arbitration and scanner
+  wire                      scan_valid;
+  wire [      CW_CTX_W-1:0] scan_ctx;
+  wire                      scan_grant;
+  wire                      others_valid;
+  wire                      room;
+  wire                      op_valid;
+  wire                      op_ntf;
+  wire                      op_rop;
+  wire                      op_scan;
+  wire [      CW_CTX_W-1:0] op_ctx;
+  wire                      op_irq;
+  wire [       CW_NE_W-1:0] op_entry;
+  wire                      op_write;
+  wire [CW_ROP_INDEX_W-1:0] op_index;
+  wire [ CW_REG_DATA_W-1:0] op_wdata;
+  wire [ CW_REG_STRB_W-1:0] op_wstrb;
+  wire                      op_td_match;
+
+  cw_ntf_arb u_arb (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .s_ntf_valid (s_ntf_valid),
+      .s_ntf_ready (s_ntf_ready),
+      .s_ntf_ctx   (s_ntf_ctx),
+      .s_ntf_irq   (s_ntf_irq),
+      .s_ntf_entry (s_ntf_entry),
+      .s_rop_valid (s_rop_valid),
+      .s_rop_ready (s_rop_ready),
+      .s_rop_write (s_rop_write),
+      .s_rop_ctx   (s_rop_ctx),
+      .s_rop_index (s_rop_index),
+      .s_rop_wdata (s_rop_wdata),
+      .s_rop_wstrb (s_rop_wstrb),
+      .scan_valid  (scan_valid),
+      .scan_ctx    (scan_ctx),
+      .scan_grant  (scan_grant),
+      .others_valid(others_valid),
+      .room        (room),
+      .op_valid    (op_valid),
+      .op_ntf      (op_ntf),
+      .op_rop      (op_rop),
+      .op_scan     (op_scan),
+      .op_ctx      (op_ctx),
+      .op_irq      (op_irq),
+      .op_entry    (op_entry),
+      .op_write    (op_write),
+      .op_index    (op_index),
+      .op_wdata    (op_wdata),
+      .op_wstrb    (op_wstrb),
+      .td_ctx      (td_ctx),
+      .td_match    (op_td_match)
+  );
+
+  wire                wb_valid;
+  wire [CW_CTX_W-1:0] wb_ctx;
+  wire                wb_armed;
+
+  cw_ntf_scan u_scan (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .others_valid(others_valid),
+      .scan_valid  (scan_valid),
+      .scan_ctx    (scan_ctx),
+      .scan_grant  (scan_grant),
+      .wb_valid    (wb_valid),
+      .wb_ctx      (wb_ctx),
+      .wb_armed    (wb_armed)
+  );
+
+  // Ring-state pipeline
+  wire                     ex_valid;
+  wire [     CW_CTX_W-1:0] ex_ctx;
+  wire                     entry_push;
+  wire [     CW_CTX_W-1:0] entry_ctx;
+  wire [       BASE_W-1:0] entry_addr;
+  wire [      CW_NE_W-1:0] entry_data;
+  wire                     msi_push;
+  wire [     CW_CTX_W-1:0] msi_ctx;
+  wire [CW_MSI_DATA_W-1:0] msi_data;
+
+  cw_ntf_pipe u_pipe (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .op_valid   (op_valid),
+      .op_ntf     (op_ntf),
+      .op_rop     (op_rop),
+      .op_scan    (op_scan),
+      .op_ctx     (op_ctx),
+      .op_irq     (op_irq),
+      .op_entry   (op_entry),
+      .op_write   (op_write),
+      .op_index   (op_index),
+      .op_wdata   (op_wdata),
+      .op_wstrb   (op_wstrb),
+      .ex_valid   (ex_valid),
+      .ex_ctx     (ex_ctx),
+      .wb_valid   (wb_valid),
+      .wb_ctx     (wb_ctx),
+      .wb_armed   (wb_armed),
+      .entry_push (entry_push),
+      .entry_ctx  (entry_ctx),
+      .entry_addr (entry_addr),
+      .entry_data (entry_data),
+      .msi_push   (msi_push),
+      .msi_ctx    (msi_ctx),
+      .msi_data   (msi_data),
+      .overflow   (overflow),
+      .m_rop_valid(m_rop_valid),
+      .m_rop_rdata(m_rop_rdata)
+  );
+
+  // Entry and MSI writes
+  wire write_td_idle;
+
+  cw_ntf_out u_out (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .ex_valid    (ex_valid),
+      .room        (room),
+      .entry_push  (entry_push),
+      .entry_ctx   (entry_ctx),
+      .entry_addr  (entry_addr),
+      .entry_data  (entry_data),
+      .msi_push    (msi_push),
+      .msi_ctx     (msi_ctx),
+      .msi_data    (msi_data),
+      .msi_addr    (msi_addr),
+      .td_ctx      (td_ctx),
+      .td_idle     (write_td_idle),
+      .m_wr_awvalid(m_wr_awvalid),
+      .m_wr_awready(m_wr_awready),
+      .m_wr_awaddr (m_wr_awaddr),
+      .m_wr_awlen  (m_wr_awlen),
+      .m_wr_awid   (m_wr_awid),
+      .m_wr_wvalid (m_wr_wvalid),
+      .m_wr_wready (m_wr_wready),
+      .m_wr_wdata  (m_wr_wdata),
+      .m_wr_wstrb  (m_wr_wstrb),
+      .m_wr_wlast  (m_wr_wlast),
+      .s_wr_bvalid (s_wr_bvalid),
+      .s_wr_bid    (s_wr_bid),
+      .s_wr_bresp  (s_wr_bresp)
+  );
+
+  // Teardown view
+  wire ex_td_match = ex_valid && (ex_ctx == td_ctx);
+  wire wb_td_match = wb_valid && (wb_ctx == td_ctx);
+
+  assign td_idle = !op_td_match && !ex_td_match && !wb_td_match && write_td_idle;
+
+endmodule

@@ -1,0 +1,414 @@
+// Notification ring-state pipeline
+
+module cw_ntf_pipe (
+    clk,
+    rst_n,
+    op_valid,
+    op_ntf,
+    op_rop,
+    op_scan,
+    op_ctx,
+    op_irq,
+    op_entry,
+    op_write,
+    op_index,
+    op_wdata,
+    op_wstrb,
+    ex_valid,
+    ex_ctx,
+    wb_valid,
+    wb_ctx,
+    wb_armed,
+    entry_push,
+    entry_ctx,
+    entry_addr,
+    entry_data,
+    msi_push,
+    msi_ctx,
+    msi_data,
+    overflow,
+    m_rop_valid,
+    m_rop_rdata
+);
+
+  `include "cw_rma_defs.vh"
+
+  localparam integer BASE_W = CW_ADDR_W - CW_RING_BASE_LSB;
+  localparam integer SIZE_W = 4;
+  localparam integer DEAD_W = CW_IRQ_HOLDOFF_W + 1;
+  localparam integer BASE_LO_W = CW_REG_DATA_W - CW_RING_BASE_LSB;
+  localparam integer BASE_HI_W = BASE_W - BASE_LO_W;
+
+  // Ring state word
+  localparam integer ST_BASE_LSB = 0;
+  localparam integer ST_SIZE_LSB = ST_BASE_LSB + BASE_W;
+  localparam integer ST_WIDX_LSB = ST_SIZE_LSB + SIZE_W;
+  localparam integer ST_RIDX_LSB = ST_WIDX_LSB + CW_RING_IDX_W;
+  localparam integer ST_OVF_BIT = ST_RIDX_LSB + CW_RING_IDX_W;
+  localparam integer ST_COUNT_LSB = ST_OVF_BIT + 1;
+  localparam integer ST_DEAD_LSB = ST_COUNT_LSB + CW_IRQ_COUNT_W;
+  localparam integer ST_ARMED_BIT = ST_DEAD_LSB + DEAD_W;
+  localparam integer ST_MOD_LSB = ST_ARMED_BIT + 1;
+  localparam integer ST_MSI_LSB = ST_MOD_LSB + CW_REG_DATA_W;
+  localparam integer ST_W = ST_MSI_LSB + CW_MSI_DATA_W;
+
+  input wire clk;
+  input wire rst_n;
+
+  // Granted operation, read stage
+  input wire op_valid;
+  input wire op_ntf;
+  input wire op_rop;
+  input wire op_scan;
+  input wire [CW_CTX_W-1:0] op_ctx;
+  input wire op_irq;
+  input wire [CW_NE_W-1:0] op_entry;
+  input wire op_write;
+  input wire [CW_ROP_INDEX_W-1:0] op_index;
+  input wire [CW_REG_DATA_W-1:0] op_wdata;
+  input wire [CW_REG_STRB_W-1:0] op_wstrb;
+
+  // Stage occupancy
+  output wire ex_valid;
+  output wire [CW_CTX_W-1:0] ex_ctx;
+  output wire wb_valid;
+  output wire [CW_CTX_W-1:0] wb_ctx;
+  output wire wb_armed;
+
+  // Entry and MSI requests, at the end of the execute stage
+  output wire entry_push;
+  output wire [CW_CTX_W-1:0] entry_ctx;
+  output wire [BASE_W-1:0] entry_addr;
+  output wire [CW_NE_W-1:0] entry_data;
+  output wire msi_push;
+  output wire [CW_CTX_W-1:0] msi_ctx;
+  output wire [CW_MSI_DATA_W-1:0] msi_data;
+
+  // Events and register answers
+  output wire overflow;
+  output wire m_rop_valid;
+  output wire [CW_REG_DATA_W-1:0] m_rop_rdata;
+
+  // Holdoff time base in units of 256 cycles
+  reg [CW_IRQ_UNIT_LOG2-1:0] tick_reg;
+  reg [DEAD_W-1:0] now_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tick_reg <= {CW_IRQ_UNIT_LOG2{1'b0}};
+      now_reg  <= {DEAD_W{1'b0}};
+    end else begin
+      tick_reg <= tick_reg + 1'b1;
+      if (tick_reg == {CW_IRQ_UNIT_LOG2{1'b1}}) begin
+        now_reg <= now_reg + 1'b1;
+      end
+    end
+  end
+
+  // Execute stage registers
+  reg ex_valid_reg;
+  reg ex_ntf_reg;
+  reg ex_rop_reg;
+  reg ex_scan_reg;
+  reg [CW_CTX_W-1:0] ex_ctx_reg;
+  reg ex_irq_reg;
+  reg [CW_NE_PHASE_BIT-1:0] ex_entry_reg;
+  reg ex_write_reg;
+  reg [CW_ROP_INDEX_W-1:0] ex_index_reg;
+  reg [CW_REG_DATA_W-1:0] ex_wdata_reg;
+  reg [CW_REG_STRB_W-1:0] ex_wstrb_reg;
+  reg ex_known_reg;
+  reg ex_fwd_wb_reg;
+  reg ex_fwd_last_reg;
+
+  // Write-back stage registers
+  reg wb_valid_reg;
+  reg [CW_CTX_W-1:0] wb_ctx_reg;
+  reg [ST_W-1:0] wb_state_reg;
+  reg wb_rop_reg;
+  reg [CW_REG_DATA_W-1:0] wb_rdata_reg;
+  reg wb_drop_reg;
+
+  // Copy of the word written last cycle
+  reg [ST_W-1:0] last_state_reg;
+
+  // Contexts written since reset
+  reg [CW_NUM_CTX-1:0] known_reg;
+
+  // Ring state RAM
+  wire [ST_W-1:0] ram_rd_data;
+
+  cw_ram_1r1w #(
+      .DEPTH(CW_NUM_CTX),
+      .WIDTH(ST_W)
+  ) u_state (
+      .clk    (clk),
+      .wr_en  (wb_valid_reg),
+      .wr_addr(wb_ctx_reg),
+      .wr_data(wb_state_reg),
+      .rd_en  (op_valid),
+      .rd_addr(op_ctx),
+      .rd_data(ram_rd_data)
+  );
+
+  // Read stage: pick the forwarding source
+  // The operation now in execute writes back next cycle, and the one now in
+  // write-back writes the RAM in this cycle, too late for this read.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ex_valid_reg <= 1'b0;
+    end else begin
+      ex_valid_reg <= op_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (op_valid) begin
+      ex_ntf_reg      <= op_ntf;
+      ex_rop_reg      <= op_rop;
+      ex_scan_reg     <= op_scan;
+      ex_ctx_reg      <= op_ctx;
+      ex_irq_reg      <= op_irq;
+      ex_entry_reg    <= op_entry[CW_NE_PHASE_BIT-1:0];
+      ex_write_reg    <= op_write;
+      ex_index_reg    <= op_index;
+      ex_wdata_reg    <= op_wdata;
+      ex_wstrb_reg    <= op_wstrb;
+      ex_known_reg    <= known_reg[op_ctx];
+      ex_fwd_wb_reg   <= ex_valid_reg && (ex_ctx_reg == op_ctx);
+      ex_fwd_last_reg <= wb_valid_reg && (wb_ctx_reg == op_ctx);
+    end
+  end
+
+  // Execute stage: current state
+  wire [ST_W-1:0] ram_state = ex_known_reg ? ram_rd_data : {ST_W{1'b0}};
+  wire [ST_W-1:0] cur_state = ex_fwd_wb_reg ? wb_state_reg :
+                              ex_fwd_last_reg ? last_state_reg : ram_state;
+
+  wire [BASE_W-1:0] cur_base = cur_state[ST_BASE_LSB+:BASE_W];
+  wire [SIZE_W-1:0] cur_size = cur_state[ST_SIZE_LSB+:SIZE_W];
+  wire [CW_RING_IDX_W-1:0] cur_widx = cur_state[ST_WIDX_LSB+:CW_RING_IDX_W];
+  wire [CW_RING_IDX_W-1:0] cur_ridx = cur_state[ST_RIDX_LSB+:CW_RING_IDX_W];
+  wire cur_ovf = cur_state[ST_OVF_BIT];
+  wire [CW_IRQ_COUNT_W-1:0] cur_count = cur_state[ST_COUNT_LSB+:CW_IRQ_COUNT_W];
+  wire [DEAD_W-1:0] cur_dead = cur_state[ST_DEAD_LSB+:DEAD_W];
+  wire cur_armed = cur_state[ST_ARMED_BIT];
+  wire [CW_REG_DATA_W-1:0] cur_mod = cur_state[ST_MOD_LSB+:CW_REG_DATA_W];
+  wire [CW_MSI_DATA_W-1:0] cur_msi = cur_state[ST_MSI_LSB+:CW_MSI_DATA_W];
+
+  wire [CW_IRQ_COUNT_W-1:0] threshold = cur_mod[0+:CW_IRQ_COUNT_W];
+  wire [CW_IRQ_HOLDOFF_W-1:0] holdoff = cur_mod[CW_IRQ_COUNT_W+:CW_IRQ_HOLDOFF_W];
+
+  // Slot address, phase and full check
+  wire [CW_RING_IDX_W-1:0] size_entries = {{(CW_RING_IDX_W - 1) {1'b0}}, 1'b1} << cur_size;
+  wire [CW_RING_IDX_W-1:0] slot = cur_widx & (size_entries - 1'b1);
+  wire [CW_RING_IDX_W-1:0] used = cur_widx - cur_ridx;
+  wire full = (used == size_entries);
+  wire phase = ((cur_widx & size_entries) == {CW_RING_IDX_W{1'b0}});
+  wire [BASE_W-1:0] slot_addr = cur_base + {{(BASE_W - CW_RING_IDX_W) {1'b0}}, slot};
+
+  // Interrupt count and holdoff
+  wire count_max = (cur_count == {CW_IRQ_COUNT_W{1'b1}});
+  wire [CW_IRQ_COUNT_W-1:0] count_inc = count_max ? cur_count : cur_count + 1'b1;
+  wire count_zero = (cur_count == {CW_IRQ_COUNT_W{1'b0}});
+  wire threshold_on = (threshold != {CW_IRQ_COUNT_W{1'b0}});
+  wire holdoff_on = (holdoff != {CW_IRQ_HOLDOFF_W{1'b0}});
+  wire count_hit = threshold_on && (count_inc >= threshold);
+  wire [DEAD_W-1:0] since_dead = now_reg - cur_dead;
+  wire expired = !since_dead[DEAD_W-1];
+  // The deadline counts whole units from the current one, so a holdoff MSI
+  // is due between (holdoff - 1) x 256 + 1 and holdoff x 256 cycles after
+  // the first pending entry. The extra bit keeps the expiry test a sign test.
+  wire [DEAD_W-1:0] new_dead = now_reg + {1'b0, holdoff};
+
+  // Register view of the addressed field
+  reg [CW_REG_DATA_W-1:0] reg_view;
+
+  always @* begin
+    case (ex_index_reg)
+      CW_ROP_RING_BASE_LO: reg_view = {cur_base[0+:BASE_LO_W], {CW_RING_BASE_LSB{1'b0}}};
+      CW_ROP_RING_BASE_HI:
+      reg_view = {{(CW_REG_DATA_W - BASE_HI_W) {1'b0}}, cur_base[BASE_LO_W+:BASE_HI_W]};
+      CW_ROP_RING_SIZE: reg_view = {{(CW_REG_DATA_W - SIZE_W) {1'b0}}, cur_size};
+      CW_ROP_RING_WRITE: reg_view = {{(CW_REG_DATA_W - CW_RING_IDX_W) {1'b0}}, cur_widx};
+      CW_ROP_RING_READ: reg_view = {{(CW_REG_DATA_W - CW_RING_IDX_W) {1'b0}}, cur_ridx};
+      CW_ROP_RING_STATUS: reg_view = {{(CW_REG_DATA_W - 1) {1'b0}}, cur_ovf};
+      CW_ROP_IRQ_MOD: reg_view = cur_mod;
+      default: reg_view = cur_msi;
+    endcase
+  end
+
+  // Merge the written bytes
+  reg [CW_REG_DATA_W-1:0] byte_mask;
+  integer byte_index;
+
+  always @* begin
+    for (byte_index = 0; byte_index < CW_REG_STRB_W; byte_index = byte_index + 1) begin
+      byte_mask[byte_index*8+:8] = {8{ex_wstrb_reg[byte_index]}};
+    end
+  end
+
+  wire [CW_REG_DATA_W-1:0] merged = (reg_view & ~byte_mask) | (ex_wdata_reg & byte_mask);
+  wire size_high = (merged[CW_RING_LOG_W-1:SIZE_W] != {(CW_RING_LOG_W - SIZE_W) {1'b0}});
+  wire [SIZE_W-1:0] size_written = size_high ? CW_RING_MAX_LOG[SIZE_W-1:0] : merged[SIZE_W-1:0];
+
+  // Next state
+  reg [BASE_W-1:0] new_base;
+  reg [SIZE_W-1:0] new_size;
+  reg [CW_RING_IDX_W-1:0] new_widx;
+  reg [CW_RING_IDX_W-1:0] new_ridx;
+  reg new_ovf;
+  reg [CW_IRQ_COUNT_W-1:0] new_count;
+  reg [DEAD_W-1:0] new_dead_state;
+  reg new_armed;
+  reg [CW_REG_DATA_W-1:0] new_mod;
+  reg [CW_MSI_DATA_W-1:0] new_msi;
+  reg do_entry;
+  reg do_drop;
+  reg do_msi;
+
+  always @* begin
+    new_base       = cur_base;
+    new_size       = cur_size;
+    new_widx       = cur_widx;
+    new_ridx       = cur_ridx;
+    new_ovf        = cur_ovf;
+    new_count      = cur_count;
+    new_dead_state = cur_dead;
+    new_armed      = cur_armed;
+    new_mod        = cur_mod;
+    new_msi        = cur_msi;
+    do_entry       = 1'b0;
+    do_drop        = 1'b0;
+    do_msi         = 1'b0;
+
+    // Notification: write or drop the entry, then count it
+    if (ex_ntf_reg) begin
+      if (full) begin
+        do_drop = 1'b1;
+        new_ovf = 1'b1;
+      end else begin
+        do_entry = 1'b1;
+        new_widx = cur_widx + 1'b1;
+        if (ex_irq_reg) begin
+          if (count_hit) begin
+            do_msi    = 1'b1;
+            new_count = {CW_IRQ_COUNT_W{1'b0}};
+            new_armed = 1'b0;
+          end else begin
+            new_count = count_inc;
+            if (count_zero && holdoff_on) begin
+              new_armed      = 1'b1;
+              new_dead_state = new_dead;
+            end
+          end
+        end
+      end
+    end
+
+    // Check the holdoff on notifications and scanner visits
+    // A notification to an armed context does the scanner's job as it passes,
+    // which keeps busy contexts from waiting for a scanner slot. A holdoff
+    // cleared while armed disarms the context at the next scanner visit.
+    if ((ex_ntf_reg || ex_scan_reg) && cur_armed && !do_msi) begin
+      if (holdoff_on && !count_zero && expired) begin
+        do_msi    = 1'b1;
+        new_count = {CW_IRQ_COUNT_W{1'b0}};
+        new_armed = 1'b0;
+      end else if (ex_scan_reg && (!holdoff_on || count_zero)) begin
+        new_armed = 1'b0;
+      end
+    end
+
+    // Register write
+    if (ex_rop_reg && ex_write_reg) begin
+      case (ex_index_reg)
+        CW_ROP_RING_BASE_LO: new_base[0+:BASE_LO_W] = merged[CW_REG_DATA_W-1:CW_RING_BASE_LSB];
+        CW_ROP_RING_BASE_HI: new_base[BASE_LO_W+:BASE_HI_W] = merged[0+:BASE_HI_W];
+        CW_ROP_RING_SIZE: new_size = size_written;
+        CW_ROP_RING_READ: new_ridx = merged[0+:CW_RING_IDX_W];
+        CW_ROP_RING_STATUS: begin
+          if (ex_wstrb_reg[0] && ex_wdata_reg[0]) begin
+            new_ovf = 1'b0;
+          end
+        end
+        CW_ROP_IRQ_MOD: new_mod = merged;
+        CW_ROP_MSI_DATA: new_msi = merged;
+        default: new_ovf = cur_ovf;
+      endcase
+    end
+  end
+
+  wire [ST_W-1:0] new_state = {
+    new_msi,
+    new_mod,
+    new_armed,
+    new_dead_state,
+    new_count,
+    new_ovf,
+    new_ridx,
+    new_widx,
+    new_size,
+    new_base
+  };
+
+  assign ex_valid   = ex_valid_reg;
+  assign ex_ctx     = ex_ctx_reg;
+
+  assign entry_push = ex_valid_reg && do_entry;
+  assign entry_ctx  = ex_ctx_reg;
+  assign entry_addr = slot_addr;
+  assign entry_data = {phase, ex_entry_reg};
+  assign msi_push   = ex_valid_reg && do_msi;
+  assign msi_ctx    = ex_ctx_reg;
+  assign msi_data   = cur_msi;
+
+  // The phase bit of a request arrives clear and is replaced here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_phase = op_entry[CW_NE_PHASE_BIT];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Write-back stage
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wb_valid_reg <= 1'b0;
+      wb_rop_reg   <= 1'b0;
+      wb_drop_reg  <= 1'b0;
+    end else begin
+      wb_valid_reg <= ex_valid_reg;
+      wb_rop_reg   <= ex_valid_reg && ex_rop_reg;
+      wb_drop_reg  <= ex_valid_reg && do_drop;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ex_valid_reg) begin
+      wb_ctx_reg   <= ex_ctx_reg;
+      wb_state_reg <= new_state;
+      wb_rdata_reg <= (ex_rop_reg && !ex_write_reg) ? reg_view : {CW_REG_DATA_W{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wb_valid_reg) begin
+      last_state_reg <= wb_state_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      known_reg <= {CW_NUM_CTX{1'b0}};
+    end else if (wb_valid_reg) begin
+      known_reg[wb_ctx_reg] <= 1'b1;
+    end
+  end
+
+  assign wb_valid    = wb_valid_reg;
+  assign wb_ctx      = wb_ctx_reg;
+  assign wb_armed    = wb_state_reg[ST_ARMED_BIT];
+
+  assign overflow    = wb_drop_reg && rst_n;
+  assign m_rop_valid = wb_rop_reg && rst_n;
+  assign m_rop_rdata = wb_rdata_reg;
+
+endmodule
