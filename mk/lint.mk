@@ -1,9 +1,8 @@
 # Lint
 
-# The translation unit is not in cw_rma yet, so its checker is linted with the unit alone
-TLB_ONLY_CHECKERS := dv/checkers/cw_tlb_chk.sv
-CHECKERS := $(filter-out $(TLB_ONLY_CHECKERS),$(wildcard dv/checkers/*.sv))
-TLB_LINT_FILES := -f rtl/common/common.f -f rtl/tlb/tlb.f $(TLB_ONLY_CHECKERS)
+# The translation unit is also linted alone with its checker, as its own testbench builds it
+CHECKERS := $(wildcard dv/checkers/*.sv)
+TLB_LINT_FILES := -f rtl/common/common.f -f rtl/tlb/tlb.f dv/checkers/cw_tlb_chk.sv
 
 VERILATOR_LINT := $(VERILATOR) --lint-only -Wall
 SLANG_LINT := $(SLANG) -Wextra -Werror

@@ -2,9 +2,9 @@
 
 TB_BUILD := $(BUILD)/tb
 TB_BIN := $(TB_BUILD)/obj/Vcw_tb_top
-TB_SOURCES := dv/tb/cw_tb_pkg.sv dv/tb/cw_tb_model.sv dv/tb/cw_tb_mem.sv dv/tb/cw_tb_switch.sv \
+TB_SOURCES := dv/tb/cw_tb_pkg.sv dv/tb/cw_tb_xlat.sv dv/tb/cw_tb_model.sv dv/tb/cw_tb_mem.sv dv/tb/cw_tb_switch.sv \
 	dv/tb/cw_tb_db_drv.sv dv/tb/cw_tb_reg_drv.sv dv/tb/cw_tb_top.sv
-TB_CHECKERS := $(sort $(filter-out dv/checkers/cw_tlb_chk.sv,$(wildcard dv/checkers/*.sv)))
+TB_CHECKERS := $(sort $(wildcard dv/checkers/*.sv))
 TB_DEPS := $(TB_SOURCES) $(TB_CHECKERS) dv/tb/cw_tb_regs.c dv/tb/cw_tb_util.svh \
 	$(wildcard dv/tests/*.svh) include/cw_rma_regs.h $(wildcard rtl/*/*.v rtl/*/*.vh rtl/*/*.f rtl/*.f)
 TB_VFLAGS := --binary --timing --assert --x-initial unique -j 2 --top-module cw_tb_top \
@@ -12,7 +12,7 @@ TB_VFLAGS := --binary --timing --assert --x-initial unique -j 2 --top-module cw_
 	-Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
 	--output-split 20000 --output-split-cfuncs 20000 \
 	-Irtl/include -Idv/tb -Idv/tests -CFLAGS -I$(abspath include) -CFLAGS -O1
-TB_UNIT := unit-test tlb-test
+TB_UNIT := unit-test tlb-test ntf-test
 
 .PHONY: test tb-build
 

@@ -9,4 +9,6 @@
 -f rtl/gtrk/gtrk.f
 -f rtl/rsp/rsp.f
 -f rtl/axm/axm.f
+-f rtl/tlb/tlb.f
+-f rtl/ntf/ntf.f
 rtl/top/cw_rma.v

@@ -69,7 +69,18 @@ module cw_net_chk #(
     input wire [CREDIT_W-1:0] req_credit,
     input wire [CREDIT_W-1:0] rsp_credit,
     input wire [         7:0] req_occupancy,
-    input wire [         5:0] rsp_occupancy
+    input wire [         5:0] rsp_occupancy,
+
+    // Source queue heads at the egress arbiters
+    input wire req_src_valid,
+    input wire req_src_pop,
+    input wire req_src_head,
+    input wire cmp_src_valid,
+    input wire cmp_src_pop,
+    input wire cmp_src_head,
+    input wire rsp_src_valid,
+    input wire rsp_src_pop,
+    input wire rsp_src_head
 );
 
   // Track egress framing
@@ -310,6 +321,69 @@ module cw_net_chk #(
       u_rsp_arb.start && rsp_arb_started && (u_rsp_arb.s_valid == 2'b11) |->
       u_rsp_arb.grant[1] != rsp_arb_last);
 
+  // Measure each source's wait at the egress arbiters
+  localparam integer SOURCES = 3;
+  localparam integer SRC_REQ = 0;
+  localparam integer SRC_CMP = 1;
+  localparam integer SRC_RSP = 2;
+  localparam integer WAIT_LIMIT = 64;
+
+  logic [SOURCES-1:0] head_waiting;
+  logic [SOURCES-1:0] head_taken;
+  logic [SOURCES-1:0] head_credit;
+  int                 wait_all     [SOURCES];
+  int                 wait_credit  [SOURCES];
+  int                 wait_all_max [SOURCES];
+  int                 wait_credit_max[SOURCES];
+
+  assign head_waiting = {rsp_src_valid && rsp_src_head, cmp_src_valid && cmp_src_head,
+                         req_src_valid && req_src_head};
+  assign head_taken = {rsp_src_pop, cmp_src_pop, req_src_pop} & head_waiting;
+  assign head_credit = {rsp_credit != 0, rsp_credit != 0, req_credit != 0};
+
+  // Count every cycle a head is held, and separately those in which its VC had a credit
+  always_ff @(posedge clk) begin
+    for (int source = 0; source < SOURCES; source++) begin
+      if (!rst_n || !head_waiting[source] || head_taken[source]) begin
+        wait_all[source]    <= 0;
+        wait_credit[source] <= 0;
+      end else begin
+        wait_all[source]    <= wait_all[source] + 1;
+        wait_credit[source] <= wait_credit[source] + int'(head_credit[source]);
+      end
+    end
+  end
+
+  // Keep the longest waits of the whole run, across resets
+  initial begin
+    for (int source = 0; source < SOURCES; source++) begin
+      wait_all_max[source]    = 0;
+      wait_credit_max[source] = 0;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int source = 0; source < SOURCES; source++) begin
+      if (rst_n && head_taken[source]) begin
+        if (wait_all[source] > wait_all_max[source]) wait_all_max[source] <= wait_all[source];
+        if (wait_credit[source] > wait_credit_max[source])
+          wait_credit_max[source] <= wait_credit[source];
+      end
+    end
+  end
+
+  a_req_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_credit[SRC_REQ] <= WAIT_LIMIT);
+  a_cmp_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_credit[SRC_CMP] <= WAIT_LIMIT);
+  a_rsp_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_credit[SRC_RSP] <= WAIT_LIMIT);
+
+  final
+    $display("EGRESS_WAIT %m request %0d/%0d completer %0d/%0d responder %0d/%0d",
+             wait_credit_max[SRC_REQ], wait_all_max[SRC_REQ], wait_credit_max[SRC_CMP],
+             wait_all_max[SRC_CMP], wait_credit_max[SRC_RSP], wait_all_max[SRC_RSP]);
+
 endmodule
 
 bind cw_net cw_net_chk #(
@@ -372,5 +446,14 @@ bind cw_net cw_net_chk #(
     .req_credit        (req_credit),
     .rsp_credit        (rsp_credit),
     .req_occupancy     (req_occupancy),
-    .rsp_occupancy     (rsp_occupancy)
+    .rsp_occupancy     (rsp_occupancy),
+    .req_src_valid     (req_src_valid),
+    .req_src_pop       (req_src_pop),
+    .req_src_head      (req_src_beat[CW_BEAT_W]),
+    .cmp_src_valid     (cmp_src_valid),
+    .cmp_src_pop       (cmp_src_pop),
+    .cmp_src_head      (cmp_src_beat[CW_BEAT_W]),
+    .rsp_src_valid     (rsp_src_valid),
+    .rsp_src_pop       (rsp_src_pop),
+    .rsp_src_head      (rsp_src_beat[CW_BEAT_W])
 );

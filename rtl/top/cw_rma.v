@@ -112,12 +112,10 @@ module cw_rma #(
 
   `include "cw_rma_defs.vh"
 
-  // Commands supported in this release: put, get, immediate put and the atomics
-  localparam [7:0] SUPPORTED_CMDS = 8'b0111_0111;
-  localparam XLAT_PRESENT = 1'b0;
-
   localparam integer RDN = CW_RD_CLIENTS;
   localparam integer WRN = CW_WR_CLIENTS;
+  localparam integer TLN = CW_TLB_CLIENTS;
+  localparam integer NSN = CW_NTF_SRCS;
 
   // Context state and configuration
   wire [          CW_NODE_W-1:0] node_id;
@@ -127,6 +125,74 @@ module cw_rma #(
   wire [         CW_NUM_CTX-1:0] ctx_teardown;
   wire [CW_NUM_CTX*CW_INC_W-1:0] ctx_incarnation;
   wire [           CW_TMO_W-1:0] timeout;
+  wire [          CW_ADDR_W-1:0] tt_base;
+  wire [       CW_TT_SIZE_W-1:0] tt_size;
+  wire [          CW_ADDR_W-1:0] msi_addr;
+
+  // Translation clients, invalidation
+  wire [                TLN-1:0] lk_valid;
+  wire [                TLN-1:0] lk_ready;
+  wire [  TLN*CW_PAGE_NUM_W-1:0] lk_page;
+  wire [       TLN*CW_CTX_W-1:0] lk_ctx;
+  wire [                TLN-1:0] lk_read;
+  wire [                TLN-1:0] lk_write;
+  wire [                TLN-1:0] res_valid;
+  wire [                TLN-1:0] res_ready;
+  wire [     TLN*CW_FRAME_W-1:0] res_frame;
+  wire [                TLN-1:0] res_fault;
+  wire [                TLN-1:0] res_epoch;
+  wire [                TLN-1:0] rel_valid;
+  wire [                TLN-1:0] rel_epoch;
+  wire                           inv_valid;
+  wire [      CW_INV_KIND_W-1:0] inv_kind;
+  wire [           CW_CTX_W-1:0] inv_ctx;
+  wire [      CW_PAGE_NUM_W-1:0] inv_page;
+  wire                           inv_busy;
+  wire                           inv_done;
+
+  // Notification requests, register operations on ring state
+  wire [                NSN-1:0] ntf_valid;
+  wire [                NSN-1:0] ntf_ready;
+  wire [       NSN*CW_CTX_W-1:0] ntf_ctx;
+  wire [                NSN-1:0] ntf_irq;
+  wire [        NSN*CW_NE_W-1:0] ntf_entry;
+  wire                           rop_valid;
+  wire                           rop_ready;
+  wire                           rop_write;
+  wire [           CW_CTX_W-1:0] rop_ctx;
+  wire [     CW_ROP_INDEX_W-1:0] rop_index;
+  wire [      CW_REG_DATA_W-1:0] rop_wdata;
+  wire [      CW_REG_STRB_W-1:0] rop_wstrb;
+  wire                           rop_done;
+  wire [      CW_REG_DATA_W-1:0] rop_rdata;
+  wire                           ntf_overflow;
+
+  // Remote management accesses
+  wire                           mw_valid;
+  wire                           mw_ready;
+  wire [      CW_REG_ADDR_W-1:0] mw_addr;
+  wire [      CW_REG_DATA_W-1:0] mw_data;
+  wire [      CW_REG_STRB_W-1:0] mw_strb;
+  wire                           mw_done;
+  wire                           mw_err;
+  wire                           mr_valid;
+  wire                           mr_ready;
+  wire [      CW_REG_ADDR_W-1:0] mr_addr;
+  wire                           mr_done;
+  wire [      CW_REG_DATA_W-1:0] mr_data;
+  wire                           mr_err;
+
+  // Teardown
+  wire                           td_mark_valid;
+  wire                           td_mark_ready;
+  wire [           CW_CTX_W-1:0] td_mark_ctx;
+  wire                           td_marker_done;
+  wire [           CW_CTX_W-1:0] td_ctx;
+  wire                           td_tags_clear;
+  wire                           td_ntf_idle;
+  wire                           inb_epoch;
+  wire [                    1:0] cmp_inb_open;
+  wire [                    1:0] rsp_inb_open;
 
   // Doorbell to command queue
   wire                           cmdq_space;
@@ -263,6 +329,7 @@ module cw_rma #(
   wire [          CW_ADDR_W-1:0] tag_addr;
   wire [           CW_LEN_W-1:0] tag_len;
   wire                           tag_irq;
+  wire                           tag_bypass;
   wire [        CW_NTF_EN_W-1:0] tag_ntf_en;
   wire                           tag_sent_valid;
   wire [           CW_TAG_W-1:0] tag_sent_tag;
@@ -280,20 +347,18 @@ module cw_rma #(
   wire                           clm_res_ok;
   wire [          CW_ADDR_W-1:0] clm_res_addr;
   wire [           CW_CTX_W-1:0] clm_res_ctx;
+  wire                           clm_res_bypass;
   wire                           wdone_valid;
   wire [           CW_TAG_W-1:0] wdone_tag;
   wire [           CW_GEN_W-1:0] wdone_gen;
   wire [           CW_LEN_W-1:0] wdone_bytes;
   wire [           CW_ERR_W-1:0] wdone_err;
 
-  // Notification requests of the get tracker. Only the testbench reads them
-  // until the notification engine exists.
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Notification requests of the get tracker
   wire                           ntf_trk_valid;
   wire [           CW_CTX_W-1:0] ntf_trk_ctx;
   wire                           ntf_trk_irq;
   wire [            CW_NE_W-1:0] ntf_trk_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire                           ntf_trk_ready;
 
   // Completer write lanes ahead of the hazard gate, index as cw_awblock
@@ -337,6 +402,48 @@ module cw_rma #(
       .ctx_teardown   (ctx_teardown),
       .ctx_incarnation(ctx_incarnation),
       .timeout        (timeout),
+      .tt_base        (tt_base),
+      .tt_size        (tt_size),
+      .msi_addr       (msi_addr),
+      .m_inv_valid    (inv_valid),
+      .m_inv_kind     (inv_kind),
+      .m_inv_ctx      (inv_ctx),
+      .m_inv_page     (inv_page),
+      .inv_busy       (inv_busy),
+      .inv_done       (inv_done),
+      .m_rop_valid    (rop_valid),
+      .m_rop_ready    (rop_ready),
+      .m_rop_write    (rop_write),
+      .m_rop_ctx      (rop_ctx),
+      .m_rop_index    (rop_index),
+      .m_rop_wdata    (rop_wdata),
+      .m_rop_wstrb    (rop_wstrb),
+      .s_rop_valid    (rop_done),
+      .s_rop_rdata    (rop_rdata),
+      .overflow       (ntf_overflow),
+      .s_mw_valid     (mw_valid),
+      .s_mw_ready     (mw_ready),
+      .s_mw_addr      (mw_addr),
+      .s_mw_data      (mw_data),
+      .s_mw_strb      (mw_strb),
+      .m_mw_done      (mw_done),
+      .m_mw_err       (mw_err),
+      .s_mr_valid     (mr_valid),
+      .s_mr_ready     (mr_ready),
+      .s_mr_addr      (mr_addr),
+      .m_mr_valid     (mr_done),
+      .m_mr_data      (mr_data),
+      .m_mr_err       (mr_err),
+      .td_mark_valid  (td_mark_valid),
+      .td_mark_ready  (td_mark_ready),
+      .td_mark_ctx    (td_mark_ctx),
+      .td_marker_done (td_marker_done),
+      .td_ctx         (td_ctx),
+      .td_tags_clear  (td_tags_clear),
+      .inb_epoch      (inb_epoch),
+      .cmp_inb_open   (cmp_inb_open),
+      .rsp_inb_open   (rsp_inb_open),
+      .td_ntf_idle    (td_ntf_idle),
       .db_reject      (db_reject),
       .req_err_valid  (req_err_valid),
       .req_err_code   (req_err_code),
@@ -366,9 +473,7 @@ module cw_rma #(
 
   // Doorbell decoder
   cw_db #(
-      .DB_ID_W       (DB_ID_W),
-      .SUPPORTED_CMDS(SUPPORTED_CMDS),
-      .XLAT_PRESENT  (XLAT_PRESENT)
+      .DB_ID_W(DB_ID_W)
   ) u_db (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -408,6 +513,9 @@ module cw_rma #(
       .cmdq_space   (cmdq_space),
       .cmdq_reserve (cmdq_reserve),
       .cmdq_release (cmdq_release),
+      .td_mark_valid(td_mark_valid),
+      .td_mark_ready(td_mark_ready),
+      .td_mark_ctx  (td_mark_ctx),
       .m_cmd_valid  (db_cmd_valid),
       .m_cmd_data   (db_cmd_data),
       .reject       (db_reject)
@@ -434,6 +542,7 @@ module cw_rma #(
       .node_id        (node_id),
       .ctx_priv       (ctx_priv),
       .ctx_incarnation(ctx_incarnation),
+      .ctx_teardown   (ctx_teardown),
       .s_cmd_valid    (cq_cmd_valid),
       .s_cmd_ready    (cq_cmd_ready),
       .s_cmd_data     (cq_cmd_data),
@@ -464,9 +573,29 @@ module cw_rma #(
       .tag_addr       (tag_addr),
       .tag_len        (tag_len),
       .tag_irq        (tag_irq),
+      .tag_bypass     (tag_bypass),
       .tag_ntf_en     (tag_ntf_en),
       .tag_sent_valid (tag_sent_valid),
       .tag_sent_tag   (tag_sent_tag),
+      .m_lk_valid     (lk_valid[CW_TLB_CLIENT_REQ]),
+      .m_lk_ready     (lk_ready[CW_TLB_CLIENT_REQ]),
+      .m_lk_page      (lk_page[CW_TLB_CLIENT_REQ*CW_PAGE_NUM_W+:CW_PAGE_NUM_W]),
+      .m_lk_ctx       (lk_ctx[CW_TLB_CLIENT_REQ*CW_CTX_W+:CW_CTX_W]),
+      .m_lk_read      (lk_read[CW_TLB_CLIENT_REQ]),
+      .m_lk_write     (lk_write[CW_TLB_CLIENT_REQ]),
+      .s_res_valid    (res_valid[CW_TLB_CLIENT_REQ]),
+      .s_res_ready    (res_ready[CW_TLB_CLIENT_REQ]),
+      .s_res_frame    (res_frame[CW_TLB_CLIENT_REQ*CW_FRAME_W+:CW_FRAME_W]),
+      .s_res_fault    (res_fault[CW_TLB_CLIENT_REQ]),
+      .s_res_epoch    (res_epoch[CW_TLB_CLIENT_REQ]),
+      .m_rel_valid    (rel_valid[CW_TLB_CLIENT_REQ]),
+      .m_rel_epoch    (rel_epoch[CW_TLB_CLIENT_REQ]),
+      .m_ntf_valid    (ntf_valid[CW_NTF_SRC_REQ]),
+      .m_ntf_ready    (ntf_ready[CW_NTF_SRC_REQ]),
+      .m_ntf_ctx      (ntf_ctx[CW_NTF_SRC_REQ*CW_CTX_W+:CW_CTX_W]),
+      .m_ntf_irq      (ntf_irq[CW_NTF_SRC_REQ]),
+      .m_ntf_entry    (ntf_entry[CW_NTF_SRC_REQ*CW_NE_W+:CW_NE_W]),
+      .td_marker_done (td_marker_done),
       .err_valid      (req_err_valid),
       .err_code       (req_err_code),
       .err_ctx        (req_err_ctx),
@@ -548,92 +677,134 @@ module cw_rma #(
 
   // Completer
   cw_cmp u_cmp (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .node_id        (node_id),
-      .global_enable  (global_enable),
-      .ctx_enable     (ctx_enable),
-      .ctx_priv       (ctx_priv),
-      .ctx_incarnation(ctx_incarnation),
-      .mon_req_valid  (mon_req_valid),
-      .mon_req_data   (mon_req_data),
-      .mon_req_head   (mon_req_head),
-      .mon_req_tail   (mon_req_tail),
-      .mon_req_abort  (mon_req_abort),
-      .mon_rsp_valid  (mon_rsp_valid),
-      .mon_rsp_head   (mon_rsp_head),
-      .mon_rsp_tail   (mon_rsp_tail),
-      .mon_rsp_abort  (mon_rsp_abort),
-      .s_req_valid    (in_cmpreq_valid),
-      .s_req_ready    (in_cmpreq_ready),
-      .s_req_data     (in_cmpreq_data),
-      .s_req_head     (in_cmpreq_head),
-      .s_req_tail     (in_cmpreq_tail),
-      .s_req_abort    (in_cmpreq_abort),
-      .s_rsp_valid    (in_cmprsp_valid),
-      .s_rsp_ready    (in_cmprsp_ready),
-      .s_rsp_data     (in_cmprsp_data),
-      .s_rsp_head     (in_cmprsp_head),
-      .s_rsp_tail     (in_cmprsp_tail),
-      .s_rsp_abort    (in_cmprsp_abort),
-      .m_wr_awvalid   (lane_awvalid[GATE_REQ]),
-      .m_wr_awready   (lane_awready[GATE_REQ]),
-      .m_wr_awaddr    (lane_awaddr[GATE_REQ*CW_ADDR_W+:CW_ADDR_W]),
-      .m_wr_awlen     (lane_awlen[GATE_REQ*CW_AXI_LEN_W+:CW_AXI_LEN_W]),
-      .m_wr_awid      (wr_aw_id[CW_WR_CLIENT_CMP_REQ*CW_WR_SUB_ID_W+:CW_WR_SUB_ID_W]),
-      .m_wr_wvalid    (wr_w_valid[CW_WR_CLIENT_CMP_REQ]),
-      .m_wr_wready    (wr_w_ready[CW_WR_CLIENT_CMP_REQ]),
-      .m_wr_wdata     (wr_w_data[CW_WR_CLIENT_CMP_REQ*CW_BEAT_W+:CW_BEAT_W]),
-      .m_wr_wstrb     (wr_w_strb[CW_WR_CLIENT_CMP_REQ*CW_STRB_W+:CW_STRB_W]),
-      .m_wr_wlast     (wr_w_last[CW_WR_CLIENT_CMP_REQ]),
-      .s_wr_bvalid    (wr_b_valid[CW_WR_CLIENT_CMP_REQ]),
-      .s_wr_bid       (wr_b_id),
-      .s_wr_bresp     (wr_b_resp),
-      .m_rw_awvalid   (lane_awvalid[GATE_RSP]),
-      .m_rw_awready   (lane_awready[GATE_RSP]),
-      .m_rw_awaddr    (lane_awaddr[GATE_RSP*CW_ADDR_W+:CW_ADDR_W]),
-      .m_rw_awlen     (lane_awlen[GATE_RSP*CW_AXI_LEN_W+:CW_AXI_LEN_W]),
-      .m_rw_awid      (wr_aw_id[CW_WR_CLIENT_CMP_RSP*CW_WR_SUB_ID_W+:CW_WR_SUB_ID_W]),
-      .m_rw_wvalid    (wr_w_valid[CW_WR_CLIENT_CMP_RSP]),
-      .m_rw_wready    (wr_w_ready[CW_WR_CLIENT_CMP_RSP]),
-      .m_rw_wdata     (wr_w_data[CW_WR_CLIENT_CMP_RSP*CW_BEAT_W+:CW_BEAT_W]),
-      .m_rw_wstrb     (wr_w_strb[CW_WR_CLIENT_CMP_RSP*CW_STRB_W+:CW_STRB_W]),
-      .m_rw_wlast     (wr_w_last[CW_WR_CLIENT_CMP_RSP]),
-      .s_rw_bvalid    (wr_b_valid[CW_WR_CLIENT_CMP_RSP]),
-      .s_rw_bid       (wr_b_id),
-      .s_rw_bresp     (wr_b_resp),
-      .m_clm_valid    (clm_valid),
-      .m_clm_kind     (clm_kind),
-      .m_clm_tag      (clm_tag),
-      .m_clm_gen      (clm_gen),
-      .m_clm_err      (clm_err),
-      .m_clm_value    (clm_value),
-      .m_clm_ofs      (clm_ofs),
-      .s_clm_res_valid(clm_res_valid),
-      .s_clm_res_ok   (clm_res_ok),
-      .s_clm_res_addr (clm_res_addr),
-      .s_clm_res_ctx  (clm_res_ctx),
-      .m_wdone_valid  (wdone_valid),
-      .m_wdone_tag    (wdone_tag),
-      .m_wdone_gen    (wdone_gen),
-      .m_wdone_bytes  (wdone_bytes),
-      .m_wdone_err    (wdone_err),
-      .late_drop      (late_drop),
-      .m_pkt_valid    (cmp_pkt_valid),
-      .m_pkt_ready    (cmp_pkt_ready),
-      .m_pkt_data     (cmp_pkt_data),
-      .m_pkt_head     (cmp_pkt_head),
-      .m_pkt_tail     (cmp_pkt_tail),
-      .m_pkt_abort    (cmp_pkt_abort),
-      .nack_tx        (nack_tx),
-      .ack_rx         (ack_rx),
-      .stale_drop     (stale_drop),
-      .nack_rx_valid  (nack_rx_valid),
-      .nack_rx_code   (nack_rx_code),
-      .nack_rx_ctx    (nack_rx_ctx),
-      .nack_rx_node   (nack_rx_node),
-      .nack_rx_cmd    (nack_rx_cmd),
-      .nack_rx_addr   (nack_rx_addr)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .node_id         (node_id),
+      .global_enable   (global_enable),
+      .ctx_enable      (ctx_enable),
+      .ctx_priv        (ctx_priv),
+      .ctx_incarnation (ctx_incarnation),
+      .ctx_teardown    (ctx_teardown),
+      .mon_req_valid   (mon_req_valid),
+      .mon_req_data    (mon_req_data),
+      .mon_req_head    (mon_req_head),
+      .mon_req_tail    (mon_req_tail),
+      .mon_req_abort   (mon_req_abort),
+      .mon_rsp_valid   (mon_rsp_valid),
+      .mon_rsp_head    (mon_rsp_head),
+      .mon_rsp_tail    (mon_rsp_tail),
+      .mon_rsp_abort   (mon_rsp_abort),
+      .s_req_valid     (in_cmpreq_valid),
+      .s_req_ready     (in_cmpreq_ready),
+      .s_req_data      (in_cmpreq_data),
+      .s_req_head      (in_cmpreq_head),
+      .s_req_tail      (in_cmpreq_tail),
+      .s_req_abort     (in_cmpreq_abort),
+      .s_rsp_valid     (in_cmprsp_valid),
+      .s_rsp_ready     (in_cmprsp_ready),
+      .s_rsp_data      (in_cmprsp_data),
+      .s_rsp_head      (in_cmprsp_head),
+      .s_rsp_tail      (in_cmprsp_tail),
+      .s_rsp_abort     (in_cmprsp_abort),
+      .m_wr_awvalid    (lane_awvalid[GATE_REQ]),
+      .m_wr_awready    (lane_awready[GATE_REQ]),
+      .m_wr_awaddr     (lane_awaddr[GATE_REQ*CW_ADDR_W+:CW_ADDR_W]),
+      .m_wr_awlen      (lane_awlen[GATE_REQ*CW_AXI_LEN_W+:CW_AXI_LEN_W]),
+      .m_wr_awid       (wr_aw_id[CW_WR_CLIENT_CMP_REQ*CW_WR_SUB_ID_W+:CW_WR_SUB_ID_W]),
+      .m_wr_wvalid     (wr_w_valid[CW_WR_CLIENT_CMP_REQ]),
+      .m_wr_wready     (wr_w_ready[CW_WR_CLIENT_CMP_REQ]),
+      .m_wr_wdata      (wr_w_data[CW_WR_CLIENT_CMP_REQ*CW_BEAT_W+:CW_BEAT_W]),
+      .m_wr_wstrb      (wr_w_strb[CW_WR_CLIENT_CMP_REQ*CW_STRB_W+:CW_STRB_W]),
+      .m_wr_wlast      (wr_w_last[CW_WR_CLIENT_CMP_REQ]),
+      .s_wr_bvalid     (wr_b_valid[CW_WR_CLIENT_CMP_REQ]),
+      .s_wr_bid        (wr_b_id),
+      .s_wr_bresp      (wr_b_resp),
+      .m_rw_awvalid    (lane_awvalid[GATE_RSP]),
+      .m_rw_awready    (lane_awready[GATE_RSP]),
+      .m_rw_awaddr     (lane_awaddr[GATE_RSP*CW_ADDR_W+:CW_ADDR_W]),
+      .m_rw_awlen      (lane_awlen[GATE_RSP*CW_AXI_LEN_W+:CW_AXI_LEN_W]),
+      .m_rw_awid       (wr_aw_id[CW_WR_CLIENT_CMP_RSP*CW_WR_SUB_ID_W+:CW_WR_SUB_ID_W]),
+      .m_rw_wvalid     (wr_w_valid[CW_WR_CLIENT_CMP_RSP]),
+      .m_rw_wready     (wr_w_ready[CW_WR_CLIENT_CMP_RSP]),
+      .m_rw_wdata      (wr_w_data[CW_WR_CLIENT_CMP_RSP*CW_BEAT_W+:CW_BEAT_W]),
+      .m_rw_wstrb      (wr_w_strb[CW_WR_CLIENT_CMP_RSP*CW_STRB_W+:CW_STRB_W]),
+      .m_rw_wlast      (wr_w_last[CW_WR_CLIENT_CMP_RSP]),
+      .s_rw_bvalid     (wr_b_valid[CW_WR_CLIENT_CMP_RSP]),
+      .s_rw_bid        (wr_b_id),
+      .s_rw_bresp      (wr_b_resp),
+      .m_clm_valid     (clm_valid),
+      .m_clm_kind      (clm_kind),
+      .m_clm_tag       (clm_tag),
+      .m_clm_gen       (clm_gen),
+      .m_clm_err       (clm_err),
+      .m_clm_value     (clm_value),
+      .m_clm_ofs       (clm_ofs),
+      .s_clm_res_valid (clm_res_valid),
+      .s_clm_res_ok    (clm_res_ok),
+      .s_clm_res_addr  (clm_res_addr),
+      .s_clm_res_ctx   (clm_res_ctx),
+      .s_clm_res_bypass(clm_res_bypass),
+      .m_wdone_valid   (wdone_valid),
+      .m_wdone_tag     (wdone_tag),
+      .m_wdone_gen     (wdone_gen),
+      .m_wdone_bytes   (wdone_bytes),
+      .m_wdone_err     (wdone_err),
+      .late_drop       (late_drop),
+      .m_pkt_valid     (cmp_pkt_valid),
+      .m_pkt_ready     (cmp_pkt_ready),
+      .m_pkt_data      (cmp_pkt_data),
+      .m_pkt_head      (cmp_pkt_head),
+      .m_pkt_tail      (cmp_pkt_tail),
+      .m_pkt_abort     (cmp_pkt_abort),
+      .nack_tx         (nack_tx),
+      .ack_rx          (ack_rx),
+      .stale_drop      (stale_drop),
+      .nack_rx_valid   (nack_rx_valid),
+      .nack_rx_code    (nack_rx_code),
+      .nack_rx_ctx     (nack_rx_ctx),
+      .nack_rx_node    (nack_rx_node),
+      .nack_rx_cmd     (nack_rx_cmd),
+      .nack_rx_addr    (nack_rx_addr),
+      .m_qlk_valid     (lk_valid[CW_TLB_CLIENT_CMPREQ]),
+      .m_qlk_ready     (lk_ready[CW_TLB_CLIENT_CMPREQ]),
+      .m_qlk_page      (lk_page[CW_TLB_CLIENT_CMPREQ*CW_PAGE_NUM_W+:CW_PAGE_NUM_W]),
+      .m_qlk_ctx       (lk_ctx[CW_TLB_CLIENT_CMPREQ*CW_CTX_W+:CW_CTX_W]),
+      .m_qlk_read      (lk_read[CW_TLB_CLIENT_CMPREQ]),
+      .m_qlk_write     (lk_write[CW_TLB_CLIENT_CMPREQ]),
+      .s_qres_valid    (res_valid[CW_TLB_CLIENT_CMPREQ]),
+      .s_qres_ready    (res_ready[CW_TLB_CLIENT_CMPREQ]),
+      .s_qres_frame    (res_frame[CW_TLB_CLIENT_CMPREQ*CW_FRAME_W+:CW_FRAME_W]),
+      .s_qres_fault    (res_fault[CW_TLB_CLIENT_CMPREQ]),
+      .s_qres_epoch    (res_epoch[CW_TLB_CLIENT_CMPREQ]),
+      .m_qrel_valid    (rel_valid[CW_TLB_CLIENT_CMPREQ]),
+      .m_qrel_epoch    (rel_epoch[CW_TLB_CLIENT_CMPREQ]),
+      .m_rlk_valid     (lk_valid[CW_TLB_CLIENT_CMPRSP]),
+      .m_rlk_ready     (lk_ready[CW_TLB_CLIENT_CMPRSP]),
+      .m_rlk_page      (lk_page[CW_TLB_CLIENT_CMPRSP*CW_PAGE_NUM_W+:CW_PAGE_NUM_W]),
+      .m_rlk_ctx       (lk_ctx[CW_TLB_CLIENT_CMPRSP*CW_CTX_W+:CW_CTX_W]),
+      .m_rlk_read      (lk_read[CW_TLB_CLIENT_CMPRSP]),
+      .m_rlk_write     (lk_write[CW_TLB_CLIENT_CMPRSP]),
+      .s_rres_valid    (res_valid[CW_TLB_CLIENT_CMPRSP]),
+      .s_rres_ready    (res_ready[CW_TLB_CLIENT_CMPRSP]),
+      .s_rres_frame    (res_frame[CW_TLB_CLIENT_CMPRSP*CW_FRAME_W+:CW_FRAME_W]),
+      .s_rres_fault    (res_fault[CW_TLB_CLIENT_CMPRSP]),
+      .s_rres_epoch    (res_epoch[CW_TLB_CLIENT_CMPRSP]),
+      .m_rrel_valid    (rel_valid[CW_TLB_CLIENT_CMPRSP]),
+      .m_rrel_epoch    (rel_epoch[CW_TLB_CLIENT_CMPRSP]),
+      .m_ntf_valid     (ntf_valid[CW_NTF_SRC_CMP]),
+      .m_ntf_ready     (ntf_ready[CW_NTF_SRC_CMP]),
+      .m_ntf_ctx       (ntf_ctx[CW_NTF_SRC_CMP*CW_CTX_W+:CW_CTX_W]),
+      .m_ntf_irq       (ntf_irq[CW_NTF_SRC_CMP]),
+      .m_ntf_entry     (ntf_entry[CW_NTF_SRC_CMP*CW_NE_W+:CW_NE_W]),
+      .m_mw_valid      (mw_valid),
+      .m_mw_ready      (mw_ready),
+      .m_mw_addr       (mw_addr),
+      .m_mw_data       (mw_data),
+      .m_mw_strb       (mw_strb),
+      .s_mw_done       (mw_done),
+      .s_mw_err        (mw_err),
+      .inb_epoch       (inb_epoch),
+      .inb_open        (cmp_inb_open)
   );
 
   // Gate completer writes behind atomics in the hazard table
@@ -674,6 +845,7 @@ module cw_rma #(
       .alloc_len     (tag_len),
       .alloc_irq     (tag_irq),
       .alloc_ntf_en  (tag_ntf_en),
+      .alloc_bypass  (tag_bypass),
       .sent_valid    (tag_sent_valid),
       .sent_tag      (tag_sent_tag),
       .clm_valid     (clm_valid),
@@ -687,6 +859,7 @@ module cw_rma #(
       .clm_res_ok    (clm_res_ok),
       .clm_res_addr  (clm_res_addr),
       .clm_res_ctx   (clm_res_ctx),
+      .clm_res_bypass(clm_res_bypass),
       .wdone_valid   (wdone_valid),
       .wdone_tag     (wdone_tag),
       .wdone_gen     (wdone_gen),
@@ -703,11 +876,16 @@ module cw_rma #(
       .err_node      (trk_err_node),
       .err_cmd       (trk_err_cmd),
       .err_addr      (trk_err_addr),
-      .tag_busy      (tag_busy)
+      .tag_busy      (tag_busy),
+      .td_ctx        (td_ctx),
+      .td_tags_clear (td_tags_clear)
   );
 
-  // Accept every notification request until the notification engine exists
-  assign ntf_trk_ready = 1'b1;
+  assign ntf_valid[CW_NTF_SRC_TRK] = ntf_trk_valid;
+  assign ntf_ctx[CW_NTF_SRC_TRK*CW_CTX_W+:CW_CTX_W] = ntf_trk_ctx;
+  assign ntf_irq[CW_NTF_SRC_TRK] = ntf_trk_irq;
+  assign ntf_entry[CW_NTF_SRC_TRK*CW_NE_W+:CW_NE_W] = ntf_trk_entry;
+  assign ntf_trk_ready = ntf_ready[CW_NTF_SRC_TRK];
 
   // Responder
   cw_rsp u_rsp (
@@ -717,6 +895,7 @@ module cw_rma #(
       .global_enable(global_enable),
       .ctx_enable   (ctx_enable),
       .ctx_teardown (ctx_teardown),
+      .ctx_priv     (ctx_priv),
       .s_req_valid  (in_rspreq_valid),
       .s_req_ready  (in_rspreq_ready),
       .s_req_data   (in_rspreq_data),
@@ -759,29 +938,113 @@ module cw_rma #(
       .cw_awfire    (cw_awfire),
       .cw_bvalid    (cw_bvalid),
       .cw_bid       (wr_b_id),
-      .nack_tx      (rsp_nack_tx)
+      .nack_tx      (rsp_nack_tx),
+      .m_lk_valid   (lk_valid[CW_TLB_CLIENT_RSP]),
+      .m_lk_ready   (lk_ready[CW_TLB_CLIENT_RSP]),
+      .m_lk_page    (lk_page[CW_TLB_CLIENT_RSP*CW_PAGE_NUM_W+:CW_PAGE_NUM_W]),
+      .m_lk_ctx     (lk_ctx[CW_TLB_CLIENT_RSP*CW_CTX_W+:CW_CTX_W]),
+      .m_lk_read    (lk_read[CW_TLB_CLIENT_RSP]),
+      .m_lk_write   (lk_write[CW_TLB_CLIENT_RSP]),
+      .s_res_valid  (res_valid[CW_TLB_CLIENT_RSP]),
+      .s_res_ready  (res_ready[CW_TLB_CLIENT_RSP]),
+      .s_res_frame  (res_frame[CW_TLB_CLIENT_RSP*CW_FRAME_W+:CW_FRAME_W]),
+      .s_res_fault  (res_fault[CW_TLB_CLIENT_RSP]),
+      .s_res_epoch  (res_epoch[CW_TLB_CLIENT_RSP]),
+      .m_rel_valid  (rel_valid[CW_TLB_CLIENT_RSP]),
+      .m_rel_epoch  (rel_epoch[CW_TLB_CLIENT_RSP]),
+      .m_ntf_valid  (ntf_valid[CW_NTF_SRC_RSP]),
+      .m_ntf_ready  (ntf_ready[CW_NTF_SRC_RSP]),
+      .m_ntf_ctx    (ntf_ctx[CW_NTF_SRC_RSP*CW_CTX_W+:CW_CTX_W]),
+      .m_ntf_irq    (ntf_irq[CW_NTF_SRC_RSP]),
+      .m_ntf_entry  (ntf_entry[CW_NTF_SRC_RSP*CW_NE_W+:CW_NE_W]),
+      .m_mr_valid   (mr_valid),
+      .m_mr_ready   (mr_ready),
+      .m_mr_addr    (mr_addr),
+      .s_mr_valid   (mr_done),
+      .s_mr_data    (mr_data),
+      .s_mr_err     (mr_err),
+      .inb_epoch    (inb_epoch),
+      .inb_open     (rsp_inb_open)
   );
 
-  // Tag states are read by teardown, which comes later
+  // Tag states are only observed by the checkers
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_tag_busy = ^tag_busy;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Translation walks are not present in this release
-  assign rd_req_valid[CW_RD_CLIENT_TLB] = 1'b0;
-  assign rd_req_addr[CW_RD_CLIENT_TLB*CW_ADDR_W+:CW_ADDR_W] = {CW_ADDR_W{1'b0}};
-  assign rd_req_len[CW_RD_CLIENT_TLB*CW_AXI_LEN_W+:CW_AXI_LEN_W] = {CW_AXI_LEN_W{1'b0}};
-  assign rd_req_tag[CW_RD_CLIENT_TLB*CW_RD_TAG_W+:CW_RD_TAG_W] = {CW_RD_TAG_W{1'b0}};
+  // Translation unit
+  cw_tlb u_tlb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .tt_base    (tt_base),
+      .tt_size    (tt_size),
+      .s_lk_valid (lk_valid),
+      .s_lk_ready (lk_ready),
+      .s_lk_page  (lk_page),
+      .s_lk_ctx   (lk_ctx),
+      .s_lk_read  (lk_read),
+      .s_lk_write (lk_write),
+      .m_res_valid(res_valid),
+      .m_res_ready(res_ready),
+      .m_res_frame(res_frame),
+      .m_res_fault(res_fault),
+      .m_res_epoch(res_epoch),
+      .s_rel_valid(rel_valid),
+      .s_rel_epoch(rel_epoch),
+      .m_rd_valid (rd_req_valid[CW_RD_CLIENT_TLB]),
+      .m_rd_ready (rd_req_ready[CW_RD_CLIENT_TLB]),
+      .m_rd_addr  (rd_req_addr[CW_RD_CLIENT_TLB*CW_ADDR_W+:CW_ADDR_W]),
+      .m_rd_len   (rd_req_len[CW_RD_CLIENT_TLB*CW_AXI_LEN_W+:CW_AXI_LEN_W]),
+      .m_rd_tag   (rd_req_tag[CW_RD_CLIENT_TLB*CW_RD_TAG_W+:CW_RD_TAG_W]),
+      .s_rd_valid (rd_ret_valid[CW_RD_CLIENT_TLB]),
+      .s_rd_data  (rd_ret_data),
+      .s_rd_resp  (rd_ret_resp),
+      .s_rd_last  (rd_ret_last),
+      .s_rd_tag   (rd_ret_tag),
+      .s_inv_valid(inv_valid),
+      .s_inv_kind (inv_kind),
+      .s_inv_ctx  (inv_ctx),
+      .s_inv_page (inv_page),
+      .inv_busy   (inv_busy),
+      .inv_done   (inv_done)
+  );
 
-  // Notification writes are not present in this release
-  assign wr_aw_valid[CW_WR_CLIENT_NTF] = 1'b0;
-  assign wr_aw_addr[CW_WR_CLIENT_NTF*CW_ADDR_W+:CW_ADDR_W] = {CW_ADDR_W{1'b0}};
-  assign wr_aw_len[CW_WR_CLIENT_NTF*CW_AXI_LEN_W+:CW_AXI_LEN_W] = {CW_AXI_LEN_W{1'b0}};
-  assign wr_aw_id[CW_WR_CLIENT_NTF*CW_WR_SUB_ID_W+:CW_WR_SUB_ID_W] = {CW_WR_SUB_ID_W{1'b0}};
-  assign wr_w_valid[CW_WR_CLIENT_NTF] = 1'b0;
-  assign wr_w_data[CW_WR_CLIENT_NTF*CW_BEAT_W+:CW_BEAT_W] = {CW_BEAT_W{1'b0}};
-  assign wr_w_strb[CW_WR_CLIENT_NTF*CW_STRB_W+:CW_STRB_W] = {CW_STRB_W{1'b0}};
-  assign wr_w_last[CW_WR_CLIENT_NTF] = 1'b0;
+  // Notification engine
+  cw_ntf u_ntf (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .s_ntf_valid (ntf_valid),
+      .s_ntf_ready (ntf_ready),
+      .s_ntf_ctx   (ntf_ctx),
+      .s_ntf_irq   (ntf_irq),
+      .s_ntf_entry (ntf_entry),
+      .s_rop_valid (rop_valid),
+      .s_rop_ready (rop_ready),
+      .s_rop_write (rop_write),
+      .s_rop_ctx   (rop_ctx),
+      .s_rop_index (rop_index),
+      .s_rop_wdata (rop_wdata),
+      .s_rop_wstrb (rop_wstrb),
+      .m_rop_valid (rop_done),
+      .m_rop_rdata (rop_rdata),
+      .msi_addr    (msi_addr),
+      .overflow    (ntf_overflow),
+      .td_ctx      (td_ctx),
+      .td_idle     (td_ntf_idle),
+      .m_wr_awvalid(wr_aw_valid[CW_WR_CLIENT_NTF]),
+      .m_wr_awready(wr_aw_ready[CW_WR_CLIENT_NTF]),
+      .m_wr_awaddr (wr_aw_addr[CW_WR_CLIENT_NTF*CW_ADDR_W+:CW_ADDR_W]),
+      .m_wr_awlen  (wr_aw_len[CW_WR_CLIENT_NTF*CW_AXI_LEN_W+:CW_AXI_LEN_W]),
+      .m_wr_awid   (wr_aw_id[CW_WR_CLIENT_NTF*CW_WR_SUB_ID_W+:CW_WR_SUB_ID_W]),
+      .m_wr_wvalid (wr_w_valid[CW_WR_CLIENT_NTF]),
+      .m_wr_wready (wr_w_ready[CW_WR_CLIENT_NTF]),
+      .m_wr_wdata  (wr_w_data[CW_WR_CLIENT_NTF*CW_BEAT_W+:CW_BEAT_W]),
+      .m_wr_wstrb  (wr_w_strb[CW_WR_CLIENT_NTF*CW_STRB_W+:CW_STRB_W]),
+      .m_wr_wlast  (wr_w_last[CW_WR_CLIENT_NTF]),
+      .s_wr_bvalid (wr_b_valid[CW_WR_CLIENT_NTF]),
+      .s_wr_bid    (wr_b_id),
+      .s_wr_bresp  (wr_b_resp)
+  );
 
   // Host AXI master
   cw_axm u_axm (
