@@ -3,6 +3,7 @@
 module cw_tb_mem
   import cw_tb_pkg::*;
   import cw_tb_model_pkg::*;
+  import cw_tb_xlat_pkg::*;
 #(
     parameter int NODE = 0
 ) (
@@ -55,6 +56,7 @@ module cw_tb_mem
     longint      ready_cycle;
     bit          error;
     int          serial;
+    int          log_index;
   } burst_t;
 
   typedef struct {
@@ -84,6 +86,10 @@ module cw_tb_mem
   longint unsigned slow_write_lo = 0;
   longint unsigned slow_write_hi = 0;
   int slow_write_latency = 0;
+  longint unsigned slow_read_lo = 0;
+  longint unsigned slow_read_hi = 0;
+  int slow_read_latency = 0;
+  bit slow_read_snapshot = 0;
   longint unsigned read_error_lo[$];
   longint unsigned read_error_hi[$];
   longint unsigned write_error_lo[$];
@@ -105,6 +111,8 @@ module cw_tb_mem
   // Write bursts held until their B when commit_on_b is set
   staged_t staged[$];
   int next_serial;
+  int next_read_serial;
+  logic [255:0] read_snapshot[int][int];
   int b_issued;
   int b_reordered;
   bit ids_seen[int];
@@ -113,7 +121,27 @@ module cw_tb_mem
     longint unsigned line = addr >> 5;
     int lane = int'(addr & 31);
     if (line_mask.exists(line) && line_mask[line][lane]) return line_data[line][lane*8+:8];
+    if (NODE < NODES) return host_byte(NODE, addr);
     return init_byte(NODE, addr);
+  endfunction
+
+  // Place a byte directly, as software would, replacing what the engine wrote there
+  function automatic void fill_byte(longint unsigned addr, byte unsigned value);
+    longint unsigned line = addr >> 5;
+    if (line_mask.exists(line)) line_mask[line][int'(addr&31)] = 1'b0;
+    if (NODE < NODES) host_fill_data[NODE][addr] = value;
+  endfunction
+
+  // Open an entry in the access log for the translation scoreboard
+  function automatic int log_access(bit write, logic [47:0] addr, logic [7:0] len, logic [6:0] id);
+    if (!access_log_on || NODE >= NODES) return -1;
+    access_log[NODE].push_back('{write, addr, int'(len) + 1, cycle, -1, int'(id)});
+    return access_log[NODE].size() - 1;
+  endfunction
+
+  function automatic void close_access(int index);
+    if (index >= 0 && NODE < NODES && index < access_log[NODE].size())
+      access_log[NODE][index].finish = cycle + 1;
   endfunction
 
   function automatic bit written(longint unsigned addr);
@@ -228,9 +256,13 @@ module cw_tb_mem
     log_valid <= 1'b0;
     if (!rst_n) begin
       out_of_reset = 0;
+      foreach (aw_queue[i]) close_access(aw_queue[i].log_index);
+      foreach (write_list[i]) close_access(write_list[i].log_index);
+      foreach (read_list[i]) close_access(read_list[i].log_index);
       aw_queue.delete();
       w_queue.delete();
       read_list.delete();
+      read_snapshot.delete();
       write_list.delete();
       staged.delete();
       awready <= 1'b0;
@@ -254,6 +286,7 @@ module cw_tb_mem
         burst.beat = 0;
         burst.ready_cycle = 0;
         burst.serial = next_serial++;
+        burst.log_index = log_access(1, awaddr, awlen, awid);
         ids_seen[int'(awid)] = 1;
         burst.error = in_ranges(
             awaddr, awaddr + (longint'(awlen) + 1) * 32 - (awaddr & 31), write_error_lo,
@@ -314,6 +347,18 @@ module cw_tb_mem
         burst.ready_cycle = cycle + latency(read_latency_min, read_latency_max) +
             read_latency_ramp * ramp_reads++;
         burst.error = 0;
+        burst.log_index = log_access(0, araddr, arlen, arid);
+        burst.serial = next_read_serial++;
+
+        // Slow reads can return the data as it was at the address handshake
+        if (araddr < slow_read_hi && araddr >= slow_read_lo) begin
+          burst.ready_cycle += slow_read_latency;
+          if (slow_read_snapshot)
+            for (int beat = 0; beat <= int'(arlen); beat++)
+              for (int lane = 0; lane < 32; lane++)
+                read_snapshot[burst.serial][beat][lane*8+:8] =
+                    read_byte((((araddr >> 5) + beat) << 5) + lane);
+        end
         read_list.push_back(burst);
       end
 
@@ -330,6 +375,7 @@ module cw_tb_mem
           // An older burst still waiting means this B overtakes it in AW order
           if (index > 0) b_reordered++;
           commit_staged(write_list[index].serial);
+          close_access(write_list[index].log_index);
           write_list.delete(index);
         end
       end
@@ -342,13 +388,19 @@ module cw_tb_mem
           automatic longint unsigned line_addr = ((read_list[index].addr >> 5) + read_list[index].beat) << 5;
           logic [255:0] data;
           for (int lane = 0; lane < 32; lane++) data[lane*8+:8] = read_byte(line_addr + lane);
+          if (read_snapshot.exists(read_list[index].serial))
+            data = read_snapshot[read_list[index].serial][read_list[index].beat];
           rvalid <= 1'b1;
           rid <= read_list[index].id;
           rdata <= data;
           rresp <= in_ranges(line_addr, line_addr + 32, read_error_lo, read_error_hi) ?
               CW_AXI_RESP_SLVERR : CW_AXI_RESP_OKAY;
           rlast <= (read_list[index].beat == read_list[index].len);
-          if (read_list[index].beat == read_list[index].len) read_list.delete(index);
+          if (read_list[index].beat == read_list[index].len) begin
+            close_access(read_list[index].log_index);
+            read_snapshot.delete(read_list[index].serial);
+            read_list.delete(index);
+          end
           else read_list[index].beat++;
         end
       end
@@ -371,6 +423,7 @@ module cw_tb_mem
     beats_written = 0;
     out_of_reset = 0;
     next_serial = 0;
+    next_read_serial = 0;
     b_issued = 0;
     b_reordered = 0;
     awready = 0;

@@ -3,6 +3,13 @@
 package cw_tb_model_pkg;
   import cw_tb_pkg::*;
 
+  // Ring placement in host memory and MSI lateness bound
+  localparam longint unsigned RING_REGION = 48'h0600_0000_0000;
+  localparam longint unsigned RING_STRIDE = 48'h0010_0000;
+  localparam longint unsigned MSI_BASE = 48'h0700_0000_0000;
+  localparam int MSI_SLACK = 400;
+  import cw_tb_xlat_pkg::*;
+
   typedef struct {
     int id;
     int src_node;
@@ -27,6 +34,7 @@ package cw_tb_model_pkg;
     bit writes;
     bit done;
     bit packet_seen;
+    bit droppable;
     longint accept_cycle;
     int tag;
     int gen;
@@ -46,7 +54,60 @@ package cw_tb_model_pkg;
     bit failed;
     longint reply_cycle;
     int bytes_written;
+    int packet_order;
+    bit abortable;
+    bit req_optional;
+    logic [31:0] mgmt_value;
+    longint unsigned src_phys;
+    longint unsigned dst_phys;
+    longint unsigned dst_alt;
+    bit dst_dual;
+    bit src_fault;
+    bit dst_fault;
   } command_t;
+
+  // A ring entry expected besides the origin outcome
+  typedef struct {
+    int id;
+    int node;
+    int ctx;
+    int kind;
+    bit optional;
+    bit droppable;
+  } extra_t;
+
+  // Ring, moderation and MSI state of one context, as software set it
+  typedef struct {
+    bit configured;
+    longint unsigned base;
+    int log_size;
+    int write_index;
+    int read_index;
+    int read_newest;
+    int read_busy;
+    bit full_seen;
+    int dropped;
+    int threshold;
+    int holdoff;
+    logic [31:0] msi_data;
+    int pending;
+    longint first_pending;
+    bit msi_due;
+    longint due_cycle;
+    longint unsigned trigger_addr;
+    int msi_seen;
+    int irq_entries;
+    bit status_cleared;
+  } ring_t;
+
+  // A host write still waiting for its B
+  typedef struct {
+    int id;
+    longint unsigned lo;
+    longint unsigned hi;
+    longint aw_cycle;
+    bit refined;
+  } open_write_t;
 
   typedef struct {
     longint unsigned lo;
@@ -85,11 +146,13 @@ package cw_tb_model_pkg;
     int max_errors = 40;
 
     bit verbose = 0;
+    cw_tb_xlat xlat;
 
     // Configuration mirror, as written by the testbench
     bit global_enable[NODES];
     bit ctx_enable[NODES][CW_NUM_CTX];
     bit ctx_priv[NODES][CW_NUM_CTX];
+    bit ctx_teardown[NODES][CW_NUM_CTX];
     logic [7:0] ctx_inc[NODES][CW_NUM_CTX];
     longint unsigned read_error_lo[NODES][$];
     longint unsigned read_error_hi[NODES][$];
@@ -122,6 +185,24 @@ package cw_tb_model_pkg;
     int ntf_total;
     int words_checked;
 
+    // Rings, MSIs and host writes awaiting their B
+    ring_t rings[NODES][CW_NUM_CTX];
+    extra_t extra_open[NODES][$];
+    longint unsigned msi_addr[NODES];
+    int overflow_total[NODES];
+    open_write_t open_writes[NODES][$];
+    open_write_t aw_snapshots[NODES][$][$];
+    int packet_count[NODES];
+    int msi_total;
+    int entry_total[NODES];
+    bit mgmt_ok[NODES][int];
+    logic [31:0] mgmt_value[NODES][int];
+    longint entry_cycles[NODES][$];
+    longint unsigned msi_triggers[NODES][CW_NUM_CTX][$];
+    longint msi_trigger_cycles[NODES][CW_NUM_CTX][$];
+    int err_seen[16];
+    int kind_seen[NODES][4];
+
     // Statistics
     int accepted_total;
     int packets_total;
@@ -130,6 +211,7 @@ package cw_tb_model_pkg;
     function new();
       errors = 0;
       cycle = 0;
+      xlat = new();
       accepted_total = 0;
       packets_total = 0;
       for (int n = 0; n < NODES; n++) begin
@@ -149,7 +231,15 @@ package cw_tb_model_pkg;
         ctx_enable[node][c] = 0;
         ctx_priv[node][c] = 0;
         ctx_inc[node][c] = 0;
+        ctx_teardown[node][c] = 0;
+        rings[node][c] = '{default: 0};
+        msi_triggers[node][c].delete();
+        msi_trigger_cycles[node][c].delete();
       end
+      msi_addr[node] = 0;
+      overflow_total[node] = 0;
+      open_writes[node].delete();
+      aw_snapshots[node].delete();
       counts[node] = '{default: 0};
       error_events[node].delete();
       packet_beats[node][0].delete();
@@ -161,6 +251,7 @@ package cw_tb_model_pkg;
     function void clear_counts(int node);
       counts[node] = '{default: 0};
       error_events[node].delete();
+      forget_drops(node);
     endfunction
 
     function longint unsigned key(int node, longint unsigned addr);
@@ -181,6 +272,11 @@ package cw_tb_model_pkg;
       return commands[id].cmd == CW_CMD_PUT || commands[id].cmd == CW_CMD_IMM_PUT;
     endfunction
 
+    // Commands the destination answers with ACK
+    function bit is_acked(int id);
+      return is_put_type(id) || commands[id].cmd == CW_CMD_NTF_PUT;
+    endfunction
+
     // Node whose memory the command writes
     function int write_node(int id);
       return is_get(id) ? commands[id].src_node : commands[id].dst_node;
@@ -188,18 +284,24 @@ package cw_tb_model_pkg;
 
     // Source byte of a get as the remote memory may hold it
     function bit source_allowed(int id, longint unsigned local_addr, byte unsigned value);
-      longint unsigned remote = commands[id].src_addr + (local_addr - commands[id].dst_addr);
+      longint unsigned remote = commands[id].src_phys + (local_addr - commands[id].dst_addr);
       longint unsigned k = key(commands[id].dst_node, remote);
-      if (!expect_mem.exists(k)) return value == init_byte(commands[id].dst_node, remote);
+      if (commands[id].mgmt)
+        return value == commands[id].mgmt_value[(local_addr-commands[id].dst_addr)*8+:8];
+      if (!expect_mem.exists(k)) return value == host_byte(commands[id].dst_node, remote);
       foreach (expect_mem[k][i]) if (expect_mem[k][i][7:0] == value) return 1;
       return 0;
     endfunction
 
     function void source_candidates(int id, longint unsigned local_addr, ref byte unsigned values[$]);
-      longint unsigned remote = commands[id].src_addr + (local_addr - commands[id].dst_addr);
+      longint unsigned remote = commands[id].src_phys + (local_addr - commands[id].dst_addr);
       longint unsigned k = key(commands[id].dst_node, remote);
       values.delete();
-      if (!expect_mem.exists(k)) values.push_back(init_byte(commands[id].dst_node, remote));
+      if (commands[id].mgmt) begin
+        values.push_back(commands[id].mgmt_value[(local_addr-commands[id].dst_addr)*8+:8]);
+        return;
+      end
+      if (!expect_mem.exists(k)) values.push_back(host_byte(commands[id].dst_node, remote));
       else foreach (expect_mem[k][i]) values.push_back(expect_mem[k][i][7:0]);
     endfunction
 
@@ -207,7 +309,7 @@ package cw_tb_model_pkg;
     function byte unsigned command_byte(int id, longint unsigned addr);
       longint unsigned offset = addr - commands[id].dst_addr;
       if (commands[id].cmd == CW_CMD_IMM_PUT) return commands[id].data[offset*8+:8];
-      return init_byte(commands[id].src_node, commands[id].src_addr + offset);
+      return host_byte(commands[id].src_node, commands[id].src_phys + offset);
     endfunction
 
     function bit command_byte_ok(int id, longint unsigned addr, byte unsigned value);
@@ -216,17 +318,30 @@ package cw_tb_model_pkg;
       return value == command_byte(id, addr);
     endfunction
 
+    // A write that may land in the old or the new frame of a remapped page
+    function void dual_candidates(int id, int node, longint unsigned a, int unsigned writer,
+                                  ref byte unsigned values[$]);
+      longint unsigned pa = commands[id].dst_alt + (a - commands[id].dst_addr);
+      longint unsigned k = key(node, pa);
+      if (!expect_mem.exists(k)) expect_mem[k].push_back(host_byte(node, pa));
+      foreach (values[v]) expect_mem[k].push_back(writer | values[v]);
+    endfunction
+
     // Apply a command's bytes to the expected image
     function void apply_range(int id, longint unsigned lo, longint unsigned hi, bit definite);
       int node = write_node(id);
       int unsigned writer = is_get(id) ? (32'h400 + id) << 8 :
           (commands[id].src_node * CW_NUM_CTX + commands[id].src_ctx + 1) << 8;
+      if (commands[id].dst_fault) return;
+      if (commands[id].dst_dual) definite = 0;
       for (longint unsigned a = lo; a < hi; a++) begin
-        longint unsigned k = key(node, a);
+        longint unsigned pa = commands[id].dst_phys + (a - commands[id].dst_addr);
+        longint unsigned k = key(node, pa);
         byte unsigned values[$];
         if (is_get(id)) source_candidates(id, a, values);
         else values.push_back(command_byte(id, a));
-        if (!expect_mem.exists(k)) expect_mem[k].push_back(init_byte(node, a));
+        if (!expect_mem.exists(k)) expect_mem[k].push_back(host_byte(node, pa));
+        if (commands[id].dst_dual) dual_candidates(id, node, a, writer, values);
         if (definite) begin
           for (int j = expect_mem[k].size() - 1; j >= 0; j--)
             if ((expect_mem[k][j] >> 8) == 0 || (expect_mem[k][j] >> 8) == (writer >> 8))
@@ -260,7 +375,7 @@ package cw_tb_model_pkg;
     endfunction
 
     function bit command_supported(int cmd);
-      if (cmd == CW_CMD_PUT || cmd == CW_CMD_IMM_PUT) return 1;
+      if (cmd == CW_CMD_PUT || cmd == CW_CMD_IMM_PUT || cmd == CW_CMD_NTF_PUT) return 1;
       return cmd == CW_CMD_GET || is_atomic(cmd);
     endfunction
 
@@ -275,10 +390,10 @@ package cw_tb_model_pkg;
       bit ok;
       ok = len == 0 && size == CW_DB_AWSIZE && burst != 2'b11 && strb == CW_DB_WSTRB &&
           addr[5:0] == 0;
-      ok &= global_enable[node] && ctx_enable[node][src_ctx];
+      ok &= global_enable[node] && ctx_enable[node][src_ctx] && !ctx_teardown[node][src_ctx];
       if ((mgmt || bypass) && !ctx_priv[node][src_ctx]) ok = 0;
+      if (mgmt && cmd != CW_CMD_IMM_PUT && cmd != CW_CMD_GET) ok = 0;
       if (!command_supported(cmd)) ok = 0;
-      if (!bypass) ok = 0;
       if (!ok) begin
         counts[node].db_reject++;
         return CW_AXI_RESP_SLVERR;
@@ -309,6 +424,10 @@ package cw_tb_model_pkg;
         command.src_addr = 0;
         command.dst_addr = data[CW_CD_IMM_ADDR_LSB+:CW_ADDR_W];
         command.len = int'(data[CW_CD_IMM_LEN_LSB+:CW_CD_IMM_LEN_W]);
+      end else if (cmd == CW_CMD_NTF_PUT) begin
+        command.src_addr = 0;
+        command.dst_addr = 0;
+        command.len = 0;
       end else begin
         command.src_addr = 0;
         command.dst_addr = data[CW_CD_AMO_ADDR_LSB+:CW_ADDR_W];
@@ -316,9 +435,33 @@ package cw_tb_model_pkg;
       end
       if (command.dst_node >= NODES) error($sformatf("test sent to missing node %0d", command.dst_node));
 
+      // Translate both sides through the tables as they stand now
+      command.src_phys = command.src_addr;
+      command.dst_phys = command.dst_addr;
+      if (!bypass && !mgmt && cmd != CW_CMD_NTF_PUT && command.dst_node < NODES) begin
+        if (cmd == CW_CMD_PUT)
+          command.src_fault = xlat.translate(node, src_ctx, command.src_addr, 1, 0,
+                                             command.src_phys);
+        else if (cmd == CW_CMD_GET)
+          command.src_fault = xlat.translate(command.dst_node, command.dst_ctx, command.src_addr,
+                                             1, 0, command.src_phys);
+        if (cmd == CW_CMD_GET)
+          command.dst_fault = xlat.translate(node, src_ctx, command.dst_addr, 0, 1,
+                                             command.dst_phys);
+        else
+          command.dst_fault = xlat.translate(command.dst_node, command.dst_ctx, command.dst_addr,
+                                             is_atomic(cmd), 1, command.dst_phys);
+      end
+
       // Predict origin checks
       command.outcome = OUT_ACK;
-      if (cmd == CW_CMD_PUT || cmd == CW_CMD_GET) begin
+      if (mgmt) begin
+        longint unsigned reg_addr = (cmd == CW_CMD_GET) ? command.src_addr : command.dst_addr;
+        if (command.len != CW_MGMT_LEN || (reg_addr & 3) != 0) begin
+          command.outcome = OUT_ORIGIN;
+          command.err = CW_ERR_BAD_LENGTH;
+        end
+      end else if (cmd == CW_CMD_PUT || cmd == CW_CMD_GET) begin
         longint unsigned first_end;
         if (command.len == 0 || command.len > CW_MAX_LEN) begin
           command.outcome = OUT_ORIGIN;
@@ -327,15 +470,18 @@ package cw_tb_model_pkg;
                      (command.dst_addr & 12'hfff) + command.len > 4096) begin
           command.outcome = OUT_ORIGIN;
           command.err = CW_ERR_PAGE_CROSS;
+        end else if (cmd == CW_CMD_PUT && command.src_fault) begin
+          command.outcome = OUT_ORIGIN;
+          command.err = CW_ERR_XLAT_FAULT;
         end else if (cmd == CW_CMD_PUT) begin
-          first_end = (command.src_addr | 255) + 1;
-          if (first_end > command.src_addr + command.len)
-            first_end = command.src_addr + command.len;
-          if (overlaps(command.src_addr, first_end, read_error_lo[node], read_error_hi[node]))
+          first_end = (command.src_phys | 255) + 1;
+          if (first_end > command.src_phys + command.len)
+            first_end = command.src_phys + command.len;
+          if (overlaps(command.src_phys, first_end, read_error_lo[node], read_error_hi[node]))
           begin
             command.outcome = OUT_ORIGIN;
             command.err = CW_ERR_READ;
-          end else if (overlaps(command.src_addr, command.src_addr + command.len,
+          end else if (overlaps(command.src_phys, command.src_phys + command.len,
                                 read_error_lo[node], read_error_hi[node])) begin
             command.outcome = OUT_NACK;
             command.err = CW_ERR_READ;
@@ -347,7 +493,7 @@ package cw_tb_model_pkg;
           command.outcome = OUT_ORIGIN;
           command.err = CW_ERR_BAD_LENGTH;
         end
-      end else if ((command.dst_addr & (command.len - 1)) != 0) begin
+      end else if (is_atomic(cmd) && (command.dst_addr & (command.len - 1)) != 0) begin
         command.outcome = OUT_ORIGIN;
         command.err = CW_ERR_BAD_ALIGN;
       end
@@ -355,38 +501,65 @@ package cw_tb_model_pkg;
       // Predict destination checks
       if (command.outcome == OUT_ACK && command.dst_node < NODES) begin
         int d = command.dst_node;
-        if (mgmt) begin
-          command.outcome = OUT_NACK;
-          command.err = CW_ERR_UNSUPPORTED;
-        end else if (!global_enable[d]) begin
+        longint unsigned reg_addr = ((cmd == CW_CMD_GET) ? command.src_addr : command.dst_addr) &
+            16'hfffc;
+        if (!global_enable[d]) begin
           command.outcome = OUT_NACK;
           command.err = CW_ERR_NODE_DISABLED;
-        end else if (!ctx_enable[d][command.dst_ctx]) begin
+        end else if (!ctx_enable[d][command.dst_ctx] || ctx_teardown[d][command.dst_ctx]) begin
           command.outcome = OUT_NACK;
           command.err = CW_ERR_CTX_DISABLED;
+        end else if (mgmt && (!command.priv || !ctx_priv[d][command.dst_ctx])) begin
+          command.outcome = OUT_NACK;
+          command.err = CW_ERR_MGMT_DENIED;
+        end else if (mgmt) begin
+          if (!mgmt_ok[d].exists(int'(reg_addr)))
+            error($sformatf("test bug: no expectation for management access %h at node %0d",
+                            reg_addr, d));
+          if (!mgmt_ok[d].exists(int'(reg_addr)) || !mgmt_ok[d][int'(reg_addr)]) begin
+            command.outcome = OUT_NACK;
+            command.err = (cmd == CW_CMD_GET) ? CW_ERR_READ : CW_ERR_WRITE;
+          end else if (cmd == CW_CMD_GET) begin
+            command.writes = 1;
+            command.mgmt_value = mgmt_value[d][int'(reg_addr)];
+            if (overlaps(command.dst_addr, command.dst_addr + command.len,
+                         write_error_lo[node], write_error_hi[node])) begin
+              command.outcome = OUT_LOCAL;
+              command.err = CW_ERR_WRITE;
+            end
+          end
+        end else if (cmd == CW_CMD_NTF_PUT) begin
+          command.writes = 0;
+        end else if (cmd == CW_CMD_GET ? command.src_fault : command.dst_fault) begin
+          command.outcome = OUT_NACK;
+          command.err = CW_ERR_XLAT_FAULT;
         end else if (cmd == CW_CMD_GET) begin
           command.writes = 1;
-          if (overlaps(command.src_addr, command.src_addr + command.len, read_error_lo[d],
+          if (overlaps(command.src_phys, command.src_phys + command.len, read_error_lo[d],
                        read_error_hi[d])) begin
             command.outcome = OUT_NACK;
             command.err = CW_ERR_READ;
-          end else if (overlaps(command.dst_addr, command.dst_addr + command.len,
+          end else if (command.dst_fault) begin
+            command.outcome = OUT_LOCAL;
+            command.err = CW_ERR_XLAT_FAULT;
+            command.writes = 0;
+          end else if (overlaps(command.dst_phys, command.dst_phys + command.len,
                                 write_error_lo[node], write_error_hi[node])) begin
             command.outcome = OUT_LOCAL;
             command.err = CW_ERR_WRITE;
           end
         end else if (is_atomic(cmd)) begin
           command.writes = 1;
-          if (overlaps(command.dst_addr, command.dst_addr + command.len, read_error_lo[d],
+          if (overlaps(command.dst_phys, command.dst_phys + command.len, read_error_lo[d],
                        read_error_hi[d])) begin
             command.outcome = OUT_NACK;
             command.err = CW_ERR_READ;
-          end else if (overlaps(command.dst_addr, command.dst_addr + command.len,
+          end else if (overlaps(command.dst_phys, command.dst_phys + command.len,
                                 write_error_lo[d], write_error_hi[d])) begin
             command.outcome = OUT_NACK;
             command.err = CW_ERR_WRITE;
           end
-        end else if (overlaps(command.dst_addr, command.dst_addr + command.len,
+        end else if (overlaps(command.dst_phys, command.dst_phys + command.len,
                               write_error_lo[d], write_error_hi[d])) begin
           command.outcome = OUT_NACK;
           command.err = CW_ERR_WRITE;
@@ -398,8 +571,9 @@ package cw_tb_model_pkg;
       if (command.outcome == OUT_NACK && command.err == CW_ERR_READ && is_put_type(command.id))
         command.writes = 1;
 
-      // Predict the entry on the notification request bus
-      if (command.outcome == OUT_NACK || command.outcome == OUT_LOCAL) begin
+      // Predict the outcome entry at the origin
+      if (command.outcome == OUT_NACK || command.outcome == OUT_LOCAL ||
+          command.outcome == OUT_ORIGIN) begin
         command.ntf_kind = NTF_ERR;
         command.ntf_err = command.err;
       end else if (command.outcome == OUT_ACK &&
@@ -410,17 +584,17 @@ package cw_tb_model_pkg;
       // Check the test keeps sources and destinations apart
       if ((cmd == CW_CMD_PUT || cmd == CW_CMD_GET) && command.outcome != OUT_ORIGIN) begin
         int src_node = (cmd == CW_CMD_GET) ? command.dst_node : node;
-        source_lo[src_node].push_back(command.src_addr);
-        source_hi[src_node].push_back(command.src_addr + command.len);
+        source_lo[src_node].push_back(command.src_phys);
+        source_hi[src_node].push_back(command.src_phys + command.len);
       end
       commands.push_back(command);
       accepted_total++;
       if (command.writes && !is_atomic(cmd) &&
-          overlaps(command.dst_addr, command.dst_addr + command.len,
+          overlaps(command.dst_phys, command.dst_phys + command.len,
                    source_lo[write_node(command.id)], source_hi[write_node(command.id)]))
         error($sformatf("test bug: command %0d writes a source range", command.id));
-      if (is_atomic(cmd) && command.outcome != OUT_ORIGIN)
-        amo_words[key(command.dst_node, command.dst_addr & ~longint'(7))] = 1;
+      if (is_atomic(cmd) && command.outcome != OUT_ORIGIN && !command.dst_fault)
+        amo_words[key(command.dst_node, command.dst_phys & ~longint'(7))] = 1;
 
       // Register expected traffic and counts
       case (command.outcome)
@@ -441,10 +615,11 @@ package cw_tb_model_pkg;
           response_expect[command.dst_node].push_back(command.id);
         end
         OUT_LOCAL: begin
-          longint unsigned first_bad = command.dst_addr;
-          while (!overlaps(first_bad, first_bad + 1, write_error_lo[node], write_error_hi[node]))
+          longint unsigned first_bad = command.dst_phys;
+          while (command.err == CW_ERR_WRITE &&
+                 !overlaps(first_bad, first_bad + 1, write_error_lo[node], write_error_hi[node]))
             first_bad++;
-          counts[node].late_drop_slack += int'(((command.dst_addr + command.len - 1) >> 8) -
+          counts[node].late_drop_slack += int'(((command.dst_phys + command.len - 1) >> 8) -
                                                 (first_bad >> 8));
           counts[node].local_err++;
           error_events[node].push_back('{command.err, src_ctx, cmd, 0, command.dst_node,
@@ -453,13 +628,14 @@ package cw_tb_model_pkg;
           response_expect[command.dst_node].push_back(command.id);
         end
         default: begin
-          if (is_put_type(command.id)) counts[node].ack_rx++;
+          if (is_acked(command.id)) counts[node].ack_rx++;
           request_expect[node].push_back(command.id);
           response_expect[command.dst_node].push_back(command.id);
         end
       endcase
       if (command.writes) active_writers[write_node(command.id)].push_back(command.id);
       if (command.ntf_kind != NTF_NONE) ntf_open[node].push_back(command.id);
+      expect_extras(command.id);
       return CW_AXI_RESP_OKAY;
     endfunction
 
@@ -479,11 +655,15 @@ package cw_tb_model_pkg;
         for (int i = active_writers[node].size() - 1; i >= 0 && !found; i--) begin
           int id = active_writers[node][i];
           bit match = 1;
-          if (line_addr + lane < commands[id].dst_addr ||
-              line_addr + run_end > commands[id].dst_addr + commands[id].len)
+          longint unsigned base = commands[id].dst_phys;
+          if (commands[id].dst_dual && line_addr + lane >= commands[id].dst_alt &&
+              line_addr + run_end <= commands[id].dst_alt + commands[id].len)
+            base = commands[id].dst_alt;
+          if (line_addr + lane < base || line_addr + run_end > base + commands[id].len)
             continue;
           for (int b = lane; b < run_end && match; b++)
-            if (!command_byte_ok(id, line_addr + b, data[b*8+:8])) match = 0;
+            if (!command_byte_ok(id, commands[id].dst_addr + (line_addr + b - base), data[b*8+:8]))
+              match = 0;
           found = match;
           if (found && is_get(id)) commands[id].bytes_written += run_end - lane;
         end
@@ -514,7 +694,7 @@ package cw_tb_model_pkg;
 
       // Take the tag at the head, because a refusal can come back before the tail leaves
       if (head && vc == CW_VC_REQ && request_expect[node].size() > 0)
-        take_tag(node, request_expect[node][0], data);
+        take_tag(node, request_expect[node][request_index(node, data)], data);
       if (tail) begin
         if (vc == CW_VC_REQ) request_packet(node, abort);
         else response_packet(node, abort);
@@ -522,10 +702,23 @@ package cw_tb_model_pkg;
       end
     endfunction
 
+    // Commands that teardown may abort are skipped unless the packet is theirs
+    function int request_index(int node, logic [255:0] header);
+      foreach (request_expect[node][i]) begin
+        int c = request_expect[node][i];
+        if (!commands[c].abortable) return i;
+        if (commands[c].src_ctx == int'(field(header, CW_HDR_SRC_CTX_LSB, CW_CTX_W)) &&
+            commands[c].cmd == int'(field(header, CW_HDR_CMD_LSB, CW_CMD_W)))
+          return i;
+      end
+      return 0;
+    endfunction
+
     function logic [3:0] request_type(int cmd);
       case (cmd)
         CW_CMD_PUT: return CW_PKT_PUT;
         CW_CMD_IMM_PUT: return CW_PKT_IMM_PUT;
+        CW_CMD_NTF_PUT: return CW_PKT_NTF_PUT;
         CW_CMD_GET: return CW_PKT_GET_REQ;
         default: return CW_PKT_AMO_REQ;
       endcase
@@ -542,7 +735,8 @@ package cw_tb_model_pkg;
         int previous = tag_owner[node][tag];
         int same = commands[previous].gen;
         int next = (commands[previous].gen + 1) % 256;
-        if (commands[previous].uncertain || commands[previous].orphan) begin
+        if (commands[previous].uncertain || commands[previous].orphan ||
+            commands[previous].droppable && !commands[previous].ended) begin
           if (gen != same && gen != next)
             error($sformatf("command %0d tag %0d generation %0d, previous owner %0d had %0d", id,
                             tag, gen, previous, same));
@@ -572,9 +766,23 @@ package cw_tb_model_pkg;
                         header[3:0]));
         return;
       end
-      id = request_expect[node].pop_front();
+      begin
+        int index = request_index(node, header);
+        id = request_expect[node][index];
+        request_expect[node].delete(index);
+      end
       cmd = commands[id].cmd;
       commands[id].packet_seen = 1;
+      commands[id].packet_order = packet_count[node]++;
+      if (commands[id].abortable) begin
+        commands[id].abortable = 0;
+        if (commands[id].ntf_kind == NTF_NONE)
+          foreach (ntf_open[node][i])
+            if (ntf_open[node][i] == id) begin
+              ntf_open[node].delete(i);
+              break;
+            end
+      end
       if (verbose)
         $display("[%0d] trace node %0d request type %0h tag %0d gen %0d for command %0d", cycle, node,
                  header[3:0], field(header, CW_HDR_TAG_LSB, CW_TAG_W),
@@ -593,8 +801,11 @@ package cw_tb_model_pkg;
       check_field(id, "BYPASS", header, CW_HDR_BYPASS_BIT, 1, commands[id].bypass);
       check_field(id, "NTF_EN", header, CW_HDR_NTF_EN_LSB, CW_NTF_EN_W, commands[id].ntf);
       check_field(id, "CMD", header, CW_HDR_CMD_LSB, CW_CMD_W, cmd);
-      check_field(id, "LEN", header, CW_HDR_LEN_LSB, CW_LEN_W, commands[id].len);
-      check_field(id, "DST_ADDR", header, CW_HDR_DST_ADDR_LSB, CW_ADDR_W, commands[id].dst_addr);
+      if (cmd != CW_CMD_NTF_PUT) begin
+        check_field(id, "LEN", header, CW_HDR_LEN_LSB, CW_LEN_W, commands[id].len);
+        check_field(id, "DST_ADDR", header, CW_HDR_DST_ADDR_LSB, CW_ADDR_W,
+                    commands[id].dst_addr);
+      end
       if (cmd == CW_CMD_PUT || cmd == CW_CMD_GET)
         check_field(id, "SRC_ADDR", header, CW_HDR_SRC_ADDR_LSB, CW_ADDR_W,
                     commands[id].src_addr);
@@ -695,7 +906,7 @@ package cw_tb_model_pkg;
                         packet_beats[node][1].size(), 2 + payload + payload % 2));
       if (packet_beats[node][1].size() > 1 && packet_beats[node][1][1] != '0)
         error($sformatf("command %0d chunk second beat not zero", id));
-      if (overlaps(commands[id].src_addr + offset, commands[id].src_addr + chunk_end,
+      if (overlaps(commands[id].src_phys + offset, commands[id].src_phys + chunk_end,
                    read_error_lo[node], read_error_hi[node]))
         error($sformatf("command %0d sent a chunk at offset %0d whose source read fails", id,
                         offset));
@@ -767,7 +978,7 @@ package cw_tb_model_pkg;
       // Check the reply type against the prediction
       case (commands[id].cmd)
         CW_CMD_GET: expected_type = type_code == CW_PKT_GET_RSP || type_code == CW_PKT_NACK;
-        CW_CMD_PUT, CW_CMD_IMM_PUT: expected_type = type_code == CW_PKT_ACK ||
+        CW_CMD_PUT, CW_CMD_IMM_PUT, CW_CMD_NTF_PUT: expected_type = type_code == CW_PKT_ACK ||
             type_code == CW_PKT_NACK;
         default: expected_type = type_code == CW_PKT_AMO_RSP || type_code == CW_PKT_NACK;
       endcase
@@ -782,9 +993,11 @@ package cw_tb_model_pkg;
                           err_name(int'(field(header, CW_HDR_ERR_LSB, CW_ERR_W))),
                           commands[id].outcome == OUT_LOCAL ? "data" : "success"));
         check_field(id, "NACK ERR", header, CW_HDR_ERR_LSB, CW_ERR_W, commands[id].err);
-        check_field(id, "NACK LEN", header, CW_HDR_LEN_LSB, CW_LEN_W, commands[id].len);
-        check_field(id, "NACK DST_ADDR", header, CW_HDR_DST_ADDR_LSB, CW_ADDR_W,
-                    commands[id].dst_addr);
+        if (commands[id].cmd != CW_CMD_NTF_PUT) begin
+          check_field(id, "NACK LEN", header, CW_HDR_LEN_LSB, CW_LEN_W, commands[id].len);
+          check_field(id, "NACK DST_ADDR", header, CW_HDR_DST_ADDR_LSB, CW_ADDR_W,
+                      commands[id].dst_addr);
+        end
         if (commands[id].cmd == CW_CMD_GET)
           check_field(id, "NACK SRC_ADDR", header, CW_HDR_SRC_ADDR_LSB, CW_ADDR_W,
                       commands[id].src_addr);
@@ -795,9 +1008,11 @@ package cw_tb_model_pkg;
           error($sformatf("command %0d answered ACK, expected NACK %s", id,
                           err_name(commands[id].err)));
         check_field(id, "reply ERR", header, CW_HDR_ERR_LSB, CW_ERR_W, 0);
-        check_field(id, "ACK LEN", header, CW_HDR_LEN_LSB, CW_LEN_W, commands[id].len);
-        check_field(id, "ACK DST_ADDR", header, CW_HDR_DST_ADDR_LSB, CW_ADDR_W,
-                    commands[id].dst_addr);
+        if (commands[id].cmd != CW_CMD_NTF_PUT) begin
+          check_field(id, "ACK LEN", header, CW_HDR_LEN_LSB, CW_LEN_W, commands[id].len);
+          check_field(id, "ACK DST_ADDR", header, CW_HDR_DST_ADDR_LSB, CW_ADDR_W,
+                      commands[id].dst_addr);
+        end
         commands[id].ack_seen = 1;
         if (packet_beats[node][1].size() != 2)
           error($sformatf("command %0d ACK has %0d beats", id, packet_beats[node][1].size()));
@@ -852,7 +1067,7 @@ package cw_tb_model_pkg;
         apply_writes(id, commands[id].outcome == OUT_ACK);
         retire_writer(id);
       end
-      if (is_put_type(id) && type_code == CW_PKT_ACK && !commands[id].late) commands[id].ended = 1;
+      if (is_acked(id) && type_code == CW_PKT_ACK && !commands[id].late) commands[id].ended = 1;
       if (is_get(id) && commands[id].ntf_kind == NTF_NONE) commands[id].ended = 1;
     endfunction
 
@@ -886,7 +1101,7 @@ package cw_tb_model_pkg;
             break;
           end
       end else if (commands[id].outcome == OUT_ACK) begin
-        if (is_put_type(id)) counts[node].ack_rx--;
+        if (is_acked(id)) counts[node].ack_rx--;
       end else begin
         error($sformatf("command %0d has no reply to drop", id));
         return;
@@ -909,7 +1124,7 @@ package cw_tb_model_pkg;
     // Every reply of the command reaches the origin after its context changed
     function void expect_stale(int id);
       int node = commands[id].src_node;
-      if (commands[id].outcome == OUT_ACK && is_put_type(id)) counts[node].ack_rx--;
+      if (commands[id].outcome == OUT_ACK && is_acked(id)) counts[node].ack_rx--;
       if (commands[id].outcome == OUT_NACK) counts[node].nack_rx--;
       commands[id].stale = 1;
       make_orphan(id);
@@ -930,7 +1145,7 @@ package cw_tb_model_pkg;
     // The command ends by timeout, with every reply late or with its data already claimed
     function void expect_timeout(int id, bit replies_late = 1);
       int node = commands[id].src_node;
-      if (commands[id].outcome == OUT_ACK && is_put_type(id)) counts[node].ack_rx--;
+      if (commands[id].outcome == OUT_ACK && is_acked(id)) counts[node].ack_rx--;
       if (commands[id].outcome == OUT_NACK) begin
         counts[node].nack_rx--;
         for (int i = error_events[node].size() - 1; i >= 0; i--)
@@ -941,6 +1156,7 @@ package cw_tb_model_pkg;
           end
       end
       commands[id].late = replies_late;
+      extras_optional(id);
       commands[id].ntf_kind = NTF_ERR;
       commands[id].ntf_err = CW_ERR_TIMEOUT;
       if (commands[id].outcome == OUT_ACK && is_get(id)) commands[id].outcome = OUT_LOCAL;
@@ -948,9 +1164,26 @@ package cw_tb_model_pkg;
       ntf_open[node].push_back(id);
     endfunction
 
+    // Let every write through a remapped page land in the old or the new frame
+    function void remap_page(int node, longint unsigned page, longint unsigned new_frame);
+      foreach (commands[id])
+        if (!commands[id].bypass && !commands[id].mgmt && !commands[id].dst_fault &&
+            write_node(id) == node && (commands[id].dst_addr >> 12) == page) begin
+          commands[id].dst_dual = 1;
+          commands[id].dst_alt = (new_frame << 12) | (commands[id].dst_addr & 12'hfff);
+        end
+    endfunction
+
+    // Software placed new bytes in a frame, so earlier expectations there no longer hold
+    function void forget_range(int node, longint unsigned lo, longint unsigned hi);
+      for (longint unsigned a = lo; a < hi; a++)
+        if (expect_mem.exists(key(node, a))) expect_mem.delete(key(node, a));
+    endfunction
+
     // Forget what a node reset loses
     function void node_reset(int node);
       int already = uncertain_ids.size();
+      xlat.node_reset(node);
       for (int n = 0; n < NODES; n++) begin
         for (int i = request_expect[n].size() - 1; i >= 0; i--) begin
           int id = request_expect[n][i];
@@ -981,6 +1214,8 @@ package cw_tb_model_pkg;
         commands[id].lost = 1;
       end
       ntf_open[node].delete();
+      extra_open[node].delete();
+      for (int i = armed.size() - 1; i >= 0; i--) if (armed[i] / CW_NUM_CTX == node) armed.delete(i);
       foreach (commands[id])
         if (commands[id].src_node == node && !commands[id].ended) commands[id].lost = 1;
       reset_node_state(node);
@@ -996,6 +1231,7 @@ package cw_tb_model_pkg;
         return;
       commands[id].uncertain = 1;
       uncertain_ids.push_back(id);
+      extras_optional(id);
       foreach (response_expect[commands[id].dst_node][i])
         if (response_expect[commands[id].dst_node][i] == id) begin
           response_expect[commands[id].dst_node].delete(i);
@@ -1013,7 +1249,9 @@ package cw_tb_model_pkg;
       if (is_get(id) && commands[id].next_offset > 0)
         for (longint unsigned a = commands[id].dst_addr;
              a < commands[id].dst_addr + commands[id].next_offset; a++)
-          expect_mem[key(commands[id].src_node, a)].push_back(init_byte(commands[id].src_node, a));
+          expect_mem[key(commands[id].src_node, a - commands[id].dst_addr + commands[id].dst_phys)]
+              .push_back(host_byte(commands[id].src_node,
+                                   a - commands[id].dst_addr + commands[id].dst_phys));
 
       // A peer's command may still end once, in any way
       if (commands[id].src_node < NODES) begin
@@ -1024,8 +1262,276 @@ package cw_tb_model_pkg;
       end
     endfunction
 
-    // Check one request on the notification request bus
-    function void ntf_request(int node, int ctx, bit irq, logic [127:0] entry);
+    // Ring configuration mirror
+    function void set_ring(int node, int ctx, longint unsigned base, int log_size);
+      rings[node][ctx].configured = 1;
+      rings[node][ctx].base = base;
+      rings[node][ctx].log_size = log_size;
+    endfunction
+
+    function void set_irq(int node, int ctx, int threshold, int holdoff, logic [31:0] msi_data);
+      rings[node][ctx].threshold = threshold;
+      rings[node][ctx].holdoff = holdoff;
+      rings[node][ctx].msi_data = msi_data;
+    endfunction
+
+    function int ring_size(int node, int ctx);
+      return 1 << rings[node][ctx].log_size;
+    endfunction
+
+    // Full against the oldest read index software may still have in force
+    function bit ring_full(int node, int ctx);
+      return ring_used(node, ctx, rings[node][ctx].read_index) >= ring_size(node, ctx);
+    endfunction
+
+    // Entries in the ring; software may read RING_WRITE ahead of the entries seen in memory
+    function int ring_used(int node, int ctx, int read_index);
+      int used = (rings[node][ctx].write_index - read_index) & 16'hffff;
+      return (used >= 32768) ? 0 : used;
+    endfunction
+
+    // A RING_READ write takes effect at some point before its B
+    function void ring_read_begin(int node, int ctx, int value);
+      rings[node][ctx].read_newest = value & 16'hffff;
+      rings[node][ctx].read_busy++;
+    endfunction
+
+    function void ring_read_end(int node, int ctx);
+      if (--rings[node][ctx].read_busy <= 0) begin
+        rings[node][ctx].read_busy = 0;
+        rings[node][ctx].read_index = rings[node][ctx].read_newest;
+      end
+    endfunction
+
+    function bit in_ring_region(longint unsigned addr);
+      return addr >= RING_REGION && addr < RING_REGION + RING_STRIDE * CW_NUM_CTX;
+    endfunction
+
+    // Mark every open expectation of a ring that may be dropped
+    function void mark_droppable(int node, int ctx);
+      rings[node][ctx].full_seen = 1;
+      foreach (ntf_open[node][i])
+        if (commands[ntf_open[node][i]].src_ctx == ctx) commands[ntf_open[node][i]].droppable = 1;
+      foreach (extra_open[node][i]) if (extra_open[node][i].ctx == ctx) extra_open[node][i].droppable = 1;
+    endfunction
+
+    function void add_extra(int id, int node, int ctx, int kind, bit optional);
+      extra_t item = '{id, node, ctx, kind, optional, 0};
+      if (rings[node][ctx].configured && ring_full(node, ctx)) item.droppable = 1;
+      extra_open[node].push_back(item);
+    endfunction
+
+    // Requester, responder and destination completer entries of one command
+    function void expect_extras(int id);
+      int cmd = commands[id].cmd;
+      int ntf = commands[id].ntf;
+      outcome_e outcome = commands[id].outcome;
+      if (commands[id].ntf_kind != NTF_NONE && rings[commands[id].src_node][commands[id].src_ctx].configured &&
+          ring_full(commands[id].src_node, commands[id].src_ctx))
+        commands[id].droppable = 1;
+      if (outcome == OUT_ORIGIN) return;
+      if (ntf[CW_NTF_EN_REQ])
+        add_extra(id, commands[id].src_node, commands[id].src_ctx, CW_NE_KIND_REQ,
+                  commands[id].abort || commands[id].abortable);
+      if (commands[id].dst_node >= NODES) return;
+      if (ntf[CW_NTF_EN_RSP] && (is_get(id) || is_atomic(cmd)) &&
+          (outcome == OUT_ACK || outcome == OUT_LOCAL && is_get(id)))
+        add_extra(id, commands[id].dst_node, commands[id].dst_ctx, CW_NE_KIND_RSP,
+                  commands[id].mgmt);
+      if (outcome == OUT_ACK && (cmd == CW_CMD_NTF_PUT || is_put_type(id) && ntf[CW_NTF_EN_CMP]))
+        add_extra(id, commands[id].dst_node, commands[id].dst_ctx, CW_NE_KIND_CMP,
+                  commands[id].mgmt);
+    endfunction
+
+    function void drop_extras(int id, bit remote_only);
+      for (int n = 0; n < NODES; n++)
+        for (int i = extra_open[n].size() - 1; i >= 0; i--)
+          if (extra_open[n][i].id == id && (!remote_only || extra_open[n][i].kind != CW_NE_KIND_REQ))
+            extra_open[n].delete(i);
+    endfunction
+
+    function void extras_optional(int id);
+      for (int n = 0; n < NODES; n++)
+        foreach (extra_open[n][i]) if (extra_open[n][i].id == id) extra_open[n][i].optional = 1;
+    endfunction
+
+    // Fields an entry of the given kind carries for a command
+    function void entry_fields(int id, int kind, output logic [63:0] data, output int aux,
+                               output int peer, output int peer_ctx);
+      int cmd = commands[id].cmd;
+      bit toward_origin = kind == CW_NE_KIND_RSP || kind == CW_NE_KIND_CMP && is_acked(id);
+      peer = toward_origin ? commands[id].src_node : commands[id].dst_node;
+      peer_ctx = toward_origin ? commands[id].src_ctx : commands[id].dst_ctx;
+      aux = 0;
+      data = commands[id].dst_addr;
+      case (kind)
+        CW_NE_KIND_REQ: begin
+          if (cmd == CW_CMD_PUT) data = commands[id].src_addr;
+          if (cmd == CW_CMD_NTF_PUT) begin
+            data = commands[id].data[CW_CD_NTF_VALUE_LSB+:64];
+            aux = int'(commands[id].data[CW_CD_NTF_VALUE8_LSB+:8]);
+          end
+        end
+        CW_NE_KIND_RSP: if (is_get(id)) data = commands[id].src_addr;
+        CW_NE_KIND_CMP: begin
+          if (cmd == CW_CMD_NTF_PUT) begin
+            data = commands[id].data[CW_CD_NTF_VALUE_LSB+:64];
+            aux = int'(commands[id].data[CW_CD_NTF_VALUE8_LSB+:8]);
+          end else if (is_atomic(cmd)) begin
+            data = commands[id].old_value;
+          end
+        end
+        default: begin
+          aux = commands[id].ntf_err;
+          if (cmd == CW_CMD_NTF_PUT) data = 0;
+        end
+      endcase
+    endfunction
+
+    function string kind_name(int kind);
+      case (kind)
+        CW_NE_KIND_REQ: return "requester";
+        CW_NE_KIND_RSP: return "responder";
+        CW_NE_KIND_CMP: return "completer";
+        default: return "error";
+      endcase
+    endfunction
+
+    // Host writes of the AXI master, tracked until their B
+    function void axi_aw(int node, logic [6:0] id, longint unsigned addr, int beats);
+      open_write_t item = '{int'(id), addr, (addr & ~longint'(31)) + 32 * beats, cycle, 0};
+      open_writes[node].push_back(item);
+    endfunction
+
+    // Narrow a single-beat write to the bytes its strobes select
+    function void axi_w(int node, logic [6:0] id, longint unsigned line_addr, logic [31:0] strb);
+      foreach (open_writes[node][i])
+        if (open_writes[node][i].id == int'(id) && !open_writes[node][i].refined &&
+            open_writes[node][i].hi - (open_writes[node][i].lo & ~longint'(31)) == 32 &&
+            (open_writes[node][i].lo & ~longint'(31)) == line_addr) begin
+          int first = 0;
+          int last = 31;
+          while (first < 31 && !strb[first]) first++;
+          while (last > 0 && !strb[last]) last--;
+          open_writes[node][i].lo = line_addr + first;
+          open_writes[node][i].hi = line_addr + last + 1;
+          open_writes[node][i].refined = 1;
+          return;
+        end
+    endfunction
+
+    // Writes still open when an engine write first raises AWVALID
+    function void ntf_awvalid(int node);
+      open_write_t snapshot[$] = open_writes[node];
+      aw_snapshots[node].push_back(snapshot);
+    endfunction
+
+    function void axi_b(int node, logic [6:0] id);
+      foreach (open_writes[node][i])
+        if (open_writes[node][i].id == int'(id)) begin
+          open_writes[node].delete(i);
+          return;
+        end
+      error($sformatf("node %0d B for ID %h with no write open", node, id));
+    endfunction
+
+    function bit write_open(ref open_write_t snapshot[$], input int client,
+                            input longint unsigned lo, input longint unsigned hi);
+      foreach (snapshot[i]) begin
+        // A single beat whose W has not been seen yet may hold other bytes of its line
+        if (!snapshot[i].refined && snapshot[i].hi - (snapshot[i].lo & ~longint'(31)) == 32)
+          continue;
+        if ((snapshot[i].id >> 4) == client && snapshot[i].lo < hi && snapshot[i].hi > lo) return 1;
+      end
+      return 0;
+    endfunction
+
+    // Data of the operation must have every B back before its entry's AW
+    function void check_acknowledged(int node, int id, int kind, ref open_write_t snapshot[$]);
+      longint unsigned lo = commands[id].dst_phys;
+      longint unsigned hi = commands[id].dst_phys + commands[id].len;
+      if (kind == CW_NE_KIND_CMP && is_acked(id)) begin
+        if (is_put_type(id) && write_open(snapshot, CW_WR_CLIENT_CMP_REQ, lo, hi))
+          error($sformatf("command %0d completer entry issued before the B of its data", id));
+        foreach (active_writers[node][i]) begin
+          int older = active_writers[node][i];
+          if (older != id && is_put_type(older) && commands[older].packet_seen &&
+              commands[older].src_node == commands[id].src_node &&
+              commands[older].packet_order < commands[id].packet_order &&
+              write_open(snapshot, CW_WR_CLIENT_CMP_REQ, commands[older].dst_phys,
+                         commands[older].dst_phys + commands[older].len))
+            error($sformatf("command %0d completer entry issued before the B of older put %0d",
+                            id, older));
+        end
+      end
+      if (is_get(id) && (kind == CW_NE_KIND_CMP || kind == CW_NE_KIND_ERR) &&
+          write_open(snapshot, CW_WR_CLIENT_CMP_RSP, lo, hi))
+        error($sformatf("command %0d %s entry issued before the B of its get data", id,
+                        kind_name(kind)));
+      if (is_atomic(commands[id].cmd) && kind == CW_NE_KIND_RSP &&
+          write_open(snapshot, CW_WR_CLIENT_RSP, lo & ~longint'(7), (lo & ~longint'(7)) + 8))
+        error($sformatf("command %0d responder entry issued before the B of its atomic write", id));
+    endfunction
+
+    // One write of the notification engine, an entry or an MSI
+    function void ntf_write(int node, longint unsigned line_addr, logic [31:0] strb,
+                            logic [255:0] data);
+      open_write_t snapshot[$];
+      int lane = 0;
+      int bytes = $countones(strb);
+      longint unsigned addr;
+      if (aw_snapshots[node].size() == 0) error($sformatf("node %0d engine write without AW", node));
+      else snapshot = aw_snapshots[node].pop_front();
+      while (lane < 32 && !strb[lane]) lane++;
+      addr = line_addr + lane;
+      if (bytes == CW_MSI_DATA_W / 8 && addr == msi_addr[node]) begin
+        msi_write(node, data[lane*8+:32], snapshot);
+        return;
+      end
+      if (bytes != CW_NE_BYTES || lane % CW_NE_BYTES != 0 || strb != 32'hffff << lane) begin
+        error($sformatf("node %0d engine write at %h with strobes %h is neither entry nor MSI",
+                        node, line_addr, strb));
+        return;
+      end
+      ring_entry(node, addr, data[lane*8+:CW_NE_W], snapshot);
+    endfunction
+
+    function void ring_entry(int node, longint unsigned addr, logic [127:0] entry,
+                             ref open_write_t snapshot[$]);
+      int ctx;
+      int expected_index;
+      bit expected_phase;
+      int id;
+      if (!in_ring_region(addr)) begin
+        error($sformatf("node %0d entry %h written outside every ring at %h", node, entry, addr));
+        return;
+      end
+      ctx = int'((addr - RING_REGION) / RING_STRIDE);
+      if (!rings[node][ctx].configured) begin
+        error($sformatf("node %0d entry %h written to unconfigured ring %0d", node, entry, ctx));
+        return;
+      end
+      expected_index = rings[node][ctx].write_index & (ring_size(node, ctx) - 1);
+      expected_phase = !rings[node][ctx].write_index[rings[node][ctx].log_size];
+      entry_total[node]++;
+      entry_cycles[node].push_back(cycle);
+      if (addr != rings[node][ctx].base + CW_NE_BYTES * expected_index)
+        error($sformatf("node %0d ctx %0d entry at %h, expected index %0d at %h", node, ctx, addr,
+                        expected_index, rings[node][ctx].base + CW_NE_BYTES * expected_index));
+      if (entry[CW_NE_PHASE_BIT] != expected_phase)
+        error($sformatf("node %0d ctx %0d entry %0d phase %0d, expected %0d", node, ctx,
+                        rings[node][ctx].write_index, entry[CW_NE_PHASE_BIT], expected_phase));
+      if (ring_used(node, ctx, rings[node][ctx].read_newest) >= ring_size(node, ctx))
+        error($sformatf("node %0d ctx %0d entry written to a full ring (write %0d, read %0d)",
+                        node, ctx, rings[node][ctx].write_index, rings[node][ctx].read_newest));
+      rings[node][ctx].write_index = (rings[node][ctx].write_index + 1) & 16'hffff;
+      if (ring_full(node, ctx)) mark_droppable(node, ctx);
+      id = match_entry(node, ctx, entry, snapshot);
+      if (id >= 0 && commands[id].irq) irq_entry(node, ctx, addr);
+    endfunction
+
+    // Match one entry to the oldest command that fits every field
+    function int match_entry(int node, int ctx, logic [127:0] entry, ref open_write_t snapshot[$]);
       logic [63:0] data = entry[CW_NE_DATA_LSB+:64];
       int aux = int'(entry[CW_NE_AUX_LSB+:CW_AUX_W]);
       int peer = int'(entry[CW_NE_PEER_NODE_LSB+:CW_NODE_W]);
@@ -1033,73 +1539,295 @@ package cw_tb_model_pkg;
       int cmd = int'(entry[CW_NE_CMD_LSB+:CW_CMD_W]);
       int kind = int'(entry[CW_NE_KIND_LSB+:CW_NE_KIND_W]);
       int len = int'(entry[CW_NE_LEN_LSB+:CW_LEN_W]);
+      bit origin_outcome = kind == CW_NE_KIND_ERR ||
+          kind == CW_NE_KIND_CMP && (cmd == CW_CMD_GET || is_atomic(cmd));
       int index = -1;
       int id;
       string text;
       ntf_total++;
-      if (verbose)
-        $display("[%0d] trace node %0d notification request ctx %0d entry %h", cycle, node, ctx,
-                 entry);
       text = $sformatf("node %0d ctx %0d %s cmd %0d peer %0d/%0d len %0d data %h aux %0d", node,
-                       ctx, kind == CW_NE_KIND_ERR ? "error" : kind == CW_NE_KIND_CMP ?
-                       "completer" : $sformatf("kind%0d", kind), cmd, peer, peer_ctx, len, data,
-                       aux);
-      if (entry[CW_NE_PHASE_BIT] || entry[CW_NE_PHASE_BIT-1:CW_NE_LEN_LSB+CW_LEN_W] != 0)
-        error($sformatf("notification request %s has phase or reserved bits set: %h", text, entry));
-      if (kind == CW_NE_KIND_CMP && aux != 0)
-        error($sformatf("completer notification request %s has an auxiliary value", text));
+                       ctx, kind_name(kind), cmd, peer, peer_ctx, len, data, aux);
+      if (verbose) $display("[%0d] trace entry %s", cycle, text);
+      if (entry[CW_NE_PHASE_BIT-1:CW_NE_LEN_LSB+CW_LEN_W] != 0)
+        error($sformatf("entry %s has reserved bits set: %h", text, entry));
 
-      // Take the oldest open command that fits every field
-      foreach (ntf_open[node][i]) begin
-        int c = ntf_open[node][i];
-        bit fits;
-        fits = commands[c].src_ctx == ctx && commands[c].cmd == cmd &&
-            commands[c].dst_node == peer && commands[c].dst_ctx == peer_ctx &&
-            commands[c].len == len;
-        if (fits && kind == CW_NE_KIND_ERR)
-          fits = data == commands[c].dst_addr &&
-              (commands[c].uncertain || commands[c].ntf_kind == NTF_ERR && aux == commands[c].ntf_err);
-        else if (fits && kind == CW_NE_KIND_CMP)
-          fits = (commands[c].uncertain || commands[c].ntf_kind == NTF_CMP) &&
-              (is_get(c) ? data == commands[c].dst_addr && commands[c].ntf[CW_NTF_EN_CMP] :
-               is_atomic(cmd) && commands[c].old_seen && data == commands[c].old_value);
-        else fits = 0;
-        if (fits) begin
+      // Origin outcomes, one per command
+      if (origin_outcome) begin
+        foreach (ntf_open[node][i]) begin
+          int c = ntf_open[node][i];
+          bit fits;
+          fits = commands[c].src_ctx == ctx && commands[c].cmd == cmd &&
+              commands[c].dst_node == peer && commands[c].dst_ctx == peer_ctx &&
+              commands[c].len == len;
+          if (fits && kind == CW_NE_KIND_ERR) begin
+            fits = (commands[c].cmd == CW_CMD_NTF_PUT ? data == 0 : data == commands[c].dst_addr) &&
+                (commands[c].uncertain || commands[c].ntf_kind == NTF_ERR && aux == commands[c].ntf_err ||
+                 commands[c].abortable && aux == CW_ERR_ABORTED);
+          end else if (fits) begin
+            fits = (commands[c].uncertain || commands[c].ntf_kind == NTF_CMP) && aux == 0 &&
+                (is_get(c) ? data == commands[c].dst_addr && commands[c].ntf[CW_NTF_EN_CMP] :
+                 is_atomic(cmd) && commands[c].old_seen && data == commands[c].old_value);
+          end
+          if (fits) begin
+            index = i;
+            break;
+          end
+        end
+        if (index < 0) begin
+          error($sformatf("entry matches no command: %s", text));
+          return -1;
+        end
+        kind_seen[node][kind]++;
+        if (kind == CW_NE_KIND_ERR) err_seen[aux]++;
+        id = ntf_open[node][index];
+        ntf_open[node].delete(index);
+        if (kind == CW_NE_KIND_ERR && aux == CW_ERR_ABORTED && commands[id].abortable &&
+            !(commands[id].ntf_kind == NTF_ERR && commands[id].ntf_err == CW_ERR_ABORTED))
+          abort_command(id);
+        commands[id].ntf_seen++;
+        commands[id].ended = 1;
+        commands[id].failed = kind == CW_NE_KIND_ERR;
+        if (is_get(id)) retire_writer(id);
+        if (kind == CW_NE_KIND_ERR && aux == CW_ERR_TIMEOUT) begin
+          counts[node].local_err++;
+          error_events[node].push_back('{CW_ERR_TIMEOUT, ctx, cmd, 0, peer, commands[id].dst_addr,
+                                          commands[id].src_addr, 0});
+        end
+        if (is_get(id) && kind == CW_NE_KIND_CMP && commands[id].bytes_written < commands[id].len)
+          error($sformatf("command %0d completer entry after %0d of %0d bytes written", id,
+                          commands[id].bytes_written, commands[id].len));
+        check_acknowledged(node, id, kind, snapshot);
+        if (commands[id].uncertain)
+          $display("[%0d] command %0d ended after the reset with %s", cycle, id, text);
+        return id;
+      end
+
+      // Requester, responder and destination completer entries
+      foreach (extra_open[node][i]) begin
+        int c = extra_open[node][i].id;
+        logic [63:0] want_data;
+        int want_aux;
+        int want_peer;
+        int want_peer_ctx;
+        if (extra_open[node][i].ctx != ctx || extra_open[node][i].kind != kind ||
+            commands[c].cmd != cmd || commands[c].len != len)
+          continue;
+        entry_fields(c, kind, want_data, want_aux, want_peer, want_peer_ctx);
+        if (want_data == data && want_aux == aux && want_peer == peer &&
+            want_peer_ctx == peer_ctx) begin
           index = i;
           break;
         end
       end
       if (index < 0) begin
-        error($sformatf("notification request matches no command: %s", text));
+        error($sformatf("entry matches no command: %s", text));
+        return -1;
+      end
+      id = extra_open[node][index].id;
+      extra_open[node].delete(index);
+      kind_seen[node][kind]++;
+
+      // Entries of one lane keep the lane's order
+      foreach (extra_open[node][i]) begin
+        int c = extra_open[node][i].id;
+        if (extra_open[node][i].kind != kind || extra_open[node][i].ctx != ctx ||
+            extra_open[node][i].optional || extra_open[node][i].droppable)
+          continue;
+        if (kind == CW_NE_KIND_REQ && c < id)
+          error($sformatf("requester entry of command %0d written before that of older command %0d",
+                          id, c));
+        if (kind == CW_NE_KIND_CMP && commands[c].packet_seen &&
+            commands[c].src_node == commands[id].src_node &&
+            commands[c].packet_order < commands[id].packet_order && commands[c].ack_seen)
+          error($sformatf("completer entry of command %0d written before that of older command %0d",
+                          id, c));
+      end
+      check_acknowledged(node, id, kind, snapshot);
+      return id;
+    endfunction
+
+    // A queued command that teardown turned into ABORTED
+    function void abort_command(int id);
+      int node = commands[id].src_node;
+      foreach (request_expect[node][i])
+        if (request_expect[node][i] == id) begin
+          request_expect[node].delete(i);
+          break;
+        end
+      if (commands[id].dst_node < NODES)
+        foreach (response_expect[commands[id].dst_node][i])
+          if (response_expect[commands[id].dst_node][i] == id) begin
+            response_expect[commands[id].dst_node].delete(i);
+            break;
+          end
+      if (commands[id].outcome == OUT_ACK && is_acked(id)) counts[node].ack_rx--;
+      if (commands[id].outcome == OUT_NACK) begin
+        counts[node].nack_rx--;
+        counts[commands[id].dst_node].nack_tx--;
+      end
+      if (commands[id].outcome != OUT_ORIGIN) counts[node].local_err++;
+      for (int i = error_events[node].size() - 1; i >= 0; i--)
+        if (error_events[node][i].ctx == commands[id].src_ctx &&
+            error_events[node][i].cmd == commands[id].cmd &&
+            (error_events[node][i].addr == commands[id].dst_addr ||
+             error_events[node][i].addr == commands[id].src_addr)) begin
+          error_events[node].delete(i);
+          break;
+        end
+      error_events[node].push_back('{CW_ERR_ABORTED, commands[id].src_ctx, commands[id].cmd, 0,
+                                      commands[id].dst_node, commands[id].dst_addr,
+                                      commands[id].src_addr, 0});
+      if (commands[id].writes) retire_writer(id);
+      commands[id].writes = 0;
+      commands[id].outcome = OUT_ORIGIN;
+      commands[id].err = CW_ERR_ABORTED;
+      commands[id].ntf_kind = NTF_ERR;
+      commands[id].ntf_err = CW_ERR_ABORTED;
+      commands[id].done = 1;
+      drop_extras(id, 0);
+    endfunction
+
+    // Teardown of a context as software starts and ends it
+    function void teardown_begin(int node, int ctx);
+      ctx_teardown[node][ctx] = 1;
+      foreach (commands[id])
+        if (commands[id].src_node == node && commands[id].src_ctx == ctx &&
+            !commands[id].packet_seen && !commands[id].ended && !commands[id].uncertain &&
+            !commands[id].abortable) begin
+          bit listed = 0;
+          commands[id].abortable = 1;
+          extras_optional(id);
+          foreach (ntf_open[node][i]) if (ntf_open[node][i] == id) listed = 1;
+          if (!listed) ntf_open[node].push_back(id);
+        end
+    endfunction
+
+    function void teardown_end(int node, int ctx);
+      ctx_teardown[node][ctx] = 0;
+      ctx_enable[node][ctx] = 0;
+    endfunction
+
+    // A request not yet sent to a context in teardown is refused there
+    function void expect_ctx_disabled(int id);
+      int node = commands[id].src_node;
+      int dst = commands[id].dst_node;
+      if (commands[id].outcome == OUT_ORIGIN) return;
+      if (commands[id].outcome == OUT_ACK && is_acked(id)) counts[node].ack_rx--;
+      if (commands[id].outcome != OUT_NACK) begin
+        counts[node].nack_rx++;
+        counts[dst].nack_tx++;
+        error_events[node].push_back('{CW_ERR_CTX_DISABLED, commands[id].src_ctx,
+                                        commands[id].cmd, 1, dst, commands[id].dst_addr,
+                                        commands[id].dst_addr, 0});
+      end
+      if (commands[id].writes) retire_writer(id);
+      commands[id].writes = 0;
+      commands[id].outcome = OUT_NACK;
+      commands[id].err = CW_ERR_CTX_DISABLED;
+      commands[id].abort = 0;
+      commands[id].ntf_kind = NTF_ERR;
+      commands[id].ntf_err = CW_ERR_CTX_DISABLED;
+      drop_extras(id, 1);
+      foreach (ntf_open[node][i]) if (ntf_open[node][i] == id) return;
+      ntf_open[node].push_back(id);
+    endfunction
+
+    // Interrupt moderation per context
+    int armed[$];
+
+    function void irq_entry(int node, int ctx, longint unsigned addr);
+      int threshold = rings[node][ctx].threshold;
+      rings[node][ctx].irq_entries++;
+      if (rings[node][ctx].pending++ == 0) begin
+        rings[node][ctx].first_pending = cycle;
+        armed.push_back(node * CW_NUM_CTX + ctx);
+      end
+      if (threshold > 0 && rings[node][ctx].pending >= threshold) begin
+        rings[node][ctx].msi_due = 1;
+        msi_triggers[node][ctx].push_back(addr);
+        msi_trigger_cycles[node][ctx].push_back(cycle);
+        rings[node][ctx].pending = 0;
+      end
+    endfunction
+
+    function void msi_write(int node, logic [31:0] value, ref open_write_t snapshot[$]);
+      int ctx = -1;
+      msi_total++;
+      for (int c = 0; c < CW_NUM_CTX && ctx < 0; c++)
+        if (rings[node][c].msi_data == value && (rings[node][c].msi_due || rings[node][c].pending > 0))
+          ctx = c;
+      if (ctx < 0) begin
+        error($sformatf("node %0d MSI with data %h owed by no context", node, value));
         return;
       end
-      id = ntf_open[node][index];
-      ntf_open[node].delete(index);
-      commands[id].ntf_seen++;
-      commands[id].ended = 1;
-      commands[id].failed = kind == CW_NE_KIND_ERR;
-      if (is_get(id)) retire_writer(id);
-      if (irq != commands[id].irq) error($sformatf("command %0d notification irq %0d", id, irq));
-      if (kind == CW_NE_KIND_ERR && aux == CW_ERR_TIMEOUT) begin
-        counts[node].local_err++;
-        error_events[node].push_back('{CW_ERR_TIMEOUT, ctx, cmd, 0, peer, commands[id].dst_addr,
-                                        commands[id].src_addr, 0});
+      if (verbose) $display("[%0d] trace node %0d MSI ctx %0d", cycle, node, ctx);
+      if (rings[node][ctx].msi_due) begin
+        longint unsigned trigger = msi_triggers[node][ctx].pop_front();
+        void'(msi_trigger_cycles[node][ctx].pop_front());
+        if (write_open(snapshot, CW_WR_CLIENT_NTF, trigger, trigger + CW_NE_BYTES))
+          error($sformatf("node %0d ctx %0d MSI issued before the B of its entry", node, ctx));
+        rings[node][ctx].msi_due = msi_triggers[node][ctx].size() > 0;
+      end else begin
+        longint earliest = rings[node][ctx].first_pending +
+            longint'(rings[node][ctx].holdoff - 1) * (1 << CW_IRQ_UNIT_LOG2);
+        if (rings[node][ctx].holdoff == 0 || cycle < earliest)
+          error($sformatf("node %0d ctx %0d MSI after %0d cycles with %0d pending, threshold %0d holdoff %0d",
+                          node, ctx, cycle - rings[node][ctx].first_pending,
+                          rings[node][ctx].pending, rings[node][ctx].threshold,
+                          rings[node][ctx].holdoff));
+        rings[node][ctx].pending = 0;
       end
+      rings[node][ctx].msi_seen++;
+    endfunction
 
-      // Data of a get must be written and acknowledged first
-      if (is_get(id)) begin
-        if (kind == CW_NE_KIND_CMP && commands[id].bytes_written < commands[id].len)
-          error($sformatf("command %0d completer notification after %0d of %0d bytes written", id,
-                          commands[id].bytes_written, commands[id].len));
-        for (int s = 0; s < CW_CMPRSP_WSLOTS; s++)
-          if (response_writes[node][s].busy &&
-              response_writes[node][s].lo < commands[id].dst_addr + commands[id].len &&
-              response_writes[node][s].hi > commands[id].dst_addr)
-            error($sformatf("command %0d notification while write slot %0d at %h waits for its B",
-                            id, s, response_writes[node][s].lo));
+    // Report MSIs that are overdue
+    function void msi_tick();
+      for (int i = armed.size() - 1; i >= 0; i--) begin
+        int node = armed[i] / CW_NUM_CTX;
+        int ctx = armed[i] % CW_NUM_CTX;
+        longint late = MSI_SLACK + longint'(rings[node][ctx].holdoff) * (1 << CW_IRQ_UNIT_LOG2);
+        if (rings[node][ctx].msi_due &&
+            cycle > msi_trigger_cycles[node][ctx][0] + MSI_SLACK) begin
+          error($sformatf("node %0d ctx %0d MSI missing %0d cycles after its count was reached",
+                          node, ctx, MSI_SLACK));
+          void'(msi_triggers[node][ctx].pop_front());
+          void'(msi_trigger_cycles[node][ctx].pop_front());
+          rings[node][ctx].msi_due = msi_triggers[node][ctx].size() > 0;
+        end
+        if (rings[node][ctx].holdoff > 0 && rings[node][ctx].pending > 0 &&
+            cycle > rings[node][ctx].first_pending + late) begin
+          error($sformatf("node %0d ctx %0d MSI missing %0d cycles after the first pending entry",
+                          node, ctx, cycle - rings[node][ctx].first_pending));
+          rings[node][ctx].pending = 0;
+        end
+        if (!rings[node][ctx].msi_due && rings[node][ctx].pending == 0) armed.delete(i);
       end
-      if (commands[id].uncertain)
-        $display("[%0d] command %0d ended after the reset with %s", cycle, id, text);
+    endfunction
+
+    // Entries still owed that a full ring may have dropped
+    function void drop_bounds(int node, int ctx, output int least, output int most);
+      least = 0;
+      most = 0;
+      foreach (ntf_open[node][i]) begin
+        int c = ntf_open[node][i];
+        if (commands[c].src_ctx == ctx && commands[c].droppable) begin
+          most++;
+          if (!commands[c].uncertain) least++;
+        end
+      end
+      foreach (extra_open[node][i])
+        if (extra_open[node][i].ctx == ctx && extra_open[node][i].droppable) begin
+          most++;
+          if (!extra_open[node][i].optional) least++;
+        end
+    endfunction
+
+    // Forget drops already counted when software clears CNT_OVERFLOW
+    function void forget_drops(int node);
+      for (int i = ntf_open[node].size() - 1; i >= 0; i--)
+        if (commands[ntf_open[node][i]].droppable) ntf_open[node].delete(i);
+      for (int i = extra_open[node].size() - 1; i >= 0; i--)
+        if (extra_open[node][i].droppable) extra_open[node].delete(i);
     endfunction
 
     // Writes of the completer response lane, one per write slot
@@ -1120,7 +1848,11 @@ package cw_tb_model_pkg;
       int total = 0;
       for (int n = 0; n < NODES; n++) begin
         total += request_expect[n].size() + response_expect[n].size();
-        foreach (ntf_open[n][i]) if (!commands[ntf_open[n][i]].uncertain) total++;
+        foreach (ntf_open[n][i])
+          if (!commands[ntf_open[n][i]].uncertain && !commands[ntf_open[n][i]].droppable &&
+              !(commands[ntf_open[n][i]].abortable && commands[ntf_open[n][i]].ntf_kind == NTF_NONE))
+            total++;
+        foreach (extra_open[n][i]) if (!extra_open[n][i].optional && !extra_open[n][i].droppable) total++;
       end
       return total;
     endfunction
@@ -1137,10 +1869,14 @@ package cw_tb_model_pkg;
                             response_expect[n][i], n, commands[response_expect[n][i]].next_offset,
                             commands[response_expect[n][i]].len));
         foreach (ntf_open[n][i])
-          if (i < 5 && !commands[ntf_open[n][i]].uncertain)
-            error($sformatf("command %0d from node %0d: no %s notification request",
-                            ntf_open[n][i], n,
-                            commands[ntf_open[n][i]].ntf_kind == NTF_CMP ? "completer" : "error"));
+          if (i < 5 && !commands[ntf_open[n][i]].uncertain && !commands[ntf_open[n][i]].droppable)
+            error($sformatf("command %0d from node %0d: no %s entry", ntf_open[n][i], n,
+                            commands[ntf_open[n][i]].ntf_kind == NTF_CMP ? "completer" :
+                            $sformatf("error %s", err_name(commands[ntf_open[n][i]].ntf_err))));
+        foreach (extra_open[n][i])
+          if (i < 5 && !extra_open[n][i].optional && !extra_open[n][i].droppable)
+            error($sformatf("command %0d: no %s entry at node %0d ctx %0d", extra_open[n][i].id,
+                            kind_name(extra_open[n][i].kind), n, extra_open[n][i].ctx));
       end
     endfunction
 
@@ -1180,6 +1916,9 @@ package cw_tb_model_pkg;
     endfunction
 
     function bit byte_expected(int node, longint unsigned addr);
+      if (in_ring_region(addr) || msi_addr[node] != 0 && addr >= msi_addr[node] &&
+          addr < msi_addr[node] + 4)
+        return 1;
       return expect_mem.exists(key(node, addr)) ||
           amo_words.exists(key(node, addr & ~longint'(7)));
     endfunction
@@ -1284,13 +2023,13 @@ package cw_tb_model_pkg;
       word_ops.delete();
       word_required.delete();
       word_memo.delete();
-      for (int b = 0; b < 8; b++) initial_value[b*8+:8] = init_byte(node, word + b);
+      for (int b = 0; b < 8; b++) initial_value[b*8+:8] = host_byte(node, word + b);
       foreach (commands[id]) begin
         bit takes_part;
         bit needed;
         if (commands[id].dst_node != node || !commands[id].writes) continue;
-        if (commands[id].dst_addr >= word + 8 ||
-            commands[id].dst_addr + commands[id].len <= word || is_get(id))
+        if (commands[id].dst_phys >= word + 8 ||
+            commands[id].dst_phys + commands[id].len <= word || is_get(id))
           continue;
         if (is_atomic(commands[id].cmd)) begin
           needed = commands[id].old_seen;

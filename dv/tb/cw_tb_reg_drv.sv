@@ -38,6 +38,7 @@ module cw_tb_reg_drv
     int ticket;
     int unsigned addr;
     logic [31:0] data;
+    int expect_resp;
   } request_t;
 
   // Settings, changed by tests
@@ -48,6 +49,7 @@ module cw_tb_reg_drv
   request_t read_requests[$];
   int issued;
   logic [31:0] results[int];
+  logic [1:0] responses[int];
   bit done[int];
   state_e write_state;
   state_e read_state;
@@ -64,11 +66,18 @@ module cw_tb_reg_drv
     $display("[%0d] ERROR reg%0d: %s", cycle, NODE, text);
   endfunction
 
-  // Queue an access and return its ticket
-  function automatic int issue(bit write, int unsigned addr, logic [31:0] data);
-    if (write) write_requests.push_back('{issued, addr, data});
-    else read_requests.push_back('{issued, addr, data});
+  // Queue an access and return its ticket, with the response it must get (-1 for any)
+  function automatic int issue(bit write, int unsigned addr, logic [31:0] data,
+                               int expect_resp = CW_AXI_RESP_OKAY);
+    if (write) write_requests.push_back('{issued, addr, data, expect_resp});
+    else read_requests.push_back('{issued, addr, data, expect_resp});
     return issued++;
+  endfunction
+
+  function automatic logic [1:0] response(int ticket);
+    logic [1:0] value = responses.exists(ticket) ? responses[ticket] : 'x;
+    responses.delete(ticket);
+    return value;
   endfunction
 
   function automatic bit finished(int ticket);
@@ -90,17 +99,19 @@ module cw_tb_reg_drv
     return read_state == RESPONSE;
   endfunction
 
-  function automatic void complete_write(logic [31:0] value);
+  function automatic void complete_write(logic [31:0] value, logic [1:0] resp = 'x);
     request_t request = write_requests.pop_front();
     results[request.ticket] = value;
+    responses[request.ticket] = resp;
     done[request.ticket] = 1;
     write_state <= IDLE;
     write_wait = 0;
   endfunction
 
-  function automatic void complete_read(logic [31:0] value);
+  function automatic void complete_read(logic [31:0] value, logic [1:0] resp = 'x);
     request_t request = read_requests.pop_front();
     results[request.ticket] = value;
+    responses[request.ticket] = resp;
     done[request.ticket] = 1;
     read_state <= IDLE;
     read_wait = 0;
@@ -177,10 +188,11 @@ module cw_tb_reg_drv
           end
           default: begin
             if (bvalid && bready) begin
-              if (bresp != CW_AXI_RESP_OKAY)
-                error($sformatf("write %h BRESP %0d", write_requests[0].addr, bresp));
+              if (write_requests[0].expect_resp >= 0 && bresp != write_requests[0].expect_resp)
+                error($sformatf("write %h BRESP %0d, expected %0d", write_requests[0].addr, bresp,
+                                write_requests[0].expect_resp));
               bready <= 1'b0;
-              complete_write('0);
+              complete_write('0, bresp);
             end else begin
               bready <= !hold_response;
             end
@@ -211,10 +223,11 @@ module cw_tb_reg_drv
           end
           default: begin
             if (rvalid && rready) begin
-              if (rresp != CW_AXI_RESP_OKAY)
-                error($sformatf("read %h RRESP %0d", read_requests[0].addr, rresp));
+              if (read_requests[0].expect_resp >= 0 && rresp != read_requests[0].expect_resp)
+                error($sformatf("read %h RRESP %0d, expected %0d", read_requests[0].addr, rresp,
+                                read_requests[0].expect_resp));
               rready <= 1'b0;
-              complete_read(rdata);
+              complete_read(rdata, rresp);
             end else begin
               rready <= !hold_response;
             end

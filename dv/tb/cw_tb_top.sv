@@ -15,6 +15,12 @@ module cw_tb_top;
   longint cycle = 0;
   longint cycle_limit = 3_000_000;
   string test_name;
+
+  // Each test runs in a process of its own, started once the nodes are up. One process per test
+  // keeps every generated coroutine small enough for the C++ compiler.
+  bit test_names[string];
+  bit test_go = 0;
+  bit test_done = 0;
   int seed;
   int tb_errors = 0;
 
@@ -53,6 +59,7 @@ module cw_tb_top;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     model.cycle = cycle;
+    model.msi_tick();
   end
 
   for (genvar n = 0; n < NODES; n++) begin : g_node
@@ -357,8 +364,19 @@ module cw_tb_top;
     always @(posedge clk) aw_waiting <= rst_n[n] && axi_awvalid && !axi_awready;
     assign host_aw_new[n] = axi_awvalid && !aw_waiting;
 
-    // Feed host writes to the scoreboard
-    always @(posedge clk) if (log_valid) model.host_write(n, log_addr, log_strb, log_data);
+    // Feed host writes to the scoreboard, ring entries and MSIs apart
+    always @(posedge clk) begin
+      if (rst_n[n] && axi_bvalid && axi_bready) model.axi_b(n, axi_bid);
+      if (rst_n[n] && host_aw_new[n] && axi_awid[6:4] == 3'(CW_WR_CLIENT_NTF)) model.ntf_awvalid(n);
+      if (rst_n[n] && axi_awvalid && axi_awready)
+        model.axi_aw(n, axi_awid, axi_awaddr, int'(axi_awlen) + 1);
+      if (log_valid && rst_n[n]) model.axi_w(n, log_id, log_addr, log_strb);
+      if (log_valid && log_id[6:4] == 3'(CW_WR_CLIENT_NTF)) begin
+        if (rst_n[n]) model.ntf_write(n, log_addr, log_strb, log_data);
+      end else if (log_valid) begin
+        model.host_write(n, log_addr, log_strb, log_data);
+      end
+    end
 
     // Feed egress beats to the scoreboard
     always @(posedge clk)
@@ -372,11 +390,6 @@ module cw_tb_top;
       if (rst_n[n] && axi_bvalid && axi_bready && axi_bid[6:4] == 3'(CW_WR_CLIENT_CMP_RSP))
         model.response_write_b(n, int'(axi_bid[3:0]));
     end
-
-    // Feed the get tracker's notification requests to the scoreboard
-    always @(posedge clk)
-      if (rst_n[n] && u_rma.ntf_trk_valid && u_rma.ntf_trk_ready)
-        model.ntf_request(n, int'(u_rma.ntf_trk_ctx), u_rma.ntf_trk_irq, u_rma.ntf_trk_entry);
   end
 
   cw_tb_switch #(

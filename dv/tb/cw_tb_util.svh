@@ -1,5 +1,16 @@
 // Testbench helper tasks
 
+// Register a test and run it when it is the selected one
+`define CW_TB_TEST(NAME, CALL) \
+  initial begin \
+    test_names[NAME] = 1; \
+    wait (test_go); \
+    if (test_name == NAME) begin \
+      CALL; \
+      test_done = 1; \
+    end \
+  end
+
   // Advance at the falling edge, away from driver updates
   task automatic tick(int cycles = 1);
     repeat (cycles) @(negedge clk);
@@ -35,6 +46,82 @@
     reg_access(node, 0, addr, 0, data);
   endtask
 
+  // Register access that must get the given response (-1 for any), returning it
+  task automatic reg_try(int node, bit write, int unsigned addr, logic [31:0] wdata,
+                         int expect_resp, output logic [31:0] rdata, output logic [1:0] resp);
+    int ticket = (node == 0) ? g_node[0].u_reg.issue(write, addr, wdata, expect_resp) :
+        g_node[1].u_reg.issue(write, addr, wdata, expect_resp);
+    do tick(1);
+    while (!((node == 0) ? g_node[0].u_reg.finished(ticket) : g_node[1].u_reg.finished(ticket)));
+    resp = (node == 0) ? g_node[0].u_reg.response(ticket) : g_node[1].u_reg.response(ticket);
+    rdata = (node == 0) ? g_node[0].u_reg.result(ticket) : g_node[1].u_reg.result(ticket);
+  endtask
+
+  // Place a context's ring in its own region of host memory
+  task automatic setup_ring(int node, int ctx, int log_size = 12, int threshold = 0,
+                            int holdoff = 0);
+    longint unsigned base = RING_REGION + RING_STRIDE * ctx;
+    logic [31:0] msi_data = 32'hc0de_0000 | (node << 8) | ctx;
+    reg_write(node, ctx_offset(ctx, "CW_CTX_RING_BASE_LO"), base[31:0]);
+    reg_write(node, ctx_offset(ctx, "CW_CTX_RING_BASE_HI"), 32'(base[47:32]));
+    reg_write(node, ctx_offset(ctx, "CW_CTX_RING_SIZE"), log_size);
+    reg_write(node, ctx_offset(ctx, "CW_CTX_IRQ_MOD"), (holdoff << 16) | threshold);
+    reg_write(node, ctx_offset(ctx, "CW_CTX_MSI_DATA"), msi_data);
+    model.set_ring(node, ctx, base, log_size);
+    model.set_irq(node, ctx, threshold, holdoff, msi_data);
+  endtask
+
+  task automatic set_irq_mod(int node, int ctx, int threshold, int holdoff);
+    reg_write(node, ctx_offset(ctx, "CW_CTX_IRQ_MOD"), (holdoff << 16) | threshold);
+    model.set_irq(node, ctx, threshold, holdoff, model.rings[node][ctx].msi_data);
+  endtask
+
+  // Advance the software read index of a ring
+  task automatic ring_read_write(int node, int ctx, int value);
+    model.ring_read_begin(node, ctx, value);
+    reg_write(node, ctx_offset(ctx, "CW_CTX_RING_READ"), value & 16'hffff);
+    model.ring_read_end(node, ctx);
+  endtask
+
+  task automatic set_msi_addr(int node);
+    longint unsigned addr = MSI_BASE + 64 * node;
+    reg_write(node, reg_offset("CW_REG_MSI_ADDR_LO"), addr[31:0]);
+    reg_write(node, reg_offset("CW_REG_MSI_ADDR_HI"), 32'(addr[47:32]));
+    model.msi_addr[node] = addr;
+  endtask
+
+  // Compare every configured ring's write index and the overflow count with the model
+  task automatic check_rings(int node);
+    int least_total = 0;
+    int most_total = 0;
+    logic [31:0] value;
+    for (int c = 0; c < CW_NUM_CTX; c++) begin
+      int least;
+      int most;
+      if (!model.rings[node][c].configured) continue;
+      model.drop_bounds(node, c, least, most);
+      least_total += least;
+      most_total += most;
+      reg_read(node, ctx_offset(c, "CW_CTX_RING_WRITE"), value);
+      if (value[15:0] != model.rings[node][c].write_index[15:0])
+        tb_error($sformatf("node %0d ctx %0d RING_WRITE = %0d, model wrote %0d entries", node, c,
+                           value[15:0], model.rings[node][c].write_index));
+      reg_read(node, ctx_offset(c, "CW_CTX_RING_STATUS"), value);
+      if (least > 0 && !value[0] && !model.rings[node][c].status_cleared)
+        tb_error($sformatf("node %0d ctx %0d RING_STATUS overflow clear after %0d drops", node, c,
+                           least));
+      if (!model.rings[node][c].full_seen && value[0])
+        tb_error($sformatf("node %0d ctx %0d RING_STATUS overflow set, the ring was never full",
+                           node, c));
+    end
+    reg_read(node, reg_offset("CW_REG_CNT_OVERFLOW"), value);
+    if (value < least_total || value > most_total)
+      tb_error($sformatf("node %0d CNT_OVERFLOW = %0d, expected %0d to %0d", node, value,
+                         least_total, most_total));
+    $display("[%0d] node %0d rings checked: %0d entries, %0d dropped, %0d MSIs in total", cycle,
+             node, model.entry_total[node], value, model.msi_total);
+  endtask
+
   task automatic reg_expect(int node, string name, logic [31:0] expected, logic [31:0] mask = '1);
     logic [31:0] data;
     reg_read(node, reg_offset(name), data);
@@ -51,6 +138,7 @@
         (32'(inc) << reg_offset("CW_CTX_CTRL_INC_SHIFT"));
     reg_write(node, ctx_offset(ctx, "CW_CTX_CTRL"), value);
     model.set_ctx(node, ctx, enable, priv, inc);
+    if (enable && !model.rings[node][ctx].configured) setup_ring(node, ctx);
   endtask
 
   task automatic set_global_enable(int node, bit enable);
@@ -65,6 +153,7 @@
     reg_write(node, reg_offset("CW_REG_NODE_ID"), node);
     reg_expect(node, "CW_REG_NODE_ID", node, 32'hfff);
     set_global_enable(node, 1);
+    set_msi_addr(node);
     for (int c = 0; c < contexts; c++) setup_ctx(node, c, 1, 1, 8'(inc_base + c));
   endtask
 
@@ -207,7 +296,6 @@
         tb_error($sformatf("node %0d CNT_LATE_DROP = %0d, expected %0d to %0d", node, late,
                            expected.late_drop, expected.late_drop + expected.late_drop_slack));
     end
-    reg_expect(node, "CW_REG_CNT_OVERFLOW", 0);
     reg_read(node, reg_offset("CW_REG_CNT_DB_REJECT"), reject);
     if (reject != expected.db_reject)
       tb_error($sformatf("node %0d CNT_DB_REJECT = %0d, expected %0d", node, reject,
@@ -305,8 +393,9 @@
       check_memory(n);
       check_atomic_words(n);
       if (counters) check_counters(n);
+      check_rings(n);
     end
-    $display("[%0d] %0d notification requests checked", cycle, model.ntf_total);
+    $display("[%0d] %0d ring entries checked", cycle, model.ntf_total);
   endtask
 
   // Gets and atomics

@@ -295,6 +295,7 @@
     int beats_before = g_node[1].u_mem.beats_written;
     logic [31:0] expected_info;
     $display("[%0d] management immediate puts from privileged context 3 to node 1", cycle);
+    model.mgmt_ok[1][int'(register_target)] = 1;
     db_store(0, db_addr(1, 3, 3, CW_CMD_IMM_PUT, 1, 1), imm_data(64'h5a5a, register_target, 4));
     db_store(0, db_addr(1, 3, 3, CW_CMD_IMM_PUT, 1, 1),
              imm_data(64'h1122_3344_5566_7788, memory_target, 8));
@@ -304,17 +305,19 @@
     setup_ctx(0, 20, 1, 0, 8'h77);
     db_store(0, db_addr(1, 3, 20, CW_CMD_IMM_PUT, 1, 1), imm_data(64'h99, memory_target, 8));
     wait_done();
-    expected_info = reg_offset("CW_ERR_INFO_VALID") | 32'h8000 | 32'(CW_ERR_UNSUPPORTED) |
-        (32'h3 << 4) | (32'(CW_CMD_IMM_PUT) << 12);
-    reg_expect(0, "CW_REG_CNT_NACK_RX", 2);
+    expected_info = reg_offset("CW_ERR_INFO_VALID") | 32'(CW_ERR_BAD_LENGTH) | (32'h3 << 4) |
+        (32'(CW_CMD_IMM_PUT) << 12);
+    reg_expect(0, "CW_REG_CNT_NACK_RX", 0);
+    reg_expect(0, "CW_REG_CNT_LOCAL_ERR", 1);
     reg_expect(0, "CW_REG_CNT_DB_REJECT", 1);
-    reg_expect(1, "CW_REG_CNT_NACK_TX", 2);
+    reg_expect(1, "CW_REG_CNT_NACK_TX", 0);
     reg_expect(0, "CW_REG_ERR_INFO", expected_info, 32'h8000_ffff);
-    reg_expect(1, "CW_REG_TIMEOUT", 0);
+    reg_expect(1, "CW_REG_TIMEOUT", 32'h5a5a);
     if (g_node[1].u_mem.beats_written != beats_before)
       tb_error($sformatf("node 1 host saw %0d write beats for management puts",
                          g_node[1].u_mem.beats_written - beats_before));
     if (g_node[1].u_mem.written(memory_target)) tb_error("management put wrote node 1 memory");
+    set_timeout(1, 0);
 
     // Send the same context an ordinary immediate put
     $display("[%0d] ordinary immediate put from context 3", cycle);

@@ -723,27 +723,21 @@
     atomic(0, 1, 5, 2, CW_CMD_SWAP, 64'h5, amo_word(1));
   endtask
 
-  // Select a get or atomic test by name, returning 0 when the name is not one
-  task automatic run_get_test(string name, output bit known);
-    known = 1;
-    case (name)
-      "get_sizes": test_get_sizes();
-      "atomics": test_atomics();
-      "random_mixed": test_random_mixed();
-      "random_mixed_errors": test_random_mixed_errors();
-      "cas_race": test_cas_race();
-      "get_after_timeout": test_get_after_timeout();
-      "put_dest_reset_timeout": test_put_dest_reset_timeout();
-      "gtrk_put_timeout_during_payload": test_gtrk_put_timeout_during_payload();
-      "gtrk_get_nack_after_chunk": test_gtrk_get_nack_after_chunk();
-      "rsp_amo_put_same_word_race": test_rsp_amo_put_same_word_race();
-      "dr3_timeout_reserved": test_dr3_timeout_reserved();
-      "dr10_amo_put_word": test_dr10_amo_put_word();
-      "reset_gets0": test_reset_gets(0);
-      "reset_gets1": test_reset_gets(1);
-      "first_cycle_get": test_first_cycle_get();
-      "perf_get_bandwidth": test_perf_get_bandwidth();
-      "stale_get": test_stale_get();
-      default: run_xlat_test(name, known);
-    endcase
-  endtask
+  // Register each test as a process of its own
+  `CW_TB_TEST("get_sizes", test_get_sizes())
+  `CW_TB_TEST("atomics", test_atomics())
+  `CW_TB_TEST("random_mixed", test_random_mixed())
+  `CW_TB_TEST("random_mixed_errors", test_random_mixed_errors())
+  `CW_TB_TEST("cas_race", test_cas_race())
+  `CW_TB_TEST("get_after_timeout", test_get_after_timeout())
+  `CW_TB_TEST("put_dest_reset_timeout", test_put_dest_reset_timeout())
+  `CW_TB_TEST("gtrk_put_timeout_during_payload", test_gtrk_put_timeout_during_payload())
+  `CW_TB_TEST("gtrk_get_nack_after_chunk", test_gtrk_get_nack_after_chunk())
+  `CW_TB_TEST("rsp_amo_put_same_word_race", test_rsp_amo_put_same_word_race())
+  `CW_TB_TEST("dr3_timeout_reserved", test_dr3_timeout_reserved())
+  `CW_TB_TEST("dr10_amo_put_word", test_dr10_amo_put_word())
+  `CW_TB_TEST("reset_gets0", test_reset_gets(0))
+  `CW_TB_TEST("reset_gets1", test_reset_gets(1))
+  `CW_TB_TEST("first_cycle_get", test_first_cycle_get())
+  `CW_TB_TEST("perf_get_bandwidth", test_perf_get_bandwidth())
+  `CW_TB_TEST("stale_get", test_stale_get())

@@ -1,9 +1,836 @@
 // Notification, teardown and management tests
 
-  // Select a notification test by name, returning 0 when the name is not one
-  task automatic run_ntf_test(string name, output bit known);
-    known = 1;
-    case (name)
-      default: known = 0;
-    endcase
+  localparam int REQ_NTF = 1 << CW_NTF_EN_REQ;
+  localparam int RSP_NTF = 1 << CW_NTF_EN_RSP;
+  localparam int ALL_NTF = REQ_NTF | RSP_NTF | (1 << CW_NTF_EN_CMP);
+  localparam int TD_BUSY = 1;
+  localparam int TD_DONE = 2;
+
+  // Doorbells with notification enables and the interrupt bit
+  function automatic void put_ntf(int src_node, int dst_node, int src_ctx, int dst_ctx,
+                                  longint unsigned src, longint unsigned dst, int len, int ntf,
+                                  bit irq = 0);
+    db_store(src_node, db_addr(dst_node, dst_ctx, src_ctx, CW_CMD_PUT, 1, 0, irq, ntf),
+             put_data(src, dst, len));
+  endfunction
+
+  function automatic void imm_ntf(int src_node, int dst_node, int src_ctx, int dst_ctx,
+                                  logic [63:0] value, longint unsigned dst, int len, int ntf,
+                                  bit irq = 0);
+    db_store(src_node, db_addr(dst_node, dst_ctx, src_ctx, CW_CMD_IMM_PUT, 1, 0, irq, ntf),
+             imm_data(value, dst, len));
+  endfunction
+
+  function automatic void ntf_put(int src_node, int dst_node, int src_ctx, int dst_ctx,
+                                  logic [63:0] value, logic [7:0] value8, int ntf = 0,
+                                  bit irq = 0);
+    logic [127:0] data = '0;
+    data[CW_CD_NTF_VALUE_LSB+:64] = value;
+    data[CW_CD_NTF_VALUE8_LSB+:8] = value8;
+    db_store(src_node, db_addr(dst_node, dst_ctx, src_ctx, CW_CMD_NTF_PUT, 1, 0, irq, ntf), data);
+  endfunction
+
+  function automatic void amo_ntf(int src_node, int dst_node, int src_ctx, int dst_ctx, int cmd,
+                                  logic [63:0] operand, longint unsigned target, int ntf,
+                                  bit irq = 0);
+    db_store(src_node, db_addr(dst_node, dst_ctx, src_ctx, cmd, 1, 0, irq, ntf),
+             amo_data(operand, target));
+  endfunction
+
+  // Management immediate put and get, with what the destination register file answers
+  function automatic void mgmt_write(int src_node, int dst_node, int src_ctx, int dst_ctx,
+                                     int unsigned offset, logic [31:0] value, int len = 4,
+                                     bit ok = 1);
+    model.mgmt_ok[dst_node][offset & 16'hfffc] = ok;
+    db_store(src_node, db_addr(dst_node, dst_ctx, src_ctx, CW_CMD_IMM_PUT, 1, 1),
+             imm_data(64'(value), offset, len));
+  endfunction
+
+  function automatic void mgmt_read(int src_node, int dst_node, int src_ctx, int dst_ctx,
+                                    int unsigned offset, longint unsigned local_addr,
+                                    logic [31:0] value, int len = 4, bit ok = 1, int ntf = 0);
+    model.mgmt_ok[dst_node][offset & 16'hfffc] = ok;
+    model.mgmt_value[dst_node][offset & 16'hfffc] = value;
+    db_store(src_node, db_addr(dst_node, dst_ctx, src_ctx, CW_CMD_GET, 1, 1, 0, ntf),
+             get_data(offset, local_addr, len));
+  endfunction
+
+  task automatic reg_expect_at(int node, int unsigned addr, logic [31:0] expected,
+                               logic [31:0] mask = '1);
+    logic [31:0] value;
+    reg_read(node, addr, value);
+    if ((value & mask) != (expected & mask))
+      tb_error($sformatf("node %0d register %h = %h, expected %h", node, addr, value, expected));
   endtask
+
+  // Read one ring entry back from host memory
+  function automatic logic [127:0] ring_slot(int node, int ctx, int index);
+    logic [127:0] entry;
+    longint unsigned addr = model.rings[node][ctx].base +
+        CW_NE_BYTES * (index & (model.ring_size(node, ctx) - 1));
+    for (int b = 0; b < CW_NE_BYTES; b++)
+      entry[b*8+:8] = (node == 0) ? g_node[0].u_mem.read_byte(addr + b) :
+          g_node[1].u_mem.read_byte(addr + b);
+    return entry;
+  endfunction
+
+  // Wait until the model sees the command's request packet leave
+  task automatic wait_sent(int id, int timeout = 20000);
+    longint start = cycle;
+    while (!model.commands[id].packet_seen && cycle - start < timeout) tick(1);
+    if (!model.commands[id].packet_seen)
+      tb_error($sformatf("command %0d request not sent within %0d cycles", id, timeout));
+  endtask
+
+  // Start a teardown and return once the command is accepted
+  task automatic start_teardown(int node, int ctx);
+    $display("[%0d] teardown of node %0d ctx %0d", cycle, node, ctx);
+    model.teardown_begin(node, ctx);
+    reg_write(node, reg_offset("CW_REG_TD_CMD"), ctx);
+  endtask
+
+  // Poll TD_STATUS until done, then check the context was disabled
+  task automatic wait_teardown(int node, int ctx, int timeout, output longint done_cycle);
+    logic [31:0] status;
+    longint start = cycle;
+    done_cycle = -1;
+    do begin
+      reg_read(node, reg_offset("CW_REG_TD_STATUS"), status);
+      if (status[1]) done_cycle = cycle;
+      else tick(8);
+    end while (done_cycle < 0 && cycle - start < timeout);
+    if (done_cycle < 0) begin
+      tb_error($sformatf("node %0d teardown of ctx %0d not done within %0d cycles", node, ctx,
+                         timeout));
+      return;
+    end
+    if (status[15:8] != ctx[7:0] || status[0])
+      tb_error($sformatf("node %0d TD_STATUS %h at the end of the teardown of ctx %0d", node,
+                         status, ctx));
+    model.teardown_end(node, ctx);
+    $display("[%0d] node %0d teardown of ctx %0d done", cycle, node, ctx);
+    reg_expect(node, "CW_REG_STATUS", 0, 32'h1);
+    reg_read(node, ctx_offset(ctx, "CW_CTX_CTRL"), status);
+    if (status[0] || status[16])
+      tb_error($sformatf("node %0d ctx %0d CTX_CTRL %h after its teardown", node, ctx, status));
+    reg_write(node, reg_offset("CW_REG_TD_STATUS"), TD_DONE);
+    reg_expect(node, "CW_REG_TD_STATUS", 0, 32'h3);
+  endtask
+
+  task automatic expect_td_busy(int node, int ctx);
+    logic [31:0] status;
+    reg_read(node, reg_offset("CW_REG_TD_STATUS"), status);
+    if (!status[0] || status[1] || status[15:8] != ctx[7:0])
+      tb_error($sformatf("node %0d TD_STATUS %h, expected busy with ctx %0d", node, status, ctx));
+    reg_read(node, ctx_offset(ctx, "CW_CTX_CTRL"), status);
+    if (!status[16]) tb_error($sformatf("node %0d ctx %0d CTX_CTRL %h without its teardown bit",
+                                        node, ctx, status));
+    reg_expect(node, "CW_REG_STATUS", 1, 32'h1);
+  endtask
+
+  // Every notification kind of every command, both directions
+  task automatic test_ntf_basic();
+    int enables[5] = '{0, REQ_NTF, RSP_NTF, CMP_NTF, ALL_NTF};
+    mem_timing(6, 20, 4, 16, 10);
+    for (int dir = 0; dir < 2; dir++) begin
+      int src = dir;
+      int dst = 1 - dir;
+      $display("[%0d] node %0d to node %0d: every command with every enable set", cycle, src, dst);
+      foreach (enables[e]) begin
+        int ctx = 1 + e;
+        int ntf = enables[e];
+        put_ntf(src, dst, ctx, ctx, src_page(20 * dir + 2 * e), dst_page(dst) + 40, 700, ntf);
+        imm_ntf(src, dst, ctx, ctx, {$urandom, $urandom}, dst_page(dst) + 16, 8, ntf);
+        get(src, dst, ctx, ctx, src_page(20 * dir + 2 * e + 1), dst_page(src) + 8, 520, ntf);
+        ntf_put(src, dst, ctx, ctx, {$urandom, $urandom}, 8'($urandom), ntf);
+        amo_ntf(src, dst, ctx, ctx, CW_CMD_FADD, 64'h11 + e, amo_word(dst), ntf);
+        amo_ntf(src, dst, ctx, ctx, CW_CMD_SWAP, 64'h2200 + e, amo_word(dst), ntf);
+        db_store(src, db_addr(dst, ctx, ctx, CW_CMD_CAS, 1, 0, 0, ntf),
+                 cas_data(32'h0, 32'h5a, amo_word(dst) + 4));
+        wait_done();
+      end
+    end
+
+    // Notification put end to end, read back from the destination ring
+    $display("[%0d] notification puts with enables clear, read back from the ring", cycle);
+    for (int i = 0; i < 4; i++) begin
+      int first_index = model.rings[1][9].write_index;
+      logic [63:0] value = {$urandom, $urandom};
+      logic [7:0] value8 = 8'($urandom);
+      logic [127:0] entry;
+      ntf_put(0, 1, 9, 9, value, value8, 0);
+      wait_done();
+      if (model.rings[1][9].write_index != first_index + 1) begin
+        tb_error($sformatf("notification put %0d wrote %0d entries at node 1 ctx 9", i,
+                           model.rings[1][9].write_index - first_index));
+        continue;
+      end
+      entry = ring_slot(1, 9, first_index);
+      if (entry[CW_NE_DATA_LSB+:64] != value || entry[CW_NE_AUX_LSB+:8] != value8 ||
+          entry[CW_NE_KIND_LSB+:2] != CW_NE_KIND_CMP || entry[CW_NE_CMD_LSB+:3] != CW_CMD_NTF_PUT ||
+          entry[CW_NE_PEER_NODE_LSB+:CW_NODE_W] != 0 || entry[CW_NE_PEER_CTX_LSB+:CW_CTX_W] != 9 ||
+          entry[CW_NE_LEN_LSB+:CW_LEN_W] != 0 || entry[CW_NE_PHASE_BIT] != 1)
+        tb_error($sformatf("node 1 ctx 9 entry %0d is %h for value %h and %h", first_index, entry,
+                           value, value8));
+    end
+    for (int n = 0; n < NODES; n++)
+      for (int k = CW_NE_KIND_REQ; k <= CW_NE_KIND_CMP; k++)
+        if (model.kind_seen[n][k] == 0)
+          tb_error($sformatf("node %0d saw no %s entry", n, model.kind_name(k)));
+  endtask
+
+  // A small ring fills while get responses stream in
+  task automatic test_ntf_ring_fill_gets();
+    logic [31:0] value;
+    longint start;
+    mem_timing(4, 12, 2, 8, 0);
+    setup_ring(0, 6, 3);
+    $display("[%0d] 40 gets into node 0 ctx 6, whose ring holds 8 entries", cycle);
+    start = cycle;
+    for (int i = 0; i < 40; i++) get(0, 1, 6, 6, src_page(i), dst_page(0) + 32 * (i % 4), 256);
+    wait_done(20000);
+    $display("[%0d] gets done in %0d cycles", cycle, cycle - start);
+    reg_expect(0, "CW_REG_CNT_OVERFLOW", 32);
+    reg_read(0, ctx_offset(6, "CW_CTX_RING_WRITE"), value);
+    if (value[15:0] != 8) tb_error($sformatf("RING_WRITE %0d after the fill, expected 8", value));
+    reg_read(0, ctx_offset(6, "CW_CTX_RING_STATUS"), value);
+    if (!value[0]) tb_error("RING_STATUS overflow clear after the fill");
+
+    // Software consumes the ring, clears the flag, and later entries flow again
+    ring_read_write(0, 6, 8);
+    reg_write(0, ctx_offset(6, "CW_CTX_RING_STATUS"), 1);
+    model.rings[0][6].status_cleared = 1;
+    reg_read(0, ctx_offset(6, "CW_CTX_RING_STATUS"), value);
+    if (value[0]) tb_error("RING_STATUS overflow still set after the write of 1");
+    $display("[%0d] 6 more gets after RING_READ advanced to 8", cycle);
+    for (int i = 0; i < 6; i++) get(0, 1, 6, 6, src_page(50 + i), dst_page(0) + 64, 128);
+    wait_done(20000);
+    if (model.rings[0][6].write_index != 14)
+      tb_error($sformatf("model saw %0d entries in ctx 6, expected 14",
+                         model.rings[0][6].write_index));
+    for (int i = 8; i < 14; i++)
+      if (ring_slot(0, 6, i)[CW_NE_PHASE_BIT] != 0)
+        tb_error($sformatf("entry %0d of the second pass has phase 1", i));
+    reg_expect(0, "CW_REG_CNT_OVERFLOW", 32);
+    reg_read(0, ctx_offset(6, "CW_CTX_RING_STATUS"), value);
+    if (value[0]) tb_error("RING_STATUS overflow set with room in the ring");
+  endtask
+
+  // Software moves the read index every few cycles while entries stream in
+  task automatic test_dr6_read_index_race();
+    int total = 400;
+    bit stop = 0;
+    int writes = 0;
+    int last_read = 0;
+    logic [31:0] value;
+    mem_timing(2, 6, 2, 6, 0);
+    setup_ring(1, 7, 4);
+    $display("[%0d] %0d immediate puts into node 1 ctx 7 (16 entries), RING_READ moved as it goes",
+             cycle, total);
+    fork
+      begin
+        for (int i = 0; i < total; i++)
+          imm_ntf(0, 1, 7, 7, {$urandom, $urandom}, dst_page(1) + 8 * (i % 64), 8, CMP_NTF);
+        while (!drivers_idle()) tick(4);
+        wait_done(40000);
+        stop = 1;
+      end
+      begin
+        while (!stop) begin
+          reg_read(1, ctx_offset(7, "CW_CTX_RING_WRITE"), value);
+          if (int'(value[15:0]) - 3 > last_read) last_read = int'(value[15:0]) - $urandom_range(3);
+          ring_read_write(1, 7, last_read);
+          writes++;
+          tick($urandom_range(4));
+        end
+      end
+    join
+    $display("[%0d] %0d RING_READ writes, %0d entries, ring full seen %0d", cycle, writes,
+             model.rings[1][7].write_index, model.rings[1][7].full_seen);
+    reg_read(1, ctx_offset(7, "CW_CTX_RING_READ"), value);
+    if (value[15:0] != model.rings[1][7].read_index[15:0])
+      tb_error($sformatf("RING_READ reads %0d, last written %0d", value[15:0],
+                         model.rings[1][7].read_index));
+    if (writes < 20) tb_error($sformatf("only %0d RING_READ writes during the stream", writes));
+  endtask
+
+  // A notification put right behind a 4 KB put to the same context
+  task automatic test_dr7_put_then_ntf_put();
+    longint last_data_b;
+    longint entry_aw;
+    int put_id;
+    int ntf_id;
+    mem_timing(10, 10, 4, 30, 0);
+    g_node[1].u_mem.slow_write_lo = dst_page(1);
+    g_node[1].u_mem.slow_write_hi = g_node[1].u_mem.slow_write_lo + 4096;
+    g_node[1].u_mem.slow_write_latency = 120;
+    for (int trial = 0; trial < 3; trial++) begin
+      longint unsigned page = (trial == 0) ? g_node[1].u_mem.slow_write_lo : dst_page(1);
+      last_data_b = -1;
+      entry_aw = -1;
+      $display("[%0d] trial %0d: 4 KB put then a notification put to node 1 ctx 2", cycle, trial);
+      put_ntf(0, 1, 2, 2, src_page(trial), page, 4096, 0);
+      put_id = last_command();
+      ntf_put(0, 1, 2, 2, 64'hd7d7_0000 + trial, 8'(trial), 0);
+      ntf_id = last_command();
+      fork
+        begin
+          wait_done(20000);
+        end
+        begin
+          longint limit = cycle + 20000;
+          while (entry_aw < 0 && cycle < limit) begin
+            @(negedge clk);
+            if (g_node[1].axi_bvalid && g_node[1].axi_bready &&
+                g_node[1].axi_bid[6:4] == 3'(CW_WR_CLIENT_CMP_REQ))
+              last_data_b = cycle;
+            if (host_aw_new[1] && host_awid_client[1] == 3'(CW_WR_CLIENT_NTF)) entry_aw = cycle;
+          end
+        end
+      join
+      $display("[%0d] last data B at %0d, entry AWVALID at %0d", cycle, last_data_b, entry_aw);
+      if (model.commands[ntf_id].outcome != OUT_ACK || model.commands[put_id].outcome != OUT_ACK)
+        tb_error("test setup: commands not predicted to succeed");
+      if (last_data_b < 0 || entry_aw <= last_data_b)
+        tb_error($sformatf("notification entry AWVALID at %0d, not after the last B at %0d",
+                           entry_aw, last_data_b));
+    end
+  endtask
+
+  // MSIs by count threshold
+  task automatic test_irq_moderation_count();
+    int seen_before;
+    mem_timing(4, 10, 4, 20, 0);
+    setup_ring(1, 5, 8, 4, 0);
+    $display("[%0d] node 1 ctx 5 raises an MSI every 4 interrupting entries", cycle);
+    for (int round = 0; round < 3; round++) begin
+      for (int i = 0; i < 4; i++) begin
+        imm_ntf(0, 1, 5, 5, {$urandom, $urandom}, dst_page(1) + 8 * i, 8, CMP_NTF, 1);
+        imm_ntf(0, 1, 5, 5, {$urandom, $urandom}, dst_page(1) + 64 + 8 * i, 8, CMP_NTF, 0);
+        wait_done(20000, 20);
+      end
+      tick(200);
+      if (model.rings[1][5].msi_seen != round + 1)
+        tb_error($sformatf("round %0d: %0d MSIs, expected %0d", round, model.rings[1][5].msi_seen,
+                           round + 1));
+    end
+
+    // Entries of other kinds count too
+    $display("[%0d] gets answered from node 1 ctx 5 with the responder entry and interrupt", cycle);
+    seen_before = model.rings[1][5].msi_seen;
+    for (int i = 0; i < 8; i++)
+      get(0, 1, 5, 5, src_page(i), dst_page(0) + 8 * i, 16, RSP_NTF, DB_TOGETHER, 0, 0, 1);
+    wait_done(20000);
+    tick(300);
+    if (model.rings[1][5].msi_seen != seen_before + 2)
+      tb_error($sformatf("%0d MSIs for 8 responder entries, expected 2",
+                         model.rings[1][5].msi_seen - seen_before));
+
+    // No MSI without the interrupt bit
+    seen_before = model.msi_total;
+    for (int i = 0; i < 10; i++)
+      imm_ntf(0, 1, 5, 5, {$urandom, $urandom}, dst_page(1) + 8 * i, 8, CMP_NTF, 0);
+    wait_done(20000);
+    tick(300);
+    if (model.msi_total != seen_before) tb_error("MSI for entries without the interrupt bit");
+  endtask
+
+  // MSIs by holdoff timer, and by count and timer together
+  task automatic test_irq_moderation_holdoff();
+    longint start;
+    mem_timing(4, 10, 4, 20, 0);
+    setup_ring(1, 4, 8, 0, 2);
+    $display("[%0d] node 1 ctx 4 with a holdoff of 512 cycles", cycle);
+    for (int round = 0; round < 3; round++) begin
+      start = cycle;
+      for (int i = 0; i < 3; i++)
+        imm_ntf(0, 1, 4, 4, {$urandom, $urandom}, dst_page(1) + 8 * i, 8, CMP_NTF, 1);
+      wait_done(20000, 20);
+      while (model.rings[1][4].msi_seen < round + 1 && cycle - start < 3000) tick(4);
+      $display("[%0d] round %0d: MSI %0d cycles after the first doorbell", cycle, round,
+               cycle - start);
+      if (model.rings[1][4].msi_seen != round + 1)
+        tb_error($sformatf("round %0d: %0d MSIs, expected %0d", round, model.rings[1][4].msi_seen,
+                           round + 1));
+      tick(1000);
+    end
+
+    // Count threshold 3 and holdoff 1024 on ctx 3
+    setup_ring(1, 3, 8, 3, 4);
+    $display("[%0d] node 1 ctx 3 with threshold 3 and holdoff 1024 cycles", cycle);
+    for (int i = 0; i < 3; i++)
+      imm_ntf(0, 1, 3, 3, {$urandom, $urandom}, dst_page(1) + 8 * i, 8, CMP_NTF, 1);
+    wait_done(20000, 300);
+    if (model.rings[1][3].msi_seen != 1) tb_error("no MSI at the count threshold");
+    imm_ntf(0, 1, 3, 3, 64'h1, dst_page(1), 8, CMP_NTF, 1);
+    wait_done(20000, 20);
+    start = cycle;
+    while (model.rings[1][3].msi_seen < 2 && cycle - start < 3000) tick(4);
+    $display("[%0d] MSI by holdoff %0d cycles after the single entry", cycle, cycle - start);
+    if (model.rings[1][3].msi_seen != 2) tb_error("no MSI when the holdoff expired");
+    tick(2000);
+  endtask
+
+  // Teardown of a context whose gets are outstanding at the remote node
+  task automatic test_teardown_remote_gets();
+    int gets[$];
+    longint done_cycle;
+    longint last_outcome;
+    logic [31:0] unused;
+    logic [1:0] resp;
+    mem_timing(4, 12, 2, 8, 0);
+    set_timeout(0, 0);
+
+    // Part one: the remote node answers late
+    $display("[%0d] gets from node 0 ctx 8 held at node 1", cycle);
+    u_switch.response_delay_from[1] = 3000;
+    for (int i = 0; i < 4; i++) begin
+      get(0, 1, 8, 8, src_page(i), dst_page(0) + 64 * i, 200, CMP_NTF);
+      gets.push_back(last_command());
+    end
+    foreach (gets[i]) wait_sent(gets[i]);
+    tick(50);
+
+    // Queue more commands of the context behind a long put stalled without credits
+    u_switch.hold[0] = 1;
+    put(0, 1, 12, 12, src_page(60), dst_page(1), 4096);
+    put(0, 1, 12, 12, src_page(61), dst_page(1), 4096);
+    tick(400);
+    for (int i = 0; i < 40; i++)
+      imm_ntf(0, 1, 8, 8, {$urandom, $urandom}, dst_page(1) + 8 * (i % 8), 8, CMP_NTF | REQ_NTF);
+    while (!drivers_idle()) tick(1);
+    tick(20);
+    start_teardown(0, 8);
+    expect_td_busy(0, 8);
+    reg_try(0, 1, reg_offset("CW_REG_TD_CMD"), 9, CW_AXI_RESP_SLVERR, unused, resp);
+    $display("[%0d] doorbells of ctx 8 during its teardown", cycle);
+    imm_put(0, 1, 8, 8, 64'h77, dst_page(1), 8);
+    put(0, 1, 8, 8, src_page(30), dst_page(1), 64);
+    while (!drivers_idle()) tick(1);
+    u_switch.hold[0] = 0;
+    tick(500);
+    expect_td_busy(0, 8);
+
+    // The teardown ends once the held responses have been written
+    wait_teardown(0, 8, 20000, done_cycle);
+    last_outcome = 0;
+    foreach (gets[i]) begin
+      if (model.commands[gets[i]].ntf_seen != 1)
+        tb_error($sformatf("get %0d has %0d outcomes at the end of the teardown", gets[i],
+                           model.commands[gets[i]].ntf_seen));
+      if (model.commands[gets[i]].reply_cycle > last_outcome)
+        last_outcome = model.commands[gets[i]].reply_cycle;
+    end
+    if (done_cycle <= last_outcome)
+      tb_error($sformatf("teardown done at %0d before the last get response at %0d", done_cycle,
+                         last_outcome));
+    $display("[%0d] %0d queued commands ended ABORTED", cycle, model.err_seen[CW_ERR_ABORTED]);
+    if (model.err_seen[CW_ERR_ABORTED] == 0) tb_error("no queued command ended ABORTED");
+    imm_put(0, 1, 8, 8, 64'h78, dst_page(1), 8);
+    u_switch.response_delay_from[1] = 0;
+    wait_done(20000);
+
+    // Part two: the remote node stays silent, so the gets end by TIMEOUT
+    $display("[%0d] gets from node 0 ctx 10 with node 1 silent, TIMEOUT 4", cycle);
+    set_timeout(0, 4);
+    gets.delete();
+    u_switch.response_delay_from[1] = 6000;
+    for (int i = 0; i < 3; i++) begin
+      get(0, 1, 10, 10, src_page(40 + i), dst_page(0) + 64 * i, 100, CMP_NTF);
+      gets.push_back(last_command());
+      model.expect_timeout(last_command());
+      model.commands[last_command()].late = 0;
+      model.commands[last_command()].stale = 1;
+    end
+    foreach (gets[i]) wait_sent(gets[i]);
+    tick(50);
+    start_teardown(0, 10);
+    expect_td_busy(0, 10);
+    wait_teardown(0, 10, 20000, done_cycle);
+    foreach (gets[i])
+      if (model.commands[gets[i]].ntf_seen != 1)
+        tb_error($sformatf("get %0d has %0d outcomes at the end of the teardown", gets[i],
+                           model.commands[gets[i]].ntf_seen));
+    if (model.err_seen[CW_ERR_TIMEOUT] != 3)
+      tb_error($sformatf("%0d TIMEOUT entries, expected 3", model.err_seen[CW_ERR_TIMEOUT]));
+    while (cycle < done_cycle + 6500) tick(64);
+    u_switch.response_delay_from[1] = 0;
+  endtask
+
+  // Teardown at a node while the peer's puts and gets to that context are in flight
+  task automatic test_teardown_inbound_drain();
+    int accepted[$];
+    int refused[$];
+    longint done_cycle;
+    longint last_reply = 0;
+    longint unsigned slow_page;
+    mem_timing(4, 12, 2, 8, 0);
+    slow_page = dst_page(1);
+    g_node[1].u_mem.slow_write_lo = slow_page;
+    g_node[1].u_mem.slow_write_hi = slow_page + 4 * 4096;
+    g_node[1].u_mem.slow_write_latency = 1500;
+    void'(dst_page(1));
+    void'(dst_page(1));
+    void'(dst_page(1));
+    g_node[1].u_mem.read_latency_min = 600;
+    g_node[1].u_mem.read_latency_max = 900;
+
+    // Accepted inbound work: long puts with slow B, and gets
+    $display("[%0d] puts and gets from node 0 into node 1 ctx 11", cycle);
+    for (int i = 0; i < 4; i++) begin
+      put_ntf(0, 1, 11, 11, src_page(i), slow_page + 4096 * i, 4096, CMP_NTF);
+      accepted.push_back(last_command());
+    end
+    for (int i = 0; i < 3; i++) begin
+      get(0, 1, 11, 11, src_page(10 + i), dst_page(0), 2048, CMP_NTF | RSP_NTF);
+      accepted.push_back(last_command());
+    end
+    foreach (accepted[i]) wait_sent(accepted[i]);
+    tick(300);
+
+    // Teardown at node 1 while those wait for their B or responses
+    start_teardown(1, 11);
+    expect_td_busy(1, 11);
+    $display("[%0d] new requests to node 1 ctx 11 during its teardown", cycle);
+    for (int i = 0; i < 3; i++) begin
+      put(0, 1, 11, 11, src_page(20 + i), dst_page(1), 300);
+      refused.push_back(last_command());
+      get(0, 1, 11, 11, src_page(30 + i), dst_page(0), 100, CMP_NTF);
+      refused.push_back(last_command());
+      imm_put(0, 1, 11, 11, 64'h5, dst_page(1), 4);
+      refused.push_back(last_command());
+    end
+    foreach (refused[i])
+      if (model.commands[refused[i]].err != CW_ERR_CTX_DISABLED)
+        tb_error($sformatf("command %0d not predicted CTX_DISABLED", refused[i]));
+    wait_teardown(1, 11, 30000, done_cycle);
+    g_node[1].u_mem.read_latency_min = 4;
+    g_node[1].u_mem.read_latency_max = 12;
+    foreach (accepted[i]) begin
+      if (!model.commands[accepted[i]].done)
+        tb_error($sformatf("accepted command %0d not answered when the teardown ended",
+                           accepted[i]));
+      if (model.commands[accepted[i]].reply_cycle > last_reply)
+        last_reply = model.commands[accepted[i]].reply_cycle;
+    end
+    $display("[%0d] last accepted operation answered at %0d, teardown done at %0d", cycle,
+             last_reply, done_cycle);
+    if (done_cycle <= last_reply)
+      tb_error("teardown completed before the accepted operations ended");
+
+    // The context stays disabled afterwards
+    put(0, 1, 12, 11, src_page(40), dst_page(1), 64);
+    wait_done(40000);
+  endtask
+
+  // Management immediate put and get, allowed and refused
+  task automatic test_mgmt_put_get();
+    logic [31:0] value;
+    int unsigned unmapped = 32'h0100;
+    logic [1:0] resp;
+    longint unsigned local_page = dst_page(0);
+    setup_ctx(1, 21, 1, 0, 8'h21);
+    setup_ctx(0, 20, 1, 0, 8'h20);
+    reg_try(1, 0, unmapped, 0, CW_AXI_RESP_SLVERR, value, resp);
+
+    $display("[%0d] allowed management puts and gets from node 0 ctx 3 to node 1 ctx 3", cycle);
+    mgmt_write(0, 1, 3, 3, reg_offset("CW_REG_TIMEOUT"), 32'h0000_1234);
+    mgmt_write(0, 1, 3, 3, ctx_offset(30, "CW_CTX_MSI_DATA"), 32'h7e57_0030);
+    wait_done();
+    reg_expect(1, "CW_REG_TIMEOUT", 32'h1234, 32'hffff);
+    reg_read(1, ctx_offset(30, "CW_CTX_MSI_DATA"), value);
+    if (value != 32'h7e57_0030) tb_error($sformatf("node 1 ctx 30 MSI_DATA %h after the put", value));
+    model.rings[1][30].msi_data = value;
+    mgmt_read(0, 1, 3, 3, reg_offset("CW_REG_ID"), local_page, reg_offset("CW_REG_ID_VALUE"));
+    mgmt_read(0, 1, 4, 3, reg_offset("CW_REG_NODE_ID"), local_page + 8, 1, 4, 1, ALL_NTF);
+    mgmt_read(0, 1, 3, 3, reg_offset("CW_REG_TIMEOUT"), local_page + 16, 32'h1234);
+    wait_done();
+    for (int i = 0; i < 3; i++) begin
+      logic [31:0] expected = (i == 0) ? reg_offset("CW_REG_ID_VALUE") : (i == 1) ? 1 : 32'h1234;
+      value = {g_node[0].u_mem.read_byte(local_page + 8 * i + 3),
+               g_node[0].u_mem.read_byte(local_page + 8 * i + 2),
+               g_node[0].u_mem.read_byte(local_page + 8 * i + 1),
+               g_node[0].u_mem.read_byte(local_page + 8 * i)};
+      if (value != expected)
+        tb_error($sformatf("management get %0d wrote %h at the origin, expected %h", i, value,
+                           expected));
+    end
+    mgmt_write(0, 1, 3, 3, reg_offset("CW_REG_TIMEOUT"), 0);
+
+    $display("[%0d] refused at the destination: unprivileged ctx 21, unmapped offset", cycle);
+    mgmt_write(0, 1, 3, 21, reg_offset("CW_REG_TIMEOUT"), 32'h99);
+    mgmt_read(0, 1, 3, 21, reg_offset("CW_REG_ID"), local_page + 32, 0);
+    mgmt_write(0, 1, 3, 3, unmapped, 32'h55, 4, 0);
+    mgmt_read(0, 1, 3, 3, unmapped, local_page + 40, 0, 4, 0);
+    mgmt_write(0, 1, 3, 40, reg_offset("CW_REG_TIMEOUT"), 32'h98);
+
+    $display("[%0d] bad lengths and alignment at the origin", cycle);
+    mgmt_write(0, 1, 3, 3, reg_offset("CW_REG_TIMEOUT"), 32'h97, 8);
+    mgmt_write(0, 1, 3, 3, reg_offset("CW_REG_TIMEOUT"), 32'h96, 2);
+    mgmt_write(0, 1, 3, 3, reg_offset("CW_REG_TIMEOUT") + 2, 32'h95, 4);
+    mgmt_read(0, 1, 3, 3, reg_offset("CW_REG_ID"), local_page + 48, 0, 8);
+    mgmt_read(0, 1, 3, 3, reg_offset("CW_REG_ID") + 1, local_page + 56, 0, 4);
+
+    $display("[%0d] refused at the decoder: unprivileged source, management put and atomic",
+             cycle);
+    db_store(0, db_addr(1, 3, 20, CW_CMD_IMM_PUT, 0, 1), imm_data(64'h1, 0, 4));
+    db_store(0, db_addr(1, 3, 3, CW_CMD_PUT, 1, 1), put_data(src_page(0), 16, 4));
+    db_store(0, db_addr(1, 3, 3, CW_CMD_FADD, 1, 1), amo_data(64'h1, 16));
+    db_store(0, db_addr(1, 3, 3, CW_CMD_NTF_PUT, 1, 1), 128'h1);
+    wait_done();
+    reg_expect(1, "CW_REG_TIMEOUT", 0, 32'hffff);
+    foreach (model.err_seen[code])
+      if (model.err_seen[code] > 0)
+        $display("[%0d] %0d error entries %s", cycle, model.err_seen[code], err_name(code));
+    if (model.err_seen[CW_ERR_MGMT_DENIED] != 2 || model.err_seen[CW_ERR_WRITE] != 1 ||
+        model.err_seen[CW_ERR_READ] != 1 || model.err_seen[CW_ERR_BAD_LENGTH] != 5 ||
+        model.err_seen[CW_ERR_CTX_DISABLED] != 1)
+      tb_error("error entries differ from the refusals made");
+  endtask
+
+  // One error entry for every error code the doorbells can produce
+  task automatic test_error_ntf_all();
+    longint unsigned page;
+    mem_timing(10, 30, 4, 20, 0);
+    $display("[%0d] origin errors", cycle);
+    put(0, 1, 1, 1, src_page(0), dst_page(1), 0);
+    put(0, 1, 1, 1, src_page(0) + 4000, dst_page(1), 200);
+    atomic(0, 1, 1, 1, CW_CMD_FADD, 64'h1, amo_word(1) + 4);
+    read_error_range(0, src_page(3), src_page(3) + 64);
+    put(0, 1, 1, 1, src_page(3), dst_page(1), 256);
+    db_store(0, db_addr(1, 1, 1, CW_CMD_PUT, 0), put_data(src_page(4), dst_page(1), 64));
+    wait_done();
+
+    $display("[%0d] NACKed at the destination", cycle);
+    setup_ctx(1, 21, 1, 0, 8'h21);
+    imm_put(0, 1, 2, 40, 64'h1, dst_page(1), 8);
+    mgmt_write(0, 1, 2, 21, reg_offset("CW_REG_TIMEOUT"), 32'h1);
+    db_store(0, db_addr(1, 2, 2, CW_CMD_IMM_PUT, 0), imm_data(64'h2, dst_page(1) + 8, 8));
+    page = dst_page(1);
+    write_error_range(1, page + 1024, page + 1056);
+    put(0, 1, 2, 2, src_page(5), page + 1000, 100);
+    read_error_range(0, src_page(6) + 3072, src_page(6) + 3104);
+    put(0, 1, 2, 2, src_page(6), dst_page(1), 4096);
+    read_error_range(1, src_page(9), src_page(9) + 32);
+    get(0, 1, 2, 2, src_page(9), dst_page(0), 64, CMP_NTF);
+    wait_done();
+    set_global_enable(1, 0);
+    imm_put(0, 1, 2, 2, 64'h3, dst_page(1), 8);
+    wait_done();
+    set_global_enable(1, 1);
+
+    $display("[%0d] origin response lane write error and timeout", cycle);
+    page = dst_page(0);
+    write_error_range(0, page, page + 64);
+    get(0, 1, 3, 3, src_page(7), page + 16, 32, CMP_NTF);
+    wait_done();
+    set_timeout(0, 2);
+    u_switch.response_delay_from[1] = 3000;
+    get(0, 1, 3, 3, src_page(8), dst_page(0), 64, CMP_NTF);
+    model.expect_timeout(last_command());
+    wait_model(6000);
+    u_switch.response_delay_from[1] = 0;
+    tick(3500);
+    set_timeout(0, 0);
+
+    $display("[%0d] queued commands aborted by teardown", cycle);
+    u_switch.hold[0] = 1;
+    put(0, 1, 5, 5, src_page(60), dst_page(1), 4096);
+    put(0, 1, 5, 5, src_page(61), dst_page(1), 4096);
+    tick(400);
+    for (int i = 0; i < 40; i++) imm_put(0, 1, 4, 4, 64'h10 + i, dst_page(1) + 8 * (i % 8), 8);
+    while (!drivers_idle()) tick(1);
+    tick(20);
+    start_teardown(0, 4);
+    u_switch.hold[0] = 0;
+    begin
+      longint done_cycle;
+      wait_teardown(0, 4, 20000, done_cycle);
+    end
+    wait_done();
+    foreach (model.err_seen[code])
+      if (model.err_seen[code] > 0)
+        $display("[%0d] %0d error entries %s", cycle, model.err_seen[code], err_name(code));
+    for (int code = CW_ERR_BAD_LENGTH; code <= CW_ERR_NODE_DISABLED; code++)
+      if (model.err_seen[code] == 0) tb_error($sformatf("no error entry %s", err_name(code)));
+    setup_ctx(0, 4, 1, 1, 8'h44);
+  endtask
+
+  // Final B of an operation to its entry's AWVALID
+  // The requirements place the 4-cycle limit at the far side, so it applies to the completer entries
+  // of puts at the destination. The origin's entry of a get is reported without a limit.
+  task automatic test_perf_ntf_latency();
+    int worst = 0;
+    int worst_get = 0;
+    mem_timing(10, 10, 4, 4, 0, 0);
+    for (int trial = 0; trial < 8; trial++) begin
+      int dst = (trial < 6) ? 1 : 0;
+      longint last_b = -1;
+      longint entry_aw = -1;
+      int client = (trial < 6) ? CW_WR_CLIENT_CMP_REQ : CW_WR_CLIENT_CMP_RSP;
+      string what;
+      case (trial % 3)
+        0: what = "immediate put";
+        1: what = "put";
+        default: what = "notification put";
+      endcase
+      if (trial >= 6) what = "get";
+      fork
+        begin
+          if (trial >= 6) get(0, 1, 1, 1, src_page(trial), dst_page(0) + 32, 200, CMP_NTF);
+          else if (trial % 3 == 0) imm_ntf(0, 1, 1, 1, {$urandom, $urandom}, dst_page(1), 8, CMP_NTF);
+          else if (trial % 3 == 1) put_ntf(0, 1, 1, 1, src_page(trial), dst_page(1) + 64, 600, CMP_NTF);
+          else ntf_put(0, 1, 1, 1, 64'h1234, 8'h56, 0);
+          wait_done(20000, 100);
+        end
+        begin
+          longint limit = cycle + 20000;
+          while (entry_aw < 0 && cycle < limit) begin
+            @(negedge clk);
+            if (dst == 1 && g_node[1].axi_bvalid && g_node[1].axi_bready &&
+                g_node[1].axi_bid[6:4] == 3'(client))
+              last_b = cycle;
+            if (dst == 0 && g_node[0].axi_bvalid && g_node[0].axi_bready &&
+                g_node[0].axi_bid[6:4] == 3'(client))
+              last_b = cycle;
+            if (host_aw_new[dst] && host_awid_client[dst] == 3'(CW_WR_CLIENT_NTF)) entry_aw = cycle;
+          end
+        end
+      join
+      if (trial % 3 == 2 && trial < 6) begin
+        $display("[%0d] %s: entry AWVALID at %0d", cycle, what, entry_aw);
+        continue;
+      end
+      $display("[%0d] %s: final B at %0d, entry AWVALID at %0d, %0d cycles", cycle, what, last_b,
+               entry_aw, entry_aw - last_b);
+      if (last_b < 0) begin
+        tb_error($sformatf("%s: no data B before the entry", what));
+        continue;
+      end
+      if (trial >= 6) begin
+        if (entry_aw - last_b > worst_get) worst_get = int'(entry_aw - last_b);
+      end else if (entry_aw - last_b > worst) begin
+        worst = int'(entry_aw - last_b);
+      end
+    end
+    $display("PERF final_b_to_ntf_awvalid %0d cycles (limit 4)", worst);
+    $display("PERF get_final_b_to_ntf_awvalid %0d cycles (origin, no limit)", worst_get);
+    if (worst > 4) tb_error($sformatf("final B to notification AWVALID %0d cycles, limit 4", worst));
+  endtask
+
+  // Command rate with the completer notification set
+  task automatic test_perf_rate_ntf();
+    int total = 10000;
+    real per_cycle;
+    longint span;
+    mem_timing(8, 8, 10, 10, 0, 0);
+    clear_events();
+    record_events = 1;
+    for (int i = 0; i < total; i++)
+      imm_ntf(0, 1, i % 64, i % 64, {$urandom, $urandom}, DST_BASE + 8 * i, 8, CMP_NTF);
+    wait_done(400000, 100);
+    record_events = 0;
+    if (w_fire_cycles[0].size() != total) begin
+      tb_error($sformatf("%0d doorbell beats seen, expected %0d", w_fire_cycles[0].size(), total));
+    end else begin
+      span = w_fire_cycles[0][total-1] - w_fire_cycles[0][0] + 1;
+      per_cycle = real'(total) / real'(span);
+      $display("PERF doorbell_rate_ntf %0.3f commands per cycle over %0d cycles (limit 0.500)",
+               per_cycle, span);
+      if (per_cycle < 0.5) tb_error($sformatf("command rate %0.3f per cycle below 0.5", per_cycle));
+    end
+    if (model.entry_total[1] != total)
+      tb_error($sformatf("%0d completer entries at node 1, expected %0d", model.entry_total[1],
+                         total));
+  endtask
+
+  // Random traffic with every notification kind
+  task automatic ntf_traffic(int count, int contexts, bit irq);
+    for (int i = 0; i < count; i++) begin
+      int src = $urandom_range(1);
+      int dst = $urandom_range(1);
+      int ctx = $urandom_range(contexts - 1);
+      int ntf = $urandom_range(7);
+      case ($urandom_range(4))
+        0: put_ntf(src, dst, ctx, ctx, src_page($urandom_range(255)), dst_page(dst),
+                   $urandom_range(1, 4096), ntf, irq);
+        1: imm_ntf(src, dst, ctx, ctx, {$urandom, $urandom}, dst_page(dst) + 8, 8, ntf, irq);
+        2: get(src, dst, ctx, ctx, src_page($urandom_range(255)), dst_page(src),
+               $urandom_range(1, 2048), ntf, DB_TOGETHER, 0, 0, irq);
+        3: ntf_put(src, dst, ctx, ctx, {$urandom, $urandom}, 8'($urandom), ntf, irq);
+        default: amo_ntf(src, dst, ctx, ctx, CW_CMD_FADD, 64'($urandom), amo_word(dst), ntf, irq);
+      endcase
+    end
+  endtask
+
+  // Reset one node with entries, MSIs and a teardown in flight
+  task automatic test_reset_ntf(int node);
+    mem_timing(4, 30, 2, 20, 10);
+    switch_delays(4, 4);
+    set_timeout(1 - node, 40);
+    for (int c = 0; c < 4; c++) set_irq_mod(node, c, 2, 0);
+    $display("[%0d] traffic with notifications and interrupts both ways", cycle);
+    ntf_traffic(150, 8, 1);
+    while (!drivers_idle()) tick(4);
+    u_switch.response_delay_from[1 - node] = 2000;
+    get(node, 1 - node, 6, 6, src_page(200), dst_page(node), 256, CMP_NTF);
+    tick(100);
+    start_teardown(node, 6);
+    ntf_traffic(80, 6, 1);
+    tick(100 + $urandom_range(200));
+    if (model.pending() == 0) tb_error("nothing in flight at the reset");
+    reset_node(node, 6);
+    u_switch.response_delay_from[1 - node] = 0;
+    reg_expect(node, "CW_REG_TD_STATUS", 0);
+    reg_expect(node, "CW_REG_STATUS", 0);
+    reg_expect(node, "CW_REG_CNT_OVERFLOW", 0);
+    $display("[%0d] draining", cycle);
+    wait_done(200000, 3000);
+    setup_node(node, 16, 90);
+    for (int n = 0; n < NODES; n++) clear_counters(n);
+    $display("[%0d] traffic after reset", cycle);
+    for (int c = 0; c < 4; c++) set_irq_mod(node, c, 3, 0);
+    ntf_traffic(120, 8, 1);
+  endtask
+
+  // A register and a doorbell access in the first cycle after each reset
+  task automatic test_first_cycle_ntf();
+    ntf_traffic(30, 8, 0);
+    wait_done();
+    for (int node = 0; node < NODES; node++) begin
+      logic [31:0] value;
+      $display("[%0d] reset node %0d, ring register and doorbell in its first cycle", cycle, node);
+      rst_n[node] = 1'b0;
+      model.node_reset(node);
+      tick(8);
+      rst_n[node] = 1'b1;
+      ntf_put(node, 1 - node, 0, 0, 64'h1, 8'h1, REQ_NTF);
+      reg_read(node, ctx_offset(0, "CW_CTX_RING_WRITE"), value);
+      if (value != 0) tb_error($sformatf("node %0d RING_WRITE %h in the first cycle", node, value));
+      reg_read(node, ctx_offset(0, "CW_CTX_RING_SIZE"), value);
+      if (value != 0) tb_error($sformatf("node %0d RING_SIZE %h after reset", node, value));
+      wait_done();
+      check_counters(node);
+      clear_counters(node);
+      setup_node(node, 16, 60 + node);
+    end
+    $display("[%0d] traffic with notifications after the resets", cycle);
+    ntf_traffic(60, 8, 0);
+  endtask
+
+  // Register each test as a process of its own
+  `CW_TB_TEST("ntf_basic", test_ntf_basic())
+  `CW_TB_TEST("ntf_ring_fill_gets", test_ntf_ring_fill_gets())
+  `CW_TB_TEST("dr6_read_index_race", test_dr6_read_index_race())
+  `CW_TB_TEST("dr7_put_then_ntf_put", test_dr7_put_then_ntf_put())
+  `CW_TB_TEST("irq_moderation_count", test_irq_moderation_count())
+  `CW_TB_TEST("irq_moderation_holdoff", test_irq_moderation_holdoff())
+  `CW_TB_TEST("teardown_remote_gets", test_teardown_remote_gets())
+  `CW_TB_TEST("teardown_inbound_drain", test_teardown_inbound_drain())
+  `CW_TB_TEST("mgmt_put_get", test_mgmt_put_get())
+  `CW_TB_TEST("error_ntf_all", test_error_ntf_all())
+  `CW_TB_TEST("perf_ntf_latency", test_perf_ntf_latency())
+  `CW_TB_TEST("perf_rate_ntf", test_perf_rate_ntf())
+  `CW_TB_TEST("reset_ntf0", test_reset_ntf(0))
+  `CW_TB_TEST("reset_ntf1", test_reset_ntf(1))
+  `CW_TB_TEST("first_cycle_ntf", test_first_cycle_ntf())

@@ -190,9 +190,8 @@
     db_store(0, db_addr(1, 0, 20, CW_CMD_IMM_PUT, 1, 1), imm_data(64'h1, dst_page(1), 1));
     db_store(0, db_addr(1, 0, 20, CW_CMD_PUT, 0), data);
     db_store(0, db_addr(1, 0, 200, CW_CMD_PUT), data);
-    $display("[%0d] bypass missing and unsupported commands", cycle);
+    $display("[%0d] translated put with no table (source fault) and unsupported commands", cycle);
     db_store(0, db_addr(1, 0, 0, CW_CMD_PUT, 0), data);
-    db_store(0, db_addr(1, 0, 0, CW_CMD_IMM_PUT, 0), imm_data(64'h1, dst_page(1), 1));
     for (int cmd = 1; cmd < 8; cmd++)
       if (!model.command_supported(cmd)) db_store(0, db_addr(1, 0, 0, cmd), data);
     wait_done();
@@ -216,6 +215,9 @@
     addr = good | 48'hf800_0000_0000;
     db_store(0, addr, put_data(src_page(1), dst_page(1), 100));
     db_raw(0, good, 0, CW_DB_AWSIZE, 2'b00, CW_DB_WSTRB, put_data(src_page(2), dst_page(1), 40));
+
+    // Accept a translated immediate put, which faults at the destination with no table
+    db_store(0, db_addr(1, 0, 0, CW_CMD_IMM_PUT, 0), imm_data(64'h1, dst_page(1), 1));
   endtask
 
   // Length and page errors found at the origin
@@ -245,8 +247,9 @@
     imm_put(0, 1, 1, 40, 64'h55, dst_page(1), 1);
     put(0, 1, 1, 2, src_page(1), dst_page(1), 300);
     wait_done();
-    $display("[%0d] management immediate put", cycle);
-    db_store(1, db_addr(0, 3, 3, CW_CMD_IMM_PUT, 1, 1), imm_data(64'h1234, dst_page(0), 4));
+    $display("[%0d] management immediate put to an unmapped register", cycle);
+    model.mgmt_ok[0][32'h0100] = 0;
+    db_store(1, db_addr(0, 3, 3, CW_CMD_IMM_PUT, 1, 1), imm_data(64'h1234, 32'h0100, 4));
     put(1, 0, 3, 3, src_page(2), dst_page(0), 64);
   endtask
 
@@ -517,43 +520,45 @@
       tb_error($sformatf("request packet held back %0d cycles by replies", worst_starve));
   endtask
 
-  // Select a test by name
+  // Bring the nodes up and start the selected test
   task automatic run_test(string name);
-    bring_up((name == "queue_full" || name == "perf_rate" || name == "random_traffic") ? 64 : 16);
-    case (name)
-      "put_sizes": test_put_sizes();
-      "imm_put": test_imm_put();
-      "random_traffic": test_random_traffic();
-      "random_errors": test_random_errors();
-      "db_violations": test_db_violations();
-      "origin_errors": test_origin_errors();
-      "nack_errors": test_nack_errors();
-      "nack_write": test_nack_write();
-      "read_error_late": test_read_error_late();
-      "read_error_first": test_read_error_first();
-      "queue_full": test_queue_full();
-      "reset_node0": test_reset(0);
-      "reset_node1": test_reset(1);
-      "reset_busy0": test_reset_busy(0);
-      "reset_busy1": test_reset_busy(1);
-      "first_cycle": test_first_cycle();
-      "perf_latency": test_perf_latency();
-      "perf_rate": test_perf_rate();
-      "perf_bandwidth": test_perf_bandwidth();
-      "perf_arbiter": test_perf_arbiter();
-      "same_address_order": test_same_address_order();
-      "stale_nack": test_stale_nack();
-      "node_disabled": test_node_disabled();
-      "mgmt_put": test_mgmt_put();
-      "reset_mid_burst": test_reset_mid_burst();
-      "reg_reset": test_reg_reset();
-      "foreign_request": test_foreign_request();
-      default: begin
-        bit known;
-        run_get_test(name, known);
-        if (!known) tb_error($sformatf("unknown test %s", name));
-      end
-    endcase
+    bring_up((name == "queue_full" || name == "perf_rate" || name == "random_traffic" ||
+              name == "perf_rate_ntf") ? 64 : 16);
+    if (!test_names.exists(name)) begin
+      tb_error($sformatf("unknown test %s", name));
+    end else begin
+      test_go = 1;
+      wait (test_done);
+    end
     final_checks();
     finish_test();
   endtask
+
+  // Register each test as a process of its own
+  `CW_TB_TEST("put_sizes", test_put_sizes())
+  `CW_TB_TEST("imm_put", test_imm_put())
+  `CW_TB_TEST("random_traffic", test_random_traffic())
+  `CW_TB_TEST("random_errors", test_random_errors())
+  `CW_TB_TEST("db_violations", test_db_violations())
+  `CW_TB_TEST("origin_errors", test_origin_errors())
+  `CW_TB_TEST("nack_errors", test_nack_errors())
+  `CW_TB_TEST("nack_write", test_nack_write())
+  `CW_TB_TEST("read_error_late", test_read_error_late())
+  `CW_TB_TEST("read_error_first", test_read_error_first())
+  `CW_TB_TEST("queue_full", test_queue_full())
+  `CW_TB_TEST("reset_node0", test_reset(0))
+  `CW_TB_TEST("reset_node1", test_reset(1))
+  `CW_TB_TEST("reset_busy0", test_reset_busy(0))
+  `CW_TB_TEST("reset_busy1", test_reset_busy(1))
+  `CW_TB_TEST("first_cycle", test_first_cycle())
+  `CW_TB_TEST("perf_latency", test_perf_latency())
+  `CW_TB_TEST("perf_rate", test_perf_rate())
+  `CW_TB_TEST("perf_bandwidth", test_perf_bandwidth())
+  `CW_TB_TEST("perf_arbiter", test_perf_arbiter())
+  `CW_TB_TEST("same_address_order", test_same_address_order())
+  `CW_TB_TEST("stale_nack", test_stale_nack())
+  `CW_TB_TEST("node_disabled", test_node_disabled())
+  `CW_TB_TEST("mgmt_put", test_mgmt_put())
+  `CW_TB_TEST("reset_mid_burst", test_reset_mid_burst())
+  `CW_TB_TEST("reg_reset", test_reg_reset())
+  `CW_TB_TEST("foreign_request", test_foreign_request())
