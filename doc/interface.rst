@@ -802,6 +802,25 @@ Interrupt moderation and MSI:
   zero, and only after the B of the notification write that triggered it. The pending count and
   timer then restart.
 
+The notification engine settles these points:
+
+* A ``RING_SIZE`` value above 15 is stored as 15. The ring registers take byte strobes, writes of
+  ``RING_WRITE`` are ignored, and ``RING_STATUS[0]`` clears when a write has bit 0 set under its
+  strobe.
+* A dropped entry does not count towards the interrupt. The pending count saturates at 0xffff, and
+  the count threshold is compared (count at or above the threshold) each time an interrupting entry
+  is written, so a lowered threshold takes effect at the next such entry.
+* The holdoff timer counts whole units of 256 cycles and its deadline is fixed when it starts. A
+  holdoff MSI therefore comes between (holdoff - 1) x 256 + 1 and holdoff x 256 cycles after the
+  first pending entry, plus the few cycles until the deadline is next checked. The deadline is
+  checked by a scanner over the armed contexts and at every notification to an armed context.
+  Setting the holdoff to 0 while the timer runs cancels it without an MSI. A holdoff set while
+  entries are pending and the timer is off starts at the next restart of the count.
+* ``MSI_ADDR`` is sampled when the MSI is decided. The MSI data is placed in its 4-byte lane of the
+  beat and an entry in its 16-byte half, with strobes for those bytes only.
+* An MSI may be written ahead of entries queued after its trigger. The engine stops taking
+  notifications while 508 entry writes or 508 MSIs wait for their B.
+
 Translation
 -----------
 
@@ -1173,6 +1192,12 @@ file would answer with SLVERR is NACKed with ``WRITE`` (put) or ``READ`` (get). 
 4 bytes are written at the origin like any get response. Remote register accesses and the local
 AXI4-Lite slave take turns, one access at a time.
 
+At the destination, the management bit on a put or notification put is answered with
+``UNSUPPORTED``, and a management immediate put or get that is not 4 bytes at a 4-byte aligned
+address with ``BAD_LENGTH`` (after the ``MGMT_DENIED`` check). A management immediate put writes its
+completer notification, if enabled, once the register write has succeeded, and a management get its
+responder notification like a 4-byte get.
+
 Reset
 -----
 
@@ -1276,6 +1301,20 @@ translation unit.
 * A tag ends only after the tail of its request packet has left the requester. A destination with
   no write to make may NACK a put before the put's tail has arrived, and the origin then waits for
   the tail before it frees the tag.
+* A request that passes the node, context and management checks and has no bypass bit is looked up
+  in the translation unit even if a later check fails, so ``XLAT_FAULT`` is reported ahead of
+  ``BAD_LENGTH``, ``PAGE_CROSS``, ``BAD_ALIGN`` and a cut request. The response lane reports
+  ``XLAT_FAULT`` ahead of a cut or malformed response packet.
+* A client releases a translation at once when the operation ends without an access, after the
+  last R beat of a put's or get's source, after the B of an atomic's write (or its read when a
+  compare-and-swap writes nothing), after a get chunk's B, and at the retire of a request-lane
+  operation.
+* The completer charges an inbound operation to the inbound epoch when it parses the header and
+  ends it when the reply's tail leaves and its notification request, if any, has been taken. The
+  responder charges a request when its second beat is accepted and ends it in the same way.
+* The responder starts a response packet only while it has room to queue the request's
+  notification, so a notification engine that stops taking requests holds get responses. The
+  engine stops only on host write backpressure.
 * ``CNT_LATE_DROP`` counts every reply that the get tracker refuses: free tag, generation mismatch
   or a tag that has already failed. ``CNT_LOCAL_ERR`` also counts timeouts and the failures found by
   the origin's response lane (``READ`` for a cut or malformed response, ``WRITE``).
@@ -1314,13 +1353,13 @@ The targets are the requirements' figures. The testbench measures each in clock 
        before AW. Counted from the W handshake cycle to the cycle ``m_net_valid`` is first high.
    * - Last ingress beat to the data write's AWVALID
      - 10 cycles
-     - Idle destination, TLB hit (bypass in this release). From the cycle of the last beat of
-       the packet (or of a 256-byte chunk) at ``s_net`` to the cycle ``m_axi_awvalid`` is high for
-       its write.
+     - Idle destination, TLB hit, and once more with translation bypassed. From the cycle of the
+       last beat of the packet (or of a 256-byte chunk) at ``s_net`` to the cycle ``m_axi_awvalid``
+       is high for its write.
    * - Final B to the notification's AWVALID
      - 4 cycles
-     - From the cycle of the last B of an operation to the cycle ``m_axi_awvalid`` is high for its
-       notification.
+     - At the destination of a put, immediate put or notification put. From the cycle of the last B
+       of the operation to the cycle ``m_axi_awvalid`` is high for its completer notification.
    * - One command every two cycles
      - 0.5 commands per cycle
      - 10,000 immediate puts from 64 contexts, node 0 to node 1, port unthrottled (switch without
