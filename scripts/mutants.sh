@@ -187,6 +187,7 @@ while IFS=$'\t' read -r class file line text; do
     case $unit in
     req) test=unit-test ;;
     tlb) test=tlb-test ;;
+    ntf) test=ntf-test ;;
     *) test=${MUTANTS_TB_TEST:-tb:random_traffic:1} ;;
     esac
     printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t\n' "$next_id" "$file" "$line" "$text" "$new" "$test" "not run" >>"$table"

@@ -42,6 +42,7 @@ build_for() {
     case $test in
     unit-test) target=unit-build ;;
     tlb-test) target=tlb-build ;;
+    ntf-test) target=ntf-build ;;
     tb:*) target=tb-build ;;
     *) return 2 ;;
     esac
@@ -53,7 +54,7 @@ build_for() {
 run_test() {
     local dir=$1 test=$2 limit=$3 log=$4 name seed status
     case $test in
-    unit-test | tlb-test)
+    unit-test | tlb-test | ntf-test)
         (cd "$dir" && timeout "$limit" make --no-print-directory "$test" BUILD=build) >"$log" 2>&1
         status=$?
         [ $status -eq 124 ] && return 124
@@ -218,7 +219,7 @@ for id in "${ids[@]}"; do
     "test "*)
         tests+=("$test" "${proof#test }")
         case ${proof#test } in
-        unit-test | tlb-test | tb:*:*) ;;
+        unit-test | tlb-test | ntf-test | tb:*:*) ;;
         *)
             echo "mutant $id: unknown added test '${proof#test }'"
             bad=1
@@ -248,7 +249,7 @@ for id in "${ids[@]}"; do
         ;;
     esac
     case $test in
-    unit-test | tlb-test | tb:*:*) ;;
+    unit-test | tlb-test | ntf-test | tb:*:*) ;;
     *)
         echo "mutant $id: unknown test '$test'"
         bad=1
@@ -276,6 +277,7 @@ fi
 targets=()
 printf '%s\n' "${tests[@]}" | grep -qx unit-test && targets+=(unit-test)
 printf '%s\n' "${tests[@]}" | grep -qx tlb-test && targets+=(tlb-test)
+printf '%s\n' "${tests[@]}" | grep -qx ntf-test && targets+=(ntf-test)
 printf '%s\n' "${tests[@]}" | grep -q '^tb:' && targets+=(tb:any:0)
 for test in "${targets[@]}"; do
     echo "baseline: building the ${test%%:*} testbench"
@@ -328,7 +330,7 @@ for id in "${ids[@]}"; do
     IFS=$'\t' read -r _ file line old new test result proof <<<"$(row_of "$id")"
     case $proof:$test in
     eqy*) echo "3 $id" ;;
-    *:unit-test | *:tlb-test) echo "2 $id" ;;
+    *:unit-test | *:tlb-test | *:ntf-test) echo "2 $id" ;;
     *) echo "1 $id" ;;
     esac
 done | sort -s -k1,1n | cut -d' ' -f2 | xargs -P "$jobs" -n 1 bash "$0" --one

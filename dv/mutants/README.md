@@ -29,12 +29,21 @@ proof, an added test that kills it or a waiver, if a proof does not pass, or if 
 | `id` | Row number, never reused |
 | `file`, `line` | RTL file and line of the fault |
 | `old text`, `new text` | Text replaced on that line and its replacement |
-| `test` | `unit-test` for the requester unit testbench, `tlb-test` for the translation unit testbench, or `tb:<name>:<seed>` for one two-node test |
+| `test` | `unit-test` for the requester unit testbench, `tlb-test` for the translation unit testbench, `ntf-test` for the notification engine unit testbench, or `tb:<name>:<seed>` for one two-node test |
 | `result` | Outcome of the last full run |
 | `survivor` | How a surviving row is settled, empty for a killed row |
 
-The first six columns are fixed when the row is drawn. A row leaves the table only if it does not
-build or its line is gone, and later draws only add rows (`make mutants-draw`).
+The first six columns are fixed when the row is drawn, except that `line` follows the line when
+the file is edited around it. The old text and new text of such a row are not changed. A row
+leaves the table only if it does not build or its line is gone, and later draws only add rows
+(`make mutants-draw`). The draw gives rows of the requester `unit-test`, rows of the translation
+unit `tlb-test` and rows of the notification engine `ntf-test`. Rows of the other units get the
+two-node test in `MUTANTS_TB_TEST`, for example:
+
+```
+make mutants-draw MUTANTS_COUNT=4 MUTANTS_UNITS=ntf
+MUTANTS_TB_TEST=tb:random_mixed_errors:1 make mutants-draw MUTANTS_COUNT=2 MUTANTS_UNITS="rsp reg"
+```
 
 A two-node test passes only if the testbench exits with 0, prints `PASS <name>` and prints no line
 starting with `FAIL`. A unit test passes only if every case passes.
@@ -81,3 +90,8 @@ fault added to the flag's load, the same script fails, which was checked once by
 | 17 | The fault turns the loop over write clients in `cw_axm_wr.v` into a loop without end. Verilator builds it, but Yosys cannot elaborate it (`make elab` fails), so the mutated design does not build and the row leaves the table. |
 | 24, 26 | The faults turn the loops over landing slots in `cw_rsp_get.v` and over hazard entries in `cw_rsp_amo.v` into loops without end. Verilator builds them and the simulation hangs at one time step, and Yosys stops with its unroll limit exhausted (`make elab` fails), so the mutated designs do not build and the rows leave the table. The draw no longer offers loop headers. |
 | 2, 7, 14, 15 | Their lines are gone: `cw_reg_err.v`, `cw_reg.v` and `cw_req_seq.v` were changed for the tracker's errors, tags, and get and atomic requests. Four rows were drawn over the requester and the register file in their place (rows 30 to 33). |
+| 25, 31 | Their lines are gone. The length check of row 25 moved from `cw_rsp.v` to `cw_rsp_in.v` and was rewritten to also refuse a management request of the wrong shape. The write condition of row 31 in `cw_reg_axil.v` became `wr_answer`, because an access is now held until the register file answers it. Two rows were drawn over the responder and the register file in their place (rows 38 and 39, both in the responder), together with four rows over the notification engine (rows 34 to 37). |
+
+The line numbers of rows 1, 3, 6, 10 to 13, 18, 21 to 23, 27 to 30, 32 and 33 were updated when
+the table was realigned, because their files were edited around them. Their old text and new text
+are unchanged.
