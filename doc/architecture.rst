@@ -12,39 +12,39 @@ Block diagram
 
 .. code-block:: text
 
-                 doorbell AXI4 slave             register AXI4-Lite slave
-                        |                                   |
-                  +-----v-----+                      +------v------+
-                  |  cw_db    |<---- context flags --|   cw_reg    |
-                  +-----+-----+                      | (cw_ctx)    |
-                        | 165-bit command            +------^------+
-                  +-----v-----+                             | error events
-                  |  cw_cmdq  |  512 x 165 1R1W             |
-                  +-----+-----+                             |
-                        |                                   |
-   +----------+   +-----v-----+        +----------+   +-----+-----+
-   | cw_tlb   |<->|  cw_req   |<-tags->| cw_gtrk  |<->|  cw_cmp   |
-   | (unit)   |   | reorder   |        |          |   | request & |
-   +----^-----+   | 256 x 256 |        +----------+   | response  |
-        |         +--+-----+--+                       |  lanes    |
-        |     reads  |     | request VC               +--+---^--+-+
-        |            |   +-v---------------------+  writes|   |  | response VC
-        |            |   |        cw_net         |<------+---+--+ (ACK, NACK)
-        |            |   | egress arbitration,   |       |   |
-        |            |   | credits, ingress 64 + |-------+---+ ingress to the lanes
-        |            |   | 16 flit buffers       |       |
-        |            |   +---^------------+------+       |
-        |            |       |            |              |
-        |            |   network port (64-byte flits, request and response VCs)
-   +----v------------v-------v---------------------------v--+
-   |                     cw_axm (AXI4 master)               |
-   +---------------------------+----------------------------+
-                               | host AXI4 master, 256-bit, 7-bit IDs
+     doorbell AXI4 slave                                 register AXI4-Lite slave
+            |                                                       |
+      +-----v-----+                                          +------v------+
+      |  cw_db    |<-------- context flags, teardown --------|   cw_reg    |
+      +-----+-----+                                          +--+-------+--+
+            |                                     invalidation  |       | ring registers
+      +-----v-----+                                             |       |
+      |  cw_cmdq  |                 +----------+                |  +----v------+
+      +-----+-----+                 |  cw_tlb  |<---------------+  |  cw_ntf   |
+            |                       +--^---^---+                   | rings,    |
+      +-----v-----+  lookups           |   |     lookups           | MSIs      |
+      |  cw_req   |--------------------+   +------------+          +----^------+
+      +--+-----+--+                                     |               |
+         |     |  tags   +----------+           +-------+-------+       | notification
+         |     +-------->| cw_gtrk  |<--claims--| cw_cmp        |       | requests from
+         |               +----------+           | cw_rsp        |       | req, gtrk,
+         |                                      +---^-------+---+       | rsp, cmp
+         |  request VC   +--------------------+     |       |           |
+         +-------------->|      cw_net        |-----+       | replies   |
+                         |  egress and ingress|<------------+           |
+                         +---------^----------+                         |
+                                   | network port                       |
+     +-------------------------------------------------------------------v--+
+     |  cw_axm: reads of cw_req, cw_rsp, cw_tlb; writes of cw_cmp, cw_rsp,   |
+     |  cw_ntf                                                              |
+     +-----------------------------------+----------------------------------+
+                                         | host AXI4 master
 
 The responder (``cw_rsp``) sits beside the completer and uses the same master and network port. It
 takes get and atomic requests from the request-VC ingress buffer and sends its replies on the
-response VC. The translation unit (``cw_tlb``) is built and tested on its own and joins the engine
-later, and so does the notification engine (``cw_ntf``).
+response VC. The translation unit (``cw_tlb``) serves the requester, the responder and both lanes
+of the completer. The notification engine (``cw_ntf``) takes the notification requests of the
+requester, the get tracker, the responder and the completer and writes ring entries and MSIs.
 
 Units
 -----
@@ -83,8 +83,8 @@ Units
        W in AW order, B steering.
    * - Register file and context control
      - ``cw_reg``
-     - AXI4-Lite slave, node ID, enables, per-context flags and incarnations, counters, first-error
-       capture.
+     - AXI4-Lite slave and remote management ports, node ID, enables, per-context flags and
+       incarnations, counters, first-error capture, invalidation commands, teardown sequencing.
    * - Get tracker
      - ``cw_gtrk``
      - 256 tags for every put, get and atomic, generations, timeout scanner, late-reply discard,
@@ -93,12 +93,13 @@ Units
      - ``cw_rsp``
      - Get streaming through 8 landing slots, atomics under an 8-entry hazard table, and the gate
        that holds completer writes behind atomics on the same word.
-   * - Translation unit (unit testbench only)
+   * - Translation unit
      - ``cw_tlb``
-     - 1,024-entry 4-way TLB, two-cycle hit, eight walks, invalidation by epochs.
-   * - Notification engine (later)
+     - 1,024-entry 4-way TLB, two-cycle hit, eight walks, invalidation by epochs, four clients.
+   * - Notification engine
      - ``cw_ntf``
-     - Ring state table, overflow drop, interrupt moderation, MSI.
+     - Ring state table with forwarding, overflow drop, interrupt moderation with a holdoff
+       scanner, MSI after the entry's B.
 
 Common cells are ``cw_ram_1r1w`` and ``cw_ram_1rw`` (RAM wrappers), ``cw_fifo`` (flop FIFO),
 ``cw_skid`` (skid buffer) and ``cw_rr_arb`` (round-robin arbiter). Shared widths, opcodes and
@@ -171,14 +172,14 @@ RAMs
    * - Responder landing buffer
      - 64 x 256
      - 1R1W
-   * - TLB (not yet in the engine)
+   * - TLB
      - 256 x 300
      - 1R1W
    * - Tag descriptors and atomic old values
      - 256 x 96 and 256 x 64
      - 1R1W
-   * - Ring table (later)
-     - 256 x about 128
+   * - Ring table
+     - 256 x 179
      - 1R1W
 
 RAMs are reached only through the wrappers. In simulation a wrapper is a behavioural array. For the

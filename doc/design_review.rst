@@ -32,7 +32,7 @@ Architecture review
      - high
      - Each context has an 8-bit incarnation set by software at enable, carried in requests and
        echoed in replies. The origin drops and counts a mismatch.
-     - ``stale_nack`` (a NACK and an ACK in flight while the origin context is disabled and enabled with a new incarnation), ``stale_get`` (the same with get responses in flight), ``first_cycle`` (a stale ACK at reset end) and ``reset_gets0``, ``reset_gets1`` (reset of the origin with gets outstanding, then new gets on the same tags). Teardown is not built, so the teardown half has no test yet.
+     - ``stale_nack`` (a NACK and an ACK in flight while the origin context is disabled and enabled with a new incarnation), ``stale_get`` (the same with get responses in flight), ``first_cycle`` (a stale ACK at reset end) and ``reset_gets0``, ``reset_gets1`` (reset of the origin with gets outstanding, then new gets on the same tags). ``teardown_remote_gets`` drops and counts the replies that arrive after the teardown has disabled the context. Enabling a torn-down context again with a NACK still in flight has no test of its own.
    * - DR3
      - A get's last response passes the tag check and then misses in the TLB. The timeout frees the
        tag and a new get takes it. The old chunk is then counted against the new get.
@@ -40,7 +40,7 @@ Architecture review
      - The response lane reserves its write in the tag in the same update as the check. The scanner
        frees a tag only when nothing is reserved or waiting for a B. Every update carries the
        generation.
-     - ``dr3_timeout_reserved`` (a chunk's write in flight when the timeout fires), ``get_after_timeout`` (responses after the timeout, dropped and counted, tag reused) and the message model. The variant with a destination walk in flight waits for translation in the engine.
+     - ``dr3_timeout_reserved`` (a chunk's write in flight when the timeout fires), ``get_after_timeout`` (responses after the timeout, dropped and counted, tag reused) and the message model. The variant with a destination walk in flight when the timeout fires has no test of its own.
    * - DR4
      - A 4 KB put's payload read fails after the header has left and the destination also NACKs.
        The origin writes two error notifications.
@@ -54,34 +54,44 @@ Architecture review
      - high
      - A translation is charged to the epoch in force when its lookup reads the set (or its walk
        issues) and keeps it while buffered.
-     - The translation unit testbench (``inv_hold``, ``tlb_join_stale_walk``, ``tlb_sweep_lookup_ahead``, random invalidations of all three kinds with held translations) and the pipeline model. The top-level run waits for translation in the engine.
+     - ``xlat_inval_race`` (page, context and all invalidations racing operations that have already
+       translated, with a hit waiting behind a miss, and the scoreboard that flags any access to an
+       invalidated frame after the invalidation completes), ``tlb_join_stale_walk``,
+       ``tlb_sweep_lookup_ahead``, and the translation unit testbench (``inv_hold``, random
+       invalidations of all three kinds with held translations) and the pipeline model.
    * - DR6
      - A notification reads a ring's state, software writes the read index, and the notification
        writes the whole word back. The read index is lost.
      - high
      - Every ring-state field has one writer. Register writes and scanner updates go through the
        notification pipeline with forwarding.
-     - Not written yet: the notification engine is not built.
+     - ``dr6_read_index_race`` (software writes ``RING_READ`` every few cycles while notifications
+       stream into the same ring, checked against the reference model), and the notification
+       engine testbench (``read_index``).
    * - DR7
      - A 4 KB put is followed by a notification put to the same context. The notification is written
        about 80 cycles before the put's last B.
      - medium
      - The request lane retires in arrival order, so a notification waits for every older slot's B.
-     - Not written yet: notification puts are not built. In-order retire is asserted in the
-       completer's checker.
+     - ``dr7_put_then_ntf_put`` (a 4 KB put followed at once by a notification put; the scoreboard
+       checks that the entry's AW comes after every B of the put). In-order retire is asserted in
+       the completer's checker.
    * - DR8
      - At one immediate put every two cycles with the completer notification on, the far node needs
        a single-beat write every cycle. A bubble per change of writer misses the rate.
      - high
      - The write arbiter grants a single-beat burst every cycle with no bubble between writers.
-     - ``perf_rate`` with notification enables clear. The run with the completer notification set, which needs a single-beat write every cycle from two writers, waits for the notification engine.
+     - ``perf_rate`` with notification enables clear and ``perf_rate_ntf`` with the completer
+       notification set and the far host accepting a write beat every cycle (0.527 commands per
+       cycle in both).
    * - DR9
      - 4 KB puts to pages that miss the destination TLB stop the sender for each walk, giving about
        76% of the port.
      - high
      - The destination header is translated when it enters the ingress buffer, the request buffer
        is 64 flits, the requester translates at decode, and walks take precedence for read IDs.
-     - ``perf_bandwidth`` with translation bypassed. The run with translation on waits for translation in the engine.
+     - ``perf_bandwidth`` with translation bypassed and ``perf_bandwidth_xlat`` with translation on
+       and every put on a new page at both ends (97.7% in both).
    * - DR10
      - A fetch-add on word W is mid read-modify-write when an immediate put to W is written. The
        atomic's write overwrites the put.
@@ -94,7 +104,8 @@ Architecture review
      - medium
      - Slot B count, last-chunk, error and context are flops, and the descriptor is read in parallel
        with the ring state.
-     - Not written yet: the notification engine is not built.
+     - ``perf_ntf_latency`` (4 cycles from the final B of a put, immediate put or notification put to
+       its entry's AWVALID).
    * - DR12
      - W arrives three cycles before AW. The decoder cannot check the beat until the address comes,
        and the doorbell-to-egress count reaches 12.
@@ -123,7 +134,10 @@ A second reading of the plan against the requirements found these cases.
      - high
      - Every put takes a tag. The destination returns one ACK or NACK after the last B, and timeout
        and teardown cover puts as they cover gets.
-     - ``put_dest_reset_timeout`` (the put ends with ``TIMEOUT``), ``gtrk_put_timeout_during_payload``, and ``put_sizes``, ``random_traffic`` and ``nack_errors``, which check one ACK or NACK per put. Teardown is not built, so the teardown half has no test yet.
+     - ``put_dest_reset_timeout`` (the put ends with ``TIMEOUT``), ``gtrk_put_timeout_during_payload``,
+       ``teardown_remote_gets`` (queued commands end ``ABORTED``, outstanding tags end by reply or
+       timeout), and ``put_sizes``, ``random_traffic`` and ``nack_errors``, which check one ACK or
+       NACK per put.
    * - R2-2
      - Two immediate puts from one context to one address take different slots and AXI IDs, so
        memory may perform the second first and leave the older value.
@@ -135,9 +149,11 @@ A second reading of the plan against the requirements found these cases.
      - A put for context 7 waits in the ingress buffer behind a blocked get request. Context 7 is
        torn down, given to a new owner, and the put then writes the old owner's data.
      - high
-     - Teardown refuses new inbound requests for the context and completes only when the count of
-       inbound operations already accepted for it reaches zero.
-     - Not written yet: teardown is not built. The message model checks the rule.
+     - Teardown refuses new inbound requests for the context and completes only when every inbound
+       operation accepted before it has ended. The engine counts inbound operations by epoch, so
+       the teardown waits for those of every context.
+     - ``teardown_inbound_drain`` (the peer's puts and gets to the context in flight when the
+       teardown starts) and the message model.
    * - R2-4
      - The engine is reset in mid-burst while the AXI fabric stays live. The fabric takes the next
        write's beats as the rest of the old burst.

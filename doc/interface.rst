@@ -19,11 +19,10 @@ reset, ``rst_n``.
 Release status
 --------------
 
-This release carries put, immediate put, get and the three atomics between nodes with translation
-bypassed. Notification put, remote management, the notification engine and teardown are specified
-here and come in a later release, and so does the translation unit's place in the engine. Where a
-rule below applies only once a unit exists, the current behaviour is stated in the section
-`Behaviour of this release`_.
+This release carries every command of this specification between nodes: put, immediate put,
+notification put, get and the three atomics, with translation, notifications, interrupt moderation,
+teardown and remote management. The section `Behaviour of this release`_ lists what it does not
+do yet.
 
 Ports
 -----
@@ -777,7 +776,8 @@ compare-and-swap, 0 for a notification put).
      - Error code
 
 Addresses in entries are the command's addresses as written in the doorbell, network logical or,
-with the bypass bit, physical.
+with the bypass bit, physical. The length of an error entry is the command's length field as
+written, even when that length is the error.
 
 Ring rules:
 
@@ -878,6 +878,15 @@ The translation unit settles these points, which its testbench checks:
   cycle is dropped. An invalidation of all entries clears the valid bits in its command cycle, and a
   context invalidation sweeps one set per cycle, sharing the read port with lookups.
 * ``inv_done`` pulses one cycle after the old epoch's count is seen to be zero.
+* A table read answered with an error faults every waiting lookup with ``XLAT_FAULT``. A page
+  number at or above 2^32 is always at or above ``TT_SIZE`` and faults without a read.
+
+Every memory access of the engine is translated except those of a command with the bypass bit,
+which only a privileged context may set: a put's source at the origin (read, at decode), a put's or
+immediate put's destination (write, as the header enters the ingress buffer), a get's source
+(read) and an atomic's target (read and write) at the responder, and a get's local destination at
+the origin (write, for each response packet). Notification puts and management accesses are never
+translated.
 
 Errors
 ------
@@ -940,8 +949,8 @@ context's ring at the origin and no completer notification anywhere.
      - NACK. The destination's global enable is clear.
    * - 12
      - ``UNSUPPORTED``
-     - Any unit, for features not yet built
-     - A feature that is not built yet (see `Behaviour of this release`_).
+     - Destination completer or responder
+     - NACK. A packet the receiver does not carry (see `Behaviour of this release`_).
 
 A destination sends exactly one ACK or NACK for every request packet it parses, after the last B of
 the operation, carrying the first error. A NACK or response is dropped at the origin, and
@@ -971,7 +980,9 @@ context and the node its destination node. The address is the one at fault:
      - Destination address of the command, zero when it has none
    * - Any NACK
      - The put's destination address, echoed by the NACK
-   * - ``TIMEOUT``, and ``READ`` or ``WRITE`` found by the origin's response lane
+   * - ``XLAT_FAULT`` of a put's source at the origin
+     - Source address
+   * - ``TIMEOUT``, and ``READ``, ``WRITE`` or ``XLAT_FAULT`` found by the origin's response lane
      - The command's destination address (put destination, get local destination, atomic target)
 
 When several sources report in one cycle, the requester's error is captured first, then the get
@@ -999,6 +1010,14 @@ answer within 16 cycles.
 * A write of ``ERR_INFO`` with bit 31 set clears the capture and its fields. An error in the same
   cycle is captured. When an origin error and a NACK arrive in the same cycle, the origin error is
   captured.
+* ``INV_CMD`` and ``TD_CMD`` start a command only when the write has at least one strobe set, and
+  fields in byte lanes that are not written read as zero. Reads of either register return zero. An
+  ``INV_CMD`` kind of 3 invalidates all entries.
+* ``TD_CMD`` for a context that is not enabled runs a full teardown. A write of ``CTX_CTRL`` in the
+  cycle a teardown completes does not set the enable bit that the completion clears.
+* The done bits of ``INV_STATUS`` and ``TD_STATUS`` stay set when a done event meets a write that
+  clears them. ``TD_STATUS[15:8]`` keeps the last context after the teardown ends.
+* Per-context offsets +0x24 to +0x3c are not mapped.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -1167,7 +1186,7 @@ Teardown and management
 Writing ``TD_CMD`` starts the teardown of one context. From then on the decoder refuses the
 context's doorbells, the completer and responder NACK new inbound requests for it with
 ``CTX_DISABLED``, and the requester turns each of its queued commands into an ``ABORTED`` error
-notification as it reaches the head of the queue. Teardown completes when every command queued
+notification as it reaches the head of the queue, ahead of every other origin check. Teardown completes when every command queued
 before it has passed the requester, every tag of the context is free (answered or timed out), every
 inbound operation for the context already accepted by the completer or responder has ended, and
 every notification for the context has been written. The context is then disabled and
@@ -1183,8 +1202,9 @@ remote node waits until each has been answered or has timed out, so it completes
 
 A management immediate put or a management get reaches the destination's register file instead of
 memory, at the register offset given by the destination address (immediate put) or the source
-address (get), bits [15:0]. Both move exactly 4 bytes at a 4-byte aligned address, otherwise the
-origin requester fails the command with ``BAD_LENGTH``. Management puts and gets are never
+address (get), bits [15:0]. Both move exactly 4 bytes at a 4-byte aligned register address, otherwise
+the origin requester fails the command with ``BAD_LENGTH``. The local destination of a management
+get is not checked. Management puts and gets are never
 translated. The origin's decoder requires a privileged source context and refuses the management bit
 on every other command. The destination requires the packet's privileged bit and a privileged
 destination context, and NACKs with ``MGMT_DENIED`` otherwise. A register access that the register
@@ -1317,7 +1337,7 @@ translation unit.
   engine stops only on host write backpressure.
 * ``CNT_LATE_DROP`` counts every reply that the get tracker refuses: free tag, generation mismatch
   or a tag that has already failed. ``CNT_LOCAL_ERR`` also counts timeouts and the failures found by
-  the origin's response lane (``READ`` for a cut or malformed response, ``WRITE``).
+  the origin's response lane (``READ`` for a cut or malformed response, ``WRITE``, ``XLAT_FAULT``).
 * The response lane drops a reply whose header flit is cut, without a claim; the network port counts
   it in ``CNT_ABORT_RX``. A get response is written only when it ended without abort, its beat
   count fits its length and alignment, it holds 1 to 256 bytes within one 256-byte block, and its
@@ -1374,24 +1394,15 @@ The targets are the requirements' figures. The testbench measures each in clock 
    * - Egress arbiter wait
      - 64 cycles
      - Full random backpressure on credits and memory. The longest time a packet's head is ready at
-       the egress arbiter before its first beat leaves.
+       the egress arbiters before its first beat leaves, counting the cycles in which its VC holds
+       at least one credit. Cycles without a credit are not counted, because the partner's
+       backpressure holds every source of the VC alike and no arbiter can bound it.
 
 Behaviour of this release
 -------------------------
 
-This release builds the doorbell decoder, command queue, requester, get tracker, responder, network
-port, completer, AXI master and register file. Put, immediate put, get and the three atomics run
-end to end with translation bypassed. The translation unit is built and tested on its own but is
-not yet in the engine.
-
-* The decoder refuses, with SLVERR, notification puts, management commands it cannot carry and
-  every doorbell without the bypass bit.
-* The get tracker raises its notification requests (completer notifications of gets and atomics,
-  error notifications of failed tags), but no ring entry is written, because the notification
-  engine is not built. Requester and responder notifications are not raised. Errors are counted and
-  the first one is captured in the error registers as specified.
-* The completer NACKs a put-type packet without the bypass flag (``XLAT_FAULT``), and notification
-  puts and management packets (``UNSUPPORTED``). The responder NACKs a get or atomic request
-  without the bypass flag (``XLAT_FAULT``) and a management get (``UNSUPPORTED``).
-* Registers of the translation unit, teardown, rings, interrupt moderation and MSI data answer
-  SLVERR. ``TIMEOUT``, ``TT_BASE``, ``TT_SIZE`` and ``MSI_ADDR`` are stored.
+* A notification entry or MSI write answered with an error (``BRESP`` not OKAY) is neither
+  reported nor counted.
+* ``UNSUPPORTED`` is raised only for packets that a correct origin never sends (the management bit
+  on a put or notification put, a non-atomic command in an atomic request), because the decoder
+  refuses every other combination.

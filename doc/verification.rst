@@ -3,8 +3,8 @@ Verification plan
 
 The engine is verified at two levels. A two-node testbench runs two ``cw_rma`` instances joined by a
 switch model, with a host memory model and drivers per node, and checks every result against one
-transaction-level reference model. The requester and the translation unit, the hardest units, also
-have testbenches of their own. Every unit carries a bound checker with concurrent assertions, and
+transaction-level reference model. The requester, the translation unit and the notification engine,
+the hardest units, also have testbenches of their own. Every unit carries a bound checker with concurrent assertions, and
 every simulation runs with assertions on, random initial state (``+verilator+rand+reset+2``) and a
 fixed seed. The tests and the reference model are written from doc/interface.rst and the top's
 ports, never from the RTL.
@@ -12,8 +12,8 @@ ports, never from the RTL.
 Running
 -------
 
-``make test`` builds the requester testbench, the translation unit testbench and the two-node
-testbench once each and runs every case listed in ``mk/unit.mk``, ``mk/tlb.mk`` and
+``make test`` builds the requester, translation unit, notification engine and two-node testbenches
+once each and runs every case listed in ``mk/unit.mk``, ``mk/tlb.mk``, ``mk/ntf.mk`` and
 ``dv/tests/cases/regression.txt``. Each prints one line, and the run ends with
 ``N passed, N failed``. A test listed in a ``known_issues.txt`` file still runs and is reported as a
 known failure with its reason. Any other failure, a build failure, a crash or a time-out fails the target.
@@ -34,26 +34,35 @@ Two-node testbench
    * - Host memory (``cw_tb_mem``)
      - Sparse memory on the AXI4 master port. Configurable read and write latency, out-of-order
        completion across IDs, interleaved R beats, random ready and valid gaps, read and write error
-       ranges, and a log of every write. It is reset with its node.
+       ranges, a log of every write, and a log of the cycle of every access (AR, AW, last R, B) for
+       the translation scoreboard. It is reset with its node.
    * - Doorbell driver (``cw_tb_db_drv``)
      - 16-byte stores with AW first, AW and W together, or W up to N cycles before AW, and raw
        stores that break the format.
    * - Register driver (``cw_tb_reg_drv``)
      - AXI4-Lite accesses. Every offset comes from ``include/cw_rma_regs.h`` through DPI-C, so a
        mismatch between the header and the RTL fails a test.
+   * - Translation table (``cw_tb_xlat``)
+     - The table of each node, written into host memory directly, the translation or fault of
+       every access, and the invalidation scoreboard.
    * - Reference model (``cw_tb_model``)
-     - Predicts every packet, reply, memory image, counter and first-error capture from the
-       accepted doorbells.
+     - Predicts every packet, reply, memory image, ring entry, MSI, counter and first-error capture
+       from the accepted doorbells.
 
-The scoreboard checks these invariants of the requirements as far as this release builds them:
-every accepted command has exactly one outcome (ACK, NACK, origin error, or one entry on the get
-tracker's notification request bus), destination bytes equal source bytes, nothing is written that
-no command asked for, no reply is sent before the last B of its operation, a get's notification
-request comes only after every byte of it was written and acknowledged, and atomics are
-linearizable per 8-byte word: the old values returned and the final value fit one serial order,
-with puts to the word free to fall anywhere in it. The final memory images must match exactly.
-Until the notification engine is built, the outcomes at the origin are read from the get tracker's
-notification request wires inside each node (``ntf_trk_*``).
+The scoreboard checks the invariants of the requirements. Every accepted command yields exactly one
+completion or error notification, read from the ring entries that the engine writes into host
+memory, and requester, responder and completer entries appear when enabled, in each lane's order,
+with the right phase, and are dropped only for a full ring. Destination bytes equal source bytes,
+and nothing is written that no command asked for. No notification is written before its data is
+acknowledged: an entry's AW must come after the B of every data write of its operation and, for a
+completer entry at the destination, of every older put from the same origin. No MSI comes before
+the B of the entry that triggered it. Atomics are linearizable per 8-byte word: the old values
+returned and the final value fit one serial order, with puts to the word free to fall anywhere in
+it. No access uses a translation after its invalidation completes: once ``INV_STATUS`` reads done,
+an access that starts, or ends, at an invalidated page's old frame fails the test. Completion is
+taken as the cycle the done bit is first read back, polled with back-to-back reads, so an access
+between the true completion and that read is not caught. The final memory images must match
+exactly.
 
 Tests
 -----
@@ -73,8 +82,9 @@ Tests
    * - ``random_errors``
      - Random traffic with origin errors, disabled contexts, read errors and write errors.
    * - ``db_violations``
-     - Every doorbell format and rights violation, bypass missing and unsupported commands, each
-       answered SLVERR with nothing queued.
+     - Every doorbell format and rights violation, the management bit on other commands, and the
+       reserved command, each answered SLVERR with nothing queued. A put without bypass from a
+       context with no table entry ends with ``XLAT_FAULT`` at the origin.
    * - ``origin_errors``
      - Bad length and page crossing at the origin.
    * - ``nack_errors``, ``nack_write``
@@ -98,7 +108,8 @@ Tests
      - A NACK and an ACK in flight while the origin context is disabled and enabled again with a
        new incarnation.
    * - ``node_disabled``, ``mgmt_put``
-     - A destination with its global enable clear, and a management immediate put.
+     - A destination with its global enable clear, and a management immediate put that writes a
+       register at the destination, with ``BAD_LENGTH`` and a refusal at the decoder.
    * - ``foreign_request``
      - Request-VC packets of unknown types injected ahead of puts. The unknown packets are dropped
        and counted, and the puts behind them are written and acknowledged.
@@ -137,7 +148,44 @@ Tests
    * - ``stale_get``
      - The origin context is disabled and enabled again with a new incarnation while get responses
        are in flight. They are dropped and counted.
-   * - ``perf_latency``, ``perf_rate``, ``perf_bandwidth``, ``perf_arbiter``, ``perf_get_bandwidth``
+   * - ``xlat_basic``, ``xlat_random``
+     - Every command with translation on, warm and cold TLB, every size class, a few bypass commands
+       mixed in, then random traffic with random table contents (invalid entries, wrong owners,
+       missing permissions, pages beyond ``TT_SIZE``) at both ends.
+   * - ``xlat_inval_race``
+     - Invalidations of a page, a context and all entries racing operations that have already
+       translated, including a hit waiting behind a miss, with the scoreboard on.
+   * - ``tlb_join_stale_walk``, ``tlb_join_returning_walk``, ``tlb_sweep_lookup_ahead``,
+       ``tlb_inval_fill_same_cycle``
+     - The translation pipeline model's counterexamples, lined up from the pins with slow table
+       reads. Each test says in a comment what the pins cannot force.
+   * - ``xlat_walk_error``, ``inv_busy_slverr``
+     - A table read answered with an error at each client, and a second ``INV_CMD`` while one runs.
+   * - ``xlat_reset0``, ``xlat_reset1``, ``first_cycle_xlat``
+     - Reset of each node alone with walks and an invalidation in flight, and an access in the first
+       cycle after reset.
+   * - ``ntf_basic``, ``error_ntf_all``
+     - Each notification kind for each command both ways, the notification put end to end, and one
+       error entry for each origin error, NACK code, timeout, poison and ``ABORTED``.
+   * - ``ntf_ring_fill_gets``
+     - A ring filling while gets stream in: drops, overflow flag and counter, and entries again
+       after software advances ``RING_READ``.
+   * - ``dr6_read_index_race``, ``dr7_put_then_ntf_put``
+     - ``RING_READ`` written every few cycles while entries stream into the ring, and a notification
+       put right behind a 4 KB put to the same context.
+   * - ``irq_moderation_count``, ``irq_moderation_holdoff``
+     - MSIs by count threshold and by holdoff timer, each after the B of its entry.
+   * - ``teardown_remote_gets``, ``teardown_inbound_drain``
+     - Teardown of a context whose gets are outstanding at the remote node, answered and then with
+       the remote node silent, and teardown while the peer's puts and gets to the context are in
+       flight.
+   * - ``mgmt_put_get``
+     - Management immediate puts and gets, allowed and denied, with their register effects.
+   * - ``reset_ntf0``, ``reset_ntf1``, ``first_cycle_ntf``
+     - Reset of each node alone with notifications, MSIs and a teardown in flight, and a register
+       and a doorbell access in the first cycle after reset.
+   * - ``perf_latency``, ``perf_rate``, ``perf_bandwidth``, ``perf_arbiter``, ``perf_get_bandwidth``,
+       ``perf_latency_xlat``, ``perf_bandwidth_xlat``, ``perf_ntf_latency``, ``perf_rate_ntf``
      - The target measurements below, and the get stream bandwidth, which has no limit.
 
 Measurements
@@ -157,18 +205,29 @@ The conditions are those of doc/interface.rst, section Targets and their measure
      - Immediate put on an idle engine, with AW first, with AW and W together, and with W three
        cycles before AW.
    * - Last ingress beat to the data write's AWVALID, at most 10 cycles
-     - ``perf_latency``
-     - Immediate put and a 64-byte put at an idle destination.
+     - ``perf_latency``, ``perf_latency_xlat``
+     - Immediate put and a 64-byte put at an idle destination, translation bypassed and with a TLB
+       hit.
+   * - Final B to the notification's AWVALID, at most 4 cycles
+     - ``perf_ntf_latency``
+     - Completer entries of an immediate put, a put and a notification put at the destination. The
+       origin's entry of a get is printed without a limit.
    * - One command every two cycles
-     - ``perf_rate``
-     - 10,000 immediate puts from 64 contexts, accepted doorbells per cycle.
+     - ``perf_rate``, ``perf_rate_ntf``
+     - 10,000 immediate puts from 64 contexts, accepted doorbells per cycle, with notification
+       enables clear, and with the completer notification set and the far host accepting a write
+       beat every cycle.
    * - 4 KB puts at 90% of 32 bytes per cycle
-     - ``perf_bandwidth``, and the requester testbench's ``throughput_4k``
-     - Payload bytes per cycle with 77-cycle host reads.
+     - ``perf_bandwidth``, ``perf_bandwidth_xlat``, and the requester testbench's ``throughput_4k``
+     - Payload bytes per cycle with 77-cycle host reads, translation bypassed, and with translation
+       on and every put on a new page at both ends.
    * - Egress arbiter wait at most 64 cycles
-     - ``perf_arbiter``
-     - The arbiter cannot be seen from the pins. The test measures how long a reply waits with a
-       credit after its put's last B, and how long a request packet is held back by replies.
+     - Every two-node test, through the network port's checker, and ``perf_arbiter``
+     - The checker counts, per source (requester, completer replies, responder), the cycles in
+       which a packet's head waits at the egress arbiters while its VC holds a credit, asserts that
+       the count never exceeds 64, and prints the largest count, and the largest wait including
+       cycles without a credit, as an ``EGRESS_WAIT`` line at the end of every run. ``perf_arbiter``
+       also measures from the pins how long a reply waits with a credit after its put's last B.
 
 Requester testbench
 -------------------
@@ -196,27 +255,15 @@ counterexamples of the translation pipeline model (``tlb_join_stale_walk``,
 pseudo-LRU victim is not specified, so the model never requires a hit on a page that may have been
 evicted.
 
-Tests still to write
---------------------
+Notification engine testbench
+-----------------------------
 
-These tests need units that are not in the engine yet. They stand in the known-issues list of the
-README until they are written.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Source
-     - Stimulus and expected result
-   * - ``teardown_inbound_drain``
-     - Second review, case 3
-     - A put for context 7 waits behind a blocked get request while context 7 is torn down. The
-       teardown completes only after the put's NACK, and the new owner sees nothing.
-   * - Requirement corner cases
-     - Requirements
-     - A ring filling while gets stream in, an invalidation racing an operation that has already
-       translated (at the top level, with translation in the engine), and teardown of a context
-       whose gets are outstanding remotely.
+The notification engine has a testbench of its own (``dv/unit/ntf``, ``make ntf-test``) with its
+own model of the rings. It drives the four request sources, register operations and host write
+backpressure, and checks every entry and MSI against the model: ring address, phase, drops on a
+full ring, per-context order, forwarding between back-to-back operations on one context, register
+writes racing notifications, MSIs by count and by holdoff, MSI after its entry's B, reset in
+mid-traffic, one request per cycle and the latency from request to the entry's AWVALID.
 
 Mutation tests
 --------------
