@@ -11,11 +11,22 @@ read_verilog -Irtl/include -lib rtl/common/cw_fifo.v
 read_verilog -Irtl/include rtl/rsp/cw_rsp_get_out.v
 prep -top cw_rsp_get_out
 
-# Keep the planner state and the flag inside one partition, so the proof runs
-# from their reset instead of from matched cut points
+# Keep the planner state, its valid flag, the last-packet flag and the packet
+# builder's take inside the partitions that read them, so the proof runs from
+# their reset instead of from matched cut points. The builder reads the flag
+# only on a take, which needs the valid flag, and a matched take or valid flag
+# would be a free input. The take is also named plan_take and op_header.
 [match *]
+gold-nomatch take
+gold-nomatch plan_take
+gold-nomatch op_header
+gate-nomatch take
+gate-nomatch plan_take
+gate-nomatch op_header
 gold-nomatch plan_state_reg
 gate-nomatch plan_state_reg
+gold-nomatch plan_valid_reg
+gate-nomatch plan_valid_reg
 gold-nomatch plan_last_reg
 gate-nomatch plan_last_reg
 

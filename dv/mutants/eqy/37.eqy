@@ -1,0 +1,24 @@
+# Mutant 37, zero extension of the ring write index read
+
+# Box the state RAM, which is the same on both sides
+[gold]
+read_verilog -Irtl/include -lib rtl/common/cw_ram_1r1w.v
+read_verilog -Irtl/include gold/rtl/ntf/cw_ntf_pipe.v
+prep -top cw_ntf_pipe
+
+[gate]
+read_verilog -Irtl/include -lib rtl/common/cw_ram_1r1w.v
+read_verilog -Irtl/include rtl/ntf/cw_ntf_pipe.v
+prep -top cw_ntf_pipe
+
+# Prove each bus as one partition
+[partition *]
+merge m_rop_*
+merge entry_*
+merge msi_*
+
+# Use sby because the sat strategy of this eqy misses register differences
+[strategy sby]
+use sby
+depth 2
+engine smtbmc

@@ -67,10 +67,12 @@ nothing about sequential logic. Set `TMPDIR=/tmp` if you run a proof by hand.
 
 By default a proof compares every register one to one, so it cannot settle a fault that only
 changes a reset value, even when that value is never seen. Such a row is either waived with its
-reason, or proved as row 21 is: the register and the state register that decides when it is read
-are left unmatched on both sides (`gold-nomatch`, `gate-nomatch`), so they stay inside the
-partitions, and the `abc pdr` engine searches for an invariant from their reset. With an observable
-fault added to the flag's load, the same script fails, which was checked once by hand.
+reason, or proved as row 21 is: the register and every state register or net that decides when it
+is read are left unmatched on both sides (`gold-nomatch`, `gate-nomatch`), so they stay inside the
+partitions, and the `abc pdr` engine searches for an invariant from their reset. A net must be left
+unmatched under each of its names (row 21 lists `take`, `plan_take` and `op_header`), because a
+matched one is a free input and the proof then fails. With an observable fault added to the flag's
+load, the same script fails, which was checked once by hand.
 
 ## Outcomes
 
