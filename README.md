@@ -1,18 +1,20 @@
 # Conwy-RMA
 
 Conwy-RMA is a remote-memory-access engine for an HPC processor die. A user process starts a put,
-immediate put, get or remote atomic with one 16-byte posted store into a doorbell page. The engine
-reads the payload from host memory, carries it in 64-byte flits over a credit-controlled network
-port to another node and writes it there, or fetches remote memory back for a get or an atomic. The
-design is Verilog-2005 for one 384 MHz clock on ASAP7, with 256 contexts and 4,096 nodes.
+immediate put, notification put, get or remote atomic with one 16-byte posted store into a doorbell
+page. The engine reads the payload from host memory, carries it in 64-byte flits over a
+credit-controlled network port to another node, writes the data there and reports completion in
+per-context notification rings, or fetches remote memory back for a get or an atomic. The design is
+Verilog-2005 for one 384 MHz clock on ASAP7, with 256 contexts and 4,096 nodes.
 
 ```
    doorbell AXI4 ──► cw_db ──► cw_cmdq ──► cw_req ──► cw_net ══ network ══ cw_net ──► cw_cmp ──► host AXI4
                                              │ tags     ▲  ▲                  │   └──► cw_rsp (gets, atomics)
                                           cw_gtrk ◄─────┼──┼── cw_cmp ◄── response VC ◄──┘
-   register AXI4-Lite ──► cw_reg (context flags, counters, error capture)
-                     cw_axm: host AXI4 master shared by cw_req, cw_rsp (reads) and cw_cmp, cw_rsp (writes)
-                     cw_tlb: translation unit, tested on its own, not yet in the engine
+   register AXI4-Lite ──► cw_reg (context flags, teardown, management, counters, error capture)
+                     cw_tlb: translation for cw_req, cw_rsp and both lanes of cw_cmp
+                     cw_ntf: notification rings and MSIs for cw_req, cw_gtrk, cw_rsp and cw_cmp
+                     cw_axm: host AXI4 master shared by cw_req, cw_rsp, cw_tlb (reads) and cw_cmp, cw_rsp, cw_ntf (writes)
 ```
 
 The interface is specified in [doc/interface.rst](doc/interface.rst), the structure in
@@ -21,39 +23,46 @@ The interface is specified in [doc/interface.rst](doc/interface.rst), the struct
 
 ## Features
 
-This release carries put, immediate put, get and the three remote atomics between nodes with
-translation bypassed:
+This release carries every command of the specification between nodes:
 
 - Doorbell decoder with every format and rights check, SLVERR for refused stores, W accepted only
-  after its AW, B in AW order.
+  after its AW, B in AW order, and the teardown marker in the queue.
 - 512-entry command queue with reverse flow control on AWREADY.
-- Requester that fetches payload in 256-byte bursts through 32 reorder slots, rotates bytes to the
-  destination alignment and sends the header as soon as the first burst has landed. A read error
-  after the header has left ends the packet with an abort flit. Get and atomic requests are one
-  flit. Every packet-sending command holds a tag.
+- Requester that translates the put source at decode, fetches payload in 256-byte bursts through
+  32 reorder slots, rotates bytes to the destination alignment and sends the header as soon as the
+  first burst has landed. A read error after the header has left ends the packet with an abort
+  flit. Get, atomic, notification-put and management requests are one flit. It raises requester
+  notifications and the error notifications of failures found at the origin, and ends the queued
+  commands of a context in teardown with `ABORTED`.
 - Get tracker with 256 tags and generations, a timeout scanner that visits one tag per cycle,
-  per-tag write reservations and byte counts, late-reply discard and one notification request per
-  completed get or atomic and per failed command.
-- Responder that streams gets through 8 landing slots, several bursts and gets in flight, rotated
-  to the requester's alignment in response packets of at most five flits. Fetch-add, swap and
-  compare-and-swap run under an 8-entry hazard table, and completer writes to a word in the table
-  are held back.
+  per-tag write reservations and byte counts, late-reply discard, one notification request per
+  completed get or atomic and per failed command, and the tag check of teardown.
+- Responder that translates get sources and atomic targets, streams gets through 8 landing slots,
+  serves management gets, and raises responder notifications. Fetch-add, swap and compare-and-swap
+  run under an 8-entry hazard table, and completer writes to a word in the table are held back.
 - Network port with per-VC packet arbitration, flit-level VC arbitration, credit flow control,
-  ingress buffers of 64 and 16 flits and resynchronization after reset. The response VC serves the
-  responder and the completer packet by packet.
-- Completer request lane that parses headers as they enter the ingress buffer, writes 256-byte
-  chunks once their data is buffered, retires 64 operation slots in order and answers every put
-  with one ACK or NACK. The response lane checks context and incarnation, claims the tag and writes
-  get data in 256-byte chunks through 16 write slots.
+  ingress buffers of 64 and 16 flits and resynchronization after reset.
+- Completer request lane that parses headers as they enter the ingress buffer and translates the
+  destination there, writes 256-byte chunks once their data is buffered, retires 64 operation slots
+  in order, raises completer notifications (always for a notification put) after every B of the
+  operation and of every older slot, writes management puts to the register file and answers every
+  put with one ACK or NACK. The response lane checks context and incarnation, claims the tag,
+  translates the local destination and writes get data in 256-byte chunks through 16 write slots.
+- Translation unit (1,024 entries, 4 ways, two-cycle hit, eight walks with hit under miss and
+  joins, invalidation by page, context or all with epoch counting) serving four clients, with walks
+  ahead of payload reads for free read IDs.
+- Notification engine with one ring of 128-bit entries per context, ring state in a 256-entry RAM
+  with forwarding between back-to-back operations, register accesses to ring state through the same
+  pipeline, overflow drop and flag, interrupt moderation by count and holdoff, and MSIs after the
+  B of their entry.
+- Teardown of a context by register command: doorbells refused, queued commands aborted, tags and
+  inbound work drained, then the context disabled.
+- Remote management: management immediate puts and 4-byte gets reach the destination's register
+  file, with the privilege checks at both ends.
 - AXI master with 32 read IDs, a write arbiter that grants a single-beat burst every cycle, and
   B and R steering.
-- Register file with global and per-context control, error counters and first-error capture.
-- Translation unit (1,024 entries, 4 ways, two-cycle hit, eight walks with hit under miss and
-  joins, invalidation by page, context or all with epoch counting), tested in its own testbench
-  and not yet connected to the engine's clients.
-
-Notification put, remote management, the notification engine, interrupts and teardown are
-specified in doc/interface.rst and come in a later release, and so does translation in the engine.
+- Register file with global and per-context control, error counters and first-error capture, and
+  the local AXI4-Lite slave and both management ports served in turn.
 
 ## Measured results
 
@@ -62,43 +71,51 @@ Figures are clock cycles in simulation, measured against the requirements' limit
 | Target (requirement) | Limit | Measured | Make target (test) |
 | --- | --- | --- | --- |
 | Immediate put, doorbell W handshake to first egress beat, AW first and W three cycles before AW | 10 cycles | 7 cycles | `make test` (`perf_latency`) |
+| Last ingress beat to the data write's AWVALID, TLB hit | 10 cycles | 6 cycles | `make test` (`perf_latency_xlat`) |
 | Last ingress beat to the data write's AWVALID, translation bypassed | 10 cycles | 6 cycles | `make test` (`perf_latency`) |
-| Final B to the notification's AWVALID | 4 cycles | not measured, no notification engine yet | |
+| Final B to the notification's AWVALID, completer entry at the destination of a put, immediate put and notification put | 4 cycles | 4 cycles | `make test` (`perf_ntf_latency`) |
 | 10,000 immediate puts from 64 contexts, notifications clear | 0.5 commands per cycle | 0.527 commands per cycle over 18,980 cycles | `make test` (`perf_rate`) |
+| 10,000 immediate puts from 64 contexts, completer notification set, far host taking a write beat every cycle | 0.5 commands per cycle | 0.527 commands per cycle over 18,980 cycles | `make test` (`perf_rate_ntf`) |
 | 4 KB puts with 77-cycle host reads, translation bypassed | 90% of 32 bytes per cycle | 97.7% (31.26 bytes per cycle) | `make test` (`perf_bandwidth`), also 97.7% in `make unit-test` (`throughput_4k`) |
-| Egress arbiter wait under random backpressure | 64 cycles | 8 cycles reply wait, 16 cycles request held back by replies (seen from the pins) | `make test` (`perf_arbiter`) |
+| 4 KB puts with 77-cycle host reads, translation on, every put on a new page at both ends, cold TLB | 90% of 32 bytes per cycle | 97.7% (31.26 bytes per cycle) | `make test` (`perf_bandwidth_xlat`) |
+| Egress arbiter wait under random backpressure | 64 cycles | 6 cycles for each source (requests, completer replies, responder packets); 164 cycles counting the cycles without a credit | `make test` (network port checker, every two-node run) |
 | Translation hit, lookup handshake to result, warm TLB | 2 cycles | 2 cycles on every checked hit, 1.0 lookups per cycle from four clients | `make tlb-test` (`hit_latency`) |
 | Stream of 4 KB gets with 77-cycle host reads, translation bypassed | no limit set | 20.57 bytes per cycle (64.3% of 32), limited by the 8 landing slots | `make test` (`perf_get_bandwidth`) |
+| Final B to the origin's completer entry of a get | no limit set (the requirement's 4 cycles is stated for the far side) | 9 cycles | `make test` (`perf_ntf_latency`) |
 
 The doorbell rate counts accepted doorbells from the first to the last acceptance, so it includes
 the fill of the 512-entry queue. The egress port itself carries one immediate put every two cycles.
+The egress arbiter wait counts the cycles a packet's head waits at the arbiters while its VC holds
+a credit, as doc/interface.rst defines it. The network port's checker asserts the limit in every
+two-node run and prints the largest wait of each source at the end.
 
-Synthesis of the full design for ASAP7 (`make synth`) gives 133,158 cells and 33 register-file
-macros with +715 ps worst setup slack at the slow corner before placement. The layout is done unit
-by unit at full size from one configuration and constraint file (`make pnr`), and
-[syn/README.md](syn/README.md) gives the results. Started from unknown values in Icarus, the
-synthesized netlist leaves reset with all 17 control outputs known (`make gls-reset`), and it passes
-the `imm_put` top-level test in Verilator (`make gls-test`).
+Synthesis of the full design for ASAP7 (`make synth`) gives 458,231 cells and 63 register-file
+macros with +391 ps worst setup slack at the slow corner before placement, on a path from the
+`rst_n` input to the translation unit's epoch counters. The get tracker's per-tag counters are the
+largest part. The gate-level checks (`make gls-reset`, `make gls-test`) passed on the netlist of the
+previous release, 133,158 cells, and have not been run on this one. The layout is done unit by
+unit at full size from one configuration and constraint file (`make pnr`), and
+[syn/README.md](syn/README.md) gives the results.
 
 ## Known issues
 
-Each line is a feature not yet built, a test not yet written, or a target not yet met or measured.
+Each line is a test not yet written, a target not yet met or measured, or a weakness found.
 
 | Item | Reason |
 | --- | --- |
-| Notification put, remote management | Not built. The decoder refuses these commands with SLVERR. |
-| Translation in the engine | The translation unit passes its own testbench but is not connected to its four clients. A doorbell without the bypass bit is refused with SLVERR, the completer NACKs a put without it and the responder a get or atomic without it (`XLAT_FAULT`). The top-level runs with translation on, the invalidation corner case and the translation half of the scoreboard wait for it. |
-| Notification engine | Not built. The get tracker raises its notification requests, which the testbench checks on the request bus, but no ring entry or MSI is written. Requester and responder notifications are not raised. Ring, interrupt-moderation and MSI-data registers answer SLVERR. |
-| Teardown | Not built. Its registers answer SLVERR. |
-| Final B to notification AWVALID, rate run with the completer notification set, 4 KB run with translation on | Not measured, because the units they need are not in the engine. |
-| Egress arbiter wait | Measured from the pins only. The arbiter's own wait is not observed, and with a partner that returns credits very slowly it can exceed 64 cycles. |
-| Tests not written: `teardown_inbound_drain` and the requirements' corner cases for rings and teardown | They need units of a later release (doc/verification.rst). The translation counterexamples run in the unit testbench only. |
-| Atomic wait on the response lane | The hazard gate does not see the response lane's write slots, so an atomic that finds any response-lane write outstanding waits for all of them and holds that lane's new writes meanwhile. The result is correct, but a saturated get stream slows atomics and the reverse. |
-| Get tracker size | Every per-tag counter is a flop, as the architecture places it. A synthesis of the unit alone gave about 122,000 cells, most of them the 256 age and byte counters and their selection logic. Full-design synthesis has not been rerun. |
-| Layout | `cw_db`, `cw_cmdq` and `cw_axm` are laid out with no violation. `cw_reg`, `cw_cmp`, `cw_net` and `cw_req` have not completed a layout run, and the get tracker, responder and translation unit have not been laid out (syn/README.md). |
-| Named widths in port lists | The units of the first release keep literal widths in their port lists. The new units and the requester and register file top modules use the names of the shared definitions in non-ANSI port lists, because the include file sits inside the module body. One style for every unit is still to be chosen. |
-| Coverage and formal targets | Not yet in CI. They join once every unit runs at the top level. |
-| Mutants | 26 of the 30 are in the table, drawn over the units of both releases and the translation unit. Rows 17, 24 and 26 left it because their designs do not elaborate, rows 2, 7, 14 and 15 because the requester and register file changes removed their lines, and the remaining rows are drawn with the notification engine. 21 are killed, rows 13, 16 and 21 are proved equivalent with eqy, and rows 9 and 11 are waived because each changes only a reset value that no output or later state can see (reasons in the table). |
+| Get completion entry latency | The origin's completer entry of a get comes 9 cycles after the get's final B, because the get tracker frees the tag and reads its descriptor before it raises the request. The requirement's 4 cycles is stated for the far side, where puts measure 4. |
+| Atomic wait on the response lane | The hazard gate does not see the response lane's write sub-IDs, so an atomic that finds any response-lane write outstanding waits for all of them and holds that lane's new writes meanwhile. The result is correct, but a saturated get stream slows atomics and the reverse. |
+| Teardown waits for all inbound work | Inbound operations are counted by epoch, not by context, so a teardown waits for every operation accepted before it, of any context. The wait is bounded, but steady inbound traffic to other contexts delays the teardown. With `TIMEOUT` at 0 and a silent remote node, a teardown of a context with an outstanding get never completes. |
+| Notification write errors | A notification entry or MSI write answered with an error is neither reported nor counted. |
+| Holdoff MSIs under load | A holdoff deadline is checked by a scanner that takes a free arbiter slot, or one after three waiting cycles, so with every source saturated a holdoff MSI can come some cycles after its deadline. |
+| Notification timing of the AXI master output | An entry that finds the write client idle is presented to the AXI master straight from the engine's second stage, so the full check, the master's write arbitration and its output register fall in one cycle. Its slack is in the synthesis figures above. |
+| Scoreboard gaps | A single-beat data write whose W has not been seen is left out of the B-before-entry check, because its address covers neighbouring bytes of the line. An invalidation's completion is taken as the cycle its done bit is first read back, so an access between the true completion and that read is not caught. |
+| Tests not written | A second destination fault on a poisoned put (DR4), enabling a torn-down context again with a NACK still in flight (DR2), and a get response whose destination walk is in flight when the timeout fires (DR3) have no test of their own. The translation counterexamples at the top level are lined up from the pins and cannot force the exact cycle of each event. |
+| Get tracker size | Every per-tag counter is a flop, as the architecture places it. A synthesis of the unit alone gave about 122,000 cells, most of them the 256 age and byte counters and their selection logic. |
+| Layout | `cw_db`, `cw_cmdq` and `cw_axm` are laid out with no violation. The other units have not completed a layout run (syn/README.md). |
+| Named widths in port lists | The units of the first release keep literal widths in their port lists. The newer units and the requester and register file top modules use the names of the shared definitions in non-ANSI port lists, because the include file sits inside the module body. One style for every unit is still to be chosen. |
+| Coverage and formal targets | Not yet in CI, now that every unit runs at the top level. |
+| Mutants | All 30 rows of the table ran. 23 are killed, rows 13, 16, 21, 36 and 37 are proved equivalent with eqy, and rows 9 and 11 are waived because each changes only a reset value that no output or later state can see (reasons in the table). Rows 25 and 31 left the table because the register file and responder changes removed their lines, and rows 34 to 39 were drawn over the notification engine and the responder (dv/mutants/README.md). |
 
 ## Build and test
 
@@ -108,7 +125,7 @@ Test command: `make ci`
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the shipped build and the checkers, and on the translation unit with its checker |
 | `make elab` | Yosys (read_slang) elaboration with checks for latches, loops, undriven and multiply driven nets |
-| `make test` | The requester and translation unit testbenches and the two-node tests, with assertions on, random initial state, fixed seeds, and the target measurements |
+| `make test` | The requester, translation unit and notification engine testbenches and the two-node tests, with assertions on, random initial state, fixed seeds, and the target measurements |
 | `make mutants` | Planted-fault runs of the landed units against their tests |
 | `make model` | Murphi models of the protocol and the translation pipeline (outside CI) |
 | `make synth` | ASAP7 synthesis of the full design (outside CI) |
