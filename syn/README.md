@@ -8,13 +8,28 @@ serve the whole design and each unit. The flow is found through `FLOW_HOME`.
 
 `make synth` synthesizes the full design (`cw_rma`) into `build/syn/` and prints the cell count and
 the worst setup slack before placement. Set `CW_UNIT` to synthesize one unit instead, for example
-`make synth CW_UNIT=req` for `cw_req`. The units are `db`, `cmdq`, `reg`, `req`, `net`, `cmp` and
-`axm`. Arrays over 4,096 bits are built from the platform's register-file macros
-(`fakeregfile_128x64`, `fakeregfile_64x64` and `fakeregfile_32x46`).
+`make synth CW_UNIT=req` for `cw_req`. The units synthesized this way so far are `db`, `cmdq`,
+`reg`, `req`, `net`, `cmp`, `axm` and `gtrk`. Arrays over 4,096 bits are built from the platform's
+register-file macros (`fakeregfile_128x64`, `fakeregfile_64x64` and `fakeregfile_32x46`).
+
+### Full design
+
+`make synth` on the whole engine, with the translation unit and the notification engine in it,
+gives these figures before placement.
+
+| Figure | Value |
+| --- | --- |
+| Cells | 458,231 |
+| Macros | 63 (46 `fakeregfile_128x64`, 11 `fakeregfile_64x64`, 6 `fakeregfile_32x46`) |
+| Worst setup slack, slow corner | +391 ps, from the `rst_n` input to the translation unit's epoch counters |
+| Shortest period of the internal paths | 1,451 ps |
+
+The flow flattens the design, so the run gives no count per unit. The get tracker's per-tag
+counters are the largest part; a synthesis of the tracker alone gave about 122,000 cells.
 
 ## Layout
 
-The full design synthesizes to about 133,000 cells, which is past the 40,000 cells that the flow
+The full design synthesizes to about 458,000 cells, which is past the 40,000 cells that the flow
 routes in reasonable time on a shared machine, so the layout is done unit by unit. Every unit keeps
 its full size.
 
