@@ -115,6 +115,7 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | Layout | `cw_db`, `cw_cmdq` and `cw_axm` are laid out with no violation. The other units have not completed a layout run (syn/README.md). |
 | Named widths in port lists | The units of the first release keep literal widths in their port lists. The newer units and the requester and register file top modules use the names of the shared definitions in non-ANSI port lists, because the include file sits inside the module body. One style for every unit is still to be chosen. |
 | Coverage and formal targets | Not yet in CI, now that every unit runs at the top level. |
+| CI time on 2 cores | Not measured for this release (see Build and test). |
 | Mutants | All 30 rows of the table ran. 23 are killed, rows 13, 16, 21, 36 and 37 are proved equivalent with eqy, and rows 9 and 11 are waived because each changes only a reset value that no output or later state can see (reasons in the table). Rows 25 and 31 left the table because the register file and responder changes removed their lines, and rows 34 to 39 were drawn over the notification engine and the responder (dv/mutants/README.md). |
 
 ## Build and test
@@ -131,6 +132,6 @@ Test command: `make ci`
 | `make synth` | ASAP7 synthesis of the full design (outside CI) |
 | `make ci` | `lint`, `elab`, `test` and `mutants` |
 
-A full `bash .ci/run` on a clean clone took 22 minutes on 6 cores. On 2 cores (`taskset -c 0,1`) the same suite took 36 minutes, measured before the last four mutant rows were exchanged for four new ones.
+A full `bash .ci/run` on a clean clone took 27 minutes on 8 cores, with about 100 CPU-minutes of work, so it needs at least about 50 minutes on 2 cores. It has not been timed on 2 cores since the translation unit and the notification engine joined, and the 60-minute aim for 2 cores is unconfirmed.
 
 Verilator 5.052, slang, Yosys with read_slang, eqy and SymbiYosys, ccache (Debian package, used for the testbench builds when present) and for the models rumur (Debian package) are used.
