@@ -640,7 +640,7 @@ module cw_cmp (
   );
 
   // Count inbound work per epoch for teardown
-  cw_cmp_inbound u_inbound (
+  cw_epoch_count u_inbound (
       .clk         (clk),
       .rst_n       (rst_n),
       .charge_valid(charge_valid),

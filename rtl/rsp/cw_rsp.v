@@ -652,25 +652,30 @@ module cw_rsp (
   // packet has left and its notification, if any, has been taken.
   wire end_plain = end_sent && !rec_ntf;
   wire end_ntf = m_ntf_valid && m_ntf_ready;
-  reg [OPEN_W-1:0] inb_count0_reg;
-  reg [OPEN_W-1:0] inb_count1_reg;
-  wire [1:0] open_add = {req_accept && inb_epoch, req_accept && !inb_epoch};
-  wire [1:0] open_sub_plain = {end_plain && rec_inb, end_plain && !rec_inb};
-  wire [1:0] open_sub_ntf = {end_ntf && ntf_inb, end_ntf && !ntf_inb};
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      inb_count0_reg <= {OPEN_W{1'b0}};
-      inb_count1_reg <= {OPEN_W{1'b0}};
-    end else begin
-      inb_count0_reg <= inb_count0_reg + {{(OPEN_W - 1) {1'b0}}, open_add[0]} -
-          {{(OPEN_W - 1) {1'b0}}, open_sub_plain[0]} - {{(OPEN_W - 1) {1'b0}}, open_sub_ntf[0]};
-      inb_count1_reg <= inb_count1_reg + {{(OPEN_W - 1) {1'b0}}, open_add[1]} -
-          {{(OPEN_W - 1) {1'b0}}, open_sub_plain[1]} - {{(OPEN_W - 1) {1'b0}}, open_sub_ntf[1]};
-    end
-  end
+  // Only the open flags are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [OPEN_W-1:0] inb_count0;
+  wire [OPEN_W-1:0] inb_count1;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign inb_open = {inb_count1_reg != {OPEN_W{1'b0}}, inb_count0_reg != {OPEN_W{1'b0}}};
+  cw_epoch_count #(
+      .COUNT_W(OPEN_W)
+  ) u_inbound (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .charge_valid(req_accept),
+      .charge_epoch(inb_epoch),
+      .extra_valid (1'b0),
+      .extra_epoch (1'b0),
+      .reply_valid (end_plain),
+      .reply_epoch (rec_inb),
+      .taken_valid (end_ntf),
+      .taken_epoch (ntf_inb),
+      .inb_open    (inb_open),
+      .open0       (inb_count0),
+      .open1       (inb_count1)
+  );
 
   // Merge the translation releases, one a cycle, counting those that wait
   reg [PEND_W-1:0] rel_pend0_reg;

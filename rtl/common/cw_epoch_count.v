@@ -1,18 +1,18 @@
-// Completer inbound work count
+// Open work count per epoch
 
-module cw_cmp_inbound #(
+module cw_epoch_count #(
     parameter integer COUNT_W = 8
 ) (
     input wire clk,
     input wire rst_n,
 
-    // Headers accepted and notifications raised
+    // Units opened
     input wire charge_valid,
     input wire charge_epoch,
     input wire extra_valid,
     input wire extra_epoch,
 
-    // Replies sent and notifications taken
+    // Units closed
     input wire reply_valid,
     input wire reply_epoch,
     input wire taken_valid,
@@ -24,8 +24,7 @@ module cw_cmp_inbound #(
     output wire [COUNT_W-1:0] open1
 );
 
-  // Count one unit per operation from its header to its reply, and one more
-  // per notification from the retire to the engine taking it.
+  // Count the units open in each epoch, up to two opened and two closed per cycle
   reg [COUNT_W-1:0] count0_reg;
   reg [COUNT_W-1:0] count1_reg;
 
