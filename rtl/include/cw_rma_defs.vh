@@ -25,6 +25,8 @@ localparam integer CW_BEAT_W = 256;
 localparam integer CW_STRB_W = 32;
 localparam integer CW_CHUNK_BYTES = 256;
 localparam integer CW_CHUNK_BEATS = 8;
+localparam integer CW_FLIT_W = 2 * CW_BEAT_W;
+localparam integer CW_CD_W = 128;
 
 // Commands (doorbell address bits [11:9])
 localparam [2:0] CW_CMD_PUT = 3'd0;
@@ -165,6 +167,9 @@ localparam [3:0] CW_ERR_UNSUPPORTED = 4'hc;
 // AXI
 localparam integer CW_AXI_ID_W = 7;
 localparam integer CW_AXI_LEN_W = 8;
+localparam integer CW_AXI_SIZE_W = 3;
+localparam integer CW_AXI_BURST_W = 2;
+localparam integer CW_AXI_RESP_W = 2;
 localparam [2:0] CW_AXI_SIZE_32B = 3'd5;
 localparam [1:0] CW_AXI_BURST_INCR = 2'b01;
 localparam [1:0] CW_AXI_RESP_OKAY = 2'b00;
@@ -185,7 +190,8 @@ localparam integer CW_WR_CLIENT_CMP_RSP = 1;
 localparam integer CW_WR_CLIENT_RSP = 2;
 localparam integer CW_WR_CLIENT_NTF = 3;
 
-// Network port
+// Network port, a beat inside the port carries data, head, tail and abort
+localparam integer CW_NET_BEAT_W = CW_BEAT_W + 3;
 localparam integer CW_INGRESS_REQ_FLITS = 64;
 localparam integer CW_INGRESS_RSP_FLITS = 16;
 localparam integer CW_MIN_PARTNER_FLITS = 16;
@@ -205,6 +211,7 @@ localparam [1:0] CW_CLM_NACK = 2'd3;
 localparam integer CW_WORD_W = 64;
 localparam integer CW_AUX_W = 8;
 localparam integer CW_NE_KIND_W = 2;
+localparam integer CW_NE_BODY_W = CW_NE_LEN_LSB + CW_LEN_W;
 
 // Responder
 localparam integer CW_LAND_SLOTS = 8;
