@@ -3,41 +3,68 @@
 module cw_axm_rd #(
     parameter integer RDN = 3
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // AXI4 read channels
-    output wire [  6:0] m_axi_arid,
-    output wire [ 47:0] m_axi_araddr,
-    output wire [  7:0] m_axi_arlen,
-    output wire [  2:0] m_axi_arsize,
-    output wire [  1:0] m_axi_arburst,
-    output wire         m_axi_arvalid,
-    input  wire         m_axi_arready,
-    input  wire [  6:0] m_axi_rid,
-    input  wire [255:0] m_axi_rdata,
-    input  wire [  1:0] m_axi_rresp,
-    input  wire         m_axi_rlast,
-    input  wire         m_axi_rvalid,
-    output wire         m_axi_rready,
-
-    // Read clients
-    input  wire [   RDN-1:0] s_rd_valid,
-    output wire [   RDN-1:0] s_rd_ready,
-    input  wire [RDN*48-1:0] s_rd_addr,
-    input  wire [ RDN*8-1:0] s_rd_len,
-    input  wire [ RDN*8-1:0] s_rd_tag,
-    output wire [   RDN-1:0] m_rd_valid,
-    output wire [     255:0] m_rd_data,
-    output wire [       1:0] m_rd_resp,
-    output wire              m_rd_last,
-    output wire [       7:0] m_rd_tag
+    clk,
+    rst_n,
+    m_axi_arid,
+    m_axi_araddr,
+    m_axi_arlen,
+    m_axi_arsize,
+    m_axi_arburst,
+    m_axi_arvalid,
+    m_axi_arready,
+    m_axi_rid,
+    m_axi_rdata,
+    m_axi_rresp,
+    m_axi_rlast,
+    m_axi_rvalid,
+    m_axi_rready,
+    s_rd_valid,
+    s_rd_ready,
+    s_rd_addr,
+    s_rd_len,
+    s_rd_tag,
+    m_rd_valid,
+    m_rd_data,
+    m_rd_resp,
+    m_rd_last,
+    m_rd_tag
 );
 
   `include "cw_rma_defs.vh"
 
+  input wire clk;
+  input wire rst_n;
+
+  // AXI4 read channels
+  output wire [CW_AXI_ID_W-1:0] m_axi_arid;
+  output wire [CW_ADDR_W-1:0] m_axi_araddr;
+  output wire [CW_AXI_LEN_W-1:0] m_axi_arlen;
+  output wire [CW_AXI_SIZE_W-1:0] m_axi_arsize;
+  output wire [CW_AXI_BURST_W-1:0] m_axi_arburst;
+  output wire m_axi_arvalid;
+  input wire m_axi_arready;
+  input wire [CW_AXI_ID_W-1:0] m_axi_rid;
+  input wire [CW_BEAT_W-1:0] m_axi_rdata;
+  input wire [CW_AXI_RESP_W-1:0] m_axi_rresp;
+  input wire m_axi_rlast;
+  input wire m_axi_rvalid;
+  output wire m_axi_rready;
+
+  // Read clients
+  input wire [RDN-1:0] s_rd_valid;
+  output wire [RDN-1:0] s_rd_ready;
+  input wire [RDN*CW_ADDR_W-1:0] s_rd_addr;
+  input wire [RDN*CW_AXI_LEN_W-1:0] s_rd_len;
+  input wire [RDN*CW_RD_TAG_W-1:0] s_rd_tag;
+  output wire [RDN-1:0] m_rd_valid;
+  output wire [CW_BEAT_W-1:0] m_rd_data;
+  output wire [CW_AXI_RESP_W-1:0] m_rd_resp;
+  output wire m_rd_last;
+  output wire [CW_RD_TAG_W-1:0] m_rd_tag;
+
   localparam integer CLIENT_W = (RDN > 1) ? $clog2(RDN) : 1;
   localparam integer AR_W = CW_RD_ID_W + CW_ADDR_W + CW_AXI_LEN_W;
+  localparam integer UPPER_ID_W = CW_AXI_ID_W - CW_RD_ID_W;
 
   // Read ID pool
   reg     [  CW_RD_IDS-1:0] free_reg;
@@ -128,7 +155,7 @@ module cw_axm_rd #(
       .m_data (ar_out)
   );
 
-  assign m_axi_arid    = {2'b00, ar_out[CW_ADDR_W+CW_AXI_LEN_W+:CW_RD_ID_W]};
+  assign m_axi_arid    = {{UPPER_ID_W{1'b0}}, ar_out[CW_ADDR_W+CW_AXI_LEN_W+:CW_RD_ID_W]};
   assign m_axi_araddr  = ar_out[CW_AXI_LEN_W+:CW_ADDR_W];
   assign m_axi_arlen   = ar_out[0+:CW_AXI_LEN_W];
   assign m_axi_arsize  = CW_AXI_SIZE_32B;
@@ -137,7 +164,7 @@ module cw_axm_rd #(
 
   // Accept R beats of IDs in use
   wire [CW_RD_ID_W-1:0] r_id = m_axi_rid[CW_RD_ID_W-1:0];
-  wire r_known = (m_axi_rid[CW_AXI_ID_W-1:CW_RD_ID_W] == 2'b00) && !free_reg[r_id];
+  wire r_known = (m_axi_rid[CW_AXI_ID_W-1:CW_RD_ID_W] == {UPPER_ID_W{1'b0}}) && !free_reg[r_id];
   wire r_fire = m_axi_rvalid && rst_n && r_known;
   wire r_done = r_fire && m_axi_rlast;
 
@@ -165,7 +192,7 @@ module cw_axm_rd #(
   // Steer R to the owner
   reg [RDN-1:0] rd_valid_reg;
   reg [CW_BEAT_W-1:0] rd_data_reg;
-  reg [1:0] rd_resp_reg;
+  reg [CW_AXI_RESP_W-1:0] rd_resp_reg;
   reg rd_last_reg;
   reg [CW_RD_TAG_W-1:0] rd_tag_reg;
   wire [RDN-1:0] r_owner_onehot = {{(RDN - 1) {1'b0}}, 1'b1} << owner_reg[r_id];

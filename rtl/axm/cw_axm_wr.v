@@ -3,44 +3,76 @@
 module cw_axm_wr #(
     parameter integer WRN = 4
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // AXI4 write channels
-    output wire [  6:0] m_axi_awid,
-    output wire [ 47:0] m_axi_awaddr,
-    output wire [  7:0] m_axi_awlen,
-    output wire [  2:0] m_axi_awsize,
-    output wire [  1:0] m_axi_awburst,
-    output wire         m_axi_awvalid,
-    input  wire         m_axi_awready,
-    output wire [255:0] m_axi_wdata,
-    output wire [ 31:0] m_axi_wstrb,
-    output wire         m_axi_wlast,
-    output wire         m_axi_wvalid,
-    input  wire         m_axi_wready,
-    input  wire [  6:0] m_axi_bid,
-    input  wire [  1:0] m_axi_bresp,
-    input  wire         m_axi_bvalid,
-    output wire         m_axi_bready,
-
-    // Write clients
-    input  wire [    WRN-1:0] s_wr_awvalid,
-    output wire [    WRN-1:0] s_wr_awready,
-    input  wire [ WRN*48-1:0] s_wr_awaddr,
-    input  wire [  WRN*8-1:0] s_wr_awlen,
-    input  wire [  WRN*4-1:0] s_wr_awid,
-    input  wire [    WRN-1:0] s_wr_wvalid,
-    output wire [    WRN-1:0] s_wr_wready,
-    input  wire [WRN*256-1:0] s_wr_wdata,
-    input  wire [ WRN*32-1:0] s_wr_wstrb,
-    input  wire [    WRN-1:0] s_wr_wlast,
-    output wire [    WRN-1:0] m_wr_bvalid,
-    output wire [        3:0] m_wr_bid,
-    output wire [        1:0] m_wr_bresp
+    clk,
+    rst_n,
+    m_axi_awid,
+    m_axi_awaddr,
+    m_axi_awlen,
+    m_axi_awsize,
+    m_axi_awburst,
+    m_axi_awvalid,
+    m_axi_awready,
+    m_axi_wdata,
+    m_axi_wstrb,
+    m_axi_wlast,
+    m_axi_wvalid,
+    m_axi_wready,
+    m_axi_bid,
+    m_axi_bresp,
+    m_axi_bvalid,
+    m_axi_bready,
+    s_wr_awvalid,
+    s_wr_awready,
+    s_wr_awaddr,
+    s_wr_awlen,
+    s_wr_awid,
+    s_wr_wvalid,
+    s_wr_wready,
+    s_wr_wdata,
+    s_wr_wstrb,
+    s_wr_wlast,
+    m_wr_bvalid,
+    m_wr_bid,
+    m_wr_bresp
 );
 
   `include "cw_rma_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // AXI4 write channels
+  output wire [CW_AXI_ID_W-1:0] m_axi_awid;
+  output wire [CW_ADDR_W-1:0] m_axi_awaddr;
+  output wire [CW_AXI_LEN_W-1:0] m_axi_awlen;
+  output wire [CW_AXI_SIZE_W-1:0] m_axi_awsize;
+  output wire [CW_AXI_BURST_W-1:0] m_axi_awburst;
+  output wire m_axi_awvalid;
+  input wire m_axi_awready;
+  output wire [CW_BEAT_W-1:0] m_axi_wdata;
+  output wire [CW_STRB_W-1:0] m_axi_wstrb;
+  output wire m_axi_wlast;
+  output wire m_axi_wvalid;
+  input wire m_axi_wready;
+  input wire [CW_AXI_ID_W-1:0] m_axi_bid;
+  input wire [CW_AXI_RESP_W-1:0] m_axi_bresp;
+  input wire m_axi_bvalid;
+  output wire m_axi_bready;
+
+  // Write clients
+  input wire [WRN-1:0] s_wr_awvalid;
+  output wire [WRN-1:0] s_wr_awready;
+  input wire [WRN*CW_ADDR_W-1:0] s_wr_awaddr;
+  input wire [WRN*CW_AXI_LEN_W-1:0] s_wr_awlen;
+  input wire [WRN*CW_WR_SUB_ID_W-1:0] s_wr_awid;
+  input wire [WRN-1:0] s_wr_wvalid;
+  output wire [WRN-1:0] s_wr_wready;
+  input wire [WRN*CW_BEAT_W-1:0] s_wr_wdata;
+  input wire [WRN*CW_STRB_W-1:0] s_wr_wstrb;
+  input wire [WRN-1:0] s_wr_wlast;
+  output wire [WRN-1:0] m_wr_bvalid;
+  output wire [CW_WR_SUB_ID_W-1:0] m_wr_bid;
+  output wire [CW_AXI_RESP_W-1:0] m_wr_bresp;
 
   localparam integer CLIENT_W = CW_AXI_ID_W - CW_WR_SUB_ID_W;
   localparam integer AW_W = CW_AXI_ID_W + CW_ADDR_W + CW_AXI_LEN_W;
@@ -208,7 +240,7 @@ module cw_axm_wr #(
 
   reg [           WRN-1:0] b_valid_reg;
   reg [CW_WR_SUB_ID_W-1:0] b_id_reg;
-  reg [               1:0] b_resp_reg;
+  reg [ CW_AXI_RESP_W-1:0] b_resp_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -3,23 +3,34 @@
 module cw_cmdq #(
     parameter integer DEPTH = 512
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // Slot reservation and push
-    input  wire         s_reserve,
-    input  wire         s_release,
-    output wire         s_space,
-    input  wire         s_cmd_valid,
-    input  wire [164:0] s_cmd_data,
-
-    // Pop
-    output wire         m_cmd_valid,
-    input  wire         m_cmd_ready,
-    output wire [164:0] m_cmd_data
+    clk,
+    rst_n,
+    s_reserve,
+    s_release,
+    s_space,
+    s_cmd_valid,
+    s_cmd_data,
+    m_cmd_valid,
+    m_cmd_ready,
+    m_cmd_data
 );
 
   `include "cw_rma_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // Slot reservation and push
+  input wire s_reserve;
+  input wire s_release;
+  output wire s_space;
+  input wire s_cmd_valid;
+  input wire [CW_CQ_W-1:0] s_cmd_data;
+
+  // Pop
+  output wire m_cmd_valid;
+  input wire m_cmd_ready;
+  output wire [CW_CQ_W-1:0] m_cmd_data;
 
   localparam integer PTR_W = $clog2(DEPTH);
   localparam integer CNT_W = $clog2(DEPTH + 1);

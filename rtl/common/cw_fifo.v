@@ -5,16 +5,28 @@ module cw_fifo #(
     parameter integer DEPTH = 4,
     parameter integer CNT_W = $clog2(DEPTH + 1)
 ) (
-    input  wire             clk,
-    input  wire             rst_n,
-    input  wire             s_valid,
-    output wire             s_ready,
-    input  wire [WIDTH-1:0] s_data,
-    output wire             m_valid,
-    input  wire             m_ready,
-    output wire [WIDTH-1:0] m_data,
-    output wire [CNT_W-1:0] count
+    clk,
+    rst_n,
+    s_valid,
+    s_ready,
+    s_data,
+    m_valid,
+    m_ready,
+    m_data,
+    count
 );
+
+  `include "cw_rma_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire s_valid;
+  output wire s_ready;
+  input wire [WIDTH-1:0] s_data;
+  output wire m_valid;
+  input wire m_ready;
+  output wire [WIDTH-1:0] m_data;
+  output wire [CNT_W-1:0] count;
 
   localparam integer PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 

@@ -5,14 +5,24 @@ module cw_ram_1r1w_tiled #(
     parameter integer WIDTH  = 164,
     parameter integer ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-    input  wire              clk,
-    input  wire              wr_en,
-    input  wire [ADDR_W-1:0] wr_addr,
-    input  wire [ WIDTH-1:0] wr_data,
-    input  wire              rd_en,
-    input  wire [ADDR_W-1:0] rd_addr,
-    output wire [ WIDTH-1:0] rd_data
+    clk,
+    wr_en,
+    wr_addr,
+    wr_data,
+    rd_en,
+    rd_addr,
+    rd_data
 );
+
+  `include "cw_rma_defs.vh"
+
+  input wire clk;
+  input wire wr_en;
+  input wire [ADDR_W-1:0] wr_addr;
+  input wire [WIDTH-1:0] wr_data;
+  input wire rd_en;
+  input wire [ADDR_W-1:0] rd_addr;
+  output wire [WIDTH-1:0] rd_data;
 
   // Pick the macro by depth
   localparam integer MACRO_DEPTH = (DEPTH <= 32) ? 32 : (DEPTH <= 64) ? 64 : 128;

@@ -5,13 +5,22 @@ module cw_ram_1rw #(
     parameter integer WIDTH  = 32,
     parameter integer ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-    input  wire              clk,
-    input  wire              en,
-    input  wire              wr,
-    input  wire [ADDR_W-1:0] addr,
-    input  wire [ WIDTH-1:0] wr_data,
-    output reg  [ WIDTH-1:0] rd_data
+    clk,
+    en,
+    wr,
+    addr,
+    wr_data,
+    rd_data
 );
+
+  `include "cw_rma_defs.vh"
+
+  input wire clk;
+  input wire en;
+  input wire wr;
+  input wire [ADDR_W-1:0] addr;
+  input wire [WIDTH-1:0] wr_data;
+  output reg [WIDTH-1:0] rd_data;
 
   reg [WIDTH-1:0] mem_reg[0:DEPTH-1];
 

@@ -3,12 +3,20 @@
 module cw_rr_arb #(
     parameter integer N = 4
 ) (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire [N-1:0] req,
-    input  wire         advance,
-    output wire [N-1:0] grant
+    clk,
+    rst_n,
+    req,
+    advance,
+    grant
 );
+
+  `include "cw_rma_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [N-1:0] req;
+  input wire advance;
+  output wire [N-1:0] grant;
 
   // Priority mask: requesters above the last grant win first
   reg  [N-1:0] mask_reg;

@@ -3,15 +3,26 @@
 module cw_skid #(
     parameter integer WIDTH = 8
 ) (
-    input  wire             clk,
-    input  wire             rst_n,
-    input  wire             s_valid,
-    output wire             s_ready,
-    input  wire [WIDTH-1:0] s_data,
-    output wire             m_valid,
-    input  wire             m_ready,
-    output wire [WIDTH-1:0] m_data
+    clk,
+    rst_n,
+    s_valid,
+    s_ready,
+    s_data,
+    m_valid,
+    m_ready,
+    m_data
 );
+
+  `include "cw_rma_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire s_valid;
+  output wire s_ready;
+  input wire [WIDTH-1:0] s_data;
+  output wire m_valid;
+  input wire m_ready;
+  output wire [WIDTH-1:0] m_data;
 
   reg             out_valid_reg;
   reg [WIDTH-1:0] out_data_reg;

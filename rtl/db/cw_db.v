@@ -3,66 +3,113 @@
 module cw_db #(
     parameter integer DB_ID_W = 8
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // Doorbell AXI4 slave
-    input  wire [DB_ID_W-1:0] s_db_awid,
-    input  wire [       47:0] s_db_awaddr,
-    input  wire [        7:0] s_db_awlen,
-    input  wire [        2:0] s_db_awsize,
-    input  wire [        1:0] s_db_awburst,
-    input  wire               s_db_awvalid,
-    output wire               s_db_awready,
-    input  wire [      255:0] s_db_wdata,
-    input  wire [       31:0] s_db_wstrb,
-    input  wire               s_db_wlast,
-    input  wire               s_db_wvalid,
-    output wire               s_db_wready,
-    output wire [DB_ID_W-1:0] s_db_bid,
-    output wire [        1:0] s_db_bresp,
-    output wire               s_db_bvalid,
-    input  wire               s_db_bready,
-    input  wire [DB_ID_W-1:0] s_db_arid,
-    input  wire [       47:0] s_db_araddr,
-    input  wire [        7:0] s_db_arlen,
-    input  wire [        2:0] s_db_arsize,
-    input  wire [        1:0] s_db_arburst,
-    input  wire               s_db_arvalid,
-    output wire               s_db_arready,
-    output wire [DB_ID_W-1:0] s_db_rid,
-    output wire [      255:0] s_db_rdata,
-    output wire [        1:0] s_db_rresp,
-    output wire               s_db_rlast,
-    output wire               s_db_rvalid,
-    input  wire               s_db_rready,
-
-    // Context flags
-    input wire         global_enable,
-    input wire [255:0] ctx_enable,
-    input wire [255:0] ctx_priv,
-    input wire [255:0] ctx_teardown,
-
-    // Command queue slot reservation and push
-    input  wire         cmdq_space,
-    output wire         cmdq_reserve,
-    output wire         cmdq_release,
-    output wire         m_cmd_valid,
-    output wire [164:0] m_cmd_data,
-
-    // Teardown marker
-    input  wire       td_mark_valid,
-    output wire       td_mark_ready,
-    input  wire [7:0] td_mark_ctx,
-
-    // Rejected doorbell, one pulse each
-    output wire reject
+    clk,
+    rst_n,
+    s_db_awid,
+    s_db_awaddr,
+    s_db_awlen,
+    s_db_awsize,
+    s_db_awburst,
+    s_db_awvalid,
+    s_db_awready,
+    s_db_wdata,
+    s_db_wstrb,
+    s_db_wlast,
+    s_db_wvalid,
+    s_db_wready,
+    s_db_bid,
+    s_db_bresp,
+    s_db_bvalid,
+    s_db_bready,
+    s_db_arid,
+    s_db_araddr,
+    s_db_arlen,
+    s_db_arsize,
+    s_db_arburst,
+    s_db_arvalid,
+    s_db_arready,
+    s_db_rid,
+    s_db_rdata,
+    s_db_rresp,
+    s_db_rlast,
+    s_db_rvalid,
+    s_db_rready,
+    global_enable,
+    ctx_enable,
+    ctx_priv,
+    ctx_teardown,
+    cmdq_space,
+    cmdq_reserve,
+    cmdq_release,
+    m_cmd_valid,
+    m_cmd_data,
+    td_mark_valid,
+    td_mark_ready,
+    td_mark_ctx,
+    reject
 );
 
   `include "cw_rma_defs.vh"
 
+  input wire clk;
+  input wire rst_n;
+
+  // Doorbell AXI4 slave
+  input wire [DB_ID_W-1:0] s_db_awid;
+  input wire [CW_ADDR_W-1:0] s_db_awaddr;
+  input wire [CW_AXI_LEN_W-1:0] s_db_awlen;
+  input wire [CW_AXI_SIZE_W-1:0] s_db_awsize;
+  input wire [CW_AXI_BURST_W-1:0] s_db_awburst;
+  input wire s_db_awvalid;
+  output wire s_db_awready;
+  input wire [CW_BEAT_W-1:0] s_db_wdata;
+  input wire [CW_STRB_W-1:0] s_db_wstrb;
+  input wire s_db_wlast;
+  input wire s_db_wvalid;
+  output wire s_db_wready;
+  output wire [DB_ID_W-1:0] s_db_bid;
+  output wire [CW_AXI_RESP_W-1:0] s_db_bresp;
+  output wire s_db_bvalid;
+  input wire s_db_bready;
+  input wire [DB_ID_W-1:0] s_db_arid;
+  input wire [CW_ADDR_W-1:0] s_db_araddr;
+  input wire [CW_AXI_LEN_W-1:0] s_db_arlen;
+  input wire [CW_AXI_SIZE_W-1:0] s_db_arsize;
+  input wire [CW_AXI_BURST_W-1:0] s_db_arburst;
+  input wire s_db_arvalid;
+  output wire s_db_arready;
+  output wire [DB_ID_W-1:0] s_db_rid;
+  output wire [CW_BEAT_W-1:0] s_db_rdata;
+  output wire [CW_AXI_RESP_W-1:0] s_db_rresp;
+  output wire s_db_rlast;
+  output wire s_db_rvalid;
+  input wire s_db_rready;
+
+  // Context flags
+  input wire global_enable;
+  input wire [CW_NUM_CTX-1:0] ctx_enable;
+  input wire [CW_NUM_CTX-1:0] ctx_priv;
+  input wire [CW_NUM_CTX-1:0] ctx_teardown;
+
+  // Command queue slot reservation and push
+  input wire cmdq_space;
+  output wire cmdq_reserve;
+  output wire cmdq_release;
+  output wire m_cmd_valid;
+  output wire [CW_CQ_W-1:0] m_cmd_data;
+
+  // Teardown marker
+  input wire td_mark_valid;
+  output wire td_mark_ready;
+  input wire [CW_CTX_W-1:0] td_mark_ctx;
+
+  // Rejected doorbell, one pulse each
+  output wire reject;
+
   localparam integer AW_DEPTH = 4;
   localparam integer B_DEPTH = 16;
+  localparam integer AW_COUNT_W = $clog2(AW_DEPTH + 1);
+  localparam integer B_COUNT_W = $clog2(B_DEPTH + 1);
   localparam integer CREDIT_W = $clog2(B_DEPTH + 1);
   localparam integer DATA_W = CW_CQ_NTF_EN_LSB;
 
@@ -70,14 +117,14 @@ module cw_db #(
   localparam integer FIELD_W = CW_CQ_W - CW_CQ_NTF_EN_LSB;
   localparam integer FIELD_LSB = CW_DB_NTF_EN_LSB;
   localparam integer AW_ENTRY_W = DB_ID_W + CW_AXI_LEN_W + 1 + FIELD_W;
-  localparam integer B_ENTRY_W = DB_ID_W + 2;
+  localparam integer B_ENTRY_W = DB_ID_W + CW_AXI_RESP_W;
 
   // Positions inside the address field group
   localparam integer SRC_CTX_LSB = CW_DB_SRC_CTX_LSB - FIELD_LSB;
   localparam integer MGMT_BIT = CW_DB_MGMT_BIT - FIELD_LSB;
   localparam integer BYPASS_BIT = CW_DB_BYPASS_BIT - FIELD_LSB;
 
-  localparam [1:0] BURST_RSVD = 2'b11;
+  localparam [CW_AXI_BURST_W-1:0] BURST_RSVD = 2'b11;
 
   // Check the address alone at the AW handshake
   wire [CW_CMD_W-1:0] aw_cmd = s_db_awaddr[CW_DB_CMD_LSB+:CW_CMD_W];
@@ -91,7 +138,7 @@ module cw_db #(
 
   reg live_reg;
   wire aw_fifo_ready;
-  wire [$clog2(AW_DEPTH+1)-1:0] aw_count;
+  wire [AW_COUNT_W-1:0] aw_count;
   wire aw_hs = s_db_awvalid && s_db_awready;
   wire [AW_ENTRY_W-1:0] aw_entry = {
     s_db_awid, s_db_awlen, aw_format_ok && aw_cmd_ok, s_db_awaddr[FIELD_LSB+:FIELD_W]
@@ -130,7 +177,11 @@ module cw_db #(
   // Push a teardown marker once every accepted doorbell is queued
   wire mark_issue = td_mark_valid && live_reg && cmdq_space && !head_valid && !check_valid_reg;
   wire [CW_CQ_W-1:0] mark_entry = {
-    {(CW_CQ_W - CW_CQ_DST_CTX_LSB) {1'b0}}, td_mark_ctx, 3'b000, CW_CMD_RSVD, {CW_CQ_CMD_LSB{1'b0}}
+    {(CW_CQ_W - CW_CQ_DST_CTX_LSB) {1'b0}},
+    td_mark_ctx,
+    {(CW_CQ_SRC_CTX_LSB - CW_CQ_BYPASS_BIT) {1'b0}},
+    CW_CMD_RSVD,
+    {CW_CQ_CMD_LSB{1'b0}}
   };
 
   // Register the outcome
@@ -139,11 +190,11 @@ module cw_db #(
   reg refuse_reg;
   reg resp_valid_reg;
   reg [DB_ID_W-1:0] resp_id_reg;
-  reg [1:0] resp_code_reg;
+  reg [CW_AXI_RESP_W-1:0] resp_code_reg;
 
   // Queue B responses, the credits keep the input ready
   wire b_fifo_ready;
-  wire [$clog2(B_DEPTH+1)-1:0] b_count;
+  wire [B_COUNT_W-1:0] b_count;
   wire [B_ENTRY_W-1:0] b_entry;
   wire b_hs = s_db_bvalid && s_db_bready;
 
@@ -159,7 +210,7 @@ module cw_db #(
   // The window base, upper data lanes and AR attributes are not decoded, and
   // the FIFO counts are not needed. The bound checker watches b_fifo_ready.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, s_db_awaddr[47:CW_DB_WINDOW_W], s_db_wdata[255:DATA_W],
+  wire unused_ok = &{1'b0, s_db_awaddr[CW_ADDR_W-1:CW_DB_WINDOW_W], s_db_wdata[CW_BEAT_W-1:DATA_W],
                      s_db_araddr, s_db_arsize, s_db_arburst, b_fifo_ready, aw_count, b_count};
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -171,7 +222,7 @@ module cw_db #(
   assign m_cmd_valid = cmd_valid_reg;
   assign m_cmd_data = cmd_data_reg;
   assign s_db_bid = b_entry[B_ENTRY_W-1:2];
-  assign s_db_bresp = b_entry[1:0];
+  assign s_db_bresp = b_entry[CW_AXI_RESP_W-1:0];
   assign s_db_arready = ar_ready_reg;
   assign td_mark_ready = mark_issue;
   assign s_db_rvalid = r_valid_reg;

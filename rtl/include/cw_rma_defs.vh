@@ -222,6 +222,7 @@ localparam integer CW_HAZ_WORD_LSB = 3;
 localparam integer CW_RSP_CMP_CLIENTS = 2;
 localparam integer CW_RSP_RD_AMO_BIT = 7;
 localparam integer CW_RSP_WSLOTS = 16;
+localparam integer CW_INB_EPOCHS = 2;
 
 // Completer response lane write slots (AXI sub-ID)
 localparam integer CW_CMPRSP_WSLOTS = 16;

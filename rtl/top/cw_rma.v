@@ -5,112 +5,206 @@ module cw_rma #(
     parameter integer PARTNER_REQ_FLITS = 64,
     parameter integer PARTNER_RSP_FLITS = 16
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // Doorbell AXI4 slave
-    input  wire [DB_ID_W-1:0] s_db_awid,
-    input  wire [       47:0] s_db_awaddr,
-    input  wire [        7:0] s_db_awlen,
-    input  wire [        2:0] s_db_awsize,
-    input  wire [        1:0] s_db_awburst,
-    input  wire               s_db_awvalid,
-    output wire               s_db_awready,
-    input  wire [      255:0] s_db_wdata,
-    input  wire [       31:0] s_db_wstrb,
-    input  wire               s_db_wlast,
-    input  wire               s_db_wvalid,
-    output wire               s_db_wready,
-    output wire [DB_ID_W-1:0] s_db_bid,
-    output wire [        1:0] s_db_bresp,
-    output wire               s_db_bvalid,
-    input  wire               s_db_bready,
-    input  wire [DB_ID_W-1:0] s_db_arid,
-    input  wire [       47:0] s_db_araddr,
-    input  wire [        7:0] s_db_arlen,
-    input  wire [        2:0] s_db_arsize,
-    input  wire [        1:0] s_db_arburst,
-    input  wire               s_db_arvalid,
-    output wire               s_db_arready,
-    output wire [DB_ID_W-1:0] s_db_rid,
-    output wire [      255:0] s_db_rdata,
-    output wire [        1:0] s_db_rresp,
-    output wire               s_db_rlast,
-    output wire               s_db_rvalid,
-    input  wire               s_db_rready,
-
-    // Register AXI4-Lite slave
-    input  wire [15:0] s_reg_awaddr,
-    input  wire        s_reg_awvalid,
-    output wire        s_reg_awready,
-    input  wire [31:0] s_reg_wdata,
-    input  wire [ 3:0] s_reg_wstrb,
-    input  wire        s_reg_wvalid,
-    output wire        s_reg_wready,
-    output wire [ 1:0] s_reg_bresp,
-    output wire        s_reg_bvalid,
-    input  wire        s_reg_bready,
-    input  wire [15:0] s_reg_araddr,
-    input  wire        s_reg_arvalid,
-    output wire        s_reg_arready,
-    output wire [31:0] s_reg_rdata,
-    output wire [ 1:0] s_reg_rresp,
-    output wire        s_reg_rvalid,
-    input  wire        s_reg_rready,
-
-    // Host AXI4 master
-    output wire [  6:0] m_axi_awid,
-    output wire [ 47:0] m_axi_awaddr,
-    output wire [  7:0] m_axi_awlen,
-    output wire [  2:0] m_axi_awsize,
-    output wire [  1:0] m_axi_awburst,
-    output wire         m_axi_awvalid,
-    input  wire         m_axi_awready,
-    output wire [255:0] m_axi_wdata,
-    output wire [ 31:0] m_axi_wstrb,
-    output wire         m_axi_wlast,
-    output wire         m_axi_wvalid,
-    input  wire         m_axi_wready,
-    input  wire [  6:0] m_axi_bid,
-    input  wire [  1:0] m_axi_bresp,
-    input  wire         m_axi_bvalid,
-    output wire         m_axi_bready,
-    output wire [  6:0] m_axi_arid,
-    output wire [ 47:0] m_axi_araddr,
-    output wire [  7:0] m_axi_arlen,
-    output wire [  2:0] m_axi_arsize,
-    output wire [  1:0] m_axi_arburst,
-    output wire         m_axi_arvalid,
-    input  wire         m_axi_arready,
-    input  wire [  6:0] m_axi_rid,
-    input  wire [255:0] m_axi_rdata,
-    input  wire [  1:0] m_axi_rresp,
-    input  wire         m_axi_rlast,
-    input  wire         m_axi_rvalid,
-    output wire         m_axi_rready,
-
-    // Network egress
-    output wire         m_net_valid,
-    output wire [255:0] m_net_data,
-    output wire         m_net_vc,
-    output wire         m_net_head,
-    output wire         m_net_tail,
-    output wire         m_net_abort,
-    input  wire         s_net_credit_valid,
-    input  wire         s_net_credit_vc,
-
-    // Network ingress
-    input  wire         s_net_valid,
-    input  wire [255:0] s_net_data,
-    input  wire         s_net_vc,
-    input  wire         s_net_head,
-    input  wire         s_net_tail,
-    input  wire         s_net_abort,
-    output wire         m_net_credit_valid,
-    output wire         m_net_credit_vc
+    clk,
+    rst_n,
+    s_db_awid,
+    s_db_awaddr,
+    s_db_awlen,
+    s_db_awsize,
+    s_db_awburst,
+    s_db_awvalid,
+    s_db_awready,
+    s_db_wdata,
+    s_db_wstrb,
+    s_db_wlast,
+    s_db_wvalid,
+    s_db_wready,
+    s_db_bid,
+    s_db_bresp,
+    s_db_bvalid,
+    s_db_bready,
+    s_db_arid,
+    s_db_araddr,
+    s_db_arlen,
+    s_db_arsize,
+    s_db_arburst,
+    s_db_arvalid,
+    s_db_arready,
+    s_db_rid,
+    s_db_rdata,
+    s_db_rresp,
+    s_db_rlast,
+    s_db_rvalid,
+    s_db_rready,
+    s_reg_awaddr,
+    s_reg_awvalid,
+    s_reg_awready,
+    s_reg_wdata,
+    s_reg_wstrb,
+    s_reg_wvalid,
+    s_reg_wready,
+    s_reg_bresp,
+    s_reg_bvalid,
+    s_reg_bready,
+    s_reg_araddr,
+    s_reg_arvalid,
+    s_reg_arready,
+    s_reg_rdata,
+    s_reg_rresp,
+    s_reg_rvalid,
+    s_reg_rready,
+    m_axi_awid,
+    m_axi_awaddr,
+    m_axi_awlen,
+    m_axi_awsize,
+    m_axi_awburst,
+    m_axi_awvalid,
+    m_axi_awready,
+    m_axi_wdata,
+    m_axi_wstrb,
+    m_axi_wlast,
+    m_axi_wvalid,
+    m_axi_wready,
+    m_axi_bid,
+    m_axi_bresp,
+    m_axi_bvalid,
+    m_axi_bready,
+    m_axi_arid,
+    m_axi_araddr,
+    m_axi_arlen,
+    m_axi_arsize,
+    m_axi_arburst,
+    m_axi_arvalid,
+    m_axi_arready,
+    m_axi_rid,
+    m_axi_rdata,
+    m_axi_rresp,
+    m_axi_rlast,
+    m_axi_rvalid,
+    m_axi_rready,
+    m_net_valid,
+    m_net_data,
+    m_net_vc,
+    m_net_head,
+    m_net_tail,
+    m_net_abort,
+    s_net_credit_valid,
+    s_net_credit_vc,
+    s_net_valid,
+    s_net_data,
+    s_net_vc,
+    s_net_head,
+    s_net_tail,
+    s_net_abort,
+    m_net_credit_valid,
+    m_net_credit_vc
 );
 
   `include "cw_rma_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // Doorbell AXI4 slave
+  input wire [DB_ID_W-1:0] s_db_awid;
+  input wire [CW_ADDR_W-1:0] s_db_awaddr;
+  input wire [CW_AXI_LEN_W-1:0] s_db_awlen;
+  input wire [CW_AXI_SIZE_W-1:0] s_db_awsize;
+  input wire [CW_AXI_BURST_W-1:0] s_db_awburst;
+  input wire s_db_awvalid;
+  output wire s_db_awready;
+  input wire [CW_BEAT_W-1:0] s_db_wdata;
+  input wire [CW_STRB_W-1:0] s_db_wstrb;
+  input wire s_db_wlast;
+  input wire s_db_wvalid;
+  output wire s_db_wready;
+  output wire [DB_ID_W-1:0] s_db_bid;
+  output wire [CW_AXI_RESP_W-1:0] s_db_bresp;
+  output wire s_db_bvalid;
+  input wire s_db_bready;
+  input wire [DB_ID_W-1:0] s_db_arid;
+  input wire [CW_ADDR_W-1:0] s_db_araddr;
+  input wire [CW_AXI_LEN_W-1:0] s_db_arlen;
+  input wire [CW_AXI_SIZE_W-1:0] s_db_arsize;
+  input wire [CW_AXI_BURST_W-1:0] s_db_arburst;
+  input wire s_db_arvalid;
+  output wire s_db_arready;
+  output wire [DB_ID_W-1:0] s_db_rid;
+  output wire [CW_BEAT_W-1:0] s_db_rdata;
+  output wire [CW_AXI_RESP_W-1:0] s_db_rresp;
+  output wire s_db_rlast;
+  output wire s_db_rvalid;
+  input wire s_db_rready;
+
+  // Register AXI4-Lite slave
+  input wire [CW_REG_ADDR_W-1:0] s_reg_awaddr;
+  input wire s_reg_awvalid;
+  output wire s_reg_awready;
+  input wire [CW_REG_DATA_W-1:0] s_reg_wdata;
+  input wire [CW_REG_STRB_W-1:0] s_reg_wstrb;
+  input wire s_reg_wvalid;
+  output wire s_reg_wready;
+  output wire [CW_AXI_RESP_W-1:0] s_reg_bresp;
+  output wire s_reg_bvalid;
+  input wire s_reg_bready;
+  input wire [CW_REG_ADDR_W-1:0] s_reg_araddr;
+  input wire s_reg_arvalid;
+  output wire s_reg_arready;
+  output wire [CW_REG_DATA_W-1:0] s_reg_rdata;
+  output wire [CW_AXI_RESP_W-1:0] s_reg_rresp;
+  output wire s_reg_rvalid;
+  input wire s_reg_rready;
+
+  // Host AXI4 master
+  output wire [CW_AXI_ID_W-1:0] m_axi_awid;
+  output wire [CW_ADDR_W-1:0] m_axi_awaddr;
+  output wire [CW_AXI_LEN_W-1:0] m_axi_awlen;
+  output wire [CW_AXI_SIZE_W-1:0] m_axi_awsize;
+  output wire [CW_AXI_BURST_W-1:0] m_axi_awburst;
+  output wire m_axi_awvalid;
+  input wire m_axi_awready;
+  output wire [CW_BEAT_W-1:0] m_axi_wdata;
+  output wire [CW_STRB_W-1:0] m_axi_wstrb;
+  output wire m_axi_wlast;
+  output wire m_axi_wvalid;
+  input wire m_axi_wready;
+  input wire [CW_AXI_ID_W-1:0] m_axi_bid;
+  input wire [CW_AXI_RESP_W-1:0] m_axi_bresp;
+  input wire m_axi_bvalid;
+  output wire m_axi_bready;
+  output wire [CW_AXI_ID_W-1:0] m_axi_arid;
+  output wire [CW_ADDR_W-1:0] m_axi_araddr;
+  output wire [CW_AXI_LEN_W-1:0] m_axi_arlen;
+  output wire [CW_AXI_SIZE_W-1:0] m_axi_arsize;
+  output wire [CW_AXI_BURST_W-1:0] m_axi_arburst;
+  output wire m_axi_arvalid;
+  input wire m_axi_arready;
+  input wire [CW_AXI_ID_W-1:0] m_axi_rid;
+  input wire [CW_BEAT_W-1:0] m_axi_rdata;
+  input wire [CW_AXI_RESP_W-1:0] m_axi_rresp;
+  input wire m_axi_rlast;
+  input wire m_axi_rvalid;
+  output wire m_axi_rready;
+
+  // Network egress
+  output wire m_net_valid;
+  output wire [CW_BEAT_W-1:0] m_net_data;
+  output wire m_net_vc;
+  output wire m_net_head;
+  output wire m_net_tail;
+  output wire m_net_abort;
+  input wire s_net_credit_valid;
+  input wire s_net_credit_vc;
+
+  // Network ingress
+  input wire s_net_valid;
+  input wire [CW_BEAT_W-1:0] s_net_data;
+  input wire s_net_vc;
+  input wire s_net_head;
+  input wire s_net_tail;
+  input wire s_net_abort;
+  output wire m_net_credit_valid;
+  output wire m_net_credit_vc;
 
   localparam integer RDN = CW_RD_CLIENTS;
   localparam integer WRN = CW_WR_CLIENTS;
@@ -191,8 +285,8 @@ module cw_rma #(
   wire                           td_tags_clear;
   wire                           td_ntf_idle;
   wire                           inb_epoch;
-  wire [                    1:0] cmp_inb_open;
-  wire [                    1:0] rsp_inb_open;
+  wire [      CW_INB_EPOCHS-1:0] cmp_inb_open;
+  wire [      CW_INB_EPOCHS-1:0] rsp_inb_open;
 
   // Doorbell to command queue
   wire                           cmdq_space;
@@ -215,7 +309,7 @@ module cw_rma #(
   wire [    RDN*CW_RD_TAG_W-1:0] rd_req_tag;
   wire [                RDN-1:0] rd_ret_valid;
   wire [          CW_BEAT_W-1:0] rd_ret_data;
-  wire [                    1:0] rd_ret_resp;
+  wire [      CW_AXI_RESP_W-1:0] rd_ret_resp;
   wire                           rd_ret_last;
   wire [        CW_RD_TAG_W-1:0] rd_ret_tag;
 
@@ -232,7 +326,7 @@ module cw_rma #(
   wire [                WRN-1:0] wr_w_last;
   wire [                WRN-1:0] wr_b_valid;
   wire [     CW_WR_SUB_ID_W-1:0] wr_b_id;
-  wire [                    1:0] wr_b_resp;
+  wire [      CW_AXI_RESP_W-1:0] wr_b_resp;
 
   // Requester packets
   wire                           req_pkt_valid;
