@@ -91,7 +91,7 @@ module cw_req (
   output wire [CW_RD_TAG_W-1:0] m_rd_tag;
   input wire s_rd_valid;
   input wire [CW_BEAT_W-1:0] s_rd_data;
-  input wire [1:0] s_rd_resp;
+  input wire [CW_AXI_RESP_W-1:0] s_rd_resp;
   input wire s_rd_last;
   input wire [CW_RD_TAG_W-1:0] s_rd_tag;
 
@@ -154,82 +154,93 @@ module cw_req (
   input wire [CW_NUM_CTX-1:0] ctx_teardown;
   output wire td_marker_done;
 
+  localparam integer KIND_W = 3;
+  localparam integer FLAGS_W = 4;
+  localparam integer BEAT_BYTES_W = $clog2(CW_STRB_W);
+  localparam integer PAGE_BEAT_W = CW_PAGE_W - BEAT_BYTES_W;
+  localparam integer CHUNK_BEAT_W = $clog2(CW_CHUNK_BEATS);
+  localparam integer PAGE_CHUNK_W = PAGE_BEAT_W - CHUNK_BEAT_W;
+  localparam integer SRC_BEAT_W = CW_ADDR_W - BEAT_BYTES_W;
+  localparam integer SLOTS = 32;
+  localparam integer SLOT_W = $clog2(SLOTS);
+  localparam integer ROB_ADDR_W = SLOT_W + CHUNK_BEAT_W;
+
   // Decode to builder
-  wire         build_valid;
-  wire         build_ready;
-  wire [  2:0] build_kind;
-  wire [ 11:0] build_dst_node;
-  wire [  7:0] build_dst_ctx;
-  wire [  7:0] build_src_ctx;
-  wire [  7:0] build_inc;
-  wire [  3:0] build_flags;
-  wire [  2:0] build_ntf_en;
-  wire [  2:0] build_cmd;
-  wire [127:0] build_data;
-  wire         build_lead;
-  wire [  4:0] build_rot;
-  wire [  6:0] build_src_beats;
-  wire [  6:0] build_dst_beats;
-  wire [  3:0] build_bursts;
-  wire [  3:0] build_err_code;
-  wire [ 47:0] build_err_addr;
-  wire         build_xlat;
+  wire                    build_valid;
+  wire                    build_ready;
+  wire [      KIND_W-1:0] build_kind;
+  wire [   CW_NODE_W-1:0] build_dst_node;
+  wire [    CW_CTX_W-1:0] build_dst_ctx;
+  wire [    CW_CTX_W-1:0] build_src_ctx;
+  wire [    CW_INC_W-1:0] build_inc;
+  wire [     FLAGS_W-1:0] build_flags;
+  wire [ CW_NTF_EN_W-1:0] build_ntf_en;
+  wire [    CW_CMD_W-1:0] build_cmd;
+  wire [     CW_CD_W-1:0] build_data;
+  wire                    build_lead;
+  wire [BEAT_BYTES_W-1:0] build_rot;
+  wire [ PAGE_BEAT_W-1:0] build_src_beats;
+  wire [ PAGE_BEAT_W-1:0] build_dst_beats;
+  wire [PAGE_CHUNK_W-1:0] build_bursts;
+  wire [    CW_ERR_W-1:0] build_err_code;
+  wire [   CW_ADDR_W-1:0] build_err_addr;
+  wire                    build_xlat;
 
   // Decode to read engine
-  wire         fetch_valid;
-  wire         fetch_ready;
-  wire [ 42:0] fetch_src_beat;
-  wire [  6:0] fetch_end_beat;
-  wire         fetch_xlat;
+  wire                    fetch_valid;
+  wire                    fetch_ready;
+  wire [  SRC_BEAT_W-1:0] fetch_src_beat;
+  wire [ PAGE_BEAT_W-1:0] fetch_end_beat;
+  wire                    fetch_xlat;
 
   // Translation outcome to the sequencer
-  wire         xlat_valid;
-  wire         xlat_pop;
-  wire         xlat_fault;
+  wire                    xlat_valid;
+  wire                    xlat_pop;
+  wire                    xlat_fault;
 
   // Reorder slots
-  wire         slot_alloc;
-  wire [  4:0] slot_alloc_id;
-  wire [  2:0] slot_alloc_beat;
-  wire         slot_free;
-  wire [  4:0] slot_free_id;
-  wire [ 31:0] slot_landed;
-  wire [ 31:0] slot_failed;
-  wire         rob_rd_en;
-  wire [  7:0] rob_rd_addr;
-  wire [255:0] rob_rd_data;
+  wire                    slot_alloc;
+  wire [      SLOT_W-1:0] slot_alloc_id;
+  wire [CHUNK_BEAT_W-1:0] slot_alloc_beat;
+  wire                    slot_free;
+  wire [      SLOT_W-1:0] slot_free_id;
+  wire [       SLOTS-1:0] slot_landed;
+  wire [       SLOTS-1:0] slot_failed;
+  wire                    rob_rd_en;
+  wire [  ROB_ADDR_W-1:0] rob_rd_addr;
+  wire [   CW_BEAT_W-1:0] rob_rd_data;
 
   // Sequencer to output stage
-  wire         op_beat;
-  wire         op_read;
-  wire         op_second;
-  wire         op_tail;
-  wire         op_abort;
-  wire [  4:0] op_rot;
-  wire         head_push;
-  wire         head_tail;
-  wire [511:0] head_flit;
-  wire         flit_credit;
-  wire         pipe_empty;
-  wire         sent_empty;
+  wire                    op_beat;
+  wire                    op_read;
+  wire                    op_second;
+  wire                    op_tail;
+  wire                    op_abort;
+  wire [BEAT_BYTES_W-1:0] op_rot;
+  wire                    head_push;
+  wire                    head_tail;
+  wire [   CW_FLIT_W-1:0] head_flit;
+  wire                    flit_credit;
+  wire                    pipe_empty;
+  wire                    sent_empty;
 
   // Notification requests
-  wire         ntf_valid;
-  wire         ntf_ready;
-  wire         ntf_marker;
-  wire         ntf_wait;
-  wire [  7:0] ntf_ctx;
-  wire         ntf_irq;
-  wire [109:0] ntf_entry;
-  wire         head_ntf;
-  wire         tail_ntf;
+  wire                    ntf_valid;
+  wire                    ntf_ready;
+  wire                    ntf_marker;
+  wire                    ntf_wait;
+  wire [    CW_CTX_W-1:0] ntf_ctx;
+  wire                    ntf_irq;
+  wire [CW_NE_BODY_W-1:0] ntf_entry;
+  wire                    head_ntf;
+  wire                    tail_ntf;
 
   // Output stage
-  wire         pkt_valid;
-  wire         pkt_tail;
+  wire                    pkt_valid;
+  wire                    pkt_tail;
 
   localparam integer SENT_DEPTH = 8;
-  localparam integer SENT_CNT_W = 4;
+  localparam integer SENT_CNT_W = $clog2(SENT_DEPTH + 1);
 
   cw_req_dec u_dec (
       .clk              (clk),
@@ -300,11 +311,11 @@ module cw_req (
       .slot_alloc_beat (slot_alloc_beat),
       .slot_free       (slot_free),
       .rd_last_valid   (s_rd_valid && s_rd_last),
-      .rd_last_slot    (s_rd_tag[4:0])
+      .rd_last_slot    (s_rd_tag[SLOT_W-1:0])
   );
 
   // Read tags carry only the slot, so the upper bits come back as zero.
-  wire [2:0] rd_tag_unused = s_rd_tag[7:5];
+  wire [CW_RD_TAG_W-SLOT_W-1:0] rd_tag_unused = s_rd_tag[CW_RD_TAG_W-1:SLOT_W];
 
   cw_req_rob u_rob (
       .clk            (clk),
@@ -313,7 +324,7 @@ module cw_req (
       .s_rd_data      (s_rd_data),
       .s_rd_resp      (s_rd_resp),
       .s_rd_last      (s_rd_last),
-      .s_rd_slot      (s_rd_tag[4:0]),
+      .s_rd_slot      (s_rd_tag[SLOT_W-1:0]),
       .slot_alloc     (slot_alloc),
       .slot_alloc_id  (slot_alloc_id),
       .slot_alloc_beat(slot_alloc_beat),

@@ -1,64 +1,117 @@
 // Requester command decode
 
 module cw_req_dec (
-    input wire clk,
-    input wire rst_n,
-
-    input wire [ 255:0] ctx_priv,
-    input wire [2047:0] ctx_incarnation,
-    input wire [ 255:0] ctx_teardown,
-
-    input  wire         s_cmd_valid,
-    output wire         s_cmd_ready,
-    input  wire [164:0] s_cmd_data,
-
-    // Packet builder
-    output wire         m_build_valid,
-    input  wire         m_build_ready,
-    output wire [  2:0] m_build_kind,
-    output wire [ 11:0] m_build_dst_node,
-    output wire [  7:0] m_build_dst_ctx,
-    output wire [  7:0] m_build_src_ctx,
-    output wire [  7:0] m_build_inc,
-    output wire [  3:0] m_build_flags,
-    output wire [  2:0] m_build_ntf_en,
-    output wire [  2:0] m_build_cmd,
-    output wire [127:0] m_build_data,
-    output wire         m_build_lead,
-    output wire [  4:0] m_build_rot,
-    output wire [  6:0] m_build_src_beats,
-    output wire [  6:0] m_build_dst_beats,
-    output wire [  3:0] m_build_bursts,
-    output wire [  3:0] m_build_err_code,
-    output wire [ 47:0] m_build_err_addr,
-    output wire         m_build_xlat,
-
-    // Read engine
-    output wire        m_fetch_valid,
-    input  wire        m_fetch_ready,
-    output wire [42:0] m_fetch_src_beat,
-    output wire [ 6:0] m_fetch_end_beat,
-    output wire        m_fetch_xlat,
-
-    // Source translation lookups
-    output wire        m_lk_valid,
-    input  wire        m_lk_ready,
-    output wire [35:0] m_lk_page,
-    output wire [ 7:0] m_lk_ctx,
-    output wire        m_lk_read,
-    output wire        m_lk_write
+    clk,
+    rst_n,
+    ctx_priv,
+    ctx_incarnation,
+    ctx_teardown,
+    s_cmd_valid,
+    s_cmd_ready,
+    s_cmd_data,
+    m_build_valid,
+    m_build_ready,
+    m_build_kind,
+    m_build_dst_node,
+    m_build_dst_ctx,
+    m_build_src_ctx,
+    m_build_inc,
+    m_build_flags,
+    m_build_ntf_en,
+    m_build_cmd,
+    m_build_data,
+    m_build_lead,
+    m_build_rot,
+    m_build_src_beats,
+    m_build_dst_beats,
+    m_build_bursts,
+    m_build_err_code,
+    m_build_err_addr,
+    m_build_xlat,
+    m_fetch_valid,
+    m_fetch_ready,
+    m_fetch_src_beat,
+    m_fetch_end_beat,
+    m_fetch_xlat,
+    m_lk_valid,
+    m_lk_ready,
+    m_lk_page,
+    m_lk_ctx,
+    m_lk_read,
+    m_lk_write
 );
 
   `include "cw_rma_defs.vh"
 
+  localparam integer KIND_W = 3;
+  localparam integer FLAGS_W = 4;
+  localparam integer BEAT_BYTES_W = $clog2(CW_STRB_W);
+  localparam integer PAGE_BEAT_W = CW_PAGE_W - BEAT_BYTES_W;
+  localparam integer CHUNK_BEAT_W = $clog2(CW_CHUNK_BEATS);
+  localparam integer PAGE_CHUNK_W = PAGE_BEAT_W - CHUNK_BEAT_W;
+  localparam integer SRC_BEAT_W = CW_ADDR_W - BEAT_BYTES_W;
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire [CW_NUM_CTX-1:0] ctx_priv;
+  input wire [CW_NUM_CTX*CW_INC_W-1:0] ctx_incarnation;
+  input wire [CW_NUM_CTX-1:0] ctx_teardown;
+
+  input wire s_cmd_valid;
+  output wire s_cmd_ready;
+  input wire [CW_CQ_W-1:0] s_cmd_data;
+
+  // Packet builder
+  output wire m_build_valid;
+  input wire m_build_ready;
+  output wire [KIND_W-1:0] m_build_kind;
+  output wire [CW_NODE_W-1:0] m_build_dst_node;
+  output wire [CW_CTX_W-1:0] m_build_dst_ctx;
+  output wire [CW_CTX_W-1:0] m_build_src_ctx;
+  output wire [CW_INC_W-1:0] m_build_inc;
+  output wire [FLAGS_W-1:0] m_build_flags;
+  output wire [CW_NTF_EN_W-1:0] m_build_ntf_en;
+  output wire [CW_CMD_W-1:0] m_build_cmd;
+  output wire [CW_CD_W-1:0] m_build_data;
+  output wire m_build_lead;
+  output wire [BEAT_BYTES_W-1:0] m_build_rot;
+  output wire [PAGE_BEAT_W-1:0] m_build_src_beats;
+  output wire [PAGE_BEAT_W-1:0] m_build_dst_beats;
+  output wire [PAGE_CHUNK_W-1:0] m_build_bursts;
+  output wire [CW_ERR_W-1:0] m_build_err_code;
+  output wire [CW_ADDR_W-1:0] m_build_err_addr;
+  output wire m_build_xlat;
+
+  // Read engine
+  output wire m_fetch_valid;
+  input wire m_fetch_ready;
+  output wire [SRC_BEAT_W-1:0] m_fetch_src_beat;
+  output wire [PAGE_BEAT_W-1:0] m_fetch_end_beat;
+  output wire m_fetch_xlat;
+
+  // Source translation lookups
+  output wire m_lk_valid;
+  input wire m_lk_ready;
+  output wire [CW_PAGE_NUM_W-1:0] m_lk_page;
+  output wire [CW_CTX_W-1:0] m_lk_ctx;
+  output wire m_lk_read;
+  output wire m_lk_write;
+
   // Command kinds towards the packet builder
-  localparam [2:0] KIND_ERR = 3'd0;
-  localparam [2:0] KIND_IMM = 3'd1;
-  localparam [2:0] KIND_PUT = 3'd2;
-  localparam [2:0] KIND_GET = 3'd3;
-  localparam [2:0] KIND_AMO = 3'd4;
-  localparam [2:0] KIND_NTF = 3'd5;
-  localparam [2:0] KIND_MARK = 3'd6;
+  localparam [KIND_W-1:0] KIND_ERR = 3'd0;
+  localparam [KIND_W-1:0] KIND_IMM = 3'd1;
+  localparam [KIND_W-1:0] KIND_PUT = 3'd2;
+  localparam [KIND_W-1:0] KIND_GET = 3'd3;
+  localparam [KIND_W-1:0] KIND_AMO = 3'd4;
+  localparam [KIND_W-1:0] KIND_NTF = 3'd5;
+  localparam [KIND_W-1:0] KIND_MARK = 3'd6;
+
+  // Reach and offset widths
+  localparam integer REACH_W = CW_LEN_W + 1;
+  localparam integer WORD_BYTES_W = $clog2(CW_WORD_W / 8);
+  localparam integer IMM_REACH_W = CW_CD_IMM_LEN_W + 1;
+  localparam integer CHUNK_BYTES_W = $clog2(CW_CHUNK_BYTES);
 
   localparam integer LK_DEPTH = 2;
   localparam integer LK_W = CW_PAGE_NUM_W + CW_CTX_W;
@@ -69,7 +122,7 @@ module cw_req_dec (
   wire take = s_cmd_valid && s_cmd_ready;
 
   // Split the queue entry
-  wire [127:0] data = s_cmd_data[CW_CQ_DATA_LSB+:128];
+  wire [CW_CD_W-1:0] data = s_cmd_data[CW_CQ_DATA_LSB+:CW_CD_W];
   wire [CW_CMD_W-1:0] cmd = s_cmd_data[CW_CQ_CMD_LSB+:CW_CMD_W];
   wire [CW_CTX_W-1:0] src_ctx = s_cmd_data[CW_CQ_SRC_CTX_LSB+:CW_CTX_W];
 
@@ -91,27 +144,31 @@ module cw_req_dec (
   wire aborted = ctx_teardown[src_ctx];
 
   // Check put length and pages
-  wire [13:0] src_reach = {2'b00, put_src[11:0]} + {1'b0, put_len};
-  wire [13:0] dst_reach = {2'b00, put_dst[11:0]} + {1'b0, put_len};
-  wire put_len_bad = (put_len == 13'd0) || (put_len > CW_MAX_LEN[12:0]);
-  wire src_cross = (src_reach > CW_MAX_LEN[13:0]);
-  wire dst_cross = (dst_reach > CW_MAX_LEN[13:0]);
+  wire [REACH_W-1:0] src_reach =
+      {{(REACH_W - CW_PAGE_W) {1'b0}}, put_src[CW_PAGE_W-1:0]} + {1'b0, put_len};
+  wire [REACH_W-1:0] dst_reach =
+      {{(REACH_W - CW_PAGE_W) {1'b0}}, put_dst[CW_PAGE_W-1:0]} + {1'b0, put_len};
+  wire put_len_bad = (put_len == {CW_LEN_W{1'b0}}) || (put_len > CW_MAX_LEN[CW_LEN_W-1:0]);
+  wire src_cross = (src_reach > CW_MAX_LEN[REACH_W-1:0]);
+  wire dst_cross = (dst_reach > CW_MAX_LEN[REACH_W-1:0]);
 
   // Check immediate length and word
-  wire [4:0] imm_reach = {2'b00, imm_dst[2:0]} + {1'b0, imm_len};
-  wire imm_bad = (imm_len == 4'd0) || (imm_reach > 5'd8);
+  wire [IMM_REACH_W-1:0] imm_reach =
+      {{(IMM_REACH_W - WORD_BYTES_W) {1'b0}}, imm_dst[WORD_BYTES_W-1:0]} + {1'b0, imm_len};
+  wire imm_bad = (imm_len == {CW_CD_IMM_LEN_W{1'b0}}) || (imm_reach > 5'd8);
 
   // Check management accesses, one aligned word
   wire mgmt_other = mgmt && !is_imm && !is_get;
-  wire mgmt_imm_bad = mgmt && ((imm_len != CW_MGMT_LEN[3:0]) || (imm_dst[1:0] != 2'd0));
-  wire mgmt_get_bad = mgmt && ((put_len != CW_MGMT_LEN[12:0]) || (put_src[1:0] != 2'd0));
+  wire mgmt_imm_bad =
+      mgmt && ((imm_len != CW_MGMT_LEN[CW_CD_IMM_LEN_W-1:0]) || (imm_dst[1:0] != 2'd0));
+  wire mgmt_get_bad = mgmt && ((put_len != CW_MGMT_LEN[CW_LEN_W-1:0]) || (put_src[1:0] != 2'd0));
 
   // Check atomic target alignment
   wire amo_bad = (is_word && (amo_target[2:0] != 3'd0)) || (is_cas && (amo_target[1:0] != 2'd0));
 
   reg [CW_ERR_W-1:0] err_code;
   reg [CW_ADDR_W-1:0] err_addr;
-  reg [2:0] build_kind;
+  reg [KIND_W-1:0] build_kind;
 
   // Destination of the command, zero for a notification put
   wire [CW_ADDR_W-1:0] cmd_dst = (is_put || is_get) ? put_dst : (is_ntf ? {CW_ADDR_W{1'b0}} : imm_dst);
@@ -152,22 +209,23 @@ module cw_req_dec (
     end
   end
 
-  wire       failed = (err_code != CW_ERR_NONE);
+  wire                    failed = (err_code != CW_ERR_NONE);
 
   // Work out the payload geometry
-  wire [6:0] src_end_beat;
-  wire [6:0] dst_end_beat;
-  wire [4:0] src_end_byte_unused;
-  wire [4:0] dst_end_byte_unused;
+  wire [ PAGE_BEAT_W-1:0] src_end_beat;
+  wire [ PAGE_BEAT_W-1:0] dst_end_beat;
+  wire [BEAT_BYTES_W-1:0] src_end_byte_unused;
+  wire [BEAT_BYTES_W-1:0] dst_end_byte_unused;
 
-  assign {src_end_beat, src_end_byte_unused} = src_reach[11:0] - 12'd1;
-  assign {dst_end_beat, dst_end_byte_unused} = dst_reach[11:0] - 12'd1;
+  assign {src_end_beat, src_end_byte_unused} = src_reach[CW_PAGE_W-1:0] - 12'd1;
+  assign {dst_end_beat, dst_end_byte_unused} = dst_reach[CW_PAGE_W-1:0] - 12'd1;
 
-  assign m_build_lead                        = (put_src[4:0] > put_dst[4:0]);
-  assign m_build_rot                         = put_src[4:0] - put_dst[4:0] - 5'd1;
-  assign m_build_src_beats                   = src_end_beat - put_src[11:5];
-  assign m_build_dst_beats                   = dst_end_beat - put_dst[11:5];
-  assign m_build_bursts                      = src_end_beat[6:3] - put_src[11:8];
+  assign m_build_lead = (put_src[BEAT_BYTES_W-1:0] > put_dst[BEAT_BYTES_W-1:0]);
+  assign m_build_rot = put_src[BEAT_BYTES_W-1:0] - put_dst[BEAT_BYTES_W-1:0] - 5'd1;
+  assign m_build_src_beats = src_end_beat - put_src[CW_PAGE_W-1:BEAT_BYTES_W];
+  assign m_build_dst_beats = dst_end_beat - put_dst[CW_PAGE_W-1:BEAT_BYTES_W];
+  assign m_build_bursts =
+      src_end_beat[PAGE_BEAT_W-1:CHUNK_BEAT_W] - put_src[CW_PAGE_W-1:CHUNK_BYTES_W];
 
   // Pace the queue at one command per two cycles
   always @(posedge clk) begin
@@ -219,7 +277,7 @@ module cw_req_dec (
   assign m_build_err_addr = err_addr;
 
   assign m_fetch_valid = take && is_put && !failed;
-  assign m_fetch_src_beat = put_src[47:5];
+  assign m_fetch_src_beat = put_src[CW_ADDR_W-1:BEAT_BYTES_W];
   assign m_fetch_end_beat = src_end_beat;
 
   // Translate the source of a put that passed its checks

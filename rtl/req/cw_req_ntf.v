@@ -1,42 +1,59 @@
 // Requester notification queue
 
 module cw_req_ntf (
-    input wire clk,
-    input wire rst_n,
-
-    // Requests from the sequencer, in command order
-    input  wire         s_valid,
-    output wire         s_ready,
-    input  wire         s_marker,
-    input  wire         s_wait,
-    input  wire [  7:0] s_ctx,
-    input  wire         s_irq,
-    input  wire [109:0] s_entry,
-
-    // Tail of a packet whose request waits for it
-    input wire tail_done,
-
-    // Notification engine
-    output wire         m_ntf_valid,
-    input  wire         m_ntf_ready,
-    output wire [  7:0] m_ntf_ctx,
-    output wire         m_ntf_irq,
-    output wire [127:0] m_ntf_entry,
-
-    output wire marker_done
+    clk,
+    rst_n,
+    s_valid,
+    s_ready,
+    s_marker,
+    s_wait,
+    s_ctx,
+    s_irq,
+    s_entry,
+    tail_done,
+    m_ntf_valid,
+    m_ntf_ready,
+    m_ntf_ctx,
+    m_ntf_irq,
+    m_ntf_entry,
+    marker_done
 );
 
   `include "cw_rma_defs.vh"
 
+  input wire clk;
+  input wire rst_n;
+
+  // Requests from the sequencer, in command order
+  input wire s_valid;
+  output wire s_ready;
+  input wire s_marker;
+  input wire s_wait;
+  input wire [CW_CTX_W-1:0] s_ctx;
+  input wire s_irq;
+  input wire [CW_NE_BODY_W-1:0] s_entry;
+
+  // Tail of a packet whose request waits for it
+  input wire tail_done;
+
+  // Notification engine
+  output wire m_ntf_valid;
+  input wire m_ntf_ready;
+  output wire [CW_CTX_W-1:0] m_ntf_ctx;
+  output wire m_ntf_irq;
+  output wire [CW_NE_W-1:0] m_ntf_entry;
+
+  output wire marker_done;
+
   localparam integer DEPTH = 4;
-  localparam integer BODY_W = CW_NE_LEN_LSB + CW_LEN_W;
-  localparam integer ITEM_W = BODY_W + CW_CTX_W + 3;
+  localparam integer COUNT_W = $clog2(DEPTH + 1);
+  localparam integer ITEM_W = CW_NE_BODY_W + CW_CTX_W + 3;
   localparam integer CREDIT_W = 4;
 
   wire                head_valid;
   wire [  ITEM_W-1:0] head;
   wire                head_pop;
-  wire [         2:0] count_unused;
+  wire [ COUNT_W-1:0] count_unused;
 
   reg  [CREDIT_W-1:0] credit_reg;
   reg                 marker_done_reg;
@@ -59,8 +76,8 @@ module cw_req_ntf (
   wire head_marker = head[ITEM_W-1];
   wire head_wait = head[ITEM_W-2];
   wire head_irq = head[ITEM_W-3];
-  wire [CW_CTX_W-1:0] head_ctx = head[BODY_W+:CW_CTX_W];
-  wire [BODY_W-1:0] head_body = head[BODY_W-1:0];
+  wire [CW_CTX_W-1:0] head_ctx = head[CW_NE_BODY_W+:CW_CTX_W];
+  wire [CW_NE_BODY_W-1:0] head_body = head[CW_NE_BODY_W-1:0];
 
   // Hold a request back until the tail of its packet has left
   wire released = !head_wait || (credit_reg != {CREDIT_W{1'b0}});
@@ -88,7 +105,7 @@ module cw_req_ntf (
 
   assign m_ntf_ctx   = head_ctx;
   assign m_ntf_irq   = head_irq;
-  assign m_ntf_entry = {{(CW_NE_W - BODY_W) {1'b0}}, head_body};
+  assign m_ntf_entry = {{(CW_NE_W - CW_NE_BODY_W) {1'b0}}, head_body};
   assign marker_done = marker_done_reg;
 
 endmodule

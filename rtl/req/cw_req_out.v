@@ -1,42 +1,78 @@
 // Requester payload rotation and output
 
 module cw_req_out (
-    input wire clk,
-    input wire rst_n,
-
-    input wire         op_beat,
-    input wire         op_read,
-    input wire         op_second,
-    input wire         op_tail,
-    input wire         op_abort,
-    input wire [  4:0] op_rot,
-    input wire         head_push,
-    input wire         head_tail,
-    input wire [511:0] head_flit,
-    input wire [255:0] rd_data,
-
-    output wire flit_credit,
-    output wire pipe_empty,
-
-    output wire         m_pkt_valid,
-    input  wire         m_pkt_ready,
-    output wire [255:0] m_pkt_data,
-    output wire         m_pkt_head,
-    output wire         m_pkt_tail,
-    output wire         m_pkt_abort
+    clk,
+    rst_n,
+    op_beat,
+    op_read,
+    op_second,
+    op_tail,
+    op_abort,
+    op_rot,
+    head_push,
+    head_tail,
+    head_flit,
+    rd_data,
+    flit_credit,
+    pipe_empty,
+    m_pkt_valid,
+    m_pkt_ready,
+    m_pkt_data,
+    m_pkt_head,
+    m_pkt_tail,
+    m_pkt_abort
 );
 
+  `include "cw_rma_defs.vh"
+
+  localparam integer BEAT_BYTES_W = $clog2(CW_STRB_W);
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire op_beat;
+  input wire op_read;
+  input wire op_second;
+  input wire op_tail;
+  input wire op_abort;
+  input wire [BEAT_BYTES_W-1:0] op_rot;
+  input wire head_push;
+  input wire head_tail;
+  input wire [CW_FLIT_W-1:0] head_flit;
+  input wire [CW_BEAT_W-1:0] rd_data;
+
+  output wire flit_credit;
+  output wire pipe_empty;
+
+  output wire m_pkt_valid;
+  input wire m_pkt_ready;
+  output wire [CW_BEAT_W-1:0] m_pkt_data;
+  output wire m_pkt_head;
+  output wire m_pkt_tail;
+  output wire m_pkt_abort;
+
+  // Flit queue entry with head, tail and abort bits
   localparam integer FLIT_DEPTH = 4;
-  localparam integer FLIT_W = 515;
+  localparam integer FLIT_COUNT_W = $clog2(FLIT_DEPTH + 1);
+  localparam integer FLIT_ABORT_BIT = CW_FLIT_W;
+  localparam integer FLIT_TAIL_BIT = CW_FLIT_W + 1;
+  localparam integer FLIT_HEAD_BIT = CW_FLIT_W + 2;
+  localparam integer FLIT_W = CW_FLIT_W + 3;
+
+  // Rotation window
+  localparam integer FINE_W = 2;
+  localparam integer PREV_W = CW_BEAT_W - 8;
+  localparam integer WINDOW_W = CW_BEAT_W + PREV_W;
+  localparam integer COARSE_W = CW_BEAT_W + 24;
 
   // Stage one, coarse rotation by words
-  reg         s1_valid_reg;
-  reg         s1_read_reg;
-  reg         s1_second_reg;
-  reg         s1_tail_reg;
-  reg         s1_abort_reg;
-  reg [  4:0] s1_rot_reg;
-  reg [247:0] prev_reg;
+  reg                    s1_valid_reg;
+  reg                    s1_read_reg;
+  reg                    s1_second_reg;
+  reg                    s1_tail_reg;
+  reg                    s1_abort_reg;
+  reg [BEAT_BYTES_W-1:0] s1_rot_reg;
+  reg [      PREV_W-1:0] prev_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -58,35 +94,35 @@ module cw_req_out (
   // Keep the previous source beat for the window
   always @(posedge clk) begin
     if (s1_read_reg) begin
-      prev_reg <= rd_data[255:8];
+      prev_reg <= rd_data[CW_BEAT_W-1:8];
     end
   end
 
   // A rotation of r takes bytes r+1 to r+32 of the two-beat window, so the
   // low byte of the older beat is never kept.
-  wire [503:0] window = {rd_data, prev_reg};
-  reg  [279:0] coarse;
+  wire [WINDOW_W-1:0] window = {rd_data, prev_reg};
+  reg  [COARSE_W-1:0] coarse;
 
   always @(*) begin
-    case (s1_rot_reg[4:2])
-      3'd0: coarse = window[0+:280];
-      3'd1: coarse = window[32+:280];
-      3'd2: coarse = window[64+:280];
-      3'd3: coarse = window[96+:280];
-      3'd4: coarse = window[128+:280];
-      3'd5: coarse = window[160+:280];
-      3'd6: coarse = window[192+:280];
-      default: coarse = window[224+:280];
+    case (s1_rot_reg[BEAT_BYTES_W-1:FINE_W])
+      3'd0: coarse = window[0+:COARSE_W];
+      3'd1: coarse = window[32+:COARSE_W];
+      3'd2: coarse = window[64+:COARSE_W];
+      3'd3: coarse = window[96+:COARSE_W];
+      3'd4: coarse = window[128+:COARSE_W];
+      3'd5: coarse = window[160+:COARSE_W];
+      3'd6: coarse = window[192+:COARSE_W];
+      default: coarse = window[224+:COARSE_W];
     endcase
   end
 
   // Stage two, fine rotation by bytes
-  reg         s2_valid_reg;
-  reg         s2_second_reg;
-  reg         s2_tail_reg;
-  reg         s2_abort_reg;
-  reg [  1:0] s2_rot_reg;
-  reg [279:0] s2_data_reg;
+  reg                s2_valid_reg;
+  reg                s2_second_reg;
+  reg                s2_tail_reg;
+  reg                s2_abort_reg;
+  reg [  FINE_W-1:0] s2_rot_reg;
+  reg [COARSE_W-1:0] s2_data_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -100,23 +136,23 @@ module cw_req_out (
     s2_second_reg <= s1_second_reg;
     s2_tail_reg   <= s1_tail_reg;
     s2_abort_reg  <= s1_abort_reg;
-    s2_rot_reg    <= s1_rot_reg[1:0];
+    s2_rot_reg    <= s1_rot_reg[FINE_W-1:0];
     s2_data_reg   <= coarse;
   end
 
-  reg [255:0] beat;
+  reg [CW_BEAT_W-1:0] beat;
 
   always @(*) begin
     case (s2_rot_reg)
-      2'd0: beat = s2_data_reg[0+:256];
-      2'd1: beat = s2_data_reg[8+:256];
-      2'd2: beat = s2_data_reg[16+:256];
-      default: beat = s2_data_reg[24+:256];
+      2'd0: beat = s2_data_reg[0+:CW_BEAT_W];
+      2'd1: beat = s2_data_reg[8+:CW_BEAT_W];
+      2'd2: beat = s2_data_reg[16+:CW_BEAT_W];
+      default: beat = s2_data_reg[24+:CW_BEAT_W];
     endcase
   end
 
   // Pair beats into flits
-  reg [255:0] first_reg;
+  reg [CW_BEAT_W-1:0] first_reg;
 
   always @(posedge clk) begin
     if (s2_valid_reg && !s2_second_reg) begin
@@ -134,7 +170,7 @@ module cw_req_out (
   wire [FLIT_W-1:0] flit_out;
   reg half_reg;
   wire flit_ready_unused;
-  wire [2:0] flit_count_unused;
+  wire [FLIT_COUNT_W-1:0] flit_count_unused;
   wire flit_pop = flit_valid && m_pkt_ready && half_reg;
 
   cw_fifo #(
@@ -161,12 +197,12 @@ module cw_req_out (
   end
 
   // Reserve flit space at issue so the pipeline never stalls
-  reg  [2:0] credit_reg;
-  wire       credit_take = head_push || (op_beat && !op_second);
+  reg  [FLIT_COUNT_W-1:0] credit_reg;
+  wire                    credit_take = head_push || (op_beat && !op_second);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      credit_reg <= FLIT_DEPTH[2:0];
+      credit_reg <= FLIT_DEPTH[FLIT_COUNT_W-1:0];
     end else if (credit_take && !flit_pop) begin
       credit_reg <= credit_reg - 3'd1;
     end else if (flit_pop && !credit_take) begin
@@ -178,9 +214,9 @@ module cw_req_out (
   assign pipe_empty  = !s1_valid_reg && !s2_valid_reg;
 
   assign m_pkt_valid = flit_valid;
-  assign m_pkt_data  = half_reg ? flit_out[511:256] : flit_out[255:0];
-  assign m_pkt_head  = !half_reg && flit_out[514];
-  assign m_pkt_tail  = half_reg && flit_out[513];
-  assign m_pkt_abort = half_reg && flit_out[512];
+  assign m_pkt_data  = half_reg ? flit_out[CW_BEAT_W+:CW_BEAT_W] : flit_out[CW_BEAT_W-1:0];
+  assign m_pkt_head  = !half_reg && flit_out[FLIT_HEAD_BIT];
+  assign m_pkt_tail  = half_reg && flit_out[FLIT_TAIL_BIT];
+  assign m_pkt_abort = half_reg && flit_out[FLIT_ABORT_BIT];
 
 endmodule

@@ -1,86 +1,122 @@
 // Requester read engine
 
 module cw_req_rd (
-    input wire clk,
-    input wire rst_n,
-
-    input  wire        s_fetch_valid,
-    output wire        s_fetch_ready,
-    input  wire [42:0] s_fetch_src_beat,
-    input  wire [ 6:0] s_fetch_end_beat,
-    input  wire        s_fetch_xlat,
-
-    // Translation results and releases
-    input  wire        s_res_valid,
-    output wire        s_res_ready,
-    input  wire [35:0] s_res_frame,
-    input  wire        s_res_fault,
-    input  wire        s_res_epoch,
-    output wire        m_rel_valid,
-    output wire        m_rel_epoch,
-
-    // Translation outcome of each translated put, in command order
-    output wire m_xlat_valid,
-    input  wire m_xlat_ready,
-    output wire m_xlat_fault,
-
-    output wire        m_rd_valid,
-    input  wire        m_rd_ready,
-    output wire [47:0] m_rd_addr,
-    output wire [ 7:0] m_rd_len,
-    output wire [ 7:0] m_rd_tag,
-
-    // Reorder slots
-    output wire       slot_alloc,
-    output wire [4:0] slot_alloc_id,
-    output wire [2:0] slot_alloc_beat,
-    input  wire       slot_free,
-
-    // Last R beat of a burst
-    input wire       rd_last_valid,
-    input wire [4:0] rd_last_slot
+    clk,
+    rst_n,
+    s_fetch_valid,
+    s_fetch_ready,
+    s_fetch_src_beat,
+    s_fetch_end_beat,
+    s_fetch_xlat,
+    s_res_valid,
+    s_res_ready,
+    s_res_frame,
+    s_res_fault,
+    s_res_epoch,
+    m_rel_valid,
+    m_rel_epoch,
+    m_xlat_valid,
+    m_xlat_ready,
+    m_xlat_fault,
+    m_rd_valid,
+    m_rd_ready,
+    m_rd_addr,
+    m_rd_len,
+    m_rd_tag,
+    slot_alloc,
+    slot_alloc_id,
+    slot_alloc_beat,
+    slot_free,
+    rd_last_valid,
+    rd_last_slot
 );
 
   `include "cw_rma_defs.vh"
 
-  localparam integer FETCH_DEPTH = 16;
-  localparam integer BEAT_BYTES_W = 5;
+  localparam integer BEAT_BYTES_W = $clog2(CW_STRB_W);
   localparam integer SRC_BEAT_W = CW_ADDR_W - BEAT_BYTES_W;
-  localparam integer END_BEAT_W = CW_PAGE_W - BEAT_BYTES_W;
-  localparam integer FETCH_W = SRC_BEAT_W + END_BEAT_W + 1;
+  localparam integer PAGE_BEAT_W = CW_PAGE_W - BEAT_BYTES_W;
+  localparam integer CHUNK_BEAT_W = $clog2(CW_CHUNK_BEATS);
+  localparam integer PAGE_CHUNK_W = PAGE_BEAT_W - CHUNK_BEAT_W;
   localparam integer SLOTS = 32;
-  localparam integer XLAT_DEPTH = 16;
+  localparam integer SLOT_W = $clog2(SLOTS);
+  localparam integer USED_W = $clog2(SLOTS + 1);
 
-  wire                  head_valid;
-  wire [   FETCH_W-1:0] head_data;
-  wire                  head_pop;
-  wire [           4:0] fetch_count_unused;
-  wire                  xlat_fifo_ready;
-  wire [           4:0] xlat_count_unused;
+  input wire clk;
+  input wire rst_n;
+
+  input wire s_fetch_valid;
+  output wire s_fetch_ready;
+  input wire [SRC_BEAT_W-1:0] s_fetch_src_beat;
+  input wire [PAGE_BEAT_W-1:0] s_fetch_end_beat;
+  input wire s_fetch_xlat;
+
+  // Translation results and releases
+  input wire s_res_valid;
+  output wire s_res_ready;
+  input wire [CW_FRAME_W-1:0] s_res_frame;
+  input wire s_res_fault;
+  input wire s_res_epoch;
+  output wire m_rel_valid;
+  output wire m_rel_epoch;
+
+  // Translation outcome of each translated put, in command order
+  output wire m_xlat_valid;
+  input wire m_xlat_ready;
+  output wire m_xlat_fault;
+
+  output wire m_rd_valid;
+  input wire m_rd_ready;
+  output wire [CW_ADDR_W-1:0] m_rd_addr;
+  output wire [CW_AXI_LEN_W-1:0] m_rd_len;
+  output wire [CW_RD_TAG_W-1:0] m_rd_tag;
+
+  // Reorder slots
+  output wire slot_alloc;
+  output wire [SLOT_W-1:0] slot_alloc_id;
+  output wire [CHUNK_BEAT_W-1:0] slot_alloc_beat;
+  input wire slot_free;
+
+  // Last R beat of a burst
+  input wire rd_last_valid;
+  input wire [SLOT_W-1:0] rd_last_slot;
+
+  localparam integer FETCH_DEPTH = 16;
+  localparam integer FETCH_W = SRC_BEAT_W + PAGE_BEAT_W + 1;
+  localparam integer FETCH_COUNT_W = $clog2(FETCH_DEPTH + 1);
+  localparam integer XLAT_DEPTH = 16;
+  localparam integer XLAT_COUNT_W = $clog2(XLAT_DEPTH + 1);
+
+  wire                     head_valid;
+  wire [      FETCH_W-1:0] head_data;
+  wire                     head_pop;
+  wire [FETCH_COUNT_W-1:0] fetch_count_unused;
+  wire                     xlat_fifo_ready;
+  wire [ XLAT_COUNT_W-1:0] xlat_count_unused;
 
   // Translation of the head put
-  reg                   have_reg;
-  reg  [CW_FRAME_W-1:0] frame_reg;
-  reg                   epoch_reg;
+  reg                      have_reg;
+  reg  [   CW_FRAME_W-1:0] frame_reg;
+  reg                      epoch_reg;
 
   // Release walk over the slots in allocation order
-  reg  [     SLOTS-1:0] done_reg;
-  reg  [     SLOTS-1:0] rel_flag_reg;
-  reg  [     SLOTS-1:0] rel_epoch_reg;
-  reg  [           4:0] walk_ptr_reg;
-  reg  [           5:0] walk_used_reg;
-  reg                   rel_valid_reg;
-  reg                   rel_epoch_out_reg;
+  reg  [        SLOTS-1:0] done_reg;
+  reg  [        SLOTS-1:0] rel_flag_reg;
+  reg  [        SLOTS-1:0] rel_epoch_reg;
+  reg  [       SLOT_W-1:0] walk_ptr_reg;
+  reg  [       USED_W-1:0] walk_used_reg;
+  reg                      rel_valid_reg;
+  reg                      rel_epoch_out_reg;
 
-  reg                   first_reg;
-  reg  [           3:0] chunk_reg;
-  reg  [           4:0] alloc_ptr_reg;
-  reg  [           5:0] used_reg;
+  reg                      first_reg;
+  reg  [ PAGE_CHUNK_W-1:0] chunk_reg;
+  reg  [       SLOT_W-1:0] alloc_ptr_reg;
+  reg  [       USED_W-1:0] used_reg;
 
-  reg                   ar_valid_reg;
-  reg  [          47:0] ar_addr_reg;
-  reg  [           2:0] ar_len_reg;
-  reg  [           4:0] ar_slot_reg;
+  reg                      ar_valid_reg;
+  reg  [    CW_ADDR_W-1:0] ar_addr_reg;
+  reg  [ CHUNK_BEAT_W-1:0] ar_len_reg;
+  reg  [       SLOT_W-1:0] ar_slot_reg;
 
   // Queue of puts waiting for reads
   cw_fifo #(
@@ -99,22 +135,22 @@ module cw_req_rd (
   );
 
   wire head_xlat = head_data[FETCH_W-1];
-  wire [SRC_BEAT_W-1:0] head_src_beat = head_data[FETCH_W-2:END_BEAT_W];
-  wire [END_BEAT_W-1:0] head_end_beat = head_data[END_BEAT_W-1:0];
+  wire [SRC_BEAT_W-1:0] head_src_beat = head_data[FETCH_W-2:PAGE_BEAT_W];
+  wire [PAGE_BEAT_W-1:0] head_end_beat = head_data[PAGE_BEAT_W-1:0];
 
   // Take the result once the put reaches the head, a fault drops the put
   wire res_take = head_valid && head_xlat && !have_reg && xlat_fifo_ready;
   wire fault_pop = res_take && s_res_valid && s_res_fault;
-  wire [CW_FRAME_W-1:0] page = head_xlat ? frame_reg : head_src_beat[SRC_BEAT_W-1:7];
+  wire [CW_FRAME_W-1:0] page = head_xlat ? frame_reg : head_src_beat[SRC_BEAT_W-1:PAGE_BEAT_W];
 
   // Cut the head put into 256-byte bursts
-  wire [3:0] chunk = first_reg ? head_src_beat[6:3] : chunk_reg;
-  wire [2:0] start_beat = first_reg ? head_src_beat[2:0] : 3'd0;
-  wire last_chunk = (chunk == head_end_beat[6:3]);
-  wire [2:0] end_beat = last_chunk ? head_end_beat[2:0] : 3'd7;
+  wire [PAGE_CHUNK_W-1:0] chunk = first_reg ? head_src_beat[PAGE_BEAT_W-1:CHUNK_BEAT_W] : chunk_reg;
+  wire [CHUNK_BEAT_W-1:0] start_beat = first_reg ? head_src_beat[CHUNK_BEAT_W-1:0] : 3'd0;
+  wire last_chunk = (chunk == head_end_beat[PAGE_BEAT_W-1:CHUNK_BEAT_W]);
+  wire [CHUNK_BEAT_W-1:0] end_beat = last_chunk ? head_end_beat[CHUNK_BEAT_W-1:0] : 3'd7;
 
   // Issue when a slot is free and the request register is empty
-  wire slots_full = (used_reg == SLOTS[5:0]) || (walk_used_reg == SLOTS[5:0]);
+  wire slots_full = (used_reg == SLOTS[USED_W-1:0]) || (walk_used_reg == SLOTS[USED_W-1:0]);
   wire issue = head_valid && (!head_xlat || have_reg) && !slots_full &&
                (!ar_valid_reg || m_rd_ready);
   assign head_pop = (issue && last_chunk) || fault_pop;
@@ -139,7 +175,7 @@ module cw_req_rd (
 
   always @(posedge clk) begin
     if (issue) begin
-      ar_addr_reg <= {page, chunk, start_beat, 5'd0};
+      ar_addr_reg <= {page, chunk, start_beat, {BEAT_BYTES_W{1'b0}}};
       ar_len_reg  <= end_beat - start_beat;
       ar_slot_reg <= alloc_ptr_reg;
     end
@@ -242,8 +278,8 @@ module cw_req_rd (
 
   assign m_rd_valid      = ar_valid_reg;
   assign m_rd_addr       = ar_addr_reg;
-  assign m_rd_len        = {5'd0, ar_len_reg};
-  assign m_rd_tag        = {3'd0, ar_slot_reg};
+  assign m_rd_len        = {{(CW_AXI_LEN_W - CHUNK_BEAT_W) {1'b0}}, ar_len_reg};
+  assign m_rd_tag        = {{(CW_RD_TAG_W - SLOT_W) {1'b0}}, ar_slot_reg};
 
   assign slot_alloc      = issue;
   assign slot_alloc_id   = alloc_ptr_reg;

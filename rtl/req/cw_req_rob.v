@@ -1,42 +1,63 @@
 // Requester reorder buffer
 
 module cw_req_rob (
-    input wire clk,
-    input wire rst_n,
-
-    input wire         s_rd_valid,
-    input wire [255:0] s_rd_data,
-    input wire [  1:0] s_rd_resp,
-    input wire         s_rd_last,
-    input wire [  4:0] s_rd_slot,
-
-    input wire       slot_alloc,
-    input wire [4:0] slot_alloc_id,
-    input wire [2:0] slot_alloc_beat,
-    input wire       slot_free,
-    input wire [4:0] slot_free_id,
-
-    input  wire         rd_en,
-    input  wire [  7:0] rd_addr,
-    output wire [255:0] rd_data,
-
-    output wire [31:0] landed,
-    output wire [31:0] failed
+    clk,
+    rst_n,
+    s_rd_valid,
+    s_rd_data,
+    s_rd_resp,
+    s_rd_last,
+    s_rd_slot,
+    slot_alloc,
+    slot_alloc_id,
+    slot_alloc_beat,
+    slot_free,
+    slot_free_id,
+    rd_en,
+    rd_addr,
+    rd_data,
+    landed,
+    failed
 );
 
   `include "cw_rma_defs.vh"
 
   localparam integer SLOTS = 32;
+  localparam integer SLOT_W = $clog2(SLOTS);
+  localparam integer CHUNK_BEAT_W = $clog2(CW_CHUNK_BEATS);
+  localparam integer ROB_ADDR_W = SLOT_W + CHUNK_BEAT_W;
 
-  reg         beat_valid_reg;
-  reg [255:0] beat_data_reg;
-  reg         beat_error_reg;
-  reg         beat_last_reg;
-  reg [  4:0] beat_slot_reg;
+  input wire clk;
+  input wire rst_n;
 
-  reg [  2:0] fill_reg       [0:SLOTS-1];
-  reg [ 31:0] landed_reg;
-  reg [ 31:0] failed_reg;
+  input wire s_rd_valid;
+  input wire [CW_BEAT_W-1:0] s_rd_data;
+  input wire [CW_AXI_RESP_W-1:0] s_rd_resp;
+  input wire s_rd_last;
+  input wire [SLOT_W-1:0] s_rd_slot;
+
+  input wire slot_alloc;
+  input wire [SLOT_W-1:0] slot_alloc_id;
+  input wire [CHUNK_BEAT_W-1:0] slot_alloc_beat;
+  input wire slot_free;
+  input wire [SLOT_W-1:0] slot_free_id;
+
+  input wire rd_en;
+  input wire [ROB_ADDR_W-1:0] rd_addr;
+  output wire [CW_BEAT_W-1:0] rd_data;
+
+  output wire [SLOTS-1:0] landed;
+  output wire [SLOTS-1:0] failed;
+
+  reg                    beat_valid_reg;
+  reg [   CW_BEAT_W-1:0] beat_data_reg;
+  reg                    beat_error_reg;
+  reg                    beat_last_reg;
+  reg [      SLOT_W-1:0] beat_slot_reg;
+
+  reg [CHUNK_BEAT_W-1:0] fill_reg       [0:SLOTS-1];
+  reg [       SLOTS-1:0] landed_reg;
+  reg [       SLOTS-1:0] failed_reg;
 
 
   // Register the returning beat
@@ -56,11 +77,11 @@ module cw_req_rob (
   end
 
   // Place the beat by slot and beat count
-  wire [2:0] beat_index = fill_reg[beat_slot_reg];
+  wire [CHUNK_BEAT_W-1:0] beat_index = fill_reg[beat_slot_reg];
 
   cw_ram_1r1w #(
-      .DEPTH(256),
-      .WIDTH(256)
+      .DEPTH(SLOTS * CW_CHUNK_BEATS),
+      .WIDTH(CW_BEAT_W)
   ) u_ram (
       .clk    (clk),
       .wr_en  (beat_valid_reg),
@@ -80,9 +101,9 @@ module cw_req_rob (
       end
     end else begin
       for (i = 0; i < SLOTS; i = i + 1) begin
-        if (slot_alloc && (slot_alloc_id == i[4:0])) begin
+        if (slot_alloc && (slot_alloc_id == i[SLOT_W-1:0])) begin
           fill_reg[i] <= slot_alloc_beat;
-        end else if (beat_valid_reg && (beat_slot_reg == i[4:0])) begin
+        end else if (beat_valid_reg && (beat_slot_reg == i[SLOT_W-1:0])) begin
           fill_reg[i] <= fill_reg[i] + 3'd1;
         end
       end
@@ -93,14 +114,14 @@ module cw_req_rob (
   always @(posedge clk) begin : flag_update
     integer i;
     if (!rst_n) begin
-      landed_reg <= 32'd0;
-      failed_reg <= 32'd0;
+      landed_reg <= {SLOTS{1'b0}};
+      failed_reg <= {SLOTS{1'b0}};
     end else begin
       for (i = 0; i < SLOTS; i = i + 1) begin
-        if (slot_free && (slot_free_id == i[4:0])) begin
+        if (slot_free && (slot_free_id == i[SLOT_W-1:0])) begin
           landed_reg[i] <= 1'b0;
           failed_reg[i] <= 1'b0;
-        end else if (beat_valid_reg && (beat_slot_reg == i[4:0])) begin
+        end else if (beat_valid_reg && (beat_slot_reg == i[SLOT_W-1:0])) begin
           if (beat_last_reg) begin
             landed_reg[i] <= 1'b1;
           end

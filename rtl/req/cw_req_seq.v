@@ -1,100 +1,181 @@
 // Requester packet sequencer
 
 module cw_req_seq (
-    input wire clk,
-    input wire rst_n,
-
-    input wire [11:0] node_id,
-
-    // Decoded commands
-    input  wire         s_build_valid,
-    output wire         s_build_ready,
-    input  wire [  2:0] s_build_kind,
-    input  wire [ 11:0] s_build_dst_node,
-    input  wire [  7:0] s_build_dst_ctx,
-    input  wire [  7:0] s_build_src_ctx,
-    input  wire [  7:0] s_build_inc,
-    input  wire [  3:0] s_build_flags,
-    input  wire [  2:0] s_build_ntf_en,
-    input  wire [  2:0] s_build_cmd,
-    input  wire [127:0] s_build_data,
-    input  wire         s_build_lead,
-    input  wire [  4:0] s_build_rot,
-    input  wire [  6:0] s_build_src_beats,
-    input  wire [  6:0] s_build_dst_beats,
-    input  wire [  3:0] s_build_bursts,
-    input  wire [  3:0] s_build_err_code,
-    input  wire [ 47:0] s_build_err_addr,
-    input  wire         s_build_xlat,
-
-    // Translation outcome of translated puts
-    input  wire xlat_valid,
-    output wire xlat_pop,
-    input  wire xlat_fault,
-
-    // Reorder buffer
-    input  wire [31:0] landed,
-    input  wire [31:0] failed,
-    output wire        slot_free,
-    output wire [ 4:0] slot_free_id,
-    output wire        rd_en,
-    output wire [ 7:0] rd_addr,
-
-    // Beat operations towards the output stage
-    output wire         op_beat,
-    output wire         op_read,
-    output wire         op_second,
-    output wire         op_tail,
-    output wire         op_abort,
-    output wire [  4:0] op_rot,
-    output wire         head_push,
-    output wire         head_tail,
-    output wire [511:0] head_flit,
-    input  wire         flit_credit,
-    input  wire         pipe_empty,
-    input  wire         sent_empty,
-
-    // Notification requests
-    output wire         ntf_valid,
-    input  wire         ntf_ready,
-    output wire         ntf_marker,
-    output wire         ntf_wait,
-    output wire [  7:0] ntf_ctx,
-    output wire         ntf_irq,
-    output wire [109:0] ntf_entry,
-    output wire         head_ntf,
-
-    // Tag allocation
-    input  wire        tag_avail,
-    input  wire [ 7:0] tag_id,
-    input  wire [ 7:0] tag_gen,
-    output wire        tag_take,
-    output wire [ 7:0] tag_ctx,
-    output wire [ 2:0] tag_cmd,
-    output wire [11:0] tag_node,
-    output wire [ 7:0] tag_peer_ctx,
-    output wire [47:0] tag_addr,
-    output wire [12:0] tag_len,
-    output wire        tag_irq,
-    output wire [ 2:0] tag_ntf_en,
-    output wire        tag_bypass,
-
-    output wire        err_valid,
-    output wire [ 3:0] err_code,
-    output wire [ 7:0] err_ctx,
-    output wire [11:0] err_node,
-    output wire [ 2:0] err_cmd,
-    output wire [47:0] err_addr
+    clk,
+    rst_n,
+    node_id,
+    s_build_valid,
+    s_build_ready,
+    s_build_kind,
+    s_build_dst_node,
+    s_build_dst_ctx,
+    s_build_src_ctx,
+    s_build_inc,
+    s_build_flags,
+    s_build_ntf_en,
+    s_build_cmd,
+    s_build_data,
+    s_build_lead,
+    s_build_rot,
+    s_build_src_beats,
+    s_build_dst_beats,
+    s_build_bursts,
+    s_build_err_code,
+    s_build_err_addr,
+    s_build_xlat,
+    xlat_valid,
+    xlat_pop,
+    xlat_fault,
+    landed,
+    failed,
+    slot_free,
+    slot_free_id,
+    rd_en,
+    rd_addr,
+    op_beat,
+    op_read,
+    op_second,
+    op_tail,
+    op_abort,
+    op_rot,
+    head_push,
+    head_tail,
+    head_flit,
+    flit_credit,
+    pipe_empty,
+    sent_empty,
+    ntf_valid,
+    ntf_ready,
+    ntf_marker,
+    ntf_wait,
+    ntf_ctx,
+    ntf_irq,
+    ntf_entry,
+    head_ntf,
+    tag_avail,
+    tag_id,
+    tag_gen,
+    tag_take,
+    tag_ctx,
+    tag_cmd,
+    tag_node,
+    tag_peer_ctx,
+    tag_addr,
+    tag_len,
+    tag_irq,
+    tag_ntf_en,
+    tag_bypass,
+    err_valid,
+    err_code,
+    err_ctx,
+    err_node,
+    err_cmd,
+    err_addr
 );
 
   `include "cw_rma_defs.vh"
 
-  localparam [2:0] KIND_IMM = 3'd1;
-  localparam [2:0] KIND_PUT = 3'd2;
-  localparam [2:0] KIND_GET = 3'd3;
-  localparam [2:0] KIND_AMO = 3'd4;
-  localparam [2:0] KIND_NTF = 3'd5;
-  localparam [2:0] KIND_MARK = 3'd6;
+  localparam integer KIND_W = 3;
+  localparam integer FLAGS_W = 4;
+  localparam integer BEAT_BYTES_W = $clog2(CW_STRB_W);
+  localparam integer PAGE_BEAT_W = CW_PAGE_W - BEAT_BYTES_W;
+  localparam integer CHUNK_BEAT_W = $clog2(CW_CHUNK_BEATS);
+  localparam integer PAGE_CHUNK_W = PAGE_BEAT_W - CHUNK_BEAT_W;
+  localparam integer SLOTS = 32;
+  localparam integer SLOT_W = $clog2(SLOTS);
+  localparam integer ROB_ADDR_W = SLOT_W + CHUNK_BEAT_W;
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire [CW_NODE_W-1:0] node_id;
+
+  // Decoded commands
+  input wire s_build_valid;
+  output wire s_build_ready;
+  input wire [KIND_W-1:0] s_build_kind;
+  input wire [CW_NODE_W-1:0] s_build_dst_node;
+  input wire [CW_CTX_W-1:0] s_build_dst_ctx;
+  input wire [CW_CTX_W-1:0] s_build_src_ctx;
+  input wire [CW_INC_W-1:0] s_build_inc;
+  input wire [FLAGS_W-1:0] s_build_flags;
+  input wire [CW_NTF_EN_W-1:0] s_build_ntf_en;
+  input wire [CW_CMD_W-1:0] s_build_cmd;
+  input wire [CW_CD_W-1:0] s_build_data;
+  input wire s_build_lead;
+  input wire [BEAT_BYTES_W-1:0] s_build_rot;
+  input wire [PAGE_BEAT_W-1:0] s_build_src_beats;
+  input wire [PAGE_BEAT_W-1:0] s_build_dst_beats;
+  input wire [PAGE_CHUNK_W-1:0] s_build_bursts;
+  input wire [CW_ERR_W-1:0] s_build_err_code;
+  input wire [CW_ADDR_W-1:0] s_build_err_addr;
+  input wire s_build_xlat;
+
+  // Translation outcome of translated puts
+  input wire xlat_valid;
+  output wire xlat_pop;
+  input wire xlat_fault;
+
+  // Reorder buffer
+  input wire [SLOTS-1:0] landed;
+  input wire [SLOTS-1:0] failed;
+  output wire slot_free;
+  output wire [SLOT_W-1:0] slot_free_id;
+  output wire rd_en;
+  output wire [ROB_ADDR_W-1:0] rd_addr;
+
+  // Beat operations towards the output stage
+  output wire op_beat;
+  output wire op_read;
+  output wire op_second;
+  output wire op_tail;
+  output wire op_abort;
+  output wire [BEAT_BYTES_W-1:0] op_rot;
+  output wire head_push;
+  output wire head_tail;
+  output wire [CW_FLIT_W-1:0] head_flit;
+  input wire flit_credit;
+  input wire pipe_empty;
+  input wire sent_empty;
+
+  // Notification requests
+  output wire ntf_valid;
+  input wire ntf_ready;
+  output wire ntf_marker;
+  output wire ntf_wait;
+  output wire [CW_CTX_W-1:0] ntf_ctx;
+  output wire ntf_irq;
+  output wire [CW_NE_BODY_W-1:0] ntf_entry;
+  output wire head_ntf;
+
+  // Tag allocation
+  input wire tag_avail;
+  input wire [CW_TAG_W-1:0] tag_id;
+  input wire [CW_GEN_W-1:0] tag_gen;
+  output wire tag_take;
+  output wire [CW_CTX_W-1:0] tag_ctx;
+  output wire [CW_CMD_W-1:0] tag_cmd;
+  output wire [CW_NODE_W-1:0] tag_node;
+  output wire [CW_CTX_W-1:0] tag_peer_ctx;
+  output wire [CW_ADDR_W-1:0] tag_addr;
+  output wire [CW_LEN_W-1:0] tag_len;
+  output wire tag_irq;
+  output wire [CW_NTF_EN_W-1:0] tag_ntf_en;
+  output wire tag_bypass;
+
+  output wire err_valid;
+  output wire [CW_ERR_W-1:0] err_code;
+  output wire [CW_CTX_W-1:0] err_ctx;
+  output wire [CW_NODE_W-1:0] err_node;
+  output wire [CW_CMD_W-1:0] err_cmd;
+  output wire [CW_ADDR_W-1:0] err_addr;
+
+  localparam [KIND_W-1:0] KIND_IMM = 3'd1;
+  localparam [KIND_W-1:0] KIND_PUT = 3'd2;
+  localparam [KIND_W-1:0] KIND_GET = 3'd3;
+  localparam [KIND_W-1:0] KIND_AMO = 3'd4;
+  localparam [KIND_W-1:0] KIND_NTF = 3'd5;
+  localparam [KIND_W-1:0] KIND_MARK = 3'd6;
 
   // Header flag bits as packed by the decoder
   localparam integer FLAG_BYPASS = 0;
@@ -102,19 +183,30 @@ module cw_req_seq (
   localparam integer FLAG_PRIV = 2;
   localparam integer FLAG_MGMT = 3;
 
-  localparam [1:0] ST_IDLE = 2'd0;
-  localparam [1:0] ST_PAYLOAD = 2'd1;
-  localparam [1:0] ST_LAST = 2'd2;
-  localparam [1:0] ST_DRAIN = 2'd3;
+  localparam integer STATE_W = 2;
+  localparam [STATE_W-1:0] ST_IDLE = 2'd0;
+  localparam [STATE_W-1:0] ST_PAYLOAD = 2'd1;
+  localparam [STATE_W-1:0] ST_LAST = 2'd2;
+  localparam [STATE_W-1:0] ST_DRAIN = 2'd3;
+
+  // Counters of beats and bursts left
+  localparam integer LEFT_W = PAGE_BEAT_W + 1;
+  localparam integer SLOTS_LEFT_W = PAGE_CHUNK_W + 1;
+
+  // Address padded to a notification word
+  localparam integer ADDR_PAD_W = CW_WORD_W - CW_ADDR_W;
 
   localparam integer CMD_DEPTH = 16;
-  localparam integer CMD_W = 254;
+  localparam integer CMD_COUNT_W = $clog2(CMD_DEPTH + 1);
+  localparam integer CMD_W = KIND_W + CW_NODE_W + 2 * CW_CTX_W + CW_INC_W + FLAGS_W + CW_NTF_EN_W +
+      CW_CMD_W + CW_CD_W + 1 + BEAT_BYTES_W + 2 * PAGE_BEAT_W + PAGE_CHUNK_W + CW_ERR_W +
+      CW_ADDR_W + 1;
 
   // Command queue entry
-  wire             cmd_valid;
-  wire [CMD_W-1:0] cmd_entry;
-  wire             cmd_pop;
-  wire [      4:0] cmd_count_unused;
+  wire                   cmd_valid;
+  wire [      CMD_W-1:0] cmd_entry;
+  wire                   cmd_pop;
+  wire [CMD_COUNT_W-1:0] cmd_count_unused;
 
   cw_fifo #(
       .WIDTH(CMD_W),
@@ -149,23 +241,23 @@ module cw_req_seq (
       .count(cmd_count_unused)
   );
 
-  wire [  2:0] kind;
-  wire [ 11:0] dst_node;
-  wire [  7:0] dst_ctx;
-  wire [  7:0] src_ctx;
-  wire [  7:0] inc;
-  wire [  3:0] flags;
-  wire [  2:0] ntf_en;
-  wire [  2:0] cmd;
-  wire [127:0] data;
-  wire         lead;
-  wire [  4:0] rot;
-  wire [  6:0] src_beats;
-  wire [  6:0] dst_beats;
-  wire [  3:0] bursts;
-  wire [  3:0] entry_err_code;
-  wire [ 47:0] entry_err_addr;
-  wire         xlat;
+  wire [      KIND_W-1:0] kind;
+  wire [   CW_NODE_W-1:0] dst_node;
+  wire [    CW_CTX_W-1:0] dst_ctx;
+  wire [    CW_CTX_W-1:0] src_ctx;
+  wire [    CW_INC_W-1:0] inc;
+  wire [     FLAGS_W-1:0] flags;
+  wire [ CW_NTF_EN_W-1:0] ntf_en;
+  wire [    CW_CMD_W-1:0] cmd;
+  wire [     CW_CD_W-1:0] data;
+  wire                    lead;
+  wire [BEAT_BYTES_W-1:0] rot;
+  wire [ PAGE_BEAT_W-1:0] src_beats;
+  wire [ PAGE_BEAT_W-1:0] dst_beats;
+  wire [PAGE_CHUNK_W-1:0] bursts;
+  wire [    CW_ERR_W-1:0] entry_err_code;
+  wire [   CW_ADDR_W-1:0] entry_err_addr;
+  wire                    xlat;
 
   assign {
     kind,
@@ -187,7 +279,7 @@ module cw_req_seq (
     xlat
   } = cmd_entry;
 
-  wire [47:0] put_src = data[CW_CD_SRC_ADDR_LSB+:CW_ADDR_W];
+  wire [CW_ADDR_W-1:0] put_src = data[CW_CD_SRC_ADDR_LSB+:CW_ADDR_W];
 
   // Pick the header fields of the command
   wire is_put = (kind == KIND_PUT);
@@ -197,7 +289,9 @@ module cw_req_seq (
   wire is_move = is_put || is_get;
   reg [CW_PKT_TYPE_W-1:0] pkt_type;
   wire [CW_LEN_W-1:0] amo_len = (cmd == CW_CMD_CAS) ? 13'd4 : 13'd8;
-  wire [CW_LEN_W-1:0] imm_len = {9'd0, data[CW_CD_IMM_LEN_LSB+:CW_CD_IMM_LEN_W]};
+  wire [CW_LEN_W-1:0] imm_len = {
+    {(CW_LEN_W - CW_CD_IMM_LEN_W) {1'b0}}, data[CW_CD_IMM_LEN_LSB+:CW_CD_IMM_LEN_W]
+  };
   wire [CW_LEN_W-1:0] hdr_len =
       is_move ? data[CW_CD_LEN_LSB+:CW_LEN_W] :
       (is_amo ? amo_len : (is_ntf ? {CW_LEN_W{1'b0}} : imm_len));
@@ -238,11 +332,9 @@ module cw_req_seq (
   assign header[CW_HDR_GEN_LSB+:CW_GEN_W] = tag_gen;
   assign header[CW_BEAT_W-1:CW_HDR_OFS_LSB] = {(CW_BEAT_W - CW_HDR_OFS_LSB) {1'b0}};
 
-  assign head_flit = {128'd0, data, header};
+  assign head_flit = {{(CW_FLIT_W - CW_BEAT_W - CW_CD_W) {1'b0}}, data, header};
 
   // Destination and length of the command as written in the doorbell
-  localparam integer NE_BODY_W = CW_NE_LEN_LSB + CW_LEN_W;
-
   reg [CW_ADDR_W-1:0] cmd_dst;
   reg [ CW_LEN_W-1:0] cmd_len;
 
@@ -274,61 +366,62 @@ module cw_req_seq (
   // Fill the entry fields of a requester or error notification
   wire is_ntf_put = (cmd == CW_CMD_NTF_PUT);
   wire [CW_WORD_W-1:0] req_data =
-      is_put ? {16'd0, put_src} :
-      (is_ntf_put ? data[CW_CD_NTF_VALUE_LSB+:CW_WORD_W] : {16'd0, hdr_dst});
-  wire [CW_AUX_W-1:0] req_aux = is_ntf_put ? data[CW_CD_NTF_VALUE8_LSB+:CW_AUX_W] : 8'd0;
-  wire [NE_BODY_W-1:0] req_entry = {
+      is_put ? {{ADDR_PAD_W{1'b0}}, put_src} :
+      (is_ntf_put ? data[CW_CD_NTF_VALUE_LSB+:CW_WORD_W] : {{ADDR_PAD_W{1'b0}}, hdr_dst});
+  wire [CW_AUX_W-1:0] req_aux =
+      is_ntf_put ? data[CW_CD_NTF_VALUE8_LSB+:CW_AUX_W] : {CW_AUX_W{1'b0}};
+  wire [CW_NE_BODY_W-1:0] req_entry = {
     cmd_len, CW_NE_KIND_REQ, cmd, dst_ctx, dst_node, req_aux, req_data
   };
 
   // Sequencer state
-  reg [1:0] state_reg;
-  reg [4:0] slot_reg;
-  reg [2:0] beat_reg;
-  reg [7:0] src_left_reg;
-  reg [7:0] dst_left_reg;
-  reg [4:0] slots_left_reg;
+  reg [STATE_W-1:0] state_reg;
+  reg [SLOT_W-1:0] slot_reg;
+  reg [CHUNK_BEAT_W-1:0] beat_reg;
+  reg [LEFT_W-1:0] src_left_reg;
+  reg [LEFT_W-1:0] dst_left_reg;
+  reg [SLOTS_LEFT_W-1:0] slots_left_reg;
   reg second_reg;
   reg pad_reg;
   reg abort_reg;
-  reg [4:0] rot_reg;
+  reg [BEAT_BYTES_W-1:0] rot_reg;
 
-  reg [1:0] state_next;
-  reg [4:0] slot_next;
-  reg [2:0] beat_next;
-  reg [7:0] src_left_next;
-  reg [7:0] dst_left_next;
-  reg [4:0] slots_left_next;
+  reg [STATE_W-1:0] state_next;
+  reg [SLOT_W-1:0] slot_next;
+  reg [CHUNK_BEAT_W-1:0] beat_next;
+  reg [LEFT_W-1:0] src_left_next;
+  reg [LEFT_W-1:0] dst_left_next;
+  reg [SLOTS_LEFT_W-1:0] slots_left_next;
   reg second_next;
   reg pad_next;
   reg abort_next;
-  reg [4:0] rot_next;
+  reg [BEAT_BYTES_W-1:0] rot_next;
 
   reg pop;
   reg mark;
   reg xlat_take;
   reg free;
   reg read;
-  reg [2:0] read_beat;
+  reg [CHUNK_BEAT_W-1:0] read_beat;
   reg beat;
   reg beat_tail;
   reg beat_abort;
   reg push;
   reg report;
-  reg [3:0] report_code;
-  reg [47:0] report_addr;
+  reg [CW_ERR_W-1:0] report_code;
+  reg [CW_ADDR_W-1:0] report_addr;
 
   // Requester notification of the put being sent
   reg put_ntf_en_reg;
-  reg [NE_BODY_W-1:0] put_ntf_entry_reg;
-  reg [7:0] put_ntf_ctx_reg;
+  reg [CW_NE_BODY_W-1:0] put_ntf_entry_reg;
+  reg [CW_CTX_W-1:0] put_ntf_ctx_reg;
   reg put_ntf_irq_reg;
 
   wire slot_landed = landed[slot_reg];
   wire slot_failed = failed[slot_reg];
   wire need_read = (src_left_reg != 8'd0);
   wire slot_done = (beat_reg == 3'd7) || (src_left_reg == 8'd1);
-  wire prime_done = (put_src[7:5] == 3'd7) || (src_beats == 7'd0);
+  wire prime_done = (put_src[BEAT_BYTES_W+:CHUNK_BEAT_W] == 3'd7) || (src_beats == 7'd0);
   wire room = second_reg || flit_credit;
   wire req_en = ntf_en[CW_NTF_EN_REQ];
   wire last_read = need_read && (src_left_reg == 8'd1);
@@ -401,8 +494,8 @@ module cw_req_seq (
 
                 // Read the first source beat early when the payload leads
                 read            = lead;
-                read_beat       = put_src[7:5];
-                beat_next       = put_src[7:5] + {2'd0, lead};
+                read_beat       = put_src[BEAT_BYTES_W+:CHUNK_BEAT_W];
+                beat_next       = put_src[BEAT_BYTES_W+:CHUNK_BEAT_W] + {2'd0, lead};
                 src_left_next   = {1'b0, src_beats} + {7'd0, !lead};
                 free            = lead && prime_done;
                 slot_next       = slot_reg + {4'd0, free};
@@ -533,8 +626,14 @@ module cw_req_seq (
     end
   end
 
-  wire [NE_BODY_W-1:0] err_entry = {
-    cmd_len, CW_NE_KIND_ERR, cmd, dst_ctx, dst_node, {4'd0, report_code}, {16'd0, cmd_dst}
+  wire [CW_NE_BODY_W-1:0] err_entry = {
+    cmd_len,
+    CW_NE_KIND_ERR,
+    cmd,
+    dst_ctx,
+    dst_node,
+    {{(CW_AUX_W - CW_ERR_W) {1'b0}}, report_code},
+    {{ADDR_PAD_W{1'b0}}, cmd_dst}
   };
 
   assign ntf_valid    = report || put_ntf_first || put_ntf_last || tail_ntf || mark;
@@ -574,12 +673,12 @@ module cw_req_seq (
   assign tag_bypass   = flags[FLAG_BYPASS];
 
   // Report origin errors
-  reg        err_valid_reg;
-  reg [ 3:0] err_code_reg;
-  reg [ 7:0] err_ctx_reg;
-  reg [11:0] err_node_reg;
-  reg [ 2:0] err_cmd_reg;
-  reg [47:0] err_addr_reg;
+  reg                 err_valid_reg;
+  reg [ CW_ERR_W-1:0] err_code_reg;
+  reg [ CW_CTX_W-1:0] err_ctx_reg;
+  reg [CW_NODE_W-1:0] err_node_reg;
+  reg [ CW_CMD_W-1:0] err_cmd_reg;
+  reg [CW_ADDR_W-1:0] err_addr_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
