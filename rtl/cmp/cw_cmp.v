@@ -185,7 +185,7 @@ module cw_cmp (
   output wire m_wr_wlast;
   input wire s_wr_bvalid;
   input wire [CW_WR_SUB_ID_W-1:0] s_wr_bid;
-  input wire [1:0] s_wr_bresp;
+  input wire [CW_AXI_RESP_W-1:0] s_wr_bresp;
 
   // Response lane memory writes, sub-ID is the write slot
   output wire m_rw_awvalid;
@@ -200,7 +200,7 @@ module cw_cmp (
   output wire m_rw_wlast;
   input wire s_rw_bvalid;
   input wire [CW_WR_SUB_ID_W-1:0] s_rw_bid;
-  input wire [1:0] s_rw_bresp;
+  input wire [CW_AXI_RESP_W-1:0] s_rw_bresp;
 
   // Tag claims and write completions at the get tracker
   output wire m_clm_valid;
@@ -290,7 +290,20 @@ module cw_cmp (
   // Teardown
   input wire [CW_NUM_CTX-1:0] ctx_teardown;
   input wire inb_epoch;
-  output wire [1:0] inb_open;
+  output wire [CW_INB_EPOCHS-1:0] inb_open;
+
+  localparam integer SLOTS = 64;
+  localparam integer SLOT_W = $clog2(SLOTS);
+  localparam integer B_FIFO_DEPTH = 64;
+  localparam integer B_LEVEL_W = $clog2(B_FIFO_DEPTH + 1);
+  localparam integer QUEUE_DEPTH = 64;
+  localparam integer QUEUE_COUNT_W = $clog2(QUEUE_DEPTH) + 1;
+  localparam integer LANE_W = $clog2(CW_STRB_W);
+  localparam integer BEATS_W = CW_LEN_W - LANE_W;
+  localparam integer AVAIL_W = $clog2(CW_INGRESS_REQ_FLITS * (CW_FLIT_W / CW_BEAT_W) + 1);
+  localparam integer CHUNK_COUNT_W = $clog2(CW_CHUNK_BEATS) + 1;
+  localparam integer RELEASE_COUNT_W = 8;
+  localparam integer INBOUND_COUNT_W = 8;
 
   // Write IDs carry one sub-ID, so the B ID needs no check.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -299,26 +312,26 @@ module cw_cmp (
 
   // Queue levels, slot numbers and retire picks are read only by the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [6:0] op_count;
-  wire [3:0] issue_beats;
-  wire [5:0] b_slot;
+  wire [QUEUE_COUNT_W-1:0] op_count;
+  wire [CHUNK_COUNT_W-1:0] issue_beats;
+  wire [SLOT_W-1:0] b_slot;
   wire b_queued;
-  wire [6:0] b_level;
+  wire [B_LEVEL_W-1:0] b_level;
   wire retire_pick;
-  wire [5:0] retire_slot;
-  wire [6:0] lookup_count;
+  wire [SLOT_W-1:0] retire_slot;
+  wire [QUEUE_COUNT_W-1:0] lookup_count;
   wire lookup_full;
-  wire [7:0] rel_pending0;
-  wire [7:0] rel_pending1;
-  wire [7:0] inb_count0;
-  wire [7:0] inb_count1;
+  wire [RELEASE_COUNT_W-1:0] rel_pending0;
+  wire [RELEASE_COUNT_W-1:0] rel_pending1;
+  wire [INBOUND_COUNT_W-1:0] inb_count0;
+  wire [INBOUND_COUNT_W-1:0] inb_count1;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Parse headers and queue operations
   wire pkt_finish;
   wire pkt_ended;
   wire pkt_cut;
-  wire [7:0] pkt_avail;
+  wire [AVAIL_W-1:0] pkt_avail;
   wire lookup_push;
   wire [CW_PAGE_NUM_W-1:0] lookup_page;
   wire [CW_CTX_W-1:0] lookup_ctx;
@@ -330,8 +343,8 @@ module cw_cmp (
   wire [CW_ERR_W-1:0] op_err;
   wire [CW_ADDR_W-1:0] op_addr;
   wire [CW_LEN_W-1:0] op_len;
-  wire [7:0] op_beats;
-  wire [4:0] op_last_lane;
+  wire [BEATS_W-1:0] op_beats;
+  wire [LANE_W-1:0] op_last_lane;
   wire [CW_NODE_W-1:0] op_src_node;
   wire [CW_CTX_W-1:0] op_src_ctx;
   wire [CW_CTX_W-1:0] op_dst_ctx;
@@ -404,7 +417,7 @@ module cw_cmp (
 
   cw_cmp_queue #(
       .WIDTH(LOOKUP_W),
-      .DEPTH(64)
+      .DEPTH(QUEUE_DEPTH)
   ) u_lookup_queue (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -425,13 +438,13 @@ module cw_cmp (
 
   // Write chunks
   wire slot_free;
-  wire [5:0] slot_next;
+  wire [SLOT_W-1:0] slot_next;
   wire issue_space;
   wire issue_valid;
-  wire [5:0] issue_slot;
+  wire [SLOT_W-1:0] issue_slot;
   wire fail_valid;
-  wire [5:0] fail_slot;
-  wire [5:0] finish_slot;
+  wire [SLOT_W-1:0] fail_slot;
+  wire [SLOT_W-1:0] finish_slot;
   wire write_error;
   wire [CW_ERR_W-1:0] start_err;
   wire start_hold;

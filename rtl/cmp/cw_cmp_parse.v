@@ -1,70 +1,125 @@
 // Completer header parse
 
 module cw_cmp_parse (
-    input wire clk,
-    input wire rst_n,
-
-    // Configuration and context state
-    input wire         global_enable,
-    input wire [255:0] ctx_enable,
-    input wire [255:0] ctx_priv,
-    input wire [255:0] ctx_teardown,
-    input wire         inb_epoch,
-
-    // Request VC beats as they are written into the ingress buffer
-    input wire         mon_req_valid,
-    input wire [255:0] mon_req_data,
-    input wire         mon_req_head,
-    input wire         mon_req_tail,
-    input wire         mon_req_abort,
-
-    // Packet progress seen by the write engine
-    input  wire       req_pop,
-    input  wire       pkt_finish,
-    output wire       pkt_ended,
-    output wire       pkt_cut,
-    output wire [7:0] pkt_avail,
-
-    // Destination lookups in header order
-    output wire        lookup_push,
-    output wire [35:0] lookup_page,
-    output wire [ 7:0] lookup_ctx,
-
-    // Header accepted, for the inbound count
-    output wire charge_valid,
-    output wire charge_epoch,
-
-    // Operation queue head
-    output wire        op_valid,
-    input  wire        op_pop,
-    output wire        op_imm,
-    output wire [ 3:0] op_err,
-    output wire [47:0] op_addr,
-    output wire [12:0] op_len,
-    output wire [ 7:0] op_beats,
-    output wire [ 4:0] op_last_lane,
-    output wire [11:0] op_src_node,
-    output wire [ 7:0] op_src_ctx,
-    output wire [ 7:0] op_dst_ctx,
-    output wire [ 7:0] op_inc,
-    output wire [ 2:0] op_cmd,
-    output wire [ 7:0] op_tag,
-    output wire [ 7:0] op_gen,
-    output wire        op_xlat,
-    output wire        op_notify,
-    output wire        op_ntf_put,
-    output wire        op_mgmt,
-    output wire        op_irq,
-    output wire        op_epoch,
-    output wire [ 2:0] op_ntf_en,
-
-    // Queue state for the checker
-    output wire [6:0] op_count
+    clk,
+    rst_n,
+    global_enable,
+    ctx_enable,
+    ctx_priv,
+    ctx_teardown,
+    inb_epoch,
+    mon_req_valid,
+    mon_req_data,
+    mon_req_head,
+    mon_req_tail,
+    mon_req_abort,
+    req_pop,
+    pkt_finish,
+    pkt_ended,
+    pkt_cut,
+    pkt_avail,
+    lookup_push,
+    lookup_page,
+    lookup_ctx,
+    charge_valid,
+    charge_epoch,
+    op_valid,
+    op_pop,
+    op_imm,
+    op_err,
+    op_addr,
+    op_len,
+    op_beats,
+    op_last_lane,
+    op_src_node,
+    op_src_ctx,
+    op_dst_ctx,
+    op_inc,
+    op_cmd,
+    op_tag,
+    op_gen,
+    op_xlat,
+    op_notify,
+    op_ntf_put,
+    op_mgmt,
+    op_irq,
+    op_epoch,
+    op_ntf_en,
+    op_count
 );
 
   `include "cw_rma_defs.vh"
 
   localparam integer QUEUE_DEPTH = 64;
+  localparam integer QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
+  localparam integer QUEUE_COUNT_W = QUEUE_PTR_W + 1;
+  localparam integer LANE_W = $clog2(CW_STRB_W);
+  localparam integer BEATS_W = CW_LEN_W - LANE_W;
+  localparam integer AVAIL_W = $clog2(CW_INGRESS_REQ_FLITS * (CW_FLIT_W / CW_BEAT_W) + 1);
+  localparam integer WORD_BYTES = CW_WORD_W / 8;
+  localparam integer WORD_BYTE_W = $clog2(WORD_BYTES);
+  localparam integer REG_BYTE_W = $clog2(CW_REG_STRB_W);
+
+  input wire clk;
+  input wire rst_n;
+
+  // Configuration and context state
+  input wire global_enable;
+  input wire [CW_NUM_CTX-1:0] ctx_enable;
+  input wire [CW_NUM_CTX-1:0] ctx_priv;
+  input wire [CW_NUM_CTX-1:0] ctx_teardown;
+  input wire inb_epoch;
+
+  // Request VC beats as they are written into the ingress buffer
+  input wire mon_req_valid;
+  input wire [CW_BEAT_W-1:0] mon_req_data;
+  input wire mon_req_head;
+  input wire mon_req_tail;
+  input wire mon_req_abort;
+
+  // Packet progress seen by the write engine
+  input wire req_pop;
+  input wire pkt_finish;
+  output wire pkt_ended;
+  output wire pkt_cut;
+  output wire [AVAIL_W-1:0] pkt_avail;
+
+  // Destination lookups in header order
+  output wire lookup_push;
+  output wire [CW_PAGE_NUM_W-1:0] lookup_page;
+  output wire [CW_CTX_W-1:0] lookup_ctx;
+
+  // Header accepted, for the inbound count
+  output wire charge_valid;
+  output wire charge_epoch;
+
+  // Operation queue head
+  output wire op_valid;
+  input wire op_pop;
+  output wire op_imm;
+  output wire [CW_ERR_W-1:0] op_err;
+  output wire [CW_ADDR_W-1:0] op_addr;
+  output wire [CW_LEN_W-1:0] op_len;
+  output wire [BEATS_W-1:0] op_beats;
+  output wire [LANE_W-1:0] op_last_lane;
+  output wire [CW_NODE_W-1:0] op_src_node;
+  output wire [CW_CTX_W-1:0] op_src_ctx;
+  output wire [CW_CTX_W-1:0] op_dst_ctx;
+  output wire [CW_INC_W-1:0] op_inc;
+  output wire [CW_CMD_W-1:0] op_cmd;
+  output wire [CW_TAG_W-1:0] op_tag;
+  output wire [CW_GEN_W-1:0] op_gen;
+  output wire op_xlat;
+  output wire op_notify;
+  output wire op_ntf_put;
+  output wire op_mgmt;
+  output wire op_irq;
+  output wire op_epoch;
+  output wire [CW_NTF_EN_W-1:0] op_ntf_en;
+
+  // Queue state for the checker
+  output wire [QUEUE_COUNT_W-1:0] op_count;
+
   localparam integer SEQ_W = 7;
   localparam integer SEQ_N = 128;
 
@@ -74,8 +129,8 @@ module cw_cmp_parse (
   localparam integer OP_ADDR_LSB = OP_ERR_LSB + CW_ERR_W;
   localparam integer OP_LEN_LSB = OP_ADDR_LSB + CW_ADDR_W;
   localparam integer OP_BEATS_LSB = OP_LEN_LSB + CW_LEN_W;
-  localparam integer OP_LANE_LSB = OP_BEATS_LSB + 8;
-  localparam integer OP_SRC_NODE_LSB = OP_LANE_LSB + 5;
+  localparam integer OP_LANE_LSB = OP_BEATS_LSB + BEATS_W;
+  localparam integer OP_SRC_NODE_LSB = OP_LANE_LSB + LANE_W;
   localparam integer OP_SRC_CTX_LSB = OP_SRC_NODE_LSB + CW_NODE_W;
   localparam integer OP_DST_CTX_LSB = OP_SRC_CTX_LSB + CW_CTX_W;
   localparam integer OP_INC_LSB = OP_DST_CTX_LSB + CW_CTX_W;
@@ -105,8 +160,8 @@ module cw_cmp_parse (
   // Track packet framing on the monitor
   reg put_open_reg;
   reg check_reg;
-  reg [7:0] remaining_reg;
-  reg [7:0] avail_reg;
+  reg [BEATS_W-1:0] remaining_reg;
+  reg [AVAIL_W-1:0] avail_reg;
   reg [SEQ_W-1:0] end_seq_reg;
   reg [SEQ_W-1:0] finish_seq_reg;
   reg [SEQ_N-1:0] cut_reg;
@@ -115,11 +170,13 @@ module cw_cmp_parse (
   // Payload beat count and lane span of a put. The low bits of the sum are not
   // needed because only the beat count is kept.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [CW_LEN_W:0] span = {{(CW_LEN_W - 4) {1'b0}}, mon_addr[4:0]} + {1'b0, mon_len} + 14'd31;
+  wire [CW_LEN_W:0] span = {{(CW_LEN_W + 1 - LANE_W) {1'b0}}, mon_addr[LANE_W-1:0]} +
+      {1'b0, mon_len} + {{(CW_LEN_W + 1 - LANE_W) {1'b0}}, {LANE_W{1'b1}}};
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [7:0] payload_beats = mon_is_imm ? 8'd1 : span[12:5];
-  wire [4:0] last_lane = mon_addr[4:0] + mon_len[4:0] - 5'd1;
-  wire [7:0] packet_beats = 8'd2 + (mon_is_imm ? 8'd0 : payload_beats + {7'd0, payload_beats[0]});
+  wire [BEATS_W-1:0] payload_beats = mon_is_imm ? 8'd1 : span[CW_LEN_W-1:LANE_W];
+  wire [LANE_W-1:0] last_lane = mon_addr[LANE_W-1:0] + mon_len[LANE_W-1:0] - 5'd1;
+  wire [BEATS_W-1:0] packet_beats = 8'd2 + (mon_is_imm ? {BEATS_W{1'b0}} :
+      payload_beats + {{(BEATS_W - 1) {1'b0}}, payload_beats[0]});
 
   wire mon_put_head = mon_req_valid && mon_req_head && mon_is_put_type;
   wire mon_put_body = mon_req_valid && !mon_req_head && put_open_reg;
@@ -145,8 +202,8 @@ module cw_cmp_parse (
     if (!rst_n) begin
       put_open_reg <= 1'b0;
       check_reg <= 1'b0;
-      remaining_reg <= 8'd0;
-      avail_reg <= 8'd0;
+      remaining_reg <= {BEATS_W{1'b0}};
+      avail_reg <= {AVAIL_W{1'b0}};
       end_seq_reg <= {SEQ_W{1'b0}};
       finish_seq_reg <= {SEQ_W{1'b0}};
       cut_reg <= {SEQ_N{1'b0}};
@@ -158,7 +215,7 @@ module cw_cmp_parse (
         remaining_reg <= packet_beats - 8'd1;
       end else if (mon_put_body) begin
         put_open_reg <= !mon_req_tail;
-        if (remaining_reg != 8'd0) begin
+        if (remaining_reg != {BEATS_W{1'b0}}) begin
           remaining_reg <= remaining_reg - 8'd1;
         end
       end
@@ -210,8 +267,8 @@ module cw_cmp_parse (
   reg hdr_page_cross_reg;
   reg [CW_ADDR_W-1:0] hdr_addr_reg;
   reg [CW_LEN_W-1:0] hdr_len_reg;
-  reg [7:0] hdr_beats_reg;
-  reg [4:0] hdr_lane_reg;
+  reg [BEATS_W-1:0] hdr_beats_reg;
+  reg [LANE_W-1:0] hdr_lane_reg;
   reg [CW_NODE_W-1:0] hdr_src_node_reg;
   reg [CW_CTX_W-1:0] hdr_src_ctx_reg;
   reg [CW_CTX_W-1:0] hdr_dst_ctx_reg;
@@ -222,9 +279,10 @@ module cw_cmp_parse (
 
   // Apply length rules per packet type
   wire [CW_PAGE_W:0] page_end = {1'b0, mon_addr[CW_PAGE_W-1:0]} + mon_len;
-  wire [3:0] imm_end = {1'b0, mon_addr[2:0]} + mon_len[3:0];
+  wire [WORD_BYTE_W:0] imm_end = {1'b0, mon_addr[WORD_BYTE_W-1:0]} + mon_len[WORD_BYTE_W:0];
   wire put_bad_len = (mon_len == {CW_LEN_W{1'b0}}) || (mon_len > CW_MAX_LEN[CW_LEN_W-1:0]);
-  wire imm_bad_len = (mon_len == {CW_LEN_W{1'b0}}) || (mon_len > 13'd8) || (imm_end > 4'd8);
+  wire imm_bad_len = (mon_len == {CW_LEN_W{1'b0}}) || (mon_len > WORD_BYTES[CW_LEN_W-1:0]) ||
+      (imm_end > WORD_BYTES[WORD_BYTE_W:0]);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -243,7 +301,8 @@ module cw_cmp_parse (
       hdr_priv_reg <= mon_req_data[CW_HDR_PRIV_BIT];
       hdr_irq_reg <= mon_req_data[CW_HDR_IRQ_BIT];
       hdr_notify_reg <= mon_is_ntf || mon_req_data[CW_HDR_NTF_EN_LSB+CW_NTF_EN_CMP];
-      hdr_mgmt_len_reg <= (mon_len != CW_MGMT_LEN[CW_LEN_W-1:0]) || (mon_addr[1:0] != 2'd0);
+      hdr_mgmt_len_reg <= (mon_len != CW_MGMT_LEN[CW_LEN_W-1:0]) ||
+          (mon_addr[REG_BYTE_W-1:0] != {REG_BYTE_W{1'b0}});
       hdr_epoch_reg <= inb_epoch;
       hdr_ntf_en_reg <= mon_req_data[CW_HDR_NTF_EN_LSB+:CW_NTF_EN_W];
       hdr_bad_len_reg <= mon_is_imm ? imm_bad_len : put_bad_len;
@@ -296,8 +355,8 @@ module cw_cmp_parse (
   assign push_data[OP_ERR_LSB+:CW_ERR_W] = hdr_err;
   assign push_data[OP_ADDR_LSB+:CW_ADDR_W] = hdr_addr_reg;
   assign push_data[OP_LEN_LSB+:CW_LEN_W] = hdr_len_reg;
-  assign push_data[OP_BEATS_LSB+:8] = hdr_beats_reg;
-  assign push_data[OP_LANE_LSB+:5] = hdr_lane_reg;
+  assign push_data[OP_BEATS_LSB+:BEATS_W] = hdr_beats_reg;
+  assign push_data[OP_LANE_LSB+:LANE_W] = hdr_lane_reg;
   assign push_data[OP_SRC_NODE_LSB+:CW_NODE_W] = hdr_src_node_reg;
   assign push_data[OP_SRC_CTX_LSB+:CW_CTX_W] = hdr_src_ctx_reg;
   assign push_data[OP_DST_CTX_LSB+:CW_CTX_W] = hdr_dst_ctx_reg;
@@ -317,18 +376,18 @@ module cw_cmp_parse (
   assign charge_epoch = hdr_epoch_reg;
 
   // Queue operations in RAM behind a fall-through head register
-  reg  [     6:0] queue_count_reg;
-  reg  [     5:0] queue_wr_reg;
-  reg  [     5:0] queue_rd_reg;
-  reg             head_valid_reg;
-  reg             head_from_ram_reg;
-  reg  [OP_W-1:0] head_data_reg;
+  reg [QUEUE_COUNT_W-1:0] queue_count_reg;
+  reg [QUEUE_PTR_W-1:0] queue_wr_reg;
+  reg [QUEUE_PTR_W-1:0] queue_rd_reg;
+  reg head_valid_reg;
+  reg head_from_ram_reg;
+  reg [OP_W-1:0] head_data_reg;
   wire [OP_W-1:0] ram_data;
 
-  wire            head_free = !head_valid_reg || op_pop;
-  wire            fetch = (queue_count_reg != 7'd0) && head_free;
-  wire            bypass = hdr_valid_reg && (queue_count_reg == 7'd0) && head_free;
-  wire            store = hdr_valid_reg && !bypass;
+  wire head_free = !head_valid_reg || op_pop;
+  wire fetch = (queue_count_reg != {QUEUE_COUNT_W{1'b0}}) && head_free;
+  wire bypass = hdr_valid_reg && (queue_count_reg == {QUEUE_COUNT_W{1'b0}}) && head_free;
+  wire store = hdr_valid_reg && !bypass;
 
   cw_ram_1r1w #(
       .DEPTH(QUEUE_DEPTH),
@@ -345,13 +404,14 @@ module cw_cmp_parse (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      queue_count_reg <= 7'd0;
-      queue_wr_reg <= 6'd0;
-      queue_rd_reg <= 6'd0;
+      queue_count_reg <= {QUEUE_COUNT_W{1'b0}};
+      queue_wr_reg <= {QUEUE_PTR_W{1'b0}};
+      queue_rd_reg <= {QUEUE_PTR_W{1'b0}};
       head_valid_reg <= 1'b0;
       head_from_ram_reg <= 1'b0;
     end else begin
-      queue_count_reg <= queue_count_reg + {6'd0, store} - {6'd0, fetch};
+      queue_count_reg <= queue_count_reg + {{(QUEUE_COUNT_W - 1) {1'b0}}, store} -
+          {{(QUEUE_COUNT_W - 1) {1'b0}}, fetch};
       if (store) begin
         queue_wr_reg <= queue_wr_reg + 6'd1;
       end
@@ -382,8 +442,8 @@ module cw_cmp_parse (
   assign op_err = head[OP_ERR_LSB+:CW_ERR_W];
   assign op_addr = head[OP_ADDR_LSB+:CW_ADDR_W];
   assign op_len = head[OP_LEN_LSB+:CW_LEN_W];
-  assign op_beats = head[OP_BEATS_LSB+:8];
-  assign op_last_lane = head[OP_LANE_LSB+:5];
+  assign op_beats = head[OP_BEATS_LSB+:BEATS_W];
+  assign op_last_lane = head[OP_LANE_LSB+:LANE_W];
   assign op_src_node = head[OP_SRC_NODE_LSB+:CW_NODE_W];
   assign op_src_ctx = head[OP_SRC_CTX_LSB+:CW_CTX_W];
   assign op_dst_ctx = head[OP_DST_CTX_LSB+:CW_CTX_W];

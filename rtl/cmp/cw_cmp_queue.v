@@ -6,19 +6,31 @@ module cw_cmp_queue #(
     parameter integer PTR_W   = $clog2(DEPTH),
     parameter integer COUNT_W = PTR_W + 1
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    input  wire             push,
-    input  wire [WIDTH-1:0] push_data,
-    output wire             full,
-
-    output wire             head_valid,
-    input  wire             pop,
-    output wire [WIDTH-1:0] head_data,
-
-    output wire [COUNT_W-1:0] count
+    clk,
+    rst_n,
+    push,
+    push_data,
+    full,
+    head_valid,
+    pop,
+    head_data,
+    count
 );
+
+  `include "cw_rma_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire push;
+  input wire [WIDTH-1:0] push_data;
+  output wire full;
+
+  output wire head_valid;
+  input wire pop;
+  output wire [WIDTH-1:0] head_data;
+
+  output wire [COUNT_W-1:0] count;
 
   // Keep entries in RAM behind a head register that an empty queue fills
   // directly, so a push is visible in the next cycle.

@@ -1,44 +1,72 @@
 // Completer ACK and NACK builder
 
 module cw_cmp_reply (
-    input wire clk,
-    input wire rst_n,
-
-    input wire [11:0] node_id,
-
-    // Retired operation
-    input  wire        ret_valid,
-    output wire        ret_ready,
-    input  wire [ 3:0] ret_err,
-    input  wire [ 7:0] ret_ctx,
-    input  wire [11:0] ret_src_node,
-    input  wire [ 7:0] ret_src_ctx,
-    input  wire [ 7:0] ret_inc,
-    input  wire [ 2:0] ret_cmd,
-    input  wire [ 7:0] ret_tag,
-    input  wire [ 7:0] ret_gen,
-    input  wire [12:0] ret_len,
-    input  wire [47:0] ret_addr,
-    input  wire        ret_epoch,
-    input  wire        ret_irq,
-    input  wire [ 2:0] ret_ntf_en,
-
-    // Response VC packets
-    output wire         m_pkt_valid,
-    input  wire         m_pkt_ready,
-    output wire [255:0] m_pkt_data,
-    output wire         m_pkt_head,
-    output wire         m_pkt_tail,
-    output wire         m_pkt_abort,
-
-    output wire nack_tx,
-
-    // Reply sent, for the inbound count
-    output wire sent_valid,
-    output wire sent_epoch
+    clk,
+    rst_n,
+    node_id,
+    ret_valid,
+    ret_ready,
+    ret_err,
+    ret_ctx,
+    ret_src_node,
+    ret_src_ctx,
+    ret_inc,
+    ret_cmd,
+    ret_tag,
+    ret_gen,
+    ret_len,
+    ret_addr,
+    ret_epoch,
+    ret_irq,
+    ret_ntf_en,
+    m_pkt_valid,
+    m_pkt_ready,
+    m_pkt_data,
+    m_pkt_head,
+    m_pkt_tail,
+    m_pkt_abort,
+    nack_tx,
+    sent_valid,
+    sent_epoch
 );
 
   `include "cw_rma_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire [CW_NODE_W-1:0] node_id;
+
+  // Retired operation
+  input wire ret_valid;
+  output wire ret_ready;
+  input wire [CW_ERR_W-1:0] ret_err;
+  input wire [CW_CTX_W-1:0] ret_ctx;
+  input wire [CW_NODE_W-1:0] ret_src_node;
+  input wire [CW_CTX_W-1:0] ret_src_ctx;
+  input wire [CW_INC_W-1:0] ret_inc;
+  input wire [CW_CMD_W-1:0] ret_cmd;
+  input wire [CW_TAG_W-1:0] ret_tag;
+  input wire [CW_GEN_W-1:0] ret_gen;
+  input wire [CW_LEN_W-1:0] ret_len;
+  input wire [CW_ADDR_W-1:0] ret_addr;
+  input wire ret_epoch;
+  input wire ret_irq;
+  input wire [CW_NTF_EN_W-1:0] ret_ntf_en;
+
+  // Response VC packets
+  output wire m_pkt_valid;
+  input wire m_pkt_ready;
+  output wire [CW_BEAT_W-1:0] m_pkt_data;
+  output wire m_pkt_head;
+  output wire m_pkt_tail;
+  output wire m_pkt_abort;
+
+  output wire nack_tx;
+
+  // Reply sent, for the inbound count
+  output wire sent_valid;
+  output wire sent_epoch;
 
   reg                  flit_valid_reg;
   reg                  second_reg;

@@ -74,7 +74,8 @@ module cw_cmp_resp (
   localparam integer SEQ_W = 5;
   localparam integer CHUNK_LSB = $clog2(CW_CHUNK_BYTES);
   localparam integer JOB_LIMIT = 4;
-  localparam integer JOB_COUNT_W = 3;
+  localparam integer JOB_COUNT_W = $clog2(JOB_LIMIT + 1);
+  localparam integer RELEASE_COUNT_W = 8;
 
   input wire clk;
   input wire rst_n;
@@ -146,7 +147,7 @@ module cw_cmp_resp (
   output wire m_rw_wlast;
   input wire s_rw_bvalid;
   input wire [CW_WR_SUB_ID_W-1:0] s_rw_bid;
-  input wire [1:0] s_rw_bresp;
+  input wire [CW_AXI_RESP_W-1:0] s_rw_bresp;
 
   // Events
   output wire ack_rx;
@@ -468,8 +469,8 @@ module cw_cmp_resp (
 
   // Pending counts are read only by the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [7:0] rel_pending0;
-  wire [7:0] rel_pending1;
+  wire [RELEASE_COUNT_W-1:0] rel_pending0;
+  wire [RELEASE_COUNT_W-1:0] rel_pending1;
   /* verilator lint_on UNUSEDSIGNAL */
 
   cw_cmp_release u_release (

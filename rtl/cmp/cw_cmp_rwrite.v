@@ -85,9 +85,10 @@ module cw_cmp_rwrite #(
   localparam integer J_EXPECT_LSB = J_LAST_LANE_LSB + LANE_W;
   localparam integer JOB_W = J_EXPECT_LSB + PKT_BEATS_W;
 
-  localparam [1:0] W_IDLE = 2'd0;
-  localparam [1:0] W_STREAM = 2'd1;
-  localparam [1:0] W_DRAIN = 2'd2;
+  localparam integer STATE_W = 2;
+  localparam [STATE_W-1:0] W_IDLE = 2'd0;
+  localparam [STATE_W-1:0] W_STREAM = 2'd1;
+  localparam [STATE_W-1:0] W_DRAIN = 2'd2;
 
   input wire clk;
   input wire rst_n;
@@ -144,7 +145,7 @@ module cw_cmp_rwrite #(
   output wire m_rw_wlast;
   input wire s_rw_bvalid;
   input wire [CW_WR_SUB_ID_W-1:0] s_rw_bid;
-  input wire [1:0] s_rw_bresp;
+  input wire [CW_AXI_RESP_W-1:0] s_rw_bresp;
 
   // Write completions to the get tracker
   output wire m_wdone_valid;
@@ -332,8 +333,8 @@ module cw_cmp_rwrite #(
   end
 
   // Decide the head job
-  reg [1:0] state_reg;
-  reg [1:0] state_next;
+  reg [STATE_W-1:0] state_reg;
+  reg [STATE_W-1:0] state_next;
   reg aw_valid_reg;
   reg cut_pending_reg;
 

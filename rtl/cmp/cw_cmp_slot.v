@@ -1,101 +1,180 @@
 // Completer operation slots
 
 module cw_cmp_slot (
-    input wire clk,
-    input wire rst_n,
-
-    // Allocation in arrival order
-    input  wire        alloc,
-    output wire        slot_free,
-    output wire [ 5:0] slot_next,
-    input  wire [ 3:0] alloc_err,
-    input  wire [ 7:0] alloc_ctx,
-    input  wire [11:0] alloc_src_node,
-    input  wire [ 7:0] alloc_src_ctx,
-    input  wire [ 7:0] alloc_inc,
-    input  wire [ 2:0] alloc_cmd,
-    input  wire [ 7:0] alloc_tag,
-    input  wire [ 7:0] alloc_gen,
-    input  wire [12:0] alloc_len,
-    input  wire [47:0] alloc_addr,
-    input  wire        alloc_notify,
-    input  wire        alloc_ntf_put,
-    input  wire        alloc_mgmt,
-    input  wire        alloc_irq,
-    input  wire [ 2:0] alloc_ntf_en,
-    input  wire        alloc_epoch,
-    input  wire        alloc_xlat,
-    input  wire        alloc_xlat_epoch,
-
-    // Second header beat of notification and management puts
-    input wire        value_valid,
-    input wire [ 5:0] value_slot,
-    input wire [71:0] value_data,
-
-    // Writes issued, failures found and packets closed by the write engine
-    output wire       issue_space,
-    input  wire       issue_valid,
-    input  wire [5:0] issue_slot,
-    input  wire       fail_valid,
-    input  wire [5:0] fail_slot,
-    input  wire       close_valid,
-    input  wire [5:0] close_slot,
-    input  wire       close_cut,
-
-    // Write responses
-    input  wire       s_wr_bvalid,
-    input  wire [1:0] s_wr_bresp,
-    output wire [5:0] b_slot,
-    output wire       b_queued,
-    output wire [6:0] b_level,
-    output wire       write_error,
-
-    // Retired operation
-    output wire        retire_pick,
-    output wire [ 5:0] retire_slot,
-    output wire        ret_valid,
-    input  wire        ret_ready,
-    output wire [ 3:0] ret_err,
-    output wire [ 7:0] ret_ctx,
-    output wire [11:0] ret_src_node,
-    output wire [ 7:0] ret_src_ctx,
-    output wire [ 7:0] ret_inc,
-    output wire [ 2:0] ret_cmd,
-    output wire [ 7:0] ret_tag,
-    output wire [ 7:0] ret_gen,
-    output wire [12:0] ret_len,
-    output wire [47:0] ret_addr,
-    output wire        ret_epoch,
-    output wire        ret_irq,
-    output wire [ 2:0] ret_ntf_en,
-
-    // Completer notification request
-    output wire         m_ntf_valid,
-    input  wire         m_ntf_ready,
-    output wire [  7:0] m_ntf_ctx,
-    output wire         m_ntf_irq,
-    output wire [127:0] m_ntf_entry,
-    output wire         ntf_load,
-    output wire         ntf_epoch,
-
-    // Management register write
-    output wire        m_mw_valid,
-    input  wire        m_mw_ready,
-    output wire [15:0] m_mw_addr,
-    output wire [31:0] m_mw_data,
-    output wire [ 3:0] m_mw_strb,
-    input  wire        s_mw_done,
-    input  wire        s_mw_err,
-
-    // Translation held until the slot retires
-    output wire rel_valid,
-    output wire rel_epoch
+    clk,
+    rst_n,
+    alloc,
+    slot_free,
+    slot_next,
+    alloc_err,
+    alloc_ctx,
+    alloc_src_node,
+    alloc_src_ctx,
+    alloc_inc,
+    alloc_cmd,
+    alloc_tag,
+    alloc_gen,
+    alloc_len,
+    alloc_addr,
+    alloc_notify,
+    alloc_ntf_put,
+    alloc_mgmt,
+    alloc_irq,
+    alloc_ntf_en,
+    alloc_epoch,
+    alloc_xlat,
+    alloc_xlat_epoch,
+    value_valid,
+    value_slot,
+    value_data,
+    issue_space,
+    issue_valid,
+    issue_slot,
+    fail_valid,
+    fail_slot,
+    close_valid,
+    close_slot,
+    close_cut,
+    s_wr_bvalid,
+    s_wr_bresp,
+    b_slot,
+    b_queued,
+    b_level,
+    write_error,
+    retire_pick,
+    retire_slot,
+    ret_valid,
+    ret_ready,
+    ret_err,
+    ret_ctx,
+    ret_src_node,
+    ret_src_ctx,
+    ret_inc,
+    ret_cmd,
+    ret_tag,
+    ret_gen,
+    ret_len,
+    ret_addr,
+    ret_epoch,
+    ret_irq,
+    ret_ntf_en,
+    m_ntf_valid,
+    m_ntf_ready,
+    m_ntf_ctx,
+    m_ntf_irq,
+    m_ntf_entry,
+    ntf_load,
+    ntf_epoch,
+    m_mw_valid,
+    m_mw_ready,
+    m_mw_addr,
+    m_mw_data,
+    m_mw_strb,
+    s_mw_done,
+    s_mw_err,
+    rel_valid,
+    rel_epoch
 );
 
   `include "cw_rma_defs.vh"
 
   localparam integer SLOTS = 64;
+  localparam integer SLOT_W = $clog2(SLOTS);
+  localparam integer USED_W = SLOT_W + 1;
   localparam integer B_FIFO_DEPTH = 64;
+  localparam integer B_LEVEL_W = $clog2(B_FIFO_DEPTH + 1);
+  localparam integer REG_BYTE_W = $clog2(CW_REG_STRB_W);
+
+  input wire clk;
+  input wire rst_n;
+
+  // Allocation in arrival order
+  input wire alloc;
+  output wire slot_free;
+  output wire [SLOT_W-1:0] slot_next;
+  input wire [CW_ERR_W-1:0] alloc_err;
+  input wire [CW_CTX_W-1:0] alloc_ctx;
+  input wire [CW_NODE_W-1:0] alloc_src_node;
+  input wire [CW_CTX_W-1:0] alloc_src_ctx;
+  input wire [CW_INC_W-1:0] alloc_inc;
+  input wire [CW_CMD_W-1:0] alloc_cmd;
+  input wire [CW_TAG_W-1:0] alloc_tag;
+  input wire [CW_GEN_W-1:0] alloc_gen;
+  input wire [CW_LEN_W-1:0] alloc_len;
+  input wire [CW_ADDR_W-1:0] alloc_addr;
+  input wire alloc_notify;
+  input wire alloc_ntf_put;
+  input wire alloc_mgmt;
+  input wire alloc_irq;
+  input wire [CW_NTF_EN_W-1:0] alloc_ntf_en;
+  input wire alloc_epoch;
+  input wire alloc_xlat;
+  input wire alloc_xlat_epoch;
+
+  // Second header beat of notification and management puts
+  input wire value_valid;
+  input wire [SLOT_W-1:0] value_slot;
+  input wire [CW_WORD_W+CW_AUX_W-1:0] value_data;
+
+  // Writes issued, failures found and packets closed by the write engine
+  output wire issue_space;
+  input wire issue_valid;
+  input wire [SLOT_W-1:0] issue_slot;
+  input wire fail_valid;
+  input wire [SLOT_W-1:0] fail_slot;
+  input wire close_valid;
+  input wire [SLOT_W-1:0] close_slot;
+  input wire close_cut;
+
+  // Write responses
+  input wire s_wr_bvalid;
+  input wire [CW_AXI_RESP_W-1:0] s_wr_bresp;
+  output wire [SLOT_W-1:0] b_slot;
+  output wire b_queued;
+  output wire [B_LEVEL_W-1:0] b_level;
+  output wire write_error;
+
+  // Retired operation
+  output wire retire_pick;
+  output wire [SLOT_W-1:0] retire_slot;
+  output wire ret_valid;
+  input wire ret_ready;
+  output wire [CW_ERR_W-1:0] ret_err;
+  output wire [CW_CTX_W-1:0] ret_ctx;
+  output wire [CW_NODE_W-1:0] ret_src_node;
+  output wire [CW_CTX_W-1:0] ret_src_ctx;
+  output wire [CW_INC_W-1:0] ret_inc;
+  output wire [CW_CMD_W-1:0] ret_cmd;
+  output wire [CW_TAG_W-1:0] ret_tag;
+  output wire [CW_GEN_W-1:0] ret_gen;
+  output wire [CW_LEN_W-1:0] ret_len;
+  output wire [CW_ADDR_W-1:0] ret_addr;
+  output wire ret_epoch;
+  output wire ret_irq;
+  output wire [CW_NTF_EN_W-1:0] ret_ntf_en;
+
+  // Completer notification request
+  output wire m_ntf_valid;
+  input wire m_ntf_ready;
+  output wire [CW_CTX_W-1:0] m_ntf_ctx;
+  output wire m_ntf_irq;
+  output wire [CW_NE_W-1:0] m_ntf_entry;
+  output wire ntf_load;
+  output wire ntf_epoch;
+
+  // Management register write
+  output wire m_mw_valid;
+  input wire m_mw_ready;
+  output wire [CW_REG_ADDR_W-1:0] m_mw_addr;
+  output wire [CW_REG_DATA_W-1:0] m_mw_data;
+  output wire [CW_REG_STRB_W-1:0] m_mw_strb;
+  input wire s_mw_done;
+  input wire s_mw_err;
+
+  // Translation held until the slot retires
+  output wire rel_valid;
+  output wire rel_epoch;
+
   localparam integer COUNT_W = 5;
 
   // Lay out the retire descriptor
@@ -112,29 +191,29 @@ module cw_cmp_slot (
   localparam integer D_NTF_EN_LSB = D_NTF_PUT_BIT + 1;
   localparam integer D_W = D_NTF_EN_LSB + CW_NTF_EN_W;
 
-  reg  [         5:0] alloc_ptr_reg;
-  reg  [         5:0] retire_ptr_reg;
-  reg  [         6:0] used_reg;
+  reg  [   SLOT_W-1:0] alloc_ptr_reg;
+  reg  [   SLOT_W-1:0] retire_ptr_reg;
+  reg  [   USED_W-1:0] used_reg;
 
   // Keep per-slot state in flops
-  reg  [ COUNT_W-1:0] bcount_reg                                 [0:SLOTS-1];
-  reg  [   SLOTS-1:0] done_reg;
-  reg  [CW_ERR_W-1:0] err_reg                                    [0:SLOTS-1];
-  reg  [CW_CTX_W-1:0] ctx_reg                                    [0:SLOTS-1];
-  reg  [   SLOTS-1:0] notify_reg;
-  reg  [   SLOTS-1:0] mgmt_reg;
-  reg  [   SLOTS-1:0] epoch_reg;
-  reg  [   SLOTS-1:0] xlat_reg;
-  reg  [   SLOTS-1:0] xlat_epoch_reg;
+  reg  [  COUNT_W-1:0] bcount_reg                                 [0:SLOTS-1];
+  reg  [    SLOTS-1:0] done_reg;
+  reg  [ CW_ERR_W-1:0] err_reg                                    [0:SLOTS-1];
+  reg  [ CW_CTX_W-1:0] ctx_reg                                    [0:SLOTS-1];
+  reg  [    SLOTS-1:0] notify_reg;
+  reg  [    SLOTS-1:0] mgmt_reg;
+  reg  [    SLOTS-1:0] epoch_reg;
+  reg  [    SLOTS-1:0] xlat_reg;
+  reg  [    SLOTS-1:0] xlat_epoch_reg;
 
   // Queue slot numbers in AW order
-  wire                b_fifo_valid;
-  wire [         6:0] b_fifo_count;
-  wire                b_pop = s_wr_bvalid;
-  wire                b_error = (s_wr_bresp != CW_AXI_RESP_OKAY);
+  wire                 b_fifo_valid;
+  wire [B_LEVEL_W-1:0] b_fifo_count;
+  wire                 b_pop = s_wr_bvalid;
+  wire                 b_error = (s_wr_bresp != CW_AXI_RESP_OKAY);
 
   cw_fifo #(
-      .WIDTH(6),
+      .WIDTH(SLOT_W),
       .DEPTH(B_FIFO_DEPTH)
   ) u_b_fifo (
       .clk    (clk),
@@ -165,23 +244,24 @@ module cw_cmp_slot (
       end
     end else begin
       for (i = 0; i < SLOTS; i = i + 1) begin
-        if (alloc && (slot_next == i[5:0])) begin
+        if (alloc && (slot_next == i[SLOT_W-1:0])) begin
           bcount_reg[i] <= {COUNT_W{1'b0}};
           done_reg[i] <= (alloc_err != CW_ERR_NONE);
           err_reg[i] <= alloc_err;
           ctx_reg[i] <= alloc_ctx;
         end else begin
           bcount_reg[i] <= bcount_reg[i] +
-              {{(COUNT_W - 1) {1'b0}}, issue_valid && (issue_slot == i[5:0])} -
-              {{(COUNT_W - 1) {1'b0}}, b_pop && (b_slot == i[5:0])};
-          if ((close_valid && (close_slot == i[5:0])) || (fail_valid && (fail_slot == i[5:0]))) begin
+              {{(COUNT_W - 1) {1'b0}}, issue_valid && (issue_slot == i[SLOT_W-1:0])} -
+              {{(COUNT_W - 1) {1'b0}}, b_pop && (b_slot == i[SLOT_W-1:0])};
+          if ((close_valid && (close_slot == i[SLOT_W-1:0])) ||
+              (fail_valid && (fail_slot == i[SLOT_W-1:0]))) begin
             done_reg[i] <= 1'b1;
           end
           if (err_reg[i] == CW_ERR_NONE) begin
-            if ((fail_valid && (fail_slot == i[5:0])) ||
-                (close_valid && close_cut && (close_slot == i[5:0]))) begin
+            if ((fail_valid && (fail_slot == i[SLOT_W-1:0])) ||
+                (close_valid && close_cut && (close_slot == i[SLOT_W-1:0]))) begin
               err_reg[i] <= CW_ERR_READ;
-            end else if (b_pop && b_error && (b_slot == i[5:0])) begin
+            end else if (b_pop && b_error && (b_slot == i[SLOT_W-1:0])) begin
               err_reg[i] <= CW_ERR_WRITE;
             end
           end
@@ -223,7 +303,7 @@ module cw_cmp_slot (
   wire [COUNT_W-1:0] oldest_count = bcount_reg[retire_ptr_reg];
   wire oldest_drained = (oldest_count == {COUNT_W{1'b0}}) ||
       ((oldest_count == {{(COUNT_W - 1) {1'b0}}, 1'b1}) && b_hit);
-  wire oldest_ready = (used_reg != 7'd0) && done_reg[retire_ptr_reg] && oldest_drained;
+  wire oldest_ready = (used_reg != {USED_W{1'b0}}) && done_reg[retire_ptr_reg] && oldest_drained;
   wire stage_free = (!ret_valid_reg || ret_ready) && (!ntf_valid_reg || m_ntf_ready) &&
       !mw_busy_reg;
   wire pick = oldest_ready && stage_free;
@@ -278,9 +358,9 @@ module cw_cmp_slot (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      alloc_ptr_reg <= 6'd0;
-      retire_ptr_reg <= 6'd0;
-      used_reg <= 7'd0;
+      alloc_ptr_reg <= {SLOT_W{1'b0}};
+      retire_ptr_reg <= {SLOT_W{1'b0}};
+      used_reg <= {USED_W{1'b0}};
       ret_valid_reg <= 1'b0;
     end else begin
       if (alloc) begin
@@ -289,7 +369,7 @@ module cw_cmp_slot (
       if (pick) begin
         retire_ptr_reg <= retire_ptr_reg + 6'd1;
       end
-      used_reg <= used_reg + {6'd0, alloc} - {6'd0, pick};
+      used_reg <= used_reg + {{(USED_W - 1) {1'b0}}, alloc} - {{(USED_W - 1) {1'b0}}, pick};
 
       if ((pick && !pick_mgmt) || mw_end) begin
         ret_valid_reg <= 1'b1;
@@ -309,7 +389,7 @@ module cw_cmp_slot (
     end
   end
 
-  assign slot_free   = (used_reg != SLOTS[6:0]);
+  assign slot_free   = (used_reg != SLOTS[USED_W-1:0]);
   assign slot_next   = alloc_ptr_reg;
   assign retire_pick = pick;
   assign retire_slot = retire_ptr_reg;
@@ -401,7 +481,7 @@ module cw_cmp_slot (
   assign ntf_epoch = pick_notify ? epoch_reg[retire_ptr_reg] : ret_epoch_reg;
 
   assign m_mw_valid = mw_valid_reg && rst_n;
-  assign m_mw_addr = {ret_addr[CW_REG_ADDR_W-1:2], 2'b00};
+  assign m_mw_addr = {ret_addr[CW_REG_ADDR_W-1:REG_BYTE_W], {REG_BYTE_W{1'b0}}};
   assign m_mw_data = value_out[CW_REG_DATA_W-1:0];
   assign m_mw_strb = {CW_REG_STRB_W{1'b1}};
 

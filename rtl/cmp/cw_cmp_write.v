@@ -1,102 +1,166 @@
 // Completer chunk write engine
 
 module cw_cmp_write (
-    input wire clk,
-    input wire rst_n,
-
-    // Request lane input from the ingress buffer
-    input  wire         s_req_valid,
-    output wire         s_req_ready,
-    input  wire [255:0] s_req_data,
-    input  wire         s_req_head,
-    input  wire         s_req_tail,
-    input  wire         s_req_abort,
-
-    // Operation queue head
-    input  wire        op_valid,
-    output wire        op_pop,
-    input  wire        op_imm,
-    input  wire [ 3:0] op_err,
-    input  wire [47:0] op_addr,
-    input  wire [ 7:0] op_beats,
-    input  wire [ 4:0] op_last_lane,
-    input  wire        op_xlat,
-    input  wire        op_no_write,
-
-    // Destination translation results in header order
-    input  wire        s_qres_valid,
-    output wire        s_qres_ready,
-    input  wire [35:0] s_qres_frame,
-    input  wire        s_qres_fault,
-
-    // Operation started, with the translation fault merged into its error
-    output wire [3:0] start_err,
-    output wire       start_hold,
-    output wire       start_drop,
-
-    // Second header beat of an operation without a data write
-    output wire        value_valid,
-    output wire [71:0] value_data,
-
-    // Packet progress from the monitor
-    input  wire       pkt_ended,
-    input  wire       pkt_cut,
-    input  wire [7:0] pkt_avail,
-    output wire       pkt_finish,
-    output wire [5:0] pkt_finish_slot,
-
-    // Slot table
-    input  wire       slot_free,
-    input  wire [5:0] slot_next,
-    input  wire       issue_space,
-    output wire       issue_valid,
-    output wire [5:0] issue_slot,
-    output wire [3:0] issue_beats,
-    output wire       fail_valid,
-    output wire [5:0] fail_slot,
-    input  wire       write_error,
-    input  wire [5:0] write_error_slot,
-
-    // Memory writes
-    output wire         m_wr_awvalid,
-    input  wire         m_wr_awready,
-    output wire [ 47:0] m_wr_awaddr,
-    output wire [  7:0] m_wr_awlen,
-    output wire         m_wr_wvalid,
-    input  wire         m_wr_wready,
-    output wire [255:0] m_wr_wdata,
-    output wire [ 31:0] m_wr_wstrb,
-    output wire         m_wr_wlast
+    clk,
+    rst_n,
+    s_req_valid,
+    s_req_ready,
+    s_req_data,
+    s_req_head,
+    s_req_tail,
+    s_req_abort,
+    op_valid,
+    op_pop,
+    op_imm,
+    op_err,
+    op_addr,
+    op_beats,
+    op_last_lane,
+    op_xlat,
+    op_no_write,
+    s_qres_valid,
+    s_qres_ready,
+    s_qres_frame,
+    s_qres_fault,
+    start_err,
+    start_hold,
+    start_drop,
+    value_valid,
+    value_data,
+    pkt_ended,
+    pkt_cut,
+    pkt_avail,
+    pkt_finish,
+    pkt_finish_slot,
+    slot_free,
+    slot_next,
+    issue_space,
+    issue_valid,
+    issue_slot,
+    issue_beats,
+    fail_valid,
+    fail_slot,
+    write_error,
+    write_error_slot,
+    m_wr_awvalid,
+    m_wr_awready,
+    m_wr_awaddr,
+    m_wr_awlen,
+    m_wr_wvalid,
+    m_wr_wready,
+    m_wr_wdata,
+    m_wr_wstrb,
+    m_wr_wlast
 );
 
   `include "cw_rma_defs.vh"
 
-  localparam [2:0] S_HEAD = 3'd0;
-  localparam [2:0] S_HDR1 = 3'd1;
-  localparam [2:0] S_CHUNK = 3'd2;
-  localparam [2:0] S_DATA = 3'd3;
-  localparam [2:0] S_DRAIN = 3'd4;
-  localparam [2:0] S_FINISH = 3'd5;
+  localparam integer SLOTS = 64;
+  localparam integer SLOT_W = $clog2(SLOTS);
+  localparam integer LANE_W = $clog2(CW_STRB_W);
+  localparam integer BEATS_W = CW_LEN_W - LANE_W;
+  localparam integer AVAIL_W = $clog2(CW_INGRESS_REQ_FLITS * (CW_FLIT_W / CW_BEAT_W) + 1);
+  localparam integer CHUNK_LSB = $clog2(CW_CHUNK_BYTES);
+  localparam integer BEAT_INDEX_W = $clog2(CW_CHUNK_BEATS);
+  localparam integer CHUNK_COUNT_W = BEAT_INDEX_W + 1;
+  localparam integer NEEDED_W = CHUNK_COUNT_W + 1;
+  localparam integer SIZE_W = NEEDED_W + CHUNK_COUNT_W;
+  localparam integer WORD_BYTE_W = $clog2(CW_WORD_W / 8);
 
-  localparam integer BEAT_ADDR_W = CW_ADDR_W - 5;
+  input wire clk;
+  input wire rst_n;
+
+  // Request lane input from the ingress buffer
+  input wire s_req_valid;
+  output wire s_req_ready;
+  input wire [CW_BEAT_W-1:0] s_req_data;
+  input wire s_req_head;
+  input wire s_req_tail;
+  input wire s_req_abort;
+
+  // Operation queue head
+  input wire op_valid;
+  output wire op_pop;
+  input wire op_imm;
+  input wire [CW_ERR_W-1:0] op_err;
+  input wire [CW_ADDR_W-1:0] op_addr;
+  input wire [BEATS_W-1:0] op_beats;
+  input wire [LANE_W-1:0] op_last_lane;
+  input wire op_xlat;
+  input wire op_no_write;
+
+  // Destination translation results in header order
+  input wire s_qres_valid;
+  output wire s_qres_ready;
+  input wire [CW_FRAME_W-1:0] s_qres_frame;
+  input wire s_qres_fault;
+
+  // Operation started, with the translation fault merged into its error
+  output wire [CW_ERR_W-1:0] start_err;
+  output wire start_hold;
+  output wire start_drop;
+
+  // Second header beat of an operation without a data write
+  output wire value_valid;
+  output wire [CW_WORD_W+CW_AUX_W-1:0] value_data;
+
+  // Packet progress from the monitor
+  input wire pkt_ended;
+  input wire pkt_cut;
+  input wire [AVAIL_W-1:0] pkt_avail;
+  output wire pkt_finish;
+  output wire [SLOT_W-1:0] pkt_finish_slot;
+
+  // Slot table
+  input wire slot_free;
+  input wire [SLOT_W-1:0] slot_next;
+  input wire issue_space;
+  output wire issue_valid;
+  output wire [SLOT_W-1:0] issue_slot;
+  output wire [CHUNK_COUNT_W-1:0] issue_beats;
+  output wire fail_valid;
+  output wire [SLOT_W-1:0] fail_slot;
+  input wire write_error;
+  input wire [SLOT_W-1:0] write_error_slot;
+
+  // Memory writes
+  output wire m_wr_awvalid;
+  input wire m_wr_awready;
+  output wire [CW_ADDR_W-1:0] m_wr_awaddr;
+  output wire [CW_AXI_LEN_W-1:0] m_wr_awlen;
+  output wire m_wr_wvalid;
+  input wire m_wr_wready;
+  output wire [CW_BEAT_W-1:0] m_wr_wdata;
+  output wire [CW_STRB_W-1:0] m_wr_wstrb;
+  output wire m_wr_wlast;
+
+  localparam integer STATE_W = 3;
+  localparam [STATE_W-1:0] S_HEAD = 3'd0;
+  localparam [STATE_W-1:0] S_HDR1 = 3'd1;
+  localparam [STATE_W-1:0] S_CHUNK = 3'd2;
+  localparam [STATE_W-1:0] S_DATA = 3'd3;
+  localparam [STATE_W-1:0] S_DRAIN = 3'd4;
+  localparam [STATE_W-1:0] S_FINISH = 3'd5;
+
+  localparam integer BEAT_ADDR_W = CW_ADDR_W - LANE_W;
   localparam integer W_PAYLOAD_W = CW_BEAT_W + CW_STRB_W + 1;
 
-  reg [2:0] state_reg;
-  reg [2:0] state_next;
-  reg [5:0] slot_reg;
+  reg [STATE_W-1:0] state_reg;
+  reg [STATE_W-1:0] state_next;
+  reg [SLOT_W-1:0] slot_reg;
   reg imm_reg;
   reg no_write_reg;
   reg [BEAT_ADDR_W-1:0] beat_addr_reg;
-  reg [7:0] beats_left_reg;
-  reg [3:0] chunk_left_reg;
-  reg [3:0] chunk_beats_reg;
-  reg [4:0] needed_reg;
+  reg [BEATS_W-1:0] beats_left_reg;
+  reg [CHUNK_COUNT_W-1:0] chunk_left_reg;
+  reg [CHUNK_COUNT_W-1:0] chunk_beats_reg;
+  reg [NEEDED_W-1:0] needed_reg;
   reg first_reg;
   reg odd_reg;
   reg abandon_reg;
   reg [CW_STRB_W-1:0] head_mask_reg;
   reg [CW_STRB_W-1:0] tail_mask_reg;
-  reg [2:0] imm_shift_reg;
+  reg [WORD_BYTE_W-1:0] imm_shift_reg;
 
   reg aw_valid_reg;
   reg [CW_ADDR_W-1:0] aw_addr_reg;
@@ -112,26 +176,28 @@ module cw_cmp_write (
   // Size the next chunk up to the 256-byte boundary. It waits for the whole
   // flit that holds its last beat, because an abort flag arrives only on the
   // second beat of a flit.
-  function [8:0] chunk_size;
-    input [7:0] beats_left;
-    input [2:0] addr_low;
+  function [SIZE_W-1:0] chunk_size;
+    input [BEATS_W-1:0] beats_left;
+    input [BEAT_INDEX_W-1:0] addr_low;
     input odd;
-    reg [3:0] room;
-    reg [3:0] beats;
+    reg [CHUNK_COUNT_W-1:0] room;
+    reg [CHUNK_COUNT_W-1:0] beats;
     begin
       room = 4'd8 - {1'b0, addr_low};
-      beats = (beats_left < {4'd0, room}) ? beats_left[3:0] : room;
-      chunk_size = {{1'b0, beats} + {4'd0, odd == !beats[0]}, beats};
+      beats = (beats_left < {{(BEATS_W - CHUNK_COUNT_W) {1'b0}}, room}) ?
+          beats_left[CHUNK_COUNT_W-1:0] : room;
+      chunk_size = {{1'b0, beats} + {{(NEEDED_W - 1) {1'b0}}, odd == !beats[0]}, beats};
     end
   endfunction
 
-  wire [3:0] chunk_beats = chunk_beats_reg;
-  wire chunk_ready = pkt_ended ? !pkt_cut : (pkt_avail >= {3'd0, needed_reg});
+  wire [CHUNK_COUNT_W-1:0] chunk_beats = chunk_beats_reg;
+  wire chunk_ready = pkt_ended ? !pkt_cut :
+      (pkt_avail >= {{(AVAIL_W - NEEDED_W) {1'b0}}, needed_reg});
   wire chunk_cut = pkt_ended && pkt_cut;
 
   // Close a packet that was cut by a head the demux dropped. No beat of it is
   // left, and the next put may be far off.
-  wire packet_gone = pkt_ended && (pkt_avail == 8'd0);
+  wire packet_gone = pkt_ended && (pkt_avail == {AVAIL_W{1'b0}});
 
   // Decode the current state
   wire in_head = (state_reg == S_HEAD);
@@ -147,8 +213,8 @@ module cw_cmp_write (
       (op_err == CW_ERR_PAGE_CROSS);
   wire fault = op_xlat && s_qres_fault && late_err;
   wire [CW_ERR_W-1:0] op_err_final = fault ? CW_ERR_XLAT_FAULT : op_err;
-  wire [BEAT_ADDR_W-1:0] op_beat_addr = op_xlat ? {s_qres_frame, op_addr[CW_PAGE_W-1:5]} :
-      op_addr[CW_ADDR_W-1:5];
+  wire [BEAT_ADDR_W-1:0] op_beat_addr = op_xlat ? {s_qres_frame, op_addr[CW_PAGE_W-1:LANE_W]} :
+      op_addr[CW_ADDR_W-1:LANE_W];
 
   // Take the second header beat of a notification or management put
   wire value_go = in_hdr1 && no_write_reg && s_req_valid && !s_req_head && !s_req_abort;
@@ -158,7 +224,7 @@ module cw_cmp_write (
   wire data_go = in_data && s_req_valid && w_in_ready;
   wire stream = chunk_go || data_go;
 
-  wire [3:0] chunk_count = chunk_go ? chunk_beats : chunk_left_reg;
+  wire [CHUNK_COUNT_W-1:0] chunk_count = chunk_go ? chunk_beats : chunk_left_reg;
   wire chunk_end = (chunk_count == 4'd1);
   wire payload_end = (beats_left_reg == 8'd1);
 
@@ -286,9 +352,9 @@ module cw_cmp_write (
       beat_addr_reg <= op_beat_addr;
       beats_left_reg <= op_beats;
       first_reg <= 1'b1;
-      head_mask_reg <= {CW_STRB_W{1'b1}} << op_addr[4:0];
+      head_mask_reg <= {CW_STRB_W{1'b1}} << op_addr[LANE_W-1:0];
       tail_mask_reg <= {CW_STRB_W{1'b1}} >> (5'd31 - op_last_lane);
-      imm_shift_reg <= op_addr[2:0];
+      imm_shift_reg <= op_addr[WORD_BYTE_W-1:0];
     end else if (stream) begin
       beat_addr_reg <= beat_addr_reg + 1'b1;
       beats_left_reg <= beats_left_reg - 8'd1;
@@ -307,21 +373,22 @@ module cw_cmp_write (
   end
 
   // Size the chunk ahead from the next address, count and flit phase
-  reg [8:0] size_next;
+  reg [SIZE_W-1:0] size_next;
 
   always @(*) begin
     if (start) begin
-      size_next = chunk_size(op_beats, op_addr[7:5], odd_reg);
+      size_next = chunk_size(op_beats, op_addr[CHUNK_LSB-1:LANE_W], odd_reg);
     end else if (stream) begin
-      size_next = chunk_size(beats_left_reg - 8'd1, beat_addr_reg[2:0] + 3'd1, !odd_reg);
+      size_next =
+          chunk_size(beats_left_reg - 8'd1, beat_addr_reg[BEAT_INDEX_W-1:0] + 3'd1, !odd_reg);
     end else begin
-      size_next = chunk_size(beats_left_reg, beat_addr_reg[2:0], odd_reg && !in_hdr1);
+      size_next = chunk_size(beats_left_reg, beat_addr_reg[BEAT_INDEX_W-1:0], odd_reg && !in_hdr1);
     end
   end
 
   always @(posedge clk) begin
-    chunk_beats_reg <= size_next[3:0];
-    needed_reg <= size_next[8:4];
+    chunk_beats_reg <= size_next[CHUNK_COUNT_W-1:0];
+    needed_reg <= size_next[SIZE_W-1:CHUNK_COUNT_W];
   end
 
   // Stop issuing chunks once a write of the operation has failed
@@ -350,8 +417,9 @@ module cw_cmp_write (
 
   always @(posedge clk) begin
     if (aw_load) begin
-      aw_addr_reg <= {beat_addr_reg, 5'd0};
-      aw_len_reg  <= imm_go ? 8'd0 : {4'd0, chunk_beats - 4'd1};
+      aw_addr_reg <= {beat_addr_reg, {LANE_W{1'b0}}};
+      aw_len_reg  <= imm_go ? {CW_AXI_LEN_W{1'b0}} :
+          {{(CW_AXI_LEN_W - CHUNK_COUNT_W) {1'b0}}, chunk_beats - 4'd1};
     end
   end
 
@@ -366,12 +434,13 @@ module cw_cmp_write (
   assign m_wr_awlen = aw_len_reg;
 
   // Place the immediate value at its byte lanes, repeated in every 8-byte word
-  wire [63:0] imm_value = s_req_data[CW_HDR1_CMD_DATA_LSB+:64] << {imm_shift_reg, 3'd0};
+  wire [CW_WORD_W-1:0] imm_value =
+      s_req_data[CW_HDR1_CMD_DATA_LSB+:CW_WORD_W] << {imm_shift_reg, 3'd0};
 
   // Build the write beat
   wire [CW_STRB_W-1:0] strb_head = first_reg ? head_mask_reg : {CW_STRB_W{1'b1}};
   wire [CW_STRB_W-1:0] strb_tail = payload_end ? tail_mask_reg : {CW_STRB_W{1'b1}};
-  wire [CW_BEAT_W-1:0] w_data = imm_go ? {4{imm_value}} : s_req_data;
+  wire [CW_BEAT_W-1:0] w_data = imm_go ? {(CW_BEAT_W / CW_WORD_W) {imm_value}} : s_req_data;
   wire w_last = imm_go || chunk_end;
   wire [W_PAYLOAD_W-1:0] w_in = {w_data, strb_head & strb_tail, w_last};
   wire [W_PAYLOAD_W-1:0] w_out;
