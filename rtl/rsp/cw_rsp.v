@@ -95,6 +95,9 @@ module cw_rsp (
   localparam integer REC_W = 1 + 1 + CW_CTX_W + 1 + CW_NE_W;
   localparam integer OPEN_W = 7;
   localparam integer PEND_W = 7;
+  // The atomic engine releases at most two translations per epoch and cycle
+  localparam integer RELEASE_COUNT_W = 2;
+  localparam integer RELEASE_ADD_W = RELEASE_COUNT_W + 1;
 
   input wire clk;
   input wire rst_n;
@@ -127,7 +130,7 @@ module cw_rsp (
   output wire [CW_RD_TAG_W-1:0] m_rd_tag;
   input wire s_rd_valid;
   input wire [CW_BEAT_W-1:0] s_rd_data;
-  input wire [1:0] s_rd_resp;
+  input wire [CW_AXI_RESP_W-1:0] s_rd_resp;
   input wire s_rd_last;
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the owner bit and the slot or entry bits are ever set.
@@ -147,7 +150,7 @@ module cw_rsp (
   output wire m_wr_wlast;
   input wire s_wr_bvalid;
   input wire [CW_WR_SUB_ID_W-1:0] s_wr_bid;
-  input wire [1:0] s_wr_bresp;
+  input wire [CW_AXI_RESP_W-1:0] s_wr_bresp;
 
   // Completer write gate
   input wire [CW_RSP_CMP_CLIENTS-1:0] cw_awvalid;
@@ -193,7 +196,7 @@ module cw_rsp (
 
   // Teardown accounting
   input wire inb_epoch;
-  output wire [1:0] inb_open;
+  output wire [CW_INB_EPOCHS-1:0] inb_open;
 
   // Check, translate and queue requests
   wire                  req_accept;
@@ -324,7 +327,7 @@ module cw_rsp (
   // Queue atomics
   wire amo_valid;
   wire amo_ready;
-  wire [2*CW_BEAT_W-1:0] amo_request;
+  wire [CW_FLIT_W-1:0] amo_request;
   wire [CW_ADDR_W-1:0] amo_paddr;
   wire amo_xlat;
   wire amo_xepoch;
@@ -333,7 +336,7 @@ module cw_rsp (
   wire [CW_ADDR_W-1:0] req_amo_paddr = {req_frame, req_hdr[CW_HDR_DST_ADDR_LSB+:CW_PAGE_W]};
 
   cw_fifo #(
-      .WIDTH(2 * CW_BEAT_W + CW_ADDR_W + 3),
+      .WIDTH(CW_FLIT_W + CW_ADDR_W + 3),
       .DEPTH(QUEUE_DEPTH)
   ) u_amo_fifo (
       .clk(clk),
@@ -418,23 +421,23 @@ module cw_rsp (
   );
 
   // Atomic engine
-  wire                      amo_rd_valid;
-  wire                      amo_rd_ready;
-  wire [     CW_ADDR_W-1:0] amo_rd_addr;
-  wire [CW_HAZ_INDEX_W-1:0] amo_rd_entry;
-  wire                      amo_pkt_valid;
-  wire [     CW_BEAT_W-1:0] amo_pkt_data;
-  wire                      amo_pkt_head;
-  wire                      amo_pkt_tail;
-  wire                      amo_rec_ntf;
-  wire [      CW_CTX_W-1:0] amo_rec_ctx;
-  wire                      amo_rec_irq;
-  wire [       CW_NE_W-1:0] amo_rec_entry;
-  wire                      amo_rec_inb;
-  wire [               3:0] amo_rel_count;
+  wire                         amo_rd_valid;
+  wire                         amo_rd_ready;
+  wire [        CW_ADDR_W-1:0] amo_rd_addr;
+  wire [   CW_HAZ_INDEX_W-1:0] amo_rd_entry;
+  wire                         amo_pkt_valid;
+  wire [        CW_BEAT_W-1:0] amo_pkt_data;
+  wire                         amo_pkt_head;
+  wire                         amo_pkt_tail;
+  wire                         amo_rec_ntf;
+  wire [         CW_CTX_W-1:0] amo_rec_ctx;
+  wire                         amo_rec_irq;
+  wire [          CW_NE_W-1:0] amo_rec_entry;
+  wire                         amo_rec_inb;
+  wire [2*RELEASE_COUNT_W-1:0] amo_rel_count;
   /* verilator lint_off UNUSEDSIGNAL */
   // NACKs are counted once, as they leave at m_pkt.
-  wire                      amo_nack_tx;
+  wire                         amo_nack_tx;
   /* verilator lint_on UNUSEDSIGNAL */
 
   cw_rsp_amo u_amo (
@@ -682,10 +685,12 @@ module cw_rsp (
   reg [PEND_W-1:0] rel_pend1_reg;
   reg rel_valid_reg;
   reg rel_epoch_reg;
-  wire [2:0] rel_add0 = {1'b0, amo_rel_count[1:0]} +
-      {2'b00, fail_release && !fail_release_epoch} + {2'b00, get_rel_valid && !get_rel_epoch};
-  wire [2:0] rel_add1 = {1'b0, amo_rel_count[3:2]} +
-      {2'b00, fail_release && fail_release_epoch} + {2'b00, get_rel_valid && get_rel_epoch};
+  wire [RELEASE_ADD_W-1:0] rel_add0 = {1'b0, amo_rel_count[0+:RELEASE_COUNT_W]} +
+      {{(RELEASE_ADD_W - 1) {1'b0}}, fail_release && !fail_release_epoch} +
+      {{(RELEASE_ADD_W - 1) {1'b0}}, get_rel_valid && !get_rel_epoch};
+  wire [RELEASE_ADD_W-1:0] rel_add1 = {1'b0, amo_rel_count[RELEASE_COUNT_W+:RELEASE_COUNT_W]} +
+      {{(RELEASE_ADD_W - 1) {1'b0}}, fail_release && fail_release_epoch} +
+      {{(RELEASE_ADD_W - 1) {1'b0}}, get_rel_valid && get_rel_epoch};
   wire rel_emit = (rel_pend0_reg != {PEND_W{1'b0}}) || (rel_pend1_reg != {PEND_W{1'b0}});
   wire rel_emit_new = (rel_pend0_reg == {PEND_W{1'b0}});
 
@@ -696,9 +701,9 @@ module cw_rsp (
       rel_valid_reg <= 1'b0;
       rel_epoch_reg <= 1'b0;
     end else begin
-      rel_pend0_reg <= rel_pend0_reg + {{(PEND_W - 3) {1'b0}}, rel_add0} -
+      rel_pend0_reg <= rel_pend0_reg + {{(PEND_W - RELEASE_ADD_W) {1'b0}}, rel_add0} -
           {{(PEND_W - 1) {1'b0}}, rel_emit && !rel_emit_new};
-      rel_pend1_reg <= rel_pend1_reg + {{(PEND_W - 3) {1'b0}}, rel_add1} -
+      rel_pend1_reg <= rel_pend1_reg + {{(PEND_W - RELEASE_ADD_W) {1'b0}}, rel_add1} -
           {{(PEND_W - 1) {1'b0}}, rel_emit && rel_emit_new};
       rel_valid_reg <= rel_emit;
       rel_epoch_reg <= rel_emit_new;

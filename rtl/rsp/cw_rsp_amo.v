@@ -72,6 +72,8 @@ module cw_rsp_amo (
   localparam integer WORD_BYTES = CW_WORD_W / 8;
   localparam [CW_LEN_W-1:0] LEN_WORD = WORD_BYTES[CW_LEN_W-1:0];
   localparam [CW_LEN_W-1:0] LEN_HALF = HALF_BYTES[CW_LEN_W-1:0];
+  localparam integer REMOVES_MAX = 2;
+  localparam integer RELEASE_COUNT_W = $clog2(REMOVES_MAX + 1);
 
   // Entry states
   localparam integer STATE_W = 3;
@@ -108,7 +110,7 @@ module cw_rsp_amo (
   input wire s_rd_valid;
   input wire [CW_HAZ_INDEX_W-1:0] s_rd_entry;
   input wire [CW_BEAT_W-1:0] s_rd_data;
-  input wire [1:0] s_rd_resp;
+  input wire [CW_AXI_RESP_W-1:0] s_rd_resp;
 
   // Single-beat writes, sub-ID is the entry
   output wire m_wr_awvalid;
@@ -125,7 +127,7 @@ module cw_rsp_amo (
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [CW_WR_SUB_ID_W-1:0] s_wr_bid;
   /* verilator lint_on UNUSEDSIGNAL */
-  input wire [1:0] s_wr_bresp;
+  input wire [CW_AXI_RESP_W-1:0] s_wr_bresp;
 
   // Atomic responses and NACKs
   output wire m_pkt_valid;
@@ -142,7 +144,7 @@ module cw_rsp_amo (
   output wire m_rec_inb;
 
   // Translations released in this cycle, per epoch
-  output wire [3:0] rel_count;
+  output wire [2*RELEASE_COUNT_W-1:0] rel_count;
 
   // Completer write gate
   input wire [CW_RSP_CMP_CLIENTS-1:0] cw_awvalid;
@@ -531,17 +533,19 @@ module cw_rsp_amo (
   // Release the translations of the entries that leave the table
   wire [CW_HAZ_ENTRIES-1:0] release_old = remove_mask & xlat_reg & ~xepoch_reg;
   wire [CW_HAZ_ENTRIES-1:0] release_new = remove_mask & xlat_reg & xepoch_reg;
-  reg [1:0] release_old_count;
-  reg [1:0] release_new_count;
+  reg [RELEASE_COUNT_W-1:0] release_old_count;
+  reg [RELEASE_COUNT_W-1:0] release_new_count;
 
   // Only a B and a read without a write remove entries, two at most
   integer release_index;
   always @* begin
-    release_old_count = 2'd0;
-    release_new_count = 2'd0;
+    release_old_count = {RELEASE_COUNT_W{1'b0}};
+    release_new_count = {RELEASE_COUNT_W{1'b0}};
     for (release_index = 0; release_index < CW_HAZ_ENTRIES; release_index = release_index + 1) begin
-      release_old_count = release_old_count + {1'b0, release_old[release_index]};
-      release_new_count = release_new_count + {1'b0, release_new[release_index]};
+      release_old_count = release_old_count +
+          {{(RELEASE_COUNT_W - 1) {1'b0}}, release_old[release_index]};
+      release_new_count = release_new_count +
+          {{(RELEASE_COUNT_W - 1) {1'b0}}, release_new[release_index]};
     end
   end
 

@@ -74,7 +74,8 @@ module cw_rsp_get (
   localparam integer DESC_INB_BIT = DESC_XEPOCH_BIT + 1;
   localparam integer DESC_MGMT_BIT = DESC_INB_BIT + 1;
   localparam integer DESC_W = DESC_MGMT_BIT + 1;
-  localparam integer WORD_SEL_W = BEAT_BYTES_W - 2;
+  localparam integer REG_BYTES_W = $clog2(CW_REG_STRB_W);
+  localparam integer WORD_SEL_W = BEAT_BYTES_W - REG_BYTES_W;
   localparam integer REG_WORDS = CW_BEAT_W / CW_REG_DATA_W;
 
   input wire clk;
@@ -102,7 +103,7 @@ module cw_rsp_get (
   output wire [CW_LAND_SLOT_W-1:0] m_rd_slot;
   input wire s_rd_valid;
   input wire [CW_BEAT_W-1:0] s_rd_data;
-  input wire [1:0] s_rd_resp;
+  input wire [CW_AXI_RESP_W-1:0] s_rd_resp;
   input wire s_rd_last;
   input wire [CW_LAND_SLOT_W-1:0] s_rd_slot;
 
@@ -269,7 +270,7 @@ module cw_rsp_get (
   always @(posedge clk) begin
     if (req_pop) begin
       rd_mgmt_reg  <= req_desc[DESC_MGMT_BIT];
-      rd_word_reg  <= req_src[BEAT_BYTES_W-1:2];
+      rd_word_reg  <= req_src[BEAT_BYTES_W-1:REG_BYTES_W];
       rd_page_reg  <= req_desc[DESC_FRAME_LSB+:CW_FRAME_W];
       rd_chunk_reg <= req_src[CW_PAGE_W-1:CHUNK_BYTES_W];
       rd_beat_reg  <= req_src[CHUNK_BYTES_W-1:BEAT_BYTES_W];
@@ -302,17 +303,17 @@ module cw_rsp_get (
     end
   end
 
-  assign slot_alloc      = issue;
-  assign slot_alloc_id   = alloc_ptr_reg;
+  assign slot_alloc = issue;
+  assign slot_alloc_id = alloc_ptr_reg;
   assign slot_alloc_beat = rd_beat_reg;
 
-  assign m_rd_valid      = ar_valid_reg && !ar_mgmt_reg;
-  assign m_rd_addr       = ar_addr_reg;
-  assign m_rd_len        = {{(CW_AXI_LEN_W - CHUNK_BEAT_W) {1'b0}}, ar_len_reg};
-  assign m_rd_slot       = ar_slot_reg;
+  assign m_rd_valid = ar_valid_reg && !ar_mgmt_reg;
+  assign m_rd_addr = ar_addr_reg;
+  assign m_rd_len = {{(CW_AXI_LEN_W - CHUNK_BEAT_W) {1'b0}}, ar_len_reg};
+  assign m_rd_slot = ar_slot_reg;
 
-  assign m_mr_valid      = ar_valid_reg && ar_mgmt_reg && mr_open && rst_n;
-  assign m_mr_addr       = {ar_addr_reg[CW_REG_ADDR_W-1:BEAT_BYTES_W], ar_word_reg, 2'b00};
+  assign m_mr_valid = ar_valid_reg && ar_mgmt_reg && mr_open && rst_n;
+  assign m_mr_addr = {ar_addr_reg[CW_REG_ADDR_W-1:BEAT_BYTES_W], ar_word_reg, {REG_BYTES_W{1'b0}}};
 
   // Hold the register answer until the landing write port is free
   reg mr_hold_reg;

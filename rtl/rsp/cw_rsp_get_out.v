@@ -62,27 +62,30 @@ module cw_rsp_get_out (
   localparam integer FLIT_DEPTH = 4;
   localparam integer CREDIT_W = $clog2(FLIT_DEPTH + 1);
   localparam integer WINDOW_W = 2 * CW_BEAT_W - 8;
-  localparam integer COARSE_W = CW_BEAT_W + 24;
-  localparam integer FLIT_W = 2 * CW_BEAT_W + 3;
-  localparam integer FLIT_END_BIT = 2 * CW_BEAT_W + 2;
-  localparam integer FLIT_HEAD_BIT = 2 * CW_BEAT_W + 1;
-  localparam integer FLIT_TAIL_BIT = 2 * CW_BEAT_W;
+  localparam integer FINE_W = 2;
+  localparam integer COARSE_W = CW_BEAT_W + 8 * ((1 << FINE_W) - 1);
+  localparam integer FLIT_W = CW_FLIT_W + 3;
+  localparam integer FLIT_END_BIT = CW_FLIT_W + 2;
+  localparam integer FLIT_HEAD_BIT = CW_FLIT_W + 1;
+  localparam integer FLIT_TAIL_BIT = CW_FLIT_W;
   localparam integer REC_W = 1 + CW_CTX_W + 1 + CW_NE_W + 1;
   localparam integer NE_RSVD_LSB = CW_NE_LEN_LSB + CW_LEN_W;
   localparam integer NE_RSVD_W = CW_NE_PHASE_BIT - NE_RSVD_LSB;
 
-  localparam [2:0] PLAN_IDLE = 3'd0;
-  localparam [2:0] PLAN_LOAD = 3'd1;
-  localparam [2:0] PLAN_SIZE = 3'd2;
-  localparam [2:0] PLAN_SHAPE = 3'd3;
-  localparam [2:0] PLAN_WAIT = 3'd4;
+  localparam integer PLAN_STATE_W = 3;
+  localparam [PLAN_STATE_W-1:0] PLAN_IDLE = 3'd0;
+  localparam [PLAN_STATE_W-1:0] PLAN_LOAD = 3'd1;
+  localparam [PLAN_STATE_W-1:0] PLAN_SIZE = 3'd2;
+  localparam [PLAN_STATE_W-1:0] PLAN_SHAPE = 3'd3;
+  localparam [PLAN_STATE_W-1:0] PLAN_WAIT = 3'd4;
 
-  localparam [2:0] BUILD_IDLE = 3'd0;
-  localparam [2:0] BUILD_HEAD = 3'd1;
-  localparam [2:0] BUILD_PAYLOAD = 3'd2;
-  localparam [2:0] BUILD_PAD = 3'd3;
-  localparam [2:0] BUILD_NACK = 3'd4;
-  localparam [2:0] BUILD_DRAIN = 3'd5;
+  localparam integer BUILD_STATE_W = 3;
+  localparam [BUILD_STATE_W-1:0] BUILD_IDLE = 3'd0;
+  localparam [BUILD_STATE_W-1:0] BUILD_HEAD = 3'd1;
+  localparam [BUILD_STATE_W-1:0] BUILD_PAYLOAD = 3'd2;
+  localparam [BUILD_STATE_W-1:0] BUILD_PAD = 3'd3;
+  localparam [BUILD_STATE_W-1:0] BUILD_NACK = 3'd4;
+  localparam [BUILD_STATE_W-1:0] BUILD_DRAIN = 3'd5;
 
   input wire clk;
   input wire rst_n;
@@ -140,7 +143,7 @@ module cw_rsp_get_out (
   output wire rel_epoch;
 
   // Planner registers
-  reg [2:0] plan_state_reg;
+  reg [PLAN_STATE_W-1:0] plan_state_reg;
   reg [CW_ADDR_W-1:0] get_src_reg;
   reg [CW_ADDR_W-1:0] get_dst_reg;
   reg [CW_LEN_W-1:0] get_len_reg;
@@ -314,7 +317,7 @@ module cw_rsp_get_out (
   end
 
   // Builder registers
-  reg [2:0] build_state_reg;
+  reg [BUILD_STATE_W-1:0] build_state_reg;
   reg [CW_LAND_SLOT_W-1:0] slot_reg;
   reg [CHUNK_BEAT_W-1:0] beat_reg;
   reg [SRC_BEATS_W-1:0] src_left_reg;
@@ -328,7 +331,7 @@ module cw_rsp_get_out (
   reg xlat_reg;
   reg xepoch_reg;
 
-  reg [2:0] build_state_next;
+  reg [BUILD_STATE_W-1:0] build_state_next;
   reg [CW_LAND_SLOT_W-1:0] slot_next;
   reg [CHUNK_BEAT_W-1:0] beat_next;
   reg [SRC_BEATS_W-1:0] src_left_next;
@@ -652,7 +655,7 @@ module cw_rsp_get_out (
   reg  [COARSE_W-1:0] coarse;
 
   always @(*) begin
-    case (s1_rot_reg[BEAT_BYTES_W-1:2])
+    case (s1_rot_reg[BEAT_BYTES_W-1:FINE_W])
       3'd0: coarse = window[0+:COARSE_W];
       3'd1: coarse = window[32+:COARSE_W];
       3'd2: coarse = window[64+:COARSE_W];
@@ -675,7 +678,7 @@ module cw_rsp_get_out (
   reg s2_head_reg;
   reg s2_tail_reg;
   reg s2_end_reg;
-  reg [1:0] s2_fine_reg;
+  reg [FINE_W-1:0] s2_fine_reg;
   reg [COARSE_W-1:0] s2_data_reg;
 
   always @(posedge clk) begin
@@ -691,7 +694,7 @@ module cw_rsp_get_out (
     s2_head_reg   <= s1_head_reg;
     s2_tail_reg   <= s1_tail_reg;
     s2_end_reg    <= s1_end_reg;
-    s2_fine_reg   <= (s1_header_reg || s1_blank_reg) ? 2'd0 : s1_rot_reg[1:0];
+    s2_fine_reg   <= (s1_header_reg || s1_blank_reg) ? {FINE_W{1'b0}} : s1_rot_reg[FINE_W-1:0];
     s2_data_reg   <= s1_data;
   end
 

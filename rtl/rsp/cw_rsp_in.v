@@ -43,7 +43,12 @@ module cw_rsp_in (
 
   `include "cw_rma_defs.vh"
 
-  localparam integer LK_W = CW_PAGE_NUM_W + CW_CTX_W + 2;
+  localparam integer LK_WRITE_BIT = 0;
+  localparam integer LK_READ_BIT = 1;
+  localparam integer LK_CTX_LSB = 2;
+  localparam integer LK_PAGE_LSB = LK_CTX_LSB + CW_CTX_W;
+  localparam integer LK_W = LK_PAGE_LSB + CW_PAGE_NUM_W;
+  localparam integer REG_BYTES_W = $clog2(CW_REG_STRB_W);
   localparam integer WAIT_DATA_W = 2 * CW_WORD_W;
   localparam integer WAIT_W = CW_HDR_USED_W + WAIT_DATA_W + 2 * CW_ERR_W + 4;
   localparam integer WAIT_DEPTH = 4;
@@ -143,7 +148,8 @@ module cw_rsp_in (
   wire check_unsupported = check_amo && (check_mgmt || !check_amo_cmd);
 
   // A management get reads exactly one aligned register
-  wire check_mgmt_shape = (check_len == CW_MGMT_LEN[CW_LEN_W-1:0]) && (check_src_low[1:0] == 2'b00);
+  wire check_mgmt_shape = (check_len == CW_MGMT_LEN[CW_LEN_W-1:0]) &&
+      (check_src_low[REG_BYTES_W-1:0] == {REG_BYTES_W{1'b0}});
   wire [CW_LEN_W:0] check_src_low_wide = {{(CW_LEN_W + 1 - CW_PAGE_W) {1'b0}}, check_src_low};
   wire [CW_LEN_W:0] check_src_end = check_src_low_wide + {1'b0, check_len};
   wire check_bad_length = !check_amo && ((check_len == {CW_LEN_W{1'b0}}) ||
@@ -253,10 +259,10 @@ module cw_rsp_in (
   );
 
   assign m_lk_valid = lk_out_valid && rst_n;
-  assign m_lk_page  = lk_out[CW_CTX_W+2+:CW_PAGE_NUM_W];
-  assign m_lk_ctx   = lk_out[2+:CW_CTX_W];
-  assign m_lk_read  = lk_out[1];
-  assign m_lk_write = lk_out[0];
+  assign m_lk_page  = lk_out[LK_PAGE_LSB+:CW_PAGE_NUM_W];
+  assign m_lk_ctx   = lk_out[LK_CTX_LSB+:CW_CTX_W];
+  assign m_lk_read  = lk_out[LK_READ_BIT];
+  assign m_lk_write = lk_out[LK_WRITE_BIT];
 
   // Wait for the results in request order
   wire                            wait_valid;
