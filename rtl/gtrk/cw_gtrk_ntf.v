@@ -46,6 +46,7 @@ module cw_gtrk_ntf (
 
   localparam integer OUT_DEPTH = 4;
   localparam integer OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam integer OUT_PTR_W = $clog2(OUT_DEPTH);
   localparam integer OUT_W = CW_CTX_W + 1 + CW_NE_W;
   localparam integer NE_RSVD_LSB = CW_NE_LEN_LSB + CW_LEN_W;
   localparam integer NE_RSVD_W = CW_NE_PHASE_BIT - NE_RSVD_LSB;
@@ -222,8 +223,6 @@ module cw_gtrk_ntf (
   /* verilator lint_on PINCONNECTEMPTY */
 
   // Track the context of every queued request
-  localparam integer OUT_PTR_W = $clog2(OUT_DEPTH);
-
   reg [CW_CTX_W-1:0] queue_ctx_reg[0:OUT_DEPTH-1];
   reg [OUT_DEPTH-1:0] queue_live_reg;
   reg [OUT_PTR_W-1:0] queue_wr_reg;

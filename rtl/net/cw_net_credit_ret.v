@@ -4,19 +4,28 @@ module cw_net_credit_ret #(
     parameter integer REQ_FLITS = 64,
     parameter integer RSP_FLITS = 16
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    input wire req_read_free,
-    input wire req_drop_free,
-    input wire rsp_read_free,
-    input wire rsp_drop_free,
-
-    output wire m_credit_valid,
-    output wire m_credit_vc
+    clk,
+    rst_n,
+    req_read_free,
+    req_drop_free,
+    rsp_read_free,
+    rsp_drop_free,
+    m_credit_valid,
+    m_credit_vc
 );
 
   `include "cw_rma_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire req_read_free;
+  input wire req_drop_free;
+  input wire rsp_read_free;
+  input wire rsp_drop_free;
+
+  output wire m_credit_valid;
+  output wire m_credit_vc;
 
   localparam integer REQ_W = $clog2(REQ_FLITS + 1);
   localparam integer RSP_W = $clog2(RSP_FLITS + 1);

@@ -1,45 +1,68 @@
 // Request VC demux
 
 module cw_net_req_demux (
-    input wire clk,
-    input wire rst_n,
-
-    input  wire         s_valid,
-    output wire         s_ready,
-    input  wire [255:0] s_data,
-    input  wire         s_head,
-    input  wire         s_tail,
-    input  wire         s_abort,
-
-    output wire         m_cmp_valid,
-    input  wire         m_cmp_ready,
-    output wire [255:0] m_cmp_data,
-    output wire         m_cmp_head,
-    output wire         m_cmp_tail,
-    output wire         m_cmp_abort,
-
-    output wire         m_rsp_valid,
-    input  wire         m_rsp_ready,
-    output wire [255:0] m_rsp_data,
-    output wire         m_rsp_head,
-    output wire         m_rsp_tail,
-    output wire         m_rsp_abort,
-
-    output wire discard
+    clk,
+    rst_n,
+    s_valid,
+    s_ready,
+    s_data,
+    s_head,
+    s_tail,
+    s_abort,
+    m_cmp_valid,
+    m_cmp_ready,
+    m_cmp_data,
+    m_cmp_head,
+    m_cmp_tail,
+    m_cmp_abort,
+    m_rsp_valid,
+    m_rsp_ready,
+    m_rsp_data,
+    m_rsp_head,
+    m_rsp_tail,
+    m_rsp_abort,
+    discard
 );
 
   `include "cw_rma_defs.vh"
 
-  localparam [1:0] ROUTE_IDLE = 2'd0;
-  localparam [1:0] ROUTE_CMP = 2'd1;
-  localparam [1:0] ROUTE_RSP = 2'd2;
-  localparam [1:0] ROUTE_UNKNOWN = 2'd3;
+  input wire clk;
+  input wire rst_n;
 
-  reg  [              1:0] route_reg;
+  input wire s_valid;
+  output wire s_ready;
+  input wire [CW_BEAT_W-1:0] s_data;
+  input wire s_head;
+  input wire s_tail;
+  input wire s_abort;
+
+  output wire m_cmp_valid;
+  input wire m_cmp_ready;
+  output wire [CW_BEAT_W-1:0] m_cmp_data;
+  output wire m_cmp_head;
+  output wire m_cmp_tail;
+  output wire m_cmp_abort;
+
+  output wire m_rsp_valid;
+  input wire m_rsp_ready;
+  output wire [CW_BEAT_W-1:0] m_rsp_data;
+  output wire m_rsp_head;
+  output wire m_rsp_tail;
+  output wire m_rsp_abort;
+
+  output wire discard;
+
+  localparam integer ROUTE_W = 2;
+  localparam [ROUTE_W-1:0] ROUTE_IDLE = 2'd0;
+  localparam [ROUTE_W-1:0] ROUTE_CMP = 2'd1;
+  localparam [ROUTE_W-1:0] ROUTE_RSP = 2'd2;
+  localparam [ROUTE_W-1:0] ROUTE_UNKNOWN = 2'd3;
+
+  reg  [      ROUTE_W-1:0] route_reg;
   reg                      discard_reg;
   wire [CW_PKT_TYPE_W-1:0] packet_type;
-  reg  [              1:0] head_route;
-  wire [              1:0] route;
+  reg  [      ROUTE_W-1:0] head_route;
+  wire [      ROUTE_W-1:0] route;
   wire                     pop;
 
   // Route put types to the completer, get and atomic requests to the responder

@@ -1,53 +1,73 @@
 // Ingress front end
 
 module cw_net_rx (
-    input wire clk,
-    input wire rst_n,
-
-    input wire         s_net_valid,
-    input wire [255:0] s_net_data,
-    input wire         s_net_vc,
-    input wire         s_net_head,
-    input wire         s_net_tail,
-    input wire         s_net_abort,
-
-    output wire         m_req_valid,
-    output wire         m_rsp_valid,
-    output wire [255:0] m_data,
-    output wire         m_head,
-    output wire         m_tail,
-    output wire         m_abort,
-
-    output wire req_drop_free,
-    output wire rsp_drop_free,
-    output wire abort_rx
+    clk,
+    rst_n,
+    s_net_valid,
+    s_net_data,
+    s_net_vc,
+    s_net_head,
+    s_net_tail,
+    s_net_abort,
+    m_req_valid,
+    m_rsp_valid,
+    m_data,
+    m_head,
+    m_tail,
+    m_abort,
+    req_drop_free,
+    rsp_drop_free,
+    abort_rx
 );
 
   `include "cw_rma_defs.vh"
 
-  reg             second_beat_reg;
-  reg     [  1:0] synced_reg;
-  reg     [  1:0] open_reg;
-  reg     [  1:0] synced_next;
-  reg     [  1:0] open_next;
+  input wire clk;
+  input wire rst_n;
 
-  reg             req_valid_reg;
-  reg             rsp_valid_reg;
-  reg     [255:0] data_reg;
-  reg             head_reg;
-  reg             tail_reg;
-  reg             abort_reg;
-  reg             req_drop_reg;
-  reg             rsp_drop_reg;
-  reg             abort_rx_reg;
+  input wire s_net_valid;
+  input wire [CW_BEAT_W-1:0] s_net_data;
+  input wire s_net_vc;
+  input wire s_net_head;
+  input wire s_net_tail;
+  input wire s_net_abort;
 
-  wire            first_beat;
-  wire            synced;
-  wire            keep;
-  wire            drop_flit;
-  wire            packet_open;
-  wire            cut;
-  integer         v;
+  output wire m_req_valid;
+  output wire m_rsp_valid;
+  output wire [CW_BEAT_W-1:0] m_data;
+  output wire m_head;
+  output wire m_tail;
+  output wire m_abort;
+
+  output wire req_drop_free;
+  output wire rsp_drop_free;
+  output wire abort_rx;
+
+  localparam integer NUM_VCS = 2;
+
+  reg                     second_beat_reg;
+  reg     [  NUM_VCS-1:0] synced_reg;
+  reg     [  NUM_VCS-1:0] open_reg;
+  reg     [  NUM_VCS-1:0] synced_next;
+  reg     [  NUM_VCS-1:0] open_next;
+
+  reg                     req_valid_reg;
+  reg                     rsp_valid_reg;
+  reg     [CW_BEAT_W-1:0] data_reg;
+  reg                     head_reg;
+  reg                     tail_reg;
+  reg                     abort_reg;
+  reg                     req_drop_reg;
+  reg                     rsp_drop_reg;
+  reg                     abort_rx_reg;
+
+  wire                    first_beat;
+  wire                    synced;
+  wire                    keep;
+  wire                    drop_flit;
+  wire                    packet_open;
+  wire                    cut;
+  integer                 v;
 
   // Realign the flit phase on every head beat
   assign first_beat = s_net_head || !second_beat_reg;
@@ -72,7 +92,7 @@ module cw_net_rx (
   always @(*) begin
     synced_next = synced_reg;
     open_next   = open_reg;
-    for (v = 0; v < 2; v = v + 1) begin
+    for (v = 0; v < NUM_VCS; v = v + 1) begin
       if (s_net_valid && (s_net_vc == v[0]) && s_net_head) begin
         synced_next[v] = 1'b1;
       end
@@ -88,8 +108,8 @@ module cw_net_rx (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      synced_reg <= 2'b00;
-      open_reg   <= 2'b00;
+      synced_reg <= {NUM_VCS{1'b0}};
+      open_reg   <= {NUM_VCS{1'b0}};
     end else begin
       synced_reg <= synced_next;
       open_reg   <= open_next;

@@ -5,45 +5,61 @@ module cw_net_rx_buf #(
     parameter integer DEPTH  = 2 * FLITS,
     parameter integer ADDR_W = $clog2(DEPTH)
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    input wire         s_valid,
-    input wire [255:0] s_data,
-    input wire         s_head,
-    input wire         s_tail,
-    input wire         s_abort,
-
-    output wire         m_valid,
-    input  wire         m_ready,
-    output wire [255:0] m_data,
-    output wire         m_head,
-    output wire         m_tail,
-    output wire         m_abort,
-
-    output wire            flit_free,
-    output wire [ADDR_W:0] occupancy
+    clk,
+    rst_n,
+    s_valid,
+    s_data,
+    s_head,
+    s_tail,
+    s_abort,
+    m_valid,
+    m_ready,
+    m_data,
+    m_head,
+    m_tail,
+    m_abort,
+    flit_free,
+    occupancy
 );
 
   `include "cw_rma_defs.vh"
 
+  input wire clk;
+  input wire rst_n;
+
+  input wire s_valid;
+  input wire [CW_BEAT_W-1:0] s_data;
+  input wire s_head;
+  input wire s_tail;
+  input wire s_abort;
+
+  output wire m_valid;
+  input wire m_ready;
+  output wire [CW_BEAT_W-1:0] m_data;
+  output wire m_head;
+  output wire m_tail;
+  output wire m_abort;
+
+  output wire flit_free;
+  output wire [ADDR_W:0] occupancy;
+
   localparam integer OUT_DEPTH = 3;
-  localparam integer OUT_COUNT_W = 2;
+  localparam integer OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam integer FLAG_W = 3;
 
-  reg  [     ADDR_W-1:0] wr_ptr_reg;
-  reg  [     ADDR_W-1:0] rd_ptr_reg;
-  reg  [       ADDR_W:0] count_reg;
-  reg  [       ADDR_W:0] count_next;
-  reg                    read_pending_reg;
+  reg  [       ADDR_W-1:0] wr_ptr_reg;
+  reg  [       ADDR_W-1:0] rd_ptr_reg;
+  reg  [         ADDR_W:0] count_reg;
+  reg  [         ADDR_W:0] count_next;
+  reg                      read_pending_reg;
 
-  wire                   read;
-  wire [  CW_BEAT_W-1:0] ram_data;
-  wire [     FLAG_W-1:0] ram_flags;
-  wire [OUT_COUNT_W-1:0] out_count;
-  wire                   out_ready;
-  wire [  CW_BEAT_W+2:0] out_beat;
-  wire                   out_valid;
+  wire                     read;
+  wire [    CW_BEAT_W-1:0] ram_data;
+  wire [       FLAG_W-1:0] ram_flags;
+  wire [  OUT_COUNT_W-1:0] out_count;
+  wire                     out_ready;
+  wire [CW_NET_BEAT_W-1:0] out_beat;
+  wire                     out_valid;
 
   // Store beats without backpressure, the partner holds a credit for each
   cw_ram_1r1w #(
@@ -108,7 +124,7 @@ module cw_net_rx_buf #(
 
   // Stage beats for the consumer
   cw_fifo #(
-      .WIDTH(CW_BEAT_W + FLAG_W),
+      .WIDTH(CW_NET_BEAT_W),
       .DEPTH(OUT_DEPTH),
       .CNT_W(OUT_COUNT_W)
   ) u_out (

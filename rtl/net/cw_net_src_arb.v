@@ -3,32 +3,40 @@
 module cw_net_src_arb #(
     parameter integer N = 2
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    input  wire [    N-1:0] s_valid,
-    output wire [    N-1:0] s_pop,
-    input  wire [N*259-1:0] s_beat,
-
-    output wire         m_valid,
-    input  wire         m_pop,
-    output wire [258:0] m_beat
+    clk,
+    rst_n,
+    s_valid,
+    s_pop,
+    s_beat,
+    m_valid,
+    m_pop,
+    m_beat
 );
 
   `include "cw_rma_defs.vh"
 
-  localparam integer BEAT_W = CW_BEAT_W + 3;
+  input wire clk;
+  input wire rst_n;
+
+  input wire [N-1:0] s_valid;
+  output wire [N-1:0] s_pop;
+  input wire [N*CW_NET_BEAT_W-1:0] s_beat;
+
+  output wire m_valid;
+  input wire m_pop;
+  output wire [CW_NET_BEAT_W-1:0] m_beat;
+
   localparam integer TAIL_BIT = CW_BEAT_W + 1;
   localparam integer ABORT_BIT = CW_BEAT_W + 2;
 
-  reg                  locked_reg;
-  reg     [     N-1:0] owner_reg;
-  wire    [     N-1:0] grant;
-  wire    [     N-1:0] select;
-  wire                 start;
-  wire                 last_beat;
-  reg     [BEAT_W-1:0] beat_mux;
-  integer              i;
+  reg                         locked_reg;
+  reg     [            N-1:0] owner_reg;
+  wire    [            N-1:0] grant;
+  wire    [            N-1:0] select;
+  wire                        start;
+  wire                        last_beat;
+  reg     [CW_NET_BEAT_W-1:0] beat_mux;
+  integer                     i;
 
   // Pick a new source only between packets
   cw_rr_arb #(
@@ -46,9 +54,9 @@ module cw_net_src_arb #(
 
   // Steer the selected source
   always @(*) begin
-    beat_mux = {BEAT_W{1'b0}};
+    beat_mux = {CW_NET_BEAT_W{1'b0}};
     for (i = 0; i < N; i = i + 1) begin
-      beat_mux = beat_mux | ({BEAT_W{select[i]}} & s_beat[i*BEAT_W+:BEAT_W]);
+      beat_mux = beat_mux | ({CW_NET_BEAT_W{select[i]}} & s_beat[i*CW_NET_BEAT_W+:CW_NET_BEAT_W]);
     end
   end
 

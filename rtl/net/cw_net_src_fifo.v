@@ -1,29 +1,42 @@
 // Egress source intake
 
 module cw_net_src_fifo (
-    input wire clk,
-    input wire rst_n,
-
-    input  wire         s_valid,
-    output wire         s_ready,
-    input  wire [255:0] s_data,
-    input  wire         s_head,
-    input  wire         s_tail,
-    input  wire         s_abort,
-
-    output wire         m_valid,
-    input  wire         m_pop,
-    output wire [258:0] m_beat,
-
-    input  wire head_blocked,
-    output wire packet_open
+    clk,
+    rst_n,
+    s_valid,
+    s_ready,
+    s_data,
+    s_head,
+    s_tail,
+    s_abort,
+    m_valid,
+    m_pop,
+    m_beat,
+    head_blocked,
+    packet_open
 );
 
   `include "cw_rma_defs.vh"
 
-  localparam integer BEAT_W = CW_BEAT_W + 3;
+  input wire clk;
+  input wire rst_n;
+
+  input wire s_valid;
+  output wire s_ready;
+  input wire [CW_BEAT_W-1:0] s_data;
+  input wire s_head;
+  input wire s_tail;
+  input wire s_abort;
+
+  output wire m_valid;
+  input wire m_pop;
+  output wire [CW_NET_BEAT_W-1:0] m_beat;
+
+  input wire head_blocked;
+  output wire packet_open;
+
   localparam integer DEPTH = 3;
-  localparam integer COUNT_W = 2;
+  localparam integer COUNT_W = $clog2(DEPTH + 1);
 
   reg                second_beat_reg;
   wire               second_beat_next;
@@ -66,7 +79,7 @@ module cw_net_src_fifo (
 
   // Hold beats until the arbiter takes them
   cw_fifo #(
-      .WIDTH(BEAT_W),
+      .WIDTH(CW_NET_BEAT_W),
       .DEPTH(DEPTH),
       .CNT_W(COUNT_W)
   ) u_fifo (

@@ -5,64 +5,82 @@ module cw_net_vc_arb #(
     parameter integer PARTNER_RSP_FLITS = 16,
     parameter integer CREDIT_W = 7
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    input  wire         req_valid,
-    output wire         req_pop,
-    input  wire [258:0] req_beat,
-
-    input  wire         rsp_valid,
-    output wire         rsp_pop,
-    input  wire [258:0] rsp_beat,
-
-    input wire s_credit_valid,
-    input wire s_credit_vc,
-
-    output wire         m_net_valid,
-    output wire [255:0] m_net_data,
-    output wire         m_net_vc,
-    output wire         m_net_head,
-    output wire         m_net_tail,
-    output wire         m_net_abort,
-
-    output wire [CREDIT_W-1:0] req_credit,
-    output wire [CREDIT_W-1:0] rsp_credit
+    clk,
+    rst_n,
+    req_valid,
+    req_pop,
+    req_beat,
+    rsp_valid,
+    rsp_pop,
+    rsp_beat,
+    s_credit_valid,
+    s_credit_vc,
+    m_net_valid,
+    m_net_data,
+    m_net_vc,
+    m_net_head,
+    m_net_tail,
+    m_net_abort,
+    req_credit,
+    rsp_credit
 );
 
   `include "cw_rma_defs.vh"
 
-  localparam integer BEAT_W = CW_BEAT_W + 3;
+  input wire clk;
+  input wire rst_n;
+
+  input wire req_valid;
+  output wire req_pop;
+  input wire [CW_NET_BEAT_W-1:0] req_beat;
+
+  input wire rsp_valid;
+  output wire rsp_pop;
+  input wire [CW_NET_BEAT_W-1:0] rsp_beat;
+
+  input wire s_credit_valid;
+  input wire s_credit_vc;
+
+  output wire m_net_valid;
+  output wire [CW_BEAT_W-1:0] m_net_data;
+  output wire m_net_vc;
+  output wire m_net_head;
+  output wire m_net_tail;
+  output wire m_net_abort;
+
+  output wire [CREDIT_W-1:0] req_credit;
+  output wire [CREDIT_W-1:0] rsp_credit;
+
   localparam integer HEAD_BIT = CW_BEAT_W;
   localparam integer TAIL_BIT = CW_BEAT_W + 1;
   localparam integer ABORT_BIT = CW_BEAT_W + 2;
 
-  reg                 credit_in_valid_reg;
-  reg                 credit_in_vc_reg;
-  reg  [CREDIT_W-1:0] req_credit_reg;
-  reg  [CREDIT_W-1:0] rsp_credit_reg;
-  reg  [CREDIT_W-1:0] req_credit_next;
-  reg  [CREDIT_W-1:0] rsp_credit_next;
-  reg                 second_beat_reg;
-  reg                 flit_vc_reg;
+  reg                      credit_in_valid_reg;
+  reg                      credit_in_vc_reg;
+  reg  [     CREDIT_W-1:0] req_credit_reg;
+  reg  [     CREDIT_W-1:0] rsp_credit_reg;
+  reg  [     CREDIT_W-1:0] req_credit_next;
+  reg  [     CREDIT_W-1:0] rsp_credit_next;
+  reg                      second_beat_reg;
+  reg                      flit_vc_reg;
 
-  reg                 out_valid_reg;
-  reg  [       255:0] out_data_reg;
-  reg                 out_vc_reg;
-  reg                 out_head_reg;
-  reg                 out_tail_reg;
-  reg                 out_abort_reg;
+  reg                      out_valid_reg;
+  reg  [    CW_BEAT_W-1:0] out_data_reg;
+  reg                      out_vc_reg;
+  reg                      out_head_reg;
+  reg                      out_tail_reg;
+  reg                      out_abort_reg;
 
-  wire                req_eligible;
-  wire                rsp_eligible;
-  wire                start;
-  wire                start_rsp;
-  wire                finish;
-  wire                send;
-  wire                send_vc;
-  wire [  BEAT_W-1:0] send_beat;
-  wire                req_return;
-  wire                rsp_return;
+  wire                     req_eligible;
+  wire                     rsp_eligible;
+  wire                     start;
+  wire                     start_rsp;
+  wire                     finish;
+  wire                     send;
+  wire                     send_vc;
+  wire [CW_NET_BEAT_W-1:0] send_beat;
+  wire                     req_return;
+  wire                     rsp_return;
 
   // Register returned credits
   always @(posedge clk) begin
