@@ -70,7 +70,7 @@ module cw_ntf (
   output wire m_wr_wlast;
   input wire s_wr_bvalid;
   input wire [CW_WR_SUB_ID_W-1:0] s_wr_bid;
-  input wire [1:0] s_wr_bresp;
+  input wire [CW_AXI_RESP_W-1:0] s_wr_bresp;
 
   localparam integer BASE_W = CW_ADDR_W - CW_RING_BASE_LSB;
 

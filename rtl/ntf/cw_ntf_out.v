@@ -82,7 +82,7 @@ module cw_ntf_out (
   output wire m_wr_wlast;
   input wire s_wr_bvalid;
   input wire [CW_WR_SUB_ID_W-1:0] s_wr_bid;
-  input wire [1:0] s_wr_bresp;
+  input wire [CW_AXI_RESP_W-1:0] s_wr_bresp;
 
   // Sequence counters
   reg [SEQ_W-1:0] entry_seq_reg;

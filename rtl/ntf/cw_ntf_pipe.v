@@ -34,7 +34,7 @@ module cw_ntf_pipe (
   `include "cw_rma_defs.vh"
 
   localparam integer BASE_W = CW_ADDR_W - CW_RING_BASE_LSB;
-  localparam integer SIZE_W = 4;
+  localparam integer SIZE_W = $clog2(CW_RING_MAX_LOG + 1);
   localparam integer DEAD_W = CW_IRQ_HOLDOFF_W + 1;
   localparam integer BASE_LO_W = CW_REG_DATA_W - CW_RING_BASE_LSB;
   localparam integer BASE_HI_W = BASE_W - BASE_LO_W;

@@ -109,14 +109,14 @@ module cw_reg (
   input wire [CW_REG_STRB_W-1:0] s_reg_wstrb;
   input wire s_reg_wvalid;
   output wire s_reg_wready;
-  output wire [1:0] s_reg_bresp;
+  output wire [CW_AXI_RESP_W-1:0] s_reg_bresp;
   output wire s_reg_bvalid;
   input wire s_reg_bready;
   input wire [CW_REG_ADDR_W-1:0] s_reg_araddr;
   input wire s_reg_arvalid;
   output wire s_reg_arready;
   output wire [CW_REG_DATA_W-1:0] s_reg_rdata;
-  output wire [1:0] s_reg_rresp;
+  output wire [CW_AXI_RESP_W-1:0] s_reg_rresp;
   output wire s_reg_rvalid;
   input wire s_reg_rready;
 
@@ -202,52 +202,58 @@ module cw_reg (
   output wire [CW_CTX_W-1:0] td_ctx;
   input wire td_tags_clear;
   output wire inb_epoch;
-  input wire [1:0] cmp_inb_open;
-  input wire [1:0] rsp_inb_open;
+  input wire [CW_INB_EPOCHS-1:0] cmp_inb_open;
+  input wire [CW_INB_EPOCHS-1:0] rsp_inb_open;
   input wire td_ntf_idle;
 
   // Register offsets, as in the software header
-  localparam [15:0] REG_ID = 16'h0000;
-  localparam [15:0] REG_CTRL = 16'h0004;
-  localparam [15:0] REG_NODE_ID = 16'h0008;
-  localparam [15:0] REG_STATUS = 16'h000c;
-  localparam [15:0] REG_TIMEOUT = 16'h0010;
-  localparam [15:0] REG_TT_BASE_LO = 16'h0020;
-  localparam [15:0] REG_TT_BASE_HI = 16'h0024;
-  localparam [15:0] REG_TT_SIZE = 16'h0028;
-  localparam [15:0] REG_INV_CMD = 16'h0030;
-  localparam [15:0] REG_INV_PAGE_LO = 16'h0034;
-  localparam [15:0] REG_INV_PAGE_HI = 16'h0038;
-  localparam [15:0] REG_INV_STATUS = 16'h003c;
-  localparam [15:0] REG_TD_CMD = 16'h0040;
-  localparam [15:0] REG_TD_STATUS = 16'h0044;
-  localparam [15:0] REG_MSI_ADDR_LO = 16'h0050;
-  localparam [15:0] REG_MSI_ADDR_HI = 16'h0054;
-  localparam [15:0] REG_CNT_FIRST = 16'h0080;
-  localparam [15:0] REG_CNT_LAST = 16'h00a0;
-  localparam [15:0] REG_ERR_INFO = 16'h00c0;
-  localparam [15:0] REG_ERR_NODE = 16'h00c4;
-  localparam [15:0] REG_ERR_ADDR_LO = 16'h00c8;
-  localparam [15:0] REG_ERR_ADDR_HI = 16'h00cc;
-  localparam [15:0] REG_CTX_BASE = 16'h4000;
-  localparam [5:0] CTX_CTRL = 6'h00;
-  localparam [5:0] CTX_RING_FIRST = 6'h04;
-  localparam [5:0] CTX_RING_LAST = 6'h20;
+  localparam [CW_REG_ADDR_W-1:0] REG_ID = 16'h0000;
+  localparam [CW_REG_ADDR_W-1:0] REG_CTRL = 16'h0004;
+  localparam [CW_REG_ADDR_W-1:0] REG_NODE_ID = 16'h0008;
+  localparam [CW_REG_ADDR_W-1:0] REG_STATUS = 16'h000c;
+  localparam [CW_REG_ADDR_W-1:0] REG_TIMEOUT = 16'h0010;
+  localparam [CW_REG_ADDR_W-1:0] REG_TT_BASE_LO = 16'h0020;
+  localparam [CW_REG_ADDR_W-1:0] REG_TT_BASE_HI = 16'h0024;
+  localparam [CW_REG_ADDR_W-1:0] REG_TT_SIZE = 16'h0028;
+  localparam [CW_REG_ADDR_W-1:0] REG_INV_CMD = 16'h0030;
+  localparam [CW_REG_ADDR_W-1:0] REG_INV_PAGE_LO = 16'h0034;
+  localparam [CW_REG_ADDR_W-1:0] REG_INV_PAGE_HI = 16'h0038;
+  localparam [CW_REG_ADDR_W-1:0] REG_INV_STATUS = 16'h003c;
+  localparam [CW_REG_ADDR_W-1:0] REG_TD_CMD = 16'h0040;
+  localparam [CW_REG_ADDR_W-1:0] REG_TD_STATUS = 16'h0044;
+  localparam [CW_REG_ADDR_W-1:0] REG_MSI_ADDR_LO = 16'h0050;
+  localparam [CW_REG_ADDR_W-1:0] REG_MSI_ADDR_HI = 16'h0054;
+  localparam [CW_REG_ADDR_W-1:0] REG_CNT_FIRST = 16'h0080;
+  localparam [CW_REG_ADDR_W-1:0] REG_CNT_LAST = 16'h00a0;
+  localparam [CW_REG_ADDR_W-1:0] REG_ERR_INFO = 16'h00c0;
+  localparam [CW_REG_ADDR_W-1:0] REG_ERR_NODE = 16'h00c4;
+  localparam [CW_REG_ADDR_W-1:0] REG_ERR_ADDR_LO = 16'h00c8;
+  localparam [CW_REG_ADDR_W-1:0] REG_ERR_ADDR_HI = 16'h00cc;
+  localparam [CW_REG_ADDR_W-1:0] REG_CTX_BASE = 16'h4000;
   localparam integer CTX_INDEX_LSB = 6;
+  localparam [CTX_INDEX_LSB-1:0] CTX_CTRL = 6'h00;
+  localparam [CTX_INDEX_LSB-1:0] CTX_RING_FIRST = 6'h04;
+  localparam [CTX_INDEX_LSB-1:0] CTX_RING_LAST = 6'h20;
   localparam integer CNT_INDEX_LSB = 2;
   localparam integer CNT_INDEX_W = 4;
   localparam integer CTRL_ENABLE_BIT = 0;
-  localparam [31:0] ID_VALUE = 32'h4357_4d41;
+  localparam [CW_REG_DATA_W-1:0] ID_VALUE = 32'h4357_4d41;
 
   // Implemented bits of the stored registers
-  localparam [31:0] CTRL_MASK = 32'h0000_0001;
-  localparam [31:0] NODE_ID_MASK = 32'h0000_0fff;
-  localparam [31:0] TIMEOUT_MASK = 32'h0000_ffff;
-  localparam [31:0] TT_BASE_LO_MASK = 32'hffff_fff8;
-  localparam [31:0] HI_MASK = 32'h0000_ffff;
-  localparam [31:0] WORD_MASK = 32'hffff_ffff;
-  localparam [31:0] MSI_ADDR_LO_MASK = 32'hffff_fffc;
-  localparam [31:0] INV_PAGE_HI_MASK = 32'h0000_000f;
+  localparam [CW_REG_DATA_W-1:0] CTRL_MASK = 32'h0000_0001;
+  localparam [CW_REG_DATA_W-1:0] NODE_ID_MASK = 32'h0000_0fff;
+  localparam [CW_REG_DATA_W-1:0] TIMEOUT_MASK = 32'h0000_ffff;
+  localparam [CW_REG_DATA_W-1:0] TT_BASE_LO_MASK = 32'hffff_fff8;
+  localparam [CW_REG_DATA_W-1:0] HI_MASK = 32'h0000_ffff;
+  localparam [CW_REG_DATA_W-1:0] WORD_MASK = 32'hffff_ffff;
+  localparam [CW_REG_DATA_W-1:0] MSI_ADDR_LO_MASK = 32'hffff_fffc;
+  localparam [CW_REG_DATA_W-1:0] INV_PAGE_HI_MASK = 32'h0000_000f;
+
+  // Address fields
+  localparam integer WORD_LSB = $clog2(CW_REG_STRB_W);
+  localparam integer REGION_LSB = CTX_INDEX_LSB + CW_CTX_W;
+  localparam integer REGION_W = CW_REG_ADDR_W - REGION_LSB;
+  localparam integer CTX_WORD_W = CTX_INDEX_LSB - WORD_LSB;
 
   // Field positions
   localparam integer INV_KIND_LSB = 0;
@@ -259,6 +265,7 @@ module cw_reg (
   localparam integer STATUS_INV_BIT = 1;
   localparam integer BUSY_BIT = 0;
   localparam integer DONE_BIT = 1;
+  localparam integer CTX_CTRL_STRB_W = 2;
 
   // Counter order, index is the word offset from CNT_DB_REJECT
   localparam integer COUNTERS = 9;
@@ -332,8 +339,8 @@ module cw_reg (
   wire [CW_REG_STRB_W-1:0] wr_strb = mw_issue ? mw_strb : axi_wr_strb;
   wire [CW_REG_ADDR_W-1:0] rd_addr = mr_issue ? mr_addr : axi_rd_addr;
   reg [CW_REG_DATA_W-1:0] rd_data;
-  wire [SEL_W-1:0] wr_sel = decode(wr_addr[15:2]);
-  wire [SEL_W-1:0] rd_sel = decode(rd_addr[15:2]);
+  wire [SEL_W-1:0] wr_sel = decode(wr_addr[CW_REG_ADDR_W-1:WORD_LSB]);
+  wire [SEL_W-1:0] rd_sel = decode(rd_addr[CW_REG_ADDR_W-1:WORD_LSB]);
   wire wr_any = wr_valid && (wr_strb != {CW_REG_STRB_W{1'b0}});
   wire wr_error;
   wire rd_error = (rd_sel == SEL_NONE);
@@ -344,16 +351,16 @@ module cw_reg (
   wire [CW_REG_DATA_W-1:0] answer_rd_data = ring_answer ? s_rop_rdata : rd_data;
 
   // Stored global registers
-  reg [31:0] ctrl_reg;
-  reg [31:0] node_id_reg;
-  reg [31:0] timeout_reg;
-  reg [31:0] tt_base_lo_reg;
-  reg [31:0] tt_base_hi_reg;
-  reg [31:0] tt_size_reg;
-  reg [31:0] msi_addr_lo_reg;
-  reg [31:0] msi_addr_hi_reg;
-  reg [31:0] inv_page_lo_reg;
-  reg [31:0] inv_page_hi_reg;
+  reg [CW_REG_DATA_W-1:0] ctrl_reg;
+  reg [CW_REG_DATA_W-1:0] node_id_reg;
+  reg [CW_REG_DATA_W-1:0] timeout_reg;
+  reg [CW_REG_DATA_W-1:0] tt_base_lo_reg;
+  reg [CW_REG_DATA_W-1:0] tt_base_hi_reg;
+  reg [CW_REG_DATA_W-1:0] tt_size_reg;
+  reg [CW_REG_DATA_W-1:0] msi_addr_lo_reg;
+  reg [CW_REG_DATA_W-1:0] msi_addr_hi_reg;
+  reg [CW_REG_DATA_W-1:0] inv_page_lo_reg;
+  reg [CW_REG_DATA_W-1:0] inv_page_hi_reg;
 
   // Invalidation command
   reg inv_valid_reg;
@@ -382,54 +389,59 @@ module cw_reg (
   assign wr_error = (wr_sel == SEL_NONE) || inv_refuse || td_refuse;
 
   // Status words
-  reg [31:0] status_value;
-  reg [31:0] inv_status_value;
-  reg [31:0] td_status_value;
+  reg [CW_REG_DATA_W-1:0] status_value;
+  reg [CW_REG_DATA_W-1:0] inv_status_value;
+  reg [CW_REG_DATA_W-1:0] td_status_value;
 
   // Counters, first error and context table
   wire [COUNTERS*COUNT_ADD_W-1:0] count_add;
   reg [COUNTERS-1:0] count_clear;
-  wire [COUNTERS*32-1:0] count_value;
+  wire [COUNTERS*CW_REG_DATA_W-1:0] count_value;
   wire [CNT_INDEX_W-1:0] wr_count_index = wr_addr[CNT_INDEX_LSB+:CNT_INDEX_W];
   wire [CNT_INDEX_W-1:0] rd_count_index = rd_addr[CNT_INDEX_LSB+:CNT_INDEX_W];
-  wire err_clear = wr_valid && (wr_sel == SEL_ERR_INFO) && wr_strb[3] && wr_data[31];
-  wire [31:0] err_info;
-  wire [31:0] err_node;
-  wire [31:0] err_addr_lo;
-  wire [31:0] err_addr_hi;
-  wire [31:0] rd_ctx_ctrl;
+  wire err_clear = wr_valid && (wr_sel == SEL_ERR_INFO) && wr_strb[CW_REG_STRB_W-1] &&
+      wr_data[CW_REG_DATA_W-1];
+  wire [CW_REG_DATA_W-1:0] err_info;
+  wire [CW_REG_DATA_W-1:0] err_node;
+  wire [CW_REG_DATA_W-1:0] err_addr_lo;
+  wire [CW_REG_DATA_W-1:0] err_addr_hi;
+  wire [CW_REG_DATA_W-1:0] rd_ctx_ctrl;
 
   // Ignore the byte offset inside a word
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, wr_addr[1:0], rd_addr[1:0]};
+  wire unused_ok = &{1'b0, wr_addr[WORD_LSB-1:0], rd_addr[WORD_LSB-1:0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign node_id = node_id_reg[CW_NODE_W-1:0];
   assign global_enable = ctrl_reg[CTRL_ENABLE_BIT];
   assign timeout = timeout_reg[CW_TMO_W-1:0];
   assign tt_base = {
-    tt_base_hi_reg[CW_ADDR_W-33:0], tt_base_lo_reg[31:TT_BASE_LSB], {TT_BASE_LSB{1'b0}}
+    tt_base_hi_reg[CW_ADDR_W-CW_REG_DATA_W-1:0],
+    tt_base_lo_reg[CW_REG_DATA_W-1:TT_BASE_LSB],
+    {TT_BASE_LSB{1'b0}}
   };
   assign tt_size = tt_size_reg[CW_TT_SIZE_W-1:0];
   assign msi_addr = {
-    msi_addr_hi_reg[CW_ADDR_W-33:0], msi_addr_lo_reg[31:CW_MSI_ADDR_LSB], {CW_MSI_ADDR_LSB{1'b0}}
+    msi_addr_hi_reg[CW_ADDR_W-CW_REG_DATA_W-1:0],
+    msi_addr_lo_reg[CW_REG_DATA_W-1:CW_MSI_ADDR_LSB],
+    {CW_MSI_ADDR_LSB{1'b0}}
   };
   assign m_inv_valid = inv_valid_reg;
   assign m_inv_kind = inv_kind_reg;
   assign m_inv_ctx = inv_ctx_reg;
-  assign m_inv_page = {inv_page_hi_reg[CW_PAGE_NUM_W-33:0], inv_page_lo_reg};
+  assign m_inv_page = {inv_page_hi_reg[CW_PAGE_NUM_W-CW_REG_DATA_W-1:0], inv_page_lo_reg};
 
   // Decode a register address
   function [SEL_W-1:0] decode;
-    input [CW_REG_ADDR_W-3:0] index;
-    reg [15:0] word;
+    input [CW_REG_ADDR_W-WORD_LSB-1:0] index;
+    reg [CW_REG_ADDR_W-1:0] word;
     begin
-      word   = {index, 2'b00};
+      word   = {index, {WORD_LSB{1'b0}}};
       decode = SEL_NONE;
-      if (word[15:14] == REG_CTX_BASE[15:14]) begin
-        if (word[5:0] == CTX_CTRL) begin
+      if (word[REGION_LSB+:REGION_W] == REG_CTX_BASE[REGION_LSB+:REGION_W]) begin
+        if (word[0+:CTX_INDEX_LSB] == CTX_CTRL) begin
           decode = SEL_CTX_CTRL;
-        end else if (word[5:0] <= CTX_RING_LAST) begin
+        end else if (word[0+:CTX_INDEX_LSB] <= CTX_RING_LAST) begin
           decode = SEL_CTX_RING;
         end
       end else if ((word >= REG_CNT_FIRST) && (word <= REG_CNT_LAST)) begin
@@ -464,21 +476,22 @@ module cw_reg (
 
   // Tell whether an address is a ring register kept by the engine
   function ring;
-    input [1:0] region;
-    input [3:0] word;
+    input [REGION_W-1:0] region;
+    input [CTX_WORD_W-1:0] word;
     begin
-      ring = (region == REG_CTX_BASE[15:14]) && (word >= CTX_RING_FIRST[5:2]) &&
-          (word <= CTX_RING_LAST[5:2]);
+      ring = (region == REG_CTX_BASE[REGION_LSB+:REGION_W]) &&
+          (word >= CTX_RING_FIRST[WORD_LSB+:CTX_WORD_W]) &&
+          (word <= CTX_RING_LAST[WORD_LSB+:CTX_WORD_W]);
     end
   endfunction
 
   // Merge the written byte lanes into a register
-  function [31:0] merge;
-    input [31:0] old;
-    input [31:0] data;
-    input [3:0] strb;
-    input [31:0] mask;
-    reg [31:0] lanes;
+  function [CW_REG_DATA_W-1:0] merge;
+    input [CW_REG_DATA_W-1:0] old;
+    input [CW_REG_DATA_W-1:0] data;
+    input [CW_REG_STRB_W-1:0] strb;
+    input [CW_REG_DATA_W-1:0] mask;
+    reg [CW_REG_DATA_W-1:0] lanes;
     begin
       lanes = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}} & mask;
       merge = (old & ~lanes) | (data & lanes);
@@ -558,13 +571,13 @@ module cw_reg (
       .clk          (clk),
       .rst_n        (rst_n),
       .axi_wr_req   (axi_wr_req),
-      .axi_wr_ring  (ring(axi_wr_addr[15:14], axi_wr_addr[5:2])),
+      .axi_wr_ring  (ring(axi_wr_addr[REGION_LSB+:REGION_W], axi_wr_addr[WORD_LSB+:CTX_WORD_W])),
       .axi_rd_req   (axi_rd_req),
-      .axi_rd_ring  (ring(axi_rd_addr[15:14], axi_rd_addr[5:2])),
+      .axi_rd_ring  (ring(axi_rd_addr[REGION_LSB+:REGION_W], axi_rd_addr[WORD_LSB+:CTX_WORD_W])),
       .mw_req       (mw_req),
-      .mw_ring      (ring(mw_addr[15:14], mw_addr[5:2])),
+      .mw_ring      (ring(mw_addr[REGION_LSB+:REGION_W], mw_addr[WORD_LSB+:CTX_WORD_W])),
       .mr_req       (mr_req),
-      .mr_ring      (ring(mr_addr[15:14], mr_addr[5:2])),
+      .mr_ring      (ring(mr_addr[REGION_LSB+:REGION_W], mr_addr[WORD_LSB+:CTX_WORD_W])),
       .axi_wr_issue (axi_wr_issue),
       .axi_rd_issue (axi_rd_issue),
       .mw_issue     (mw_issue),
@@ -592,16 +605,16 @@ module cw_reg (
   // Write the global registers
   always @(posedge clk) begin
     if (!rst_n) begin
-      ctrl_reg        <= 32'h0;
-      node_id_reg     <= 32'h0;
-      timeout_reg     <= 32'h0;
-      tt_base_lo_reg  <= 32'h0;
-      tt_base_hi_reg  <= 32'h0;
-      tt_size_reg     <= 32'h0;
-      msi_addr_lo_reg <= 32'h0;
-      msi_addr_hi_reg <= 32'h0;
-      inv_page_lo_reg <= 32'h0;
-      inv_page_hi_reg <= 32'h0;
+      ctrl_reg        <= {CW_REG_DATA_W{1'b0}};
+      node_id_reg     <= {CW_REG_DATA_W{1'b0}};
+      timeout_reg     <= {CW_REG_DATA_W{1'b0}};
+      tt_base_lo_reg  <= {CW_REG_DATA_W{1'b0}};
+      tt_base_hi_reg  <= {CW_REG_DATA_W{1'b0}};
+      tt_size_reg     <= {CW_REG_DATA_W{1'b0}};
+      msi_addr_lo_reg <= {CW_REG_DATA_W{1'b0}};
+      msi_addr_hi_reg <= {CW_REG_DATA_W{1'b0}};
+      inv_page_lo_reg <= {CW_REG_DATA_W{1'b0}};
+      inv_page_hi_reg <= {CW_REG_DATA_W{1'b0}};
     end else if (wr_valid) begin
       case (wr_sel)
         SEL_CTRL: ctrl_reg <= merge(ctrl_reg, wr_data, wr_strb, CTRL_MASK);
@@ -733,7 +746,7 @@ module cw_reg (
       .wr_en          (wr_valid && (wr_sel == SEL_CTX_CTRL)),
       .wr_ctx         (wr_addr[CTX_INDEX_LSB+:CW_CTX_W]),
       .wr_data        (wr_data),
-      .wr_strb        (wr_strb[1:0]),
+      .wr_strb        (wr_strb[CTX_CTRL_STRB_W-1:0]),
       .rd_ctx         (rd_addr[CTX_INDEX_LSB+:CW_CTX_W]),
       .rd_ctrl        (rd_ctx_ctrl),
       .td_start       (td_start),
@@ -748,13 +761,13 @@ module cw_reg (
 
   // Status words
   always @* begin
-    status_value = 32'h0;
+    status_value = {CW_REG_DATA_W{1'b0}};
     status_value[STATUS_TD_BIT] = td_busy;
     status_value[STATUS_INV_BIT] = inv_busy_seen;
-    inv_status_value = 32'h0;
+    inv_status_value = {CW_REG_DATA_W{1'b0}};
     inv_status_value[BUSY_BIT] = inv_busy_seen;
     inv_status_value[DONE_BIT] = inv_done_reg;
-    td_status_value = 32'h0;
+    td_status_value = {CW_REG_DATA_W{1'b0}};
     td_status_value[BUSY_BIT] = td_busy;
     td_status_value[DONE_BIT] = td_done;
     td_status_value[TD_STATUS_CTX_LSB+:CW_CTX_W] = td_status_ctx;
@@ -777,13 +790,13 @@ module cw_reg (
       SEL_TD_STATUS:   rd_data = td_status_value;
       SEL_MSI_ADDR_LO: rd_data = msi_addr_lo_reg;
       SEL_MSI_ADDR_HI: rd_data = msi_addr_hi_reg;
-      SEL_COUNTER:     rd_data = count_value[rd_count_index*32+:32];
+      SEL_COUNTER:     rd_data = count_value[rd_count_index*CW_REG_DATA_W+:CW_REG_DATA_W];
       SEL_ERR_INFO:    rd_data = err_info;
       SEL_ERR_NODE:    rd_data = err_node;
       SEL_ERR_ADDR_LO: rd_data = err_addr_lo;
       SEL_ERR_ADDR_HI: rd_data = err_addr_hi;
       SEL_CTX_CTRL:    rd_data = rd_ctx_ctrl;
-      default:         rd_data = 32'h0;
+      default:         rd_data = {CW_REG_DATA_W{1'b0}};
     endcase
   end
 

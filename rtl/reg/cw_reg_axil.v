@@ -48,14 +48,14 @@ module cw_reg_axil (
   input wire [CW_REG_STRB_W-1:0] s_reg_wstrb;
   input wire s_reg_wvalid;
   output wire s_reg_wready;
-  output wire [1:0] s_reg_bresp;
+  output wire [CW_AXI_RESP_W-1:0] s_reg_bresp;
   output wire s_reg_bvalid;
   input wire s_reg_bready;
   input wire [CW_REG_ADDR_W-1:0] s_reg_araddr;
   input wire s_reg_arvalid;
   output wire s_reg_arready;
   output wire [CW_REG_DATA_W-1:0] s_reg_rdata;
-  output wire [1:0] s_reg_rresp;
+  output wire [CW_AXI_RESP_W-1:0] s_reg_rresp;
   output wire s_reg_rvalid;
   input wire s_reg_rready;
 
@@ -89,7 +89,7 @@ module cw_reg_axil (
   reg                      w_ready_reg;
   reg                      b_valid_reg;
   reg                      b_valid_next;
-  reg  [              1:0] b_resp_reg;
+  reg  [CW_AXI_RESP_W-1:0] b_resp_reg;
 
   // Read address and data registers
   reg                      ar_full_reg;
@@ -100,7 +100,7 @@ module cw_reg_axil (
   reg                      r_valid_reg;
   reg                      r_valid_next;
   reg  [CW_REG_DATA_W-1:0] r_data_reg;
-  reg  [              1:0] r_resp_reg;
+  reg  [CW_AXI_RESP_W-1:0] r_resp_reg;
 
   wire                     aw_hs = s_reg_awvalid && aw_ready_reg;
   wire                     w_hs = s_reg_wvalid && w_ready_reg;

@@ -25,6 +25,7 @@ module cw_reg_ctx (
   localparam integer PRIV_BIT = 1;
   localparam integer INC_LSB = 8;
   localparam integer TEARDOWN_BIT = 16;
+  localparam integer CTRL_STRB_W = 2;
 
   input wire clk;
   input wire rst_n;
@@ -33,7 +34,7 @@ module cw_reg_ctx (
   input wire wr_en;
   input wire [CW_CTX_W-1:0] wr_ctx;
   input wire [CW_REG_DATA_W-1:0] wr_data;
-  input wire [1:0] wr_strb;
+  input wire [CTRL_STRB_W-1:0] wr_strb;
   input wire [CW_CTX_W-1:0] rd_ctx;
   output reg [CW_REG_DATA_W-1:0] rd_ctrl;
 

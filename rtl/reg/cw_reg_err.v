@@ -4,65 +4,97 @@ module cw_reg_err #(
     parameter integer COUNTERS = 9,
     parameter integer COUNT_ADD_W = 2
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // Counter increments and clears, one field per counter
-    input  wire [COUNTERS*COUNT_ADD_W-1:0] count_add,
-    input  wire [   COUNTERS-1:0] count_clear,
-    output wire [COUNTERS*32-1:0] count_value,
-
-    // Origin errors and received NACK
-    input wire        req_err_valid,
-    input wire [ 3:0] req_err_code,
-    input wire [ 7:0] req_err_ctx,
-    input wire [11:0] req_err_node,
-    input wire [ 2:0] req_err_cmd,
-    input wire [47:0] req_err_addr,
-    input wire        trk_err_valid,
-    input wire [ 3:0] trk_err_code,
-    input wire [ 7:0] trk_err_ctx,
-    input wire [11:0] trk_err_node,
-    input wire [ 2:0] trk_err_cmd,
-    input wire [47:0] trk_err_addr,
-    input wire        nack_rx_valid,
-    input wire [ 3:0] nack_rx_code,
-    input wire [ 7:0] nack_rx_ctx,
-    input wire [11:0] nack_rx_node,
-    input wire [ 2:0] nack_rx_cmd,
-    input wire [47:0] nack_rx_addr,
-
-    // First error registers
-    input  wire        err_clear,
-    output wire [31:0] err_info,
-    output wire [31:0] err_node,
-    output wire [31:0] err_addr_lo,
-    output wire [31:0] err_addr_hi
+    clk,
+    rst_n,
+    count_add,
+    count_clear,
+    count_value,
+    req_err_valid,
+    req_err_code,
+    req_err_ctx,
+    req_err_node,
+    req_err_cmd,
+    req_err_addr,
+    trk_err_valid,
+    trk_err_code,
+    trk_err_ctx,
+    trk_err_node,
+    trk_err_cmd,
+    trk_err_addr,
+    nack_rx_valid,
+    nack_rx_code,
+    nack_rx_ctx,
+    nack_rx_node,
+    nack_rx_cmd,
+    nack_rx_addr,
+    err_clear,
+    err_info,
+    err_node,
+    err_addr_lo,
+    err_addr_hi
 );
 
   `include "cw_rma_defs.vh"
 
-  reg  [         31:0] count_reg                                             [0:COUNTERS-1];
+  // Reserved bits of ERR_INFO between the valid and remote flags
+  localparam integer INFO_PAD_W = CW_REG_DATA_W - 2 - CW_CMD_W - CW_CTX_W - CW_ERR_W;
 
-  reg                  err_valid_reg;
-  reg                  err_remote_reg;
-  reg  [ CW_ERR_W-1:0] err_code_reg;
-  reg  [ CW_CTX_W-1:0] err_ctx_reg;
-  reg  [ CW_CMD_W-1:0] err_cmd_reg;
-  reg  [CW_NODE_W-1:0] err_node_reg;
-  reg  [CW_ADDR_W-1:0] err_addr_reg;
+  input wire clk;
+  input wire rst_n;
+
+  // Counter increments and clears, one field per counter
+  input wire [COUNTERS*COUNT_ADD_W-1:0] count_add;
+  input wire [COUNTERS-1:0] count_clear;
+  output wire [COUNTERS*CW_REG_DATA_W-1:0] count_value;
+
+  // Origin errors and received NACK
+  input wire req_err_valid;
+  input wire [CW_ERR_W-1:0] req_err_code;
+  input wire [CW_CTX_W-1:0] req_err_ctx;
+  input wire [CW_NODE_W-1:0] req_err_node;
+  input wire [CW_CMD_W-1:0] req_err_cmd;
+  input wire [CW_ADDR_W-1:0] req_err_addr;
+  input wire trk_err_valid;
+  input wire [CW_ERR_W-1:0] trk_err_code;
+  input wire [CW_CTX_W-1:0] trk_err_ctx;
+  input wire [CW_NODE_W-1:0] trk_err_node;
+  input wire [CW_CMD_W-1:0] trk_err_cmd;
+  input wire [CW_ADDR_W-1:0] trk_err_addr;
+  input wire nack_rx_valid;
+  input wire [CW_ERR_W-1:0] nack_rx_code;
+  input wire [CW_CTX_W-1:0] nack_rx_ctx;
+  input wire [CW_NODE_W-1:0] nack_rx_node;
+  input wire [CW_CMD_W-1:0] nack_rx_cmd;
+  input wire [CW_ADDR_W-1:0] nack_rx_addr;
+
+  // First error registers
+  input wire err_clear;
+  output wire [CW_REG_DATA_W-1:0] err_info;
+  output wire [CW_REG_DATA_W-1:0] err_node;
+  output wire [CW_REG_DATA_W-1:0] err_addr_lo;
+  output wire [CW_REG_DATA_W-1:0] err_addr_hi;
+
+  reg  [CW_REG_DATA_W-1:0] count_reg                                             [0:COUNTERS-1];
+
+  reg                      err_valid_reg;
+  reg                      err_remote_reg;
+  reg  [     CW_ERR_W-1:0] err_code_reg;
+  reg  [     CW_CTX_W-1:0] err_ctx_reg;
+  reg  [     CW_CMD_W-1:0] err_cmd_reg;
+  reg  [    CW_NODE_W-1:0] err_node_reg;
+  reg  [    CW_ADDR_W-1:0] err_addr_reg;
 
   // A clear and a new error in one cycle capture the new error
-  wire                 err_held = err_valid_reg && !err_clear;
-  wire                 local_valid = req_err_valid || trk_err_valid;
-  wire                 capture = !err_held && (local_valid || nack_rx_valid);
+  wire                     err_held = err_valid_reg && !err_clear;
+  wire                     local_valid = req_err_valid || trk_err_valid;
+  wire                     capture = !err_held && (local_valid || nack_rx_valid);
 
   // Pick one source, the requester first, then the tracker, then a NACK
-  reg  [ CW_ERR_W-1:0] pick_code;
-  reg  [ CW_CTX_W-1:0] pick_ctx;
-  reg  [ CW_CMD_W-1:0] pick_cmd;
-  reg  [CW_NODE_W-1:0] pick_node;
-  reg  [CW_ADDR_W-1:0] pick_addr;
+  reg  [     CW_ERR_W-1:0] pick_code;
+  reg  [     CW_CTX_W-1:0] pick_ctx;
+  reg  [     CW_CMD_W-1:0] pick_cmd;
+  reg  [    CW_NODE_W-1:0] pick_node;
+  reg  [    CW_ADDR_W-1:0] pick_addr;
 
   always @(*) begin
     if (req_err_valid) begin
@@ -89,30 +121,35 @@ module cw_reg_err #(
   genvar g;
   generate
     for (g = 0; g < COUNTERS; g = g + 1) begin : g_count
-      assign count_value[g*32+:32] = count_reg[g];
+      assign count_value[g*CW_REG_DATA_W+:CW_REG_DATA_W] = count_reg[g];
 
       wire [COUNT_ADD_W-1:0] add = count_add[g*COUNT_ADD_W+:COUNT_ADD_W];
-      wire [32:0] sum = {1'b0, count_reg[g]} + {{(33 - COUNT_ADD_W) {1'b0}}, add};
+      wire [CW_REG_DATA_W:0] sum =
+          {1'b0, count_reg[g]} + {{(CW_REG_DATA_W + 1 - COUNT_ADD_W) {1'b0}}, add};
 
       // Count up to saturation, a clear keeps same-cycle events
       always @(posedge clk) begin
         if (!rst_n) begin
-          count_reg[g] <= 32'h0;
+          count_reg[g] <= {CW_REG_DATA_W{1'b0}};
         end else if (count_clear[g]) begin
-          count_reg[g] <= {{(32 - COUNT_ADD_W) {1'b0}}, add};
-        end else if (sum[32]) begin
-          count_reg[g] <= 32'hffff_ffff;
+          count_reg[g] <= {{(CW_REG_DATA_W - COUNT_ADD_W) {1'b0}}, add};
+        end else if (sum[CW_REG_DATA_W]) begin
+          count_reg[g] <= {CW_REG_DATA_W{1'b1}};
         end else begin
-          count_reg[g] <= sum[31:0];
+          count_reg[g] <= sum[CW_REG_DATA_W-1:0];
         end
       end
     end
   endgenerate
 
-  assign err_info = {err_valid_reg, 15'h0, err_remote_reg, err_cmd_reg, err_ctx_reg, err_code_reg};
-  assign err_node = {{(32 - CW_NODE_W) {1'b0}}, err_node_reg};
-  assign err_addr_lo = err_addr_reg[31:0];
-  assign err_addr_hi = {{(64 - CW_ADDR_W) {1'b0}}, err_addr_reg[CW_ADDR_W-1:32]};
+  assign err_info = {
+    err_valid_reg, {INFO_PAD_W{1'b0}}, err_remote_reg, err_cmd_reg, err_ctx_reg, err_code_reg
+  };
+  assign err_node = {{(CW_REG_DATA_W - CW_NODE_W) {1'b0}}, err_node_reg};
+  assign err_addr_lo = err_addr_reg[CW_REG_DATA_W-1:0];
+  assign err_addr_hi = {
+    {(2 * CW_REG_DATA_W - CW_ADDR_W) {1'b0}}, err_addr_reg[CW_ADDR_W-1:CW_REG_DATA_W]
+  };
 
   // Hold the first error
   always @(posedge clk) begin

@@ -47,8 +47,8 @@ module cw_reg_issue (
   localparam [OWNER_W-1:0] OWN_MW = 2'd2;
   localparam [OWNER_W-1:0] OWN_MR = 2'd3;
   localparam integer CTX_LSB = 6;
-  localparam integer WORD_LSB = 2;
-  localparam integer WORD_W = 4;
+  localparam integer WORD_LSB = $clog2(CW_REG_STRB_W);
+  localparam integer WORD_W = CTX_LSB - WORD_LSB;
 
   input wire clk;
   input wire rst_n;

@@ -44,8 +44,8 @@ module cw_reg_td (
   input wire td_marker_done;
   output wire [CW_CTX_W-1:0] td_ctx;
   input wire td_tags_clear;
-  input wire [1:0] cmp_inb_open;
-  input wire [1:0] rsp_inb_open;
+  input wire [CW_INB_EPOCHS-1:0] cmp_inb_open;
+  input wire [CW_INB_EPOCHS-1:0] rsp_inb_open;
   input wire td_ntf_idle;
 
   reg                 busy_reg;

@@ -89,7 +89,7 @@ module cw_tlb (
   output wire [CW_RD_TAG_W-1:0] m_rd_tag;
   input wire s_rd_valid;
   input wire [CW_BEAT_W-1:0] s_rd_data;
-  input wire [1:0] s_rd_resp;
+  input wire [CW_AXI_RESP_W-1:0] s_rd_resp;
   input wire s_rd_last;
   input wire [CW_RD_TAG_W-1:0] s_rd_tag;
 

@@ -33,6 +33,7 @@ module cw_tlb_inv (
 
   localparam integer CHARGE_W = 16;
   localparam integer SWEEP_W = CW_TLB_SET_W + 1;
+  localparam integer EPOCHS = 2;
   localparam integer PHASE_W = 2;
   localparam [PHASE_W-1:0] PH_IDLE = 2'd0;
   localparam [PHASE_W-1:0] PH_SWEEP = 2'd1;
@@ -77,7 +78,7 @@ module cw_tlb_inv (
   reg done_reg;
   reg [SWEEP_W-1:0] sweep_next_reg;
   reg [CW_CTX_W-1:0] sweep_ctx_reg;
-  reg [CHARGE_W-1:0] count_reg[0:1];
+  reg [CHARGE_W-1:0] count_reg[0:EPOCHS-1];
 
   // Decode the command, a reserved kind clears everything
   wire command = s_inv_valid && (phase_reg == PH_IDLE);
@@ -141,13 +142,13 @@ module cw_tlb_inv (
 
   // Charge counters per epoch, one add of the summed change
   localparam integer DELTA_W = 4;
-  reg [DELTA_W-1:0] delta[0:1];
-  reg [CHARGE_W-1:0] count_next[0:1];
+  reg [DELTA_W-1:0] delta[0:EPOCHS-1];
+  reg [CHARGE_W-1:0] count_next[0:EPOCHS-1];
   integer side;
   integer client;
 
   always @* begin
-    for (side = 0; side < 2; side = side + 1) begin
+    for (side = 0; side < EPOCHS; side = side + 1) begin
       delta[side] = {DELTA_W{1'b0}};
       if (lookup_charge && epoch_reg == side[0]) begin
         delta[side] = delta[side] + 1'b1;

@@ -36,12 +36,12 @@ module cw_tlb_walk (
   `include "cw_rma_defs.vh"
 
   localparam integer WALK_W = $clog2(CW_TLB_WALKS);
-  localparam integer BEAT_ADDR_LSB = 5;
+  localparam integer BEAT_ADDR_LSB = $clog2(CW_STRB_W);
   localparam integer BEAT_ADDR_W = CW_ADDR_W - BEAT_ADDR_LSB;
-  localparam integer ENTRY_SEL_LSB = 3;
-  localparam integer ENTRY_SEL_W = 2;
+  localparam integer ENTRY_SEL_LSB = $clog2(CW_TTE_W / 8);
+  localparam integer ENTRY_SEL_W = $clog2(CW_BEAT_W / CW_TTE_W);
   localparam integer AR_W = WALK_W + BEAT_ADDR_W;
-  localparam integer AR_COUNT_W = 4;
+  localparam integer AR_COUNT_W = $clog2(CW_TLB_WALKS + 1);
 
   input wire clk;
   input wire rst_n;
@@ -66,7 +66,7 @@ module cw_tlb_walk (
   output wire [CW_RD_TAG_W-1:0] m_rd_tag;
   input wire s_rd_valid;
   input wire [CW_BEAT_W-1:0] s_rd_data;
-  input wire [1:0] s_rd_resp;
+  input wire [CW_AXI_RESP_W-1:0] s_rd_resp;
   input wire s_rd_last;
   input wire [CW_RD_TAG_W-1:0] s_rd_tag;
 
