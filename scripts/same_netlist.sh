@@ -9,6 +9,8 @@ set -uo pipefail
 rev=${1:?usage: same_netlist.sh REV [OUT_DIR]}
 out=${2:-build/same_netlist}
 yosys=${YOSYS:-yosys}
+# Extra read_slang options, for example -DCW_ASAP7_MACROS to compare the macro build
+read_args=${SAME_NETLIST_READ_ARGS:-}
 root=$(pwd)
 
 rm -rf "$out"
@@ -17,7 +19,7 @@ git archive "$rev" rtl | tar -C "$out/ref" -xf - || { echo "[same-netlist] FAIL:
 
 dump() {
     (cd "$1" && TMPDIR=/tmp "$yosys" -q -l "$2.log" -p \
-        "read_slang -f rtl/cw_rma.f --top cw_rma; hierarchy -check -top cw_rma; proc; opt_clean; write_rtlil $2.il") ||
+        "read_slang $read_args -f rtl/cw_rma.f --top cw_rma; hierarchy -check -top cw_rma; proc; opt_clean; write_rtlil $2.il") ||
         { echo "[same-netlist] FAIL: yosys failed in $1, see $2.log"; exit 2; }
     python3 "$root/scripts/rtlil_norm.py" "$2.il" >"$2.txt" || { echo "[same-netlist] FAIL: cannot read $2.il"; exit 2; }
 }
