@@ -51,6 +51,9 @@ module cw_tb_switch
   // Settings, changed by tests
   int forward_delay_max = 0;
   int credit_delay_max = 0;
+  int credit_delay_fixed[2] = '{0, 0};
+  int credit_hold_percent[2] = '{0, 0};
+  int credit_hold_max[2] = '{0, 0};
   int response_delay = 0;
   int response_delay_from[INPUTS];
   bit hold[INPUTS];
@@ -65,6 +68,7 @@ module cw_tb_switch
   int in_dst[INPUTS][2];
   bit in_discard[INPUTS][2];
   credit_t credit_queue[NODES][$];
+  longint credit_hold_end[NODES][2];
 
   int out_credits[NODES][2];
   int out_lock[NODES][2];
@@ -97,10 +101,41 @@ module cw_tb_switch
 
   // Free one flit of input buffer and queue its credit
   function automatic void release_flit(int src, int vc);
+    longint delay = credit_delay_fixed[vc];
     in_flits[src][vc]--;
     if (src == INJECT) return;
-    credit_queue[src].push_back('{
-        vc[0], cycle + ((credit_delay_max > 0) ? $urandom_range(credit_delay_max) : 0)});
+    if (credit_delay_max > 0) delay += $urandom_range(credit_delay_max);
+    credit_queue[src].push_back('{vc[0], cycle + delay});
+  endfunction
+
+  function automatic bit credit_shaping();
+    for (int vc = 0; vc < 2; vc++)
+      if (credit_delay_fixed[vc] > 0 || credit_hold_percent[vc] > 0) return 1;
+    return 0;
+  endfunction
+
+  // Start random credit holds on each VC
+  function automatic void update_credit_holds(int node);
+    for (int vc = 0; vc < 2; vc++)
+      if (cycle >= credit_hold_end[node][vc] && credit_hold_percent[vc] > 0 &&
+          $urandom_range(99) < credit_hold_percent[vc])
+        credit_hold_end[node][vc] = cycle + 1 + $urandom_range(credit_hold_max[vc]);
+  endfunction
+
+  // Pick the credit to return, or -1. Without per-VC shaping the queue head goes first. With
+  // shaping each VC keeps its own order, so a held or delayed VC does not block the other one.
+  function automatic int credit_pick(int node);
+    bit seen[2] = '{0, 0};
+    if (!credit_shaping()) return (credit_queue[node][0].ready_cycle <= cycle) ? 0 : -1;
+    foreach (credit_queue[node][i]) begin
+      automatic int vc = int'(credit_queue[node][i].vc);
+      if (seen[vc]) continue;
+      seen[vc] = 1;
+      if (credit_queue[node][i].ready_cycle <= cycle && cycle >= credit_hold_end[node][vc])
+        return i;
+      if (seen[0] && seen[1]) break;
+    end
+    return -1;
   endfunction
 
   // Pop the flit at the head of an input queue
@@ -156,6 +191,7 @@ module cw_tb_switch
       out_cut[node][vc] = 0;
     end
     credit_queue[node].delete();
+    credit_hold_end[node] = '{0, 0};
 
     // End a flit in progress from this node as a cut packet
     for (int d = 0; d < NODES; d++)
@@ -347,9 +383,13 @@ module cw_tb_switch
 
     // Return credits to engine egress
     for (int s = 0; s < NODES; s++) begin
+      automatic int pick = -1;
       in_credit_valid[s] <= 1'b0;
-      if (rst_n[s] && credit_queue[s].size() > 0 && credit_queue[s][0].ready_cycle <= cycle) begin
-        automatic credit_t credit = credit_queue[s].pop_front();
+      if (rst_n[s]) update_credit_holds(s);
+      if (rst_n[s] && credit_queue[s].size() > 0) pick = credit_pick(s);
+      if (pick >= 0) begin
+        automatic credit_t credit = credit_queue[s][pick];
+        credit_queue[s].delete(pick);
         in_credit_valid[s] <= 1'b1;
         in_credit_vc[s] <= credit.vc;
       end
@@ -384,6 +424,7 @@ module cw_tb_switch
     for (int d = 0; d < NODES; d++) begin
       out_second[d] = 0;
       out_last_vc[d] = 0;
+      credit_hold_end[d] = '{0, 0};
       for (int vc = 0; vc < 2; vc++) begin
         out_credits[d][vc] = ingress_depth(vc);
         out_lock[d][vc] = -1;

@@ -699,6 +699,7 @@ module cw_tb_top;
   `include "cw_tb_gets.svh"
   `include "cw_tb_xlat.svh"
   `include "cw_tb_ntf.svh"
+  `include "cw_tb_egress.svh"
 
   initial begin
     model = new();
