@@ -166,17 +166,20 @@ RAMs
    * - Ingress buffer, response VC
      - 32 x 256 data and 32 x 3 flags
      - 1R1W
-   * - Completer slot descriptors
-     - 64 x about 100
+   * - Completer operation queue
+     - 64 x 143
+     - 1R1W
+   * - Completer slot descriptors and values
+     - 64 x 113 and 64 x 72
      - 1R1W
    * - Responder landing buffer
      - 64 x 256
      - 1R1W
    * - TLB
-     - 256 x 300
+     - 256 x 296
      - 1R1W
    * - Tag descriptors and atomic old values
-     - 256 x 96 and 256 x 64
+     - 256 x 97 and 256 x 64
      - 1R1W
    * - Ring table
      - 256 x 179
@@ -184,6 +187,12 @@ RAMs
 
 RAMs are reached only through the wrappers. In simulation a wrapper is a behavioural array. For the
 ASAP7 flow, arrays over 4,096 bits are tiled onto the platform's 1R1W ``fakeregfile`` macros.
+
+Two per-tag fields of the get tracker are kept in flops beside the tag descriptor RAM. The timeout
+age (256 x 16, exactly 4,096 bits) is cleared at allocation and when the request tail leaves, and is
+advanced by the scanner, so it needs three write ports and a clear in reset. The source context of
+each tag (256 x 8) is compared with the teardown context for all tags at once. Neither table is over
+the 4,096-bit macro threshold.
 
 Deadlock freedom
 ----------------

@@ -4,7 +4,7 @@ CW_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 # Select the whole design or one unit (CW_UNIT=req gives cw_req)
 CW_UNIT ?=
-CW_UNITS := db cmdq reg req net cmp axm
+CW_UNITS := db cmdq reg req net cmp axm gtrk rsp tlb ntf
 
 ifeq ($(CW_UNIT),)
 export DESIGN_NAME = cw_rma
@@ -31,11 +31,6 @@ export VERILOG_FILES = $(addprefix $(CW_ROOT)/,$(CW_RTL_FILES)) \
 export VERILOG_INCLUDE_DIRS = $(CW_ROOT)/rtl/include
 export VERILOG_DEFINES = -DCW_ASAP7_MACROS
 export SDC_FILE = $(CW_ROOT)/syn/constraints.sdc
-
-# Build the doorbell decoder as the top level sets it up (put and immediate put only)
-ifeq ($(CW_UNIT),db)
-export VERILOG_TOP_PARAMS = SUPPORTED_CMDS 5 XLAT_PRESENT 0
-endif
 
 # Synthesis
 export SYNTH_HDL_FRONTEND = slang

@@ -8,9 +8,10 @@ serve the whole design and each unit. The flow is found through `FLOW_HOME`.
 
 `make synth` synthesizes the full design (`cw_rma`) into `build/syn/` and prints the cell count and
 the worst setup slack before placement. Set `CW_UNIT` to synthesize one unit instead, for example
-`make synth CW_UNIT=req` for `cw_req`. The units synthesized this way so far are `db`, `cmdq`,
-`reg`, `req`, `net`, `cmp`, `axm` and `gtrk`. Arrays over 4,096 bits are built from the platform's
-register-file macros (`fakeregfile_128x64`, `fakeregfile_64x64` and `fakeregfile_32x46`).
+`make synth CW_UNIT=req` for `cw_req`. Every unit can be synthesized this way (`db`, `cmdq`, `reg`,
+`req`, `net`, `cmp`, `axm`, `gtrk`, `rsp`, `tlb` and `ntf`). Arrays over 4,096 bits are built from
+the platform's register-file macros (`fakeregfile_128x64`, `fakeregfile_64x64` and
+`fakeregfile_32x46`).
 
 ### Full design
 
@@ -24,8 +25,80 @@ gives these figures before placement.
 | Worst setup slack, slow corner | +391 ps, from the `rst_n` input to the translation unit's epoch counters |
 | Shortest period of the internal paths | 1,451 ps |
 
-The flow flattens the design, so the run gives no count per unit. The get tracker's per-tag
-counters are the largest part; a synthesis of the tracker alone gave about 122,000 cells.
+The flow flattens the design, so the run gives no count per unit. The units are measured one at a
+time below.
+
+### Units
+
+These figures were measured with `make synth CW_UNIT=<unit>` for each unit, with the same
+configuration and constraints as the full design. Slack is at the slow corner before placement.
+
+| Unit | Cells | Macros | Worst setup slack (ps) | Worst path | Shortest internal period (ps) |
+| --- | --- | --- | --- | --- | --- |
+| `cw_db` | 4,857 | none | +872.1 | `cmdq_space` input to `cmdq_reserve` output | 604.9 |
+| `cw_cmdq` | 4,327 | 12 `fakeregfile_128x64` | +1,297.8 | `s_release` input to `used_reg[9]` | 578.9 |
+| `cw_reg` | 23,493 | none | +868.2 | `nack_rx_valid` input to `u_err.count_reg[3][0]` | 916.2 |
+| `cw_req` | 60,412 | 8 `fakeregfile_128x64` | +885.9 | `s_cmd_data[99]` input to `u_seq.u_cmd_fifo.data_reg[14][63]` | 1,122.1 |
+| `cw_net` | 32,900 | 4 `fakeregfile_128x64`, 6 `fakeregfile_32x46` | +777.5 | `rst_n` input to `m_net_credit_valid` output | 603.9 |
+| `cw_cmp` | 66,935 | 7 `fakeregfile_64x64` | +657.2 | `rst_n` input to `m_qrel_valid` output | 957.7 |
+| `cw_axm` | 8,929 | none | +688.7 | `s_wr_awvalid[0]` input to `s_wr_wready[1]` output | 582.2 |
+| `cw_gtrk` | 127,228 | 6 `fakeregfile_128x64` | +430.3 | `td_ctx[6]` input to `td_tags_clear` output | 1,233.8 |
+| `cw_rsp` | 77,716 | 4 `fakeregfile_64x64` | +514.3 | `cw_awaddr[86]` input to `cw_awblock[1]` output | 1,099.7 |
+| `cw_tlb` | 37,275 | 10 `fakeregfile_128x64` | +679.6 | `s_inv_valid` input to `s_lk_ready[1]` output | 1,292.7 |
+| `cw_ntf` | 14,703 | 6 `fakeregfile_128x64` | +68.9 | `s_ntf_valid[0]` input to `td_idle` output | 1,289.3 |
+
+The worst path of every unit starts at a port. Note that a path from an input straight to an output
+of one unit is given both port delays of 781 ps, which leaves 1,042 ps for the unit's own logic. The
+`cw_ntf` figure is such a path, with about 970 ps of logic between `s_ntf_valid` and `td_idle`.
+Its slack is under 10 % of the period only under these unit-level port budgets. In the full design
+the path runs between registers of other units and is covered by the full run's +391 ps.
+
+The get tracker is the largest unit because its per-tag state outside its two RAMs is kept in flops.
+That is the flags, generations, reservations, byte counts, error codes, a copy of the source context
+and the timeout age, about 15,900 bits for the 256 tags.
+
+The units add up to 458,775 cells and 63 macros. The full design was synthesized before the
+completer and the responder shared `cw_epoch_count`, and on that earlier RTL `cw_rsp` has 250 cells
+fewer (77,466) while `cw_cmp` is unchanged. On the same RTL the units therefore add up to 458,525
+cells, which is 294 more than the full design. The units hold 71,087 flops and the full design
+70,354, so the full run removes 733 flops that it finds constant, unused or equal to another flop
+once the units are joined. Examples are 480 bits of the completer's source FIFO in `cw_net`, 64 bits
+of read tags in `cw_axm` and 68 bits of the entry queue in `cw_ntf`. The full design has 439 more of
+the other cells than the units. The top level itself adds only the gating of the completer's AW
+requests, and the flat netlist names no unit for its combinational cells, so the rest of that
+difference (buffers on nets between units, or logic restructured across a unit boundary) cannot be
+split by unit.
+
+### Arrays over 4,096 bits
+
+Every array over 4,096 bits is a `cw_ram_1r1w` instance. No `cw_ram_1rw` is instantiated.
+
+| Array | Instance | Words x bits | Macros |
+| --- | --- | --- | --- |
+| Command queue | `u_cmdq.u_ram` | 512 x 165 | 12 `fakeregfile_128x64` |
+| Requester reorder buffer | `u_req.u_rob.u_ram` | 256 x 256 | 8 `fakeregfile_128x64` |
+| Ingress buffer, request VC | `u_net.u_req_buf.u_data_ram` | 128 x 256 | 4 `fakeregfile_128x64` |
+| Ingress buffer, response VC | `u_net.u_rsp_buf.u_data_ram` | 32 x 256 | 6 `fakeregfile_32x46` |
+| Completer operation queue | `u_cmp.u_parse.u_queue_ram` | 64 x 143 | 3 `fakeregfile_64x64` |
+| Completer slot descriptors | `u_cmp.u_slot.u_desc_ram` | 64 x 113 | 2 `fakeregfile_64x64` |
+| Completer slot values | `u_cmp.u_slot.u_value_ram` | 64 x 72 | 2 `fakeregfile_64x64` |
+| Tag descriptors | `u_gtrk.u_desc` | 256 x 97 | 4 `fakeregfile_128x64` |
+| Atomic old values | `u_gtrk.u_value` | 256 x 64 | 2 `fakeregfile_128x64` |
+| Responder landing buffer | `u_rsp.u_get.u_land_ram` | 64 x 256 | 4 `fakeregfile_64x64` |
+| TLB | `u_tlb.u_array.u_ram` | 256 x 296 | 10 `fakeregfile_128x64` |
+| Ring table | `u_ntf.u_pipe.u_state` | 256 x 179 | 6 `fakeregfile_128x64` |
+
+In the full-design netlist each of these instances has exactly the macros in the table, and no
+register array over 4,096 bits is left in flops. The largest array in flops is the get tracker's
+timeout age (`u_gtrk.u_scan.age_reg`, 256 x 16), at exactly 4,096 bits.
+
+The tables with one entry per context or per tag sit where the architecture places them, with one
+exception. The architecture keeps the get tracker's issue time and contexts in its tag table RAM,
+while the RTL keeps the timeout age and a copy of each tag's source context in flops beside the
+descriptor RAM. The age has three writers and the teardown check compares every tag's context at
+once, and both tables are at or under the 4,096-bit macro threshold. The user guide's RAM section
+gives the same reason. The ring table, the TLB ways and the tag descriptors are in RAM, and their
+per-entry valid, armed and pseudo-LRU bits are in flops as the architecture states.
 
 ## Layout
 
