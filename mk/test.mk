@@ -7,7 +7,9 @@ TB_SOURCES := dv/tb/cw_tb_pkg.sv dv/tb/cw_tb_xlat.sv dv/tb/cw_tb_model.sv dv/tb/
 TB_CHECKERS := $(sort $(wildcard dv/checkers/*.sv))
 TB_DEPS := $(TB_SOURCES) $(TB_CHECKERS) dv/tb/cw_tb_regs.c dv/tb/cw_tb_util.svh \
 	$(wildcard dv/tests/*.svh) include/cw_rma_regs.h $(wildcard rtl/*/*.v rtl/*/*.vh rtl/*/*.f rtl/*.f)
-TB_VFLAGS := --binary --timing --assert --x-initial unique -j 2 --top-module cw_tb_top \
+# Each generated file is compiled on its own (no output groups), so a rebuild after a one-line RTL
+# change, as in every mutant copy, recompiles only the files that changed and takes the rest from ccache.
+TB_VFLAGS := --binary --timing --assert --x-initial unique -j 2 --top-module cw_tb_top --output-groups 0 \
 	--timescale 1ns/1ps \
 	-Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
 	--output-split 20000 --output-split-cfuncs 20000 \

@@ -14,8 +14,9 @@ MUTANTS_JOBS=2 make mutants
 
 The runner first copies and lints the unmutated tree in `build/mutants/baseline/` and runs every test
 the rows name. If any of them fails there, the run stops, because its rows would be killed by the
-failure and not by the fault. The rows then run `MUTANTS_JOBS` at a time (half the cores by default),
-each with its own testbench build. A test is stopped after five times its unmutated run time, and at
+failure and not by the fault. The rows then run `MUTANTS_JOBS` at a time (one per core by default),
+each with its own testbench build. The copies share one ccache, and the testbench compiles each
+generated file on its own, so a copy recompiles only the few files its fault changed. A test is stopped after five times its unmutated run time, and at
 least 120 s, unless you set `MUTANTS_TIMEOUT` in seconds.
 
 You get one line per mutant as it finishes, the summary `N killed, N survived, N not counted` and the
