@@ -5,50 +5,92 @@ module cw_axm_chk #(
     parameter int WRN = 4,
     parameter int ReadIds = 32
 ) (
-    input logic clk,
-    input logic rst_n,
-
-    input logic [ 6:0] m_axi_awid,
-    input logic [47:0] m_axi_awaddr,
-    input logic [ 7:0] m_axi_awlen,
-    input logic [ 2:0] m_axi_awsize,
-    input logic [ 1:0] m_axi_awburst,
-    input logic        m_axi_awvalid,
-    input logic        m_axi_awready,
-    input logic        m_axi_wlast,
-    input logic        m_axi_wvalid,
-    input logic        m_axi_wready,
-    input logic [ 6:0] m_axi_bid,
-    input logic [ 1:0] m_axi_bresp,
-    input logic        m_axi_bvalid,
-    input logic        m_axi_bready,
-    input logic [ 6:0] m_axi_arid,
-    input logic [47:0] m_axi_araddr,
-    input logic [ 7:0] m_axi_arlen,
-    input logic [ 2:0] m_axi_arsize,
-    input logic [ 1:0] m_axi_arburst,
-    input logic        m_axi_arvalid,
-    input logic        m_axi_arready,
-    input logic [ 6:0] m_axi_rid,
-    input logic [ 1:0] m_axi_rresp,
-    input logic        m_axi_rlast,
-    input logic        m_axi_rvalid,
-    input logic        m_axi_rready,
-
-    input logic [RDN-1:0] s_rd_valid,
-    input logic [RDN-1:0] s_rd_ready,
-    input logic [RDN*48-1:0] s_rd_addr,
-    input logic [ RDN*8-1:0] s_rd_len,
-    input logic [ RDN*8-1:0] s_rd_tag,
-    input logic [ReadIds-1:0] id_free,
-    input logic ar_room,
-    input logic [RDN-1:0] m_rd_valid,
-    input logic [WRN-1:0] s_wr_awready,
-    input logic [WRN-1:0] s_wr_wready,
-    input logic [WRN-1:0] m_wr_bvalid
+    clk,
+    rst_n,
+    m_axi_awid,
+    m_axi_awaddr,
+    m_axi_awlen,
+    m_axi_awsize,
+    m_axi_awburst,
+    m_axi_awvalid,
+    m_axi_awready,
+    m_axi_wlast,
+    m_axi_wvalid,
+    m_axi_wready,
+    m_axi_bid,
+    m_axi_bresp,
+    m_axi_bvalid,
+    m_axi_bready,
+    m_axi_arid,
+    m_axi_araddr,
+    m_axi_arlen,
+    m_axi_arsize,
+    m_axi_arburst,
+    m_axi_arvalid,
+    m_axi_arready,
+    m_axi_rid,
+    m_axi_rresp,
+    m_axi_rlast,
+    m_axi_rvalid,
+    m_axi_rready,
+    s_rd_valid,
+    s_rd_ready,
+    s_rd_addr,
+    s_rd_len,
+    s_rd_tag,
+    id_free,
+    ar_room,
+    m_rd_valid,
+    s_wr_awready,
+    s_wr_wready,
+    m_wr_bvalid
 );
 
-  localparam int WalkClient = 2;
+  `include "cw_rma_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+
+  input logic [CW_AXI_ID_W-1:0] m_axi_awid;
+  input logic [CW_ADDR_W-1:0] m_axi_awaddr;
+  input logic [CW_AXI_LEN_W-1:0] m_axi_awlen;
+  input logic [CW_AXI_SIZE_W-1:0] m_axi_awsize;
+  input logic [CW_AXI_BURST_W-1:0] m_axi_awburst;
+  input logic m_axi_awvalid;
+  input logic m_axi_awready;
+  input logic m_axi_wlast;
+  input logic m_axi_wvalid;
+  input logic m_axi_wready;
+  input logic [CW_AXI_ID_W-1:0] m_axi_bid;
+  input logic [CW_AXI_RESP_W-1:0] m_axi_bresp;
+  input logic m_axi_bvalid;
+  input logic m_axi_bready;
+  input logic [CW_AXI_ID_W-1:0] m_axi_arid;
+  input logic [CW_ADDR_W-1:0] m_axi_araddr;
+  input logic [CW_AXI_LEN_W-1:0] m_axi_arlen;
+  input logic [CW_AXI_SIZE_W-1:0] m_axi_arsize;
+  input logic [CW_AXI_BURST_W-1:0] m_axi_arburst;
+  input logic m_axi_arvalid;
+  input logic m_axi_arready;
+  input logic [CW_AXI_ID_W-1:0] m_axi_rid;
+  input logic [CW_AXI_RESP_W-1:0] m_axi_rresp;
+  input logic m_axi_rlast;
+  input logic m_axi_rvalid;
+  input logic m_axi_rready;
+
+  input logic [RDN-1:0] s_rd_valid;
+  input logic [RDN-1:0] s_rd_ready;
+  input logic [RDN*CW_ADDR_W-1:0] s_rd_addr;
+  input logic [RDN*CW_AXI_LEN_W-1:0] s_rd_len;
+  input logic [RDN*CW_RD_TAG_W-1:0] s_rd_tag;
+  input logic [CW_RD_IDS-1:0] id_free;
+  input logic ar_room;
+  input logic [RDN-1:0] m_rd_valid;
+  input logic [WRN-1:0] s_wr_awready;
+  input logic [WRN-1:0] s_wr_wready;
+  input logic [WRN-1:0] m_wr_bvalid;
+
+  localparam int WalkClient = CW_RD_CLIENT_TLB;
   localparam logic [RDN-1:0] WalkMask = RDN'(1) << WalkClient;
 
   default clocking cb @(posedge clk);
@@ -82,10 +124,12 @@ module cw_axm_chk #(
 
   // Check fixed burst attributes
   aw_attributes :
-  assert property (m_axi_awvalid |-> m_axi_awsize == 3'd5 && m_axi_awburst == 2'b01);
+  assert property (m_axi_awvalid |-> m_axi_awsize == CW_AXI_SIZE_32B &&
+                   m_axi_awburst == CW_AXI_BURST_INCR);
 
   ar_attributes :
-  assert property (m_axi_arvalid |-> m_axi_arsize == 3'd5 && m_axi_arburst == 2'b01);
+  assert property (m_axi_arvalid |-> m_axi_arsize == CW_AXI_SIZE_32B &&
+                   m_axi_arburst == CW_AXI_BURST_INCR);
 
   // Keep R and B ready out of reset
   r_always_ready :
@@ -126,19 +170,21 @@ module cw_axm_chk #(
       reads_in_flight <= 0;
     end else begin
       if (r_fire) begin
-        r_id_in_flight : assert (m_axi_rid[6:5] == 2'b00 && id_busy[m_axi_rid[4:0]]);
+        r_id_in_flight :
+        assert (m_axi_rid[CW_AXI_ID_W-1:CW_RD_ID_W] == '0 && id_busy[m_axi_rid[CW_RD_ID_W-1:0]]);
       end
       if (ar_fire) begin
-        ar_id_in_pool : assert (m_axi_arid[6:5] == 2'b00);
+        ar_id_in_pool : assert (m_axi_arid[CW_AXI_ID_W-1:CW_RD_ID_W] == '0);
         ar_id_not_reused :
-        assert (!id_busy[m_axi_arid[4:0]] || (r_fire && m_axi_rlast && m_axi_rid == m_axi_arid));
+        assert (!id_busy[m_axi_arid[CW_RD_ID_W-1:0]] ||
+                (r_fire && m_axi_rlast && m_axi_rid == m_axi_arid));
       end
       reads_in_flight <= reads_in_flight + (ar_fire ? 1 : 0) - ((r_fire && m_axi_rlast) ? 1 : 0);
       for (int id = 0; id < ReadIds; id++) begin
-        if (r_fire && m_axi_rlast && m_axi_rid[4:0] == id[4:0]) begin
+        if (r_fire && m_axi_rlast && m_axi_rid[CW_RD_ID_W-1:0] == id[CW_RD_ID_W-1:0]) begin
           id_busy[id] <= 1'b0;
         end
-        if (ar_fire && m_axi_arid[4:0] == id[4:0]) begin
+        if (ar_fire && m_axi_arid[CW_RD_ID_W-1:0] == id[CW_RD_ID_W-1:0]) begin
           id_busy[id] <= 1'b1;
         end
       end

@@ -6,23 +6,42 @@ module cw_cmdq_chk #(
     parameter integer CNT_W = 10,
     parameter integer SLOTS = 3
 ) (
-    input wire             clk,
-    input wire             rst_n,
-    input wire             s_reserve,
-    input wire             s_release,
-    input wire             s_space,
-    input wire             s_cmd_valid,
-    input wire [ CQ_W-1:0] s_cmd_data,
-    input wire             m_cmd_valid,
-    input wire             m_cmd_ready,
-    input wire [ CQ_W-1:0] m_cmd_data,
-    input wire [CNT_W-1:0] used_reg,
-    input wire [CNT_W-1:0] ram_count_reg,
-    input wire             ram_read,
-    input wire             arrive,
-    input wire [SLOTS-1:0] slot_valid_reg,
-    input wire [SLOTS-1:0] shifted_valid
+    clk,
+    rst_n,
+    s_reserve,
+    s_release,
+    s_space,
+    s_cmd_valid,
+    s_cmd_data,
+    m_cmd_valid,
+    m_cmd_ready,
+    m_cmd_data,
+    used_reg,
+    ram_count_reg,
+    ram_read,
+    arrive,
+    slot_valid_reg,
+    shifted_valid
 );
+
+  `include "cw_rma_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire s_reserve;
+  input wire s_release;
+  input wire s_space;
+  input wire s_cmd_valid;
+  input wire [CW_CQ_W-1:0] s_cmd_data;
+  input wire m_cmd_valid;
+  input wire m_cmd_ready;
+  input wire [CW_CQ_W-1:0] m_cmd_data;
+  input wire [CNT_W-1:0] used_reg;
+  input wire [CNT_W-1:0] ram_count_reg;
+  input wire ram_read;
+  input wire arrive;
+  input wire [SLOTS-1:0] slot_valid_reg;
+  input wire [SLOTS-1:0] shifted_valid;
 
   // Model reserved slots and stored entries
   // The model updates in program order within an edge, so blocking

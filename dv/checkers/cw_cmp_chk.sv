@@ -1,106 +1,206 @@
 // Completer checker
 
 module cw_cmp_chk (
-    input logic clk,
-    input logic rst_n,
-
-    input logic       mon_req_valid,
-    input logic [3:0] mon_req_type,
-    input logic       mon_req_head,
-    input logic       mon_req_tail,
-
-    input logic s_req_valid,
-    input logic s_req_ready,
-    input logic s_req_head,
-    input logic s_req_abort,
-
-    input logic s_rsp_ready,
-
-    input logic         m_wr_awvalid,
-    input logic         m_wr_awready,
-    input logic [ 47:0] m_wr_awaddr,
-    input logic [  7:0] m_wr_awlen,
-    input logic [  3:0] m_wr_awid,
-    input logic         m_wr_wvalid,
-    input logic         m_wr_wready,
-    input logic [255:0] m_wr_wdata,
-    input logic [ 31:0] m_wr_wstrb,
-    input logic         m_wr_wlast,
-    input logic         s_wr_bvalid,
-    input logic [  1:0] s_wr_bresp,
-
-    input logic         m_pkt_valid,
-    input logic         m_pkt_ready,
-    input logic [255:0] m_pkt_data,
-    input logic         m_pkt_head,
-    input logic         m_pkt_tail,
-    input logic         m_pkt_abort,
-
-    input logic [6:0] op_count,
-    input logic       op_pop,
-    input logic [3:0] op_err,
-    input logic [5:0] slot_next,
-    input logic       issue_valid,
-    input logic [5:0] issue_slot,
-    input logic [3:0] issue_beats,
-    input logic [5:0] b_slot,
-    input logic       b_queued,
-    input logic [6:0] b_level,
-    input logic       retire_pick,
-    input logic [5:0] retire_slot,
-    input logic       fail_valid,
-    input logic [5:0] fail_slot,
-    input logic       close_valid,
-    input logic [5:0] close_slot,
-    input logic       close_cut,
-    input logic       w_take,
-
-    input logic        m_qlk_valid,
-    input logic        m_qlk_ready,
-    input logic [35:0] m_qlk_page,
-    input logic [ 7:0] m_qlk_ctx,
-    input logic        m_qlk_read,
-    input logic        m_qlk_write,
-    input logic        s_qres_valid,
-    input logic        s_qres_ready,
-    input logic        s_qres_epoch,
-    input logic        m_qrel_valid,
-    input logic        m_qrel_epoch,
-    input logic        lookup_push,
-    input logic        lookup_full,
-    input logic        start_hold,
-    input logic [ 7:0] rel_pending0,
-    input logic [ 7:0] rel_pending1,
-
-    input logic         m_ntf_valid,
-    input logic         m_ntf_ready,
-    input logic [  7:0] m_ntf_ctx,
-    input logic         m_ntf_irq,
-    input logic [127:0] m_ntf_entry,
-    input logic         ntf_load,
-    input logic         pick_notify,
-
-    input logic        m_mw_valid,
-    input logic        m_mw_ready,
-    input logic [15:0] m_mw_addr,
-    input logic [31:0] m_mw_data,
-    input logic [ 3:0] m_mw_strb,
-    input logic        s_mw_done,
-    input logic        mw_busy,
-
-    input logic       charge_valid,
-    input logic       charge_epoch,
-    input logic       ntf_epoch,
-    input logic       reply_epoch,
-    input logic       ret_epoch,
-    input logic [1:0] inb_open,
-    input logic [7:0] inb_count0,
-    input logic [7:0] inb_count1
+    clk,
+    rst_n,
+    mon_req_valid,
+    mon_req_type,
+    mon_req_head,
+    mon_req_tail,
+    s_req_valid,
+    s_req_ready,
+    s_req_head,
+    s_req_abort,
+    s_rsp_ready,
+    m_wr_awvalid,
+    m_wr_awready,
+    m_wr_awaddr,
+    m_wr_awlen,
+    m_wr_awid,
+    m_wr_wvalid,
+    m_wr_wready,
+    m_wr_wdata,
+    m_wr_wstrb,
+    m_wr_wlast,
+    s_wr_bvalid,
+    s_wr_bresp,
+    m_pkt_valid,
+    m_pkt_ready,
+    m_pkt_data,
+    m_pkt_head,
+    m_pkt_tail,
+    m_pkt_abort,
+    op_count,
+    op_pop,
+    op_err,
+    slot_next,
+    issue_valid,
+    issue_slot,
+    issue_beats,
+    b_slot,
+    b_queued,
+    b_level,
+    retire_pick,
+    retire_slot,
+    fail_valid,
+    fail_slot,
+    close_valid,
+    close_slot,
+    close_cut,
+    w_take,
+    m_qlk_valid,
+    m_qlk_ready,
+    m_qlk_page,
+    m_qlk_ctx,
+    m_qlk_read,
+    m_qlk_write,
+    s_qres_valid,
+    s_qres_ready,
+    s_qres_epoch,
+    m_qrel_valid,
+    m_qrel_epoch,
+    lookup_push,
+    lookup_full,
+    start_hold,
+    rel_pending0,
+    rel_pending1,
+    m_ntf_valid,
+    m_ntf_ready,
+    m_ntf_ctx,
+    m_ntf_irq,
+    m_ntf_entry,
+    ntf_load,
+    pick_notify,
+    m_mw_valid,
+    m_mw_ready,
+    m_mw_addr,
+    m_mw_data,
+    m_mw_strb,
+    s_mw_done,
+    mw_busy,
+    charge_valid,
+    charge_epoch,
+    ntf_epoch,
+    reply_epoch,
+    ret_epoch,
+    inb_open,
+    inb_count0,
+    inb_count1
 );
 
-  localparam logic [3:0] PKT_PUT = 4'h0;
-  localparam logic [3:0] PKT_IMM_PUT = 4'h1;
-  localparam logic [3:0] PKT_NTF_PUT = 4'h2;
+  `include "cw_rma_defs.vh"
+
+  localparam integer SLOTS = 64;
+  localparam integer SLOT_W = $clog2(SLOTS);
+  localparam integer B_FIFO_DEPTH = 64;
+  localparam integer B_LEVEL_W = $clog2(B_FIFO_DEPTH + 1);
+  localparam integer QUEUE_DEPTH = 64;
+  localparam integer QUEUE_COUNT_W = $clog2(QUEUE_DEPTH) + 1;
+  localparam integer CHUNK_COUNT_W = $clog2(CW_CHUNK_BEATS) + 1;
+  localparam integer RELEASE_COUNT_W = 8;
+  localparam integer INBOUND_COUNT_W = 8;
+  localparam integer BEAT_BYTES_W = $clog2(CW_STRB_W);
+  localparam integer CHUNK_BEAT_W = $clog2(CW_CHUNK_BEATS);
+
+  input logic clk;
+  input logic rst_n;
+
+  input logic mon_req_valid;
+  input logic [CW_PKT_TYPE_W-1:0] mon_req_type;
+  input logic mon_req_head;
+  input logic mon_req_tail;
+
+  input logic s_req_valid;
+  input logic s_req_ready;
+  input logic s_req_head;
+  input logic s_req_abort;
+
+  input logic s_rsp_ready;
+
+  input logic m_wr_awvalid;
+  input logic m_wr_awready;
+  input logic [CW_ADDR_W-1:0] m_wr_awaddr;
+  input logic [CW_AXI_LEN_W-1:0] m_wr_awlen;
+  input logic [CW_WR_SUB_ID_W-1:0] m_wr_awid;
+  input logic m_wr_wvalid;
+  input logic m_wr_wready;
+  input logic [CW_BEAT_W-1:0] m_wr_wdata;
+  input logic [CW_STRB_W-1:0] m_wr_wstrb;
+  input logic m_wr_wlast;
+  input logic s_wr_bvalid;
+  input logic [CW_AXI_RESP_W-1:0] s_wr_bresp;
+
+  input logic m_pkt_valid;
+  input logic m_pkt_ready;
+  input logic [CW_BEAT_W-1:0] m_pkt_data;
+  input logic m_pkt_head;
+  input logic m_pkt_tail;
+  input logic m_pkt_abort;
+
+  input logic [QUEUE_COUNT_W-1:0] op_count;
+  input logic op_pop;
+  input logic [CW_ERR_W-1:0] op_err;
+  input logic [SLOT_W-1:0] slot_next;
+  input logic issue_valid;
+  input logic [SLOT_W-1:0] issue_slot;
+  input logic [CHUNK_COUNT_W-1:0] issue_beats;
+  input logic [SLOT_W-1:0] b_slot;
+  input logic b_queued;
+  input logic [B_LEVEL_W-1:0] b_level;
+  input logic retire_pick;
+  input logic [SLOT_W-1:0] retire_slot;
+  input logic fail_valid;
+  input logic [SLOT_W-1:0] fail_slot;
+  input logic close_valid;
+  input logic [SLOT_W-1:0] close_slot;
+  input logic close_cut;
+  input logic w_take;
+
+  input logic m_qlk_valid;
+  input logic m_qlk_ready;
+  input logic [CW_PAGE_NUM_W-1:0] m_qlk_page;
+  input logic [CW_CTX_W-1:0] m_qlk_ctx;
+  input logic m_qlk_read;
+  input logic m_qlk_write;
+  input logic s_qres_valid;
+  input logic s_qres_ready;
+  input logic s_qres_epoch;
+  input logic m_qrel_valid;
+  input logic m_qrel_epoch;
+  input logic lookup_push;
+  input logic lookup_full;
+  input logic start_hold;
+  input logic [RELEASE_COUNT_W-1:0] rel_pending0;
+  input logic [RELEASE_COUNT_W-1:0] rel_pending1;
+
+  input logic m_ntf_valid;
+  input logic m_ntf_ready;
+  input logic [CW_CTX_W-1:0] m_ntf_ctx;
+  input logic m_ntf_irq;
+  input logic [CW_NE_W-1:0] m_ntf_entry;
+  input logic ntf_load;
+  input logic pick_notify;
+
+  input logic m_mw_valid;
+  input logic m_mw_ready;
+  input logic [CW_REG_ADDR_W-1:0] m_mw_addr;
+  input logic [CW_REG_DATA_W-1:0] m_mw_data;
+  input logic [CW_REG_STRB_W-1:0] m_mw_strb;
+  input logic s_mw_done;
+  input logic mw_busy;
+
+  input logic charge_valid;
+  input logic charge_epoch;
+  input logic ntf_epoch;
+  input logic reply_epoch;
+  input logic ret_epoch;
+  input logic [CW_INB_EPOCHS-1:0] inb_open;
+  input logic [INBOUND_COUNT_W-1:0] inb_count0;
+  input logic [INBOUND_COUNT_W-1:0] inb_count1;
+
+  localparam logic [CW_PKT_TYPE_W-1:0] PKT_PUT = CW_PKT_PUT;
+  localparam logic [CW_PKT_TYPE_W-1:0] PKT_IMM_PUT = CW_PKT_IMM_PUT;
+  localparam logic [CW_PKT_TYPE_W-1:0] PKT_NTF_PUT = CW_PKT_NTF_PUT;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -124,10 +224,11 @@ module cw_cmp_chk (
       m_wr_wlast
   ));
   a_aw_aligned :
-  assert property (m_wr_awvalid |-> m_wr_awaddr[4:0] == 5'd0);
+  assert property (m_wr_awvalid |-> m_wr_awaddr[BEAT_BYTES_W-1:0] == '0);
   a_aw_in_chunk :
-  assert property (m_wr_awvalid |-> {1'b0, m_wr_awaddr[7:5]} + {1'b0, m_wr_awlen[2:0]} <= 4'd7 &&
-                   m_wr_awlen[7:3] == 5'd0);
+  assert property (m_wr_awvalid |-> {1'b0, m_wr_awaddr[BEAT_BYTES_W+:CHUNK_BEAT_W]} +
+                   {1'b0, m_wr_awlen[CHUNK_BEAT_W-1:0]} <= 4'd7 &&
+                   m_wr_awlen[CW_AXI_LEN_W-1:CHUNK_BEAT_W] == '0);
   a_awid_fixed :
   assert property (m_wr_awvalid |-> m_wr_awid == 4'd0);
   a_w_strobe :
@@ -169,7 +270,8 @@ module cw_cmp_chk (
       m_ntf_entry
   ));
   a_ntf_kind :
-  assert property (m_ntf_valid |-> m_ntf_entry[96:95] == 2'd2 && m_ntf_entry[127:110] == '0);
+  assert property (m_ntf_valid |-> m_ntf_entry[CW_NE_KIND_LSB+:CW_NE_KIND_W] == CW_NE_KIND_CMP &&
+                   m_ntf_entry[CW_NE_W-1:CW_NE_BODY_W] == '0);
   a_mw_hold :
   assert property (m_mw_valid && !m_mw_ready |=> m_mw_valid && $stable(
       m_mw_addr
@@ -204,18 +306,18 @@ module cw_cmp_chk (
   int w_beat;
   int retired;
   int replies;
-  logic [5:0] alloc_expect;
-  logic [5:0] retire_expect;
-  logic [63:0] live;
-  logic [63:0] failed;
-  int outstanding[64];
+  logic [SLOT_W-1:0] alloc_expect;
+  logic [SLOT_W-1:0] retire_expect;
+  logic [SLOTS-1:0] live;
+  logic [SLOTS-1:0] failed;
+  int outstanding[SLOTS];
   int unsigned burst_len[$];
   int held[2];
-  logic [63:0] hold_slot;
-  logic [63:0] hold_epoch;
+  logic [SLOTS-1:0] hold_slot;
+  logic [SLOTS-1:0] hold_epoch;
   int inbound[2];
 
-  wire [3:0] mon_type = mon_req_type;
+  wire [CW_PKT_TYPE_W-1:0] mon_type = mon_req_type;
   wire mon_put = (mon_type == PKT_PUT) || (mon_type == PKT_IMM_PUT) || (mon_type == PKT_NTF_PUT);
   wire mon_counted = mon_req_valid && (mon_req_head ? mon_put : put_open);
   wire req_pop = s_req_valid && s_req_ready;
@@ -233,7 +335,7 @@ module cw_cmp_chk (
       retire_expect <= 6'd0;
       live <= 64'd0;
       failed <= 64'd0;
-      for (int i = 0; i < 64; i++) outstanding[i] <= 0;
+      for (int i = 0; i < SLOTS; i++) outstanding[i] <= 0;
       burst_len.delete();
       held[0] <= 0;
       held[1] <= 0;
@@ -297,10 +399,11 @@ module cw_cmp_chk (
         assert (outstanding[retire_slot] == ((s_wr_bvalid && b_slot == retire_slot) ? 1 : 0));
         a_notify_ok :
         assert (!failed[retire_slot] &&
-                              !(s_wr_bvalid && s_wr_bresp != 2'b00 && b_slot == retire_slot));
-        for (int i = 0; i < 64; i++) begin
-          if (outstanding[i] - ((s_wr_bvalid && b_slot == 6'(i)) ? 1 : 0) > 0) begin
-            a_notify_older : assert (live[i] && 6'(i) != retire_slot);
+                              !(s_wr_bvalid && s_wr_bresp != CW_AXI_RESP_OKAY &&
+                                b_slot == retire_slot));
+        for (int i = 0; i < SLOTS; i++) begin
+          if (outstanding[i] - ((s_wr_bvalid && b_slot == SLOT_W'(i)) ? 1 : 0) > 0) begin
+            a_notify_older : assert (live[i] && SLOT_W'(i) != retire_slot);
           end
         end
       end
@@ -313,11 +416,11 @@ module cw_cmp_chk (
         held[e] <= held[e] + ((s_qres_valid && s_qres_ready && int'(s_qres_epoch) == e) ? 1 : 0) -
             ((m_qrel_valid && int'(m_qrel_epoch) == e) ? 1 : 0);
       end
-      for (int i = 0; i < 64; i++) begin
-        if (op_pop && slot_next == 6'(i)) begin
+      for (int i = 0; i < SLOTS; i++) begin
+        if (op_pop && slot_next == SLOT_W'(i)) begin
           hold_slot[i]  <= start_hold;
           hold_epoch[i] <= s_qres_epoch;
-        end else if (retire_pick && retire_slot == 6'(i)) begin
+        end else if (retire_pick && retire_slot == SLOT_W'(i)) begin
           hold_slot[i] <= 1'b0;
         end
       end
@@ -325,7 +428,7 @@ module cw_cmp_chk (
         int slot_holds[2];
         slot_holds[0] = 0;
         slot_holds[1] = 0;
-        for (int i = 0; i < 64; i++) begin
+        for (int i = 0; i < SLOTS; i++) begin
           if (hold_slot[i]) slot_holds[hold_epoch[i]]++;
         end
         a_release_balance0 : assert (held[0] == slot_holds[0] + int'(rel_pending0));
@@ -343,21 +446,21 @@ module cw_cmp_chk (
       a_inbound_count0 : assert (inbound[0] == int'(inb_count0));
       a_inbound_count1 : assert (inbound[1] == int'(inb_count1));
       a_inbound_open : assert (inb_open == {inb_count1 != 8'd0, inb_count0 != 8'd0});
-      for (int i = 0; i < 64; i++) begin
-        if (op_pop && slot_next == 6'(i)) live[i] <= 1'b1;
-        else if (retire_pick && retire_slot == 6'(i)) live[i] <= 1'b0;
+      for (int i = 0; i < SLOTS; i++) begin
+        if (op_pop && slot_next == SLOT_W'(i)) live[i] <= 1'b1;
+        else if (retire_pick && retire_slot == SLOT_W'(i)) live[i] <= 1'b0;
       end
 
       // Issue nothing more for an operation once its slot holds an error
       if (issue_valid) begin
         a_no_aw_after_error : assert (!failed[issue_slot]);
       end
-      for (int i = 0; i < 64; i++) begin
-        if (op_pop && slot_next == 6'(i)) begin
-          failed[i] <= (op_err != 4'd0);
-        end else if ((fail_valid && fail_slot == 6'(i)) ||
-                     (close_valid && close_cut && close_slot == 6'(i)) ||
-                     (s_wr_bvalid && s_wr_bresp != 2'b00 && b_slot == 6'(i))) begin
+      for (int i = 0; i < SLOTS; i++) begin
+        if (op_pop && slot_next == SLOT_W'(i)) begin
+          failed[i] <= (op_err != CW_ERR_NONE);
+        end else if ((fail_valid && fail_slot == SLOT_W'(i)) ||
+                     (close_valid && close_cut && close_slot == SLOT_W'(i)) ||
+                     (s_wr_bvalid && s_wr_bresp != CW_AXI_RESP_OKAY && b_slot == SLOT_W'(i))) begin
           failed[i] <= 1'b1;
         end
       end
@@ -366,9 +469,9 @@ module cw_cmp_chk (
       if (s_wr_bvalid) begin
         a_b_slot_owes : assert (outstanding[b_slot] > 0);
       end
-      for (int i = 0; i < 64; i++) begin
-        outstanding[i] <= outstanding[i] + ((issue_valid && issue_slot == 6'(i)) ? 1 : 0) -
-            ((s_wr_bvalid && b_slot == 6'(i)) ? 1 : 0);
+      for (int i = 0; i < SLOTS; i++) begin
+        outstanding[i] <= outstanding[i] + ((issue_valid && issue_slot == SLOT_W'(i)) ? 1 : 0) -
+            ((s_wr_bvalid && b_slot == SLOT_W'(i)) ? 1 : 0);
       end
 
       // Send exactly one reply per retired slot

@@ -1,83 +1,154 @@
 // Completer response lane checker
 
 module cw_cmp_resp_chk (
-    input logic clk,
-    input logic rst_n,
-
-    input logic mon_rsp_valid,
-    input logic mon_rsp_head,
-    input logic mon_rsp_tail,
-    input logic mon_rsp_abort,
-
-    input logic s_rsp_valid,
-    input logic s_rsp_ready,
-    input logic s_rsp_head,
-
-    input logic       m_clm_valid,
-    input logic [1:0] m_clm_kind,
-    input logic [3:0] m_clm_err,
-    input logic       s_clm_res_valid,
-
-    input logic         m_rw_awvalid,
-    input logic         m_rw_awready,
-    input logic [ 47:0] m_rw_awaddr,
-    input logic [  7:0] m_rw_awlen,
-    input logic [  3:0] m_rw_awid,
-    input logic         m_rw_wvalid,
-    input logic         m_rw_wready,
-    input logic [255:0] m_rw_wdata,
-    input logic [ 31:0] m_rw_wstrb,
-    input logic         m_rw_wlast,
-    input logic         s_rw_bvalid,
-    input logic [  3:0] s_rw_bid,
-
-    input logic        m_wdone_valid,
-    input logic [ 7:0] m_wdone_tag,
-    input logic [12:0] m_wdone_bytes,
-    input logic [ 3:0] m_wdone_err,
-
-    input logic       chunk_claim,
-    input logic       beat_valid,
-    input logic       beat_room,
-    input logic       job_valid,
-    input logic       job_ok,
-    input logic       job_push_ready,
-    input logic [7:0] job_tag,
-    input logic       write_go,
-    input logic       cut_go,
-    input logic       refused_go,
-    input logic       head_ok,
-    input logic [7:0] head_tag,
-    input logic       stream,
-    input logic       stream_last,
-    input logic       bf_end,
-    input logic       bf_phantom,
-
-    input logic        m_rlk_valid,
-    input logic        m_rlk_ready,
-    input logic [35:0] m_rlk_page,
-    input logic [ 7:0] m_rlk_ctx,
-    input logic        m_rlk_read,
-    input logic        m_rlk_write,
-    input logic        s_rres_valid,
-    input logic        s_rres_ready,
-    input logic        s_rres_fault,
-    input logic        s_rres_epoch,
-    input logic        m_rrel_valid,
-    input logic        m_rrel_epoch,
-    input logic        job_xlat,
-    input logic        lookup_room,
-    input logic        head_xlat,
-    input logic [ 3:0] free_slot,
-    input logic [ 7:0] rel_pending0,
-    input logic [ 7:0] rel_pending1
+    clk,
+    rst_n,
+    mon_rsp_valid,
+    mon_rsp_head,
+    mon_rsp_tail,
+    mon_rsp_abort,
+    s_rsp_valid,
+    s_rsp_ready,
+    s_rsp_head,
+    m_clm_valid,
+    m_clm_kind,
+    m_clm_err,
+    s_clm_res_valid,
+    m_rw_awvalid,
+    m_rw_awready,
+    m_rw_awaddr,
+    m_rw_awlen,
+    m_rw_awid,
+    m_rw_wvalid,
+    m_rw_wready,
+    m_rw_wdata,
+    m_rw_wstrb,
+    m_rw_wlast,
+    s_rw_bvalid,
+    s_rw_bid,
+    m_wdone_valid,
+    m_wdone_tag,
+    m_wdone_bytes,
+    m_wdone_err,
+    chunk_claim,
+    beat_valid,
+    beat_room,
+    job_valid,
+    job_ok,
+    job_push_ready,
+    job_tag,
+    write_go,
+    cut_go,
+    refused_go,
+    head_ok,
+    head_tag,
+    stream,
+    stream_last,
+    bf_end,
+    bf_phantom,
+    m_rlk_valid,
+    m_rlk_ready,
+    m_rlk_page,
+    m_rlk_ctx,
+    m_rlk_read,
+    m_rlk_write,
+    s_rres_valid,
+    s_rres_ready,
+    s_rres_fault,
+    s_rres_epoch,
+    m_rrel_valid,
+    m_rrel_epoch,
+    job_xlat,
+    lookup_room,
+    head_xlat,
+    free_slot,
+    rel_pending0,
+    rel_pending1
 );
 
-  localparam logic [1:0] CLM_NACK = 2'd3;
-  localparam logic [3:0] ERR_NONE = 4'h0;
-  localparam logic [3:0] ERR_READ = 4'h5;
-  localparam logic [3:0] ERR_WRITE = 4'h6;
-  localparam logic [3:0] ERR_XLAT_FAULT = 4'h4;
+  `include "cw_rma_defs.vh"
+
+  localparam integer SLOT_W = CW_WR_SUB_ID_W;
+  localparam integer RELEASE_COUNT_W = 8;
+  localparam integer BEAT_BYTES_W = $clog2(CW_STRB_W);
+  localparam integer CHUNK_BEAT_W = $clog2(CW_CHUNK_BEATS);
+
+  input logic clk;
+  input logic rst_n;
+
+  input logic mon_rsp_valid;
+  input logic mon_rsp_head;
+  input logic mon_rsp_tail;
+  input logic mon_rsp_abort;
+
+  input logic s_rsp_valid;
+  input logic s_rsp_ready;
+  input logic s_rsp_head;
+
+  input logic m_clm_valid;
+  input logic [CW_CLM_KIND_W-1:0] m_clm_kind;
+  input logic [CW_ERR_W-1:0] m_clm_err;
+  input logic s_clm_res_valid;
+
+  input logic m_rw_awvalid;
+  input logic m_rw_awready;
+  input logic [CW_ADDR_W-1:0] m_rw_awaddr;
+  input logic [CW_AXI_LEN_W-1:0] m_rw_awlen;
+  input logic [CW_WR_SUB_ID_W-1:0] m_rw_awid;
+  input logic m_rw_wvalid;
+  input logic m_rw_wready;
+  input logic [CW_BEAT_W-1:0] m_rw_wdata;
+  input logic [CW_STRB_W-1:0] m_rw_wstrb;
+  input logic m_rw_wlast;
+  input logic s_rw_bvalid;
+  input logic [CW_WR_SUB_ID_W-1:0] s_rw_bid;
+
+  input logic m_wdone_valid;
+  input logic [CW_TAG_W-1:0] m_wdone_tag;
+  input logic [CW_LEN_W-1:0] m_wdone_bytes;
+  input logic [CW_ERR_W-1:0] m_wdone_err;
+
+  input logic chunk_claim;
+  input logic beat_valid;
+  input logic beat_room;
+  input logic job_valid;
+  input logic job_ok;
+  input logic job_push_ready;
+  input logic [CW_TAG_W-1:0] job_tag;
+  input logic write_go;
+  input logic cut_go;
+  input logic refused_go;
+  input logic head_ok;
+  input logic [CW_TAG_W-1:0] head_tag;
+  input logic stream;
+  input logic stream_last;
+  input logic bf_end;
+  input logic bf_phantom;
+
+  input logic m_rlk_valid;
+  input logic m_rlk_ready;
+  input logic [CW_PAGE_NUM_W-1:0] m_rlk_page;
+  input logic [CW_CTX_W-1:0] m_rlk_ctx;
+  input logic m_rlk_read;
+  input logic m_rlk_write;
+  input logic s_rres_valid;
+  input logic s_rres_ready;
+  input logic s_rres_fault;
+  input logic s_rres_epoch;
+  input logic m_rrel_valid;
+  input logic m_rrel_epoch;
+  input logic job_xlat;
+  input logic lookup_room;
+  input logic head_xlat;
+  input logic [SLOT_W-1:0] free_slot;
+  input logic [RELEASE_COUNT_W-1:0] rel_pending0;
+  input logic [RELEASE_COUNT_W-1:0] rel_pending1;
+
+  localparam logic [CW_CLM_KIND_W-1:0] CLM_NACK = CW_CLM_NACK;
+  localparam logic [CW_ERR_W-1:0] ERR_NONE = CW_ERR_NONE;
+  localparam logic [CW_ERR_W-1:0] ERR_READ = CW_ERR_READ;
+  localparam logic [CW_ERR_W-1:0] ERR_WRITE = CW_ERR_WRITE;
+  localparam logic [CW_ERR_W-1:0] ERR_XLAT_FAULT = CW_ERR_XLAT_FAULT;
   localparam int RECORDS = 32;
 
   default clocking cb @(posedge clk);
@@ -102,10 +173,11 @@ module cw_cmp_resp_chk (
       m_rw_wlast
   ));
   a_aw_aligned :
-  assert property (m_rw_awvalid |-> m_rw_awaddr[4:0] == 5'd0);
+  assert property (m_rw_awvalid |-> m_rw_awaddr[BEAT_BYTES_W-1:0] == '0);
   a_aw_in_block :
-  assert property (m_rw_awvalid |-> {1'b0, m_rw_awaddr[7:5]} + {1'b0, m_rw_awlen[2:0]} <= 4'd7 &&
-                   m_rw_awlen[7:3] == 5'd0);
+  assert property (m_rw_awvalid |-> {1'b0, m_rw_awaddr[BEAT_BYTES_W+:CHUNK_BEAT_W]} +
+                   {1'b0, m_rw_awlen[CHUNK_BEAT_W-1:0]} <= 4'd7 &&
+                   m_rw_awlen[CW_AXI_LEN_W-1:CHUNK_BEAT_W] == '0);
   a_w_strobe :
   assert property (m_rw_wvalid |-> m_rw_wstrb != 32'd0);
 
@@ -161,9 +233,9 @@ module cw_cmp_resp_chk (
   end
 
   // Track slots, reservations and packet order
-  logic [15:0] slot_busy;
-  int reserved[256];
-  int resolved[256];
+  logic [CW_CMPRSP_WSLOTS-1:0] slot_busy;
+  int reserved[CW_NUM_TAGS];
+  int resolved[CW_NUM_TAGS];
   int mon_heads;
   int mon_ends;
   logic mon_open;
@@ -175,13 +247,13 @@ module cw_cmp_resp_chk (
   int aw_count;
   int w_bursts;
   int held[2];
-  logic [15:0] hold_slot;
-  logic [15:0] hold_epoch;
+  logic [CW_CMPRSP_WSLOTS-1:0] hold_slot;
+  logic [CW_CMPRSP_WSLOTS-1:0] hold_epoch;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       slot_busy <= 16'd0;
-      for (int i = 0; i < 256; i++) begin
+      for (int i = 0; i < CW_NUM_TAGS; i++) begin
         reserved[i] <= 0;
         resolved[i] <= 0;
       end
@@ -209,11 +281,11 @@ module cw_cmp_resp_chk (
         held[e] <= held[e] + ((s_rres_valid && s_rres_ready && int'(s_rres_epoch) == e) ? 1 : 0) -
             ((m_rrel_valid && int'(m_rrel_epoch) == e) ? 1 : 0);
       end
-      for (int i = 0; i < 16; i++) begin
-        if (write_go && free_slot == 4'(i)) begin
+      for (int i = 0; i < CW_CMPRSP_WSLOTS; i++) begin
+        if (write_go && free_slot == SLOT_W'(i)) begin
           hold_slot[i]  <= head_xlat;
           hold_epoch[i] <= s_rres_epoch;
-        end else if (s_rw_bvalid && s_rw_bid == 4'(i)) begin
+        end else if (s_rw_bvalid && s_rw_bid == SLOT_W'(i)) begin
           hold_slot[i] <= 1'b0;
         end
       end
@@ -221,7 +293,7 @@ module cw_cmp_resp_chk (
         int slot_holds[2];
         slot_holds[0] = 0;
         slot_holds[1] = 0;
-        for (int i = 0; i < 16; i++) begin
+        for (int i = 0; i < CW_CMPRSP_WSLOTS; i++) begin
           if (hold_slot[i]) slot_holds[hold_epoch[i]]++;
         end
         a_release_balance0 : assert (held[0] == slot_holds[0] + int'(rel_pending0));
@@ -235,9 +307,9 @@ module cw_cmp_resp_chk (
       if (s_rw_bvalid) begin
         a_b_busy : assert (slot_busy[s_rw_bid]);
       end
-      for (int i = 0; i < 16; i++) begin
-        if (m_rw_awvalid && m_rw_awready && m_rw_awid == 4'(i)) slot_busy[i] <= 1'b1;
-        else if (s_rw_bvalid && s_rw_bid == 4'(i)) slot_busy[i] <= 1'b0;
+      for (int i = 0; i < CW_CMPRSP_WSLOTS; i++) begin
+        if (m_rw_awvalid && m_rw_awready && m_rw_awid == SLOT_W'(i)) slot_busy[i] <= 1'b1;
+        else if (s_rw_bvalid && s_rw_bid == SLOT_W'(i)) slot_busy[i] <= 1'b0;
       end
 
       // Follow packets on the monitor and at the lane
@@ -281,11 +353,11 @@ module cw_cmp_resp_chk (
       if (m_wdone_valid) begin
         a_wdone_resolved : assert (resolved[m_wdone_tag] > 0);
       end
-      for (int i = 0; i < 256; i++) begin
-        reserved[i] <= reserved[i] + ((job_valid && job_ok && job_tag == 8'(i)) ? 1 : 0) -
-            (((write_go || cut_go) && head_tag == 8'(i)) ? 1 : 0);
-        resolved[i] <= resolved[i] + (((write_go || cut_go) && head_tag == 8'(i)) ? 1 : 0) -
-            ((m_wdone_valid && m_wdone_tag == 8'(i)) ? 1 : 0);
+      for (int i = 0; i < CW_NUM_TAGS; i++) begin
+        reserved[i] <= reserved[i] + ((job_valid && job_ok && job_tag == CW_TAG_W'(i)) ? 1 : 0) -
+            (((write_go || cut_go) && head_tag == CW_TAG_W'(i)) ? 1 : 0);
+        resolved[i] <= resolved[i] + (((write_go || cut_go) && head_tag == CW_TAG_W'(i)) ? 1 : 0) -
+            ((m_wdone_valid && m_wdone_tag == CW_TAG_W'(i)) ? 1 : 0);
       end
 
       // Match W bursts against AW

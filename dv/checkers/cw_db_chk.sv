@@ -3,45 +3,86 @@
 module cw_db_chk #(
     parameter integer DB_ID_W = 8
 ) (
-    input wire               clk,
-    input wire               rst_n,
-    input wire [DB_ID_W-1:0] s_db_awid,
-    input wire [       47:0] s_db_awaddr,
-    input wire [        7:0] s_db_awlen,
-    input wire [        2:0] s_db_awsize,
-    input wire [        1:0] s_db_awburst,
-    input wire               s_db_awvalid,
-    input wire               s_db_awready,
-    input wire [      255:0] s_db_wdata,
-    input wire [       31:0] s_db_wstrb,
-    input wire               s_db_wlast,
-    input wire               s_db_wvalid,
-    input wire               s_db_wready,
-    input wire [DB_ID_W-1:0] s_db_bid,
-    input wire [        1:0] s_db_bresp,
-    input wire               s_db_bvalid,
-    input wire               s_db_bready,
-    input wire [DB_ID_W-1:0] s_db_arid,
-    input wire [        7:0] s_db_arlen,
-    input wire               s_db_arvalid,
-    input wire               s_db_arready,
-    input wire [DB_ID_W-1:0] s_db_rid,
-    input wire [        1:0] s_db_rresp,
-    input wire               s_db_rlast,
-    input wire               s_db_rvalid,
-    input wire               s_db_rready,
-    input wire               cmdq_space,
-    input wire               cmdq_reserve,
-    input wire               cmdq_release,
-    input wire               m_cmd_valid,
-    input wire [      164:0] m_cmd_data,
-    input wire               td_mark_valid,
-    input wire               td_mark_ready,
-    input wire [        7:0] td_mark_ctx,
-    input wire               reject,
-    input wire               resp_valid_reg,
-    input wire               b_fifo_ready
+    clk,
+    rst_n,
+    s_db_awid,
+    s_db_awaddr,
+    s_db_awlen,
+    s_db_awsize,
+    s_db_awburst,
+    s_db_awvalid,
+    s_db_awready,
+    s_db_wdata,
+    s_db_wstrb,
+    s_db_wlast,
+    s_db_wvalid,
+    s_db_wready,
+    s_db_bid,
+    s_db_bresp,
+    s_db_bvalid,
+    s_db_bready,
+    s_db_arid,
+    s_db_arlen,
+    s_db_arvalid,
+    s_db_arready,
+    s_db_rid,
+    s_db_rresp,
+    s_db_rlast,
+    s_db_rvalid,
+    s_db_rready,
+    cmdq_space,
+    cmdq_reserve,
+    cmdq_release,
+    m_cmd_valid,
+    m_cmd_data,
+    td_mark_valid,
+    td_mark_ready,
+    td_mark_ctx,
+    reject,
+    resp_valid_reg,
+    b_fifo_ready
 );
+
+  `include "cw_rma_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [DB_ID_W-1:0] s_db_awid;
+  input wire [CW_ADDR_W-1:0] s_db_awaddr;
+  input wire [CW_AXI_LEN_W-1:0] s_db_awlen;
+  input wire [CW_AXI_SIZE_W-1:0] s_db_awsize;
+  input wire [CW_AXI_BURST_W-1:0] s_db_awburst;
+  input wire s_db_awvalid;
+  input wire s_db_awready;
+  input wire [CW_BEAT_W-1:0] s_db_wdata;
+  input wire [CW_STRB_W-1:0] s_db_wstrb;
+  input wire s_db_wlast;
+  input wire s_db_wvalid;
+  input wire s_db_wready;
+  input wire [DB_ID_W-1:0] s_db_bid;
+  input wire [CW_AXI_RESP_W-1:0] s_db_bresp;
+  input wire s_db_bvalid;
+  input wire s_db_bready;
+  input wire [DB_ID_W-1:0] s_db_arid;
+  input wire [CW_AXI_LEN_W-1:0] s_db_arlen;
+  input wire s_db_arvalid;
+  input wire s_db_arready;
+  input wire [DB_ID_W-1:0] s_db_rid;
+  input wire [CW_AXI_RESP_W-1:0] s_db_rresp;
+  input wire s_db_rlast;
+  input wire s_db_rvalid;
+  input wire s_db_rready;
+  input wire cmdq_space;
+  input wire cmdq_reserve;
+  input wire cmdq_release;
+  input wire m_cmd_valid;
+  input wire [CW_CQ_W-1:0] m_cmd_data;
+  input wire td_mark_valid;
+  input wire td_mark_ready;
+  input wire [CW_CTX_W-1:0] td_mark_ctx;
+  input wire reject;
+  input wire resp_valid_reg;
+  input wire b_fifo_ready;
 
   wire aw_hs = s_db_awvalid && s_db_awready;
   wire w_hs = s_db_wvalid && s_db_wready;
@@ -51,16 +92,16 @@ module cw_db_chk #(
   wire mark_hs = td_mark_valid && td_mark_ready;
 
   // Queue entry fields
-  wire [2:0] cmd_code = m_cmd_data[133:131];
-  wire cmd_mgmt = m_cmd_data[136];
-  wire [7:0] cmd_src_ctx = m_cmd_data[144:137];
+  wire [CW_CMD_W-1:0] cmd_code = m_cmd_data[CW_CQ_CMD_LSB+:CW_CMD_W];
+  wire cmd_mgmt = m_cmd_data[CW_CQ_MGMT_BIT];
+  wire [CW_CTX_W-1:0] cmd_src_ctx = m_cmd_data[CW_CQ_SRC_CTX_LSB+:CW_CTX_W];
 
   // Track bursts from AW to B
   // The model updates in program order within an edge, so blocking
   // assignments are intended here.
   /* verilator lint_off BLKSEQ */
   logic [DB_ID_W-1:0] b_order[$];
-  logic [7:0] w_len[$];
+  logic [CW_AXI_LEN_W-1:0] w_len[$];
   int unsigned w_beat;
   int unsigned reserved;
   int unsigned r_left;
@@ -170,9 +211,10 @@ module cw_db_chk #(
   ));
   a_b_resp :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_db_bvalid |-> (s_db_bresp == 2'b00) || (s_db_bresp == 2'b10));
+      s_db_bvalid |-> (s_db_bresp == CW_AXI_RESP_OKAY) || (s_db_bresp == CW_AXI_RESP_SLVERR));
   a_r_resp :
-  assert property (@(posedge clk) disable iff (!rst_n) s_db_rvalid |-> s_db_rresp == 2'b10);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_db_rvalid |-> s_db_rresp == CW_AXI_RESP_SLVERR);
 
   // Queue slots
   a_reserve :
@@ -190,18 +232,20 @@ module cw_db_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) td_mark_valid |-> !s_db_awready);
   a_mark_push :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mark_hs |=> m_cmd_valid && (cmd_code == 3'd7) && (cmd_src_ctx == $past(
+      mark_hs |=> m_cmd_valid && (cmd_code == CW_CMD_RSVD) && (cmd_src_ctx == $past(
       td_mark_ctx
-  )) && (m_cmd_data[136:0] == {3'b000, 3'd7, 131'd0}) && (m_cmd_data[164:145] == 20'd0));
+  )) && (m_cmd_data[CW_CQ_MGMT_BIT:0] == {3'b000, CW_CMD_RSVD, {CW_CQ_CMD_LSB{1'b0}}}) &&
+      (m_cmd_data[CW_CQ_W-1:CW_CQ_DST_CTX_LSB] == '0));
   a_code7_marker :
-  assert property (@(posedge clk) disable iff (!rst_n) m_cmd_valid && (cmd_code == 3'd7) |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_cmd_valid && (cmd_code == CW_CMD_RSVD) |-> $past(
       mark_hs
   ));
 
   // Management only on immediate puts and gets
   a_mgmt_cmd :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_cmd_valid && cmd_mgmt |-> (cmd_code == 3'd2) || (cmd_code == 3'd1));
+      m_cmd_valid && cmd_mgmt |-> (cmd_code == CW_CMD_IMM_PUT) || (cmd_code == CW_CMD_GET));
   a_aw_space :
   assert property (@(posedge clk) disable iff (!rst_n) s_db_awready |-> cmdq_space);
   a_one_result :

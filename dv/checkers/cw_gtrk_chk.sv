@@ -1,68 +1,122 @@
 // Get tracker checker
 
 module cw_gtrk_chk (
-    input logic clk,
-    input logic rst_n,
-
-    input logic       alloc_avail,
-    input logic [7:0] alloc_tag,
-    input logic [7:0] alloc_gen,
-    input logic       alloc_take,
-    input logic [7:0] alloc_ctx,
-    input logic       alloc_bypass,
-    input logic       sent_valid,
-    input logic [7:0] sent_tag,
-    input logic       sent_before,
-
-    input logic       clm_valid,
-    input logic [1:0] clm_kind,
-    input logic [7:0] clm_tag,
-    input logic       clm_res_valid,
-    input logic       clm_res_ok,
-    input logic       clm_res_bypass,
-
-    input logic       wdone_valid,
-    input logic [7:0] wdone_tag,
-    input logic [7:0] wdone_gen,
-
-    input logic         ntf_valid,
-    input logic         ntf_ready,
-    input logic [  7:0] ntf_ctx,
-    input logic         ntf_irq,
-    input logic [127:0] ntf_entry,
-
-    input logic       err_valid,
-    input logic [3:0] err_code,
-
-    input logic [255:0] tag_busy,
-
-    input logic       claim_valid,
-    input logic [1:0] claim_kind,
-    input logic       claim_busy,
-    input logic [7:0] claim_gen,
-    input logic [7:0] claim_tag_gen,
-    input logic [4:0] claim_resv,
-    input logic       claim_failed,
-    input logic       wdone_stage,
-    input logic [4:0] wdone_resv,
-    input logic       free_valid,
-    input logic [7:0] free_tag,
-    input logic       free_failed,
-    input logic [4:0] free_resv,
-    input logic       free_sent,
-    input logic       out_valid,
-    input logic       out_notify,
-    input logic       out_room,
-    input logic [7:0] out_tag,
-    input logic [7:0] out_ctx,
-
-    input logic [7:0] td_ctx,
-    input logic       td_tags_clear
+    clk,
+    rst_n,
+    alloc_avail,
+    alloc_tag,
+    alloc_gen,
+    alloc_take,
+    alloc_ctx,
+    alloc_bypass,
+    sent_valid,
+    sent_tag,
+    sent_before,
+    clm_valid,
+    clm_kind,
+    clm_tag,
+    clm_res_valid,
+    clm_res_ok,
+    clm_res_bypass,
+    wdone_valid,
+    wdone_tag,
+    wdone_gen,
+    ntf_valid,
+    ntf_ready,
+    ntf_ctx,
+    ntf_irq,
+    ntf_entry,
+    err_valid,
+    err_code,
+    tag_busy,
+    claim_valid,
+    claim_kind,
+    claim_busy,
+    claim_gen,
+    claim_tag_gen,
+    claim_resv,
+    claim_failed,
+    wdone_stage,
+    wdone_resv,
+    free_valid,
+    free_tag,
+    free_failed,
+    free_resv,
+    free_sent,
+    out_valid,
+    out_notify,
+    out_room,
+    out_tag,
+    out_ctx,
+    td_ctx,
+    td_tags_clear
 );
 
-  localparam int Tags = 256;
-  localparam logic [1:0] ClmChunk = 2'd0;
-  localparam logic [4:0] ResvMax = 5'd31;
+  `include "cw_rma_defs.vh"
+
+  localparam integer RESV_W = 5;
+
+  input logic clk;
+  input logic rst_n;
+
+  input logic alloc_avail;
+  input logic [CW_TAG_W-1:0] alloc_tag;
+  input logic [CW_GEN_W-1:0] alloc_gen;
+  input logic alloc_take;
+  input logic [CW_CTX_W-1:0] alloc_ctx;
+  input logic alloc_bypass;
+  input logic sent_valid;
+  input logic [CW_TAG_W-1:0] sent_tag;
+  input logic sent_before;
+
+  input logic clm_valid;
+  input logic [CW_CLM_KIND_W-1:0] clm_kind;
+  input logic [CW_TAG_W-1:0] clm_tag;
+  input logic clm_res_valid;
+  input logic clm_res_ok;
+  input logic clm_res_bypass;
+
+  input logic wdone_valid;
+  input logic [CW_TAG_W-1:0] wdone_tag;
+  input logic [CW_GEN_W-1:0] wdone_gen;
+
+  input logic ntf_valid;
+  input logic ntf_ready;
+  input logic [CW_CTX_W-1:0] ntf_ctx;
+  input logic ntf_irq;
+  input logic [CW_NE_W-1:0] ntf_entry;
+
+  input logic err_valid;
+  input logic [CW_ERR_W-1:0] err_code;
+
+  input logic [CW_NUM_TAGS-1:0] tag_busy;
+
+  input logic claim_valid;
+  input logic [CW_CLM_KIND_W-1:0] claim_kind;
+  input logic claim_busy;
+  input logic [CW_GEN_W-1:0] claim_gen;
+  input logic [CW_GEN_W-1:0] claim_tag_gen;
+  input logic [RESV_W-1:0] claim_resv;
+  input logic claim_failed;
+  input logic wdone_stage;
+  input logic [RESV_W-1:0] wdone_resv;
+  input logic free_valid;
+  input logic [CW_TAG_W-1:0] free_tag;
+  input logic free_failed;
+  input logic [RESV_W-1:0] free_resv;
+  input logic free_sent;
+  input logic out_valid;
+  input logic out_notify;
+  input logic out_room;
+  input logic [CW_TAG_W-1:0] out_tag;
+  input logic [CW_CTX_W-1:0] out_ctx;
+
+  input logic [CW_CTX_W-1:0] td_ctx;
+  input logic td_tags_clear;
+
+  localparam int Tags = CW_NUM_TAGS;
+  localparam logic [CW_CLM_KIND_W-1:0] ClmChunk = CW_CLM_CHUNK;
+  localparam logic [RESV_W-1:0] ResvMax = {RESV_W{1'b1}};
 
   default clocking cb @(posedge clk);
   endclocking
@@ -118,9 +172,10 @@ module cw_gtrk_chk (
       ntf_entry
   ));
   a_ntf_phase :
-  assert property (ntf_valid |-> !ntf_entry[127] && ntf_entry[126:110] == 17'd0);
+  assert property (ntf_valid |-> !ntf_entry[CW_NE_PHASE_BIT] &&
+                   ntf_entry[CW_NE_PHASE_BIT-1:CW_NE_BODY_W] == '0);
   a_ntf_kind :
-  assert property (ntf_valid |-> ntf_entry[96]);
+  assert property (ntf_valid |-> ntf_entry[CW_NE_KIND_LSB+1]);
   a_ntf_busy :
   assert property (out_push |-> tag_busy[out_tag]);
   a_out_room :
@@ -128,16 +183,16 @@ module cw_gtrk_chk (
   a_free_busy :
   assert property (free_valid |-> tag_busy[free_tag] && free_sent);
   a_err_code :
-  assert property (err_valid |-> err_code != 4'd0);
+  assert property (err_valid |-> err_code != CW_ERR_NONE);
 
   // Shadow tag state from the ports
   int allocs;
   int frees;
-  logic [7:0] shadow_gen[Tags];
-  logic [7:0] offer_gen[Tags];
+  logic [CW_GEN_W-1:0] shadow_gen[Tags];
+  logic [CW_GEN_W-1:0] offer_gen[Tags];
   int shadow_resv[Tags];
-  logic [1:0] kind_pipe[2];
-  logic [7:0] tag_pipe[2];
+  logic [CW_CLM_KIND_W-1:0] kind_pipe[2];
+  logic [CW_TAG_W-1:0] tag_pipe[2];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -173,8 +228,9 @@ module cw_gtrk_chk (
       end
       for (int i = 0; i < Tags; i++) begin
         shadow_resv[i] <= shadow_resv[i] +
-            ((clm_res_valid && clm_res_ok && kind_pipe[1] == ClmChunk && tag_pipe[1] == 8'(i)) ? 1 : 0) -
-            ((wdone_valid && wdone_tag == 8'(i)) ? 1 : 0);
+            ((clm_res_valid && clm_res_ok && kind_pipe[1] == ClmChunk &&
+              tag_pipe[1] == CW_TAG_W'(i)) ? 1 : 0) -
+            ((wdone_valid && wdone_tag == CW_TAG_W'(i)) ? 1 : 0);
       end
       if (free_valid) begin
         a_free_shadow_clear : assert (shadow_resv[free_tag] == 0);
@@ -183,9 +239,9 @@ module cw_gtrk_chk (
   end
 
   // Bypass bit of each chunk claim comes from its allocation
-  logic [7:0] shadow_ctx[Tags];
+  logic [CW_CTX_W-1:0] shadow_ctx[Tags];
   logic shadow_bypass[Tags];
-  logic [7:0] queued_ctx[$];
+  logic [CW_CTX_W-1:0] queued_ctx[$];
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -7,81 +7,150 @@ module cw_net_chk #(
     parameter integer REQ_BEATS = 128,
     parameter integer RSP_BEATS = 32
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    input wire m_net_valid,
-    input wire m_net_vc,
-    input wire m_net_head,
-    input wire m_net_tail,
-    input wire m_net_abort,
-    input wire s_net_credit_valid,
-    input wire s_net_credit_vc,
-
-    input wire s_net_valid,
-    input wire s_net_vc,
-    input wire s_net_head,
-    input wire m_net_credit_valid,
-    input wire m_net_credit_vc,
-
-    input wire         s_req_valid,
-    input wire         s_req_ready,
-    input wire [255:0] s_req_data,
-    input wire         s_req_head,
-    input wire         s_req_tail,
-    input wire         s_req_abort,
-
-    input wire         s_cmp_valid,
-    input wire         s_cmp_ready,
-    input wire [255:0] s_cmp_data,
-    input wire         s_cmp_head,
-    input wire         s_cmp_tail,
-    input wire         s_cmp_abort,
-
-    input wire         s_rsp_valid,
-    input wire         s_rsp_ready,
-    input wire [255:0] s_rsp_data,
-    input wire         s_rsp_head,
-    input wire         s_rsp_tail,
-    input wire         s_rsp_abort,
-
-    input wire         m_cmpreq_valid,
-    input wire         m_cmpreq_ready,
-    input wire [255:0] m_cmpreq_data,
-    input wire         m_cmpreq_head,
-    input wire         m_cmpreq_tail,
-    input wire         m_cmpreq_abort,
-
-    input wire         m_rspreq_valid,
-    input wire         m_rspreq_ready,
-    input wire [255:0] m_rspreq_data,
-    input wire         m_rspreq_head,
-    input wire         m_rspreq_tail,
-    input wire         m_rspreq_abort,
-
-    input wire         m_cmprsp_valid,
-    input wire         m_cmprsp_ready,
-    input wire [255:0] m_cmprsp_data,
-    input wire         m_cmprsp_head,
-    input wire         m_cmprsp_tail,
-    input wire         m_cmprsp_abort,
-
-    input wire [CREDIT_W-1:0] req_credit,
-    input wire [CREDIT_W-1:0] rsp_credit,
-    input wire [         7:0] req_occupancy,
-    input wire [         5:0] rsp_occupancy,
-
-    // Source queue heads at the egress arbiters
-    input wire req_src_valid,
-    input wire req_src_pop,
-    input wire req_src_head,
-    input wire cmp_src_valid,
-    input wire cmp_src_pop,
-    input wire cmp_src_head,
-    input wire rsp_src_valid,
-    input wire rsp_src_pop,
-    input wire rsp_src_head
+    clk,
+    rst_n,
+    m_net_valid,
+    m_net_vc,
+    m_net_head,
+    m_net_tail,
+    m_net_abort,
+    s_net_credit_valid,
+    s_net_credit_vc,
+    s_net_valid,
+    s_net_vc,
+    s_net_head,
+    m_net_credit_valid,
+    m_net_credit_vc,
+    s_req_valid,
+    s_req_ready,
+    s_req_data,
+    s_req_head,
+    s_req_tail,
+    s_req_abort,
+    s_cmp_valid,
+    s_cmp_ready,
+    s_cmp_data,
+    s_cmp_head,
+    s_cmp_tail,
+    s_cmp_abort,
+    s_rsp_valid,
+    s_rsp_ready,
+    s_rsp_data,
+    s_rsp_head,
+    s_rsp_tail,
+    s_rsp_abort,
+    m_cmpreq_valid,
+    m_cmpreq_ready,
+    m_cmpreq_data,
+    m_cmpreq_head,
+    m_cmpreq_tail,
+    m_cmpreq_abort,
+    m_rspreq_valid,
+    m_rspreq_ready,
+    m_rspreq_data,
+    m_rspreq_head,
+    m_rspreq_tail,
+    m_rspreq_abort,
+    m_cmprsp_valid,
+    m_cmprsp_ready,
+    m_cmprsp_data,
+    m_cmprsp_head,
+    m_cmprsp_tail,
+    m_cmprsp_abort,
+    req_credit,
+    rsp_credit,
+    req_occupancy,
+    rsp_occupancy,
+    req_src_valid,
+    req_src_pop,
+    req_src_head,
+    cmp_src_valid,
+    cmp_src_pop,
+    cmp_src_head,
+    rsp_src_valid,
+    rsp_src_pop,
+    rsp_src_head
 );
+
+  `include "cw_rma_defs.vh"
+
+  localparam integer REQ_ADDR_W = $clog2(2 * CW_INGRESS_REQ_FLITS);
+  localparam integer RSP_ADDR_W = $clog2(2 * CW_INGRESS_RSP_FLITS);
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire m_net_valid;
+  input wire m_net_vc;
+  input wire m_net_head;
+  input wire m_net_tail;
+  input wire m_net_abort;
+  input wire s_net_credit_valid;
+  input wire s_net_credit_vc;
+
+  input wire s_net_valid;
+  input wire s_net_vc;
+  input wire s_net_head;
+  input wire m_net_credit_valid;
+  input wire m_net_credit_vc;
+
+  input wire s_req_valid;
+  input wire s_req_ready;
+  input wire [CW_BEAT_W-1:0] s_req_data;
+  input wire s_req_head;
+  input wire s_req_tail;
+  input wire s_req_abort;
+
+  input wire s_cmp_valid;
+  input wire s_cmp_ready;
+  input wire [CW_BEAT_W-1:0] s_cmp_data;
+  input wire s_cmp_head;
+  input wire s_cmp_tail;
+  input wire s_cmp_abort;
+
+  input wire s_rsp_valid;
+  input wire s_rsp_ready;
+  input wire [CW_BEAT_W-1:0] s_rsp_data;
+  input wire s_rsp_head;
+  input wire s_rsp_tail;
+  input wire s_rsp_abort;
+
+  input wire m_cmpreq_valid;
+  input wire m_cmpreq_ready;
+  input wire [CW_BEAT_W-1:0] m_cmpreq_data;
+  input wire m_cmpreq_head;
+  input wire m_cmpreq_tail;
+  input wire m_cmpreq_abort;
+
+  input wire m_rspreq_valid;
+  input wire m_rspreq_ready;
+  input wire [CW_BEAT_W-1:0] m_rspreq_data;
+  input wire m_rspreq_head;
+  input wire m_rspreq_tail;
+  input wire m_rspreq_abort;
+
+  input wire m_cmprsp_valid;
+  input wire m_cmprsp_ready;
+  input wire [CW_BEAT_W-1:0] m_cmprsp_data;
+  input wire m_cmprsp_head;
+  input wire m_cmprsp_tail;
+  input wire m_cmprsp_abort;
+
+  input wire [CREDIT_W-1:0] req_credit;
+  input wire [CREDIT_W-1:0] rsp_credit;
+  input wire [REQ_ADDR_W:0] req_occupancy;
+  input wire [RSP_ADDR_W:0] rsp_occupancy;
+
+  // Source queue heads at the egress arbiters
+  input wire req_src_valid;
+  input wire req_src_pop;
+  input wire req_src_head;
+  input wire cmp_src_valid;
+  input wire cmp_src_pop;
+  input wire cmp_src_head;
+  input wire rsp_src_valid;
+  input wire rsp_src_pop;
+  input wire rsp_src_head;
 
   // Track egress framing
   logic       tx_second;
@@ -270,12 +339,12 @@ module cw_net_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !(m_cmpreq_valid && m_rspreq_valid));
 
   // Route only known request types, and body beats only inside a routed packet
-  logic [3:0] cmpreq_type;
-  logic [3:0] rspreq_type;
+  logic [CW_PKT_TYPE_W-1:0] cmpreq_type;
+  logic [CW_PKT_TYPE_W-1:0] rspreq_type;
   logic [1:0] route_open;
 
-  assign cmpreq_type = m_cmpreq_data[3:0];
-  assign rspreq_type = m_rspreq_data[3:0];
+  assign cmpreq_type = m_cmpreq_data[CW_HDR_TYPE_LSB+:CW_PKT_TYPE_W];
+  assign rspreq_type = m_rspreq_data[CW_HDR_TYPE_LSB+:CW_PKT_TYPE_W];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -288,10 +357,11 @@ module cw_net_chk #(
 
   a_cmpreq_known :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_cmpreq_valid && m_cmpreq_head |-> cmpreq_type <= 4'h2);
+      m_cmpreq_valid && m_cmpreq_head |-> cmpreq_type <= CW_PKT_NTF_PUT);
   a_rspreq_known :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_rspreq_valid && m_rspreq_head |-> rspreq_type == 4'h3 || rspreq_type == 4'h4);
+      m_rspreq_valid && m_rspreq_head |->
+      rspreq_type == CW_PKT_GET_REQ || rspreq_type == CW_PKT_AMO_REQ);
   a_cmpreq_in_packet :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_cmpreq_valid && !m_cmpreq_head |-> route_open[0]);

@@ -4,55 +4,99 @@ module cw_ntf_chk #(
     parameter int SRCS = 4,
     parameter int ST_W = 179
 ) (
-    input logic clk,
-    input logic rst_n,
-
-    input logic [   SRCS-1:0] s_ntf_valid,
-    input logic [   SRCS-1:0] s_ntf_ready,
-    input logic [ SRCS*8-1:0] s_ntf_ctx,
-    input logic [   SRCS-1:0] s_ntf_irq,
-    input logic [SRCS*128-1:0] s_ntf_entry,
-
-    input logic        s_rop_valid,
-    input logic        s_rop_ready,
-    input logic        s_rop_write,
-    input logic [ 7:0] s_rop_ctx,
-    input logic [ 2:0] s_rop_index,
-    input logic [31:0] s_rop_wdata,
-    input logic [ 3:0] s_rop_wstrb,
-    input logic        m_rop_valid,
-    input logic [31:0] m_rop_rdata,
-
-    input logic         m_wr_awvalid,
-    input logic         m_wr_awready,
-    input logic [ 47:0] m_wr_awaddr,
-    input logic [  7:0] m_wr_awlen,
-    input logic [  3:0] m_wr_awid,
-    input logic         m_wr_wvalid,
-    input logic         m_wr_wready,
-    input logic [255:0] m_wr_wdata,
-    input logic [ 31:0] m_wr_wstrb,
-    input logic         m_wr_wlast,
-    input logic         s_wr_bvalid,
-    input logic [  3:0] s_wr_bid,
-
-    input logic            scan_grant,
-    input logic            ex_valid,
-    input logic [     7:0] ex_ctx,
-    input logic [ST_W-1:0] ex_state,
-    input logic [    15:0] ex_widx,
-    input logic [    15:0] ex_new_widx,
-    input logic            wb_valid,
-    input logic [     7:0] wb_ctx,
-    input logic [ST_W-1:0] wb_state,
-    input logic            entry_push,
-    input logic            entry_room,
-    input logic            msi_push,
-    input logic            msi_room
+    clk,
+    rst_n,
+    s_ntf_valid,
+    s_ntf_ready,
+    s_ntf_ctx,
+    s_ntf_irq,
+    s_ntf_entry,
+    s_rop_valid,
+    s_rop_ready,
+    s_rop_write,
+    s_rop_ctx,
+    s_rop_index,
+    s_rop_wdata,
+    s_rop_wstrb,
+    m_rop_valid,
+    m_rop_rdata,
+    m_wr_awvalid,
+    m_wr_awready,
+    m_wr_awaddr,
+    m_wr_awlen,
+    m_wr_awid,
+    m_wr_wvalid,
+    m_wr_wready,
+    m_wr_wdata,
+    m_wr_wstrb,
+    m_wr_wlast,
+    s_wr_bvalid,
+    s_wr_bid,
+    scan_grant,
+    ex_valid,
+    ex_ctx,
+    ex_state,
+    ex_widx,
+    ex_new_widx,
+    wb_valid,
+    wb_ctx,
+    wb_state,
+    entry_push,
+    entry_room,
+    msi_push,
+    msi_room
 );
 
-  localparam logic [3:0] SUB_ENTRY = 4'd0;
-  localparam logic [3:0] SUB_MSI = 4'd1;
+  `include "cw_rma_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+
+  input logic [CW_NTF_SRCS-1:0] s_ntf_valid;
+  input logic [CW_NTF_SRCS-1:0] s_ntf_ready;
+  input logic [CW_NTF_SRCS*CW_CTX_W-1:0] s_ntf_ctx;
+  input logic [CW_NTF_SRCS-1:0] s_ntf_irq;
+  input logic [CW_NTF_SRCS*CW_NE_W-1:0] s_ntf_entry;
+
+  input logic s_rop_valid;
+  input logic s_rop_ready;
+  input logic s_rop_write;
+  input logic [CW_CTX_W-1:0] s_rop_ctx;
+  input logic [CW_ROP_INDEX_W-1:0] s_rop_index;
+  input logic [CW_REG_DATA_W-1:0] s_rop_wdata;
+  input logic [CW_REG_STRB_W-1:0] s_rop_wstrb;
+  input logic m_rop_valid;
+  input logic [CW_REG_DATA_W-1:0] m_rop_rdata;
+
+  input logic m_wr_awvalid;
+  input logic m_wr_awready;
+  input logic [CW_ADDR_W-1:0] m_wr_awaddr;
+  input logic [CW_AXI_LEN_W-1:0] m_wr_awlen;
+  input logic [CW_WR_SUB_ID_W-1:0] m_wr_awid;
+  input logic m_wr_wvalid;
+  input logic m_wr_wready;
+  input logic [CW_BEAT_W-1:0] m_wr_wdata;
+  input logic [CW_STRB_W-1:0] m_wr_wstrb;
+  input logic m_wr_wlast;
+  input logic s_wr_bvalid;
+  input logic [CW_WR_SUB_ID_W-1:0] s_wr_bid;
+
+  input logic scan_grant;
+  input logic ex_valid;
+  input logic [CW_CTX_W-1:0] ex_ctx;
+  input logic [ST_W-1:0] ex_state;
+  input logic [CW_RING_IDX_W-1:0] ex_widx;
+  input logic [CW_RING_IDX_W-1:0] ex_new_widx;
+  input logic wb_valid;
+  input logic [CW_CTX_W-1:0] wb_ctx;
+  input logic [ST_W-1:0] wb_state;
+  input logic entry_push;
+  input logic entry_room;
+  input logic msi_push;
+  input logic msi_room;
+
+  localparam logic [CW_WR_SUB_ID_W-1:0] SUB_ENTRY = CW_NTF_SUB_ENTRY;
+  localparam logic [CW_WR_SUB_ID_W-1:0] SUB_MSI = CW_NTF_SUB_MSI;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -124,9 +168,11 @@ module cw_ntf_chk #(
   a_aw_sub_id :
   assert property (m_wr_awvalid |-> m_wr_awid == SUB_ENTRY || m_wr_awid == SUB_MSI);
   a_entry_aligned :
-  assert property (m_wr_awvalid && m_wr_awid == SUB_ENTRY |-> m_wr_awaddr[3:0] == 4'd0);
+  assert property (m_wr_awvalid && m_wr_awid == SUB_ENTRY |-> m_wr_awaddr[$clog2(
+      CW_NE_BYTES
+  )-1:0] == '0);
   a_msi_aligned :
-  assert property (m_wr_awvalid && m_wr_awid == SUB_MSI |-> m_wr_awaddr[1:0] == 2'd0);
+  assert property (m_wr_awvalid && m_wr_awid == SUB_MSI |-> m_wr_awaddr[CW_MSI_ADDR_LSB-1:0] == '0);
   a_w_last :
   assert property (m_wr_wvalid |-> m_wr_wlast);
   a_w_strobe :
@@ -154,8 +200,8 @@ module cw_ntf_chk #(
   assert property (ex_valid |-> ex_new_widx == ex_widx + {15'd0, entry_push});
 
   // Forwarding: execute sees exactly the last state written for its context
-  logic [ST_W-1:0] shadow[256];
-  logic [255:0] shadow_known;
+  logic [ST_W-1:0] shadow[CW_NUM_CTX];
+  logic [CW_NUM_CTX-1:0] shadow_known;
 
   always @(posedge clk) begin
     if (!rst_n) begin

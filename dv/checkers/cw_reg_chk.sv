@@ -1,68 +1,132 @@
 // Register file checker
 
 module cw_reg_chk (
-    input wire         clk,
-    input wire         rst_n,
-    input wire [ 15:0] s_reg_awaddr,
-    input wire         s_reg_awvalid,
-    input wire         s_reg_awready,
-    input wire [ 31:0] s_reg_wdata,
-    input wire [  3:0] s_reg_wstrb,
-    input wire         s_reg_wvalid,
-    input wire         s_reg_wready,
-    input wire [  1:0] s_reg_bresp,
-    input wire         s_reg_bvalid,
-    input wire         s_reg_bready,
-    input wire [ 15:0] s_reg_araddr,
-    input wire         s_reg_arvalid,
-    input wire         s_reg_arready,
-    input wire [ 31:0] s_reg_rdata,
-    input wire [  1:0] s_reg_rresp,
-    input wire         s_reg_rvalid,
-    input wire         s_reg_rready,
-    input wire [255:0] ctx_teardown,
-    input wire         req_err_valid,
-    input wire [  3:0] req_err_code,
-    input wire         trk_err_valid,
-    input wire [  3:0] trk_err_code,
-    input wire         nack_rx_valid,
-    input wire         nack_tx,
-    input wire         rsp_nack_tx,
-    input wire         m_inv_valid,
-    input wire         inv_busy,
-    input wire         inv_done,
-    input wire         m_rop_valid,
-    input wire         m_rop_ready,
-    input wire         m_rop_write,
-    input wire [  7:0] m_rop_ctx,
-    input wire [  2:0] m_rop_index,
-    input wire [ 31:0] m_rop_wdata,
-    input wire [  3:0] m_rop_wstrb,
-    input wire         s_rop_valid,
-    input wire         s_mw_valid,
-    input wire         s_mw_ready,
-    input wire [ 15:0] s_mw_addr,
-    input wire [ 31:0] s_mw_data,
-    input wire [  3:0] s_mw_strb,
-    input wire         m_mw_done,
-    input wire         m_mw_err,
-    input wire         s_mr_valid,
-    input wire         s_mr_ready,
-    input wire [ 15:0] s_mr_addr,
-    input wire         m_mr_valid,
-    input wire [ 31:0] m_mr_data,
-    input wire         m_mr_err,
-    input wire         td_mark_valid,
-    input wire         td_mark_ready,
-    input wire [  7:0] td_mark_ctx,
-    input wire         td_marker_done,
-    input wire [  7:0] td_ctx,
-    input wire         td_tags_clear,
-    input wire         inb_epoch,
-    input wire [  1:0] cmp_inb_open,
-    input wire [  1:0] rsp_inb_open,
-    input wire         td_ntf_idle
+    clk,
+    rst_n,
+    s_reg_awaddr,
+    s_reg_awvalid,
+    s_reg_awready,
+    s_reg_wdata,
+    s_reg_wstrb,
+    s_reg_wvalid,
+    s_reg_wready,
+    s_reg_bresp,
+    s_reg_bvalid,
+    s_reg_bready,
+    s_reg_araddr,
+    s_reg_arvalid,
+    s_reg_arready,
+    s_reg_rdata,
+    s_reg_rresp,
+    s_reg_rvalid,
+    s_reg_rready,
+    ctx_teardown,
+    req_err_valid,
+    req_err_code,
+    trk_err_valid,
+    trk_err_code,
+    nack_rx_valid,
+    nack_tx,
+    rsp_nack_tx,
+    m_inv_valid,
+    inv_busy,
+    inv_done,
+    m_rop_valid,
+    m_rop_ready,
+    m_rop_write,
+    m_rop_ctx,
+    m_rop_index,
+    m_rop_wdata,
+    m_rop_wstrb,
+    s_rop_valid,
+    s_mw_valid,
+    s_mw_ready,
+    s_mw_addr,
+    s_mw_data,
+    s_mw_strb,
+    m_mw_done,
+    m_mw_err,
+    s_mr_valid,
+    s_mr_ready,
+    s_mr_addr,
+    m_mr_valid,
+    m_mr_data,
+    m_mr_err,
+    td_mark_valid,
+    td_mark_ready,
+    td_mark_ctx,
+    td_marker_done,
+    td_ctx,
+    td_tags_clear,
+    inb_epoch,
+    cmp_inb_open,
+    rsp_inb_open,
+    td_ntf_idle
 );
+
+  `include "cw_rma_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [CW_REG_ADDR_W-1:0] s_reg_awaddr;
+  input wire s_reg_awvalid;
+  input wire s_reg_awready;
+  input wire [CW_REG_DATA_W-1:0] s_reg_wdata;
+  input wire [CW_REG_STRB_W-1:0] s_reg_wstrb;
+  input wire s_reg_wvalid;
+  input wire s_reg_wready;
+  input wire [CW_AXI_RESP_W-1:0] s_reg_bresp;
+  input wire s_reg_bvalid;
+  input wire s_reg_bready;
+  input wire [CW_REG_ADDR_W-1:0] s_reg_araddr;
+  input wire s_reg_arvalid;
+  input wire s_reg_arready;
+  input wire [CW_REG_DATA_W-1:0] s_reg_rdata;
+  input wire [CW_AXI_RESP_W-1:0] s_reg_rresp;
+  input wire s_reg_rvalid;
+  input wire s_reg_rready;
+  input wire [CW_NUM_CTX-1:0] ctx_teardown;
+  input wire req_err_valid;
+  input wire [CW_ERR_W-1:0] req_err_code;
+  input wire trk_err_valid;
+  input wire [CW_ERR_W-1:0] trk_err_code;
+  input wire nack_rx_valid;
+  input wire nack_tx;
+  input wire rsp_nack_tx;
+  input wire m_inv_valid;
+  input wire inv_busy;
+  input wire inv_done;
+  input wire m_rop_valid;
+  input wire m_rop_ready;
+  input wire m_rop_write;
+  input wire [CW_CTX_W-1:0] m_rop_ctx;
+  input wire [CW_ROP_INDEX_W-1:0] m_rop_index;
+  input wire [CW_REG_DATA_W-1:0] m_rop_wdata;
+  input wire [CW_REG_STRB_W-1:0] m_rop_wstrb;
+  input wire s_rop_valid;
+  input wire s_mw_valid;
+  input wire s_mw_ready;
+  input wire [CW_REG_ADDR_W-1:0] s_mw_addr;
+  input wire [CW_REG_DATA_W-1:0] s_mw_data;
+  input wire [CW_REG_STRB_W-1:0] s_mw_strb;
+  input wire m_mw_done;
+  input wire m_mw_err;
+  input wire s_mr_valid;
+  input wire s_mr_ready;
+  input wire [CW_REG_ADDR_W-1:0] s_mr_addr;
+  input wire m_mr_valid;
+  input wire [CW_REG_DATA_W-1:0] m_mr_data;
+  input wire m_mr_err;
+  input wire td_mark_valid;
+  input wire td_mark_ready;
+  input wire [CW_CTX_W-1:0] td_mark_ctx;
+  input wire td_marker_done;
+  input wire [CW_CTX_W-1:0] td_ctx;
+  input wire td_tags_clear;
+  input wire inb_epoch;
+  input wire [CW_INB_EPOCHS-1:0] cmp_inb_open;
+  input wire [CW_INB_EPOCHS-1:0] rsp_inb_open;
+  input wire td_ntf_idle;
 
   wire aw_hs = s_reg_awvalid && s_reg_awready;
   wire w_hs = s_reg_wvalid && s_reg_wready;
@@ -139,13 +203,13 @@ module cw_reg_chk (
   ));
   a_b_resp :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_reg_bvalid |-> (s_reg_bresp == 2'b00) || (s_reg_bresp == 2'b10));
+      s_reg_bvalid |-> (s_reg_bresp == CW_AXI_RESP_OKAY) || (s_reg_bresp == CW_AXI_RESP_SLVERR));
   a_r_resp :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_reg_rvalid |-> (s_reg_rresp == 2'b00) || (s_reg_rresp == 2'b10));
+      s_reg_rvalid |-> (s_reg_rresp == CW_AXI_RESP_OKAY) || (s_reg_rresp == CW_AXI_RESP_SLVERR));
   a_r_error_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_reg_rvalid && (s_reg_rresp == 2'b10) |-> s_reg_rdata == 32'h0);
+      s_reg_rvalid && (s_reg_rresp == CW_AXI_RESP_SLVERR) |-> s_reg_rdata == 32'h0);
 
   // Local registers answer in two cycles while the slave has the issue stage to itself
   function automatic bit ring_reg(logic [1:0] region, logic [3:0] word);

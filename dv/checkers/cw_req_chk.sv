@@ -1,63 +1,116 @@
 // Requester checker
 
 module cw_req_chk (
-    input logic clk,
-    input logic rst_n,
-
-    input logic         s_cmd_valid,
-    input logic         s_cmd_ready,
-    input logic [164:0] s_cmd_data,
-
-    input logic        m_rd_valid,
-    input logic        m_rd_ready,
-    input logic [47:0] m_rd_addr,
-    input logic [ 7:0] m_rd_len,
-    input logic [ 7:0] m_rd_tag,
-    input logic        s_rd_valid,
-    input logic [ 7:0] s_rd_tag,
-
-    input logic         m_pkt_valid,
-    input logic         m_pkt_ready,
-    input logic [255:0] m_pkt_data,
-    input logic         m_pkt_head,
-    input logic         m_pkt_tail,
-    input logic         m_pkt_abort,
-
-    input logic       tag_avail,
-    input logic [7:0] tag_id,
-    input logic [7:0] tag_gen,
-    input logic       tag_take,
-    input logic       tag_sent_valid,
-    input logic [7:0] tag_sent_tag,
-
-    input logic       slot_alloc,
-    input logic [4:0] slot_alloc_id,
-    input logic       slot_free,
-    input logic [4:0] slot_free_id,
-
-    input logic        m_lk_valid,
-    input logic        m_lk_ready,
-    input logic [35:0] m_lk_page,
-    input logic [ 7:0] m_lk_ctx,
-    input logic        m_lk_read,
-    input logic        m_lk_write,
-    input logic        s_res_valid,
-    input logic        s_res_ready,
-    input logic [35:0] s_res_frame,
-    input logic        s_res_fault,
-    input logic        s_res_epoch,
-    input logic        m_rel_valid,
-    input logic        m_rel_epoch,
-
-    input logic         m_ntf_valid,
-    input logic         m_ntf_ready,
-    input logic [  7:0] m_ntf_ctx,
-    input logic         m_ntf_irq,
-    input logic [127:0] m_ntf_entry,
-    input logic         td_marker_done
+    clk,
+    rst_n,
+    s_cmd_valid,
+    s_cmd_ready,
+    s_cmd_data,
+    m_rd_valid,
+    m_rd_ready,
+    m_rd_addr,
+    m_rd_len,
+    m_rd_tag,
+    s_rd_valid,
+    s_rd_tag,
+    m_pkt_valid,
+    m_pkt_ready,
+    m_pkt_data,
+    m_pkt_head,
+    m_pkt_tail,
+    m_pkt_abort,
+    tag_avail,
+    tag_id,
+    tag_gen,
+    tag_take,
+    tag_sent_valid,
+    tag_sent_tag,
+    slot_alloc,
+    slot_alloc_id,
+    slot_free,
+    slot_free_id,
+    m_lk_valid,
+    m_lk_ready,
+    m_lk_page,
+    m_lk_ctx,
+    m_lk_read,
+    m_lk_write,
+    s_res_valid,
+    s_res_ready,
+    s_res_frame,
+    s_res_fault,
+    s_res_epoch,
+    m_rel_valid,
+    m_rel_epoch,
+    m_ntf_valid,
+    m_ntf_ready,
+    m_ntf_ctx,
+    m_ntf_irq,
+    m_ntf_entry,
+    td_marker_done
 );
 
+  `include "cw_rma_defs.vh"
+
   localparam int Slots = 32;
+  localparam integer SLOT_W = $clog2(Slots);
+  localparam integer BEAT_BYTES_W = $clog2(CW_STRB_W);
+  localparam integer CHUNK_BEAT_W = $clog2(CW_CHUNK_BEATS);
+
+  input logic clk;
+  input logic rst_n;
+
+  input logic s_cmd_valid;
+  input logic s_cmd_ready;
+  input logic [CW_CQ_W-1:0] s_cmd_data;
+
+  input logic m_rd_valid;
+  input logic m_rd_ready;
+  input logic [CW_ADDR_W-1:0] m_rd_addr;
+  input logic [CW_AXI_LEN_W-1:0] m_rd_len;
+  input logic [CW_RD_TAG_W-1:0] m_rd_tag;
+  input logic s_rd_valid;
+  input logic [CW_RD_TAG_W-1:0] s_rd_tag;
+
+  input logic m_pkt_valid;
+  input logic m_pkt_ready;
+  input logic [CW_BEAT_W-1:0] m_pkt_data;
+  input logic m_pkt_head;
+  input logic m_pkt_tail;
+  input logic m_pkt_abort;
+
+  input logic tag_avail;
+  input logic [CW_TAG_W-1:0] tag_id;
+  input logic [CW_GEN_W-1:0] tag_gen;
+  input logic tag_take;
+  input logic tag_sent_valid;
+  input logic [CW_TAG_W-1:0] tag_sent_tag;
+
+  input logic slot_alloc;
+  input logic [SLOT_W-1:0] slot_alloc_id;
+  input logic slot_free;
+  input logic [SLOT_W-1:0] slot_free_id;
+
+  input logic m_lk_valid;
+  input logic m_lk_ready;
+  input logic [CW_PAGE_NUM_W-1:0] m_lk_page;
+  input logic [CW_CTX_W-1:0] m_lk_ctx;
+  input logic m_lk_read;
+  input logic m_lk_write;
+  input logic s_res_valid;
+  input logic s_res_ready;
+  input logic [CW_FRAME_W-1:0] s_res_frame;
+  input logic s_res_fault;
+  input logic s_res_epoch;
+  input logic m_rel_valid;
+  input logic m_rel_epoch;
+
+  input logic m_ntf_valid;
+  input logic m_ntf_ready;
+  input logic [CW_CTX_W-1:0] m_ntf_ctx;
+  input logic m_ntf_irq;
+  input logic [CW_NE_W-1:0] m_ntf_entry;
+  input logic td_marker_done;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -88,8 +141,10 @@ module cw_req_chk (
 
   // Read bursts stay inside one 256-byte chunk
   rd_burst_shape :
-  assert property (m_rd_valid |-> m_rd_addr[4:0] == 5'd0 && m_rd_len < 8'd8 &&
-                   {1'b0, m_rd_addr[7:5]} + m_rd_len[3:0] < 4'd8 && m_rd_tag[7:5] == 3'd0);
+  assert property (m_rd_valid |-> m_rd_addr[BEAT_BYTES_W-1:0] == '0 && m_rd_len < 8'd8 &&
+                   {1'b0, m_rd_addr[BEAT_BYTES_W+:CHUNK_BEAT_W]} +
+                   m_rd_len[CHUNK_BEAT_W:0] < 4'd8 &&
+                   m_rd_tag[CW_RD_TAG_W-1:SLOT_W] == '0);
 
   // Track slots in use
   logic        [Slots-1:0] slot_busy;
@@ -119,10 +174,11 @@ module cw_req_chk (
   assert property (slot_alloc && slot_free |-> slot_alloc_id != slot_free_id);
 
   rd_tag_allocated :
-  assert property (m_rd_valid |-> slot_busy[m_rd_tag[4:0]]);
+  assert property (m_rd_valid |-> slot_busy[m_rd_tag[SLOT_W-1:0]]);
 
   rd_return_allocated :
-  assert property (s_rd_valid |-> s_rd_tag[7:5] == 3'd0 && slot_busy[s_rd_tag[4:0]]);
+  assert property (s_rd_valid |-> s_rd_tag[CW_RD_TAG_W-1:SLOT_W] == '0 &&
+                   slot_busy[s_rd_tag[SLOT_W-1:0]]);
 
   // Count read beats still owed to each slot
   int unsigned beats_owed                          [Slots];
@@ -134,15 +190,15 @@ module cw_req_chk (
     end else begin
       for (int i = 0; i < Slots; i++) begin
         beats_owed[i] <= beats_owed[i] +
-            ((rd_taken && m_rd_tag[4:0] == 5'(i)) ? 32'(m_rd_len) + 1 : 0) -
-            ((s_rd_valid && s_rd_tag[4:0] == 5'(i)) ? 1 : 0);
+            ((rd_taken && m_rd_tag[SLOT_W-1:0] == SLOT_W'(i)) ? 32'(m_rd_len) + 1 : 0) -
+            ((s_rd_valid && s_rd_tag[SLOT_W-1:0] == SLOT_W'(i)) ? 1 : 0);
       end
     end
   end
 
   // A slot reused before its last beat returned would take the stale beat
   rd_return_owed :
-  assert property (s_rd_valid |-> beats_owed[s_rd_tag[4:0]] != 0);
+  assert property (s_rd_valid |-> beats_owed[s_rd_tag[SLOT_W-1:0]] != 0);
 
   slot_free_drained :
   assert property (slot_free |-> beats_owed[slot_free_id] == 0);
@@ -195,10 +251,10 @@ module cw_req_chk (
   localparam int TagsInFlight = 8;
   localparam int TagRing = 16;
 
-  logic        [15:0] taken_ring[TagRing];
-  int unsigned        taken_wr;
-  int unsigned        header_rd;
-  int unsigned        sent_rd;
+  logic        [CW_TAG_W+CW_GEN_W-1:0] taken_ring[TagRing];
+  int unsigned                         taken_wr;
+  int unsigned                         header_rd;
+  int unsigned                         sent_rd;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -223,11 +279,11 @@ module cw_req_chk (
 
   tag_header_fields :
   assert property (beat_taken && m_pkt_head && header_rd < taken_wr |->
-      m_pkt_data[186:171] == taken_ring[header_rd%TagRing]);
+      m_pkt_data[CW_HDR_TAG_LSB+:CW_TAG_W+CW_GEN_W] == taken_ring[header_rd%TagRing]);
 
   tag_sent_order :
   assert property (tag_sent_valid |->
-      sent_rd < header_rd && tag_sent_tag == taken_ring[sent_rd%TagRing][7:0]);
+      sent_rd < header_rd && tag_sent_tag == taken_ring[sent_rd%TagRing][CW_TAG_W-1:0]);
 
   // Source lookups ask for read permission only
   lk_stable :
@@ -280,10 +336,11 @@ module cw_req_chk (
   ));
 
   ntf_phase_clear :
-  assert property (m_ntf_valid |-> m_ntf_entry[127:110] == '0);
+  assert property (m_ntf_valid |-> m_ntf_entry[CW_NE_W-1:CW_NE_BODY_W] == '0);
 
   ntf_kind_known :
-  assert property (m_ntf_valid |-> m_ntf_entry[96:95] == 2'd0 || m_ntf_entry[96:95] == 2'd3);
+  assert property (m_ntf_valid |-> m_ntf_entry[CW_NE_KIND_LSB+:CW_NE_KIND_W] == CW_NE_KIND_REQ ||
+                   m_ntf_entry[CW_NE_KIND_LSB+:CW_NE_KIND_W] == CW_NE_KIND_ERR);
 
   // Markers finish in order, each after it was taken from the queue
   longint unsigned markers_taken;
@@ -294,7 +351,7 @@ module cw_req_chk (
       markers_taken <= 0;
       markers_done  <= 0;
     end else begin
-      if (s_cmd_valid && s_cmd_ready && s_cmd_data[133:131] == 3'd7)
+      if (s_cmd_valid && s_cmd_ready && s_cmd_data[CW_CQ_CMD_LSB+:CW_CMD_W] == CW_CMD_RSVD)
         markers_taken <= markers_taken + 1;
       if (td_marker_done) markers_done <= markers_done + 1;
     end

@@ -1,71 +1,132 @@
 // Responder atomic engine checker
 
 module cw_rsp_amo_chk (
-    input logic clk,
-    input logic rst_n,
-
-    input logic         s_amo_valid,
-    input logic         s_amo_ready,
-    input logic [255:0] s_amo_hdr,
-    input logic [255:0] s_amo_data,
-
-    input logic        m_rd_valid,
-    input logic        m_rd_ready,
-    input logic [47:0] m_rd_addr,
-    input logic [ 2:0] m_rd_entry,
-    input logic        s_rd_valid,
-    input logic [ 2:0] s_rd_entry,
-
-    input logic         m_wr_awvalid,
-    input logic         m_wr_awready,
-    input logic [ 47:0] m_wr_awaddr,
-    input logic [  7:0] m_wr_awlen,
-    input logic [  3:0] m_wr_awid,
-    input logic         m_wr_wvalid,
-    input logic         m_wr_wready,
-    input logic [255:0] m_wr_wdata,
-    input logic [ 31:0] m_wr_wstrb,
-    input logic         m_wr_wlast,
-    input logic         s_wr_bvalid,
-    input logic [  3:0] s_wr_bid,
-
-    input logic         m_pkt_valid,
-    input logic         m_pkt_ready,
-    input logic [255:0] m_pkt_data,
-    input logic         m_pkt_head,
-    input logic         m_pkt_tail,
-    input logic         nack_tx,
-
-    input logic [ 1:0] cw_awvalid,
-    input logic [95:0] cw_awaddr,
-    input logic [15:0] cw_awlen,
-    input logic [ 1:0] cw_awblock,
-    input logic [ 1:0] cw_awfire,
-    input logic [ 1:0] cw_bvalid,
-
-    input logic         insert,
-    input logic [  2:0] insert_entry,
-    input logic [  7:0] entry_live,
-    input logic [359:0] entry_word,
-    input logic [  7:0] entry_wait,
-    input logic         wq_push,
-    input logic         wq_ready,
-    input logic         pick_load,
-    input logic [  2:0] pick_entry,
-
-    input logic         in_xlat,
-    input logic         m_rec_ntf,
-    input logic [  7:0] m_rec_ctx,
-    input logic         m_rec_irq,
-    input logic [127:0] m_rec_entry,
-    input logic         m_rec_inb,
-    input logic [  3:0] rel_count
+    clk,
+    rst_n,
+    s_amo_valid,
+    s_amo_ready,
+    s_amo_hdr,
+    s_amo_data,
+    m_rd_valid,
+    m_rd_ready,
+    m_rd_addr,
+    m_rd_entry,
+    s_rd_valid,
+    s_rd_entry,
+    m_wr_awvalid,
+    m_wr_awready,
+    m_wr_awaddr,
+    m_wr_awlen,
+    m_wr_awid,
+    m_wr_wvalid,
+    m_wr_wready,
+    m_wr_wdata,
+    m_wr_wstrb,
+    m_wr_wlast,
+    s_wr_bvalid,
+    s_wr_bid,
+    m_pkt_valid,
+    m_pkt_ready,
+    m_pkt_data,
+    m_pkt_head,
+    m_pkt_tail,
+    nack_tx,
+    cw_awvalid,
+    cw_awaddr,
+    cw_awlen,
+    cw_awblock,
+    cw_awfire,
+    cw_bvalid,
+    insert,
+    insert_entry,
+    entry_live,
+    entry_word,
+    entry_wait,
+    wq_push,
+    wq_ready,
+    pick_load,
+    pick_entry,
+    in_xlat,
+    m_rec_ntf,
+    m_rec_ctx,
+    m_rec_irq,
+    m_rec_entry,
+    m_rec_inb,
+    rel_count
 );
 
-  localparam int ENTRIES = 8;
-  localparam int WORD_W = 45;
-  localparam logic [3:0] PKT_AMO_RSP = 4'h9;
-  localparam logic [3:0] PKT_NACK = 4'ha;
+  `include "cw_rma_defs.vh"
+
+  localparam integer WORD_W = CW_ADDR_W - CW_HAZ_WORD_LSB;
+  localparam integer BEAT_LSB = $clog2(CW_STRB_W);
+  localparam integer BEAT_ADDR_W = CW_ADDR_W - BEAT_LSB;
+  localparam integer LANE_W = BEAT_LSB - CW_HAZ_WORD_LSB;
+  localparam integer REMOVES_MAX = 2;
+  localparam integer RELEASE_COUNT_W = $clog2(REMOVES_MAX + 1);
+
+  input logic clk;
+  input logic rst_n;
+
+  input logic s_amo_valid;
+  input logic s_amo_ready;
+  input logic [CW_BEAT_W-1:0] s_amo_hdr;
+  input logic [CW_BEAT_W-1:0] s_amo_data;
+
+  input logic m_rd_valid;
+  input logic m_rd_ready;
+  input logic [CW_ADDR_W-1:0] m_rd_addr;
+  input logic [CW_HAZ_INDEX_W-1:0] m_rd_entry;
+  input logic s_rd_valid;
+  input logic [CW_HAZ_INDEX_W-1:0] s_rd_entry;
+
+  input logic m_wr_awvalid;
+  input logic m_wr_awready;
+  input logic [CW_ADDR_W-1:0] m_wr_awaddr;
+  input logic [CW_AXI_LEN_W-1:0] m_wr_awlen;
+  input logic [CW_WR_SUB_ID_W-1:0] m_wr_awid;
+  input logic m_wr_wvalid;
+  input logic m_wr_wready;
+  input logic [CW_BEAT_W-1:0] m_wr_wdata;
+  input logic [CW_STRB_W-1:0] m_wr_wstrb;
+  input logic m_wr_wlast;
+  input logic s_wr_bvalid;
+  input logic [CW_WR_SUB_ID_W-1:0] s_wr_bid;
+
+  input logic m_pkt_valid;
+  input logic m_pkt_ready;
+  input logic [CW_BEAT_W-1:0] m_pkt_data;
+  input logic m_pkt_head;
+  input logic m_pkt_tail;
+  input logic nack_tx;
+
+  input logic [CW_RSP_CMP_CLIENTS-1:0] cw_awvalid;
+  input logic [CW_RSP_CMP_CLIENTS*CW_ADDR_W-1:0] cw_awaddr;
+  input logic [CW_RSP_CMP_CLIENTS*CW_AXI_LEN_W-1:0] cw_awlen;
+  input logic [CW_RSP_CMP_CLIENTS-1:0] cw_awblock;
+  input logic [CW_RSP_CMP_CLIENTS-1:0] cw_awfire;
+  input logic [CW_RSP_CMP_CLIENTS-1:0] cw_bvalid;
+
+  input logic insert;
+  input logic [CW_HAZ_INDEX_W-1:0] insert_entry;
+  input logic [CW_HAZ_ENTRIES-1:0] entry_live;
+  input logic [CW_HAZ_ENTRIES*WORD_W-1:0] entry_word;
+  input logic [CW_HAZ_ENTRIES-1:0] entry_wait;
+  input logic wq_push;
+  input logic wq_ready;
+  input logic pick_load;
+  input logic [CW_HAZ_INDEX_W-1:0] pick_entry;
+
+  input logic in_xlat;
+  input logic m_rec_ntf;
+  input logic [CW_CTX_W-1:0] m_rec_ctx;
+  input logic m_rec_irq;
+  input logic [CW_NE_W-1:0] m_rec_entry;
+  input logic m_rec_inb;
+  input logic [2*RELEASE_COUNT_W-1:0] rel_count;
+
+  localparam int ENTRIES = CW_HAZ_ENTRIES;
+  localparam logic [CW_PKT_TYPE_W-1:0] PKT_AMO_RSP = CW_PKT_AMO_RSP;
+  localparam logic [CW_PKT_TYPE_W-1:0] PKT_NACK = CW_PKT_NACK;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -111,11 +172,11 @@ module cw_rsp_amo_chk (
 
   // Shape the accesses and packets
   a_rd_aligned :
-  assert property (m_rd_valid |-> m_rd_addr[4:0] == 5'd0);
+  assert property (m_rd_valid |-> m_rd_addr[BEAT_LSB-1:0] == '0);
   a_aw_single :
-  assert property (m_wr_awvalid |-> m_wr_awlen == 8'd0 && m_wr_awaddr[4:0] == 5'd0 &&
-                   m_wr_awid[3] == 1'b0);
-  function automatic logic strobe_ok(input logic [31:0] strobe);
+  assert property (m_wr_awvalid |-> m_wr_awlen == 8'd0 && m_wr_awaddr[BEAT_LSB-1:0] == '0 &&
+                   m_wr_awid[CW_WR_SUB_ID_W-1] == 1'b0);
+  function automatic logic strobe_ok(input logic [CW_STRB_W-1:0] strobe);
     strobe_ok = 1'b0;
     for (int k = 0; k < 8; k++) if (strobe == 32'hf << (4 * k)) strobe_ok = 1'b1;
     for (int k = 0; k < 4; k++) if (strobe == 32'hff << (8 * k)) strobe_ok = 1'b1;
@@ -124,17 +185,18 @@ module cw_rsp_amo_chk (
   a_w_single :
   assert property (m_wr_wvalid |-> m_wr_wlast && strobe_ok(m_wr_wstrb));
   a_b_sub_id :
-  assert property (s_wr_bvalid |-> s_wr_bid[3] == 1'b0);
+  assert property (s_wr_bvalid |-> s_wr_bid[CW_WR_SUB_ID_W-1] == 1'b0);
   a_pkt_shape :
   assert property (m_pkt_valid |-> m_pkt_head != m_pkt_tail);
   a_pkt_second :
   assert property (m_pkt_valid && m_pkt_ready && m_pkt_head |=> m_pkt_valid && m_pkt_tail);
   a_pkt_type :
-  assert property (m_pkt_valid && m_pkt_head |-> m_pkt_data[3:0] == PKT_AMO_RSP ||
-                   m_pkt_data[3:0] == PKT_NACK);
+  assert property (m_pkt_valid && m_pkt_head |->
+                   m_pkt_data[CW_HDR_TYPE_LSB+:CW_PKT_TYPE_W] == PKT_AMO_RSP ||
+                   m_pkt_data[CW_HDR_TYPE_LSB+:CW_PKT_TYPE_W] == PKT_NACK);
   a_nack_pulse :
   assert property (m_pkt_valid && m_pkt_ready && m_pkt_head |=> nack_tx == ($past(
-      m_pkt_data[3:0]
+      m_pkt_data[CW_HDR_TYPE_LSB+:CW_PKT_TYPE_W]
   ) == PKT_NACK));
   a_nack_only :
   assert property (nack_tx |-> $past(m_pkt_valid && m_pkt_ready && m_pkt_head));
@@ -178,11 +240,12 @@ module cw_rsp_amo_chk (
   int req_b_at[ENTRIES];
   int rsp_b_at[ENTRIES];
 
-  function automatic logic covers(input logic [42:0] first, input logic [7:0] len,
-                                  input logic [42:0] beat);
+  function automatic logic covers(input logic [BEAT_ADDR_W-1:0] first,
+                                  input logic [CW_AXI_LEN_W-1:0] len,
+                                  input logic [BEAT_ADDR_W-1:0] beat);
     covers = 1'b0;
     for (int k = 0; k <= int'(len); k++) begin
-      if (first + 43'(k) == beat) covers = 1'b1;
+      if (first + BEAT_ADDR_W'(k) == beat) covers = 1'b1;
     end
   endfunction
 
@@ -240,7 +303,9 @@ module cw_rsp_amo_chk (
           for (int i = 0; i < ENTRIES; i++) begin
             a_gate_cover :
             assert (!(entry_live[i] && covers(
-                cw_awaddr[lane*48+5+:43], cw_awlen[lane*8+:8], entry_word[i*WORD_W+2+:43]
+                cw_awaddr[lane*CW_ADDR_W+BEAT_LSB+:BEAT_ADDR_W],
+                cw_awlen[lane*CW_AXI_LEN_W+:CW_AXI_LEN_W],
+                entry_word[i*WORD_W+LANE_W+:BEAT_ADDR_W]
             )));
           end
         end
@@ -259,12 +324,12 @@ module cw_rsp_amo_chk (
 
       // One write per entry, after its read
       if (aw_fire) begin
-        a_write_read : assert (read_back[m_wr_awid[2:0]]);
-        a_write_once : assert (!write_out[m_wr_awid[2:0]]);
-        a_write_live : assert (entry_live[m_wr_awid[2:0]]);
+        a_write_read : assert (read_back[m_wr_awid[CW_HAZ_INDEX_W-1:0]]);
+        a_write_once : assert (!write_out[m_wr_awid[CW_HAZ_INDEX_W-1:0]]);
+        a_write_live : assert (entry_live[m_wr_awid[CW_HAZ_INDEX_W-1:0]]);
       end
       if (s_wr_bvalid) begin
-        a_b_owed : assert (write_out[s_wr_bid[2:0]]);
+        a_b_owed : assert (write_out[s_wr_bid[CW_HAZ_INDEX_W-1:0]]);
       end
 
       // Reply only after the read and the B
@@ -275,25 +340,25 @@ module cw_rsp_amo_chk (
       end
 
       for (int i = 0; i < ENTRIES; i++) begin
-        if (insert && insert_entry == 3'(i)) begin
+        if (insert && insert_entry == CW_HAZ_INDEX_W'(i)) begin
           busy[i] <= 1'b1;
           read_back[i] <= 1'b0;
           req_owed[i] <= req_out + (cw_awfire[0] ? 1 : 0) - (cw_bvalid[0] ? 1 : 0);
           rsp_owed[i] <= rsp_out + (cw_awfire[1] ? 1 : 0) - (cw_bvalid[1] ? 1 : 0);
           req_b_at[i] <= req_b + (cw_bvalid[0] ? 1 : 0);
           rsp_b_at[i] <= rsp_b + (cw_bvalid[1] ? 1 : 0);
-        end else if (pick_load && pick_entry == 3'(i)) begin
+        end else if (pick_load && pick_entry == CW_HAZ_INDEX_W'(i)) begin
           busy[i] <= 1'b0;
         end
-        if (rd_fire && m_rd_entry == 3'(i)) begin
+        if (rd_fire && m_rd_entry == CW_HAZ_INDEX_W'(i)) begin
           read_out[i] <= 1'b1;
-        end else if (s_rd_valid && s_rd_entry == 3'(i)) begin
+        end else if (s_rd_valid && s_rd_entry == CW_HAZ_INDEX_W'(i)) begin
           read_out[i]  <= 1'b0;
           read_back[i] <= 1'b1;
         end
-        if (aw_fire && m_wr_awid[2:0] == 3'(i)) begin
+        if (aw_fire && m_wr_awid[CW_HAZ_INDEX_W-1:0] == CW_HAZ_INDEX_W'(i)) begin
           write_out[i] <= 1'b1;
-        end else if (s_wr_bvalid && s_wr_bid[2:0] == 3'(i)) begin
+        end else if (s_wr_bvalid && s_wr_bid[CW_HAZ_INDEX_W-1:0] == CW_HAZ_INDEX_W'(i)) begin
           write_out[i] <= 1'b0;
         end
       end
@@ -307,11 +372,14 @@ module cw_rsp_amo_chk (
   ));
 
   rec_ntf_on_response :
-  assert property (m_pkt_valid && m_pkt_head && m_rec_ntf |-> m_pkt_data[3:0] == 4'h9);
+  assert property (m_pkt_valid && m_pkt_head && m_rec_ntf |->
+                   m_pkt_data[CW_HDR_TYPE_LSB+:CW_PKT_TYPE_W] == CW_PKT_AMO_RSP);
 
   rec_ntf_target :
   assert property (m_pkt_valid && m_pkt_head && m_rec_ntf |->
-                   m_rec_entry[47:0] == m_pkt_data[122:75] && m_rec_entry[96:95] == 2'd1);
+                   m_rec_entry[CW_NE_DATA_LSB+:CW_ADDR_W] ==
+                   m_pkt_data[CW_HDR_DST_ADDR_LSB+:CW_ADDR_W] &&
+                   m_rec_entry[CW_NE_KIND_LSB+:CW_NE_KIND_W] == CW_NE_KIND_RSP);
 
   // Every translated atomic releases once, after it leaves the table
   int held;
@@ -323,7 +391,8 @@ module cw_rsp_amo_chk (
       released <= 0;
     end else begin
       held <= held + int'(insert && in_xlat);
-      released <= released + int'(rel_count[1:0]) + int'(rel_count[3:2]);
+      released <= released + int'(rel_count[0+:RELEASE_COUNT_W]) +
+          int'(rel_count[RELEASE_COUNT_W+:RELEASE_COUNT_W]);
     end
   end
 

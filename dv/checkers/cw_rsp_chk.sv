@@ -1,124 +1,231 @@
 // Responder checker
 
 module cw_rsp_chk (
-    input logic clk,
-    input logic rst_n,
-
-    input logic         s_req_valid,
-    input logic         s_req_ready,
-    input logic [255:0] s_req_data,
-    input logic         s_req_head,
-    input logic         s_req_tail,
-    input logic         s_req_abort,
-
-    input logic         m_pkt_valid,
-    input logic         m_pkt_ready,
-    input logic [255:0] m_pkt_data,
-    input logic         m_pkt_head,
-    input logic         m_pkt_tail,
-    input logic         m_pkt_abort,
-    input logic         nack_tx,
-
-    input logic        m_rd_valid,
-    input logic        m_rd_ready,
-    input logic [47:0] m_rd_addr,
-    input logic [ 7:0] m_rd_len,
-    input logic [ 7:0] m_rd_tag,
-    input logic        s_rd_valid,
-    input logic [ 7:0] s_rd_tag,
-
-    // Atomic engine input
-    input logic         s_amo_valid,
-    input logic         s_amo_ready,
-    input logic [511:0] s_amo_request,
-
-    // Source packet streams of the merge
-    input logic [  2:0] source_valid,
-    input logic [  2:0] source_ready,
-    input logic [257:0] nack_beat,
-    input logic [257:0] get_beat,
-    input logic [257:0] amo_beat,
-
-    // Get streamer
-    input logic         s_get_valid,
-    input logic         s_get_ready,
-    input logic [255:0] s_get_hdr,
-    input logic         get_rd_valid,
-    input logic         get_rd_ready,
-    input logic [ 47:0] get_rd_addr,
-    input logic [  7:0] get_rd_len,
-    input logic [  2:0] get_rd_slot,
-    input logic         get_r_valid,
-    input logic [  2:0] get_r_slot,
-    input logic         get_r_last,
-    input logic         slot_alloc,
-    input logic [  2:0] slot_alloc_id,
-    input logic         slot_free,
-    input logic [  2:0] slot_free_id,
-    input logic [  7:0] busy,
-    input logic [  7:0] landed,
-    input logic [ 23:0] fill,
-    input logic         land_rd_en,
-    input logic [  5:0] land_rd_addr,
-    input logic [  3:0] used,
-
-    // Builder
-    input logic       flit_push,
-    input logic       flit_room,
-    input logic       get_start,
-    input logic [7:0] src_left,
-    input logic [4:0] slots_left,
-    input logic       build_idle,
-    input logic       plan_valid,
-    input logic       reads_left,
-    input logic [3:0] chunk_gap,
-
-    // Translation client
-    input logic        m_lk_valid,
-    input logic        m_lk_ready,
-    input logic [35:0] m_lk_page,
-    input logic [ 7:0] m_lk_ctx,
-    input logic        m_lk_read,
-    input logic        m_lk_write,
-    input logic        s_res_valid,
-    input logic        s_res_ready,
-    input logic [35:0] s_res_frame,
-    input logic        s_res_fault,
-    input logic        s_res_epoch,
-    input logic        m_rel_valid,
-    input logic        m_rel_epoch,
-    input logic        rel_idle,
-
-    // Notification requests
-    input logic         m_ntf_valid,
-    input logic         m_ntf_ready,
-    input logic [  7:0] m_ntf_ctx,
-    input logic         m_ntf_irq,
-    input logic [127:0] m_ntf_entry,
-
-    // Management reads
-    input logic        m_mr_valid,
-    input logic        m_mr_ready,
-    input logic [15:0] m_mr_addr,
-    input logic        s_mr_valid,
-    input logic        mr_taken,
-    input logic [ 2:0] mr_slot,
-
-    // Inbound accounting
-    input logic       inb_epoch,
-    input logic [1:0] inb_open,
-    input logic       req_emit,
-    input logic       end_sent,
-    input logic       out_end,
-    input logic       rec_valid,
-    input logic       get_end_take,
-    input logic       get_rec_valid
+    clk,
+    rst_n,
+    s_req_valid,
+    s_req_ready,
+    s_req_data,
+    s_req_head,
+    s_req_tail,
+    s_req_abort,
+    m_pkt_valid,
+    m_pkt_ready,
+    m_pkt_data,
+    m_pkt_head,
+    m_pkt_tail,
+    m_pkt_abort,
+    nack_tx,
+    m_rd_valid,
+    m_rd_ready,
+    m_rd_addr,
+    m_rd_len,
+    m_rd_tag,
+    s_rd_valid,
+    s_rd_tag,
+    s_amo_valid,
+    s_amo_ready,
+    s_amo_request,
+    source_valid,
+    source_ready,
+    nack_beat,
+    get_beat,
+    amo_beat,
+    s_get_valid,
+    s_get_ready,
+    s_get_hdr,
+    get_rd_valid,
+    get_rd_ready,
+    get_rd_addr,
+    get_rd_len,
+    get_rd_slot,
+    get_r_valid,
+    get_r_slot,
+    get_r_last,
+    slot_alloc,
+    slot_alloc_id,
+    slot_free,
+    slot_free_id,
+    busy,
+    landed,
+    fill,
+    land_rd_en,
+    land_rd_addr,
+    used,
+    flit_push,
+    flit_room,
+    get_start,
+    src_left,
+    slots_left,
+    build_idle,
+    plan_valid,
+    reads_left,
+    chunk_gap,
+    m_lk_valid,
+    m_lk_ready,
+    m_lk_page,
+    m_lk_ctx,
+    m_lk_read,
+    m_lk_write,
+    s_res_valid,
+    s_res_ready,
+    s_res_frame,
+    s_res_fault,
+    s_res_epoch,
+    m_rel_valid,
+    m_rel_epoch,
+    rel_idle,
+    m_ntf_valid,
+    m_ntf_ready,
+    m_ntf_ctx,
+    m_ntf_irq,
+    m_ntf_entry,
+    m_mr_valid,
+    m_mr_ready,
+    m_mr_addr,
+    s_mr_valid,
+    mr_taken,
+    mr_slot,
+    inb_epoch,
+    inb_open,
+    req_emit,
+    end_sent,
+    out_end,
+    rec_valid,
+    get_end_take,
+    get_rec_valid
 );
 
-  localparam int Slots = 8;
-  localparam logic [3:0] PktGetRsp = 4'h8;
-  localparam logic [3:0] PktNack = 4'ha;
-  localparam int AmoBit = 7;
+  `include "cw_rma_defs.vh"
+
+  localparam integer SOURCES = 3;
+  localparam integer PKT_W = CW_BEAT_W + 2;
+  localparam integer BEAT_BYTES_W = $clog2(CW_STRB_W);
+  localparam integer CHUNK_BYTES_W = $clog2(CW_CHUNK_BYTES);
+  localparam integer CHUNK_BEAT_W = CHUNK_BYTES_W - BEAT_BYTES_W;
+  localparam integer PAGE_BEAT_W = CW_PAGE_W - BEAT_BYTES_W;
+  localparam integer PAGE_CHUNK_W = CW_PAGE_W - CHUNK_BYTES_W;
+  localparam integer SLOT_COUNT_W = CW_LAND_SLOT_W + 1;
+  localparam integer SRC_BEATS_W = PAGE_BEAT_W + 1;
+  localparam integer GET_SLOTS_W = PAGE_CHUNK_W + 1;
+
+  input logic clk;
+  input logic rst_n;
+
+  input logic s_req_valid;
+  input logic s_req_ready;
+  input logic [CW_BEAT_W-1:0] s_req_data;
+  input logic s_req_head;
+  input logic s_req_tail;
+  input logic s_req_abort;
+
+  input logic m_pkt_valid;
+  input logic m_pkt_ready;
+  input logic [CW_BEAT_W-1:0] m_pkt_data;
+  input logic m_pkt_head;
+  input logic m_pkt_tail;
+  input logic m_pkt_abort;
+  input logic nack_tx;
+
+  input logic m_rd_valid;
+  input logic m_rd_ready;
+  input logic [CW_ADDR_W-1:0] m_rd_addr;
+  input logic [CW_AXI_LEN_W-1:0] m_rd_len;
+  input logic [CW_RD_TAG_W-1:0] m_rd_tag;
+  input logic s_rd_valid;
+  input logic [CW_RD_TAG_W-1:0] s_rd_tag;
+
+  // Atomic engine input
+  input logic s_amo_valid;
+  input logic s_amo_ready;
+  input logic [CW_FLIT_W-1:0] s_amo_request;
+
+  // Source packet streams of the merge
+  input logic [SOURCES-1:0] source_valid;
+  input logic [SOURCES-1:0] source_ready;
+  input logic [PKT_W-1:0] nack_beat;
+  input logic [PKT_W-1:0] get_beat;
+  input logic [PKT_W-1:0] amo_beat;
+
+  // Get streamer
+  input logic s_get_valid;
+  input logic s_get_ready;
+  input logic [CW_BEAT_W-1:0] s_get_hdr;
+  input logic get_rd_valid;
+  input logic get_rd_ready;
+  input logic [CW_ADDR_W-1:0] get_rd_addr;
+  input logic [CW_AXI_LEN_W-1:0] get_rd_len;
+  input logic [CW_LAND_SLOT_W-1:0] get_rd_slot;
+  input logic get_r_valid;
+  input logic [CW_LAND_SLOT_W-1:0] get_r_slot;
+  input logic get_r_last;
+  input logic slot_alloc;
+  input logic [CW_LAND_SLOT_W-1:0] slot_alloc_id;
+  input logic slot_free;
+  input logic [CW_LAND_SLOT_W-1:0] slot_free_id;
+  input logic [CW_LAND_SLOTS-1:0] busy;
+  input logic [CW_LAND_SLOTS-1:0] landed;
+  input logic [CW_LAND_SLOTS*CHUNK_BEAT_W-1:0] fill;
+  input logic land_rd_en;
+  input logic [CW_LAND_SLOT_W+CHUNK_BEAT_W-1:0] land_rd_addr;
+  input logic [SLOT_COUNT_W-1:0] used;
+
+  // Builder
+  input logic flit_push;
+  input logic flit_room;
+  input logic get_start;
+  input logic [SRC_BEATS_W-1:0] src_left;
+  input logic [GET_SLOTS_W-1:0] slots_left;
+  input logic build_idle;
+  input logic plan_valid;
+  input logic reads_left;
+  input logic [PAGE_CHUNK_W-1:0] chunk_gap;
+
+  // Translation client
+  input logic m_lk_valid;
+  input logic m_lk_ready;
+  input logic [CW_PAGE_NUM_W-1:0] m_lk_page;
+  input logic [CW_CTX_W-1:0] m_lk_ctx;
+  input logic m_lk_read;
+  input logic m_lk_write;
+  input logic s_res_valid;
+  input logic s_res_ready;
+  input logic [CW_FRAME_W-1:0] s_res_frame;
+  input logic s_res_fault;
+  input logic s_res_epoch;
+  input logic m_rel_valid;
+  input logic m_rel_epoch;
+  input logic rel_idle;
+
+  // Notification requests
+  input logic m_ntf_valid;
+  input logic m_ntf_ready;
+  input logic [CW_CTX_W-1:0] m_ntf_ctx;
+  input logic m_ntf_irq;
+  input logic [CW_NE_W-1:0] m_ntf_entry;
+
+  // Management reads
+  input logic m_mr_valid;
+  input logic m_mr_ready;
+  input logic [CW_REG_ADDR_W-1:0] m_mr_addr;
+  input logic s_mr_valid;
+  input logic mr_taken;
+  input logic [CW_LAND_SLOT_W-1:0] mr_slot;
+
+  // Inbound accounting
+  input logic inb_epoch;
+  input logic [CW_INB_EPOCHS-1:0] inb_open;
+  input logic req_emit;
+  input logic end_sent;
+  input logic out_end;
+  input logic rec_valid;
+  input logic get_end_take;
+  input logic get_rec_valid;
+
+  localparam int Slots = CW_LAND_SLOTS;
+  localparam logic [CW_PKT_TYPE_W-1:0] PktGetRsp = CW_PKT_GET_RSP;
+  localparam logic [CW_PKT_TYPE_W-1:0] PktNack = CW_PKT_NACK;
+  localparam int AmoBit = CW_RSP_RD_AMO_BIT;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -172,9 +279,10 @@ module cw_rsp_chk (
 
   // Read bursts stay inside one 256-byte chunk, atomic reads are one beat
   rd_burst_shape :
-  assert property (m_rd_valid && !m_rd_tag[AmoBit] |-> m_rd_addr[4:0] == 5'd0 &&
-                   m_rd_len < 8'd8 && {1'b0, m_rd_addr[7:5]} + m_rd_len[3:0] < 4'd8 &&
-                   m_rd_tag[6:3] == 4'd0);
+  assert property (m_rd_valid && !m_rd_tag[AmoBit] |-> m_rd_addr[BEAT_BYTES_W-1:0] == '0 &&
+                   m_rd_len < 8'd8 &&
+                   {1'b0, m_rd_addr[BEAT_BYTES_W+:CHUNK_BEAT_W]} + m_rd_len[CHUNK_BEAT_W:0] < 4'd8 &&
+                   m_rd_tag[AmoBit-1:CW_LAND_SLOT_W] == '0);
 
   amo_rd_shape :
   assert property (m_rd_valid && m_rd_tag[AmoBit] |-> m_rd_len == 8'd0);
@@ -183,7 +291,7 @@ module cw_rsp_chk (
   logic in_packet;
   logic second_beat;
   int beats;
-  logic [3:0] packet_type;
+  logic [CW_PKT_TYPE_W-1:0] packet_type;
   wire beat_taken = m_pkt_valid && m_pkt_ready;
 
   always_ff @(posedge clk) begin
@@ -196,7 +304,7 @@ module cw_rsp_chk (
       in_packet   <= !m_pkt_tail;
       second_beat <= !second_beat;
       beats       <= m_pkt_tail ? 0 : beats + 1;
-      if (m_pkt_head) packet_type <= m_pkt_data[3:0];
+      if (m_pkt_head) packet_type <= m_pkt_data[CW_HDR_TYPE_LSB+:CW_PKT_TYPE_W];
     end
   end
 
@@ -216,7 +324,7 @@ module cw_rsp_chk (
   assert property (beat_taken && !second_beat |=> m_pkt_valid);
 
   response_vc :
-  assert property (m_pkt_valid && m_pkt_head |-> m_pkt_data[3]);
+  assert property (m_pkt_valid && m_pkt_head |-> m_pkt_data[CW_HDR_TYPE_LSB+CW_PKT_VC_BIT]);
 
   get_rsp_length :
   assert property (m_pkt_valid && in_packet && packet_type == PktGetRsp |-> beats < 10);
@@ -229,7 +337,9 @@ module cw_rsp_chk (
 
   always_ff @(posedge clk) begin
     if (!rst_n) nack_left <= 1'b0;
-    else nack_left <= beat_taken && m_pkt_head && m_pkt_data[3:0] == PktNack;
+    else
+      nack_left <= beat_taken && m_pkt_head &&
+          m_pkt_data[CW_HDR_TYPE_LSB+:CW_PKT_TYPE_W] == PktNack;
   end
 
   nack_count :
@@ -247,9 +357,9 @@ module cw_rsp_chk (
     end else begin
       for (int i = 0; i < Slots; i++) begin
         beats_owed[i] <= beats_owed[i] +
-            ((get_rd_taken && get_rd_slot == 3'(i)) ? 32'(get_rd_len) + 1 : 0) +
-            ((mr_taken && mr_slot == 3'(i)) ? 1 : 0) -
-            ((get_r_valid && get_r_slot == 3'(i)) ? 1 : 0);
+            ((get_rd_taken && get_rd_slot == CW_LAND_SLOT_W'(i)) ? 32'(get_rd_len) + 1 : 0) +
+            ((mr_taken && mr_slot == CW_LAND_SLOT_W'(i)) ? 1 : 0) -
+            ((get_r_valid && get_r_slot == CW_LAND_SLOT_W'(i)) ? 1 : 0);
       end
       if (slot_alloc) issued[slot_alloc_id] <= 1'b0;
       if (get_rd_taken) issued[get_rd_slot] <= 1'b1;
@@ -258,7 +368,7 @@ module cw_rsp_chk (
   end
 
   slot_limit :
-  assert property (used <= 4'(Slots) && $countones(busy) == int'(used));
+  assert property (used <= SLOT_COUNT_W'(Slots) && $countones(busy) == int'(used));
 
   slot_alloc_unused :
   assert property (slot_alloc |-> !busy[slot_alloc_id]);
@@ -280,11 +390,11 @@ module cw_rsp_chk (
   assert property (get_r_valid |-> get_r_last == (beats_owed[get_r_slot] == 1));
 
   r_tag_known :
-  assert property (s_rd_valid && !s_rd_tag[AmoBit] |-> s_rd_tag[6:3] == 4'd0);
+  assert property (s_rd_valid && !s_rd_tag[AmoBit] |-> s_rd_tag[AmoBit-1:CW_LAND_SLOT_W] == '0);
 
   // Read only beats that have landed
-  wire [2:0] read_slot = land_rd_addr[5:3];
-  wire [2:0] read_beat = land_rd_addr[2:0];
+  wire [CW_LAND_SLOT_W-1:0] read_slot = land_rd_addr[CHUNK_BEAT_W+:CW_LAND_SLOT_W];
+  wire [  CHUNK_BEAT_W-1:0] read_beat = land_rd_addr[CHUNK_BEAT_W-1:0];
 
   landing_read_landed :
   assert property (land_rd_en |-> busy[read_slot] &&
@@ -364,8 +474,9 @@ module cw_rsp_chk (
   ));
 
   ntf_shape :
-  assert property (m_ntf_valid |-> m_ntf_entry[96:95] == 2'd1 && m_ntf_entry[127:110] == '0 &&
-                   m_ntf_entry[71:64] == 8'd0);
+  assert property (m_ntf_valid |-> m_ntf_entry[CW_NE_KIND_LSB+:CW_NE_KIND_W] == CW_NE_KIND_RSP &&
+                   m_ntf_entry[CW_NE_W-1:CW_NE_BODY_W] == '0 &&
+                   m_ntf_entry[CW_NE_AUX_LSB+:CW_AUX_W] == '0);
 
   // Management reads: stable, aligned, and one outstanding at a time
   logic mr_open;

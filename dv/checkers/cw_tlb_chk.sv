@@ -1,56 +1,104 @@
 // Translation unit checker
 
 module cw_tlb_chk (
-    input logic clk,
-    input logic rst_n,
-
-    input logic [ 31:0] tt_size,
-    input logic [  3:0] s_lk_valid,
-    input logic [  3:0] s_lk_ready,
-    input logic [143:0] s_lk_page,
-    input logic [ 31:0] s_lk_ctx,
-    input logic [  3:0] s_lk_read,
-    input logic [  3:0] s_lk_write,
-    input logic [  3:0] m_res_valid,
-    input logic [  3:0] m_res_ready,
-    input logic [143:0] m_res_frame,
-    input logic [  3:0] m_res_fault,
-    input logic [  3:0] m_res_epoch,
-    input logic [  3:0] s_rel_valid,
-    input logic [  3:0] s_rel_epoch,
-
-    input logic        m_rd_valid,
-    input logic        m_rd_ready,
-    input logic [47:0] m_rd_addr,
-    input logic [ 7:0] m_rd_len,
-    input logic [ 7:0] m_rd_tag,
-    input logic        s_rd_valid,
-    input logic [ 7:0] s_rd_tag,
-
-    input logic s_inv_valid,
-    input logic inv_busy,
-    input logic inv_done,
-
-    input logic        epoch,
-    input logic        old_epoch,
-    input logic [15:0] count0,
-    input logic [15:0] count1,
-    input logic        walk_issue,
-    input logic        ret_valid,
-    input logic [ 2:0] ret_walk,
-    input logic        ret_stale,
-    input logic        ret_epoch,
-    input logic        fill_read,
-    input logic        fill_write,
-    input logic [ 7:0] walk_busy,
-    input logic [15:0] rbuf_count
+    clk,
+    rst_n,
+    tt_size,
+    s_lk_valid,
+    s_lk_ready,
+    s_lk_page,
+    s_lk_ctx,
+    s_lk_read,
+    s_lk_write,
+    m_res_valid,
+    m_res_ready,
+    m_res_frame,
+    m_res_fault,
+    m_res_epoch,
+    s_rel_valid,
+    s_rel_epoch,
+    m_rd_valid,
+    m_rd_ready,
+    m_rd_addr,
+    m_rd_len,
+    m_rd_tag,
+    s_rd_valid,
+    s_rd_tag,
+    s_inv_valid,
+    inv_busy,
+    inv_done,
+    epoch,
+    old_epoch,
+    count0,
+    count1,
+    walk_issue,
+    ret_valid,
+    ret_walk,
+    ret_stale,
+    ret_epoch,
+    fill_read,
+    fill_write,
+    walk_busy,
+    rbuf_count
 );
 
-  localparam int Clients = 4;
-  localparam int Walks = 8;
-  localparam int RbufDepth = 8;
-  localparam int PageW = 36;
-  localparam int FrameW = 36;
+  `include "cw_rma_defs.vh"
+
+  localparam integer CLIENTS = CW_TLB_CLIENTS;
+  localparam integer RBUF_DEPTH = 8;
+  localparam integer RBUF_COUNT_W = $clog2(RBUF_DEPTH + 1);
+  localparam integer WALK_W = $clog2(CW_TLB_WALKS);
+  localparam integer CHARGE_W = 16;
+
+  input logic clk;
+  input logic rst_n;
+
+  input logic [CW_TT_SIZE_W-1:0] tt_size;
+  input logic [CLIENTS-1:0] s_lk_valid;
+  input logic [CLIENTS-1:0] s_lk_ready;
+  input logic [CLIENTS*CW_PAGE_NUM_W-1:0] s_lk_page;
+  input logic [CLIENTS*CW_CTX_W-1:0] s_lk_ctx;
+  input logic [CLIENTS-1:0] s_lk_read;
+  input logic [CLIENTS-1:0] s_lk_write;
+  input logic [CLIENTS-1:0] m_res_valid;
+  input logic [CLIENTS-1:0] m_res_ready;
+  input logic [CLIENTS*CW_FRAME_W-1:0] m_res_frame;
+  input logic [CLIENTS-1:0] m_res_fault;
+  input logic [CLIENTS-1:0] m_res_epoch;
+  input logic [CLIENTS-1:0] s_rel_valid;
+  input logic [CLIENTS-1:0] s_rel_epoch;
+
+  input logic m_rd_valid;
+  input logic m_rd_ready;
+  input logic [CW_ADDR_W-1:0] m_rd_addr;
+  input logic [CW_AXI_LEN_W-1:0] m_rd_len;
+  input logic [CW_RD_TAG_W-1:0] m_rd_tag;
+  input logic s_rd_valid;
+  input logic [CW_RD_TAG_W-1:0] s_rd_tag;
+
+  input logic s_inv_valid;
+  input logic inv_busy;
+  input logic inv_done;
+
+  input logic epoch;
+  input logic old_epoch;
+  input logic [CHARGE_W-1:0] count0;
+  input logic [CHARGE_W-1:0] count1;
+  input logic walk_issue;
+  input logic ret_valid;
+  input logic [WALK_W-1:0] ret_walk;
+  input logic ret_stale;
+  input logic ret_epoch;
+  input logic fill_read;
+  input logic fill_write;
+  input logic [CW_TLB_WALKS-1:0] walk_busy;
+  input logic [CLIENTS*RBUF_COUNT_W-1:0] rbuf_count;
+
+  localparam int Clients = CW_TLB_CLIENTS;
+  localparam int Walks = CW_TLB_WALKS;
+  localparam int RbufDepth = RBUF_DEPTH;
+  localparam int PageW = CW_PAGE_NUM_W;
+  localparam int FrameW = CW_FRAME_W;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -63,7 +111,9 @@ module cw_tlb_chk (
       {m_rd_addr, m_rd_len, m_rd_tag}
   ));
   a_rd_shape :
-  assert property (m_rd_valid |-> m_rd_len == 8'd0 && m_rd_addr[4:0] == 5'd0 && m_rd_tag < 8'(Walks));
+  assert property (m_rd_valid |-> m_rd_len == 8'd0 && m_rd_addr[$clog2(
+      CW_STRB_W
+  )-1:0] == '0 && m_rd_tag < CW_RD_TAG_W'(Walks));
 
   // Hold lookups and results until taken
   for (genvar c = 0; c < Clients; c++) begin : g_client
@@ -76,9 +126,10 @@ module cw_tlb_chk (
         {m_res_frame[c*FrameW+:FrameW], m_res_fault[c], m_res_epoch[c]}
     ));
     a_rbuf_bound :
-    assert property (rbuf_count[c*4+:4] <= 4'(RbufDepth));
+    assert property (rbuf_count[c*RBUF_COUNT_W+:RBUF_COUNT_W] <= RBUF_COUNT_W'(RbufDepth));
     a_ready_space :
-    assert property (s_lk_ready[c] |-> rbuf_count[c*4+:4] < 4'(RbufDepth));
+    assert property (s_lk_ready[c] |->
+                     rbuf_count[c*RBUF_COUNT_W+:RBUF_COUNT_W] < RBUF_COUNT_W'(RbufDepth));
   end
 
   // Take and drive nothing in reset
@@ -136,8 +187,10 @@ module cw_tlb_chk (
           end
         end
         if (s_lk_valid[c] && s_lk_ready[c]) begin
-          pending[c].push_back('{epoch: epoch,
-                               range_fault: s_lk_page[c*PageW+:PageW] >= {4'd0, tt_size}});
+          pending[c].push_back(
+              '{epoch: epoch,
+              range_fault: s_lk_page[c*PageW+:PageW] >= {{(PageW - CW_TT_SIZE_W) {1'b0}}, tt_size}
+              });
         end
       end
 
@@ -166,15 +219,16 @@ module cw_tlb_chk (
       // At most one read per walk and never more than the walk count
       a_walk_bound : assert ($countones(rd_open) <= Walks);
       if (m_rd_valid && m_rd_ready) begin
-        a_rd_walk_busy : assert (walk_busy[m_rd_tag[2:0]]);
-        a_rd_once : assert (!rd_open[m_rd_tag[2:0]]);
+        a_rd_walk_busy : assert (walk_busy[m_rd_tag[WALK_W-1:0]]);
+        a_rd_once : assert (!rd_open[m_rd_tag[WALK_W-1:0]]);
       end
       if (s_rd_valid) begin
-        a_rd_expected : assert (rd_open[s_rd_tag[2:0]] && s_rd_tag[7:3] == 5'd0);
+        a_rd_expected :
+        assert (rd_open[s_rd_tag[WALK_W-1:0]] && s_rd_tag[CW_RD_TAG_W-1:WALK_W] == '0);
       end
       for (int w = 0; w < Walks; w++) begin
-        if (s_rd_valid && s_rd_tag[2:0] == 3'(w)) rd_open[w] <= 1'b0;
-        else if (m_rd_valid && m_rd_ready && m_rd_tag[2:0] == 3'(w)) rd_open[w] <= 1'b1;
+        if (s_rd_valid && s_rd_tag[WALK_W-1:0] == WALK_W'(w)) rd_open[w] <= 1'b0;
+        else if (m_rd_valid && m_rd_ready && m_rd_tag[WALK_W-1:0] == WALK_W'(w)) rd_open[w] <= 1'b1;
       end
 
       // Track staleness apart from the design
