@@ -693,6 +693,18 @@ module cw_tb_top;
     end
   end
 
+  // Stop a failing test at the error limit. A broken design otherwise runs every later phase to
+  // its own timeout, which takes minutes of wall time in a mutant run.
+  localparam int ERROR_LIMIT = 20;
+
+  always @(posedge clk) begin
+    if (total_errors() >= ERROR_LIMIT) begin
+      $display("[%0d] ERROR test %s stopped at %0d errors", cycle, test_name, total_errors());
+      $display("FAIL %s", test_name);
+      $finish;
+    end
+  end
+
   `include "cw_tb_util.svh"
   `include "cw_tb_tests.svh"
   `include "cw_tb_directed.svh"
