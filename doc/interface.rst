@@ -1396,7 +1396,9 @@ The targets are the requirements' figures. The testbench measures each in clock 
      - Full random backpressure on credits and memory. The longest time a packet's head is ready at
        the egress arbiters before its first beat leaves, counting the cycles in which its VC holds
        at least one credit. Cycles without a credit are not counted, because the partner's
-       backpressure holds every source of the VC alike and no arbiter can bound it.
+       backpressure holds every source of the VC alike and no arbiter can bound it. The limit
+       therefore assumes no particular credit return rate, and is also measured with every credit
+       returned 200 cycles late.
 
 Behaviour of this release
 -------------------------

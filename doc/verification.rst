@@ -184,6 +184,11 @@ Tests
    * - ``reset_ntf0``, ``reset_ntf1``, ``first_cycle_ntf``
      - Reset of each node alone with notifications, MSIs and a teardown in flight, and a register
        and a doorbell access in the first cycle after reset.
+   * - ``perf_egress_wait``, ``perf_egress_wait_slow``
+     - Both nodes send each other 1,000 mixed commands (puts up to 4 KB, 4 KB and shorter gets,
+       atomics, immediate puts), so every egress source of each node is busy at once, with random
+       credit return delays and random credit holds on both VCs. The slow variant returns every
+       credit after 200 cycles.
    * - ``perf_latency``, ``perf_rate``, ``perf_bandwidth``, ``perf_arbiter``, ``perf_get_bandwidth``,
        ``perf_latency_xlat``, ``perf_bandwidth_xlat``, ``perf_ntf_latency``, ``perf_rate_ntf``
      - The target measurements below, and the get stream bandwidth, which has no limit.
@@ -222,12 +227,17 @@ The conditions are those of doc/interface.rst, section Targets and their measure
      - Payload bytes per cycle with 77-cycle host reads, translation bypassed, and with translation
        on and every put on a new page at both ends.
    * - Egress arbiter wait at most 64 cycles
-     - Every two-node test, through the network port's checker, and ``perf_arbiter``
+     - Every two-node test, through the network port's checker, ``perf_egress_wait``,
+       ``perf_egress_wait_slow`` and ``perf_arbiter``
      - The checker counts, per source (requester, completer replies, responder), the cycles in
        which a packet's head waits at the egress arbiters while its VC holds a credit, asserts that
        the count never exceeds 64, and prints the largest count, and the largest wait including
        cycles without a credit, as an ``EGRESS_WAIT`` line at the end of every run. ``perf_arbiter``
        also measures from the pins how long a reply waits with a credit after its put's last B.
+       The ``perf_egress_wait`` tests measure every packet from the pin event that makes it ready
+       (doorbell, first read burst, last B or source beats) to its head on the egress pins,
+       counting only cycles with a credit on its VC, so their figure also holds the engine's own
+       path to the pins.
 
 Requester testbench
 -------------------
@@ -272,6 +282,8 @@ Mutation tests
 runs the test named in its row. These are deliberate test bugs, never switches in the product. The
 lines were drawn once with ``shuf`` by ``scripts/mutants.sh``, half in control logic, and each fault
 was picked from a fixed list of operators. A build error or a wall-clock time-out is not a kill; a
-failed check, an assertion or the testbench's cycle watchdog is.
+failed check, an assertion or the testbench's cycle watchdog is. A two-node run stops as failed
+once it has counted 20 errors, so a broken design ends in simulated cycles rather than by running
+every later phase to its own timeout.
 The table's columns, the ways a survivor is settled and the rows removed are described in
 ``dv/mutants/README.md``.

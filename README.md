@@ -78,7 +78,7 @@ Figures are clock cycles in simulation, measured against the requirements' limit
 | 10,000 immediate puts from 64 contexts, completer notification set, far host taking a write beat every cycle | 0.5 commands per cycle | 0.527 commands per cycle over 18,980 cycles | `make test` (`perf_rate_ntf`) |
 | 4 KB puts with 77-cycle host reads, translation bypassed | 90% of 32 bytes per cycle | 97.7% (31.26 bytes per cycle) | `make test` (`perf_bandwidth`), also 97.7% in `make unit-test` (`throughput_4k`) |
 | 4 KB puts with 77-cycle host reads, translation on, every put on a new page at both ends, cold TLB | 90% of 32 bytes per cycle | 97.7% (31.26 bytes per cycle) | `make test` (`perf_bandwidth_xlat`) |
-| Egress arbiter wait under random backpressure | 64 cycles | 6 cycles for each source (requests, completer replies, responder packets); 164 cycles counting the cycles without a credit | `make test` (network port checker, every two-node run) |
+| Egress arbiter wait, all three sources of both nodes busy, random credit return delays and holds on both VCs | 64 cycles | 22 cycles (completer replies; requests 2, responder packets 6) by the network port's checker, 27 cycles from the pins including the path to them; 1,153 cycles counting the cycles without a credit, with a 200-cycle credit return | `make test` (`perf_egress_wait` seeds 1 to 4, `perf_egress_wait_slow` seeds 1 and 2) |
 | Translation hit, lookup handshake to result, warm TLB | 2 cycles | 2 cycles on every checked hit, 1.0 lookups per cycle from four clients | `make tlb-test` (`hit_latency`) |
 | Stream of 4 KB gets with 77-cycle host reads, translation bypassed | no limit set | 20.57 bytes per cycle (64.3% of 32), limited by the 8 landing slots | `make test` (`perf_get_bandwidth`) |
 | Final B to the origin's completer entry of a get | no limit set (the requirement's 4 cycles is stated for the far side) | 9 cycles | `make test` (`perf_ntf_latency`) |
@@ -87,7 +87,9 @@ The doorbell rate counts accepted doorbells from the first to the last acceptanc
 the fill of the 512-entry queue. The egress port itself carries one immediate put every two cycles.
 The egress arbiter wait counts the cycles a packet's head waits at the arbiters while its VC holds
 a credit, as doc/interface.rst defines it. The network port's checker asserts the limit in every
-two-node run and prints the largest wait of each source at the end.
+two-node run and prints the largest wait of each source at the end (the `EGRESS_WAIT` line of each
+log). The `perf_egress_wait` tests also measure it from the pins, from the event that makes each
+packet ready, and fail above 64 cycles.
 
 Synthesis of the full design for ASAP7 (`make synth`) gives 458,231 cells and 63 register-file
 macros with +391 ps worst setup slack at the slow corner before placement, on a path from the
@@ -108,12 +110,11 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | Teardown waits for all inbound work | Inbound operations are counted by epoch, not by context, so a teardown waits for every operation accepted before it, of any context. The wait is bounded, but steady inbound traffic to other contexts delays the teardown. With `TIMEOUT` at 0 and a silent remote node, a teardown of a context with an outstanding get never completes. |
 | Notification write errors | A notification entry or MSI write answered with an error is neither reported nor counted. |
 | Holdoff MSIs under load | A holdoff deadline is checked by a scanner that takes a free arbiter slot, or one after three waiting cycles, so with every source saturated a holdoff MSI can come some cycles after its deadline. |
-| Notification timing of the AXI master output | An entry that finds the write client idle is presented to the AXI master straight from the engine's second stage, so the full check, the master's write arbitration and its output register fall in one cycle. Its slack is in the synthesis figures above. |
+| Notification timing of the AXI master output | An entry that finds the write client idle is presented to the AXI master straight from the engine's second stage, so the full check, the master's write arbitration and its output register fall in one cycle. Its slack is in the synthesis figures above. Synthesized alone, `cw_ntf` has +68.9 ps on the port path from `s_ntf_valid` to `td_idle` (`make synth CW_UNIT=ntf`), because the unit run gives both ends the 781 ps port delays. |
 | Scoreboard gaps | A single-beat data write whose W has not been seen is left out of the B-before-entry check, because its address covers neighbouring bytes of the line. An invalidation's completion is taken as the cycle its done bit is first read back, so an access between the true completion and that read is not caught. |
 | Tests not written | A second destination fault on a poisoned put (DR4), enabling a torn-down context again with a NACK still in flight (DR2), and a get response whose destination walk is in flight when the timeout fires (DR3) have no test of their own. The translation counterexamples at the top level are lined up from the pins and cannot force the exact cycle of each event. |
-| Get tracker size | Every per-tag counter is a flop, as the architecture places it. A synthesis of the unit alone gave about 122,000 cells, most of them the 256 age and byte counters and their selection logic. |
+| Get tracker size | Every per-tag counter is a flop, as the architecture places it. The timeout age and a copy of each tag's source context are flops too, where the architecture keeps issue time and contexts in the tag table RAM, because the age has three writers and the teardown check reads every tag's context at once (syn/README.md). Synthesized alone the unit has 127,228 cells (`make synth CW_UNIT=gtrk`), most of them these counters and their selection logic. |
 | Layout | `cw_db`, `cw_cmdq` and `cw_axm` are laid out with no violation. The other units have not completed a layout run (syn/README.md). |
-| Named widths in port lists | The units of the first release keep literal widths in their port lists. The newer units and the requester and register file top modules use the names of the shared definitions in non-ANSI port lists, because the include file sits inside the module body. One style for every unit is still to be chosen. |
 | Coverage and formal targets | Not yet in CI, now that every unit runs at the top level. |
 | CI time on 2 cores | Not measured for this release (see Build and test). |
 | Mutants | All 30 rows of the table ran. 23 are killed, rows 13, 16, 21, 36 and 37 are proved equivalent with eqy, and rows 9 and 11 are waived because each changes only a reset value that no output or later state can see (reasons in the table). Rows 25 and 31 left the table because the register file and responder changes removed their lines, and rows 34 to 39 were drawn over the notification engine and the responder (dv/mutants/README.md). |
