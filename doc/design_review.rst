@@ -32,7 +32,7 @@ Architecture review
      - high
      - Each context has an 8-bit incarnation set by software at enable, carried in requests and
        echoed in replies. The origin drops and counts a mismatch.
-     - ``stale_nack`` (a NACK and an ACK in flight while the origin context is disabled and enabled with a new incarnation), ``stale_get`` (the same with get responses in flight), ``first_cycle`` (a stale ACK at reset end) and ``reset_gets0``, ``reset_gets1`` (reset of the origin with gets outstanding, then new gets on the same tags). ``teardown_remote_gets`` drops and counts the replies that arrive after the teardown has disabled the context. Enabling a torn-down context again with a NACK still in flight has no test of its own.
+     - ``stale_nack`` (a NACK and an ACK in flight while the origin context is disabled and enabled with a new incarnation), ``stale_get`` (the same with get responses in flight), ``first_cycle`` (a stale ACK at reset end) and ``reset_gets0``, ``reset_gets1`` (reset of the origin with gets outstanding, then new gets on the same tags). ``teardown_remote_gets`` drops and counts the replies that arrive after the teardown has disabled the context. ``dr2_reenable_nack_in_flight`` enables a torn-down context again with a NACK still in flight.
    * - DR3
      - A get's last response passes the tag check and then misses in the TLB. The timeout frees the
        tag and a new get takes it. The old chunk is then counted against the new get.
@@ -40,14 +40,14 @@ Architecture review
      - The response lane reserves its write in the tag in the same update as the check. The scanner
        frees a tag only when nothing is reserved or waiting for a B. Every update carries the
        generation.
-     - ``dr3_timeout_reserved`` (a chunk's write in flight when the timeout fires), ``get_after_timeout`` (responses after the timeout, dropped and counted, tag reused) and the message model. The variant with a destination walk in flight when the timeout fires has no test of its own.
+     - ``dr3_timeout_reserved`` (a chunk's write in flight when the timeout fires), ``get_after_timeout`` (responses after the timeout, dropped and counted, tag reused) and the message model. ``dr3_timeout_walk_in_flight`` covers the variant with a destination walk in flight when the timeout fires.
    * - DR4
      - A 4 KB put's payload read fails after the header has left and the destination also NACKs.
        The origin writes two error notifications.
      - medium
      - The abort bit carries poison. Once the header has left, the origin does not report the read
        error. The destination sends one NACK per operation, after its last B, with the first error.
-     - ``read_error_late`` (abort flit, one NACK, no origin error) and ``read_error_first`` (origin error, no packet). The case with a second destination fault has no test yet.
+     - ``read_error_late`` (abort flit, one NACK, no origin error) and ``read_error_first`` (origin error, no packet). ``dr4_poison_second_fault`` covers the case with a second destination fault (a write error, then a page without write permission).
    * - DR5
      - A TLB hit for page P2 waits in a client's return buffer behind a walk for P1. P2 is
        invalidated, the old epoch drains, and the stale frame is then used.

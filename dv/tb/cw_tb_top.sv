@@ -712,6 +712,7 @@ module cw_tb_top;
   `include "cw_tb_xlat.svh"
   `include "cw_tb_ntf.svh"
   `include "cw_tb_egress.svh"
+  `include "cw_tb_review.svh"
 
   initial begin
     model = new();
