@@ -139,6 +139,16 @@ Tests
    * - ``dr3_timeout_reserved``
      - A get chunk whose write is in flight when the timeout fires. The tag is not reused before
        the B, and the get ends once with ``TIMEOUT``.
+   * - ``dr3_timeout_walk_in_flight``
+     - A get chunk that passed the tag check and waits for a slow destination walk when the timeout
+       fires. The get ends once with ``TIMEOUT`` after the chunk's B, and the tag is then reused.
+   * - ``dr2_reenable_nack_in_flight``
+     - A torn-down context enabled again with a new incarnation while a NACK of its old put is
+       held in the switch. The NACK is dropped and counted as stale when the old tag has a new
+       owner.
+   * - ``dr4_poison_second_fault``
+     - Poisoned 4 KB puts whose destination also finds a write error or a page without write
+       permission. One NACK with the first error, one error entry, no read error at the origin.
    * - ``dr10_amo_put_word``
      - Atomics, puts and immediate puts on one word from two nodes. Memory and old values fit one
        order.
