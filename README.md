@@ -91,10 +91,12 @@ two-node run and prints the largest wait of each source at the end (the `EGRESS_
 log). The `perf_egress_wait` tests also measure it from the pins, from the event that makes each
 packet ready, and fail above 64 cycles.
 
-Synthesis of the full design for ASAP7 (`make synth`) gives 458,231 cells and 63 register-file
-macros with +391 ps worst setup slack at the slow corner before placement, on a path from the
-`rst_n` input to the translation unit's epoch counters. The get tracker's per-tag counters are the
-largest part. The gate-level checks (`make gls-reset`, `make gls-test`) passed on the netlist of the
+Synthesis of the full design for ASAP7 (`make synth`) gives 456,728 cells and 63 register-file
+macros with +391 ps worst setup slack (15 % of the period) at the slow corner before placement, on
+a path from the `rst_n` input to the translation unit's epoch counters, and every array over 4,096
+bits in macros. Each unit is also synthesized alone (`make synth CW_UNIT=<unit>`), and the get
+tracker is the largest at 127,228 cells. The per-unit table and the array audit are in
+[syn/README.md](syn/README.md). The gate-level checks (`make gls-reset`, `make gls-test`) passed on the netlist of the
 previous release, 133,158 cells, and have not been run on this one. The layout is done unit by
 unit at full size from one configuration and constraint file (`make pnr`), and
 [syn/README.md](syn/README.md) gives the results.

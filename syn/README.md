@@ -16,14 +16,14 @@ the platform's register-file macros (`fakeregfile_128x64`, `fakeregfile_64x64` a
 ### Full design
 
 `make synth` on the whole engine, with the translation unit and the notification engine in it,
-gives these figures before placement.
+gives these figures before placement. The run took about an hour on 2 cores.
 
 | Figure | Value |
 | --- | --- |
-| Cells | 458,231 |
+| Cells | 456,728, of which 70,354 flops |
 | Macros | 63 (46 `fakeregfile_128x64`, 11 `fakeregfile_64x64`, 6 `fakeregfile_32x46`) |
-| Worst setup slack, slow corner | +391 ps, from the `rst_n` input to the translation unit's epoch counters |
-| Shortest period of the internal paths | 1,451 ps |
+| Worst setup slack, slow corner | +391 ps (15 % of the period), from the `rst_n` input to the translation unit's epoch counters |
+| Shortest period of the internal paths | 1,429 ps |
 
 The flow flattens the design, so the run gives no count per unit. The units are measured one at a
 time below.
@@ -57,17 +57,16 @@ The get tracker is the largest unit because its per-tag state outside its two RA
 That is the flags, generations, reservations, byte counts, error codes, a copy of the source context
 and the timeout age, about 15,900 bits for the 256 tags.
 
-The units add up to 458,775 cells and 63 macros. The full design was synthesized before the
-completer and the responder shared `cw_epoch_count`, and on that earlier RTL `cw_rsp` has 250 cells
-fewer (77,466) while `cw_cmp` is unchanged. On the same RTL the units therefore add up to 458,525
-cells, which is 294 more than the full design. The units hold 71,087 flops and the full design
-70,354, so the full run removes 733 flops that it finds constant, unused or equal to another flop
-once the units are joined. Examples are 480 bits of the completer's source FIFO in `cw_net`, 64 bits
-of read tags in `cw_axm` and 68 bits of the entry queue in `cw_ntf`. The full design has 439 more of
-the other cells than the units. The top level itself adds only the gating of the completer's AW
-requests, and the flat netlist names no unit for its combinational cells, so the rest of that
-difference (buffers on nets between units, or logic restructured across a unit boundary) cannot be
-split by unit.
+The units add up to 458,775 cells and 63 macros, 2,047 cells more than the full design. The units
+hold 71,087 flops and the full design 70,354, so the full run removes 733 flops that it finds
+constant, unused or equal to another flop once the units are joined. Examples are 480 bits of the
+completer's source FIFO in `cw_net`, 64 bits of read tags in `cw_axm` and 68 bits of the entry queue
+in `cw_ntf`. The other 1,314 cells are logic that the full run removes or restructures across unit
+boundaries. The top level itself adds only the gating of the completer's AW requests, and the flat
+netlist names no unit for its combinational cells, so that difference cannot be split by unit.
+
+No path is pipelined in this release, because every setup slack of the full run is over 10 % of the
+period.
 
 ### Arrays over 4,096 bits
 
