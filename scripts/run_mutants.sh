@@ -93,8 +93,8 @@ limit_for() {
         return
     fi
     seconds=$(awk -v t="$1" '$1 == t { print $2; exit }' "$out/baseline/times")
-    seconds=${seconds:-120}
-    echo $((seconds * 5 > 120 ? seconds * 5 : 120))
+    seconds=${seconds:-300}
+    echo $((seconds * 5 > 300 ? seconds * 5 : 300))
 }
 
 # Run one mutant, leave its result line in its directory
@@ -380,11 +380,13 @@ for id in "${ids[@]}"; do
         ;;
     "build error" | "line gone")
         other=$((other + 1))
-        echo "mutant $id: $outcome, the row leaves the table"
+        echo "mutant $id: $outcome, the row must leave the table"
+        failed=1
         ;;
     *)
         other=$((other + 1))
-        echo "mutant $id: $outcome, not counted"
+        echo "mutant $id: $outcome, not a kill"
+        failed=1
         ;;
     esac
 done

@@ -16,12 +16,16 @@ The runner first copies and lints the unmutated tree in `build/mutants/baseline/
 the rows name. If any of them fails there, the run stops, because its rows would be killed by the
 failure and not by the fault. The rows then run `MUTANTS_JOBS` at a time (one per core by default),
 each with its own testbench build. The copies share one ccache, and the testbench compiles each
-generated file on its own, so a copy recompiles only the few files its fault changed. A test is stopped after five times its unmutated run time, and at
-least 120 s, unless you set `MUTANTS_TIMEOUT` in seconds.
+generated file on its own, so a copy recompiles only the few files its fault changed. A test is
+stopped after five times its unmutated run time, and at least 300 s, unless you set
+`MUTANTS_TIMEOUT` in seconds. The floor leaves a hung two-node run the time to reach its own
+200,000-cycle traffic timeout on a loaded 2-core machine, so the hang is reported by the testbench.
 
 You get one line per mutant as it finishes, the summary `N killed, N survived, N not counted` and the
 results in `build/mutants/results.tsv`. The target fails if a row survives without an equivalence
-proof, an added test that kills it or a waiver, if a proof does not pass, or if a row was not run.
+proof, an added test that kills it or a waiver, if a proof does not pass, if a row was not run, and
+if a row ends any other way (a wall-clock time-out, a build error or a line that is gone), because
+none of these is a kill. A row that no longer builds or whose line is gone must leave the table.
 
 ## Columns
 
