@@ -103,7 +103,9 @@ Units
 
 Common cells are ``cw_ram_1r1w`` and ``cw_ram_1rw`` (RAM wrappers), ``cw_fifo`` (flop FIFO),
 ``cw_skid`` (skid buffer) and ``cw_rr_arb`` (round-robin arbiter). Shared widths, opcodes and
-layouts are in ``rtl/include/cw_rma_defs.vh``.
+layouts are in ``rtl/include/cw_rma_defs.vh``. Every module and bound checker includes that file
+in its body and declares its ports after the include (non-ANSI port lists), so that port widths
+and field positions use its names.
 
 Put path
 --------

@@ -96,8 +96,8 @@ macros with +391 ps worst setup slack (15 % of the period) at the slow corner be
 a path from the `rst_n` input to the translation unit's epoch counters, and every array over 4,096
 bits in macros. Each unit is also synthesized alone (`make synth CW_UNIT=<unit>`), and the get
 tracker is the largest at 127,228 cells. The per-unit table and the array audit are in
-[syn/README.md](syn/README.md). The gate-level checks (`make gls-reset`, `make gls-test`) passed on the netlist of the
-previous release, 133,158 cells, and have not been run on this one. The layout is done unit by
+[syn/README.md](syn/README.md). The gate-level checks pass on this netlist: `make gls-reset` sees every handshake output known after
+reset in Icarus, and `make gls-test` runs `imm_put` on the flattened netlist in Verilator. The layout is done unit by
 unit at full size from one configuration and constraint file (`make pnr`), and
 [syn/README.md](syn/README.md) gives the results.
 
@@ -133,6 +133,7 @@ Test command: `make ci`
 | `make mutants` | Planted-fault runs of the landed units against their tests |
 | `make model` | Murphi models of the protocol and the translation pipeline (outside CI) |
 | `make synth` | ASAP7 synthesis of the full design (outside CI) |
+| `make same-netlist SAME_NETLIST_REF=<rev>` | Compares the elaborated netlist of the tree with that of a git revision, statement by statement, for changes that must leave the design as it is (outside CI) |
 | `make ci` | `lint`, `elab`, `test` and `mutants` |
 
 A full `bash .ci/run` on a clean clone took 27 minutes on 8 cores, with about 100 CPU-minutes of work, so it needs at least about 50 minutes on 2 cores. It has not been timed on 2 cores since the translation unit and the notification engine joined, and the 60-minute aim for 2 cores is unconfirmed.

@@ -174,3 +174,6 @@ Note that the unit checkers are left out of `gls-test`, because they bind to uni
 longer exist in a flat netlist. The flattened netlist gets the three top-level parameters back at
 their synthesized values (`DB_ID_W` 8, `PARTNER_REQ_FLITS` 64, `PARTNER_RSP_FLITS` 16) so that the
 testbench can instantiate it, and a testbench that sets other values will not match the netlist.
+
+Both checks pass on the full-design netlist of this release (456,728 cells). `make gls` took 19
+minutes on 2 cores, most of it the Verilator build of the flattened netlist.
