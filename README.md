@@ -92,14 +92,14 @@ log). The `perf_egress_wait` tests also measure it from the pins, from the event
 packet ready, and fail above 64 cycles.
 
 Synthesis of the full design for ASAP7 (`make synth`) gives 456,728 cells and 63 register-file
-macros with +391 ps worst setup slack (15 % of the period) at the slow corner before placement, on
-a path from the `rst_n` input to the translation unit's epoch counters, and every array over 4,096
+macros with +391 ps worst setup slack (15 % of the period) at the slow corner before placement, on a
+path from the `rst_n` input to the translation unit's epoch counters, and every array over 4,096
 bits in macros. Each unit is also synthesized alone (`make synth CW_UNIT=<unit>`), and the get
 tracker is the largest at 127,228 cells. The per-unit table and the array audit are in
-[syn/README.md](syn/README.md). The gate-level checks pass on this netlist: `make gls-reset` sees every handshake output known after
-reset in Icarus, and `make gls-test` runs `imm_put` on the flattened netlist in Verilator. The layout is done unit by
-unit at full size from one configuration and constraint file (`make pnr`), and
-[syn/README.md](syn/README.md) gives the results.
+[syn/README.md](syn/README.md). The gate-level checks pass on this netlist: `make gls-reset` sees
+every handshake output known after reset in Icarus, and `make gls-test` runs `imm_put` on the
+flattened netlist in Verilator. The layout is done unit by unit at full size from one configuration
+and constraint file (`make pnr`), and [syn/README.md](syn/README.md) gives the results.
 
 ## Known issues
 
@@ -118,7 +118,6 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | Get tracker size | Every per-tag counter is a flop, as the architecture places it. The timeout age and a copy of each tag's source context are flops too, where the architecture keeps issue time and contexts in the tag table RAM, because the age has three writers and the teardown check reads every tag's context at once (syn/README.md). Synthesized alone the unit has 127,228 cells (`make synth CW_UNIT=gtrk`), most of them these counters and their selection logic. |
 | Layout | `cw_db`, `cw_cmdq` and `cw_axm` are laid out with no violation. The other units have not completed a layout run (syn/README.md). |
 | Coverage and formal targets | Not yet in CI, now that every unit runs at the top level. |
-| CI time on 2 cores | Not measured for this release (see Build and test). |
 | Mutants | All 30 rows of the table ran. 23 are killed, rows 13, 16, 21, 36 and 37 are proved equivalent with eqy, and rows 9 and 11 are waived because each changes only a reset value that no output or later state can see (reasons in the table). Rows 25 and 31 left the table because the register file and responder changes removed their lines, and rows 34 to 39 were drawn over the notification engine and the responder (dv/mutants/README.md). |
 
 ## Build and test
@@ -136,6 +135,11 @@ Test command: `make ci`
 | `make same-netlist SAME_NETLIST_REF=<rev>` | Compares the elaborated netlist of the tree with that of a git revision, statement by statement, for changes that must leave the design as it is (outside CI) |
 | `make ci` | `lint`, `elab`, `test` and `mutants` |
 
-A full `bash .ci/run` on a clean clone took 27 minutes on 8 cores, with about 100 CPU-minutes of work, so it needs at least about 50 minutes on 2 cores. It has not been timed on 2 cores since the translation unit and the notification engine joined, and the 60-minute aim for 2 cores is unconfirmed.
+`bash .ci/run` on a clean clone with an empty HOME, held to 2 cores with `taskset -c 0,1`, took 41
+minutes, within the 60 minutes required on a 2-core machine. Lint, elaboration, the four testbench
+builds, the 85 unit cases and the 115 two-node runs took 11 minutes, and the 30 mutant rows 28
+minutes. The eqy proofs of rows 21, 36 and 37 are the longest part of the mutant run (up to 14
+minutes each). Each mutant copy rebuilds the testbench in about 35 seconds, because the testbench is
+compiled one generated file at a time and the copies share ccache, and the rows run one per core.
 
 Verilator 5.052, slang, Yosys with read_slang, eqy and SymbiYosys, ccache (Debian package, used for the testbench builds when present) and for the models rumur (Debian package) are used.
