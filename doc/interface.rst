@@ -651,7 +651,8 @@ responses. After the last B it writes the completer notification, if enabled, an
 If anything failed it writes no completer notification and returns one NACK with the first error.
 
 The origin holds a tag for every put. An ACK frees the tag. A NACK frees it and writes the error
-notification. A put whose ACK or NACK does not arrive before the timeout ends with ``TIMEOUT``. The
+notification. A put whose ACK or NACK does not arrive before the timeout ends with ``TIMEOUT``, and
+one whose tag is busy when its context is torn down ends with ``ABORTED``. The
 requester notification of a put is written after the last payload beat has been read, so the source
 buffer may then be reused.
 
@@ -821,6 +822,32 @@ The notification engine settles these points:
 * An MSI may be written ahead of entries queued after its trigger. The engine stops taking
   notifications while 508 entry writes or 508 MSIs wait for their B.
 
+Notification write errors
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An entry write or an MSI write answered with a ``BRESP`` other than OKAY is a notification write
+error. The engine then does the following, in the cycle of the B or shortly after:
+
+* ``CNT_NTF_ERR`` is incremented and the context's write-error flag (``RING_STATUS[1]``) is set. The
+  flag clears when a write of ``RING_STATUS`` has bit 1 set under its strobe.
+* The first-error registers capture the error when they are free, with code ``NTF_WRITE``, the
+  ring's context, the entry's command (0 for an MSI), bit 15 clear, ``ERR_NODE`` zero and the
+  address of the failed write in ``ERR_ADDR``. It has the lowest capture priority.
+* A failed entry counts as written. The write index has already moved past it, the entry stays
+  counted in the ring's occupancy until software moves the read index past it, and its contents in
+  memory are unknown.
+* A failed entry write sends the context's MSI after that B, whatever the count threshold and the
+  holdoff and whether or not the command had the interrupt bit. The pending count and timer then
+  restart as for any MSI. An MSI that moderation decides for the same entry is the same MSI.
+* A failed MSI write leaves the interrupt pending. The next entry written to the context, with or
+  without the interrupt bit, sends the MSI again after its B whatever the moderation, and so on
+  until an MSI write of the context is answered OKAY.
+
+Because software polls the ring by phase, a failed entry would stop a polling consumer at that
+slot. When the MSI handler finds ``RING_STATUS[1]`` set, clear it, then read ``RING_WRITE`` and
+treat every slot from your read index up to that write index as written. Skip slots whose phase is
+not the expected one, and move ``RING_READ`` to the write index.
+
 Translation
 -----------
 
@@ -933,8 +960,9 @@ context's ring at the origin and no completer notification anywhere.
      - Error notification. Late replies for the tag are dropped and counted.
    * - 8
      - ``ABORTED``
-     - Origin requester during teardown
-     - Error notification for each queued command of the context.
+     - Origin requester and get tracker during teardown
+     - Error notification for each queued command of the context, each command waiting for a tag
+       and each command whose tag is busy when the teardown starts.
    * - 9
      - ``CTX_DISABLED``
      - Destination completer or responder
@@ -951,6 +979,11 @@ context's ring at the origin and no completer notification anywhere.
      - ``UNSUPPORTED``
      - Destination completer or responder
      - NACK. A packet the receiver does not carry (see `Behaviour of this release`_).
+   * - 13
+     - ``NTF_WRITE``
+     - Notification engine
+     - Never in a notification. A notification entry or MSI write answered with an error, captured
+       in ``ERR_INFO`` only (see `Notification write errors`_).
 
 A destination sends exactly one ACK or NACK for every request packet it parses, after the last B of
 the operation, carrying the first error. A NACK or response is dropped at the origin, and
@@ -984,9 +1017,11 @@ context and the node its destination node. The address is the one at fault:
      - Source address
    * - ``TIMEOUT``, and ``READ``, ``WRITE`` or ``XLAT_FAULT`` found by the origin's response lane
      - The command's destination address (put destination, get local destination, atomic target)
+   * - ``ABORTED``
+     - The command's destination address (as for ``TIMEOUT``), zero for a notification put
 
 When several sources report in one cycle, the requester's error is captured first, then the get
-tracker's, then a NACK. A counter that two sources increment in one cycle counts both events.
+tracker's, then a NACK, then a notification write error. A counter that two sources increment in one cycle counts both events.
 
 A destination checks a request in this order and reports the first failure: global enable
 (``NODE_DISABLED``), destination context (``CTX_DISABLED``), management or an unsupported type
@@ -1118,6 +1153,10 @@ Global registers
      - ``CNT_ACK_RX``
      - RW
      - ACKs received and accepted.
+   * - 0x00a4
+     - ``CNT_NTF_ERR``
+     - RW
+     - Notification entry and MSI writes answered with an error.
    * - 0x00c0
      - ``ERR_INFO``
      - RO, W1C
@@ -1167,7 +1206,7 @@ Context *c* has 64 bytes at 0x4000 + 0x40 x *c*.
    * - +0x18
      - ``RING_STATUS``
      - RO, W1C
-     - [0] overflow.
+     - [0] overflow, [1] write error.
    * - +0x1c
      - ``IRQ_MOD``
      - RW
@@ -1186,19 +1225,33 @@ Teardown and management
 Writing ``TD_CMD`` starts the teardown of one context. From then on the decoder refuses the
 context's doorbells, the completer and responder NACK new inbound requests for it with
 ``CTX_DISABLED``, and the requester turns each of its queued commands into an ``ABORTED`` error
-notification as it reaches the head of the queue, ahead of every other origin check. Teardown completes when every command queued
-before it has passed the requester, every tag of the context is free (answered or timed out), every
-inbound operation for the context already accepted by the completer or responder has ended, and
-every notification for the context has been written. The context is then disabled and
-``TD_STATUS[1]`` sets. One teardown runs at a time; a command written while one is busy is answered
-SLVERR.
+notification as it reaches the head of the queue, ahead of every other origin check. A command of
+the context that has passed the head but has no tag yet when the teardown starts also ends
+``ABORTED`` when it reaches tag allocation, and sends no packet.
 
-Teardown waits for every inbound operation that the completer or responder accepted before the
-command, of any context, because the engine counts inbound work by epoch rather than by context.
-While a teardown waits, the ring of the context still takes the ``ABORTED`` error notifications and
-the notifications of operations that end. A teardown of a context whose gets are outstanding at a
-remote node waits until each has been answered or has timed out, so it completes only if
-``TIMEOUT`` is not zero or every remote node answers.
+The teardown ends every busy tag of the context itself. Each such command (put, immediate put,
+notification put, get or atomic) ends with exactly one ``ABORTED`` error notification. A tag ends at
+most once. Teardown, timeout, a NACK and a failure found by the response lane each set the tag's end
+code, the first of them wins, and a tag with an end code refuses every later reply. A reply claimed
+before the end code was set keeps its reserved write, and the tag's one notification is written
+after that write's B. The tag's generation steps when it frees, so every later reply for it is
+dropped and counted in ``CNT_LATE_DROP``. An ended get or atomic may still have taken effect at the
+remote node, and part of a get's data may have been written locally.
+
+Teardown completes when all of the following hold, and then the context is disabled and
+``TD_STATUS[1]`` sets:
+
+* every command queued before the ``TD_CMD`` write has passed the requester,
+* every tag of the context is free, which waits only for the B of writes already reserved,
+* every inbound operation that the completer or responder accepted before the command has ended,
+  which waits only for its own memory accesses and for its reply to leave the port,
+* every notification for the context has been written.
+
+None of these waits for a remote node or for ``TIMEOUT``, so a teardown ends with ``TIMEOUT`` at 0
+and every peer silent. Inbound operations are counted by epoch, not by context, so the teardown also
+waits for the inbound operations of other contexts accepted before it. While a teardown waits, the
+ring of the context still takes its ``ABORTED`` entries and the notifications of operations that end.
+One teardown runs at a time; a command written while one is busy is answered SLVERR.
 
 A management immediate put or a management get reaches the destination's register file instead of
 memory, at the register offset given by the destination address (immediate put) or the source
@@ -1270,8 +1323,9 @@ Where requests meet on one address or resource, the outcome is as follows.
    * - Compare-and-swaps from two nodes on one word in consecutive cycles
      - One succeeds first, the other sees its result.
    * - Put (or get response) and atomic on one word
-     - A completer write waits for an overlapping atomic, and an atomic waits for an overlapping
-       completer write without its B. The result is one order or the other.
+     - A completer write of either lane waits for an overlapping atomic, and an atomic waits for
+       every completer write that passed the gate before or in the cycle of its insert and has no B.
+       The result is one order or the other, and no byte of either is lost.
    * - Get and put or atomic on one address
      - Not ordered. A get may return bytes from before or after the write.
    * - Two replies for one tag
@@ -1281,8 +1335,9 @@ Where requests meet on one address or resource, the outcome is as follows.
      - An operation that translated before the invalidation completes its access with the old
        translation. The invalidation completes after the last such access has finished.
    * - Teardown against queued and outstanding work
-     - Queued commands end ``ABORTED``, outstanding tags end by reply or ``TIMEOUT``, and inbound
-       requests arriving after the start are NACKed. See `Teardown and management`_.
+     - Queued commands and busy tags of the context end ``ABORTED`` unless a reply, a NACK or a
+       timeout ended the tag first. Inbound requests arriving after the start are NACKed. See
+       `Teardown and management`_.
    * - W before AW at the doorbell
      - WREADY stays low until the AW is accepted. The beat then passes the same checks.
 
@@ -1295,18 +1350,20 @@ translation unit.
 
 * A tag's timeout counts from the cycle in which the last beat of its request packet leaves the
   requester.
-* A tag fails by timeout, NACK or teardown. A failed tag drops every later reply for it (ACK,
-  atomic response and chunks alike) and is freed, with its one error notification, only when no
-  write of it is reserved or waiting for a B. The error code is that of the first cause. The
-  generation increments when a tag is freed by a failure, and reset clears every generation.
+* A tag fails by timeout, NACK, teardown or a failure found by the response lane. A failed tag
+  drops every later reply for it (ACK, atomic response and chunks alike) and is freed, with its one
+  error notification, only when no write of it is reserved or waiting for a B. The error code is
+  that of the first cause, and a cause in the same cycle as a claim is seen by that claim. The
+  generation increments when a tag is freed, and reset clears every generation.
 * A timed-out put or atomic may still take effect at the destination. Its error notification means
   that the outcome is unknown.
 * A get that fails at the responder ends with one NACK in place of its remaining chunks. Chunks
   already sent are written at the origin before the NACK is acted on.
 * The hazard table grants completer writes and atomics in one update per cycle. A completer write
-  waits only for an atomic in the table, and an atomic waits only for a completer write whose AW has
-  issued and whose B has not returned. The request lane issues its AWs in arrival order, so a chunk
-  held by the hazard table holds the chunks behind it.
+  waits only for an overlapping atomic in the table. A write counts as outstanding from the cycle it
+  passes the gate's check until its B, and an atomic waits only for outstanding writes that passed
+  the check before or in the cycle of its insert. The request lane issues its AWs in arrival order,
+  so a chunk held by the hazard table holds the chunks behind it.
 * The per-context inbound count rises when the completer accepts a header or the responder accepts a
   request, and falls when the operation's ACK, NACK, last response chunk or atomic response is sent.
   A put refused during teardown still takes an operation slot, so its NACK keeps arrival order.
@@ -1351,9 +1408,12 @@ translation unit.
   and a read error fails the whole burst. The get then ends with one NACK ``READ`` (offset 0) in
   place of its remaining packets; packets sent before it are written at the origin as usual.
 * The atomic engine reads and writes the 32-byte beat that holds the word, with strobes for the
-  word alone. An atomic waits, before its read, for the B of every completer write whose AW was
-  accepted before it entered the hazard table, overlapping or not. While it waits for the response
-  lane, that lane issues no new write. Replies from different hazard entries may leave in any order.
+  word alone. An atomic waits, before its read, for the B of every completer write of either lane
+  that passed the gate's check before or in the cycle of its insert, overlapping or not. Each hazard
+  entry keeps a snapshot of the write slots of both lanes with writes outstanding at its insert, and
+  a snapshot bit stops holding the atomic once that slot has no write outstanding. Neither lane is
+  held by an atomic's wait, only by an overlapping live word. Replies from different hazard entries
+  may leave in any order.
 * Replies carry zero in the management, privileged and bypass bits.
 
 Targets and their measurement
@@ -1378,8 +1438,18 @@ The targets are the requirements' figures. The testbench measures each in clock 
        is high for its write.
    * - Final B to the notification's AWVALID
      - 4 cycles
-     - At the destination of a put, immediate put or notification put. From the cycle of the last B
-       of the operation to the cycle ``m_axi_awvalid`` is high for its completer notification.
+     - At the destination of a put, immediate put or notification put, and at the origin of a get
+       (the node that writes its data). From the cycle of the last B of the operation to the cycle
+       ``m_axi_awvalid`` is high for its completer notification.
+   * - Last ingress beat of a get response to its data write's AWVALID
+     - 10 cycles
+     - At the origin, idle, with a TLB hit and once more with translation bypassed. From the cycle
+       of the last beat of the response packet at ``s_net`` to the cycle ``m_axi_awvalid`` is high
+       for its write.
+   * - Last ingress beat of an atomic response to the completer entry's AWVALID
+     - 10 cycles
+     - At the origin, idle. From the cycle of the last beat of the atomic response at ``s_net`` to
+       the cycle ``m_axi_awvalid`` is high for its completer notification.
    * - One command every two cycles
      - 0.5 commands per cycle
      - 10,000 immediate puts from 64 contexts, node 0 to node 1, port unthrottled (switch without
@@ -1391,6 +1461,12 @@ The targets are the requirements' figures. The testbench measures each in clock 
      - 4 KB puts with host read latency of 77 cycles, port unthrottled. Payload bytes delivered per
        cycle at the destination port. Run with translation bypassed, and with translation on and
        every put on a new page at both ends.
+   * - 4 KB get bandwidth
+     - 90% of 32 bytes per cycle
+     - A stream of 4 KB gets from node 0 served by node 1, host read latency of 77 cycles, port
+       unthrottled, translation bypassed. Payload bytes per cycle arriving at node 0's ingress. Run
+       alone, and again with a 4 KB put stream from node 1 to node 0 at the same time, where both
+       directions must stay at or above the limit.
    * - Egress arbiter wait
      - 64 cycles
      - Full random backpressure on credits and memory. The longest time a packet's head is ready at
@@ -1403,8 +1479,6 @@ The targets are the requirements' figures. The testbench measures each in clock 
 Behaviour of this release
 -------------------------
 
-* A notification entry or MSI write answered with an error (``BRESP`` not OKAY) is neither
-  reported nor counted.
 * ``UNSUPPORTED`` is raised only for packets that a correct origin never sends (the management bit
   on a put or notification put, a non-atomic command in an atomic request), because the decoder
   refuses every other combination.

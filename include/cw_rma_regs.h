@@ -30,6 +30,7 @@
 #define CW_REG_CNT_ABORT_RX       0x0098u /* packets received cut or aborted */
 #define CW_REG_CNT_OVERFLOW       0x009cu /* notifications dropped on full rings */
 #define CW_REG_CNT_ACK_RX         0x00a0u /* ACKs received for this node's puts */
+#define CW_REG_CNT_NTF_ERR        0x00a4u /* notification entry and MSI writes answered with an error */
 
 /* First error capture, held until ERR_INFO is written with bit 31 set */
 #define CW_REG_ERR_INFO           0x00c0u /* [3:0] code, [11:4] context, [14:12] command, [15] remote, [31] valid */
@@ -47,7 +48,7 @@
 #define CW_CTX_RING_SIZE          0x0cu /* RW  [4:0] log2 of the ring size in entries */
 #define CW_CTX_RING_WRITE         0x10u /* RO  [15:0] hardware write index */
 #define CW_CTX_RING_READ          0x14u /* RW  [15:0] software read index */
-#define CW_CTX_RING_STATUS        0x18u /* RO/W1C [0] overflow */
+#define CW_CTX_RING_STATUS        0x18u /* RO/W1C [0] overflow, [1] write error */
 #define CW_CTX_IRQ_MOD            0x1cu /* RW  [15:0] count threshold, [31:16] holdoff in 256 cycles */
 #define CW_CTX_MSI_DATA           0x20u /* RW  MSI data */
 
@@ -70,5 +71,7 @@
 #define CW_TD_STATUS_DONE         0x00000002u
 #define CW_TD_STATUS_CTX_SHIFT    8
 #define CW_ERR_INFO_VALID         0x80000000u
+#define CW_RING_STATUS_OVERFLOW   0x00000001u
+#define CW_RING_STATUS_WRITE_ERR  0x00000002u
 
 #endif

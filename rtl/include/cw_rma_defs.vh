@@ -163,6 +163,7 @@ localparam [3:0] CW_ERR_CTX_DISABLED = 4'h9;
 localparam [3:0] CW_ERR_MGMT_DENIED = 4'ha;
 localparam [3:0] CW_ERR_NODE_DISABLED = 4'hb;
 localparam [3:0] CW_ERR_UNSUPPORTED = 4'hc;
+localparam [3:0] CW_ERR_NTF_WRITE = 4'hd;
 
 // AXI
 localparam integer CW_AXI_ID_W = 7;
