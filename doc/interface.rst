@@ -1465,8 +1465,9 @@ The targets are the requirements' figures. The testbench measures each in clock 
      - 90% of 32 bytes per cycle
      - A stream of 4 KB gets from node 0 served by node 1, host read latency of 77 cycles, port
        unthrottled, translation bypassed. Payload bytes per cycle arriving at node 0's ingress. Run
-       alone, and again with a 4 KB put stream from node 1 to node 0 at the same time, where both
-       directions must stay at or above the limit.
+       alone, and again with a 4 KB put stream from node 0 to node 1 at the same time, so that the
+       get data and the put data cross the link in opposite directions and each must stay at or
+       above the limit.
    * - Egress arbiter wait
      - 64 cycles
      - Full random backpressure on credits and memory. The longest time a packet's head is ready at
