@@ -811,12 +811,22 @@ The notification engine settles these points:
 * A dropped entry does not count towards the interrupt. The pending count saturates at 0xffff, and
   the count threshold is compared (count at or above the threshold) each time an interrupting entry
   is written, so a lowered threshold takes effect at the next such entry.
-* The holdoff timer counts whole units of 256 cycles and its deadline is fixed when it starts. A
-  holdoff MSI therefore comes between (holdoff - 1) x 256 + 1 and holdoff x 256 cycles after the
-  first pending entry, plus the few cycles until the deadline is next checked. The deadline is
-  checked by a scanner over the armed contexts and at every notification to an armed context.
-  Setting the holdoff to 0 while the timer runs cancels it without an MSI. A holdoff set while
-  entries are pending and the timer is off starts at the next restart of the count.
+* The holdoff timer counts whole units of 256 cycles of a time base that starts at reset, and its
+  deadline is fixed when it starts. The deadline is the first cycle of the unit that is the holdoff
+  after the unit in which the first pending entry was counted, so it falls between
+  (holdoff - 1) x 256 + 1 and holdoff x 256 cycles after that entry. Setting the holdoff to 0 while
+  the timer runs cancels it without an MSI. A holdoff set while entries are pending and the timer is
+  off starts at the next restart of the count.
+* A context is armed while its holdoff timer runs. The deadline is checked at every notification to
+  an armed context and by a scanner that visits the armed contexts in turn. The scanner has a slot
+  of the notification pipeline reserved at least once every 4 cycles and a place of its own in the
+  MSI queue.
+* The holdoff bound is measured at the engine's write port to the AXI master (``m_wr_awvalid`` of
+  ``cw_ntf``). Let A be the largest number of contexts armed at once, and W the longest time from a
+  notification write's ``m_wr_awvalid`` to its B, both taken from the deadline to the MSI. A holdoff
+  MSI's ``m_wr_awvalid`` is then high no later than 32 + A x (W + 4) + 16 x W cycles after its
+  deadline. The rule holds whatever the load of the notification sources. With the host accepting
+  writes, W is the host's write response time plus the wait of the AXI master's arbitration.
 * ``MSI_ADDR`` is sampled when the MSI is decided. The MSI data is placed in its 4-byte lane of the
   beat and an entry in its 16-byte half, with strobes for those bytes only.
 * An MSI may be written ahead of entries queued after its trigger. The engine stops taking
