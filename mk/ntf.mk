@@ -26,7 +26,10 @@ NTF_CASES ?= \
 	holdoff_many:16 \
 	holdoff_many:17 \
 	stall:15 \
-	reset:12
+	reset:12 \
+	write_error:18 \
+	write_error:19 \
+	write_error_busy:20
 
 NTF_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal \
 	--x-assign unique --x-initial unique \

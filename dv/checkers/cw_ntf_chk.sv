@@ -44,7 +44,15 @@ module cw_ntf_chk #(
     entry_push,
     entry_room,
     msi_push,
-    msi_room
+    msi_room,
+    ex_new_armed,
+    ex_new_dead,
+    ex_new_count,
+    ex_new_holdoff,
+    now,
+    scan_wanted,
+    s_wr_bresp,
+    write_err_valid
 );
 
   `include "cw_rma_defs.vh"
@@ -94,6 +102,14 @@ module cw_ntf_chk #(
   input logic entry_room;
   input logic msi_push;
   input logic msi_room;
+  input logic ex_new_armed;
+  input logic [CW_IRQ_HOLDOFF_W:0] ex_new_dead;
+  input logic [CW_IRQ_COUNT_W-1:0] ex_new_count;
+  input logic [CW_IRQ_HOLDOFF_W-1:0] ex_new_holdoff;
+  input logic [CW_IRQ_HOLDOFF_W:0] now;
+  input logic [CW_NUM_CTX-1:0] scan_wanted;
+  input logic [CW_AXI_RESP_W-1:0] s_wr_bresp;
+  input logic write_err_valid;
 
   localparam logic [CW_WR_SUB_ID_W-1:0] SUB_ENTRY = CW_NTF_SUB_ENTRY;
   localparam logic [CW_WR_SUB_ID_W-1:0] SUB_MSI = CW_NTF_SUB_MSI;
@@ -241,50 +257,210 @@ module cw_ntf_chk #(
     end
   end
 
+  // Report every failed write once, one cycle after its B
+  wire b_failed = s_wr_bvalid && s_wr_bresp != CW_AXI_RESP_OKAY;
+  a_fail_report :
+  assert property (b_failed |=> write_err_valid);
+  a_fail_owed :
+  assert property (write_err_valid |-> $past(b_failed));
+
+  // Holdoff bound: 32 + A x (W + 4) + 16 x W cycles from the deadline to the
+  // MSI's AWVALID, with A and W the largest values seen in that interval
+  logic [CW_NUM_CTX-1:0] timer_on;
+  logic [CW_IRQ_HOLDOFF_W:0] deadline[CW_NUM_CTX];
+  longint due_since[CW_NUM_CTX];
+  int due_armed[CW_NUM_CTX];
+  longint due_write[CW_NUM_CTX];
+
+  typedef struct {
+    longint since;
+    int armed;
+    longint write_time;
+  } late_t;
+  late_t late_q[$];
+
+  longint tick;
+  longint aw_start;
+  bit aw_presented;
+  longint entry_start_q[$];
+  longint msi_start_q[$];
+  longint b_time;
+  longint open_age;
+  int armed_now;
+  longint holdoff_msis_checked;
+  longint holdoff_late_max;
+  longint holdoff_late_bound;
+
+  // The interval maxima are kept in the queue entries, updated in place
+  /* verilator lint_off BLKSEQ */
+  function automatic longint bound(input int armed, input longint write_time);
+    return 32 + longint'(armed) * (write_time + 4) + 16 * write_time;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      timer_on <= '0;
+      late_q.delete();
+      entry_start_q.delete();
+      msi_start_q.delete();
+      aw_presented <= 1'b0;
+      tick <= 0;
+      holdoff_msis_checked <= 0;
+      holdoff_late_max <= 0;
+      holdoff_late_bound <= 0;
+      for (int c = 0; c < CW_NUM_CTX; c++) due_since[c] <= -1;
+    end else begin
+      tick <= tick + 1;
+
+      // Time each write from its first AWVALID to its B
+      if (m_wr_awvalid && !aw_presented) aw_start = tick;
+      if (m_wr_awvalid && m_wr_awready) begin
+        if (m_wr_awid == SUB_MSI) msi_start_q.push_back(aw_presented ? aw_start : tick);
+        else entry_start_q.push_back(aw_presented ? aw_start : tick);
+      end
+      aw_presented <= m_wr_awvalid && !m_wr_awready;
+      if (m_wr_awvalid && !aw_presented) aw_start <= tick;
+      b_time = 0;
+      if (s_wr_bvalid && s_wr_bid == SUB_MSI && msi_start_q.size() > 0)
+        b_time = tick - msi_start_q.pop_front();
+      else if (s_wr_bvalid && s_wr_bid == SUB_ENTRY && entry_start_q.size() > 0)
+        b_time = tick - entry_start_q.pop_front();
+      open_age = (m_wr_awvalid || aw_presented) ? tick - (aw_presented ? aw_start : tick) : 0;
+      if (entry_start_q.size() > 0 && tick - entry_start_q[0] > open_age)
+        open_age = tick - entry_start_q[0];
+      if (msi_start_q.size() > 0 && tick - msi_start_q[0] > open_age)
+        open_age = tick - msi_start_q[0];
+      if (b_time > open_age) open_age = b_time;
+      armed_now = $countones(scan_wanted);
+
+      // Follow each context's timer from the execute stage
+      if (ex_valid) begin
+        timer_on[ex_ctx] <= ex_new_armed && ex_new_count != '0 && ex_new_holdoff != '0;
+        deadline[ex_ctx] <= ex_new_dead;
+      end
+
+      // Start the clock at the deadline, hand it to the MSI when one is decided
+      if (msi_push) begin
+        late_q.push_back('{since: due_since[ex_ctx], armed: due_armed[ex_ctx],
+                         write_time: due_write[ex_ctx]});
+      end
+      for (int c = 0; c < CW_NUM_CTX; c++) begin
+        bit due;
+        logic [CW_IRQ_HOLDOFF_W:0] since;
+        since = now - deadline[c];
+        due   = timer_on[c] && !since[CW_IRQ_HOLDOFF_W];
+        if (ex_valid && ex_ctx == c[CW_CTX_W-1:0] && !ex_new_armed) begin
+          due_since[c] <= -1;
+        end else if (due && due_since[c] < 0) begin
+          due_since[c] <= tick;
+          due_armed[c] <= armed_now;
+          due_write[c] <= open_age;
+        end else if (due_since[c] >= 0) begin
+          if (armed_now > due_armed[c]) due_armed[c] <= armed_now;
+          if (open_age > due_write[c]) due_write[c] <= open_age;
+          a_holdoff_decided :
+          assert (tick - due_since[c] <= bound(due_armed[c], due_write[c]))
+          else $error("context %0d due since %0d has no MSI at %0d", c, due_since[c], tick);
+        end
+      end
+
+      // Check the MSI at its first AWVALID
+      foreach (late_q[i]) begin
+        if (late_q[i].since >= 0) begin
+          if (armed_now > late_q[i].armed) late_q[i].armed = armed_now;
+          if (open_age > late_q[i].write_time) late_q[i].write_time = open_age;
+        end
+      end
+      if (m_wr_awvalid && !aw_presented && m_wr_awid == SUB_MSI && late_q.size() > 0) begin
+        late_t late;
+        late = late_q.pop_front();
+        if (late.since >= 0) begin
+          holdoff_msis_checked <= holdoff_msis_checked + 1;
+          if (tick - late.since > holdoff_late_max) begin
+            holdoff_late_max   <= tick - late.since;
+            holdoff_late_bound <= bound(late.armed, late.write_time);
+          end
+          a_holdoff_bound :
+          assert (tick - late.since <= bound(late.armed, late.write_time))
+          else
+            $error(
+                "holdoff MSI %0d cycles after its deadline, bound %0d (A %0d, W %0d)",
+                tick - late.since,
+                bound(
+                    late.armed, late.write_time
+                ),
+                late.armed,
+                late.write_time
+            );
+        end
+      end
+    end
+  end
+
+  /* verilator lint_on BLKSEQ */
+
+  final begin
+    if (holdoff_msis_checked > 0)
+      $display(
+          "holdoff MSIs checked %0d, latest %0d cycles after the deadline (bound %0d)",
+          holdoff_msis_checked,
+          holdoff_late_max,
+          holdoff_late_bound
+      );
+  end
+
 endmodule
 
 bind cw_ntf cw_ntf_chk #(
     .SRCS(CW_NTF_SRCS)
 ) u_cw_ntf_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .s_ntf_valid (s_ntf_valid),
-    .s_ntf_ready (s_ntf_ready),
-    .s_ntf_ctx   (s_ntf_ctx),
-    .s_ntf_irq   (s_ntf_irq),
-    .s_ntf_entry (s_ntf_entry),
-    .s_rop_valid (s_rop_valid),
-    .s_rop_ready (s_rop_ready),
-    .s_rop_write (s_rop_write),
-    .s_rop_ctx   (s_rop_ctx),
-    .s_rop_index (s_rop_index),
-    .s_rop_wdata (s_rop_wdata),
-    .s_rop_wstrb (s_rop_wstrb),
-    .m_rop_valid (m_rop_valid),
-    .m_rop_rdata (m_rop_rdata),
-    .m_wr_awvalid(m_wr_awvalid),
-    .m_wr_awready(m_wr_awready),
-    .m_wr_awaddr (m_wr_awaddr),
-    .m_wr_awlen  (m_wr_awlen),
-    .m_wr_awid   (m_wr_awid),
-    .m_wr_wvalid (m_wr_wvalid),
-    .m_wr_wready (m_wr_wready),
-    .m_wr_wdata  (m_wr_wdata),
-    .m_wr_wstrb  (m_wr_wstrb),
-    .m_wr_wlast  (m_wr_wlast),
-    .s_wr_bvalid (s_wr_bvalid),
-    .s_wr_bid    (s_wr_bid),
-    .scan_grant  (u_arb.scan_grant),
-    .ex_valid    (u_pipe.ex_valid_reg),
-    .ex_ctx      (u_pipe.ex_ctx_reg),
-    .ex_state    (u_pipe.cur_state),
-    .ex_widx     (u_pipe.cur_widx),
-    .ex_new_widx (u_pipe.new_widx),
-    .wb_valid    (u_pipe.wb_valid_reg),
-    .wb_ctx      (u_pipe.wb_ctx_reg),
-    .wb_state    (u_pipe.wb_state_reg),
-    .entry_push  (u_pipe.entry_push),
-    .entry_room  (u_out.u_entry_q.s_ready),
-    .msi_push    (u_pipe.msi_push),
-    .msi_room    (u_out.u_msi_q.s_ready)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .s_ntf_valid    (s_ntf_valid),
+    .s_ntf_ready    (s_ntf_ready),
+    .s_ntf_ctx      (s_ntf_ctx),
+    .s_ntf_irq      (s_ntf_irq),
+    .s_ntf_entry    (s_ntf_entry),
+    .s_rop_valid    (s_rop_valid),
+    .s_rop_ready    (s_rop_ready),
+    .s_rop_write    (s_rop_write),
+    .s_rop_ctx      (s_rop_ctx),
+    .s_rop_index    (s_rop_index),
+    .s_rop_wdata    (s_rop_wdata),
+    .s_rop_wstrb    (s_rop_wstrb),
+    .m_rop_valid    (m_rop_valid),
+    .m_rop_rdata    (m_rop_rdata),
+    .m_wr_awvalid   (m_wr_awvalid),
+    .m_wr_awready   (m_wr_awready),
+    .m_wr_awaddr    (m_wr_awaddr),
+    .m_wr_awlen     (m_wr_awlen),
+    .m_wr_awid      (m_wr_awid),
+    .m_wr_wvalid    (m_wr_wvalid),
+    .m_wr_wready    (m_wr_wready),
+    .m_wr_wdata     (m_wr_wdata),
+    .m_wr_wstrb     (m_wr_wstrb),
+    .m_wr_wlast     (m_wr_wlast),
+    .s_wr_bvalid    (s_wr_bvalid),
+    .s_wr_bid       (s_wr_bid),
+    .scan_grant     (u_arb.scan_grant),
+    .ex_valid       (u_pipe.ex_valid_reg),
+    .ex_ctx         (u_pipe.ex_ctx_reg),
+    .ex_state       (u_pipe.cur_state),
+    .ex_widx        (u_pipe.cur_widx),
+    .ex_new_widx    (u_pipe.new_widx),
+    .wb_valid       (u_pipe.wb_valid_reg),
+    .wb_ctx         (u_pipe.wb_ctx_reg),
+    .wb_state       (u_pipe.wb_state_reg),
+    .entry_push     (u_pipe.entry_push),
+    .entry_room     (u_out.u_entry_q.s_ready),
+    .msi_push       (u_pipe.msi_push),
+    .msi_room       (u_out.u_msi_q.s_ready),
+    .ex_new_armed   (u_pipe.new_armed),
+    .ex_new_dead    (u_pipe.new_dead_state),
+    .ex_new_count   (u_pipe.new_count),
+    .ex_new_holdoff (u_pipe.new_mod[CW_REG_DATA_W-1-:CW_IRQ_HOLDOFF_W]),
+    .now            (u_pipe.now_reg),
+    .scan_wanted    (u_scan.wanted),
+    .s_wr_bresp     (s_wr_bresp),
+    .write_err_valid(write_err_valid)
 );

@@ -26,6 +26,7 @@ module cw_reg_chk (
     trk_err_valid,
     trk_err_code,
     nack_rx_valid,
+    ntf_err_valid,
     nack_tx,
     rsp_nack_tx,
     m_inv_valid,
@@ -91,6 +92,7 @@ module cw_reg_chk (
   input wire trk_err_valid;
   input wire [CW_ERR_W-1:0] trk_err_code;
   input wire nack_rx_valid;
+  input wire ntf_err_valid;
   input wire nack_tx;
   input wire rsp_nack_tx;
   input wire m_inv_valid;
@@ -226,7 +228,8 @@ module cw_reg_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       aw_hs && w_hs && aw_local ##1 alone |=> s_reg_bvalid);
 
-  // Capture the requester's error first, then the tracker's, then a NACK
+  // Capture the requester's error first, then the tracker's, then a NACK,
+  // then a notification write error
   a_capture_req :
   assert property (@(posedge clk) disable iff (!rst_n)
       u_err.capture && req_err_valid |=>
@@ -241,17 +244,35 @@ module cw_reg_chk (
   ) && !u_err.err_remote_reg);
   a_capture_nack :
   assert property (@(posedge clk) disable iff (!rst_n)
-      u_err.capture && !req_err_valid && !trk_err_valid |-> nack_rx_valid ##1 u_err.err_remote_reg);
+      u_err.capture && !req_err_valid && !trk_err_valid && nack_rx_valid |=> u_err.err_remote_reg);
+  a_capture_ntf :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_err.capture && !req_err_valid && !trk_err_valid && !nack_rx_valid |->
+      ntf_err_valid ##1 (u_err.err_code_reg == CW_ERR_NTF_WRITE && !u_err.err_remote_reg &&
+                         u_err.err_node_reg == '0));
 
   // Count both origin error sources and both NACK senders in one cycle
   localparam int LocalErr = 1;
   localparam int NackTx = 2;
+  localparam int NtfErr = 9;
 
   logic [31:0] local_err_count;
   logic [31:0] nack_tx_count;
 
   assign local_err_count = u_err.count_value[LocalErr*32+:32];
   assign nack_tx_count   = u_err.count_value[NackTx*32+:32];
+
+  logic [31:0] ntf_err_count;
+  assign ntf_err_count = u_err.count_value[NtfErr*32+:32];
+
+  a_ntf_err_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !u_err.count_clear[NtfErr] && ntf_err_count < 32'hffff_fff0 |=>
+      ntf_err_count == $past(
+      ntf_err_count
+  ) + 32'($past(
+      ntf_err_valid
+  )));
 
   a_local_err_count :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -421,6 +442,7 @@ bind cw_reg cw_reg_chk u_cw_reg_chk (
     .trk_err_valid (trk_err_valid),
     .trk_err_code  (trk_err_code),
     .nack_rx_valid (nack_rx_valid),
+    .ntf_err_valid (ntf_err_valid),
     .nack_tx       (nack_tx),
     .rsp_nack_tx   (rsp_nack_tx),
     .m_inv_valid   (m_inv_valid),

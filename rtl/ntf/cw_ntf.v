@@ -19,6 +19,10 @@ module cw_ntf (
     m_rop_rdata,
     msi_addr,
     overflow,
+    write_err_valid,
+    write_err_ctx,
+    write_err_cmd,
+    write_err_addr,
     td_ctx,
     td_idle,
     m_wr_awvalid,
@@ -56,6 +60,10 @@ module cw_ntf (
   output wire [CW_REG_DATA_W-1:0] m_rop_rdata;
   input wire [CW_ADDR_W-1:0] msi_addr;
   output wire overflow;
+  output wire write_err_valid;
+  output wire [CW_CTX_W-1:0] write_err_ctx;
+  output wire [CW_CMD_W-1:0] write_err_cmd;
+  output wire [CW_ADDR_W-1:0] write_err_addr;
   input wire [CW_CTX_W-1:0] td_ctx;
   output wire td_idle;
   output wire m_wr_awvalid;
@@ -80,6 +88,8 @@ module cw_ntf (
   wire                      scan_grant;
   wire                      others_valid;
   wire                      room;
+  wire                      scan_room;
+  wire                      scan_urgent;
   wire                      op_valid;
   wire                      op_ntf;
   wire                      op_rop;
@@ -109,10 +119,12 @@ module cw_ntf (
       .s_rop_wdata (s_rop_wdata),
       .s_rop_wstrb (s_rop_wstrb),
       .scan_valid  (scan_valid),
+      .scan_urgent (scan_urgent),
       .scan_ctx    (scan_ctx),
       .scan_grant  (scan_grant),
       .others_valid(others_valid),
       .room        (room),
+      .scan_room   (scan_room),
       .op_valid    (op_valid),
       .op_ntf      (op_ntf),
       .op_rop      (op_rop),
@@ -128,20 +140,23 @@ module cw_ntf (
       .td_match    (op_td_match)
   );
 
-  wire                wb_valid;
-  wire [CW_CTX_W-1:0] wb_ctx;
-  wire                wb_armed;
+  wire                  wb_valid;
+  wire [  CW_CTX_W-1:0] wb_ctx;
+  wire                  wb_armed;
+  wire [CW_NUM_CTX-1:0] force_msi;
 
   cw_ntf_scan u_scan (
       .clk         (clk),
       .rst_n       (rst_n),
       .others_valid(others_valid),
       .scan_valid  (scan_valid),
+      .scan_urgent (scan_urgent),
       .scan_ctx    (scan_ctx),
       .scan_grant  (scan_grant),
       .wb_valid    (wb_valid),
       .wb_ctx      (wb_ctx),
-      .wb_armed    (wb_armed)
+      .wb_armed    (wb_armed),
+      .force_msi   (force_msi)
   );
 
   // Ring-state pipeline
@@ -154,6 +169,12 @@ module cw_ntf (
   wire                     msi_push;
   wire [     CW_CTX_W-1:0] msi_ctx;
   wire [CW_MSI_DATA_W-1:0] msi_data;
+  wire                     fail_valid;
+  wire                     fail_msi;
+  wire                     fail_force;
+  wire [     CW_CTX_W-1:0] fail_ctx;
+  wire [     CW_CMD_W-1:0] fail_cmd;
+  wire [    CW_ADDR_W-1:0] fail_addr;
 
   cw_ntf_pipe u_pipe (
       .clk        (clk),
@@ -182,6 +203,11 @@ module cw_ntf (
       .msi_ctx    (msi_ctx),
       .msi_data   (msi_data),
       .overflow   (overflow),
+      .fail_valid (fail_valid),
+      .fail_msi   (fail_msi),
+      .fail_force (fail_force),
+      .fail_ctx   (fail_ctx),
+      .force_msi  (force_msi),
       .m_rop_valid(m_rop_valid),
       .m_rop_rdata(m_rop_rdata)
   );
@@ -194,6 +220,7 @@ module cw_ntf (
       .rst_n       (rst_n),
       .ex_valid    (ex_valid),
       .room        (room),
+      .scan_room   (scan_room),
       .entry_push  (entry_push),
       .entry_ctx   (entry_ctx),
       .entry_addr  (entry_addr),
@@ -202,6 +229,12 @@ module cw_ntf (
       .msi_ctx     (msi_ctx),
       .msi_data    (msi_data),
       .msi_addr    (msi_addr),
+      .fail_valid  (fail_valid),
+      .fail_msi    (fail_msi),
+      .fail_force  (fail_force),
+      .fail_ctx    (fail_ctx),
+      .fail_cmd    (fail_cmd),
+      .fail_addr   (fail_addr),
       .td_ctx      (td_ctx),
       .td_idle     (write_td_idle),
       .m_wr_awvalid(m_wr_awvalid),
@@ -223,6 +256,16 @@ module cw_ntf (
   wire ex_td_match = ex_valid && (ex_ctx == td_ctx);
   wire wb_td_match = wb_valid && (wb_ctx == td_ctx);
 
-  assign td_idle = !op_td_match && !ex_td_match && !wb_td_match && write_td_idle;
+  // A failure report still on its way and an owed MSI keep the context busy.
+  wire fail_td_match = fail_valid && (fail_ctx == td_ctx);
+
+  assign td_idle = !op_td_match && !ex_td_match && !wb_td_match && write_td_idle &&
+                   !fail_td_match && !force_msi[td_ctx];
+
+  // Report failed writes to the register file
+  assign write_err_valid = fail_valid;
+  assign write_err_ctx = fail_ctx;
+  assign write_err_cmd = fail_cmd;
+  assign write_err_addr = fail_addr;
 
 endmodule

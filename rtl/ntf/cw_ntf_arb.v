@@ -16,10 +16,12 @@ module cw_ntf_arb (
     s_rop_wdata,
     s_rop_wstrb,
     scan_valid,
+    scan_urgent,
     scan_ctx,
     scan_grant,
     others_valid,
     room,
+    scan_room,
     op_valid,
     op_ntf,
     op_rop,
@@ -62,12 +64,14 @@ module cw_ntf_arb (
 
   // Scanner
   input wire scan_valid;
+  input wire scan_urgent;
   input wire [CW_CTX_W-1:0] scan_ctx;
   output wire scan_grant;
   output wire others_valid;
 
   // Space downstream for one more operation
   input wire room;
+  input wire scan_room;
 
   // Granted operation
   output wire op_valid;
@@ -91,8 +95,15 @@ module cw_ntf_arb (
   // Round-robin over sources, register operations and scanner
   // Register operations write nothing to memory, so they are taken even
   // while the write queues are full and keep their answer time.
-  wire [PORTS-1:0] open_mask = {room, 1'b1, {CW_NTF_SRCS{room}}};
-  wire [PORTS-1:0] req = {scan_valid, s_rop_valid, s_ntf_valid} & open_mask & {PORTS{rst_n}};
+  // An urgent scanner request takes the slot alone, which bounds the wait of
+  // a holdoff check however busy the sources are. That grant leaves the
+  // round-robin order alone, so register operations keep their answer time.
+  wire scan_open = scan_valid && scan_room;
+  wire scan_alone = scan_open && scan_urgent;
+  wire [PORTS-1:0] open_mask = {scan_room, 1'b1, {CW_NTF_SRCS{room}}};
+  wire [PORTS-1:0] others_mask = {1'b1, {(PORTS - 1) {!scan_alone}}};
+  wire [PORTS-1:0] req = {scan_valid, s_rop_valid, s_ntf_valid} & open_mask & others_mask &
+                         {PORTS{rst_n}};
   wire [PORTS-1:0] grant;
 
   cw_rr_arb #(
@@ -101,7 +112,7 @@ module cw_ntf_arb (
       .clk    (clk),
       .rst_n  (rst_n),
       .req    (req),
-      .advance(op_valid),
+      .advance(op_valid && !scan_alone),
       .grant  (grant)
   );
 

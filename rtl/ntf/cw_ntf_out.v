@@ -5,6 +5,7 @@ module cw_ntf_out (
     rst_n,
     ex_valid,
     room,
+    scan_room,
     entry_push,
     entry_ctx,
     entry_addr,
@@ -13,6 +14,12 @@ module cw_ntf_out (
     msi_ctx,
     msi_data,
     msi_addr,
+    fail_valid,
+    fail_msi,
+    fail_force,
+    fail_ctx,
+    fail_cmd,
+    fail_addr,
     td_ctx,
     td_idle,
     m_wr_awvalid,
@@ -34,7 +41,7 @@ module cw_ntf_out (
 
   localparam integer BASE_W = CW_ADDR_W - CW_RING_BASE_LSB;
   localparam integer ENTRY_DEPTH = 4;
-  localparam integer MSI_DEPTH = 4;
+  localparam integer MSI_DEPTH = 8;
   localparam integer ENTRY_COUNT_W = $clog2(ENTRY_DEPTH + 1);
   localparam integer MSI_COUNT_W = $clog2(MSI_DEPTH + 1);
   localparam integer SEQ_W = 10;
@@ -44,6 +51,10 @@ module cw_ntf_out (
   localparam integer HALF_STRB = CW_STRB_W / 2;
   localparam integer LANE_W = CW_STRB_W / CW_REG_STRB_W;
   localparam integer LANE_SEL_W = $clog2(LANE_W);
+  localparam integer OPEN_DEPTH = 1 << (SEQ_W - 1);
+  localparam integer OPEN_W = SEQ_W - 1;
+  localparam integer ENTRY_INFO_W = CW_CTX_W + BASE_W + CW_CMD_W + 1;
+  localparam integer MSI_INFO_W = CW_CTX_W + MSI_ADDR_W;
   // Writes pushed and not yet answered stay below half the sequence space, so
   // that the sign of a difference orders two sequence numbers.
   localparam [SEQ_W-1:0] OPEN_LIMIT = (1 << (SEQ_W - 1)) - 4;
@@ -54,6 +65,7 @@ module cw_ntf_out (
   // Space for the operation about to be granted
   input wire ex_valid;
   output wire room;
+  output wire scan_room;
 
   // Requests from the execute stage
   input wire entry_push;
@@ -64,6 +76,14 @@ module cw_ntf_out (
   input wire [CW_CTX_W-1:0] msi_ctx;
   input wire [CW_MSI_DATA_W-1:0] msi_data;
   input wire [CW_ADDR_W-1:0] msi_addr;
+
+  // Writes answered with an error
+  output wire fail_valid;
+  output wire fail_msi;
+  output wire fail_force;
+  output wire [CW_CTX_W-1:0] fail_ctx;
+  output wire [CW_CMD_W-1:0] fail_cmd;
+  output wire [CW_ADDR_W-1:0] fail_addr;
 
   // Teardown view of the writes
   input wire [CW_CTX_W-1:0] td_ctx;
@@ -90,7 +110,6 @@ module cw_ntf_out (
   reg [SEQ_W-1:0] msi_seq_reg;
   reg [SEQ_W-1:0] msi_done_reg;
 
-  // Write errors are not counted in this release.
   wire b_entry = s_wr_bvalid && (s_wr_bid == CW_NTF_SUB_ENTRY);
   wire b_msi = s_wr_bvalid && (s_wr_bid == CW_NTF_SUB_MSI);
   wire [SEQ_W-1:0] entry_seq_next = entry_seq_reg + {{(SEQ_W - 1) {1'b0}}, entry_push};
@@ -168,8 +187,15 @@ module cw_ntf_out (
   wire [ENTRY_COUNT_W:0] entry_need = {1'b0, entry_count} + {{ENTRY_COUNT_W{1'b0}}, ex_valid};
   wire [  MSI_COUNT_W:0] msi_need = {1'b0, msi_count} + {{MSI_COUNT_W{1'b0}}, ex_valid};
 
-  assign room = (entry_need < ENTRY_DEPTH[ENTRY_COUNT_W:0]) && (msi_need < MSI_DEPTH[MSI_COUNT_W:0]) &&
-                (entry_open < OPEN_LIMIT) && (msi_open < OPEN_LIMIT);
+  // Keep the last MSI place for the holdoff scanner
+  // Notifications stop one place short of a full MSI queue, so that a scanner
+  // visit is never held behind a burst of notifications deciding MSIs.
+  wire                   msi_open_ok = (msi_open < OPEN_LIMIT);
+
+  assign room = (entry_need < ENTRY_DEPTH[ENTRY_COUNT_W:0]) &&
+                (msi_need < MSI_DEPTH[MSI_COUNT_W:0] - 1'b1) && (entry_open < OPEN_LIMIT) &&
+                msi_open_ok;
+  assign scan_room = (msi_need < MSI_DEPTH[MSI_COUNT_W:0]) && msi_open_ok;
 
   // Pick the write on the client
   // The choice holds from the first cycle a write is presented until both of
@@ -284,8 +310,69 @@ module cw_ntf_out (
   assign td_idle = td_same ? (!td_entry_busy_reg && !td_msi_busy_reg) :
                              (entry_all_done && msi_all_done);
 
+  // Keep what each open write needs for its error report
+  // Writes open at once stay below OPEN_DEPTH, so the low sequence bits name a
+  // write uniquely and the read of an answered write never meets its own push.
+  wire [ENTRY_INFO_W-1:0] entry_info;
+  wire [  MSI_INFO_W-1:0] msi_info;
+
+  cw_ram_1r1w #(
+      .DEPTH(OPEN_DEPTH),
+      .WIDTH(ENTRY_INFO_W)
+  ) u_entry_info (
+      .clk    (clk),
+      .wr_en  (entry_push),
+      .wr_addr(entry_seq_reg[OPEN_W-1:0]),
+      .wr_data({entry_ctx, entry_addr, entry_data[CW_NE_CMD_LSB+:CW_CMD_W], msi_push}),
+      .rd_en  (b_entry),
+      .rd_addr(entry_done_reg[OPEN_W-1:0]),
+      .rd_data(entry_info)
+  );
+
+  cw_ram_1r1w #(
+      .DEPTH(OPEN_DEPTH),
+      .WIDTH(MSI_INFO_W)
+  ) u_msi_info (
+      .clk    (clk),
+      .wr_en  (msi_push),
+      .wr_addr(msi_seq_reg[OPEN_W-1:0]),
+      .wr_data({msi_ctx, msi_addr[CW_ADDR_W-1:CW_MSI_ADDR_LSB]}),
+      .rd_en  (b_msi),
+      .rd_addr(msi_done_reg[OPEN_W-1:0]),
+      .rd_data(msi_info)
+  );
+
+  // Report a failed write one cycle after its B
+  reg fail_entry_reg;
+  reg fail_msi_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fail_entry_reg <= 1'b0;
+      fail_msi_reg   <= 1'b0;
+    end else begin
+      fail_entry_reg <= b_entry && (s_wr_bresp != CW_AXI_RESP_OKAY);
+      fail_msi_reg   <= b_msi && (s_wr_bresp != CW_AXI_RESP_OKAY);
+    end
+  end
+
+  wire [CW_CTX_W-1:0] entry_info_ctx = entry_info[ENTRY_INFO_W-1-:CW_CTX_W];
+  wire [BASE_W-1:0] entry_info_addr = entry_info[CW_CMD_W+1+:BASE_W];
+  wire [CW_CMD_W-1:0] entry_info_cmd = entry_info[1+:CW_CMD_W];
+  wire entry_info_msi = entry_info[0];
+  wire [CW_CTX_W-1:0] msi_info_ctx = msi_info[MSI_INFO_W-1-:CW_CTX_W];
+  wire [MSI_ADDR_W-1:0] msi_info_addr = msi_info[0+:MSI_ADDR_W];
+
+  assign fail_valid = fail_entry_reg || fail_msi_reg;
+  assign fail_msi = fail_msi_reg;
+  assign fail_force = fail_entry_reg && !entry_info_msi;
+  assign fail_ctx = fail_msi_reg ? msi_info_ctx : entry_info_ctx;
+  assign fail_cmd = fail_msi_reg ? {CW_CMD_W{1'b0}} : entry_info_cmd;
+  assign fail_addr = fail_msi_reg ? {msi_info_addr, {CW_MSI_ADDR_LSB{1'b0}}} :
+                                    {entry_info_addr, {CW_RING_BASE_LSB{1'b0}}};
+
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_bits = &{1'b0, s_wr_bresp, msi_addr[0+:CW_MSI_ADDR_LSB]};
+  wire unused_bits = &{1'b0, msi_addr[0+:CW_MSI_ADDR_LSB]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

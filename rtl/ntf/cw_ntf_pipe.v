@@ -27,6 +27,11 @@ module cw_ntf_pipe (
     msi_ctx,
     msi_data,
     overflow,
+    fail_valid,
+    fail_msi,
+    fail_force,
+    fail_ctx,
+    force_msi,
     m_rop_valid,
     m_rop_rdata
 );
@@ -88,6 +93,13 @@ module cw_ntf_pipe (
   output wire overflow;
   output wire m_rop_valid;
   output wire [CW_REG_DATA_W-1:0] m_rop_rdata;
+
+  // Failed entry and MSI writes
+  input wire fail_valid;
+  input wire fail_msi;
+  input wire fail_force;
+  input wire [CW_CTX_W-1:0] fail_ctx;
+  output wire [CW_NUM_CTX-1:0] force_msi;
 
   // Holdoff time base in units of 256 cycles
   reg [CW_IRQ_UNIT_LOG2-1:0] tick_reg;
@@ -180,6 +192,17 @@ module cw_ntf_pipe (
     end
   end
 
+  // Write-error flags, kept beside the ring state
+  // A failure arrives outside the pipeline, so these flags live in registers
+  // read by the execute stage rather than in the state word.
+  reg [CW_NUM_CTX-1:0] write_err_reg;
+  reg [CW_NUM_CTX-1:0] msi_owed_reg;
+  reg [CW_NUM_CTX-1:0] force_reg;
+
+  wire cur_write_err = write_err_reg[ex_ctx_reg];
+  wire cur_owed = msi_owed_reg[ex_ctx_reg];
+  wire cur_force = force_reg[ex_ctx_reg];
+
   // Execute stage: current state
   wire [ST_W-1:0] ram_state = ex_known_reg ? ram_rd_data : {ST_W{1'b0}};
   wire [ST_W-1:0] cur_state = ex_fwd_wb_reg ? wb_state_reg :
@@ -232,7 +255,7 @@ module cw_ntf_pipe (
       CW_ROP_RING_SIZE: reg_view = {{(CW_REG_DATA_W - SIZE_W) {1'b0}}, cur_size};
       CW_ROP_RING_WRITE: reg_view = {{(CW_REG_DATA_W - CW_RING_IDX_W) {1'b0}}, cur_widx};
       CW_ROP_RING_READ: reg_view = {{(CW_REG_DATA_W - CW_RING_IDX_W) {1'b0}}, cur_ridx};
-      CW_ROP_RING_STATUS: reg_view = {{(CW_REG_DATA_W - 1) {1'b0}}, cur_ovf};
+      CW_ROP_RING_STATUS: reg_view = {{(CW_REG_DATA_W - 2) {1'b0}}, cur_write_err, cur_ovf};
       CW_ROP_IRQ_MOD: reg_view = cur_mod;
       default: reg_view = cur_msi;
     endcase
@@ -266,21 +289,23 @@ module cw_ntf_pipe (
   reg do_entry;
   reg do_drop;
   reg do_msi;
+  reg clear_write_err;
 
   always @* begin
-    new_base       = cur_base;
-    new_size       = cur_size;
-    new_widx       = cur_widx;
-    new_ridx       = cur_ridx;
-    new_ovf        = cur_ovf;
-    new_count      = cur_count;
-    new_dead_state = cur_dead;
-    new_armed      = cur_armed;
-    new_mod        = cur_mod;
-    new_msi        = cur_msi;
-    do_entry       = 1'b0;
-    do_drop        = 1'b0;
-    do_msi         = 1'b0;
+    new_base        = cur_base;
+    new_size        = cur_size;
+    new_widx        = cur_widx;
+    new_ridx        = cur_ridx;
+    new_ovf         = cur_ovf;
+    new_count       = cur_count;
+    new_dead_state  = cur_dead;
+    new_armed       = cur_armed;
+    new_mod         = cur_mod;
+    new_msi         = cur_msi;
+    do_entry        = 1'b0;
+    do_drop         = 1'b0;
+    do_msi          = 1'b0;
+    clear_write_err = 1'b0;
 
     // Notification: write or drop the entry, then count it
     if (ex_ntf_reg) begin
@@ -320,6 +345,15 @@ module cw_ntf_pipe (
       end
     end
 
+    // Send an MSI owed after a failed write
+    // A failed entry owes one at the next visit or notification of its
+    // context. A failed MSI owes one at the next entry written.
+    if (((ex_ntf_reg || ex_scan_reg) && cur_force) || (do_entry && cur_owed)) begin
+      do_msi    = 1'b1;
+      new_count = {CW_IRQ_COUNT_W{1'b0}};
+      new_armed = 1'b0;
+    end
+
     // Register write
     if (ex_rop_reg && ex_write_reg) begin
       case (ex_index_reg)
@@ -330,6 +364,9 @@ module cw_ntf_pipe (
         CW_ROP_RING_STATUS: begin
           if (ex_wstrb_reg[0] && ex_wdata_reg[0]) begin
             new_ovf = 1'b0;
+          end
+          if (ex_wstrb_reg[0] && ex_wdata_reg[1]) begin
+            clear_write_err = 1'b1;
           end
         end
         CW_ROP_IRQ_MOD: new_mod = merged;
@@ -402,6 +439,43 @@ module cw_ntf_pipe (
       known_reg[wb_ctx_reg] <= 1'b1;
     end
   end
+
+  // Update the write-error flags
+  // A failure reported in the cycle of a clear or of an MSI decision wins, so
+  // a report is never lost to an operation that read the flags before it.
+  wire msi_now = ex_valid_reg && do_msi;
+  wire err_clear_now = ex_valid_reg && ex_rop_reg && ex_write_reg && clear_write_err;
+  integer ctx_index;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_err_reg <= {CW_NUM_CTX{1'b0}};
+      msi_owed_reg  <= {CW_NUM_CTX{1'b0}};
+      force_reg     <= {CW_NUM_CTX{1'b0}};
+    end else begin
+      for (ctx_index = 0; ctx_index < CW_NUM_CTX; ctx_index = ctx_index + 1) begin
+        if (fail_valid && (fail_ctx == ctx_index[CW_CTX_W-1:0])) begin
+          write_err_reg[ctx_index] <= 1'b1;
+        end else if (err_clear_now && (ex_ctx_reg == ctx_index[CW_CTX_W-1:0])) begin
+          write_err_reg[ctx_index] <= 1'b0;
+        end
+
+        if (fail_valid && fail_msi && (fail_ctx == ctx_index[CW_CTX_W-1:0])) begin
+          msi_owed_reg[ctx_index] <= 1'b1;
+        end else if (msi_now && (ex_ctx_reg == ctx_index[CW_CTX_W-1:0])) begin
+          msi_owed_reg[ctx_index] <= 1'b0;
+        end
+
+        if (fail_valid && fail_force && (fail_ctx == ctx_index[CW_CTX_W-1:0])) begin
+          force_reg[ctx_index] <= 1'b1;
+        end else if (msi_now && (ex_ctx_reg == ctx_index[CW_CTX_W-1:0])) begin
+          force_reg[ctx_index] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign force_msi   = force_reg;
 
   assign wb_valid    = wb_valid_reg;
   assign wb_ctx      = wb_ctx_reg;

@@ -5,11 +5,13 @@ module cw_ntf_scan (
     rst_n,
     others_valid,
     scan_valid,
+    scan_urgent,
     scan_ctx,
     scan_grant,
     wb_valid,
     wb_ctx,
-    wb_armed
+    wb_armed,
+    force_msi
 );
 
   `include "cw_rma_defs.vh"
@@ -26,6 +28,7 @@ module cw_ntf_scan (
   // Arbitration
   input wire others_valid;
   output wire scan_valid;
+  output wire scan_urgent;
   output wire [CW_CTX_W-1:0] scan_ctx;
   input wire scan_grant;
 
@@ -34,16 +37,21 @@ module cw_ntf_scan (
   input wire [CW_CTX_W-1:0] wb_ctx;
   input wire wb_armed;
 
+  // Contexts owed an MSI after a failed entry write
+  input wire [CW_NUM_CTX-1:0] force_msi;
+
   reg [CW_NUM_CTX-1:0] armed_reg;
   reg [GROUP_W-1:0] group_reg;
   reg [GROUP-1:0] visited_reg;
   reg [WAIT_W-1:0] wait_reg;
 
   // Visit a group of eight contexts per cycle
-  // Only armed contexts ask for a slot. The flags copy the armed bit of every
-  // write-back, so they lag the ring state by the pipeline depth at most, and a
-  // context armed in that window is caught on the next sweep.
-  wire [GROUP-1:0] candidates = armed_reg[{group_reg, {GROUP_BITS{1'b0}}}+:GROUP] & ~visited_reg;
+  // Only armed contexts and those owed an MSI ask for a slot. The armed flags
+  // copy the armed bit of every write-back, so they lag the ring state by the
+  // pipeline depth at most, and a context armed in that window is caught on
+  // the next sweep.
+  wire [CW_NUM_CTX-1:0] wanted = armed_reg | force_msi;
+  wire [GROUP-1:0] candidates = wanted[{group_reg, {GROUP_BITS{1'b0}}}+:GROUP] & ~visited_reg;
   wire [GROUP-1:0] first = candidates & ~(candidates - 1'b1);
   wire [GROUP-1:0] rest = candidates & ~first;
   wire hit = (candidates != {GROUP{1'b0}});
@@ -64,7 +72,8 @@ module cw_ntf_scan (
   end
 
   assign scan_valid = rst_n && hit && (force_slot || !others_valid);
-  assign scan_ctx   = {group_reg, first_index};
+  assign scan_urgent = force_slot;
+  assign scan_ctx = {group_reg, first_index};
 
   // Track armed contexts
   always @(posedge clk) begin

@@ -71,6 +71,10 @@ module cw_reg (
     s_rop_valid,
     s_rop_rdata,
     overflow,
+    ntf_err_valid,
+    ntf_err_ctx,
+    ntf_err_cmd,
+    ntf_err_addr,
     s_mw_valid,
     s_mw_ready,
     s_mw_addr,
@@ -178,6 +182,10 @@ module cw_reg (
   input wire s_rop_valid;
   input wire [CW_REG_DATA_W-1:0] s_rop_rdata;
   input wire overflow;
+  input wire ntf_err_valid;
+  input wire [CW_CTX_W-1:0] ntf_err_ctx;
+  input wire [CW_CMD_W-1:0] ntf_err_cmd;
+  input wire [CW_ADDR_W-1:0] ntf_err_addr;
 
   // Management access
   input wire s_mw_valid;
@@ -224,7 +232,7 @@ module cw_reg (
   localparam [CW_REG_ADDR_W-1:0] REG_MSI_ADDR_LO = 16'h0050;
   localparam [CW_REG_ADDR_W-1:0] REG_MSI_ADDR_HI = 16'h0054;
   localparam [CW_REG_ADDR_W-1:0] REG_CNT_FIRST = 16'h0080;
-  localparam [CW_REG_ADDR_W-1:0] REG_CNT_LAST = 16'h00a0;
+  localparam [CW_REG_ADDR_W-1:0] REG_CNT_LAST = 16'h00a4;
   localparam [CW_REG_ADDR_W-1:0] REG_ERR_INFO = 16'h00c0;
   localparam [CW_REG_ADDR_W-1:0] REG_ERR_NODE = 16'h00c4;
   localparam [CW_REG_ADDR_W-1:0] REG_ERR_ADDR_LO = 16'h00c8;
@@ -268,7 +276,7 @@ module cw_reg (
   localparam integer CTX_CTRL_STRB_W = 2;
 
   // Counter order, index is the word offset from CNT_DB_REJECT
-  localparam integer COUNTERS = 9;
+  localparam integer COUNTERS = 10;
   localparam integer CNT_DB_REJECT = 0;
   localparam integer CNT_LOCAL_ERR = 1;
   localparam integer CNT_NACK_TX = 2;
@@ -278,6 +286,7 @@ module cw_reg (
   localparam integer CNT_ABORT_RX = 6;
   localparam integer CNT_OVERFLOW = 7;
   localparam integer CNT_ACK_RX = 8;
+  localparam integer CNT_NTF_ERR = 9;
   localparam integer COUNT_ADD_W = 2;
 
   // Register selects
@@ -698,6 +707,7 @@ module cw_reg (
   assign count_add[CNT_ABORT_RX*COUNT_ADD_W+:COUNT_ADD_W] = {1'b0, abort_rx};
   assign count_add[CNT_OVERFLOW*COUNT_ADD_W+:COUNT_ADD_W] = {1'b0, overflow};
   assign count_add[CNT_ACK_RX*COUNT_ADD_W+:COUNT_ADD_W] = {1'b0, ack_rx};
+  assign count_add[CNT_NTF_ERR*COUNT_ADD_W+:COUNT_ADD_W] = {1'b0, ntf_err_valid};
 
   integer n;
   always @* begin
@@ -733,6 +743,10 @@ module cw_reg (
       .nack_rx_node (nack_rx_node),
       .nack_rx_cmd  (nack_rx_cmd),
       .nack_rx_addr (nack_rx_addr),
+      .ntf_err_valid(ntf_err_valid),
+      .ntf_err_ctx  (ntf_err_ctx),
+      .ntf_err_cmd  (ntf_err_cmd),
+      .ntf_err_addr (ntf_err_addr),
       .err_clear    (err_clear),
       .err_info     (err_info),
       .err_node     (err_node),

@@ -27,6 +27,10 @@ module cw_reg_err #(
     nack_rx_node,
     nack_rx_cmd,
     nack_rx_addr,
+    ntf_err_valid,
+    ntf_err_ctx,
+    ntf_err_cmd,
+    ntf_err_addr,
     err_clear,
     err_info,
     err_node,
@@ -67,6 +71,12 @@ module cw_reg_err #(
   input wire [CW_CMD_W-1:0] nack_rx_cmd;
   input wire [CW_ADDR_W-1:0] nack_rx_addr;
 
+  // Notification write errors
+  input wire ntf_err_valid;
+  input wire [CW_CTX_W-1:0] ntf_err_ctx;
+  input wire [CW_CMD_W-1:0] ntf_err_cmd;
+  input wire [CW_ADDR_W-1:0] ntf_err_addr;
+
   // First error registers
   input wire err_clear;
   output wire [CW_REG_DATA_W-1:0] err_info;
@@ -74,27 +84,28 @@ module cw_reg_err #(
   output wire [CW_REG_DATA_W-1:0] err_addr_lo;
   output wire [CW_REG_DATA_W-1:0] err_addr_hi;
 
-  reg  [CW_REG_DATA_W-1:0] count_reg                                             [0:COUNTERS-1];
+  reg [CW_REG_DATA_W-1:0] count_reg[0:COUNTERS-1];
 
-  reg                      err_valid_reg;
-  reg                      err_remote_reg;
-  reg  [     CW_ERR_W-1:0] err_code_reg;
-  reg  [     CW_CTX_W-1:0] err_ctx_reg;
-  reg  [     CW_CMD_W-1:0] err_cmd_reg;
-  reg  [    CW_NODE_W-1:0] err_node_reg;
-  reg  [    CW_ADDR_W-1:0] err_addr_reg;
+  reg err_valid_reg;
+  reg err_remote_reg;
+  reg [CW_ERR_W-1:0] err_code_reg;
+  reg [CW_CTX_W-1:0] err_ctx_reg;
+  reg [CW_CMD_W-1:0] err_cmd_reg;
+  reg [CW_NODE_W-1:0] err_node_reg;
+  reg [CW_ADDR_W-1:0] err_addr_reg;
 
   // A clear and a new error in one cycle capture the new error
-  wire                     err_held = err_valid_reg && !err_clear;
-  wire                     local_valid = req_err_valid || trk_err_valid;
-  wire                     capture = !err_held && (local_valid || nack_rx_valid);
+  wire err_held = err_valid_reg && !err_clear;
+  wire origin_valid = req_err_valid || trk_err_valid;
+  wire capture = !err_held && (origin_valid || nack_rx_valid || ntf_err_valid);
+  wire remote = !origin_valid && nack_rx_valid;
 
-  // Pick one source, the requester first, then the tracker, then a NACK
-  reg  [     CW_ERR_W-1:0] pick_code;
-  reg  [     CW_CTX_W-1:0] pick_ctx;
-  reg  [     CW_CMD_W-1:0] pick_cmd;
-  reg  [    CW_NODE_W-1:0] pick_node;
-  reg  [    CW_ADDR_W-1:0] pick_addr;
+  // Pick one source: the requester, the tracker, a NACK, then a notification write
+  reg [CW_ERR_W-1:0] pick_code;
+  reg [CW_CTX_W-1:0] pick_ctx;
+  reg [CW_CMD_W-1:0] pick_cmd;
+  reg [CW_NODE_W-1:0] pick_node;
+  reg [CW_ADDR_W-1:0] pick_addr;
 
   always @(*) begin
     if (req_err_valid) begin
@@ -109,12 +120,18 @@ module cw_reg_err #(
       pick_cmd  = trk_err_cmd;
       pick_node = trk_err_node;
       pick_addr = trk_err_addr;
-    end else begin
+    end else if (nack_rx_valid) begin
       pick_code = nack_rx_code;
       pick_ctx  = nack_rx_ctx;
       pick_cmd  = nack_rx_cmd;
       pick_node = nack_rx_node;
       pick_addr = nack_rx_addr;
+    end else begin
+      pick_code = CW_ERR_NTF_WRITE;
+      pick_ctx  = ntf_err_ctx;
+      pick_cmd  = ntf_err_cmd;
+      pick_node = {CW_NODE_W{1'b0}};
+      pick_addr = ntf_err_addr;
     end
   end
 
@@ -163,7 +180,7 @@ module cw_reg_err #(
       err_addr_reg   <= {CW_ADDR_W{1'b0}};
     end else if (capture) begin
       err_valid_reg  <= 1'b1;
-      err_remote_reg <= !local_valid;
+      err_remote_reg <= remote;
       err_code_reg   <= pick_code;
       err_ctx_reg    <= pick_ctx;
       err_cmd_reg    <= pick_cmd;

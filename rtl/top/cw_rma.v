@@ -260,6 +260,10 @@ module cw_rma #(
   wire                           rop_done;
   wire [      CW_REG_DATA_W-1:0] rop_rdata;
   wire                           ntf_overflow;
+  wire                           ntf_err_valid;
+  wire [           CW_CTX_W-1:0] ntf_err_ctx;
+  wire [           CW_CMD_W-1:0] ntf_err_cmd;
+  wire [          CW_ADDR_W-1:0] ntf_err_addr;
 
   // Remote management accesses
   wire                           mw_valid;
@@ -515,6 +519,10 @@ module cw_rma #(
       .s_rop_valid    (rop_done),
       .s_rop_rdata    (rop_rdata),
       .overflow       (ntf_overflow),
+      .ntf_err_valid  (ntf_err_valid),
+      .ntf_err_ctx    (ntf_err_ctx),
+      .ntf_err_cmd    (ntf_err_cmd),
+      .ntf_err_addr   (ntf_err_addr),
       .s_mw_valid     (mw_valid),
       .s_mw_ready     (mw_ready),
       .s_mw_addr      (mw_addr),
@@ -1105,39 +1113,43 @@ module cw_rma #(
 
   // Notification engine
   cw_ntf u_ntf (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .s_ntf_valid (ntf_valid),
-      .s_ntf_ready (ntf_ready),
-      .s_ntf_ctx   (ntf_ctx),
-      .s_ntf_irq   (ntf_irq),
-      .s_ntf_entry (ntf_entry),
-      .s_rop_valid (rop_valid),
-      .s_rop_ready (rop_ready),
-      .s_rop_write (rop_write),
-      .s_rop_ctx   (rop_ctx),
-      .s_rop_index (rop_index),
-      .s_rop_wdata (rop_wdata),
-      .s_rop_wstrb (rop_wstrb),
-      .m_rop_valid (rop_done),
-      .m_rop_rdata (rop_rdata),
-      .msi_addr    (msi_addr),
-      .overflow    (ntf_overflow),
-      .td_ctx      (td_ctx),
-      .td_idle     (td_ntf_idle),
-      .m_wr_awvalid(wr_aw_valid[CW_WR_CLIENT_NTF]),
-      .m_wr_awready(wr_aw_ready[CW_WR_CLIENT_NTF]),
-      .m_wr_awaddr (wr_aw_addr[CW_WR_CLIENT_NTF*CW_ADDR_W+:CW_ADDR_W]),
-      .m_wr_awlen  (wr_aw_len[CW_WR_CLIENT_NTF*CW_AXI_LEN_W+:CW_AXI_LEN_W]),
-      .m_wr_awid   (wr_aw_id[CW_WR_CLIENT_NTF*CW_WR_SUB_ID_W+:CW_WR_SUB_ID_W]),
-      .m_wr_wvalid (wr_w_valid[CW_WR_CLIENT_NTF]),
-      .m_wr_wready (wr_w_ready[CW_WR_CLIENT_NTF]),
-      .m_wr_wdata  (wr_w_data[CW_WR_CLIENT_NTF*CW_BEAT_W+:CW_BEAT_W]),
-      .m_wr_wstrb  (wr_w_strb[CW_WR_CLIENT_NTF*CW_STRB_W+:CW_STRB_W]),
-      .m_wr_wlast  (wr_w_last[CW_WR_CLIENT_NTF]),
-      .s_wr_bvalid (wr_b_valid[CW_WR_CLIENT_NTF]),
-      .s_wr_bid    (wr_b_id),
-      .s_wr_bresp  (wr_b_resp)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_ntf_valid    (ntf_valid),
+      .s_ntf_ready    (ntf_ready),
+      .s_ntf_ctx      (ntf_ctx),
+      .s_ntf_irq      (ntf_irq),
+      .s_ntf_entry    (ntf_entry),
+      .s_rop_valid    (rop_valid),
+      .s_rop_ready    (rop_ready),
+      .s_rop_write    (rop_write),
+      .s_rop_ctx      (rop_ctx),
+      .s_rop_index    (rop_index),
+      .s_rop_wdata    (rop_wdata),
+      .s_rop_wstrb    (rop_wstrb),
+      .m_rop_valid    (rop_done),
+      .m_rop_rdata    (rop_rdata),
+      .msi_addr       (msi_addr),
+      .overflow       (ntf_overflow),
+      .write_err_valid(ntf_err_valid),
+      .write_err_ctx  (ntf_err_ctx),
+      .write_err_cmd  (ntf_err_cmd),
+      .write_err_addr (ntf_err_addr),
+      .td_ctx         (td_ctx),
+      .td_idle        (td_ntf_idle),
+      .m_wr_awvalid   (wr_aw_valid[CW_WR_CLIENT_NTF]),
+      .m_wr_awready   (wr_aw_ready[CW_WR_CLIENT_NTF]),
+      .m_wr_awaddr    (wr_aw_addr[CW_WR_CLIENT_NTF*CW_ADDR_W+:CW_ADDR_W]),
+      .m_wr_awlen     (wr_aw_len[CW_WR_CLIENT_NTF*CW_AXI_LEN_W+:CW_AXI_LEN_W]),
+      .m_wr_awid      (wr_aw_id[CW_WR_CLIENT_NTF*CW_WR_SUB_ID_W+:CW_WR_SUB_ID_W]),
+      .m_wr_wvalid    (wr_w_valid[CW_WR_CLIENT_NTF]),
+      .m_wr_wready    (wr_w_ready[CW_WR_CLIENT_NTF]),
+      .m_wr_wdata     (wr_w_data[CW_WR_CLIENT_NTF*CW_BEAT_W+:CW_BEAT_W]),
+      .m_wr_wstrb     (wr_w_strb[CW_WR_CLIENT_NTF*CW_STRB_W+:CW_STRB_W]),
+      .m_wr_wlast     (wr_w_last[CW_WR_CLIENT_NTF]),
+      .s_wr_bvalid    (wr_b_valid[CW_WR_CLIENT_NTF]),
+      .s_wr_bid       (wr_b_id),
+      .s_wr_bresp     (wr_b_resp)
   );
 
   // Host AXI master

@@ -32,6 +32,10 @@ module cw_ntf_tb;
   logic [CW_REG_DATA_W-1:0] m_rop_rdata;
   logic [CW_ADDR_W-1:0] msi_addr;
   logic overflow;
+  logic write_err_valid;
+  logic [CW_CTX_W-1:0] write_err_ctx;
+  logic [CW_CMD_W-1:0] write_err_cmd;
+  logic [CW_ADDR_W-1:0] write_err_addr;
   logic [CW_CTX_W-1:0] td_ctx;
   logic td_idle;
   logic m_wr_awvalid;
@@ -49,39 +53,43 @@ module cw_ntf_tb;
   logic [1:0] s_wr_bresp;
 
   cw_ntf dut (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .s_ntf_valid (s_ntf_valid),
-      .s_ntf_ready (s_ntf_ready),
-      .s_ntf_ctx   (s_ntf_ctx),
-      .s_ntf_irq   (s_ntf_irq),
-      .s_ntf_entry (s_ntf_entry),
-      .s_rop_valid (s_rop_valid),
-      .s_rop_ready (s_rop_ready),
-      .s_rop_write (s_rop_write),
-      .s_rop_ctx   (s_rop_ctx),
-      .s_rop_index (s_rop_index),
-      .s_rop_wdata (s_rop_wdata),
-      .s_rop_wstrb (s_rop_wstrb),
-      .m_rop_valid (m_rop_valid),
-      .m_rop_rdata (m_rop_rdata),
-      .msi_addr    (msi_addr),
-      .overflow    (overflow),
-      .td_ctx      (td_ctx),
-      .td_idle     (td_idle),
-      .m_wr_awvalid(m_wr_awvalid),
-      .m_wr_awready(m_wr_awready),
-      .m_wr_awaddr (m_wr_awaddr),
-      .m_wr_awlen  (m_wr_awlen),
-      .m_wr_awid   (m_wr_awid),
-      .m_wr_wvalid (m_wr_wvalid),
-      .m_wr_wready (m_wr_wready),
-      .m_wr_wdata  (m_wr_wdata),
-      .m_wr_wstrb  (m_wr_wstrb),
-      .m_wr_wlast  (m_wr_wlast),
-      .s_wr_bvalid (s_wr_bvalid),
-      .s_wr_bid    (s_wr_bid),
-      .s_wr_bresp  (s_wr_bresp)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_ntf_valid    (s_ntf_valid),
+      .s_ntf_ready    (s_ntf_ready),
+      .s_ntf_ctx      (s_ntf_ctx),
+      .s_ntf_irq      (s_ntf_irq),
+      .s_ntf_entry    (s_ntf_entry),
+      .s_rop_valid    (s_rop_valid),
+      .s_rop_ready    (s_rop_ready),
+      .s_rop_write    (s_rop_write),
+      .s_rop_ctx      (s_rop_ctx),
+      .s_rop_index    (s_rop_index),
+      .s_rop_wdata    (s_rop_wdata),
+      .s_rop_wstrb    (s_rop_wstrb),
+      .m_rop_valid    (m_rop_valid),
+      .m_rop_rdata    (m_rop_rdata),
+      .msi_addr       (msi_addr),
+      .overflow       (overflow),
+      .write_err_valid(write_err_valid),
+      .write_err_ctx  (write_err_ctx),
+      .write_err_cmd  (write_err_cmd),
+      .write_err_addr (write_err_addr),
+      .td_ctx         (td_ctx),
+      .td_idle        (td_idle),
+      .m_wr_awvalid   (m_wr_awvalid),
+      .m_wr_awready   (m_wr_awready),
+      .m_wr_awaddr    (m_wr_awaddr),
+      .m_wr_awlen     (m_wr_awlen),
+      .m_wr_awid      (m_wr_awid),
+      .m_wr_wvalid    (m_wr_wvalid),
+      .m_wr_wready    (m_wr_wready),
+      .m_wr_wdata     (m_wr_wdata),
+      .m_wr_wstrb     (m_wr_wstrb),
+      .m_wr_wlast     (m_wr_wlast),
+      .s_wr_bvalid    (s_wr_bvalid),
+      .s_wr_bid       (s_wr_bid),
+      .s_wr_bresp     (s_wr_bresp)
   );
 
   // Test settings
@@ -107,6 +115,8 @@ module cw_ntf_tb;
   bit read_follow = 1'b0;
   bit td_random = 1'b1;
   bit late_check = 1'b1;
+  int b_error_rate = 5;  // percent of B answered SLVERR
+  bit check_bound = 1'b0;
 
   function automatic void fail(input string msg);
     errors++;
@@ -130,6 +140,9 @@ module cw_ntf_tb;
     longint due_hi;
     logic [31:0] mod;
     logic [31:0] msi;
+    bit write_err;
+    bit owed;
+    bit force_msi;
   } ring_t;
 
   ring_t ring[CW_NUM_CTX];
@@ -138,6 +151,7 @@ module cw_ntf_tb;
     logic [CW_ADDR_W-1:0] addr;
     logic [CW_NE_W-1:0] data;
     int ctx;
+    bit with_msi;
   } entry_exp_t;
 
   typedef struct {
@@ -174,7 +188,10 @@ module cw_ntf_tb;
           due_lo: 0,
           due_hi: 0,
           mod: '0,
-          msi: '0
+          msi: '0,
+          write_err: 0,
+          owed: 0,
+          force_msi: 0
       };
       last_accept[c] = -100;
       open_writes[c] = 0;
@@ -188,7 +205,7 @@ module cw_ntf_tb;
       CW_ROP_RING_SIZE: return ring[c].size;
       CW_ROP_RING_WRITE: return {16'b0, ring[c].widx};
       CW_ROP_RING_READ: return {16'b0, ring[c].ridx};
-      CW_ROP_RING_STATUS: return {31'b0, ring[c].ovf};
+      CW_ROP_RING_STATUS: return {30'b0, ring[c].write_err, ring[c].ovf};
       CW_ROP_IRQ_MOD: return ring[c].mod;
       default: return ring[c].msi;
     endcase
@@ -213,7 +230,10 @@ module cw_ntf_tb;
       CW_ROP_RING_BASE_HI: ring[c].base[47:32] = merged[15:0];
       CW_ROP_RING_SIZE: ring[c].size = (merged[4:0] > 15) ? 15 : merged[4:0];
       CW_ROP_RING_READ: ring[c].ridx = merged[15:0];
-      CW_ROP_RING_STATUS: if (wstrb[0] && wdata[0]) ring[c].ovf = 0;
+      CW_ROP_RING_STATUS: begin
+        if (wstrb[0] && wdata[0]) ring[c].ovf = 0;
+        if (wstrb[0] && wdata[1]) ring[c].write_err = 0;
+      end
       CW_ROP_IRQ_MOD: ring[c].mod = merged;
       CW_ROP_MSI_DATA: ring[c].msi = merged;
       default: ;
@@ -230,6 +250,8 @@ module cw_ntf_tb;
     open_writes[c]++;
     ring[c].count = 0;
     ring[c].armed = 0;
+    ring[c].owed = 0;
+    ring[c].force_msi = 0;
   endfunction
 
   // Apply one notification in acceptance order
@@ -245,11 +267,16 @@ module cw_ntf_tb;
       scan_pending_ctx = c;
       scan_pending_cycle = cycle;
       scan_pending_by_scanner = 0;
+      scan_pending_entry = 0;
     end
     used = ring[c].widx - ring[c].ridx;
     if (used == (17'd1 << ring[c].size)) begin
       ring[c].ovf = 1;
       drops_expected++;
+      if (ring[c].force_msi) begin
+        scan_pending_ctx = -1;
+        queue_msi(c);
+      end
       return;
     end
     slot = ring[c].widx & ((17'd1 << ring[c].size) - 1);
@@ -257,22 +284,73 @@ module cw_ntf_tb;
     e.data = entry;
     e.data[127] = !ring[c].widx[ring[c].size];
     e.ctx = c;
-    entry_exp.push_back(e);
+    e.with_msi = 0;
+    scan_pending_entry = 1;
     entries_expected++;
     open_writes[c]++;
     ring[c].widx++;
-    if (!irq) return;
     threshold = ring[c].mod[15:0];
     holdoff   = ring[c].mod[31:16];
-    if (ring[c].count < 16'hffff) ring[c].count++;
-    if (threshold != 0 && ring[c].count >= threshold) begin
+    if (irq) begin
+      if (ring[c].count < 16'hffff) ring[c].count++;
+      if (threshold != 0 && ring[c].count >= threshold) begin
+        e.with_msi = 1;
+      end else if (ring[c].count == 1 && holdoff != 0) begin
+        ring[c].armed  = 1;
+        ring[c].due_lo = cycle + longint'(holdoff - 1) * 256;
+        ring[c].due_hi = cycle + longint'(holdoff) * 256;
+      end
+    end
+    // A failed write owes an MSI that this entry sends whatever the moderation
+    if (ring[c].force_msi || ring[c].owed) e.with_msi = 1;
+    entry_exp.push_back(e);
+    if (e.with_msi) begin
       scan_pending_ctx = -1;
       queue_msi(c);
-    end else if (ring[c].count == 1 && holdoff != 0) begin
-      ring[c].armed  = 1;
-      ring[c].due_lo = cycle + longint'(holdoff - 1) * 256;
-      ring[c].due_hi = cycle + longint'(holdoff) * 256;
     end
+  endfunction
+
+  // Failed writes, applied when the engine's flags see them
+  typedef struct {
+    longint apply;
+    int ctx;
+    bit is_msi;
+    bit with_msi;
+    logic [CW_ADDR_W-1:0] addr;
+    logic [CW_CMD_W-1:0] cmd;
+  } fail_t;
+  fail_t fail_q[$];
+  longint write_errors = 0;
+  longint forced_msis = 0;
+
+  function automatic int apply_failures();
+    int applied;
+    applied = 0;
+    while (fail_q.size() > 0 && fail_q[0].apply <= cycle) begin
+      fail_t f;
+      f = fail_q.pop_front();
+      if (f.apply != cycle) fail("write error applied late");
+      if (!write_err_valid) begin
+        fail($sformatf("no write error report for context %0d", f.ctx));
+      end else if (write_err_ctx != f.ctx || write_err_cmd != f.cmd ||
+                   write_err_addr != f.addr) begin
+        fail($sformatf(
+             "write error report context %0d cmd %0d addr %h, expected %0d %0d %h",
+             write_err_ctx,
+             write_err_cmd,
+             write_err_addr,
+             f.ctx,
+             f.cmd,
+             f.addr
+             ));
+      end
+      ring[f.ctx].write_err = 1;
+      if (f.is_msi) ring[f.ctx].owed = 1;
+      else if (!f.with_msi) ring[f.ctx].force_msi = 1;
+      write_errors++;
+      applied++;
+    end
+    return applied;
   endfunction
 
   // The holdoff timer counts whole units of 256 cycles, so a scanner visit
@@ -280,12 +358,19 @@ module cw_ntf_tb;
   // and must fire from holdoff x 256. In between the engine's choice is taken.
   int scan_pending_ctx = -1;
   bit scan_pending_by_scanner = 0;
+  bit scan_pending_entry = 0;
   longint holdoff_msis = 0;
   longint scan_pending_cycle = 0;
 
   function automatic void model_scan(input int c, input longint at, input bit engine_fired,
                                      input bit by_scanner);
     bit fire;
+    if (ring[c].force_msi) begin
+      if (!engine_fired) fail($sformatf("no MSI for context %0d after a failed entry", c));
+      forced_msis++;
+      queue_msi(c);
+      return;
+    end
     if (!ring[c].armed) begin
       if (engine_fired) fail($sformatf("holdoff MSI for context %0d that is not armed", c));
       return;
@@ -311,6 +396,8 @@ module cw_ntf_tb;
     end
     if (fire) begin
       holdoff_msis++;
+      // The MSI decided as an entry passes belongs to that entry
+      if (!by_scanner && scan_pending_entry) entry_exp[$].with_msi = 1;
       queue_msi(c);
     end
   endfunction
@@ -378,6 +465,9 @@ module cw_ntf_tb;
     longint due;
     logic [CW_WR_SUB_ID_W-1:0] id;
     int ctx;
+    bit with_msi;
+    logic [CW_ADDR_W-1:0] addr;
+    logic [CW_CMD_W-1:0] cmd;
   } b_t;
   aw_t aw_q[$];
   w_t  w_q [$];
@@ -386,7 +476,11 @@ module cw_ntf_tb;
   // Check one complete write against the expected queues
   function automatic void check_write(input aw_t aw, input w_t w);
     int ctx;
+    bit with_msi;
+    logic [CW_CMD_W-1:0] cmd;
     ctx = -1;
+    with_msi = 0;
+    cmd = '0;
     if (aw.id == CW_NTF_SUB_ENTRY) begin
       entry_exp_t e;
       logic [CW_STRB_W-1:0] strb;
@@ -412,6 +506,8 @@ module cw_ntf_tb;
       end
       entries_written++;
       ctx = e.ctx;
+      with_msi = e.with_msi;
+      cmd = e.data[CW_NE_CMD_LSB+:CW_CMD_W];
     end else if (aw.id == CW_NTF_SUB_MSI) begin
       msi_exp_t m;
       logic [CW_STRB_W-1:0] strb;
@@ -445,7 +541,8 @@ module cw_ntf_tb;
     end else begin
       fail($sformatf("write with sub-ID %0d", aw.id));
     end
-    b_q.push_back('{due: cycle + $urandom_range(b_lat_max, b_lat_min), id: aw.id, ctx: ctx});
+    b_q.push_back('{due: cycle + $urandom_range(b_lat_max, b_lat_min), id: aw.id, ctx: ctx,
+                  with_msi: with_msi, addr: aw.addr, cmd: cmd});
   endfunction
 
   // Per-cycle stimulus and checking
@@ -464,6 +561,9 @@ module cw_ntf_tb;
       model_scan(scan_pending_ctx, scan_pending_cycle, engine_msi, scan_pending_by_scanner);
       scan_pending_ctx = -1;
     end
+
+    // Failed writes reported two cycles after their B was driven
+    if (apply_failures() == 0 && write_err_valid) fail("write error report without a failed B");
 
     // Operations accepted in this cycle, at most one
     granted = 0;
@@ -489,6 +589,7 @@ module cw_ntf_tb;
       scan_pending_ctx = dut.u_arb.scan_ctx;
       scan_pending_cycle = cycle;
       scan_pending_by_scanner = 1;
+      scan_pending_entry = 0;
       last_accept[dut.u_arb.scan_ctx] = cycle;
     end
     if (granted > 1) fail($sformatf("%0d operations accepted in one cycle", granted));
@@ -520,7 +621,13 @@ module cw_ntf_tb;
       b = b_q.pop_front();
       s_wr_bvalid <= 1'b1;
       s_wr_bid <= b.id;
-      s_wr_bresp <= ($urandom_range(99) < 5) ? CW_AXI_RESP_SLVERR : CW_AXI_RESP_OKAY;
+      if ($urandom_range(99) < b_error_rate && b.ctx >= 0) begin
+        s_wr_bresp <= CW_AXI_RESP_SLVERR;
+        fail_q.push_back('{apply: cycle + 2, ctx: b.ctx, is_msi: b.id == CW_NTF_SUB_MSI,
+                         with_msi: b.with_msi, addr: b.addr, cmd: b.cmd});
+      end else begin
+        s_wr_bresp <= CW_AXI_RESP_OKAY;
+      end
       if (b.ctx >= 0) open_writes[b.ctx]--;
     end
 
@@ -646,6 +753,11 @@ module cw_ntf_tb;
     repeat (n) @(posedge clk);
   endtask
 
+  function automatic bit forced_any();
+    foreach (ctx_list[i]) if (ring[ctx_list[i]].force_msi) return 1;
+    return 0;
+  endfunction
+
   function automatic bit armed_any();
     foreach (ctx_list[i]) if (ring[ctx_list[i]].armed) return 1;
     return 0;
@@ -663,7 +775,7 @@ module cw_ntf_tb;
     waited = 0;
     while ((rop_q.size() > 0 || rop_wait > 0 || s_ntf_valid != 0 || s_rop_valid ||
             entry_exp.size() > 0 || msi_exp.size() > 0 || b_q.size() > 0 || aw_q.size() > 0 ||
-            armed_any()) && waited < limit) begin
+            fail_q.size() > 0 || armed_any() || forced_any()) && waited < limit) begin
       @(posedge clk);
       waited++;
     end
@@ -715,6 +827,7 @@ module cw_ntf_tb;
     foreach (directed_q[s]) directed_q[s].delete();
     rop_wait = 0;
     scan_pending_ctx = -1;
+    fail_q.delete();
     ring_clear();
     wait_cycles(5);
     // Drops still in the pipeline at reset are lost with it
@@ -795,8 +908,26 @@ module cw_ntf_tb;
     do_reset();
 
     case (test_name)
-      "latency": test_latency();
-      "rate": test_rate();
+      "latency": begin
+        b_error_rate = 0;
+        test_latency();
+      end
+      "rate": begin
+        b_error_rate = 0;
+        test_rate();
+      end
+      "write_error": begin
+        // Many failed writes over every moderation setting
+        b_error_rate = 30;
+        ctx_pool = 8;
+        ntf_rate = 20;
+        irq_rate = 50;
+        rop_period = 4;
+        read_follow = 0;
+        test_random(20000);
+        if (write_errors == 0) fail("no write error was reported");
+        if (forced_msis == 0) fail("no MSI after a failed entry came from the scanner");
+      end
       "random": begin
         ntf_rate = 10;
         rop_period = 5;
@@ -840,6 +971,21 @@ module cw_ntf_tb;
         rop_period = 4;
         read_follow = 1;
         test_random(20000);
+      end
+      "write_error_busy": begin
+        // Failed writes while the sources never idle, so owed MSIs wait for
+        // the scanner's forced slots or a passing notification
+        b_error_rate = 20;
+        ctx_pool = 8;
+        split_pool = 1;
+        size_min = 8;
+        thr_max = 0;
+        ntf_rate = 100;
+        irq_rate = 30;
+        rop_period = 4;
+        read_follow = 1;
+        test_random(20000);
+        if (forced_msis == 0) fail("no MSI after a failed entry came from the scanner");
       end
       "holdoff_many": begin
         // Many armed contexts at once, spread over the scanner's groups
@@ -907,6 +1053,8 @@ module cw_ntf_tb;
     end
     $display("entries %0d, MSIs %0d (holdoff %0d), drops %0d, accepted %0d", entries_written,
              msis_written, holdoff_msis, drops_seen, accepted);
+    $display("write errors %0d, MSIs after a failed entry by scanner %0d", write_errors,
+             forced_msis);
     if (errors == 0) $display("PASS %s seed %0d", test_name, seed);
     else $display("FAIL %s seed %0d: %0d errors", test_name, seed, errors);
     $finish;
