@@ -99,7 +99,7 @@ Units
    * - Notification engine
      - ``cw_ntf``
      - Ring state table with forwarding, overflow drop, interrupt moderation with a holdoff
-       scanner, MSI after the entry's B.
+       scanner on a reserved slot, MSI after the entry's B, notification write errors.
 
 Common cells are ``cw_ram_1r1w`` and ``cw_ram_1rw`` (RAM wrappers), ``cw_fifo`` (flop FIFO),
 ``cw_skid`` (skid buffer) and ``cw_rr_arb`` (round-robin arbiter). Shared widths, opcodes and
@@ -321,6 +321,21 @@ from the final B of a completer operation to the notification's AWVALID is: requ
 the completer (1), arbitration and ring state read (1), address and overflow check (1), AXI master
 output register (1).
 
+The holdoff scanner walks the contexts in groups of eight, one group per cycle, and asks for a slot
+for each context in the group that is armed or owed an MSI after a failed entry. It takes a free
+slot at once. After three cycles without one, its request is urgent and takes the next slot alone,
+without moving the round-robin order of the other requesters. Notifications leave the last place
+of the 8-entry MSI queue free, so a scanner visit is held only while that place is taken.
+
+Every entry and MSI write keeps its context, address, command and whether an MSI was decided with
+it in one of two 512-entry RAMs, indexed by the low bits of its sequence number. The RAM is read at
+the write's B. A B other than OKAY is reported one cycle later to the register file (count and
+first-error capture) and to the execute stage, which keeps three flags per context in registers
+beside the ring state: the write-error flag read as ``RING_STATUS[1]``, an MSI owed after a failed
+entry, which the scanner or the next notification of the context pays, and an MSI owed after a
+failed MSI, which the next entry written pays. A report in the same cycle as a clear or an MSI
+decision for the context wins.
+
 Register accesses to ring state enter the same pipeline as operations of their own. The register
 file sends one operation per access of a per-context register at offsets +0x04 to +0x20 and waits
 for its answer before it answers the AXI4-Lite access. Answers come back in order, one per
@@ -346,10 +361,16 @@ operation, writes included.
    * - ``overflow``
      - out
      - Pulse: an entry was dropped on a full ring (``CNT_OVERFLOW``).
+   * - ``write_err_valid``, ``write_err_ctx``, ``write_err_cmd``, ``write_err_addr``
+     - out
+     - Pulse one cycle after a B other than OKAY on an entry or MSI write, with the ring's context,
+       the entry's command (0 for an MSI) and the address of the write (``CNT_NTF_ERR``,
+       ``NTF_WRITE`` capture).
    * - ``td_ctx``, ``td_idle``
      - in, out
-     - ``td_idle`` is high while no operation for context ``td_ctx`` is in the pipeline and no entry
-       or MSI of it waits for its B.
+     - ``td_idle`` is high while no operation for context ``td_ctx`` is in the pipeline, no entry
+       or MSI of it waits for its B or for its error report, and it owes no MSI after a failed
+       entry.
 
 Translation clients
 ~~~~~~~~~~~~~~~~~~~

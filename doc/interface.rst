@@ -822,11 +822,13 @@ The notification engine settles these points:
   of the notification pipeline reserved at least once every 4 cycles and a place of its own in the
   MSI queue.
 * The holdoff bound is measured at the engine's write port to the AXI master (``m_wr_awvalid`` of
-  ``cw_ntf``). Let A be the largest number of contexts armed at once, and W the longest time from a
-  notification write's ``m_wr_awvalid`` to its B, both taken from the deadline to the MSI. A holdoff
-  MSI's ``m_wr_awvalid`` is then high no later than 32 + A x (W + 4) + 16 x W cycles after its
-  deadline. The rule holds whatever the load of the notification sources. With the host accepting
-  writes, W is the host's write response time plus the wait of the AXI master's arbitration.
+  ``cw_ntf``). Let A be the largest number of contexts that are armed or owe an MSI after a failed
+  entry write at once, and W the longest time from a notification write's ``m_wr_awvalid`` to its B
+  (or, for a write still open, to the current cycle), both taken from the deadline to the MSI. A
+  holdoff MSI's ``m_wr_awvalid`` is then high no later than 32 + A x (W + 4) + 16 x W cycles after
+  its deadline. The rule holds whatever the load of the notification sources. With the host
+  accepting writes, W is the host's write response time plus the wait of the AXI master's
+  arbitration.
 * ``MSI_ADDR`` is sampled when the MSI is decided. The MSI data is placed in its 4-byte lane of the
   beat and an entry in its 16-byte half, with strobes for those bytes only.
 * An MSI may be written ahead of entries queued after its trigger. The engine stops taking
@@ -847,11 +849,17 @@ error. The engine then does the following, in the cycle of the B or shortly afte
   counted in the ring's occupancy until software moves the read index past it, and its contents in
   memory are unknown.
 * A failed entry write sends the context's MSI after that B, whatever the count threshold and the
-  holdoff and whether or not the command had the interrupt bit. The pending count and timer then
-  restart as for any MSI. An MSI that moderation decides for the same entry is the same MSI.
-* A failed MSI write leaves the interrupt pending. The next entry written to the context, with or
-  without the interrupt bit, sends the MSI again after its B whatever the moderation, and so on
-  until an MSI write of the context is answered OKAY.
+  holdoff and whether or not the command had the interrupt bit. The MSI is decided at the next
+  scanner visit of the context or at its next notification, whichever comes first. The pending
+  count and timer then restart as for any MSI. An MSI that moderation decided for the same entry
+  is the same MSI, and no second one is sent.
+* A failed MSI write leaves the interrupt pending. The next entry written to the context after the
+  report, with or without the interrupt bit, sends the MSI again after its B whatever the
+  moderation. The debt is paid by the next MSI decided for the context and owed again if that MSI
+  fails too, so it lasts until an MSI write of the context is answered OKAY.
+* The flags and the debts take effect two cycles after the B. A report in the same cycle as a
+  ``RING_STATUS`` clear or an MSI decision for the context wins over it. Teardown of a context
+  waits until it owes no MSI after a failed entry.
 
 Because software polls the ring by phase, a failed entry would stop a polling consumer at that
 slot. When the MSI handler finds ``RING_STATUS[1]`` set, clear it, then read ``RING_WRITE`` and
