@@ -27,6 +27,7 @@ NTF_CASES ?= \
 	holdoff_many:17 \
 	stall:15 \
 	reset:12 \
+	failed_writes:21 \
 	write_error:18 \
 	write_error:19 \
 	write_error_busy:20

@@ -116,6 +116,7 @@ module cw_ntf_tb;
   bit td_random = 1'b1;
   bit late_check = 1'b1;
   int b_error_rate = 5;  // percent of B answered SLVERR
+  bit b_fail_plan[$];  // outcomes of the next B, 1 for SLVERR, ahead of the random rate
   bit check_bound = 1'b0;
 
   function automatic void fail(input string msg);
@@ -581,6 +582,15 @@ module cw_ntf_tb;
       granted++;
       model_rop(s_rop_ctx, s_rop_write, s_rop_index, s_rop_wdata, s_rop_wstrb);
       rop_accept_cycle.push_back(rop_valid_since);
+      if (s_rop_index == CW_ROP_RING_STATUS && !s_rop_write && test_name == "failed_writes")
+        $display(
+            "[%0d] RING_STATUS of context %0d read as %h",
+            cycle,
+            s_rop_ctx,
+            reg_read(
+                s_rop_ctx, CW_ROP_RING_STATUS
+            )
+        );
       last_accept[s_rop_ctx] = cycle;
       rop_wait++;
     end
@@ -618,10 +628,13 @@ module cw_ntf_tb;
     s_wr_bvalid <= 1'b0;
     if (b_q.size() > 0 && b_q[0].due <= cycle) begin
       b_t b;
+      bit b_fail;
       b = b_q.pop_front();
       s_wr_bvalid <= 1'b1;
       s_wr_bid <= b.id;
-      if ($urandom_range(99) < b_error_rate && b.ctx >= 0) begin
+      b_fail = (b_fail_plan.size() > 0) ?
+          b_fail_plan.pop_front() : ($urandom_range(99) < b_error_rate);
+      if (b_fail && b.ctx >= 0) begin
         s_wr_bresp <= CW_AXI_RESP_SLVERR;
         fail_q.push_back('{apply: cycle + 2, ctx: b.ctx, is_msi: b.id == CW_NTF_SUB_MSI,
                          with_msi: b.with_msi, addr: b.addr, cmd: b.cmd});
@@ -889,6 +902,46 @@ module cw_ntf_tb;
     drain(5000);
   endtask
 
+  // Send one entry with the given B outcomes and count the MSIs it leads to
+  task automatic failed_step(input string what, input bit irq, input bit plan[$],
+                             input int msis_expected);
+    longint msis_before;
+    msis_before = msis_written;
+    b_fail_plan = plan;
+    directed_q[CW_NTF_SRC_CMP].push_back('{ctx: 5, irq: irq, entry: random_entry()});
+    wait_cycles(5);
+    drain(2000);
+    wait_cycles(20);
+    $display("[%0d] %s: %0d MSI", cycle, what, msis_written - msis_before);
+    if (msis_written - msis_before != msis_expected) begin
+      fail($sformatf("%s: %0d MSIs, expected %0d", what, msis_written - msis_before, msis_expected
+           ));
+    end
+    if (b_fail_plan.size() != 0)
+      fail($sformatf("%s: %0d planned B left", what, b_fail_plan.size()));
+  endtask
+
+  // Failed entry and MSI writes on a ring without moderation
+  task automatic test_failed_writes();
+    b_error_rate = 0;
+    ctx_list = '{8'd5};
+    setup_ring(5, 48'h2000, 4, 32'h0, 32'h5555);
+    drain(500);
+    failed_step("entry without interrupt, answered OKAY", 0, '{0}, 0);
+    failed_step("entry without interrupt, failed", 0, '{1, 0}, 1);
+    failed_step("entry with interrupt, failed, MSI failed", 1, '{1, 1}, 1);
+    failed_step("next entry, MSI failed again", 0, '{0, 1}, 1);
+    failed_step("next entry, MSI answered OKAY", 0, '{0, 0}, 1);
+    failed_step("next entry, nothing owed", 0, '{0}, 0);
+    if (!ring[5].write_err) fail("write-error flag clear after failed writes");
+    rop_read(5, CW_ROP_RING_STATUS);
+    rop_write(5, CW_ROP_RING_STATUS, 32'h2);
+    rop_read(5, CW_ROP_RING_STATUS);
+    drain(500);
+    if (ring[5].write_err) fail("write-error flag set after its clear");
+    if (write_errors != 4) fail($sformatf("%0d write errors, expected 4", write_errors));
+  endtask
+
   task automatic test_random(input int cycles);
     setup_pool(ctx_pool, 4, thr_max, hold_max);
     sources_on = 1;
@@ -916,6 +969,7 @@ module cw_ntf_tb;
         b_error_rate = 0;
         test_rate();
       end
+      "failed_writes": test_failed_writes();
       "write_error": begin
         // Many failed writes over every moderation setting
         b_error_rate = 30;
