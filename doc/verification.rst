@@ -285,6 +285,13 @@ full ring, per-context order, forwarding between back-to-back operations on one 
 writes racing notifications, MSIs by count and by holdoff, MSI after its entry's B, reset in
 mid-traffic, one request per cycle and the latency from request to the entry's AWVALID.
 
+The testbench answers a share of the writes with SLVERR (none in ``latency`` and ``rate``, 30% in
+``write_error``) and checks each error report, the write-error flag and the MSIs that failed
+entries and failed MSIs owe. The ``failed_writes`` case walks one context without moderation
+through a failed entry, a failed MSI, its repeat and its payment. The bound checker asserts the
+holdoff bound of the specification on every MSI decided after a deadline, and each case prints the
+largest lateness it saw with the bound that applied.
+
 Mutation tests
 --------------
 
