@@ -112,7 +112,7 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | Teardown waits for all inbound work | Inbound operations are counted by epoch, not by context, so a teardown waits for every operation accepted before it, of any context. The wait is bounded, but steady inbound traffic to other contexts delays the teardown. With `TIMEOUT` at 0 and a silent remote node, a teardown of a context with an outstanding get never completes. |
 | Notification write errors | A notification entry or MSI write answered with an error is neither reported nor counted. |
 | Holdoff MSIs under load | A holdoff deadline is checked by a scanner that takes a free arbiter slot, or one after three waiting cycles, so with every source saturated a holdoff MSI can come some cycles after its deadline. |
-| Notification timing of the AXI master output | An entry that finds the write client idle is presented to the AXI master straight from the engine's second stage, so the full check, the master's write arbitration and its output register fall in one cycle. Its slack is in the synthesis figures above. Synthesized alone, `cw_ntf` has +68.9 ps on the port path from `s_ntf_valid` to `td_idle` (`make synth CW_UNIT=ntf`), because the unit run gives both ends the 781 ps port delays. |
+| Notification timing of the AXI master output | An entry that finds the write client idle is presented to the AXI master straight from the engine's second stage, so the full check, the master's write arbitration and its output register fall in one cycle. Its slack is in the synthesis figures above. Synthesized alone, `cw_ntf` has +177.3 ps on the port path from `rst_n` to `td_idle` (`make synth CW_UNIT=ntf`), because the unit run gives both ends the 781 ps port delays. |
 | Scoreboard gaps | A single-beat data write whose W has not been seen is left out of the B-before-entry check, because its address covers neighbouring bytes of the line. An invalidation's completion is taken as the cycle its done bit is first read back, so an access between the true completion and that read is not caught. |
 | Review tests that cannot force their case | `dr3_timeout_walk_in_flight` cannot make a new get take the tag while its chunk's write is reserved, because the tag pool would have to wrap during the walk; an early free would show as an early `TIMEOUT` entry, which the test checks. `dr4_poison_second_fault` cannot choose whether the write error's B comes before the abort flit, and it sets the expected NACK code itself, because the reference model predicts a read error for every poisoned put. The translation counterexamples at the top level are lined up from the pins and cannot force the exact cycle of each event. |
 | Get tracker size | Every per-tag counter is a flop, as the architecture places it. The timeout age and a copy of each tag's source context are flops too, where the architecture keeps issue time and contexts in the tag table RAM, because the age has three writers and the teardown check reads every tag's context at once (syn/README.md). Synthesized alone the unit has 127,228 cells (`make synth CW_UNIT=gtrk`), most of them these counters and their selection logic. |

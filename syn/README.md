@@ -45,17 +45,21 @@ configuration and constraints as the full design. Slack is at the slow corner be
 | `cw_gtrk` | 127,228 | 6 `fakeregfile_128x64` | +430.3 | `td_ctx[6]` input to `td_tags_clear` output | 1,233.8 |
 | `cw_rsp` | 77,716 | 4 `fakeregfile_64x64` | +514.3 | `cw_awaddr[86]` input to `cw_awblock[1]` output | 1,099.7 |
 | `cw_tlb` | 37,275 | 10 `fakeregfile_128x64` | +679.6 | `s_inv_valid` input to `s_lk_ready[1]` output | 1,292.7 |
-| `cw_ntf` | 14,703 | 6 `fakeregfile_128x64` | +68.9 | `s_ntf_valid[0]` input to `td_idle` output | 1,289.3 |
+| `cw_ntf` | 22,672 | 14 `fakeregfile_128x64` | +177.3 | `rst_n` input to `td_idle` output | 1,383.3 |
 
 The worst path of every unit starts at a port. Note that a path from an input straight to an output
 of one unit is given both port delays of 781 ps, which leaves 1,042 ps for the unit's own logic. The
-`cw_ntf` figure is such a path, with about 970 ps of logic between `s_ntf_valid` and `td_idle`.
+`cw_ntf` figure is such a path, with about 860 ps of logic between `rst_n` and `td_idle`.
 Its slack is under 10 % of the period only under these unit-level port budgets. In the full design
 the path runs between registers of other units and is covered by the full run's +391 ps.
 
 The get tracker is the largest unit because its per-tag state outside its two RAMs is kept in flops.
 That is the flags, generations, reservations, byte counts, error codes, a copy of the source context
 and the timeout age, about 15,900 bits for the 256 tags.
+
+The `cw_ntf` row was measured again after the engine gained its records of open writes for
+notification write errors (8 more macros). The full-design figures above and the sums below were
+measured before that change, with 14,703 cells and 6 macros in `cw_ntf`.
 
 The units add up to 458,775 cells and 63 macros, 2,047 cells more than the full design. The units
 hold 71,087 flops and the full design 70,354, so the full run removes 733 flops that it finds
@@ -86,9 +90,12 @@ Every array over 4,096 bits is a `cw_ram_1r1w` instance. No `cw_ram_1rw` is inst
 | Responder landing buffer | `u_rsp.u_get.u_land_ram` | 64 x 256 | 4 `fakeregfile_64x64` |
 | TLB | `u_tlb.u_array.u_ram` | 256 x 296 | 10 `fakeregfile_128x64` |
 | Ring table | `u_ntf.u_pipe.u_state` | 256 x 179 | 6 `fakeregfile_128x64` |
+| Open entry writes | `u_ntf.u_out.u_entry_info` | 512 x 56 | 4 `fakeregfile_128x64` |
+| Open MSI writes | `u_ntf.u_out.u_msi_info` | 512 x 54 | 4 `fakeregfile_128x64` |
 
 In the full-design netlist each of these instances has exactly the macros in the table, and no
-register array over 4,096 bits is left in flops. The largest array in flops is the get tracker's
+register array over 4,096 bits is left in flops. The two rows of open notification writes were
+checked in the unit run of `cw_ntf` only, which holds exactly 14 macros. The largest array in flops is the get tracker's
 timeout age (`u_gtrk.u_scan.age_reg`, 256 x 16), at exactly 4,096 bits.
 
 The tables with one entry per context or per tag sit where the architecture places them, with one
