@@ -53,8 +53,9 @@ This release carries every command of the specification between nodes:
   ahead of payload reads for free read IDs.
 - Notification engine with one ring of 128-bit entries per context, ring state in a 256-entry RAM
   with forwarding between back-to-back operations, register accesses to ring state through the same
-  pipeline, overflow drop and flag, interrupt moderation by count and holdoff, and MSIs after the
-  B of their entry.
+  pipeline, overflow drop and flag, interrupt moderation by count and holdoff with a bounded holdoff
+  lateness, MSIs after the B of their entry, and entry and MSI write errors counted, captured and
+  answered with an MSI.
 - Teardown of a context by register command: doorbells refused, queued commands aborted, tags and
   inbound work drained, then the context disabled.
 - Remote management: management immediate puts and 4-byte gets reach the destination's register
@@ -110,8 +111,8 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | Get completion entry latency | The origin's completer entry of a get comes 9 cycles after the get's final B, because the get tracker frees the tag and reads its descriptor before it raises the request. The requirement's 4 cycles is stated for the far side, where puts measure 4. |
 | Atomic wait on the response lane | The hazard gate does not see the response lane's write sub-IDs, so an atomic that finds any response-lane write outstanding waits for all of them and holds that lane's new writes meanwhile. The result is correct, but a saturated get stream slows atomics and the reverse. |
 | Teardown waits for all inbound work | Inbound operations are counted by epoch, not by context, so a teardown waits for every operation accepted before it, of any context. The wait is bounded, but steady inbound traffic to other contexts delays the teardown. With `TIMEOUT` at 0 and a silent remote node, a teardown of a context with an outstanding get never completes. |
-| Notification write errors | A notification entry or MSI write answered with an error is neither reported nor counted. |
-| Holdoff MSIs under load | A holdoff deadline is checked by a scanner that takes a free arbiter slot, or one after three waiting cycles, so with every source saturated a holdoff MSI can come some cycles after its deadline. |
+| Holdoff bound | The bound of 32 + A x (W + 4) + 16 x W cycles covers the worst order of queued writes and is far above the lateness measured, at most 251 cycles against a bound of 3,640 in the `backpressure` case of `make ntf-test`. It is stated at the engine's write port, so a top-level test has to observe `cw_ntf` there. |
+| MSI owed across a teardown | An MSI owed after a failed MSI write is kept through a teardown of the context, so the first entry after the context is enabled again sends it. |
 | Notification timing of the AXI master output | An entry that finds the write client idle is presented to the AXI master straight from the engine's second stage, so the full check, the master's write arbitration and its output register fall in one cycle. Its slack is in the synthesis figures above. Synthesized alone, `cw_ntf` has +177.3 ps on the port path from `rst_n` to `td_idle` (`make synth CW_UNIT=ntf`), because the unit run gives both ends the 781 ps port delays. |
 | Scoreboard gaps | A single-beat data write whose W has not been seen is left out of the B-before-entry check, because its address covers neighbouring bytes of the line. An invalidation's completion is taken as the cycle its done bit is first read back, so an access between the true completion and that read is not caught. |
 | Review tests that cannot force their case | `dr3_timeout_walk_in_flight` cannot make a new get take the tag while its chunk's write is reserved, because the tag pool would have to wrap during the walk; an early free would show as an early `TIMEOUT` entry, which the test checks. `dr4_poison_second_fault` cannot choose whether the write error's B comes before the abort flit, and it sets the expected NACK code itself, because the reference model predicts a read error for every poisoned put. The translation counterexamples at the top level are lined up from the pins and cannot force the exact cycle of each event. |
