@@ -818,9 +818,9 @@ The notification engine settles these points:
   the timer runs cancels it without an MSI. A holdoff set while entries are pending and the timer is
   off starts at the next restart of the count.
 * A context is armed while its holdoff timer runs. The deadline is checked at every notification to
-  an armed context and by a scanner that visits the armed contexts in turn. The scanner has a slot
-  of the notification pipeline reserved at least once every 4 cycles and a place of its own in the
-  MSI queue.
+  an armed context and by a scanner that visits the armed contexts in turn. A scanner request that
+  has waited 3 cycles takes the next pipeline slot alone whenever the MSI queue has a free place,
+  and notifications always leave the last place of that queue to the scanner.
 * The holdoff bound is measured at the engine's write port to the AXI master (``m_wr_awvalid`` of
   ``cw_ntf``). Let A be the largest number of contexts that are armed or owe an MSI after a failed
   entry write at once, and W the longest time from a notification write's ``m_wr_awvalid`` to its B
