@@ -215,8 +215,8 @@ localparam integer CW_NE_KIND_W = 2;
 localparam integer CW_NE_BODY_W = CW_NE_LEN_LSB + CW_LEN_W;
 
 // Responder
-localparam integer CW_LAND_SLOTS = 8;
-localparam integer CW_LAND_SLOT_W = 3;
+localparam integer CW_LAND_SLOTS = 16;
+localparam integer CW_LAND_SLOT_W = 4;
 localparam integer CW_HAZ_ENTRIES = 8;
 localparam integer CW_HAZ_INDEX_W = 3;
 localparam integer CW_HAZ_WORD_LSB = 3;
