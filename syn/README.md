@@ -83,13 +83,21 @@ Every array over 4,096 bits is a `cw_ram_1r1w` instance. No `cw_ram_1rw` is inst
 | Completer slot values | `u_cmp.u_slot.u_value_ram` | 64 x 72 | 2 `fakeregfile_64x64` |
 | Tag descriptors | `u_gtrk.u_desc` | 256 x 97 | 4 `fakeregfile_128x64` |
 | Atomic old values | `u_gtrk.u_value` | 256 x 64 | 2 `fakeregfile_128x64` |
-| Responder landing buffer | `u_rsp.u_get.u_land_ram` | 64 x 256 | 4 `fakeregfile_64x64` |
+| Responder landing buffer | `u_rsp.u_get.u_land_ram` | 128 x 256 | 4 `fakeregfile_128x64` (elaborated, not synthesized) |
 | TLB | `u_tlb.u_array.u_ram` | 256 x 296 | 10 `fakeregfile_128x64` |
 | Ring table | `u_ntf.u_pipe.u_state` | 256 x 179 | 6 `fakeregfile_128x64` |
 
 In the full-design netlist each of these instances has exactly the macros in the table, and no
 register array over 4,096 bits is left in flops. The largest array in flops is the get tracker's
 timeout age (`u_gtrk.u_scan.age_reg`, 256 x 16), at exactly 4,096 bits.
+
+The landing buffer grew from 64 x 256 to 128 x 256 after these synthesis runs, and its row comes
+from a Yosys elaboration of the whole design with `-DCW_ASAP7_MACROS` (`read_slang` of
+`rtl/cw_rma.f` and `cw_ram_1r1w_tiled.v`, then `hierarchy -check -top cw_rma`). The wrapper tiles
+it as one row of four `fakeregfile_128x64`, and the design then holds 63 macros (50
+`fakeregfile_128x64`, 7 `fakeregfile_64x64` and 6 `fakeregfile_32x46`). The cell counts, slacks
+and macro counts above, the `cw_rsp` row among them, are from the 64 x 256 buffer and have not
+been measured again.
 
 The tables with one entry per context or per tag sit where the architecture places them, with one
 exception. The architecture keeps the get tracker's issue time and contexts in its tag table RAM,
