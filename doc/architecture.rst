@@ -91,7 +91,7 @@ Units
        per-tag write reservations and byte counts, notification requests.
    * - Responder
      - ``cw_rsp``
-     - Get streaming through 8 landing slots, atomics under an 8-entry hazard table, and the gate
+     - Get streaming through 16 landing slots, atomics under an 8-entry hazard table, and the gate
        that holds completer writes behind atomics on the same word.
    * - Translation unit
      - ``cw_tlb``
@@ -175,7 +175,7 @@ RAMs
      - 64 x 113 and 64 x 72
      - 1R1W
    * - Responder landing buffer
-     - 64 x 256
+     - 128 x 256
      - 1R1W
    * - TLB
      - 256 x 296
@@ -474,6 +474,48 @@ was in cycle t or earlier. It waits for every such write, not only for overlappi
 the request lane's writes share one AXI ID and are tracked by count. The gate does not see the
 response lane's write slots, so an atomic that finds a response-lane write outstanding waits until
 that lane has none, and the lane's AWs are held until then.
+
+Responder get streaming
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The get streamer (``cw_rsp_get``) cuts each get into 256-byte-aligned bursts of at most 8 beats and
+gives every burst a landing slot before its AR is issued, so R data is never stalled. The landing
+buffer holds 16 slots of 8 beats in one 128 x 256 ``cw_ram_1r1w``. Slots are handed out and freed
+in ring order, so ``CW_LAND_SLOTS`` must be a power of two. The read engine runs ahead of the packet
+builder across gets, and up to 16 gets whose reads have started wait in the descriptor queue. The
+builder (``cw_rsp_get_out``) starts a response packet only once every source beat it carries has
+landed, rotates the beats to the origin's alignment, and frees a slot after its last beat is read.
+
+A slot is held from its AR to the read of its last beat, which is about 100 cycles with 77-cycle
+host reads (8 slots gave 20.57 bytes per cycle, one burst every 12.4 cycles). The builder takes
+one burst every 10 cycles, and about 10 slots must be in use to keep the port busy. The other 6
+slots cover spread in the read latency.
+
+A response packet of 256 bytes takes 10 beats on the port (a two-beat header flit and four payload
+flits), so a stream of 4 KB gets can deliver at most 25.6 bytes per cycle, 80% of the port. The
+16 slots reach that limit, as the table shows. The interface specification's target of 90% for
+4 KB gets cannot be met with 256-byte response packets, and it is not met in this release. A put
+stream that leaves the serving node at the same time shares its egress port with the responses,
+which limits the two streams together to 32 bytes per cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - Measured
+     - Make target (test)
+   * - 24 gets of 4 KB from node 0 served by node 1, 77-cycle host reads, translation bypassed
+     - 25.60 bytes per cycle (80.0% of 32)
+     - ``make test`` (``perf_get_bandwidth``)
+
+The responder shares the AXI master's 32 read IDs with the requester and the translation walks.
+There is no fixed split. The responder can hold at most 24 IDs (16 landing slots and one read per
+hazard entry), and the requester at most 32 (one per reorder slot). The master serves walks first
+and grants the requester and the responder in round-robin order. While both wait, each is granted
+at least every second ID that the walks leave, and neither is starved. The AXI master's
+checker asserts this alternation (``payload_alternates``). A read ID is held for about 90 cycles,
+and a 4 KB get stream needs about 9 IDs and a 4 KB put stream about 11. Either stream still has
+enough while the other runs.
 
 Completer response lane
 ~~~~~~~~~~~~~~~~~~~~~~~

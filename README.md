@@ -37,7 +37,7 @@ This release carries every command of the specification between nodes:
 - Get tracker with 256 tags and generations, a timeout scanner that visits one tag per cycle,
   per-tag write reservations and byte counts, late-reply discard, one notification request per
   completed get or atomic and per failed command, and the tag check of teardown.
-- Responder that translates get sources and atomic targets, streams gets through 8 landing slots,
+- Responder that translates get sources and atomic targets, streams gets through 16 landing slots,
   serves management gets, and raises responder notifications. Fetch-add, swap and compare-and-swap
   run under an 8-entry hazard table, and completer writes to a word in the table are held back.
 - Network port with per-VC packet arbitration, flit-level VC arbitration, credit flow control,
@@ -80,7 +80,7 @@ Figures are clock cycles in simulation, measured against the requirements' limit
 | 4 KB puts with 77-cycle host reads, translation on, every put on a new page at both ends, cold TLB | 90% of 32 bytes per cycle | 97.7% (31.26 bytes per cycle) | `make test` (`perf_bandwidth_xlat`) |
 | Egress arbiter wait, all three sources of both nodes busy, random credit return delays and holds on both VCs | 64 cycles | 22 cycles (completer replies; requests 2, responder packets 6) by the network port's checker, 27 cycles from the pins including the path to them; 1,153 cycles counting the cycles without a credit, with a 200-cycle credit return | `make test` (`perf_egress_wait` seeds 1 to 4, `perf_egress_wait_slow` seeds 1 and 2) |
 | Translation hit, lookup handshake to result, warm TLB | 2 cycles | 2 cycles on every checked hit, 1.0 lookups per cycle from four clients | `make tlb-test` (`hit_latency`) |
-| Stream of 4 KB gets with 77-cycle host reads, translation bypassed | no limit set | 20.57 bytes per cycle (64.3% of 32), limited by the 8 landing slots | `make test` (`perf_get_bandwidth`) |
+| Stream of 4 KB gets with 77-cycle host reads, translation bypassed | 90% of 32 bytes per cycle | 25.60 bytes per cycle (80.0% of 32), not met because a 256-byte response packet takes 10 beats on the port | `make test` (`perf_get_bandwidth`) |
 | Final B to the origin's completer entry of a get | no limit set (the requirement's 4 cycles is stated for the far side) | 9 cycles | `make test` (`perf_ntf_latency`) |
 
 The doorbell rate counts accepted doorbells from the first to the last acceptance, so it includes
@@ -108,6 +108,7 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | Item | Reason |
 | --- | --- |
 | Get completion entry latency | The origin's completer entry of a get comes 9 cycles after the get's final B, because the get tracker frees the tag and reads its descriptor before it raises the request. The requirement's 4 cycles is stated for the far side, where puts measure 4. |
+| 4 KB get bandwidth | A 256-byte get response packet takes 10 beats on the port (a two-beat header flit and 8 payload beats), so a stream of 4 KB gets carries at most 25.6 bytes per cycle, 80% of the port, below the specification's 90%. The 16 landing slots reach that figure (`perf_get_bandwidth`). A 4 KB put stream from the serving node at the same time leaves through the same egress port, so the two streams together carry at most 32 bytes per cycle and cannot both reach 90%. |
 | Atomic wait on the response lane | The hazard gate does not see the response lane's write sub-IDs, so an atomic that finds any response-lane write outstanding waits for all of them and holds that lane's new writes meanwhile. The result is correct, but a saturated get stream slows atomics and the reverse. |
 | Teardown waits for all inbound work | Inbound operations are counted by epoch, not by context, so a teardown waits for every operation accepted before it, of any context. The wait is bounded, but steady inbound traffic to other contexts delays the teardown. With `TIMEOUT` at 0 and a silent remote node, a teardown of a context with an outstanding get never completes. |
 | Notification write errors | A notification entry or MSI write answered with an error is neither reported nor counted. |
