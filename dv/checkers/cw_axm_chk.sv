@@ -259,6 +259,32 @@ module cw_axm_chk #(
   grant_needs_id :
   assert property ((s_rd_ready & s_rd_valid) != '0 |-> id_free != '0);
 
+  // Alternate payload grants while both clients wait. A client passed over by
+  // one grant takes the next, so neither the requester nor the responder starves.
+  localparam logic [RDN-1:0] PayloadMask = ~WalkMask;
+  logic [RDN-1:0] passed_over;
+  wire  [RDN-1:0] payload_grant = s_rd_valid & s_rd_ready & PayloadMask;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      passed_over <= '0;
+    end else begin
+      for (int c = 0; c < RDN; c++) begin
+        if (payload_grant[c]) begin
+          passed_over[c] <= 1'b0;
+        end else if (payload_grant != '0 && s_rd_valid[c] && PayloadMask[c]) begin
+          passed_over[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  payload_alternates :
+  assert property (payload_grant != '0 |-> (passed_over & ~payload_grant) == '0);
+
+  payload_both_wait :
+  cover property (payload_grant != '0 && (s_rd_valid & ~s_rd_ready & PayloadMask) != '0);
+
   // Cover the precedence case with a payload client waiting too
   walk_over_payload :
   cover property (walk_waits && (s_rd_valid & ~WalkMask) != '0 && s_rd_ready[WalkClient]);

@@ -398,7 +398,7 @@ module cw_rsp_chk (
 
   landing_read_landed :
   assert property (land_rd_en |-> busy[read_slot] &&
-                   (landed[read_slot] || fill[3*read_slot+:3] > read_beat));
+                   (landed[read_slot] || fill[CHUNK_BEAT_W*read_slot+:CHUNK_BEAT_W] > read_beat));
 
   // Flit credits keep the flit queue from overflowing
   flit_queue_room :
