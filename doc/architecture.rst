@@ -494,9 +494,7 @@ slots cover spread in the read latency.
 A response packet of 256 bytes takes 10 beats on the port (a two-beat header flit and four payload
 flits), so a stream of 4 KB gets can deliver at most 25.6 bytes per cycle, 80% of the port. The
 16 slots reach that limit, as the table shows. The interface specification's target of 90% for
-4 KB gets cannot be met with 256-byte response packets, and it is not met in this release. A put
-stream that leaves the serving node at the same time shares its egress port with the responses,
-which limits the two streams together to 32 bytes per cycle.
+4 KB gets cannot be met with 256-byte response packets, and it is not met in this release.
 
 .. list-table::
    :header-rows: 1
