@@ -30,15 +30,17 @@ module cw_rsp_amo_chk (
     m_pkt_data,
     m_pkt_head,
     m_pkt_tail,
-    nack_tx,
     cw_awvalid,
     cw_awaddr,
     cw_awlen,
+    cw_awslot,
     cw_awblock,
     cw_awfire,
     cw_bvalid,
+    cw_bid,
     insert,
     insert_entry,
+    insert_beat,
     entry_live,
     entry_word,
     entry_wait,
@@ -97,17 +99,19 @@ module cw_rsp_amo_chk (
   input logic [CW_BEAT_W-1:0] m_pkt_data;
   input logic m_pkt_head;
   input logic m_pkt_tail;
-  input logic nack_tx;
 
   input logic [CW_RSP_CMP_CLIENTS-1:0] cw_awvalid;
   input logic [CW_RSP_CMP_CLIENTS*CW_ADDR_W-1:0] cw_awaddr;
   input logic [CW_RSP_CMP_CLIENTS*CW_AXI_LEN_W-1:0] cw_awlen;
+  input logic [CW_WR_SUB_ID_W-1:0] cw_awslot;
   input logic [CW_RSP_CMP_CLIENTS-1:0] cw_awblock;
   input logic [CW_RSP_CMP_CLIENTS-1:0] cw_awfire;
   input logic [CW_RSP_CMP_CLIENTS-1:0] cw_bvalid;
+  input logic [CW_WR_SUB_ID_W-1:0] cw_bid;
 
   input logic insert;
   input logic [CW_HAZ_INDEX_W-1:0] insert_entry;
+  input logic [BEAT_ADDR_W-1:0] insert_beat;
   input logic [CW_HAZ_ENTRIES-1:0] entry_live;
   input logic [CW_HAZ_ENTRIES*WORD_W-1:0] entry_word;
   input logic [CW_HAZ_ENTRIES-1:0] entry_wait;
@@ -194,13 +198,6 @@ module cw_rsp_amo_chk (
   assert property (m_pkt_valid && m_pkt_head |->
                    m_pkt_data[CW_HDR_TYPE_LSB+:CW_PKT_TYPE_W] == PKT_AMO_RSP ||
                    m_pkt_data[CW_HDR_TYPE_LSB+:CW_PKT_TYPE_W] == PKT_NACK);
-  a_nack_pulse :
-  assert property (m_pkt_valid && m_pkt_ready && m_pkt_head |=> nack_tx == ($past(
-      m_pkt_data[CW_HDR_TYPE_LSB+:CW_PKT_TYPE_W]
-  ) == PKT_NACK));
-  a_nack_only :
-  assert property (nack_tx |-> $past(m_pkt_valid && m_pkt_ready && m_pkt_head));
-
   // Keep the write queue from overflowing
   a_wq_room :
   assert property (wq_push |-> wq_ready);
@@ -214,6 +211,37 @@ module cw_rsp_amo_chk (
   assert property (cw_awfire[0] |-> !cw_awblock[0]);
   a_gate_fire_rsp :
   assert property (cw_awfire[1] |-> !cw_awblock[1]);
+  a_gate_aw_hold :
+  assert property (cw_awvalid[0] && !cw_awfire[0] |=> cw_awvalid[0] && $stable(
+      cw_awaddr[0+:CW_ADDR_W]
+  ) && $stable(
+      cw_awlen[0+:CW_AXI_LEN_W]
+  ));
+  a_gate_aw_hold_rsp :
+  assert property (cw_awvalid[1] && !cw_awfire[1] |=> cw_awvalid[1] && $stable(
+      cw_awaddr[CW_ADDR_W+:CW_ADDR_W]
+  ) && $stable(
+      cw_awlen[CW_AXI_LEN_W+:CW_AXI_LEN_W]
+  ) && $stable(
+      cw_awslot
+  ));
+
+  // Never block an AW again once it has passed the check
+  logic [1:0] gate_passed;
+  wire  [1:0] gate_pass = cw_awvalid & ~gate_passed & ~cw_awblock;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      gate_passed <= '0;
+    end else begin
+      gate_passed <= (gate_passed | gate_pass) & ~cw_awfire;
+    end
+  end
+
+  a_gate_passed :
+  assert property (gate_passed[0] |-> cw_awvalid[0] && !cw_awblock[0]);
+  a_gate_passed_rsp :
+  assert property (gate_passed[1] |-> cw_awvalid[1] && !cw_awblock[1]);
 
   // Read only after the completer writes the entry waits for
   a_read_clear :
@@ -231,14 +259,13 @@ module cw_rsp_amo_chk (
   logic [ENTRIES-1:0] read_out;
   logic [ENTRIES-1:0] read_back;
   logic [ENTRIES-1:0] write_out;
-  int req_out;
-  int rsp_out;
-  int req_b;
-  int rsp_b;
-  int req_owed[ENTRIES];
-  int rsp_owed[ENTRIES];
-  int req_b_at[ENTRIES];
-  int rsp_b_at[ENTRIES];
+  longint cycle;
+  longint req_pass;
+  longint req_b;
+  longint req_owed[ENTRIES];
+  longint insert_cycle[ENTRIES];
+  logic [CW_CMPRSP_WSLOTS-1:0] rsp_live;
+  longint rsp_pass_cycle[CW_CMPRSP_WSLOTS];
 
   function automatic logic covers(input logic [BEAT_ADDR_W-1:0] first,
                                   input logic [CW_AXI_LEN_W-1:0] len,
@@ -258,15 +285,16 @@ module cw_rsp_amo_chk (
       read_out <= '0;
       read_back <= '0;
       write_out <= '0;
-      req_out <= 0;
-      rsp_out <= 0;
+      cycle <= 0;
+      req_pass <= 0;
       req_b <= 0;
-      rsp_b <= 0;
+      rsp_live <= '0;
       for (int i = 0; i < ENTRIES; i++) begin
         req_owed[i] <= 0;
-        rsp_owed[i] <= 0;
-        req_b_at[i] <= 0;
-        rsp_b_at[i] <= 0;
+        insert_cycle[i] <= 0;
+      end
+      for (int k = 0; k < CW_CMPRSP_WSLOTS; k++) begin
+        rsp_pass_cycle[k] <= 0;
       end
     end else begin
       // Keep words unique in the table
@@ -285,21 +313,32 @@ module cw_rsp_amo_chk (
       end
       a_table_size : assert ($countones(busy) <= ENTRIES);
 
-      // Count completer writes in flight
-      req_out <= req_out + (cw_awfire[0] ? 1 : 0) - (cw_bvalid[0] ? 1 : 0);
-      rsp_out <= rsp_out + (cw_awfire[1] ? 1 : 0) - (cw_bvalid[1] ? 1 : 0);
-      req_b   <= req_b + (cw_bvalid[0] ? 1 : 0);
-      rsp_b   <= rsp_b + (cw_bvalid[1] ? 1 : 0);
+      // Count completer writes from their pass to their B. Request-lane B
+      // responses share one ID and return in pass order.
+      cycle <= cycle + 1;
+      req_pass <= req_pass + (gate_pass[0] ? 1 : 0);
+      req_b <= req_b + (cw_bvalid[0] ? 1 : 0);
       if (cw_bvalid[0]) begin
-        a_req_b_owed : assert (req_out + (cw_awfire[0] ? 1 : 0) > 0);
+        a_req_b_owed : assert (req_pass + (gate_pass[0] ? 1 : 0) > req_b);
       end
       if (cw_bvalid[1]) begin
-        a_rsp_b_owed : assert (rsp_out + (cw_awfire[1] ? 1 : 0) > 0);
+        a_rsp_b_owed : assert (rsp_live[cw_bid]);
+      end
+      if (gate_pass[1]) begin
+        a_rsp_slot_free : assert (!rsp_live[cw_awslot] || (cw_bvalid[1] && cw_bid == cw_awslot));
+      end
+      for (int k = 0; k < CW_CMPRSP_WSLOTS; k++) begin
+        if (gate_pass[1] && cw_awslot == CW_WR_SUB_ID_W'(k)) begin
+          rsp_live[k] <= 1'b1;
+          rsp_pass_cycle[k] <= cycle;
+        end else if (cw_bvalid[1] && cw_bid == CW_WR_SUB_ID_W'(k)) begin
+          rsp_live[k] <= 1'b0;
+        end
       end
 
-      // Block every completer AW that covers a live word
+      // Pass no AW that covers a live word or the word inserted in its cycle
       for (int lane = 0; lane < 2; lane++) begin
-        if (cw_awfire[lane]) begin
+        if (gate_pass[lane]) begin
           for (int i = 0; i < ENTRIES; i++) begin
             a_gate_cover :
             assert (!(entry_live[i] && covers(
@@ -308,15 +347,37 @@ module cw_rsp_amo_chk (
                 entry_word[i*WORD_W+LANE_W+:BEAT_ADDR_W]
             )));
           end
+          a_gate_cover_insert :
+          assert (!(insert && covers(
+              cw_awaddr[lane*CW_ADDR_W+BEAT_LSB+:BEAT_ADDR_W],
+              cw_awlen[lane*CW_AXI_LEN_W+:CW_AXI_LEN_W],
+              insert_beat
+          )));
+        end
+
+        // A write that issues over a live word is one that word's atomic waits for
+        if (cw_awfire[lane]) begin
+          for (int i = 0; i < ENTRIES; i++) begin
+            if (entry_live[i] && covers(
+                    cw_awaddr[lane*CW_ADDR_W+BEAT_LSB+:BEAT_ADDR_W],
+                    cw_awlen[lane*CW_AXI_LEN_W+:CW_AXI_LEN_W],
+                    entry_word[i*WORD_W+LANE_W+:BEAT_ADDR_W]
+                )) begin
+              a_gate_issue_waited : assert (entry_wait[i] && !read_out[i] && !read_back[i]);
+            end
+          end
         end
       end
 
-      // Read only after as many completer B responses as were owed at insert
+      // Read only after the B of every write that passed by the insert cycle
       if (rd_fire) begin
         a_read_live : assert (entry_live[m_rd_entry] && busy[m_rd_entry]);
         a_read_once : assert (!read_out[m_rd_entry] && !read_back[m_rd_entry]);
-        a_read_req_drained : assert (req_b - req_b_at[m_rd_entry] >= req_owed[m_rd_entry]);
-        a_read_rsp_drained : assert (rsp_b - rsp_b_at[m_rd_entry] >= rsp_owed[m_rd_entry]);
+        a_read_req_drained : assert (req_b >= req_owed[m_rd_entry]);
+        for (int k = 0; k < CW_CMPRSP_WSLOTS; k++) begin
+          a_read_rsp_drained :
+          assert (!(rsp_live[k] && rsp_pass_cycle[k] <= insert_cycle[m_rd_entry]));
+        end
       end
       if (s_rd_valid) begin
         a_read_owed : assert (read_out[s_rd_entry] || (rd_fire && m_rd_entry == s_rd_entry));
@@ -343,10 +404,8 @@ module cw_rsp_amo_chk (
         if (insert && insert_entry == CW_HAZ_INDEX_W'(i)) begin
           busy[i] <= 1'b1;
           read_back[i] <= 1'b0;
-          req_owed[i] <= req_out + (cw_awfire[0] ? 1 : 0) - (cw_bvalid[0] ? 1 : 0);
-          rsp_owed[i] <= rsp_out + (cw_awfire[1] ? 1 : 0) - (cw_bvalid[1] ? 1 : 0);
-          req_b_at[i] <= req_b + (cw_bvalid[0] ? 1 : 0);
-          rsp_b_at[i] <= rsp_b + (cw_bvalid[1] ? 1 : 0);
+          req_owed[i] <= req_pass + (gate_pass[0] ? 1 : 0);
+          insert_cycle[i] <= cycle;
         end else if (pick_load && pick_entry == CW_HAZ_INDEX_W'(i)) begin
           busy[i] <= 1'b0;
         end
@@ -434,15 +493,17 @@ bind cw_rsp_amo cw_rsp_amo_chk u_cw_rsp_amo_chk (
     .m_pkt_data  (m_pkt_data),
     .m_pkt_head  (m_pkt_head),
     .m_pkt_tail  (m_pkt_tail),
-    .nack_tx     (nack_tx),
     .cw_awvalid  (cw_awvalid),
     .cw_awaddr   (cw_awaddr),
     .cw_awlen    (cw_awlen),
+    .cw_awslot   (cw_awslot),
     .cw_awblock  (cw_awblock),
     .cw_awfire   (cw_awfire),
     .cw_bvalid   (cw_bvalid),
+    .cw_bid      (cw_bid),
     .insert      (insert),
     .insert_entry(free_entry),
+    .insert_beat (in_addr[CW_ADDR_W-1:BEAT_LSB]),
     .entry_live  (entry_live),
     .entry_word  (entry_word),
     .entry_wait  (entry_wait),

@@ -45,6 +45,7 @@ module cw_rsp (
     cw_awvalid,
     cw_awaddr,
     cw_awlen,
+    cw_awslot,
     cw_awblock,
     cw_awfire,
     cw_bvalid,
@@ -156,6 +157,7 @@ module cw_rsp (
   input wire [CW_RSP_CMP_CLIENTS-1:0] cw_awvalid;
   input wire [CW_RSP_CMP_CLIENTS*CW_ADDR_W-1:0] cw_awaddr;
   input wire [CW_RSP_CMP_CLIENTS*CW_AXI_LEN_W-1:0] cw_awlen;
+  input wire [CW_WR_SUB_ID_W-1:0] cw_awslot;
   output wire [CW_RSP_CMP_CLIENTS-1:0] cw_awblock;
   input wire [CW_RSP_CMP_CLIENTS-1:0] cw_awfire;
   input wire [CW_RSP_CMP_CLIENTS-1:0] cw_bvalid;
@@ -435,10 +437,6 @@ module cw_rsp (
   wire [          CW_NE_W-1:0] amo_rec_entry;
   wire                         amo_rec_inb;
   wire [2*RELEASE_COUNT_W-1:0] amo_rel_count;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // NACKs are counted once, as they leave at m_pkt.
-  wire                         amo_nack_tx;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   cw_rsp_amo u_amo (
       .clk         (clk),
@@ -487,11 +485,11 @@ module cw_rsp (
       .cw_awvalid  (cw_awvalid),
       .cw_awaddr   (cw_awaddr),
       .cw_awlen    (cw_awlen),
+      .cw_awslot   (cw_awslot),
       .cw_awblock  (cw_awblock),
       .cw_awfire   (cw_awfire),
       .cw_bvalid   (cw_bvalid),
-      .cw_bid      (cw_bid),
-      .nack_tx     (amo_nack_tx)
+      .cw_bid      (cw_bid)
   );
 
   // Merge packets, one whole packet per grant

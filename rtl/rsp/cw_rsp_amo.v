@@ -47,11 +47,11 @@ module cw_rsp_amo (
     cw_awvalid,
     cw_awaddr,
     cw_awlen,
+    cw_awslot,
     cw_awblock,
     cw_awfire,
     cw_bvalid,
-    cw_bid,
-    nack_tx
+    cw_bid
 );
 
   `include "cw_rma_defs.vh"
@@ -150,16 +150,11 @@ module cw_rsp_amo (
   input wire [CW_RSP_CMP_CLIENTS-1:0] cw_awvalid;
   input wire [CW_RSP_CMP_CLIENTS*CW_ADDR_W-1:0] cw_awaddr;
   input wire [CW_RSP_CMP_CLIENTS*CW_AXI_LEN_W-1:0] cw_awlen;
+  input wire [CW_WR_SUB_ID_W-1:0] cw_awslot;
   output wire [CW_RSP_CMP_CLIENTS-1:0] cw_awblock;
   input wire [CW_RSP_CMP_CLIENTS-1:0] cw_awfire;
   input wire [CW_RSP_CMP_CLIENTS-1:0] cw_bvalid;
-  // The gate counts B responses per lane and needs no sub-ID
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [CW_WR_SUB_ID_W-1:0] cw_bid;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  output wire nack_tx;
-
 
   // Per-entry state
   reg  [              STATE_W-1:0] state_reg      [0:CW_HAZ_ENTRIES-1];
@@ -269,9 +264,11 @@ module cw_rsp_amo (
       .cw_awvalid  (cw_awvalid),
       .cw_awaddr   (cw_awaddr),
       .cw_awlen    (cw_awlen),
+      .cw_awslot   (cw_awslot),
       .cw_awblock  (cw_awblock),
       .cw_awfire   (cw_awfire),
-      .cw_bvalid   (cw_bvalid)
+      .cw_bvalid   (cw_bvalid),
+      .cw_bid      (cw_bid)
   );
 
   // Reply headers and operands
@@ -646,10 +643,8 @@ module cw_rsp_amo (
   // Build the reply flit
   reg                  out_valid_reg;
   reg                  out_second_reg;
-  reg                  out_nack_reg;
   reg  [CW_BEAT_W-1:0] out_header_reg;
   reg  [CW_WORD_W-1:0] out_value_reg;
-  reg                  nack_tx_reg;
   reg  [CW_BEAT_W-1:0] reply_header;
   reg                  out_ntf_reg;
   reg  [ CW_CTX_W-1:0] out_ctx_reg;
@@ -681,7 +676,6 @@ module cw_rsp_amo (
     if (!rst_n) begin
       out_valid_reg  <= 1'b0;
       out_second_reg <= 1'b0;
-      nack_tx_reg    <= 1'b0;
     end else begin
       if (pick_load) begin
         out_valid_reg  <= 1'b1;
@@ -692,7 +686,6 @@ module cw_rsp_amo (
         out_valid_reg  <= 1'b0;
         out_second_reg <= 1'b0;
       end
-      nack_tx_reg <= head_sent && out_nack_reg;
     end
   end
 
@@ -700,7 +693,6 @@ module cw_rsp_amo (
     if (pick_load) begin
       out_header_reg <= reply_header;
       out_value_reg  <= pick_nack ? {CW_WORD_W{1'b0}} : old_data;
-      out_nack_reg   <= pick_nack;
       out_ntf_reg    <= !pick_nack && desc_data[CW_HDR_NTF_EN_LSB+CW_NTF_EN_RSP];
       out_ctx_reg    <= desc_data[CW_HDR_SRC_CTX_LSB+:CW_CTX_W];
       out_irq_reg    <= desc_data[CW_HDR_IRQ_BIT];
@@ -733,6 +725,5 @@ module cw_rsp_amo (
   assign m_pkt_tail = out_second_reg;
   assign m_pkt_data = out_second_reg ?
       {{(CW_BEAT_W - CW_WORD_W) {1'b0}}, out_value_reg} : out_header_reg;
-  assign nack_tx = nack_tx_reg;
 
 endmodule

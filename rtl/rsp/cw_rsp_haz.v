@@ -14,9 +14,11 @@ module cw_rsp_haz (
     cw_awvalid,
     cw_awaddr,
     cw_awlen,
+    cw_awslot,
     cw_awblock,
     cw_awfire,
-    cw_bvalid
+    cw_bvalid,
+    cw_bid
 );
 
   `include "cw_rma_defs.vh"
@@ -28,9 +30,10 @@ module cw_rsp_haz (
   localparam integer BEAT_INDEX_W = CHUNK_LSB - BEAT_LSB;
   localparam integer LANE_REQ = 0;
   localparam integer LANE_RSP = 1;
+  localparam integer SLOTS = CW_CMPRSP_WSLOTS;
+  localparam integer SLOT_W = CW_WR_SUB_ID_W;
   // Request-lane writes outstanding are bounded by its B FIFO of 64 slots
   localparam integer REQ_OUT_W = 8;
-  localparam integer RSP_OUT_W = $clog2(CW_CMPRSP_WSLOTS + 1);
 
   input wire clk;
   input wire rst_n;
@@ -49,43 +52,28 @@ module cw_rsp_haz (
   output wire [CW_HAZ_ENTRIES-1:0] entry_live;
   output wire [CW_HAZ_ENTRIES-1:0] entry_wait;
 
-  // Completer write gate
+  // Completer write gate, the slot is that of the response lane's AW
   input wire [CW_RSP_CMP_CLIENTS-1:0] cw_awvalid;
   input wire [CW_RSP_CMP_CLIENTS*CW_ADDR_W-1:0] cw_awaddr;
   input wire [CW_RSP_CMP_CLIENTS*CW_AXI_LEN_W-1:0] cw_awlen;
+  input wire [SLOT_W-1:0] cw_awslot;
   output wire [CW_RSP_CMP_CLIENTS-1:0] cw_awblock;
   input wire [CW_RSP_CMP_CLIENTS-1:0] cw_awfire;
   input wire [CW_RSP_CMP_CLIENTS-1:0] cw_bvalid;
+  input wire [SLOT_W-1:0] cw_bid;
 
-  reg [CW_HAZ_ENTRIES-1:0] live_reg;
-  reg [WORD_W-1:0] word_reg[0:CW_HAZ_ENTRIES-1];
-  reg [REQ_OUT_W-1:0] req_wait_reg[0:CW_HAZ_ENTRIES-1];
-  reg [CW_HAZ_ENTRIES-1:0] drain_reg;
-  reg [REQ_OUT_W-1:0] req_out_reg;
-  reg [RSP_OUT_W-1:0] rsp_out_reg;
-
-  // Count completer writes between AW handshake and B
-  wire    [     REQ_OUT_W-1:0] req_out_next =
-      req_out_reg + {{(REQ_OUT_W - 1) {1'b0}}, cw_awfire[LANE_REQ]} -
-      {{(REQ_OUT_W - 1) {1'b0}}, cw_bvalid[LANE_REQ]};
-  wire    [     RSP_OUT_W-1:0] rsp_out_next =
-      rsp_out_reg + {{(RSP_OUT_W - 1) {1'b0}}, cw_awfire[LANE_RSP]} -
-      {{(RSP_OUT_W - 1) {1'b0}}, cw_bvalid[LANE_RSP]};
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      req_out_reg <= {REQ_OUT_W{1'b0}};
-      rsp_out_reg <= {RSP_OUT_W{1'b0}};
-    end else begin
-      req_out_reg <= req_out_next;
-      rsp_out_reg <= rsp_out_next;
-    end
-  end
+  reg     [    CW_HAZ_ENTRIES-1:0] live_reg;
+  reg     [            WORD_W-1:0] word_reg    [0:CW_HAZ_ENTRIES-1];
+  reg     [         REQ_OUT_W-1:0] req_wait_reg[0:CW_HAZ_ENTRIES-1];
+  reg     [             SLOTS-1:0] snap_reg    [0:CW_HAZ_ENTRIES-1];
+  reg     [         REQ_OUT_W-1:0] req_out_reg;
+  reg     [             SLOTS-1:0] rsp_out_reg;
+  reg     [CW_RSP_CMP_CLIENTS-1:0] passed_reg;
 
   // Match the waiting atomic against live words
-  reg [CW_HAZ_ENTRIES-1:0] word_match;
+  reg     [    CW_HAZ_ENTRIES-1:0] word_match;
 
-  integer match_index;
+  integer                          match_index;
   always @* begin
     for (match_index = 0; match_index < CW_HAZ_ENTRIES; match_index = match_index + 1) begin
       word_match[match_index] = live_reg[match_index] && (word_reg[match_index] == lookup_word);
@@ -116,47 +104,22 @@ module cw_rsp_haz (
     end
   end
 
-  // Wait for earlier completer writes
-  // An atomic waits for every completer write whose AW handshake came no later
-  // than its insert, overlapping or not. The gate does not see the response
-  // lane's sub-ID, so for that lane the entry waits until no write is
-  // outstanding, and the lane's AWs are held until then.
-  integer wait_index;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      drain_reg <= {CW_HAZ_ENTRIES{1'b0}};
-      for (wait_index = 0; wait_index < CW_HAZ_ENTRIES; wait_index = wait_index + 1) begin
-        req_wait_reg[wait_index] <= {REQ_OUT_W{1'b0}};
-      end
-    end else begin
-      for (wait_index = 0; wait_index < CW_HAZ_ENTRIES; wait_index = wait_index + 1) begin
-        if (insert_valid && (insert_entry == wait_index[CW_HAZ_INDEX_W-1:0])) begin
-          req_wait_reg[wait_index] <= req_out_next;
-          drain_reg[wait_index] <= (rsp_out_next != {RSP_OUT_W{1'b0}});
-        end else begin
-          if (cw_bvalid[LANE_REQ] && (req_wait_reg[wait_index] != {REQ_OUT_W{1'b0}})) begin
-            req_wait_reg[wait_index] <= req_wait_reg[wait_index] - 1'b1;
-          end
-          if (rsp_out_reg == {RSP_OUT_W{1'b0}}) begin
-            drain_reg[wait_index] <= 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  // Compare each presented AW with the live words
+  // Compare each presented AW with the live words and the word being inserted
   reg     [CW_RSP_CMP_CLIENTS-1:0] covered;
   reg     [           CHUNK_W-1:0] aw_chunk;
   reg     [      BEAT_INDEX_W-1:0] aw_first;
   reg     [      BEAT_INDEX_W-1:0] aw_last;
   reg     [      BEAT_INDEX_W-1:0] entry_beat;
   reg     [           CHUNK_W-1:0] entry_chunk;
+  reg     [      BEAT_INDEX_W-1:0] insert_beat;
+  reg     [           CHUNK_W-1:0] insert_chunk;
   integer                          lane;
 
   integer                          cover_index;
   always @* begin
     covered = {CW_RSP_CMP_CLIENTS{1'b0}};
+    insert_beat = lookup_word[BEAT_LSB-CW_HAZ_WORD_LSB+:BEAT_INDEX_W];
+    insert_chunk = lookup_word[CHUNK_LSB-CW_HAZ_WORD_LSB+:CHUNK_W];
     for (lane = 0; lane < CW_RSP_CMP_CLIENTS; lane = lane + 1) begin
       aw_chunk = cw_awaddr[lane*CW_ADDR_W+CHUNK_LSB+:CHUNK_W];
       aw_first = cw_awaddr[lane*CW_ADDR_W+BEAT_LSB+:BEAT_INDEX_W];
@@ -169,19 +132,82 @@ module cw_rsp_haz (
           covered[lane] = 1'b1;
         end
       end
+      if (insert_valid && (insert_chunk == aw_chunk) && (insert_beat >= aw_first) &&
+          (insert_beat <= aw_last)) begin
+        covered[lane] = 1'b1;
+      end
     end
   end
 
-  assign cw_awblock[LANE_REQ] = cw_awvalid[LANE_REQ] && covered[LANE_REQ];
-  assign cw_awblock[LANE_RSP] = cw_awvalid[LANE_RSP] &&
-      (covered[LANE_RSP] || (drain_reg != {CW_HAZ_ENTRIES{1'b0}}));
+  // Check each AW once. A write that passed is never blocked again, because an
+  // atomic inserted after the pass already waits for it, and blocking it then
+  // would deadlock the two.
+  wire [CW_RSP_CMP_CLIENTS-1:0] check = cw_awvalid & ~passed_reg;
+  wire [CW_RSP_CMP_CLIENTS-1:0] pass = check & ~covered;
+
+  assign cw_awblock = check & covered;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      passed_reg <= {CW_RSP_CMP_CLIENTS{1'b0}};
+    end else begin
+      passed_reg <= (passed_reg | pass) & ~cw_awfire;
+    end
+  end
+
+  // Count request-lane writes from their pass to their B
+  wire [REQ_OUT_W-1:0] req_out_next =
+      req_out_reg + {{(REQ_OUT_W - 1) {1'b0}}, pass[LANE_REQ]} -
+      {{(REQ_OUT_W - 1) {1'b0}}, cw_bvalid[LANE_REQ]};
+
+  // Mark response-lane write slots from their pass to their B
+  wire [SLOTS-1:0] rsp_set = {{(SLOTS - 1) {1'b0}}, pass[LANE_RSP]} << cw_awslot;
+  wire [SLOTS-1:0] rsp_clear = {{(SLOTS - 1) {1'b0}}, cw_bvalid[LANE_RSP]} << cw_bid;
+  wire [SLOTS-1:0] rsp_out_next = (rsp_out_reg & ~rsp_clear) | rsp_set;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      req_out_reg <= {REQ_OUT_W{1'b0}};
+      rsp_out_reg <= {SLOTS{1'b0}};
+    end else begin
+      req_out_reg <= req_out_next;
+      rsp_out_reg <= rsp_out_next;
+    end
+  end
+
+  // Snapshot the writes outstanding at each insert
+  // The request lane's writes share one AXI ID, so their B responses return in
+  // pass order and a count of those ahead is exact. Response-lane slots keep a
+  // bit each, dropped when the slot's B returns.
+  integer wait_index;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (wait_index = 0; wait_index < CW_HAZ_ENTRIES; wait_index = wait_index + 1) begin
+        req_wait_reg[wait_index] <= {REQ_OUT_W{1'b0}};
+        snap_reg[wait_index] <= {SLOTS{1'b0}};
+      end
+    end else begin
+      for (wait_index = 0; wait_index < CW_HAZ_ENTRIES; wait_index = wait_index + 1) begin
+        if (insert_valid && (insert_entry == wait_index[CW_HAZ_INDEX_W-1:0])) begin
+          req_wait_reg[wait_index] <= req_out_next;
+          snap_reg[wait_index] <= rsp_out_next;
+        end else begin
+          if (cw_bvalid[LANE_REQ] && (req_wait_reg[wait_index] != {REQ_OUT_W{1'b0}})) begin
+            req_wait_reg[wait_index] <= req_wait_reg[wait_index] - 1'b1;
+          end
+          snap_reg[wait_index] <= snap_reg[wait_index] & rsp_out_next;
+        end
+      end
+    end
+  end
 
   // Export the table
   genvar entry;
   generate
     for (entry = 0; entry < CW_HAZ_ENTRIES; entry = entry + 1) begin : g_export
       assign entry_word[entry*WORD_W+:WORD_W] = word_reg[entry];
-      assign entry_wait[entry] = (req_wait_reg[entry] != {REQ_OUT_W{1'b0}}) || drain_reg[entry];
+      assign entry_wait[entry] = (req_wait_reg[entry] != {REQ_OUT_W{1'b0}}) ||
+          ((snap_reg[entry] & rsp_out_reg) != {SLOTS{1'b0}});
     end
   endgenerate
 

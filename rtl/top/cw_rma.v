@@ -1028,6 +1028,7 @@ module cw_rma #(
       .cw_awvalid   (lane_awvalid),
       .cw_awaddr    (lane_awaddr),
       .cw_awlen     (lane_awlen),
+      .cw_awslot    (wr_aw_id[CW_WR_CLIENT_CMP_RSP*CW_WR_SUB_ID_W+:CW_WR_SUB_ID_W]),
       .cw_awblock   (cw_awblock),
       .cw_awfire    (cw_awfire),
       .cw_bvalid    (cw_bvalid),
