@@ -464,16 +464,69 @@ arbitrates it against the completer's replies packet by packet. Read tags with b
 ``CW_RSP_RD_AMO_BIT`` set belong to the atomic engine (low bits: hazard entry), the others to the
 get streamer (low bits: landing slot).
 
-Completer writes pass the responder's hazard gate. The gate sees the AW each completer lane
-presents (``cw_awvalid``, ``cw_awaddr``, ``cw_awlen``) and raises ``cw_awblock`` for a lane whose
-write covers a 32-byte beat that holds a word in the hazard table. The top level masks the lane's
-AWVALID towards the AXI master and its AWREADY with it. The gate also sees each completer AW
-handshake (``cw_awfire``) and each completer B (``cw_bvalid``, ``cw_bid``). An atomic that enters
-the table in cycle t waits, before its read, for the B of every completer write whose AW handshake
-was in cycle t or earlier. It waits for every such write, not only for overlapping ones, because
-the request lane's writes share one AXI ID and are tracked by count. The gate does not see the
-response lane's write slots, so an atomic that finds a response-lane write outstanding waits until
-that lane has none, and the lane's AWs are held until then.
+Hazard table and write gate
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Completer writes pass the responder's hazard gate on their way to the AXI master. Each completer
+lane presents its AW to the gate and holds it stable until the handshake. The gate raises
+``cw_awblock`` while the write covers a 32-byte beat that holds a live word of the hazard table, or
+the word an atomic inserts in the same cycle. The top level masks the lane's AWVALID towards the AXI
+master and its AWREADY with ``cw_awblock``. The table holds at most one live entry per word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal (at ``cw_rsp``)
+     - Dir
+     - Meaning
+   * - ``cw_awvalid``, ``cw_awaddr``, ``cw_awlen``
+     - in
+     - The AW each lane presents, index 0 for the request lane and 1 for the response lane.
+   * - ``cw_awslot``
+     - in
+     - Write slot (``awid[3:0]``) of the response lane's AW.
+   * - ``cw_awblock``
+     - out
+     - The lane's AW has not passed and covers a live or inserted word.
+   * - ``cw_awfire``
+     - in
+     - AW handshake of each lane at the AXI master.
+   * - ``cw_bvalid``, ``cw_bid``
+     - in
+     - B of each lane and its sub-ID.
+
+The first cycle in which a presented AW is not blocked is its pass. The write counts as outstanding
+from its pass until its B, and the gate never blocks it again. An atomic on a word the write covers
+may enter the table while the write still waits for the master's write port, and that atomic then
+waits for the write's B. Blocking the write at that point instead would leave the two waiting for
+each other.
+
+An atomic inserted in cycle t waits, before its read, for the B of every completer write that passed
+in cycle t or earlier, overlapping or not. A pass and a B of cycle t are both part of the snapshot
+taken at the insert. The two lanes are tracked as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lane
+     - Outstanding writes
+     - Entry snapshot at insert
+     - Atomic released when
+   * - Request
+     - A count of writes passed and not answered. The lane's writes share one AXI ID, so their B
+       responses return in pass order.
+     - The count
+     - The snapshot count has been decremented to zero by the lane's B responses.
+   * - Response
+     - One bit per write slot, set at the pass and cleared by the slot's B. A slot has at most one
+       write outstanding.
+     - The 16 slot bits
+     - No snapshot bit is set on a slot that still has its write outstanding.
+
+A snapshot bit is dropped with its slot's B, so a later write that reuses the slot does not hold the
+atomic. Neither lane is held by a waiting atomic, only by a live word that its write overlaps. Chunk
+1 of a put that covers the word and passed before the insert keeps the atomic waiting after chunk
+0's B, because the count includes both.
 
 Completer response lane
 ~~~~~~~~~~~~~~~~~~~~~~~
