@@ -110,7 +110,6 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | --- | --- |
 | Get completion entry latency | The origin's completer entry of a get comes 9 cycles after the get's final B, because the get tracker frees the tag and reads its descriptor before it raises the request. The requirement's 4 cycles is stated for the far side, where puts measure 4. |
 | 4 KB get bandwidth | A 256-byte get response packet takes 10 beats on the port (a two-beat header flit and 8 payload beats), so a stream of 4 KB gets carries at most 25.6 bytes per cycle, 80% of the port, below the specification's 90%. The 16 landing slots reach that figure (`perf_get_bandwidth`). |
-| Atomic wait on the response lane | The hazard gate does not see the response lane's write sub-IDs, so an atomic that finds any response-lane write outstanding waits for all of them and holds that lane's new writes meanwhile. The result is correct, but a saturated get stream slows atomics and the reverse. |
 | Teardown waits for all inbound work | Inbound operations are counted by epoch, not by context, so a teardown waits for every operation accepted before it, of any context. The wait is bounded, but steady inbound traffic to other contexts delays the teardown. With `TIMEOUT` at 0 and a silent remote node, a teardown of a context with an outstanding get never completes. |
 | Holdoff bound | The bound of 32 + A x (W + 4) + 16 x W cycles covers the worst order of queued writes and is far above the lateness measured, at most 251 cycles against a bound of 3,640 in the `backpressure` case of `make ntf-test`. It is stated at the engine's write port, so a top-level test has to observe `cw_ntf` there. |
 | MSI owed across a teardown | An MSI owed after a failed MSI write is kept through a teardown of the context, so the first entry after the context is enabled again sends it. |
