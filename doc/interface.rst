@@ -1428,8 +1428,10 @@ translation unit.
 * The atomic engine reads and writes the 32-byte beat that holds the word, with strobes for the
   word alone. An atomic waits, before its read, for the B of every completer write of either lane
   that passed the gate's check before or in the cycle of its insert, overlapping or not. Each hazard
-  entry keeps a snapshot of the write slots of both lanes with writes outstanding at its insert, and
-  a snapshot bit stops holding the atomic once that slot has no write outstanding. Neither lane is
+  entry keeps a snapshot of the response lane's write slots with a write outstanding at its insert,
+  and a snapshot bit stops holding the atomic once that slot's B has come. The request lane's writes
+  share one AXI ID, so their B responses return in pass order and the entry keeps the count of that
+  lane's writes outstanding at its insert instead. Neither lane is
   held by an atomic's wait, only by an overlapping live word. Replies from different hazard entries
   may leave in any order.
 * Replies carry zero in the management, privileged and bypass bits.
