@@ -64,6 +64,7 @@ package cw_tb_model_pkg;
     bit dst_dual;
     bit src_fault;
     bit dst_fault;
+    bit td_busy;
   } command_t;
 
   // A ring entry expected besides the origin outcome
@@ -743,9 +744,9 @@ package cw_tb_model_pkg;
         end else if (!commands[previous].ended) begin
           error($sformatf("command %0d took tag %0d while command %0d still holds it", id, tag,
                           previous));
-        end else if (gen != (commands[previous].failed ? next : same)) begin
+        end else if (gen != next) begin
           error($sformatf("command %0d tag %0d generation %0d, expected %0d after command %0d %s",
-                          id, tag, gen, commands[previous].failed ? next : same, previous,
+                          id, tag, gen, next, previous,
                           commands[previous].failed ? "failed" : "succeeded"));
         end
       end else if (gen != 0) begin
@@ -1562,7 +1563,7 @@ package cw_tb_model_pkg;
           if (fits && kind == CW_NE_KIND_ERR) begin
             fits = (commands[c].cmd == CW_CMD_NTF_PUT ? data == 0 : data == commands[c].dst_addr) &&
                 (commands[c].uncertain || commands[c].ntf_kind == NTF_ERR && aux == commands[c].ntf_err ||
-                 commands[c].abortable && aux == CW_ERR_ABORTED);
+                 (commands[c].abortable || commands[c].td_busy) && aux == CW_ERR_ABORTED);
           end else if (fits) begin
             fits = (commands[c].uncertain || commands[c].ntf_kind == NTF_CMP) && aux == 0 &&
                 (is_get(c) ? data == commands[c].dst_addr && commands[c].ntf[CW_NTF_EN_CMP] :
@@ -1584,6 +1585,9 @@ package cw_tb_model_pkg;
         if (kind == CW_NE_KIND_ERR && aux == CW_ERR_ABORTED && commands[id].abortable &&
             !(commands[id].ntf_kind == NTF_ERR && commands[id].ntf_err == CW_ERR_ABORTED))
           abort_command(id);
+        if (kind == CW_NE_KIND_ERR && aux == CW_ERR_ABORTED && commands[id].td_busy &&
+            !(commands[id].ntf_kind == NTF_ERR && commands[id].ntf_err == CW_ERR_ABORTED))
+          busy_aborted(id);
         commands[id].ntf_seen++;
         commands[id].ended = 1;
         commands[id].failed = kind == CW_NE_KIND_ERR;
@@ -1688,7 +1692,7 @@ package cw_tb_model_pkg;
     endfunction
 
     // Teardown of a context as software starts and ends it
-    function void teardown_begin(int node, int ctx);
+    function void teardown_begin(int node, int ctx, longint reply_window = 20000);
       ctx_teardown[node][ctx] = 1;
       foreach (commands[id])
         if (commands[id].src_node == node && commands[id].src_ctx == ctx &&
@@ -1700,6 +1704,94 @@ package cw_tb_model_pkg;
           foreach (ntf_open[node][i]) if (ntf_open[node][i] == id) listed = 1;
           if (!listed) ntf_open[node].push_back(id);
         end
+
+      // Busy tags of the context may end ABORTED instead
+      foreach (commands[id])
+        if (commands[id].src_node == node && commands[id].src_ctx == ctx &&
+            commands[id].packet_seen && commands[id].ntf_seen == 0 && !commands[id].uncertain &&
+            !commands[id].orphan && !commands[id].stale &&
+            (!commands[id].done || commands[id].reply_cycle + reply_window >= cycle))
+          teardown_busy(id);
+    endfunction
+
+    // A command whose tag may still be busy when the teardown starts
+    function void teardown_busy(int id);
+      int node = commands[id].src_node;
+      bit listed = 0;
+      if (commands[id].td_busy) return;
+      commands[id].td_busy = 1;
+      extras_optional(id);
+
+      // Chunks already sent may still be refused, so their bytes may stay old
+      if (is_get(id)) begin
+        if (commands[id].outcome == OUT_ACK) commands[id].outcome = OUT_LOCAL;
+        for (longint unsigned a = commands[id].dst_addr;
+             a < commands[id].dst_addr + commands[id].next_offset; a++)
+          expect_mem[key(node, a - commands[id].dst_addr + commands[id].dst_phys)].push_back(
+              host_byte(node, a - commands[id].dst_addr + commands[id].dst_phys));
+      end
+      foreach (ntf_open[node][i]) if (ntf_open[node][i] == id) listed = 1;
+      if (!listed) ntf_open[node].push_back(id);
+    endfunction
+
+    // Error capture of an ABORTED busy tag
+    function void abort_event(int id);
+      int node = commands[id].src_node;
+      counts[node].local_err++;
+      error_events[node].push_back('{CW_ERR_ABORTED, commands[id].src_ctx, commands[id].cmd, 0,
+                                      commands[id].dst_node,
+                                      commands[id].cmd == CW_CMD_NTF_PUT ? 0 : commands[id].dst_addr,
+                                      commands[id].src_addr, 0});
+    endfunction
+
+    // A racing busy tag that the engine ended ABORTED. Its counters are left to the test.
+    function void busy_aborted(int id);
+      commands[id].late = 1;
+      commands[id].ntf_kind = NTF_ERR;
+      commands[id].ntf_err = CW_ERR_ABORTED;
+      abort_event(id);
+    endfunction
+
+    // The destination never answers, because it is held in reset
+    function void expect_no_reply(int id);
+      int dst = commands[id].dst_node;
+      if (commands[id].outcome == OUT_NACK) counts[dst].nack_tx--;
+      foreach (response_expect[dst][i])
+        if (response_expect[dst][i] == id) begin
+          response_expect[dst].delete(i);
+          break;
+        end
+      drop_extras(id, 1);
+      if (commands[id].writes && !is_get(id)) retire_writer(id);
+    endfunction
+
+    // A busy tag that the teardown ends. Its replies never come (0), arrive while the context is
+    // enabled (1) or after it was disabled (2), or were all claimed before the end and are written (3).
+    function void expect_aborted(int id, int replies);
+      int node = commands[id].src_node;
+      int dst = commands[id].dst_node;
+      if (commands[id].outcome == OUT_ACK && is_acked(id)) counts[node].ack_rx--;
+      if (commands[id].outcome == OUT_NACK) begin
+        counts[node].nack_rx--;
+        for (int i = error_events[node].size() - 1; i >= 0; i--)
+          if (error_events[node][i].remote && error_events[node][i].ctx == commands[id].src_ctx &&
+              error_events[node][i].addr == commands[id].dst_addr) begin
+            error_events[node].delete(i);
+            break;
+          end
+      end
+      if (replies == 0) expect_no_reply(id);
+      commands[id].late = replies == 1;
+      commands[id].stale = replies == 2;
+      commands[id].td_busy = 1;
+      extras_optional(id);
+      commands[id].ntf_kind = NTF_ERR;
+      commands[id].ntf_err = CW_ERR_ABORTED;
+      if (commands[id].outcome == OUT_ACK && is_get(id) && replies != 3)
+        commands[id].outcome = OUT_LOCAL;
+      abort_event(id);
+      foreach (ntf_open[node][i]) if (ntf_open[node][i] == id) return;
+      ntf_open[node].push_back(id);
     endfunction
 
     function void teardown_end(int node, int ctx);
@@ -1850,7 +1942,8 @@ package cw_tb_model_pkg;
         total += request_expect[n].size() + response_expect[n].size();
         foreach (ntf_open[n][i])
           if (!commands[ntf_open[n][i]].uncertain && !commands[ntf_open[n][i]].droppable &&
-              !(commands[ntf_open[n][i]].abortable && commands[ntf_open[n][i]].ntf_kind == NTF_NONE))
+              !((commands[ntf_open[n][i]].abortable || commands[ntf_open[n][i]].td_busy) &&
+                commands[ntf_open[n][i]].ntf_kind == NTF_NONE))
             total++;
         foreach (extra_open[n][i]) if (!extra_open[n][i].optional && !extra_open[n][i].droppable) total++;
       end
