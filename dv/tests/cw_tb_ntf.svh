@@ -375,20 +375,22 @@
   task automatic test_teardown_remote_gets();
     int gets[$];
     longint done_cycle;
-    longint last_outcome;
+    longint sent_cycle;
     logic [31:0] unused;
     logic [1:0] resp;
     mem_timing(4, 12, 2, 8, 0);
     set_timeout(0, 0);
 
-    // Part one: the remote node answers late
+    // Part one: the remote node answers after the teardown, which ends the gets itself
     $display("[%0d] gets from node 0 ctx 8 held at node 1", cycle);
     u_switch.response_delay_from[1] = 3000;
     for (int i = 0; i < 4; i++) begin
       get(0, 1, 8, 8, src_page(i), dst_page(0) + 64 * i, 200, CMP_NTF);
       gets.push_back(last_command());
+      model.expect_aborted(last_command(), 2);
     end
     foreach (gets[i]) wait_sent(gets[i]);
+    sent_cycle = cycle;
     tick(50);
 
     // Queue more commands of the context behind a long put stalled without credits
@@ -408,29 +410,23 @@
     put(0, 1, 8, 8, src_page(30), dst_page(1), 64);
     while (!drivers_idle()) tick(1);
     u_switch.hold[0] = 0;
-    tick(500);
-    expect_td_busy(0, 8);
 
-    // The teardown ends once the held responses have been written
+    // The teardown ends without waiting for the held responses
     wait_teardown(0, 8, 20000, done_cycle);
-    last_outcome = 0;
-    foreach (gets[i]) begin
-      if (model.commands[gets[i]].ntf_seen != 1)
-        tb_error($sformatf("get %0d has %0d outcomes at the end of the teardown", gets[i],
-                           model.commands[gets[i]].ntf_seen));
-      if (model.commands[gets[i]].reply_cycle > last_outcome)
-        last_outcome = model.commands[gets[i]].reply_cycle;
-    end
-    if (done_cycle <= last_outcome)
-      tb_error($sformatf("teardown done at %0d before the last get response at %0d", done_cycle,
-                         last_outcome));
+    foreach (gets[i])
+      if (model.commands[gets[i]].ntf_seen != 1 || model.commands[gets[i]].ntf_err != CW_ERR_ABORTED)
+        tb_error($sformatf("get %0d has %0d outcomes at the end of the teardown, expected one ABORTED",
+                           gets[i], model.commands[gets[i]].ntf_seen));
+    if (done_cycle >= sent_cycle + 3000)
+      tb_error($sformatf("teardown done at %0d, after the held responses were released at %0d",
+                         done_cycle, sent_cycle + 3000));
     $display("[%0d] %0d queued commands ended ABORTED", cycle, model.err_seen[CW_ERR_ABORTED]);
     if (model.err_seen[CW_ERR_ABORTED] == 0) tb_error("no queued command ended ABORTED");
     imm_put(0, 1, 8, 8, 64'h78, dst_page(1), 8);
     u_switch.response_delay_from[1] = 0;
     wait_done(20000);
 
-    // Part two: the remote node stays silent, so the gets end by TIMEOUT
+    // Part two: the remote node stays silent and the gets time out before the teardown
     $display("[%0d] gets from node 0 ctx 10 with node 1 silent, TIMEOUT 4", cycle);
     set_timeout(0, 4);
     gets.delete();
@@ -443,9 +439,8 @@
       model.commands[last_command()].stale = 1;
     end
     foreach (gets[i]) wait_sent(gets[i]);
-    tick(50);
+    for (int i = 0; i < 4000 && model.err_seen[CW_ERR_TIMEOUT] < 3; i++) tick(8);
     start_teardown(0, 10);
-    expect_td_busy(0, 10);
     wait_teardown(0, 10, 20000, done_cycle);
     foreach (gets[i])
       if (model.commands[gets[i]].ntf_seen != 1)
@@ -656,9 +651,8 @@
     setup_ctx(0, 4, 1, 1, 8'h44);
   endtask
 
-  // Final B of an operation to its entry's AWVALID
-  // The requirements place the 4-cycle limit at the far side, so it applies to the completer entries
-  // of puts at the destination. The origin's entry of a get is reported without a limit.
+  // Final B of an operation to its entry's AWVALID, at the destination of puts and at the origin
+  // of gets
   task automatic test_perf_ntf_latency();
     int worst = 0;
     int worst_get = 0;
@@ -714,8 +708,10 @@
       end
     end
     $display("PERF final_b_to_ntf_awvalid %0d cycles (limit 4)", worst);
-    $display("PERF get_final_b_to_ntf_awvalid %0d cycles (origin, no limit)", worst_get);
+    $display("PERF get_final_b_to_ntf_awvalid %0d cycles (limit 4)", worst_get);
     if (worst > 4) tb_error($sformatf("final B to notification AWVALID %0d cycles, limit 4", worst));
+    if (worst_get > 4)
+      tb_error($sformatf("get final B to origin entry AWVALID %0d cycles, limit 4", worst_get));
   endtask
 
   // Command rate with the completer notification set
