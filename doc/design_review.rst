@@ -135,8 +135,8 @@ A second reading of the plan against the requirements found these cases.
      - Every put takes a tag. The destination returns one ACK or NACK after the last B, and timeout
        and teardown cover puts as they cover gets.
      - ``put_dest_reset_timeout`` (the put ends with ``TIMEOUT``), ``gtrk_put_timeout_during_payload``,
-       ``teardown_remote_gets`` (queued commands end ``ABORTED``, outstanding tags end by reply or
-       timeout), and ``put_sizes``, ``random_traffic`` and ``nack_errors``, which check one ACK or
+       ``teardown_remote_gets`` (queued commands and busy tags end ``ABORTED``, tags that timed
+       out first end ``TIMEOUT``), and ``put_sizes``, ``random_traffic`` and ``nack_errors``, which check one ACK or
        NACK per put.
    * - R2-2
      - Two immediate puts from one context to one address take different slots and AXI IDs, so
@@ -162,3 +162,43 @@ A second reading of the plan against the requirements found these cases.
        reset until their transactions are discarded. The testbench resets each node's memory model
        with the node.
      - ``reset_mid_burst`` and the reset tests, whose memory model is reset with its node.
+
+Review of the closure changes
+-----------------------------
+
+The changes for bounded teardown, the exact atomic write gate, the timing of the origin's get
+notification, the larger landing buffer and notification write errors were read against the
+requirements and the plan. These cases concern the end of a tag.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R3-1
+     - A get's last chunk is claimed and its write reserved, and in the next cycle the teardown ends
+       the tag and steps its generation. The chunk's B then carries the old generation. It is either
+       dropped, so the tag never frees and the teardown hangs, or accepted, so the get reports both
+       ``ABORTED`` and its completion. The same happens when the teardown meets a tag that has
+       already timed out, or comes in the cycle of a NACK or of the final B.
+     - high
+     - A tag ends once. Teardown, timeout, a NACK and a write error each set a first-wins end code
+       that refuses every later claim. The one notification is written when nothing is reserved,
+       and the generation steps only when the tag frees.
+     - ``r3_1_one_end_per_tag`` starts the teardown at every cycle of a window around a last-chunk
+       claim, a final B, a NACK and a timeout of one get, and checks one outcome per run, no entry
+       before the data's B, the counters and that every teardown completes.
+       ``teardown_walk_in_flight`` covers a claimed chunk whose destination walk is in flight.
+   * - R3-4
+     - A get of a context has left the queue before the teardown and waits for a tag. The teardown
+       ends the context's tags, the get takes one and sends its request to a node in reset, so the
+       teardown waits on the remote node again.
+     - medium
+     - A command of a context in teardown that reaches tag allocation ends ``ABORTED`` there and
+       sends no packet.
+     - ``r3_4_all_tags_busy`` (the context's gets hold all 256 tags at a node held in reset,
+       ``TIMEOUT`` 0, and one more get waits for a tag).

@@ -186,9 +186,32 @@ Tests
    * - ``irq_moderation_count``, ``irq_moderation_holdoff``
      - MSIs by count threshold and by holdoff timer, each after the B of its entry.
    * - ``teardown_remote_gets``, ``teardown_inbound_drain``
-     - Teardown of a context whose gets are outstanding at the remote node, answered and then with
-       the remote node silent, and teardown while the peer's puts and gets to the context are in
-       flight.
+     - Teardown of a context whose gets are outstanding at the remote node. The gets end
+       ``ABORTED`` and the teardown completes before the held responses arrive, which are then
+       dropped as stale. Gets that timed out before the teardown keep their ``TIMEOUT``. Then
+       teardown while the peer's puts and gets to the context are in flight.
+   * - ``teardown_silent``
+     - Gets, puts, an immediate put, a notification put and atomics outstanding at a node held in
+       reset, with ``TIMEOUT`` 0. The teardown completes and each command ends ``ABORTED`` once.
+   * - ``teardown_walk_in_flight``
+     - Teardown while a get's only chunk is claimed and its destination walk is held. The teardown
+       waits for the chunk's write, and the ``ABORTED`` entry follows its B.
+   * - ``teardown_reenable_late``
+     - Gets whose responses are held in the switch end ``ABORTED``, and the context is enabled again
+       with the same incarnation. A new get takes one of the old tags, the old responses are then
+       delivered, dropped and counted in ``CNT_LATE_DROP`` without a write, and the new get
+       completes.
+   * - ``r3_1_one_end_per_tag``
+     - The teardown started at every cycle of a window around a get's last-chunk claim, its final B,
+       its NACK and its timeout. Each run has one outcome, no entry before the data's B, counters
+       that fit the outcome and a teardown that completes, and each window must produce both
+       outcomes. The pins show neither the cycle of the internal event nor the cycle in which the
+       ``TD_CMD`` write takes effect, so the window is placed from a measuring run without
+       teardown.
+   * - ``r3_4_all_tags_busy``
+     - 257 gets of one context to a node held in reset, ``TIMEOUT`` 0. The first 256 hold every
+       tag, the last waits for one. The teardown completes, every get ends ``ABORTED`` and the last
+       sends no packet.
    * - ``mgmt_put_get``
      - Management immediate puts and gets, allowed and denied, with their register effects.
    * - ``reset_ntf0``, ``reset_ntf1``, ``first_cycle_ntf``
@@ -200,7 +223,8 @@ Tests
        credit return delays and random credit holds on both VCs. The slow variant returns every
        credit after 200 cycles.
    * - ``perf_latency``, ``perf_rate``, ``perf_bandwidth``, ``perf_arbiter``, ``perf_get_bandwidth``,
-       ``perf_latency_xlat``, ``perf_bandwidth_xlat``, ``perf_ntf_latency``, ``perf_rate_ntf``
+       ``perf_latency_xlat``, ``perf_bandwidth_xlat``, ``perf_ntf_latency``, ``perf_rate_ntf``,
+       ``perf_origin_latency``
      - The target measurements below, and the get stream bandwidth, which has no limit.
 
 Measurements
@@ -225,8 +249,14 @@ The conditions are those of doc/interface.rst, section Targets and their measure
        hit.
    * - Final B to the notification's AWVALID, at most 4 cycles
      - ``perf_ntf_latency``
-     - Completer entries of an immediate put, a put and a notification put at the destination. The
-       origin's entry of a get is printed without a limit.
+     - Completer entries of an immediate put, a put and a notification put at the destination, and
+       the completer entry of a get at its origin.
+   * - Last ingress beat of a get response to its data write's AWVALID, at most 10 cycles
+     - ``perf_origin_latency``
+     - Single-chunk gets at an idle origin, translation bypassed and with a TLB hit.
+   * - Last ingress beat of an atomic response to the completer entry's AWVALID, at most 10 cycles
+     - ``perf_origin_latency``
+     - Fetch-adds at an idle origin.
    * - One command every two cycles
      - ``perf_rate``, ``perf_rate_ntf``
      - 10,000 immediate puts from 64 contexts, accepted doorbells per cycle, with notification
