@@ -103,20 +103,18 @@
     u_switch.hold[1] = 1;
     put(0, 1, ctx, 40, src_page(3), dst_page(1), 64);
     stale_id = last_command();
-    model.expect_timeout(stale_id);
-    model.commands[stale_id].late = 0;
-    model.commands[stale_id].stale = 1;
+    model.expect_aborted(stale_id, 2);
     $display("[%0d] put from node 0 ctx %0d to a disabled context, NACK held in the switch", cycle,
              ctx);
     for (int i = 0; i < 5000 && u_switch.queued_beats(1, 1) < 2; i++) tick(1);
     if (u_switch.queued_beats(1, 1) < 2) tb_error("the NACK never reached the switch");
     tag = model.commands[stale_id].tag;
 
-    // Tear the context down, which waits for the tag to time out
+    // Tear the context down, which ends the busy tag long before its timeout
     start_teardown(0, ctx);
     wait_teardown(0, ctx, 20000, done_cycle);
     if (model.commands[stale_id].ntf_seen != 1)
-      tb_error($sformatf("put has %0d outcomes after the teardown, expected one TIMEOUT",
+      tb_error($sformatf("put has %0d outcomes after the teardown, expected one ABORTED",
                          model.commands[stale_id].ntf_seen));
     if (u_switch.queued_beats(1, 1) < 2) tb_error("the NACK left the switch during the teardown");
 
@@ -179,7 +177,7 @@
         tb_error($sformatf("command %0d did not end normally", later[i]));
     reg_expect(0, "CW_REG_CNT_LOCAL_ERR", 1);
     reg_expect(0, "CW_REG_ERR_INFO", reg_offset("CW_ERR_INFO_VALID") | (ctx << 4) |
-               (CW_CMD_PUT << 12) | CW_ERR_TIMEOUT);
+               (CW_CMD_PUT << 12) | CW_ERR_ABORTED);
     put(0, 1, ctx, 2, src_page(7), dst_page(1), 1024);
   endtask
 
