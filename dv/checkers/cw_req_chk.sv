@@ -47,7 +47,9 @@ module cw_req_chk (
     m_ntf_ctx,
     m_ntf_irq,
     m_ntf_entry,
-    td_marker_done
+    td_marker_done,
+    tag_ctx,
+    ctx_teardown
 );
 
   `include "cw_rma_defs.vh"
@@ -111,6 +113,8 @@ module cw_req_chk (
   input logic m_ntf_irq;
   input logic [CW_NE_W-1:0] m_ntf_entry;
   input logic td_marker_done;
+  input logic [CW_CTX_W-1:0] tag_ctx;
+  input logic [CW_NUM_CTX-1:0] ctx_teardown;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -363,6 +367,10 @@ module cw_req_chk (
   marker_no_request :
   assert property (td_marker_done |-> !$past(m_ntf_valid && !m_ntf_ready));
 
+  // A context in teardown sends no new packet and takes no tag
+  td_no_packet :
+  assert property (tag_take |-> !ctx_teardown[tag_ctx]);
+
 endmodule
 
 bind cw_req cw_req_chk u_cw_req_chk (
@@ -412,5 +420,7 @@ bind cw_req cw_req_chk u_cw_req_chk (
     .m_ntf_ctx     (m_ntf_ctx),
     .m_ntf_irq     (m_ntf_irq),
     .m_ntf_entry   (m_ntf_entry),
-    .td_marker_done(td_marker_done)
+    .td_marker_done(td_marker_done),
+    .tag_ctx       (tag_ctx),
+    .ctx_teardown  (ctx_teardown)
 );

@@ -407,7 +407,8 @@ module cw_req (
       .err_ctx          (err_ctx),
       .err_node         (err_node),
       .err_cmd          (err_cmd),
-      .err_addr         (err_addr)
+      .err_addr         (err_addr),
+      .ctx_teardown     (ctx_teardown)
   );
 
   cw_req_out u_out (

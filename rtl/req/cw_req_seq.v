@@ -70,7 +70,8 @@ module cw_req_seq (
     err_ctx,
     err_node,
     err_cmd,
-    err_addr
+    err_addr,
+    ctx_teardown
 );
 
   `include "cw_rma_defs.vh"
@@ -169,6 +170,8 @@ module cw_req_seq (
   output wire [CW_NODE_W-1:0] err_node;
   output wire [CW_CMD_W-1:0] err_cmd;
   output wire [CW_ADDR_W-1:0] err_addr;
+
+  input wire [CW_NUM_CTX-1:0] ctx_teardown;
 
   localparam [KIND_W-1:0] KIND_IMM = 3'd1;
   localparam [KIND_W-1:0] KIND_PUT = 3'd2;
@@ -428,7 +431,11 @@ module cw_req_seq (
   wire ntf_hold = put_ntf_en_reg && last_read && !ntf_ready;
   wire put_fails = (xlat && xlat_valid && xlat_fault) || (slot_landed && slot_failed);
   wire sends = is_put || (kind == KIND_IMM) || is_get || is_amo || is_ntf;
-  wire ntf_free = !req_en && sends && !(is_put && put_fails);
+
+  // A command that passed the decoder before its context's teardown started
+  // ends here instead of taking a tag, so the teardown never waits on a peer.
+  wire aborted = sends && ctx_teardown[src_ctx];
+  wire ntf_free = !req_en && sends && !(is_put && put_fails) && !aborted;
 
   // Push a header only while no payload beat is in the rotation stages, so a
   // header that skips them cannot overtake the packet before it.
@@ -462,7 +469,27 @@ module cw_req_seq (
     case (state_reg)
       ST_IDLE: begin
         // Wait for notification room unless the command cannot raise one
-        if (cmd_valid && (ntf_ready || ntf_free)) begin
+        if (cmd_valid && (ntf_ready || ntf_free) && aborted) begin
+          // Abort without a packet. A put's bursts are read ahead, so drain
+          // them once the first one has landed, unless translation faulted
+          // and none were read.
+          report_code = CW_ERR_ABORTED;
+          report_addr = cmd_dst;
+          if (!is_put) begin
+            pop    = 1'b1;
+            report = 1'b1;
+          end else if (xlat && xlat_valid && xlat_fault) begin
+            pop       = 1'b1;
+            xlat_take = 1'b1;
+            report    = 1'b1;
+          end else if (slot_landed) begin
+            xlat_take       = xlat;
+            pop             = 1'b1;
+            report          = 1'b1;
+            slots_left_next = {1'b0, bursts} + 5'd1;
+            state_next      = ST_DRAIN;
+          end
+        end else if (cmd_valid && (ntf_ready || ntf_free)) begin
           case (kind)
             KIND_PUT: begin
               // End a put whose source translation faulted. A translated
