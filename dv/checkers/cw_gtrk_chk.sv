@@ -8,6 +8,8 @@ module cw_gtrk_chk (
     alloc_gen,
     alloc_take,
     alloc_ctx,
+    alloc_cmd,
+    alloc_ntf_en,
     alloc_bypass,
     sent_valid,
     sent_tag,
@@ -43,6 +45,16 @@ module cw_gtrk_chk (
     free_failed,
     free_resv,
     free_sent,
+    fast_valid,
+    fast_tag,
+    fast_resv,
+    fast_ctx,
+    fast_presented,
+    abort_set,
+    claim_tag,
+    claim_ok,
+    claim_times_out,
+    ctx_teardown,
     out_valid,
     out_notify,
     out_room,
@@ -64,6 +76,8 @@ module cw_gtrk_chk (
   input logic [CW_GEN_W-1:0] alloc_gen;
   input logic alloc_take;
   input logic [CW_CTX_W-1:0] alloc_ctx;
+  input logic [CW_CMD_W-1:0] alloc_cmd;
+  input logic [CW_NTF_EN_W-1:0] alloc_ntf_en;
   input logic alloc_bypass;
   input logic sent_valid;
   input logic [CW_TAG_W-1:0] sent_tag;
@@ -105,6 +119,16 @@ module cw_gtrk_chk (
   input logic free_failed;
   input logic [RESV_W-1:0] free_resv;
   input logic free_sent;
+  input logic fast_valid;
+  input logic [CW_TAG_W-1:0] fast_tag;
+  input logic [RESV_W-1:0] fast_resv;
+  input logic [CW_CTX_W-1:0] fast_ctx;
+  input logic fast_presented;
+  input logic [CW_NUM_TAGS-1:0] abort_set;
+  input logic [CW_TAG_W-1:0] claim_tag;
+  input logic claim_ok;
+  input logic claim_times_out;
+  input logic [CW_NUM_CTX-1:0] ctx_teardown;
   input logic out_valid;
   input logic out_notify;
   input logic out_room;
@@ -159,6 +183,20 @@ module cw_gtrk_chk (
   assert property (wdone_stage |-> wdone_resv != 5'd0);
   a_free_unreserved :
   assert property (free_valid |-> free_resv == 5'd0);
+  a_fast_last_write :
+  assert property (fast_valid |-> wdone_stage && fast_resv == 5'd1 && tag_busy[fast_tag]);
+  a_free_once_per_cycle :
+  assert property (free_valid && fast_valid |-> free_tag != fast_tag);
+
+  // An end code refuses a claim in its own cycle and every later one
+  a_abort_refuses :
+  assert property (claim_valid && abort_set[claim_tag] |-> !claim_ok);
+  a_timeout_refuses :
+  assert property (claim_valid && claim_times_out |-> !claim_ok);
+
+  // No tag is taken for a context in teardown
+  a_td_no_alloc :
+  assert property (alloc_take |-> !ctx_teardown[alloc_ctx]);
 
   // Notification requests
   wire out_push = out_valid && out_notify;
@@ -177,13 +215,59 @@ module cw_gtrk_chk (
   a_ntf_kind :
   assert property (ntf_valid |-> ntf_entry[CW_NE_KIND_LSB+1]);
   a_ntf_busy :
-  assert property (out_push |-> tag_busy[out_tag]);
+  assert property (out_push |-> tag_busy[out_tag] && free_valid && free_tag == out_tag);
   a_out_room :
   assert property (out_push |-> out_room);
   a_free_busy :
   assert property (free_valid |-> tag_busy[free_tag] && free_sent);
   a_err_code :
   assert property (err_valid |-> err_code != CW_ERR_NONE);
+  a_failed_notifies :
+  assert property (free_valid && free_failed |-> out_push);
+
+  // Each allocation ends exactly once, with at most one notification
+  logic shadow_live[Tags];
+  logic shadow_notified[Tags];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < Tags; i++) begin
+        shadow_live[i] <= 1'b0;
+        shadow_notified[i] <= 1'b0;
+      end
+    end else begin
+      if (free_valid) begin
+        a_end_once : assert (shadow_live[free_tag]);
+        shadow_live[free_tag] <= 1'b0;
+      end
+      if (fast_valid) begin
+        a_fast_end_once : assert (shadow_live[fast_tag]);
+        shadow_live[fast_tag] <= 1'b0;
+      end
+      if (out_push) begin
+        a_ntf_once : assert (!shadow_notified[out_tag]);
+        shadow_notified[out_tag] <= 1'b1;
+      end
+      if (fast_valid) begin
+        a_fast_ntf_once : assert (!shadow_notified[fast_tag]);
+        shadow_notified[fast_tag] <= 1'b1;
+      end
+      if (alloc_take) begin
+        shadow_live[alloc_tag] <= 1'b1;
+        shadow_notified[alloc_tag] <= 1'b0;
+      end
+    end
+  end
+
+  // A get's completion entry is written only when the command asked for it
+  logic shadow_get_ntf[Tags];
+
+  always @(posedge clk) begin
+    if (alloc_take) shadow_get_ntf[alloc_tag] <= (alloc_cmd == CW_CMD_GET) && alloc_ntf_en[CW_NTF_EN_CMP];
+    if (rst_n && fast_valid) begin
+      a_fast_get : assert (shadow_get_ntf[fast_tag]);
+    end
+  end
 
   // Shadow tag state from the ports
   int allocs;
@@ -209,15 +293,18 @@ module cw_gtrk_chk (
       kind_pipe[1] <= kind_pipe[0];
       tag_pipe[1]  <= tag_pipe[0];
 
-      // Offer a tag again with its generation stepped only after a failure
+      // Offer a tag again with its generation stepped at every free
       if (alloc_take) begin
         a_offer_gen : assert (alloc_gen == offer_gen[alloc_tag]);
         allocs <= allocs + 1;
         shadow_gen[alloc_tag] <= alloc_gen;
       end
+      frees <= frees + (free_valid ? 1 : 0) + (fast_valid ? 1 : 0);
       if (free_valid) begin
-        frees <= frees + 1;
-        offer_gen[free_tag] <= shadow_gen[free_tag] + {7'd0, free_failed};
+        offer_gen[free_tag] <= shadow_gen[free_tag] + 8'd1;
+      end
+      if (fast_valid) begin
+        offer_gen[fast_tag] <= shadow_gen[fast_tag] + 8'd1;
       end
 
       // Count reservations from accepted chunk claims and their completions
@@ -235,6 +322,9 @@ module cw_gtrk_chk (
       if (free_valid) begin
         a_free_shadow_clear : assert (shadow_resv[free_tag] == 0);
       end
+      if (fast_valid) begin
+        a_fast_shadow_last : assert (shadow_resv[fast_tag] == 1 && wdone_tag == fast_tag);
+      end
     end
   end
 
@@ -242,10 +332,12 @@ module cw_gtrk_chk (
   logic [CW_CTX_W-1:0] shadow_ctx[Tags];
   logic shadow_bypass[Tags];
   logic [CW_CTX_W-1:0] queued_ctx[$];
+  logic [CW_CTX_W-1:0] fast_queued_ctx[$];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       queued_ctx.delete();
+      fast_queued_ctx.delete();
     end else begin
       if (alloc_take) begin
         shadow_ctx[alloc_tag] <= alloc_ctx;
@@ -254,7 +346,11 @@ module cw_gtrk_chk (
       if (clm_res_valid && clm_res_ok && kind_pipe[1] == ClmChunk) begin
         a_res_bypass : assert (clm_res_bypass == shadow_bypass[tag_pipe[1]]);
       end
-      if (ntf_valid && ntf_ready) begin
+      if (fast_valid) fast_queued_ctx.push_back(fast_ctx);
+      if (ntf_valid && ntf_ready && fast_presented) begin
+        a_fast_order : assert (fast_queued_ctx.size() != 0 && fast_queued_ctx[0] == ntf_ctx);
+        void'(fast_queued_ctx.pop_front());
+      end else if (ntf_valid && ntf_ready) begin
         a_queue_order : assert (queued_ctx.size() != 0 && queued_ctx[0] == ntf_ctx);
         void'(queued_ctx.pop_front());
       end
@@ -273,6 +369,7 @@ module cw_gtrk_chk (
     foreach (queued_ctx[i]) begin
       if (queued_ctx[i] == td_ctx) td_model_hit = 1'b1;
     end
+    if (fast_queued_ctx.size() != 0 && fast_queued_ctx[0] == td_ctx) td_model_hit = 1'b1;
   end
 
   a_td_clear_sound :
@@ -305,6 +402,8 @@ bind cw_gtrk cw_gtrk_chk u_cw_gtrk_chk (
     .alloc_gen    (alloc_gen),
     .alloc_take   (alloc_take),
     .alloc_ctx    (alloc_ctx),
+    .alloc_cmd    (alloc_cmd),
+    .alloc_ntf_en (alloc_ntf_en),
     .alloc_bypass (alloc_bypass),
     .sent_valid   (sent_valid),
     .sent_tag     (sent_tag),
@@ -333,17 +432,27 @@ bind cw_gtrk cw_gtrk_chk u_cw_gtrk_chk (
     .claim_tag_gen(gen_reg[claim_tag_reg]),
     .claim_resv   (claim_resv),
     .claim_failed (failed_reg[claim_tag_reg]),
-    .wdone_stage  (wdone_valid_reg),
+    .wdone_stage  (wdone_valid),
     .wdone_resv   (wdone_resv),
     .free_valid   (free_valid),
     .free_tag     (free_tag),
-    .free_failed  (free_failed),
+    .free_failed  (u_ntf.end_failed),
     .free_resv    (resv_reg[free_tag]),
     .free_sent    (sent_reg[free_tag]),
-    .out_valid    (u_ntf.build_valid_reg),
+    .fast_valid   (fast_end),
+    .fast_tag     (wdone_tag),
+    .fast_resv    (wdone_resv),
+    .fast_ctx     (hold_ctx),
+    .fast_presented(u_ntf.fast_hold_reg || u_ntf.fast_valid),
+    .abort_set    (abort_set),
+    .claim_tag    (claim_tag_reg),
+    .claim_ok     (claim_ok),
+    .claim_times_out(claim_times_out),
+    .ctx_teardown (ctx_teardown),
+    .out_valid    (u_ntf.end_valid),
     .out_notify   (u_ntf.notify),
-    .out_room     (u_ntf.u_out.s_ready),
-    .out_tag      (u_ntf.build_tag_reg),
+    .out_room     (u_ntf.out_ready),
+    .out_tag      (u_ntf.free_tag),
     .out_ctx      (u_ntf.desc_ctx),
     .td_ctx       (td_ctx),
     .td_tags_clear(td_tags_clear)

@@ -48,6 +48,7 @@ module cw_gtrk (
     err_cmd,
     err_addr,
     tag_busy,
+    ctx_teardown,
     td_ctx,
     td_tags_clear
 );
@@ -113,7 +114,8 @@ module cw_gtrk (
 
   output wire [CW_NUM_TAGS-1:0] tag_busy;
 
-  // Teardown check
+  // Teardown
+  input wire [CW_NUM_CTX-1:0] ctx_teardown;
   input wire [CW_CTX_W-1:0] td_ctx;
   output wire td_tags_clear;
 
@@ -149,6 +151,7 @@ module cw_gtrk (
   reg [CW_ERR_W-1:0] err_reg[0:CW_NUM_TAGS-1];
   reg [RESV_W-1:0] resv_reg[0:CW_NUM_TAGS-1];
   reg [CW_LEN_W-1:0] left_reg[0:CW_NUM_TAGS-1];
+  reg [CW_CTX_W-1:0] ctx_reg[0:CW_NUM_TAGS-1];
 
   // Offer a free tag
   wire pool_avail;
@@ -161,7 +164,6 @@ module cw_gtrk (
 
   wire free_valid;
   wire [CW_TAG_W-1:0] free_tag;
-  wire free_failed;
   wire [CW_TAG_W-1:0] pool_next_tag;
 
   cw_gtrk_pool u_pool (
@@ -244,10 +246,61 @@ module cw_gtrk (
     end
   end
 
-  // Check the claim against the tag
+  // Look up the teardown flag of the context being torn down
+  reg abort_valid_reg;
+  reg [CW_CTX_W-1:0] abort_ctx_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      abort_valid_reg <= 1'b0;
+      abort_ctx_reg   <= {CW_CTX_W{1'b0}};
+    end else begin
+      abort_valid_reg <= ctx_teardown[td_ctx];
+      abort_ctx_reg   <= td_ctx;
+    end
+  end
+
+  // Scan for timeouts
+  wire [CW_NUM_TAGS-1:0] counting = busy_reg & sent_reg & ~failed_reg & ~done_reg & ~ending_reg;
+  wire scan_valid;
+  wire [CW_TAG_W-1:0] scan_tag;
+
+  cw_gtrk_scan u_scan (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .timeout   (timeout),
+      .alloc_fire(alloc_fire),
+      .alloc_tag (pool_tag),
+      .sent_valid(sent_valid),
+      .sent_tag  (sent_tag),
+      .counting  (counting),
+      .tmo_valid (scan_valid),
+      .tmo_tag   (scan_tag)
+  );
+
+  wire tmo_hit = scan_valid && counting[scan_tag];
+
+  // Release the reservation and count bytes in the cycle of the completion
+  wire [RESV_W-1:0] wdone_resv = resv_reg[wdone_tag];
+  wire wdone_ok = wdone_valid && busy_reg[wdone_tag] && (gen_reg[wdone_tag] == wdone_gen) &&
+      (wdone_resv != {RESV_W{1'b0}});
+  wire wdone_fail = wdone_ok && (wdone_err != CW_ERR_NONE);
+  wire wdone_count = wdone_ok && (wdone_err == CW_ERR_NONE) && !failed_reg[wdone_tag];
+  wire [CW_LEN_W-1:0] wdone_left = left_reg[wdone_tag];
+  wire [CW_LEN_W:0] wdone_diff = {1'b0, wdone_left} - {1'b0, wdone_bytes};
+  wire [CW_LEN_W-1:0] wdone_left_next = wdone_diff[CW_LEN_W] ? {CW_LEN_W{1'b0}} :
+      wdone_diff[CW_LEN_W-1:0];
+  wire wdone_all = wdone_count && (wdone_left_next == {CW_LEN_W{1'b0}});
+  wire wdone_ends = wdone_fail || wdone_all;
+
+  // Check the claim against the tag. A timeout, teardown or write that ends
+  // the tag in the claim's own cycle refuses the claim.
   wire [RESV_W-1:0] claim_resv = resv_reg[claim_tag_reg];
   wire claim_get = get_reg[claim_tag_reg];
   wire claim_amo = amo_reg[claim_tag_reg];
+  wire claim_aborts = abort_valid_reg && (ctx_reg[claim_tag_reg] == abort_ctx_reg);
+  wire claim_times_out = tmo_hit && (scan_tag == claim_tag_reg);
+  wire claim_write_ends = wdone_ends && (wdone_tag == claim_tag_reg);
   reg claim_kind_ok;
 
   always @(*) begin
@@ -261,14 +314,21 @@ module cw_gtrk (
 
   wire claim_ok = claim_valid_reg && !claim_fresh_reg && busy_reg[claim_tag_reg] &&
       (gen_reg[claim_tag_reg] == claim_gen_reg) && !failed_reg[claim_tag_reg] &&
-      !done_reg[claim_tag_reg] && !ending_reg[claim_tag_reg] && claim_kind_ok;
+      !done_reg[claim_tag_reg] && !ending_reg[claim_tag_reg] && !claim_aborts &&
+      !claim_times_out && !claim_write_ends && claim_kind_ok;
   wire claim_chunk = claim_ok && (claim_kind_reg == CW_CLM_CHUNK);
   wire claim_finish = claim_ok &&
       ((claim_kind_reg == CW_CLM_AMO) || (claim_kind_reg == CW_CLM_ACK));
   wire claim_amo_ok = claim_ok && (claim_kind_reg == CW_CLM_AMO);
   wire claim_nack = claim_ok && (claim_kind_reg == CW_CLM_NACK);
 
-  // Keep atomic old values for the notification
+  // End an atomic or put at its claim when the request has left and the
+  // output queue has room, otherwise through the end stage
+  wire direct_room;
+  wire direct_end = claim_finish && sent_reg[claim_tag_reg] && (!claim_amo_ok || direct_room);
+  wire claim_done = claim_finish && !direct_end;
+
+  // Keep atomic old values for an atomic ended by the end stage
   wire [CW_WORD_W-1:0] value_rd_data;
 
   cw_ram_1r1w #(
@@ -319,63 +379,77 @@ module cw_gtrk (
   assign clm_res_ctx   = res_ctx_reg;
   assign clm_res_bypass = res_bypass_reg;
 
-  // Register the write completion
-  reg wdone_valid_reg;
-  reg [CW_TAG_W-1:0] wdone_tag_reg;
-  reg [CW_GEN_W-1:0] wdone_gen_reg;
-  reg [CW_LEN_W-1:0] wdone_bytes_reg;
-  reg [CW_ERR_W-1:0] wdone_err_reg;
+  // Hold the completion entry of a get from a chunk's claim, which reads the
+  // descriptor anyway, so that the final B need not wait for a read
+  wire claim_hold = claim_chunk && desc[D_NTF_EN_LSB+CW_NTF_EN_CMP];
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      wdone_valid_reg <= 1'b0;
-    end else begin
-      wdone_valid_reg <= wdone_valid;
-    end
-  end
+  wire [CW_NE_W-1:0] hold_capture_entry;
+  assign hold_capture_entry[CW_NE_DATA_LSB+:CW_WORD_W] = {
+    {(CW_WORD_W - CW_ADDR_W) {1'b0}}, desc_addr
+  };
+  assign hold_capture_entry[CW_NE_AUX_LSB+:CW_AUX_W] = {CW_AUX_W{1'b0}};
+  assign hold_capture_entry[CW_NE_PEER_NODE_LSB+:CW_NODE_W] = desc[D_NODE_LSB+:CW_NODE_W];
+  assign hold_capture_entry[CW_NE_PEER_CTX_LSB+:CW_CTX_W] = desc[D_PEER_LSB+:CW_CTX_W];
+  assign hold_capture_entry[CW_NE_CMD_LSB+:CW_CMD_W] = desc[D_CMD_LSB+:CW_CMD_W];
+  assign hold_capture_entry[CW_NE_KIND_LSB+:CW_NE_KIND_W] = CW_NE_KIND_CMP;
+  assign hold_capture_entry[CW_NE_LEN_LSB+:CW_LEN_W] = desc[D_LEN_LSB+:CW_LEN_W];
+  assign hold_capture_entry[CW_NE_W-1:CW_NE_BODY_W] = {(CW_NE_W - CW_NE_BODY_W) {1'b0}};
 
-  always @(posedge clk) begin
-    if (wdone_valid) begin
-      wdone_tag_reg   <= wdone_tag;
-      wdone_gen_reg   <= wdone_gen;
-      wdone_bytes_reg <= wdone_bytes;
-      wdone_err_reg   <= wdone_err;
-    end
-  end
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire hold_room_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire hold_hit;
+  wire [CW_CTX_W-1:0] hold_ctx;
+  wire hold_irq;
+  wire [CW_NE_W-1:0] hold_entry;
+  wire fast_end;
 
-  // Release the reservation and count bytes
-  wire [RESV_W-1:0] wdone_resv = resv_reg[wdone_tag_reg];
-  wire wdone_ok = wdone_valid_reg && busy_reg[wdone_tag_reg] &&
-      (gen_reg[wdone_tag_reg] == wdone_gen_reg) && (wdone_resv != {RESV_W{1'b0}});
-  wire wdone_fail = wdone_ok && (wdone_err_reg != CW_ERR_NONE);
-  wire wdone_count = wdone_ok && (wdone_err_reg == CW_ERR_NONE) && !failed_reg[wdone_tag_reg];
-  wire [CW_LEN_W-1:0] wdone_left = left_reg[wdone_tag_reg];
-  wire [CW_LEN_W:0] wdone_diff = {1'b0, wdone_left} - {1'b0, wdone_bytes_reg};
-  wire [CW_LEN_W-1:0] wdone_left_next = wdone_diff[CW_LEN_W] ? {CW_LEN_W{1'b0}} :
-      wdone_diff[CW_LEN_W-1:0];
-  wire wdone_all = wdone_count && (wdone_left_next == {CW_LEN_W{1'b0}});
-
-  // Scan for timeouts. A claim or a write error on the tag in the same
-  // cycle takes precedence, and the scanner sees the tag again a round later.
-  wire [CW_NUM_TAGS-1:0] counting = busy_reg & sent_reg & ~failed_reg & ~done_reg & ~ending_reg;
-  wire scan_valid;
-  wire [CW_TAG_W-1:0] scan_tag;
-
-  cw_gtrk_scan u_scan (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .timeout   (timeout),
-      .alloc_fire(alloc_fire),
-      .alloc_tag (pool_tag),
-      .sent_valid(sent_valid),
-      .sent_tag  (sent_tag),
-      .counting  (counting),
-      .tmo_valid (scan_valid),
-      .tmo_tag   (scan_tag)
+  cw_gtrk_hold u_hold (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .capture      (claim_hold),
+      .capture_tag  (claim_tag_reg),
+      .capture_gen  (claim_gen_reg),
+      .capture_ctx  (desc_ctx),
+      .capture_irq  (desc[D_IRQ_BIT]),
+      .capture_entry(hold_capture_entry),
+      .capture_room (hold_room_unused),
+      .look_tag     (wdone_tag),
+      .look_gen     (wdone_gen),
+      .hit          (hold_hit),
+      .hit_ctx      (hold_ctx),
+      .hit_irq      (hold_irq),
+      .hit_entry    (hold_entry),
+      .take         (fast_end),
+      .release_valid(free_valid),
+      .release_tag  (free_tag)
   );
 
-  wire tmo_fire = scan_valid && counting[scan_tag] &&
-      !(claim_ok && (claim_tag_reg == scan_tag)) && !(wdone_fail && (wdone_tag_reg == scan_tag));
+  // End a get at its final B when its entry is held and the output is free.
+  // A write still reserved leaves the get to the end stage.
+  wire fast_room;
+  wire wdone_last = (wdone_resv == {{(RESV_W - 1) {1'b0}}, 1'b1});
+  assign fast_end = wdone_all && wdone_last && hold_hit && sent_reg[wdone_tag] &&
+      !done_reg[wdone_tag] && !ending_reg[wdone_tag] && fast_room;
+  wire wdone_done = wdone_all && !fast_end;
+
+  // A write that ends the tag takes precedence over a timeout
+  wire tmo_fire = tmo_hit && !(wdone_ends && (wdone_tag == scan_tag));
+
+  // Set the end code of every live tag of a context in teardown. A tag that
+  // ends by its own write or times out in this cycle keeps that outcome.
+  wire [CW_NUM_TAGS-1:0] abort_set;
+
+  genvar tag_index;
+  generate
+    for (tag_index = 0; tag_index < CW_NUM_TAGS; tag_index = tag_index + 1) begin : g_abort
+      assign abort_set[tag_index] = abort_valid_reg && busy_reg[tag_index] &&
+          (ctx_reg[tag_index] == abort_ctx_reg) && !failed_reg[tag_index] &&
+          !done_reg[tag_index] && !ending_reg[tag_index] &&
+          !(wdone_ends && (wdone_tag == tag_index)) &&
+          !(tmo_hit && (scan_tag == tag_index));
+    end
+  endgenerate
 
   // End a tag when nothing is reserved, it has finished or failed, and its
   // request has left. A destination can NACK a put while its payload is still
@@ -385,7 +459,6 @@ module cw_gtrk (
   wire pick_fire;
   wire [CW_TAG_W-1:0] pick_tag;
 
-  genvar tag_index;
   generate
     for (tag_index = 0; tag_index < CW_NUM_TAGS; tag_index = tag_index + 1) begin : g_clear
       assign resv_clear[tag_index] = (resv_reg[tag_index] == {RESV_W{1'b0}});
@@ -422,9 +495,19 @@ module cw_gtrk (
       .desc_irq     (desc[D_IRQ_BIT]),
       .desc_ntf_en  (desc[D_NTF_EN_LSB+:CW_NTF_EN_W]),
       .desc_value   (value_rd_data),
+      .direct_stage (claim_valid_reg),
+      .direct_valid (direct_end),
+      .direct_notify(claim_amo_ok),
+      .direct_tag   (claim_tag_reg),
+      .direct_value (claim_value_reg),
+      .direct_room  (direct_room),
+      .fast_valid   (fast_end),
+      .fast_ctx     (hold_ctx),
+      .fast_irq     (hold_irq),
+      .fast_entry   (hold_entry),
+      .fast_room    (fast_room),
       .free_valid   (free_valid),
       .free_tag     (free_tag),
-      .free_failed  (free_failed),
       .ntf_valid    (ntf_valid),
       .ntf_ready    (ntf_ready),
       .ntf_ctx      (ntf_ctx),
@@ -440,13 +523,17 @@ module cw_gtrk (
       .queue_hit    (queue_hit)
   );
 
-  // Hold busy from allocation until the end stage frees the tag
+  // Hold busy from allocation until the tag is freed by the end stage, at its
+  // claim or at its final B. The last two can meet in one cycle on two tags.
   always @(posedge clk) begin
     if (!rst_n) begin
       busy_reg <= {CW_NUM_TAGS{1'b0}};
     end else begin
       if (free_valid) begin
         busy_reg[free_tag] <= 1'b0;
+      end
+      if (fast_end) begin
+        busy_reg[wdone_tag] <= 1'b0;
       end
       if (alloc_fire) begin
         busy_reg[pool_tag] <= 1'b1;
@@ -497,24 +584,32 @@ module cw_gtrk (
     end
   end
 
-  // Step the generation when a failed tag is freed
+  // Step the generation whenever a tag is freed
   integer gen_index;
   always @(posedge clk) begin
     if (!rst_n) begin
       for (gen_index = 0; gen_index < CW_NUM_TAGS; gen_index = gen_index + 1) begin
         gen_reg[gen_index] <= {CW_GEN_W{1'b0}};
       end
-    end else if (free_valid && free_failed) begin
-      gen_reg[free_tag] <= gen_reg[free_tag] + 1'b1;
+    end else begin
+      if (free_valid) begin
+        gen_reg[free_tag] <= gen_reg[free_tag] + 1'b1;
+      end
+      if (fast_end) begin
+        gen_reg[wdone_tag] <= gen_reg[wdone_tag] + 1'b1;
+      end
     end
   end
 
-  // Record the first failure. Within one cycle a write error is taken ahead
-  // of a NACK, and both ahead of a timeout.
+  // Record the first end code. A claim is refused in a cycle that sets a
+  // code, so a NACK never meets another cause. Otherwise a write error is
+  // taken ahead of a timeout and a timeout ahead of teardown.
+  integer abort_index;
   always @(posedge clk) begin
     if (!rst_n) begin
       failed_reg <= {CW_NUM_TAGS{1'b0}};
     end else begin
+      failed_reg <= failed_reg | abort_set;
       if (tmo_fire) begin
         failed_reg[scan_tag] <= 1'b1;
       end
@@ -522,7 +617,7 @@ module cw_gtrk (
         failed_reg[claim_tag_reg] <= 1'b1;
       end
       if (wdone_fail) begin
-        failed_reg[wdone_tag_reg] <= 1'b1;
+        failed_reg[wdone_tag] <= 1'b1;
       end
       if (alloc_fire) begin
         failed_reg[pool_tag] <= 1'b0;
@@ -530,12 +625,13 @@ module cw_gtrk (
     end
   end
 
-  wire wdone_first = wdone_fail && !failed_reg[wdone_tag_reg];
+  wire wdone_first = wdone_fail && !failed_reg[wdone_tag];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       local_reg <= {CW_NUM_TAGS{1'b0}};
     end else begin
+      local_reg <= local_reg | abort_set;
       if (tmo_fire) begin
         local_reg[scan_tag] <= 1'b1;
       end
@@ -543,7 +639,7 @@ module cw_gtrk (
         local_reg[claim_tag_reg] <= 1'b0;
       end
       if (wdone_first) begin
-        local_reg[wdone_tag_reg] <= 1'b1;
+        local_reg[wdone_tag] <= 1'b1;
       end
       if (alloc_fire) begin
         local_reg[pool_tag] <= 1'b0;
@@ -558,6 +654,11 @@ module cw_gtrk (
         err_reg[err_index] <= CW_ERR_NONE;
       end
     end else begin
+      for (abort_index = 0; abort_index < CW_NUM_TAGS; abort_index = abort_index + 1) begin
+        if (abort_set[abort_index]) begin
+          err_reg[abort_index] <= CW_ERR_ABORTED;
+        end
+      end
       if (tmo_fire) begin
         err_reg[scan_tag] <= CW_ERR_TIMEOUT;
       end
@@ -565,7 +666,7 @@ module cw_gtrk (
         err_reg[claim_tag_reg] <= claim_err_reg;
       end
       if (wdone_first) begin
-        err_reg[wdone_tag_reg] <= wdone_err_reg;
+        err_reg[wdone_tag] <= wdone_err;
       end
       if (alloc_fire) begin
         err_reg[pool_tag] <= CW_ERR_NONE;
@@ -573,16 +674,16 @@ module cw_gtrk (
     end
   end
 
-  // Mark success: an atomic response or ACK claimed, or every get byte written
+  // Mark success left to the end stage
   always @(posedge clk) begin
     if (!rst_n) begin
       done_reg <= {CW_NUM_TAGS{1'b0}};
     end else begin
-      if (claim_finish) begin
+      if (claim_done) begin
         done_reg[claim_tag_reg] <= 1'b1;
       end
-      if (wdone_all) begin
-        done_reg[wdone_tag_reg] <= 1'b1;
+      if (wdone_done) begin
+        done_reg[wdone_tag] <= 1'b1;
       end
       if (alloc_fire) begin
         done_reg[pool_tag] <= 1'b0;
@@ -591,7 +692,7 @@ module cw_gtrk (
   end
 
   // Count reservations. A claim and a release of one tag in one cycle cancel.
-  wire resv_both = claim_chunk && wdone_ok && (claim_tag_reg == wdone_tag_reg);
+  wire resv_both = claim_chunk && wdone_ok && (claim_tag_reg == wdone_tag);
 
   integer resv_index;
   always @(posedge clk) begin
@@ -601,7 +702,7 @@ module cw_gtrk (
       end
     end else begin
       if (wdone_ok && !resv_both) begin
-        resv_reg[wdone_tag_reg] <= wdone_resv - 1'b1;
+        resv_reg[wdone_tag] <= wdone_resv - 1'b1;
       end
       if (claim_chunk && !resv_both) begin
         resv_reg[claim_tag_reg] <= claim_resv + 1'b1;
@@ -621,7 +722,7 @@ module cw_gtrk (
       end
     end else begin
       if (wdone_count) begin
-        left_reg[wdone_tag_reg] <= wdone_left_next;
+        left_reg[wdone_tag] <= wdone_left_next;
       end
       if (alloc_fire) begin
         left_reg[pool_tag] <= alloc_len;
@@ -631,9 +732,7 @@ module cw_gtrk (
 
   assign tag_busy = busy_reg;
 
-  // Keep the owning context of every tag for the teardown check
-  reg [CW_CTX_W-1:0] ctx_reg[0:CW_NUM_TAGS-1];
-
+  // Keep the owning context of every tag for teardown
   always @(posedge clk) begin
     if (alloc_fire) begin
       ctx_reg[pool_tag] <= alloc_ctx;

@@ -24,9 +24,19 @@ module cw_gtrk_ntf (
     desc_irq,
     desc_ntf_en,
     desc_value,
+    direct_stage,
+    direct_valid,
+    direct_notify,
+    direct_tag,
+    direct_value,
+    direct_room,
+    fast_valid,
+    fast_ctx,
+    fast_irq,
+    fast_entry,
+    fast_room,
     free_valid,
     free_tag,
-    free_failed,
     ntf_valid,
     ntf_ready,
     ntf_ctx,
@@ -81,10 +91,24 @@ module cw_gtrk_ntf (
   input wire [CW_NTF_EN_W-1:0] desc_ntf_en;
   input wire [CW_WORD_W-1:0] desc_value;
 
-  // Tag returned to the pool
+  // Atomic or put ended at its claim, with the claim's descriptor read
+  input wire direct_stage;
+  input wire direct_valid;
+  input wire direct_notify;
+  input wire [CW_TAG_W-1:0] direct_tag;
+  input wire [CW_WORD_W-1:0] direct_value;
+  output wire direct_room;
+
+  // Get completion from a held entry, in the cycle of its final write
+  input wire fast_valid;
+  input wire [CW_CTX_W-1:0] fast_ctx;
+  input wire fast_irq;
+  input wire [CW_NE_W-1:0] fast_entry;
+  output wire fast_room;
+
+  // Tag returned to the pool by the build stage or a direct end
   output wire free_valid;
   output wire [CW_TAG_W-1:0] free_tag;
-  output wire free_failed;
 
   // Notification requests
   output wire ntf_valid;
@@ -129,10 +153,12 @@ module cw_gtrk_ntf (
   wire [OUT_COUNT_W-1:0] out_count;
 
   // Read the descriptor when the claim path leaves the port free. A put
-  // ending by its ACK sends nothing, so it needs no room in the queue.
+  // ending by its ACK sends nothing, so it needs no room in the queue. A
+  // claim in its check stage may push an entry, so it holds a place too,
+  // whether or not it ends the tag, to keep the claim check off this path.
   wire quiet = !look_failed && !look_get && !look_amo;
-  wire room = ({1'b0, out_count} + {{OUT_COUNT_W{1'b0}}, build_valid_reg}) <
-      OUT_DEPTH[OUT_COUNT_W:0];
+  wire room = ({1'b0, out_count} + {{OUT_COUNT_W{1'b0}}, build_valid_reg} +
+      {{OUT_COUNT_W{1'b0}}, direct_stage}) < OUT_DEPTH[OUT_COUNT_W:0];
   wire issue = wait_valid_reg && !port_busy && (quiet || room);
 
   assign pick_fire = pick_found && (!wait_valid_reg || issue);
@@ -184,13 +210,19 @@ module cw_gtrk_ntf (
     end
   end
 
-  // Build the entry
-  wire notify = build_failed_reg || build_amo_reg || (build_get_reg && desc_ntf_en[CW_NTF_EN_CMP]);
-  wire [CW_WORD_W-1:0] entry_data = (build_amo_reg && !build_failed_reg) ? desc_value :
+  // Build the entry. A direct end never meets the build stage, because the
+  // descriptor port is issued only in cycles without a claim.
+  wire end_valid = build_valid_reg || direct_valid;
+  wire end_failed = !direct_valid && build_failed_reg;
+  wire end_get = !direct_valid && build_get_reg;
+  wire end_amo = direct_valid ? direct_notify : build_amo_reg;
+  wire [CW_WORD_W-1:0] end_value = direct_valid ? direct_value : desc_value;
+  wire notify = end_failed || end_amo || (end_get && desc_ntf_en[CW_NTF_EN_CMP]);
+  wire [CW_WORD_W-1:0] entry_data = (end_amo && !end_failed) ? end_value :
       {{(CW_WORD_W - CW_ADDR_W) {1'b0}}, desc_addr};
-  wire [CW_AUX_W-1:0] entry_aux = build_failed_reg ?
+  wire [CW_AUX_W-1:0] entry_aux = end_failed ?
       {{(CW_AUX_W - CW_ERR_W) {1'b0}}, build_err_reg} : {CW_AUX_W{1'b0}};
-  wire [CW_NE_KIND_W-1:0] entry_kind = build_failed_reg ? CW_NE_KIND_ERR : CW_NE_KIND_CMP;
+  wire [CW_NE_KIND_W-1:0] entry_kind = end_failed ? CW_NE_KIND_ERR : CW_NE_KIND_CMP;
 
   wire [CW_NE_W-1:0] entry;
   assign entry[CW_NE_DATA_LSB+:CW_WORD_W] = entry_data;
@@ -204,31 +236,62 @@ module cw_gtrk_ntf (
   assign entry[CW_NE_PHASE_BIT] = 1'b0;
 
   wire [OUT_W-1:0] out_data;
+  wire out_valid;
+  wire out_take;
+  wire out_ready;
 
-  /* verilator lint_off PINCONNECTEMPTY */
   cw_fifo #(
       .WIDTH(OUT_W),
       .DEPTH(OUT_DEPTH)
   ) u_out (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(build_valid_reg && notify),
-      .s_ready(),
+      .s_valid(end_valid && notify),
+      .s_ready(out_ready),
       .s_data ({desc_ctx, desc_irq, entry}),
-      .m_valid(ntf_valid),
-      .m_ready(ntf_ready),
+      .m_valid(out_valid),
+      .m_ready(out_take),
       .m_data (out_data),
       .count  (out_count)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign direct_room = out_ready;
+
+  // Present a fast completion at once when nothing else is offered, and
+  // hold it while the engine is busy. The queue waits behind a held one,
+  // so an offered request never changes before it is taken.
+  reg fast_hold_reg;
+  reg [OUT_W-1:0] fast_data_reg;
+  wire [OUT_W-1:0] fast_data = {fast_ctx, fast_irq, fast_entry};
+
+  assign fast_room = !fast_hold_reg && !out_valid;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fast_hold_reg <= 1'b0;
+    end else begin
+      fast_hold_reg <= (fast_hold_reg || fast_valid) && !ntf_ready;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fast_valid) begin
+      fast_data_reg <= fast_data;
+    end
+  end
+
+  wire [OUT_W-1:0] ntf_data = fast_hold_reg ? fast_data_reg : (fast_valid ? fast_data : out_data);
+
+  assign ntf_valid = fast_hold_reg || fast_valid || out_valid;
+  assign out_take  = ntf_ready && !fast_hold_reg && !fast_valid;
 
   // Track the context of every queued request
   reg [CW_CTX_W-1:0] queue_ctx_reg[0:OUT_DEPTH-1];
   reg [OUT_DEPTH-1:0] queue_live_reg;
   reg [OUT_PTR_W-1:0] queue_wr_reg;
   reg [OUT_PTR_W-1:0] queue_rd_reg;
-  wire queue_push = build_valid_reg && notify;
-  wire queue_pop = ntf_valid && ntf_ready;
+  wire queue_push = end_valid && notify;
+  wire queue_pop = out_valid && out_take;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -261,7 +324,7 @@ module cw_gtrk_ntf (
   integer queue_index;
 
   always @(*) begin
-    queue_match = 1'b0;
+    queue_match = fast_hold_reg && (fast_data_reg[CW_NE_W+1+:CW_CTX_W] == td_ctx);
     for (queue_index = 0; queue_index < OUT_DEPTH; queue_index = queue_index + 1) begin
       if (queue_live_reg[queue_index] && (queue_ctx_reg[queue_index] == td_ctx)) begin
         queue_match = 1'b1;
@@ -271,14 +334,13 @@ module cw_gtrk_ntf (
 
   assign queue_hit = queue_match;
 
-  assign ntf_ctx   = out_data[CW_NE_W+1+:CW_CTX_W];
-  assign ntf_irq   = out_data[CW_NE_W];
-  assign ntf_entry = out_data[0+:CW_NE_W];
+  assign ntf_ctx = ntf_data[CW_NE_W+1+:CW_CTX_W];
+  assign ntf_irq = ntf_data[CW_NE_W];
+  assign ntf_entry = ntf_data[0+:CW_NE_W];
 
   // Free the tag once its entry is queued
-  assign free_valid  = build_valid_reg;
-  assign free_tag    = build_tag_reg;
-  assign free_failed = build_failed_reg;
+  assign free_valid = end_valid;
+  assign free_tag = direct_valid ? direct_tag : build_tag_reg;
 
   // Report a failure whose first cause was found here
   reg                 err_valid_reg;

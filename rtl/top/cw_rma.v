@@ -971,6 +971,7 @@ module cw_rma #(
       .err_cmd       (trk_err_cmd),
       .err_addr      (trk_err_addr),
       .tag_busy      (tag_busy),
+      .ctx_teardown  (ctx_teardown),
       .td_ctx        (td_ctx),
       .td_tags_clear (td_tags_clear)
   );
