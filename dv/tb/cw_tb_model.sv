@@ -743,9 +743,9 @@ package cw_tb_model_pkg;
         end else if (!commands[previous].ended) begin
           error($sformatf("command %0d took tag %0d while command %0d still holds it", id, tag,
                           previous));
-        end else if (gen != (commands[previous].failed ? next : same)) begin
+        end else if (gen != next) begin
           error($sformatf("command %0d tag %0d generation %0d, expected %0d after command %0d %s",
-                          id, tag, gen, commands[previous].failed ? next : same, previous,
+                          id, tag, gen, next, previous,
                           commands[previous].failed ? "failed" : "succeeded"));
         end
       end else if (gen != 0) begin
