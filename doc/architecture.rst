@@ -220,7 +220,9 @@ Requester and get tracker
 
 Every put, immediate put, get and atomic that sends a packet holds a tag from the cycle its header
 is pushed to the output stage. A command that fails at the origin before its header leaves takes no
-tag. The requester holds the header while no tag is free.
+tag. The requester holds the header while no tag is free. A command whose context is in teardown
+(``ctx_teardown``) when it reaches tag allocation takes no tag and sends no packet. It ends there
+with an ``ABORTED`` error notification, and a put first drains the bursts already read for it.
 
 .. list-table::
    :header-rows: 1
@@ -272,10 +274,33 @@ is not accepted changes nothing and the lane counts it as a late drop.
      - Pulse: a reserved write has ended, after its B, or without a write when the chunk was cut
        (``CW_ERR_READ``) or refused. Bytes count only when ``wdone_err`` is zero.
 
-A tag ends when nothing is reserved and either every byte of a get has been written, an atomic's
-response has been claimed, an ACK has been claimed, or the tag has failed (NACK, write or read error,
-timeout). The first cause gives the error code. The tracker then frees the tag, increments its
-generation on a failure and raises one notification request, except for a put's ACK.
+The tracker takes ``wdone`` in the cycle it arrives. A tag succeeds when every byte of a get has
+been written, an atomic's response has been claimed or an ACK has been claimed. It fails when a
+NACK is claimed, a write or read error is reported, the timeout expires or its context is torn
+down. Each of these only sets the tag's end code, and the first one wins. In one cycle a write
+error is taken ahead of a timeout and a timeout ahead of teardown. A claim in a cycle that sets the
+code is refused, as is every later claim, so a NACK never meets another cause. Once nothing is
+reserved the tag ends exactly once. The tracker raises one notification request (the error for a
+failure, else the completion, and nothing for a put's ACK), frees the tag and steps its generation.
+The B of a write reserved before the code was set still matches, and every later reply is late.
+
+A tag ends in one of three places:
+
+* An atomic or an ACK claimed after the request's tail has left ends at its claim. The claim's
+  descriptor read builds the entry, which is written to the tracker's output queue in the claim
+  stage.
+* A get whose completer notification is enabled ends in the cycle of its final ``wdone`` when its
+  entry is held (see below), no other write is reserved and no other request is offered to the
+  engine. The request goes to the engine in that cycle, combinationally from ``wdone``, and the
+  tag frees in the same cycle. From the final B the budget is the AXI master's B register (1),
+  the lane's ``wdone`` register (1) and the engine's two stages to AWVALID (2).
+* Every other tag waits in the end stage, which picks one ready tag per cycle, reads its
+  descriptor when no claim uses the port and queues the entry.
+
+Every chunk claim reads the tag's descriptor to form the write address. The first chunk claim of a
+get that finds a free entry in a four-entry table (``cw_gtrk_hold``) also stores the get's
+completion entry there, so the final B does not wait for a descriptor read. The entry is dropped
+when the tag frees. A get that finds the table full ends through the end stage.
 
 Notification requests
 ~~~~~~~~~~~~~~~~~~~~~
@@ -441,8 +466,11 @@ sets ``TD_STATUS[1]``.
        command order and pulses ``td_marker_done`` once every command ahead of it has sent its
        packet tail or failed and its notification requests have been taken by the engine.
    * - Tags
-     - ``td_ctx`` into ``cw_gtrk``, ``td_tags_clear``
-     - No tag of the context is busy and no notification request of it waits in the tracker.
+     - ``td_ctx`` and ``ctx_teardown`` into ``cw_gtrk``, ``td_tags_clear``
+     - The tracker sets the end code ``ABORTED`` on every busy tag of the context that has none,
+       one cycle after the context's teardown flag is seen. A tag then waits only for the B of its
+       reserved writes and for its request's tail. The step holds when no tag of the context is
+       busy and no notification request of it waits in the tracker.
    * - Inbound work
      - ``inb_epoch`` into ``cw_cmp`` and ``cw_rsp``, ``inb_open[1:0]`` from each
      - Every inbound operation is charged to ``inb_epoch`` when the completer accepts its header or

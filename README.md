@@ -33,10 +33,12 @@ This release carries every command of the specification between nodes:
   first burst has landed. A read error after the header has left ends the packet with an abort
   flit. Get, atomic, notification-put and management requests are one flit. It raises requester
   notifications and the error notifications of failures found at the origin, and ends the queued
-  commands of a context in teardown with `ABORTED`.
+  commands of a context in teardown with `ABORTED`, including those already waiting for a tag.
 - Get tracker with 256 tags and generations, a timeout scanner that visits one tag per cycle,
   per-tag write reservations and byte counts, late-reply discard, one notification request per
-  completed get or atomic and per failed command, and the tag check of teardown.
+  completed get or atomic and per failed command, one end code per tag (reply, timeout, NACK,
+  write error or teardown, the first one wins), and the `ABORTED` end of every busy tag of a
+  context in teardown.
 - Responder that translates get sources and atomic targets, streams gets through 8 landing slots,
   serves management gets, and raises responder notifications. Fetch-add, swap and compare-and-swap
   run under an 8-entry hazard table, and completer writes to a word in the table are held back.
@@ -55,8 +57,9 @@ This release carries every command of the specification between nodes:
   with forwarding between back-to-back operations, register accesses to ring state through the same
   pipeline, overflow drop and flag, interrupt moderation by count and holdoff, and MSIs after the
   B of their entry.
-- Teardown of a context by register command: doorbells refused, queued commands aborted, tags and
-  inbound work drained, then the context disabled.
+- Teardown of a context by register command: doorbells refused, queued commands and busy tags
+  aborted, reserved writes and inbound work drained, then the context disabled. It never waits on
+  a remote node or on `TIMEOUT`.
 - Remote management: management immediate puts and 4-byte gets reach the destination's register
   file, with the privilege checks at both ends.
 - AXI master with 32 read IDs, a write arbiter that grants a single-beat burst every cycle, and
@@ -107,9 +110,9 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 
 | Item | Reason |
 | --- | --- |
-| Get completion entry latency | The origin's completer entry of a get comes 9 cycles after the get's final B, because the get tracker frees the tag and reads its descriptor before it raises the request. The requirement's 4 cycles is stated for the far side, where puts measure 4. |
+| Get completion entry latency under load | The origin's completer entry of a get comes 4 cycles after its final B (`perf_ntf_latency`) when the get's entry is held and no other tracker request is offered to the engine. A get that finds the four held entries taken, or ends while the tracker's queue is not empty, ends through the end stage, about 9 cycles after its final B. |
 | Atomic wait on the response lane | The hazard gate does not see the response lane's write sub-IDs, so an atomic that finds any response-lane write outstanding waits for all of them and holds that lane's new writes meanwhile. The result is correct, but a saturated get stream slows atomics and the reverse. |
-| Teardown waits for all inbound work | Inbound operations are counted by epoch, not by context, so a teardown waits for every operation accepted before it, of any context. The wait is bounded, but steady inbound traffic to other contexts delays the teardown. With `TIMEOUT` at 0 and a silent remote node, a teardown of a context with an outstanding get never completes. |
+| Teardown waits for all inbound work | Inbound operations are counted by epoch, not by context, so a teardown waits for every operation accepted before it, of any context. The wait is bounded, but steady inbound traffic to other contexts delays the teardown. |
 | Notification write errors | A notification entry or MSI write answered with an error is neither reported nor counted. |
 | Holdoff MSIs under load | A holdoff deadline is checked by a scanner that takes a free arbiter slot, or one after three waiting cycles, so with every source saturated a holdoff MSI can come some cycles after its deadline. |
 | Notification timing of the AXI master output | An entry that finds the write client idle is presented to the AXI master straight from the engine's second stage, so the full check, the master's write arbitration and its output register fall in one cycle. Its slack is in the synthesis figures above. Synthesized alone, `cw_ntf` has +68.9 ps on the port path from `s_ntf_valid` to `td_idle` (`make synth CW_UNIT=ntf`), because the unit run gives both ends the 781 ps port delays. |
