@@ -359,9 +359,11 @@
   // measuring run)
   task automatic sweep_run(int kind, int ctx, longint unsigned page, bit measure, int offset,
                            longint measured_gap, int phase, inout int tag, output int code,
-                           output longint event_gap);
+                           output longint event_gap, output bit dropped);
     int id;
     int delay = -1;
+    int wrong = 0;
+    bit written;
     longint sent;
     longint done_cycle;
     logic [31:0] late;
@@ -410,6 +412,17 @@
         local_err != (code == CW_ERR_ABORTED || code == CW_ERR_TIMEOUT))
       tb_error($sformatf("delay %0d ended %s with late %0d, stale %0d, NACK %0d, local %0d", delay,
                          err_name(code), late, stale, nack_rx, local_err));
+    dropped = late + stale != 0;
+
+    // Check the chunk was written exactly when it was not dropped
+    written = (kind == SWEEP_CLAIM || kind == SWEEP_FINAL_B) && !dropped;
+    for (longint unsigned a = page + 32; a < page + 232; a++) begin
+      byte unsigned value = g_node[0].u_mem.read_byte(a);
+      if (written ? !model.source_allowed(id, a, value) : value != init_byte(0, a)) wrong++;
+    end
+    if (wrong > 0)
+      tb_error($sformatf("delay %0d ended %s, chunk %s, but %0d bytes differ", delay,
+                         err_name(code), written ? "written" : "not written", wrong));
     clear_counters(0);
     if (kind == SWEEP_TIMEOUT) model.clear_counts(1);
     if (delay >= 0) setup_ctx(0, ctx, 1, 1, model.ctx_inc[0][ctx] + 8'h1);
@@ -418,9 +431,13 @@
   task automatic sweep_event(int kind, string what, int ctx, int expected_code);
     int code;
     int tag = 0;
+    bit dropped;
+    string outcome;
+    string first_outcome;
+    string second_outcome;
     int half = (kind == SWEEP_TIMEOUT) ? SWEEP_HALF_TIMEOUT : SWEEP_HALF;
     int phase = int'((cycle + 64) % 256);
-    int ended[int];
+    int ended[string];
     int reg_latency;
     longint start;
     longint event_gap;
@@ -437,7 +454,7 @@
     start = cycle;
     reg_write(0, reg_offset("CW_REG_TIMEOUT"), kind == SWEEP_TIMEOUT ? 1 : 0);
     reg_latency = int'(cycle - start);
-    sweep_run(kind, ctx, page, 1, 0, 0, phase, tag, code, measured_gap);
+    sweep_run(kind, ctx, page, 1, 0, 0, phase, tag, code, measured_gap, dropped);
     $display("[%0d] %s: event %0d cycles after the request, register write %0d cycles, ended %s",
              cycle, what, measured_gap, reg_latency, err_name(code));
     if (code != expected_code)
@@ -447,14 +464,25 @@
     // Sweep the teardown start across the event
     for (int offset = -half - reg_latency; offset <= half; offset++) begin
       page += 4096;
-      sweep_run(kind, ctx, page, 0, offset, measured_gap, phase, tag, code, event_gap);
-      if (ended.exists(code)) ended[code]++;
-      else ended[code] = 1;
+      sweep_run(kind, ctx, page, 0, offset, measured_gap, phase, tag, code, event_gap, dropped);
+      outcome = {err_name(code), dropped ? " with the reply dropped" : ""};
+      if (ended.exists(outcome)) ended[outcome]++;
+      else ended[outcome] = 1;
     end
-    foreach (ended[c]) $display("[%0d] %s: %0d runs ended %s", cycle, what, ended[c], err_name(c));
-    if (!ended.exists(CW_ERR_ABORTED) || !ended.exists(expected_code))
-      tb_error($sformatf("%s: the sweep did not cross the event (%0d outcomes)", what,
-                         ended.size()));
+    foreach (ended[o]) $display("[%0d] %s: %0d runs ended %s", cycle, what, ended[o], o);
+
+    // A teardown just before a claim drops the chunk, one just after it keeps the write
+    if (kind == SWEEP_CLAIM) begin
+      first_outcome = "ABORTED with the reply dropped";
+      second_outcome = "ABORTED";
+    end else begin
+      first_outcome = "ABORTED";
+      second_outcome = err_name(expected_code);
+      if (kind == SWEEP_NACK) first_outcome = "ABORTED with the reply dropped";
+    end
+    if (!ended.exists(first_outcome) || !ended.exists(second_outcome))
+      tb_error($sformatf("%s: the sweep did not cross the event, expected runs ending %s and %s",
+                         what, first_outcome, second_outcome));
     g_node[0].u_mem.slow_write_latency = 0;
   endtask
 
