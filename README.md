@@ -84,7 +84,10 @@ Figures are clock cycles in simulation, measured against the requirements' limit
 | Egress arbiter wait, all three sources of both nodes busy, random credit return delays and holds on both VCs | 64 cycles | 22 cycles (completer replies; requests 2, responder packets 6) by the network port's checker, 27 cycles from the pins including the path to them; 1,153 cycles counting the cycles without a credit, with a 200-cycle credit return | `make test` (`perf_egress_wait` seeds 1 to 4, `perf_egress_wait_slow` seeds 1 and 2) |
 | Translation hit, lookup handshake to result, warm TLB | 2 cycles | 2 cycles on every checked hit, 1.0 lookups per cycle from four clients | `make tlb-test` (`hit_latency`) |
 | Stream of 4 KB gets with 77-cycle host reads, translation bypassed | no limit set | 20.57 bytes per cycle (64.3% of 32), limited by the 8 landing slots | `make test` (`perf_get_bandwidth`) |
-| Final B to the origin's completer entry of a get | no limit set (the requirement's 4 cycles is stated for the far side) | 9 cycles | `make test` (`perf_ntf_latency`) |
+| Final B to the origin's completer entry of a get, idle | 4 cycles | 4 cycles | `make test` (`perf_ntf_latency`) |
+| Last ingress beat of a get response to its data write's AWVALID at the origin, idle, translation bypassed | 10 cycles | 4 cycles | `make test` (`perf_origin_latency`) |
+| Last ingress beat of a get response to its data write's AWVALID at the origin, idle, TLB hit | 10 cycles | 4 cycles | `make test` (`perf_origin_latency`) |
+| Last ingress beat of an atomic response to the origin's completer entry AWVALID, idle | 10 cycles | 9 cycles | `make test` (`perf_origin_latency`) |
 
 The doorbell rate counts accepted doorbells from the first to the last acceptance, so it includes
 the fill of the 512-entry queue. The egress port itself carries one immediate put every two cycles.
