@@ -191,7 +191,7 @@ requirements and the plan. These cases concern the end of a tag.
        and the generation steps only when the tag frees.
      - ``r3_1_one_end_per_tag`` starts the teardown at every cycle of a window around a last-chunk
        claim, a final B, a NACK and a timeout of one get, and checks one outcome per run, no entry
-       before the data's B, the counters and that every teardown completes.
+       before the data's B, the counters, the written bytes and that every teardown completes.
        ``teardown_walk_in_flight`` covers a claimed chunk whose destination walk is in flight.
    * - R3-4
      - A get of a context has left the queue before the teardown and waits for a tag. The teardown

@@ -204,8 +204,9 @@ Tests
    * - ``r3_1_one_end_per_tag``
      - The teardown started at every cycle of a window around a get's last-chunk claim, its final B,
        its NACK and its timeout. Each run has one outcome, no entry before the data's B, counters
-       that fit the outcome and a teardown that completes, and each window must produce both
-       outcomes. The pins show neither the cycle of the internal event nor the cycle in which the
+       and written bytes that fit the outcome and a teardown that completes. Each window must
+       produce both outcomes, and the claim window both a dropped chunk and a kept write ahead of
+       ``ABORTED``. The pins show neither the cycle of the internal event nor the cycle in which the
        ``TD_CMD`` write takes effect, so the window is placed from a measuring run without
        teardown.
    * - ``r3_4_all_tags_busy``
