@@ -33,10 +33,12 @@ This release carries every command of the specification between nodes:
   first burst has landed. A read error after the header has left ends the packet with an abort
   flit. Get, atomic, notification-put and management requests are one flit. It raises requester
   notifications and the error notifications of failures found at the origin, and ends the queued
-  commands of a context in teardown with `ABORTED`.
+  commands of a context in teardown with `ABORTED`, including those already waiting for a tag.
 - Get tracker with 256 tags and generations, a timeout scanner that visits one tag per cycle,
   per-tag write reservations and byte counts, late-reply discard, one notification request per
-  completed get or atomic and per failed command, and the tag check of teardown.
+  completed get or atomic and per failed command, one end code per tag (reply, timeout, NACK,
+  write error or teardown, the first one wins), and the `ABORTED` end of every busy tag of a
+  context in teardown.
 - Responder that translates get sources and atomic targets, streams gets through 16 landing slots,
   serves management gets, and raises responder notifications. Fetch-add, swap and compare-and-swap
   run under an 8-entry hazard table, and completer writes to a word in the table are held back.
@@ -56,8 +58,9 @@ This release carries every command of the specification between nodes:
   pipeline, overflow drop and flag, interrupt moderation by count and holdoff with a bounded holdoff
   lateness, MSIs after the B of their entry, and entry and MSI write errors counted, captured and
   answered with an MSI.
-- Teardown of a context by register command: doorbells refused, queued commands aborted, tags and
-  inbound work drained, then the context disabled.
+- Teardown of a context by register command: doorbells refused, queued commands and busy tags
+  aborted, reserved writes and inbound work drained, then the context disabled. It never waits on
+  a remote node or on `TIMEOUT`.
 - Remote management: management immediate puts and 4-byte gets reach the destination's register
   file, with the privilege checks at both ends.
 - AXI master with 32 read IDs, a write arbiter that grants a single-beat burst every cycle, and
@@ -82,7 +85,10 @@ Figures are clock cycles in simulation, measured against the requirements' limit
 | Egress arbiter wait, all three sources of both nodes busy, random credit return delays and holds on both VCs | 64 cycles | 22 cycles (completer replies; requests 2, responder packets 6) by the network port's checker, 27 cycles from the pins including the path to them; 1,153 cycles counting the cycles without a credit, with a 200-cycle credit return | `make test` (`perf_egress_wait` seeds 1 to 4, `perf_egress_wait_slow` seeds 1 and 2) |
 | Translation hit, lookup handshake to result, warm TLB | 2 cycles | 2 cycles on every checked hit, 1.0 lookups per cycle from four clients | `make tlb-test` (`hit_latency`) |
 | Stream of 4 KB gets with 77-cycle host reads, translation bypassed | 90% of 32 bytes per cycle | 25.60 bytes per cycle (80.0% of 32), not met because a 256-byte response packet takes 10 beats on the port | `make test` (`perf_get_bandwidth`) |
-| Final B to the origin's completer entry of a get | no limit set (the requirement's 4 cycles is stated for the far side) | 9 cycles | `make test` (`perf_ntf_latency`) |
+| Final B to the origin's completer entry of a get, idle | 4 cycles | 4 cycles | `make test` (`perf_ntf_latency`) |
+| Last ingress beat of a get response to its data write's AWVALID at the origin, idle, translation bypassed | 10 cycles | 4 cycles | `make test` (`perf_origin_latency`) |
+| Last ingress beat of a get response to its data write's AWVALID at the origin, idle, TLB hit | 10 cycles | 4 cycles | `make test` (`perf_origin_latency`) |
+| Last ingress beat of an atomic response to the origin's completer entry AWVALID, idle | 10 cycles | 9 cycles | `make test` (`perf_origin_latency`) |
 
 The doorbell rate counts accepted doorbells from the first to the last acceptance, so it includes
 the fill of the 512-entry queue. The egress port itself carries one immediate put every two cycles.
@@ -108,9 +114,9 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 
 | Item | Reason |
 | --- | --- |
-| Get completion entry latency | The origin's completer entry of a get comes 9 cycles after the get's final B, because the get tracker frees the tag and reads its descriptor before it raises the request. The requirement's 4 cycles is stated for the far side, where puts measure 4. |
+| Get completion entry latency under load | The origin's completer entry of a get comes 4 cycles after its final B (`perf_ntf_latency`) when the get's entry is held and no other tracker request is offered to the engine. A get that finds the four held entries taken, or ends while the tracker's queue is not empty, ends through the end stage, about 9 cycles after its final B. |
 | 4 KB get bandwidth | A 256-byte get response packet takes 10 beats on the port (a two-beat header flit and 8 payload beats), so a stream of 4 KB gets carries at most 25.6 bytes per cycle, 80% of the port, below the specification's 90%. The 16 landing slots reach that figure (`perf_get_bandwidth`). |
-| Teardown waits for all inbound work | Inbound operations are counted by epoch, not by context, so a teardown waits for every operation accepted before it, of any context. The wait is bounded, but steady inbound traffic to other contexts delays the teardown. With `TIMEOUT` at 0 and a silent remote node, a teardown of a context with an outstanding get never completes. |
+| Teardown waits for all inbound work | Inbound operations are counted by epoch, not by context, so a teardown waits for every operation accepted before it, of any context. The wait is bounded, but steady inbound traffic to other contexts delays the teardown. |
 | Holdoff bound | The bound of 32 + A x (W + 4) + 16 x W cycles covers the worst order of queued writes and is far above the lateness measured, at most 251 cycles against a bound of 3,640 in the `backpressure` case of `make ntf-test`. It is stated at the engine's write port, so a top-level test has to observe `cw_ntf` there. |
 | MSI owed across a teardown | An MSI owed after a failed MSI write is kept through a teardown of the context, so the first entry after the context is enabled again sends it. |
 | Notification timing of the AXI master output | An entry that finds the write client idle is presented to the AXI master straight from the engine's second stage, so the full check, the master's write arbitration and its output register fall in one cycle. Its slack is in the synthesis figures above. Synthesized alone, `cw_ntf` has +177.3 ps on the port path from `rst_n` to `td_idle` (`make synth CW_UNIT=ntf`), because the unit run gives both ends the 781 ps port delays. |
