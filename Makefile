@@ -23,6 +23,7 @@ ci:
 	$(MAKE) lint
 	$(MAKE) elab
 	$(MAKE) test
+	$(MAKE) formal
 	$(MAKE) mutants
 
 include $(wildcard mk/*.mk)

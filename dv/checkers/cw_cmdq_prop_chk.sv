@@ -1,0 +1,155 @@
+// Command queue properties
+
+module cw_cmdq_prop_chk #(
+    parameter integer DEPTH = 512,
+    parameter integer CNT_W = 10
+) (
+    clk,
+    rst_n,
+    s_reserve,
+    s_release,
+    s_space,
+    s_cmd_valid,
+    s_cmd_data,
+    m_cmd_valid,
+    m_cmd_ready,
+    m_cmd_data
+);
+
+  `include "cw_rma_defs.vh"
+
+  localparam integer PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam integer WAIT_W = 3;
+
+  // Compare only the low bits in the proof. Every bit takes the same path through the queue,
+  // and the proof harness numbers its pushes in these bits.
+`ifdef FORMAL
+  localparam integer CHECK_W = 3;
+`else
+  localparam integer CHECK_W = CW_CQ_W;
+`endif
+
+  input wire clk;
+  input wire rst_n;
+  input wire s_reserve;
+  input wire s_release;
+  input wire s_space;
+  input wire s_cmd_valid;
+  input wire [CW_CQ_W-1:0] s_cmd_data;
+  input wire m_cmd_valid;
+  input wire m_cmd_ready;
+  input wire [CW_CQ_W-1:0] m_cmd_data;
+
+  // Model of the stored entries
+  reg [CHECK_W-1:0] model_data_reg[0:DEPTH-1];
+  reg [PTR_W-1:0] model_wr_reg;
+  reg [PTR_W-1:0] model_rd_reg;
+  reg [CNT_W-1:0] model_count_reg;
+  reg [CNT_W-1:0] model_reserved_reg;
+  reg settled_reg;
+  reg [WAIT_W-1:0] wait_reg;
+
+  wire pop = m_cmd_valid && m_cmd_ready;
+  wire [CNT_W:0] model_used = {1'b0, model_count_reg} + {1'b0, model_reserved_reg};
+  wire model_empty = (model_count_reg == {CNT_W{1'b0}});
+  wire [CHECK_W-1:0] model_head = model_data_reg[model_rd_reg];
+
+  // Advance a model pointer
+  function [PTR_W-1:0] step;
+    input [PTR_W-1:0] ptr;
+    begin
+      if (ptr == DEPTH[PTR_W-1:0] - 1'b1) begin
+        step = {PTR_W{1'b0}};
+      end else begin
+        step = ptr + 1'b1;
+      end
+    end
+  endfunction
+
+  // Store pushes in order
+  always @(posedge clk) begin
+    if (s_cmd_valid) begin
+      model_data_reg[model_wr_reg] <= s_cmd_data[CHECK_W-1:0];
+    end
+  end
+
+  // Count entries and reservations
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_wr_reg       <= {PTR_W{1'b0}};
+      model_rd_reg       <= {PTR_W{1'b0}};
+      model_count_reg    <= {CNT_W{1'b0}};
+      model_reserved_reg <= {CNT_W{1'b0}};
+      settled_reg        <= 1'b0;
+      wait_reg           <= {WAIT_W{1'b0}};
+    end else begin
+      settled_reg <= 1'b1;
+      if (s_cmd_valid) begin
+        model_wr_reg <= step(model_wr_reg);
+      end
+      if (pop) begin
+        model_rd_reg <= step(model_rd_reg);
+      end
+      model_count_reg <= model_count_reg + {{(CNT_W - 1) {1'b0}}, s_cmd_valid} -
+          {{(CNT_W - 1) {1'b0}}, pop};
+      model_reserved_reg <= model_reserved_reg + {{(CNT_W - 1) {1'b0}}, s_reserve} -
+          {{(CNT_W - 1) {1'b0}}, s_release} - {{(CNT_W - 1) {1'b0}}, s_cmd_valid};
+      if (!model_empty && !m_cmd_valid && (wait_reg != {WAIT_W{1'b1}})) begin
+        wait_reg <= wait_reg + 1'b1;
+      end else begin
+        wait_reg <= {WAIT_W{1'b0}};
+      end
+    end
+  end
+
+`ifdef FORMAL
+  // Check pops against the model
+  cmdq_pop_nonempty :
+  assert property (@(posedge clk) !rst_n || !pop || !model_empty);
+  cmdq_pop_order :
+  assert property (@(posedge clk) !rst_n || !pop || model_empty ||
+                   (m_cmd_data[CHECK_W-1:0] == model_head));
+  cmdq_head_wait :
+  assert property (@(posedge clk) !rst_n || (wait_reg < 3'd3));
+
+  // Check the space flag against the model
+  cmdq_space_full :
+  assert property (@(posedge clk) !rst_n || !s_space || (model_used < DEPTH[CNT_W:0]));
+  cmdq_space_open :
+  assert property (@(posedge clk) !rst_n || !settled_reg || s_space ||
+                   (model_used >= DEPTH[CNT_W:0]));
+`else
+  // Check pops against the model
+  cmdq_pop_nonempty :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> !model_empty);
+  cmdq_pop_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop && !model_empty |-> m_cmd_data[CHECK_W-1:0] == model_head);
+  cmdq_head_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_reg < 3'd3);
+
+  // Check the space flag against the model
+  cmdq_space_full :
+  assert property (@(posedge clk) disable iff (!rst_n) s_space |-> model_used < DEPTH[CNT_W:0]);
+  cmdq_space_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      settled_reg && model_used < DEPTH[CNT_W:0] |-> s_space);
+`endif
+
+endmodule
+
+bind cw_cmdq cw_cmdq_prop_chk #(
+    .DEPTH(DEPTH),
+    .CNT_W(CNT_W)
+) u_cw_cmdq_prop_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .s_reserve  (s_reserve),
+    .s_release  (s_release),
+    .s_space    (s_space),
+    .s_cmd_valid(s_cmd_valid),
+    .s_cmd_data (s_cmd_data),
+    .m_cmd_valid(m_cmd_valid),
+    .m_cmd_ready(m_cmd_ready),
+    .m_cmd_data (m_cmd_data)
+);

@@ -1,0 +1,88 @@
+// Command queue proof harness
+
+module cw_cmdq_fv (
+    clk,
+    rst_n,
+    s_reserve,
+    s_release,
+    s_cmd_valid,
+    s_cmd_data,
+    m_cmd_ready
+);
+
+  `include "cw_rma_defs.vh"
+
+  localparam integer DEPTH = 4;
+  localparam integer SEQ_W = 3;
+
+  input wire clk;
+  input wire rst_n;
+  input wire s_reserve;
+  input wire s_release;
+  input wire s_cmd_valid;
+  input wire [CW_CQ_W-1:0] s_cmd_data;
+  input wire m_cmd_ready;
+
+  wire s_space;
+  wire m_cmd_valid;
+  wire [CW_CQ_W-1:0] m_cmd_data;
+
+  cw_cmdq #(
+      .DEPTH(DEPTH)
+  ) u_cmdq (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .s_reserve  (s_reserve),
+      .s_release  (s_release),
+      .s_space    (s_space),
+      .s_cmd_valid(s_cmd_valid),
+      .s_cmd_data (s_cmd_data),
+      .m_cmd_valid(m_cmd_valid),
+      .m_cmd_ready(m_cmd_ready),
+      .m_cmd_data (m_cmd_data)
+  );
+
+  // Start in reset
+  reg start_reg = 1'b1;
+
+  always @(posedge clk) begin
+    start_reg <= 1'b0;
+  end
+
+  always @* begin
+    if (start_reg) begin
+      assume (!rst_n);
+    end
+  end
+
+  // Follow the decoder's reservations
+  reg [3:0] reserved_reg;
+  reg [SEQ_W-1:0] seq_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reserved_reg <= 4'd0;
+      seq_reg      <= {SEQ_W{1'b0}};
+    end else begin
+      reserved_reg <= reserved_reg + {3'd0, s_reserve} - {3'd0, s_release} - {3'd0, s_cmd_valid};
+      if (s_cmd_valid) begin
+        seq_reg <= seq_reg + 1'b1;
+      end
+    end
+  end
+
+  // Reserve only with space, push and release only what was reserved
+  always @* begin
+    if (rst_n) begin
+      assume (!s_reserve || s_space);
+      assume (!s_cmd_valid || (reserved_reg != 4'd0));
+      assume (!s_release || (reserved_reg > {3'd0, s_cmd_valid}));
+    end
+  end
+
+  // Number the pushes, which keeps the data narrow and makes any loss, copy or swap visible
+  always @* begin
+    assume (s_cmd_data == {{(CW_CQ_W - SEQ_W) {1'b0}}, seq_reg});
+  end
+
+endmodule
