@@ -292,9 +292,9 @@ module cw_cmp (
   input wire inb_epoch;
   output wire [CW_INB_EPOCHS-1:0] inb_open;
 
-  localparam integer SLOTS = 64;
+  localparam integer SLOTS = CW_CMP_SLOTS;
   localparam integer SLOT_W = $clog2(SLOTS);
-  localparam integer B_FIFO_DEPTH = 64;
+  localparam integer B_FIFO_DEPTH = SLOTS;
   localparam integer B_LEVEL_W = $clog2(B_FIFO_DEPTH + 1);
   localparam integer QUEUE_DEPTH = 64;
   localparam integer QUEUE_COUNT_W = $clog2(QUEUE_DEPTH) + 1;

@@ -78,10 +78,10 @@ module cw_cmp_slot (
 
   `include "cw_rma_defs.vh"
 
-  localparam integer SLOTS = 64;
+  localparam integer SLOTS = CW_CMP_SLOTS;
   localparam integer SLOT_W = $clog2(SLOTS);
   localparam integer USED_W = SLOT_W + 1;
-  localparam integer B_FIFO_DEPTH = 64;
+  localparam integer B_FIFO_DEPTH = SLOTS;
   localparam integer B_LEVEL_W = $clog2(B_FIFO_DEPTH + 1);
   localparam integer REG_BYTE_W = $clog2(CW_REG_STRB_W);
 

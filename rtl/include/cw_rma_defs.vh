@@ -228,6 +228,12 @@ localparam integer CW_INB_EPOCHS = 2;
 // Completer response lane write slots (AXI sub-ID)
 localparam integer CW_CMPRSP_WSLOTS = 16;
 
+// Completer request lane operation slots, set smaller only for proofs
+`ifndef CW_CMP_SLOTS_SIZE
+`define CW_CMP_SLOTS_SIZE 64
+`endif
+localparam integer CW_CMP_SLOTS = `CW_CMP_SLOTS_SIZE;
+
 // Translation
 localparam integer CW_PAGE_NUM_W = 36;
 localparam integer CW_FRAME_W = 36;
