@@ -238,8 +238,12 @@ localparam integer CW_CMP_SLOTS = `CW_CMP_SLOTS_SIZE;
 localparam integer CW_PAGE_NUM_W = 36;
 localparam integer CW_FRAME_W = 36;
 localparam integer CW_TT_SIZE_W = 32;
-localparam integer CW_TLB_SETS = 256;
-localparam integer CW_TLB_SET_W = 8;
+// Set index width, set smaller only for proofs
+`ifndef CW_TLB_SET_W_SIZE
+`define CW_TLB_SET_W_SIZE 8
+`endif
+localparam integer CW_TLB_SET_W = `CW_TLB_SET_W_SIZE;
+localparam integer CW_TLB_SETS = 1 << CW_TLB_SET_W;
 localparam integer CW_TLB_WAYS = 4;
 localparam integer CW_TLB_WALKS = 8;
 localparam integer CW_TLB_CLIENTS = 4;
