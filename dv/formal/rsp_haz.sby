@@ -1,14 +1,12 @@
 [options]
-mode bmc
-depth 12
+mode prove
 
 [engines]
-smtbmc yices
+abc pdr
 
 [script]
-read_slang -D FORMAL -I rtl/include rtl/rsp/cw_rsp_haz.v dv/checkers/cw_rsp_haz_prop_chk.sv dv/formal/cw_rsp_haz_fv.sv --top cw_rsp_haz_fv
+read_slang -D FORMAL -I rtl/include -D CW_HAZ_INDEX_W_SIZE=2 rtl/rsp/cw_rsp_haz.v dv/checkers/cw_rsp_haz_prop_chk.sv dv/formal/cw_rsp_haz_fv.sv --top cw_rsp_haz_fv
 prep -top cw_rsp_haz_fv
-chformal -remove cw_rsp_haz_fv/*haz_wait_older
 
 [files]
 rtl

@@ -217,8 +217,12 @@ localparam integer CW_NE_BODY_W = CW_NE_LEN_LSB + CW_LEN_W;
 // Responder
 localparam integer CW_LAND_SLOTS = 8;
 localparam integer CW_LAND_SLOT_W = 3;
-localparam integer CW_HAZ_ENTRIES = 8;
-localparam integer CW_HAZ_INDEX_W = 3;
+// Hazard table entries, set smaller only for proofs
+`ifndef CW_HAZ_INDEX_W_SIZE
+`define CW_HAZ_INDEX_W_SIZE 3
+`endif
+localparam integer CW_HAZ_INDEX_W = `CW_HAZ_INDEX_W_SIZE;
+localparam integer CW_HAZ_ENTRIES = 1 << CW_HAZ_INDEX_W;
 localparam integer CW_HAZ_WORD_LSB = 3;
 localparam integer CW_RSP_CMP_CLIENTS = 2;
 localparam integer CW_RSP_RD_AMO_BIT = 7;
