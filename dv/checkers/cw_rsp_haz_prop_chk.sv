@@ -73,7 +73,10 @@ module cw_rsp_haz_prop_chk (
   integer entry;
 
   always @* begin
-    gated_live = 1'b0;
+    gated_live  = 1'b0;
+    range_start = {CW_ADDR_W{1'b0}};
+    range_end   = {(CW_ADDR_W + 1) {1'b0}};
+    word_addr   = {CW_ADDR_W{1'b0}};
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       range_start = {cw_awaddr[lane*CW_ADDR_W+BEAT_LSB+:CW_ADDR_W-BEAT_LSB], {BEAT_LSB{1'b0}}};
       range_end = {1'b0, range_start} +
