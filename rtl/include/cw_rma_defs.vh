@@ -17,7 +17,11 @@ localparam integer CW_PAGE_W = 12;
 localparam integer CW_CMD_W = 3;
 localparam integer CW_NTF_EN_W = 3;
 localparam integer CW_INC_W = 8;
-localparam integer CW_TAG_W = 8;
+// Get tag width, set smaller only for proofs
+`ifndef CW_TAG_W_SIZE
+`define CW_TAG_W_SIZE 8
+`endif
+localparam integer CW_TAG_W = `CW_TAG_W_SIZE;
 localparam integer CW_GEN_W = 8;
 localparam integer CW_ERR_W = 4;
 localparam integer CW_OFS_W = 12;
@@ -197,7 +201,7 @@ localparam integer CW_INGRESS_REQ_FLITS = 64;
 localparam integer CW_INGRESS_RSP_FLITS = 16;
 localparam integer CW_MIN_PARTNER_FLITS = 16;
 // Get tracker
-localparam integer CW_NUM_TAGS = 256;
+localparam integer CW_NUM_TAGS = 1 << CW_TAG_W;
 localparam integer CW_TMO_W = 16;
 localparam integer CW_TMO_UNIT_LOG2 = 8;
 
