@@ -285,6 +285,114 @@ full ring, per-context order, forwarding between back-to-back operations on one 
 writes racing notifications, MSIs by count and by holdoff, MSI after its entry's B, reset in
 mid-traffic, one request per cycle and the latency from request to the entry's AWVALID.
 
+Formal proofs
+-------------
+
+``make formal`` runs every SymbiYosys proof in ``dv/formal``, two at a time, and prints one line per
+proof with its name, engine, result and reach (``full`` for an unbounded proof, otherwise the depth
+in cycles), then ``N passed, N failed``. A failed, undecided or broken proof, or a missing ``sby``,
+fails the target. The work directories and logs are placed in ``build/formal``.
+
+Each proof runs one unit in a small harness (``dv/formal/cw_<unit>_fv.sv``). The harness starts in
+reset and constrains the inputs the way the neighbouring units drive them, for example a credit only
+for a flit the partner holds, or a B only for a write that was issued. The properties are kept in
+bound checkers (``dv/checkers/cw_<unit>_prop_chk.sv``). Under the ``FORMAL`` define each property is a
+clocked assertion of one expression, because Yosys accepts no implication or sequence. Otherwise the
+same property is a concurrent assertion, and it runs in every two-node test. A property has the same
+name in both forms.
+
+Proofs run at small sizes. Queue depths and credit counts are parameters of the harness. The
+completer's slot count, the TLB's set count, the hazard table's entry count and the get tracker's
+tag count are set through four defines that you must leave unset in every other build. The tag
+define also narrows the tag field, so it is only for a proof of the get tracker alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Define
+     - Shipped
+     - In the proof
+   * - ``CW_CMP_SLOTS_SIZE``
+     - 64
+     - 2
+   * - ``CW_TLB_SET_W_SIZE``
+     - 8 (256 sets)
+     - 1 (2 sets)
+   * - ``CW_HAZ_INDEX_W_SIZE``
+     - 3 (8 entries)
+     - 2 (4 entries)
+   * - ``CW_TAG_W_SIZE``
+     - 8 (256 tags)
+     - 2 (4 tags)
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Properties
+     - What they state
+     - Size
+     - Reach
+   * - ``cmdq``
+     - ``cmdq_pop_nonempty``, ``cmdq_pop_order``, ``cmdq_head_wait``, ``cmdq_space_full``,
+       ``cmdq_space_open``
+     - Every entry pops once, in push order, and the head is valid within 3 cycles of an entry
+       being stored. ``s_space`` is low whenever reservations and entries fill the queue, so the
+       decoder holds AWREADY low, and high otherwise.
+     - Depth 4, which puts an entry through the RAM
+     - full (pdr)
+   * - ``axm_rd``
+     - ``axm_rd_id_unique``
+     - No AR carries an ID whose last R beat has not been seen.
+     - 32 IDs, 3 clients
+     - full (pdr)
+   * - ``net_vc_arb``
+     - ``net_credit_bound``, ``net_flit_credit``
+     - The flits held by the partner never exceed its buffer, and no flit starts without a credit.
+     - 4 request and 2 response credits
+     - full (pdr)
+   * - ``net_credit_ret``
+     - ``net_credit_extra``, ``net_credit_return``, ``net_credit_turn``
+     - Every credit returned pays for a freed flit. While a credit is owed one leaves every cycle,
+       and a VC that is owed waits at most one cycle behind the other.
+     - 4 and 2 flits
+     - full (pdr)
+   * - ``cmp_slot``
+     - ``cmp_retire_order``, ``cmp_retire_drained``, ``cmp_free_quiet``, ``cmp_ntf_retired``
+     - Slots retire oldest first, each once the B of its last write has arrived (the final B may
+       come in the retire cycle), no slot that has retired keeps a write open, and a notification
+       is raised only at a retire or after the management write that follows it.
+     - 2 slots
+     - full (pdr)
+   * - ``tlb_inv``
+     - ``tlb_inv_drained``, ``tlb_inv_flipped``
+     - When ``inv_done`` pulses, no lookup or walk charged to the epoch in force at the command is
+       still held, and new work is charged to the other epoch.
+     - 2 sets
+     - full (pdr)
+   * - ``rsp_haz``
+     - ``haz_one_live``, ``haz_gate_live``, ``haz_wait_older``
+     - No two live entries hold one word, and no completer write is let through the gate while its
+       bytes cover a live word or the word being inserted. A live entry waits while any write let
+       through before its insert has no B.
+     - 4 entries, 16 response-lane slots, addresses within 512 bytes
+     - full (pdr)
+   * - ``gtrk``
+     - ``gtrk_tag_unique``, ``gtrk_stale_claim``, ``gtrk_free_unreserved``
+     - A tag is handed out again only after it is freed. A claim succeeds only if its tag is live
+       with the claim's generation in the cycle the claim is checked. A tag is freed only when none
+       of its chunk writes is reserved, counted from the claim results and write completions.
+     - 4 tags
+     - 16 cycles (smtbmc)
+
+The command queue proof numbers the pushes in the low 3 data bits and compares only those bits,
+because every data bit takes the same path through the queue. The completer proof charges each B
+to the slot at the head of the unit's own AW-order FIFO, a plain ``cw_fifo``. The completer
+proof at 4 slots and the hazard table proof at 8 entries did not close within 5 minutes, so they run
+at 2 slots and 4 entries. The get tracker proof is bounded because pdr did not close it within
+5 minutes at 4 tags. Its harness lets claims and write completions arrive with any tag and
+generation, stale ones included, but completes a chunk write only after its claim has returned.
+
 Mutation tests
 --------------
 

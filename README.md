@@ -119,7 +119,7 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | Review tests that cannot force their case | `dr3_timeout_walk_in_flight` cannot make a new get take the tag while its chunk's write is reserved, because the tag pool would have to wrap during the walk; an early free would show as an early `TIMEOUT` entry, which the test checks. `dr4_poison_second_fault` cannot choose whether the write error's B comes before the abort flit, and it sets the expected NACK code itself, because the reference model predicts a read error for every poisoned put. The translation counterexamples at the top level are lined up from the pins and cannot force the exact cycle of each event. |
 | Get tracker size | Every per-tag counter is a flop, as the architecture places it. The timeout age and a copy of each tag's source context are flops too, where the architecture keeps issue time and contexts in the tag table RAM, because the age has three writers and the teardown check reads every tag's context at once (syn/README.md). Synthesized alone the unit has 127,228 cells (`make synth CW_UNIT=gtrk`), most of them these counters and their selection logic. |
 | Layout | `cw_db`, `cw_cmdq` and `cw_axm` are laid out with no violation. The other units have not completed a layout run (syn/README.md). |
-| Coverage and formal targets | Not yet in CI, now that every unit runs at the top level. |
+| Coverage target | Not yet in CI, now that every unit runs at the top level. |
 | Mutants | All 30 rows of the table ran. 23 are killed, rows 13, 16, 21, 36 and 37 are proved equivalent with eqy, and rows 9 and 11 are waived because each changes only a reset value that no output or later state can see (reasons in the table). Rows 25 and 31 left the table because the register file and responder changes removed their lines, and rows 34 to 39 were drawn over the notification engine and the responder (dv/mutants/README.md). |
 
 ## Build and test
@@ -131,6 +131,7 @@ Test command: `make ci`
 | `make lint` | Verilator `-Wall` and slang on the shipped build and the checkers, and on the translation unit with its checker |
 | `make elab` | Yosys (read_slang) elaboration with checks for latches, loops, undriven and multiply driven nets |
 | `make test` | The requester, translation unit and notification engine testbenches and the two-node tests, with assertions on, random initial state, fixed seeds, and the target measurements |
+| `make formal` | SymbiYosys proofs of the command queue, network credits, AXI read IDs, completer retire, translation epochs and hazard table, at small sizes (doc/verification.rst) |
 | `make mutants` | Planted-fault runs of the landed units against their tests |
 | `make model` | Murphi models of the protocol and the translation pipeline (outside CI) |
 | `make synth` | ASAP7 synthesis of the full design (outside CI) |
