@@ -291,7 +291,8 @@ Formal proofs
 ``make formal`` runs every SymbiYosys proof in ``dv/formal``, two at a time, and prints one line per
 proof with its name, engine, result and reach (``full`` for an unbounded proof, otherwise the depth
 in cycles), then ``N passed, N failed``. A failed, undecided or broken proof, or a missing ``sby``,
-fails the target. The work directories and logs are placed in ``build/formal``.
+fails the target. The work directories and logs are placed in ``build/formal``. The whole target takes about
+2 minutes on 2 cores (``taskset -c 0,1 make formal``).
 
 Each proof runs one unit in a small harness (``dv/formal/cw_<unit>_fv.sv``). The harness starts in
 reset and constrains the inputs the way the neighbouring units drive them, for example a credit only
@@ -376,7 +377,7 @@ define also narrows the tag field, so it is only for a proof of the get tracker 
        bytes cover a live word or the word being inserted. A live entry waits while any write let
        through before its insert has no B.
      - 4 entries, 16 response-lane slots, addresses within 512 bytes
-     - full (pdr)
+     - 10 cycles (smtbmc)
    * - ``gtrk``
      - ``gtrk_tag_unique``, ``gtrk_stale_claim``, ``gtrk_free_unreserved``
      - A tag is handed out again only after it is freed. A claim succeeds only if its tag is live
@@ -389,8 +390,11 @@ The command queue proof numbers the pushes in the low 3 data bits and compares o
 because every data bit takes the same path through the queue. The completer proof charges each B
 to the slot at the head of the unit's own AW-order FIFO, a plain ``cw_fifo``. The completer
 proof at 4 slots and the hazard table proof at 8 entries did not close within 5 minutes, so they run
-at 2 slots and 4 entries. The get tracker proof is bounded because pdr did not close it within
-5 minutes at 4 tags. Its harness lets claims and write completions arrive with any tag and
+at 2 slots and 4 entries. The hazard table proof is bounded because the time pdr takes to close
+it swings from under a minute to over ten when unrelated definitions change. The translation
+proof does not have this problem because its harness also asserts that the unit's epoch counts
+equal its own, which gives pdr the invariant directly. The get tracker proof is bounded because
+pdr did not close it within 5 minutes at 4 tags. Its harness lets claims and write completions arrive with any tag and
 generation, stale ones included, but completes a chunk write only after its claim has returned.
 
 Mutation tests

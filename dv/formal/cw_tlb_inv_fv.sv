@@ -144,4 +144,14 @@ module cw_tlb_inv_fv (
     end
   end
 
+  // Tie the unit's counts to the harness's own, which the proof would otherwise have to find
+  always @* begin
+    if (rst_n) begin
+      assert (count0 == {{(CHARGE_W - OPEN_W) {1'b0}}, lookups0_reg} +
+              {{(CHARGE_W - OPEN_W) {1'b0}}, walks0_reg});
+      assert (count1 == {{(CHARGE_W - OPEN_W) {1'b0}}, lookups1_reg} +
+              {{(CHARGE_W - OPEN_W) {1'b0}}, walks1_reg});
+    end
+  end
+
 endmodule
