@@ -17,7 +17,11 @@ localparam integer CW_PAGE_W = 12;
 localparam integer CW_CMD_W = 3;
 localparam integer CW_NTF_EN_W = 3;
 localparam integer CW_INC_W = 8;
-localparam integer CW_TAG_W = 8;
+// Get tag width, set smaller only for proofs
+`ifndef CW_TAG_W_SIZE
+`define CW_TAG_W_SIZE 8
+`endif
+localparam integer CW_TAG_W = `CW_TAG_W_SIZE;
 localparam integer CW_GEN_W = 8;
 localparam integer CW_ERR_W = 4;
 localparam integer CW_OFS_W = 12;
@@ -197,7 +201,7 @@ localparam integer CW_INGRESS_REQ_FLITS = 64;
 localparam integer CW_INGRESS_RSP_FLITS = 16;
 localparam integer CW_MIN_PARTNER_FLITS = 16;
 // Get tracker
-localparam integer CW_NUM_TAGS = 256;
+localparam integer CW_NUM_TAGS = 1 << CW_TAG_W;
 localparam integer CW_TMO_W = 16;
 localparam integer CW_TMO_UNIT_LOG2 = 8;
 
@@ -217,8 +221,12 @@ localparam integer CW_NE_BODY_W = CW_NE_LEN_LSB + CW_LEN_W;
 // Responder
 localparam integer CW_LAND_SLOTS = 16;
 localparam integer CW_LAND_SLOT_W = 4;
-localparam integer CW_HAZ_ENTRIES = 8;
-localparam integer CW_HAZ_INDEX_W = 3;
+// Hazard table entries, set smaller only for proofs
+`ifndef CW_HAZ_INDEX_W_SIZE
+`define CW_HAZ_INDEX_W_SIZE 3
+`endif
+localparam integer CW_HAZ_INDEX_W = `CW_HAZ_INDEX_W_SIZE;
+localparam integer CW_HAZ_ENTRIES = 1 << CW_HAZ_INDEX_W;
 localparam integer CW_HAZ_WORD_LSB = 3;
 localparam integer CW_RSP_CMP_CLIENTS = 2;
 localparam integer CW_RSP_RD_AMO_BIT = 7;
@@ -228,12 +236,22 @@ localparam integer CW_INB_EPOCHS = 2;
 // Completer response lane write slots (AXI sub-ID)
 localparam integer CW_CMPRSP_WSLOTS = 16;
 
+// Completer request lane operation slots, set smaller only for proofs
+`ifndef CW_CMP_SLOTS_SIZE
+`define CW_CMP_SLOTS_SIZE 64
+`endif
+localparam integer CW_CMP_SLOTS = `CW_CMP_SLOTS_SIZE;
+
 // Translation
 localparam integer CW_PAGE_NUM_W = 36;
 localparam integer CW_FRAME_W = 36;
 localparam integer CW_TT_SIZE_W = 32;
-localparam integer CW_TLB_SETS = 256;
-localparam integer CW_TLB_SET_W = 8;
+// Set index width, set smaller only for proofs
+`ifndef CW_TLB_SET_W_SIZE
+`define CW_TLB_SET_W_SIZE 8
+`endif
+localparam integer CW_TLB_SET_W = `CW_TLB_SET_W_SIZE;
+localparam integer CW_TLB_SETS = 1 << CW_TLB_SET_W;
 localparam integer CW_TLB_WAYS = 4;
 localparam integer CW_TLB_WALKS = 8;
 localparam integer CW_TLB_CLIENTS = 4;
