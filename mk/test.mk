@@ -16,7 +16,7 @@ TB_VFLAGS := --binary --timing --assert --x-initial unique -j 2 --top-module cw_
 	-Irtl/include -Idv/tb -Idv/tests -CFLAGS -I$(abspath include) -CFLAGS -O1
 TB_UNIT := unit-test tlb-test ntf-test
 
-.PHONY: test tb-build
+.PHONY: test tb-test tb-build
 
 tb-build: $(TB_BIN)
 
@@ -27,5 +27,11 @@ $(TB_BIN): $(TB_DEPS)
 		$(TB_SOURCES) $(TB_CHECKERS) dv/tb/cw_tb_regs.c > $(TB_BUILD)/build.log 2>&1 || \
 		{ tail -40 $(TB_BUILD)/build.log; exit 1; }
 
-test: $(TB_UNIT)
+# Run every testbench from its coverage build, each run leaving its own data file
+test:
+	@rm -rf $(COV_DATA)
+	@mkdir -p $(COV_DATA)
+	@CW_COV_DIR=$(abspath $(COV_DATA)) $(COV_MAKE) tb-test
+
+tb-test: $(TB_UNIT)
 	@bash dv/tests/run_tests.sh $(TB_BUILD) "$(MAKE) --no-print-directory tb-build"

@@ -18,11 +18,12 @@ if ! $build_command; then
   build_ok=0
 fi
 
-# Run each test, two at a time
+# Run each test, two at a time, with a coverage file per run when CW_COV_DIR is set
 run_one() {
-  local name=$1 seed=$2 log=$3/logs/$1.$2.log
+  local name=$1 seed=$2 log=$3/logs/$1.$2.log coverage=()
+  [ -n "${CW_COV_DIR:-}" ] && coverage=(+verilator+coverage+file+"$CW_COV_DIR/tb-$name-$seed.dat")
   timeout "$4" "$5" +TEST="$name" +SEED="$seed" +verilator+seed+"$seed" \
-    +verilator+rand+reset+2 > "$log" 2>&1
+    +verilator+rand+reset+2 "${coverage[@]}" > "$log" 2>&1
   local rc=$?
   echo $rc > "$log.rc"
   echo "  finished $1 seed $2 (exit $rc)"

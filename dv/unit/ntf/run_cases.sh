@@ -15,8 +15,9 @@ for spec in "$@"; do
     seed=${spec#*:}
     log=$logs/$name-$seed.log
     printf '%-16s seed %-4s ' "$name" "$seed"
+    coverage=${CW_COV_DIR:+"+verilator+coverage+file+$CW_COV_DIR/ntf-$name-$seed.dat"}
     if timeout "${NTF_TIMEOUT:-600}" "$binary" +TEST="$name" +SEED="$seed" \
-        +verilator+seed+"$seed" +verilator+rand+reset+2 >"$log" 2>&1 \
+        +verilator+seed+"$seed" +verilator+rand+reset+2 $coverage >"$log" 2>&1 \
         && grep -q "^PASS $name" "$log"; then
         passed=$((passed + 1))
         echo "pass"

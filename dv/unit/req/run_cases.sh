@@ -18,8 +18,9 @@ for spec in "$@"; do
     printf '%-20s seed %-4s ' "$name" "$seed"
 
     # Run one case, a wall-clock time-out counts as a failure
+    coverage=${CW_COV_DIR:+"+verilator+coverage+file+$CW_COV_DIR/req-$name-$seed.dat"}
     if timeout 1200 "$binary" +test="$name" +seed="$seed" +verilator+seed+"$seed" \
-        +verilator+rand+reset+2 >"$log" 2>&1 && grep -q "^PASS $name" "$log"; then
+        +verilator+rand+reset+2 $coverage >"$log" 2>&1 && grep -q "^PASS $name" "$log"; then
         passed=$((passed + 1))
         echo "pass"
     else

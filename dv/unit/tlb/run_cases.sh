@@ -7,8 +7,9 @@ if [ "$1" = "--one" ]; then
     log=$3/$4.log
     name=${4%%-*}
     seed=${4##*-}
+    coverage=${CW_COV_DIR:+"+verilator+coverage+file+$CW_COV_DIR/tlb-$name-$seed.dat"}
     if timeout "${TLB_TIMEOUT:-900}" "$binary" +test="$name" +seed="$seed" \
-        +verilator+seed+"$seed" +verilator+rand+reset+2 >"$log" 2>&1 \
+        +verilator+seed+"$seed" +verilator+rand+reset+2 $coverage >"$log" 2>&1 \
         && grep -q "^PASS $name" "$log"; then
         echo pass >"$log.result"
     else
