@@ -15,7 +15,7 @@ CCACHE_BASEDIR ?= $(CURDIR)
 CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
 export OBJCACHE CCACHE_DIR CCACHE_BASEDIR CCACHE_SLOPPINESS
 
-.PHONY: all ci lint test elab model mutants synth pnr clean
+.PHONY: all ci lint test coverage elab model mutants synth pnr clean
 all: lint elab test
 
 # Checks run on every change
@@ -23,6 +23,7 @@ ci:
 	$(MAKE) lint
 	$(MAKE) elab
 	$(MAKE) test
+	$(MAKE) coverage
 	$(MAKE) mutants
 
 include $(wildcard mk/*.mk)
