@@ -73,6 +73,16 @@ def rtl_path(path):
     return "/".join(parts[index:])
 
 
+def has_statements(folder):
+    for name in os.listdir(folder):
+        if name.endswith(".v"):
+            with open(os.path.join(folder, name), encoding="utf-8") as source:
+                text = re.sub(r"//.*", "", source.read())
+            if re.search(r"\balways\b|\?", text):
+                return True
+    return False
+
+
 def load_exclusions(path, errors):
     rules = []
     with open(path, encoding="utf-8") as listing:
@@ -187,8 +197,12 @@ def main():
     for unit in units + ["rtl"]:
         counts = whole if unit == "rtl" else table.get(unit, collections.Counter())
         if unit != "rtl":
-            if not counts["line_total"] and not counts["branch_total"]:
-                errors.append(f"unit {unit} has no coverage data")
+            if not any(counts.values()):
+                if has_statements(os.path.join(args.rtl, unit)):
+                    errors.append(f"unit {unit} has no coverage data")
+                else:
+                    report.append(f"{unit:8} no points, wiring only")
+                    continue
             whole.update(counts)
         line_text = f"{counts['line_hit']}/{counts['line_total']} " \
             f"{percent(counts['line_hit'], counts['line_total']):5.1f}%"
