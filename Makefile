@@ -18,12 +18,14 @@ export OBJCACHE CCACHE_DIR CCACHE_BASEDIR CCACHE_SLOPPINESS
 .PHONY: all ci lint test coverage elab model mutants synth pnr clean
 all: lint elab test
 
-# Checks run on every change
+# Checks run on every change. The plain testbench builds before the mutants fill the compiler
+# cache that the mutant copies build from, since make test builds with coverage.
 ci:
 	$(MAKE) lint
 	$(MAKE) elab
 	$(MAKE) test
 	$(MAKE) coverage
+	$(MAKE) tb-build unit-build tlb-build ntf-build
 	$(MAKE) mutants
 
 include $(wildcard mk/*.mk)
