@@ -713,6 +713,7 @@ module cw_tb_top;
   `include "cw_tb_ntf.svh"
   `include "cw_tb_egress.svh"
   `include "cw_tb_review.svh"
+  `include "cw_tb_cover.svh"
 
   initial begin
     model = new();
