@@ -13,8 +13,8 @@ Running
 -------
 
 ``make test`` builds the requester, translation unit, notification engine and two-node testbenches
-once each and runs every case listed in ``mk/unit.mk``, ``mk/tlb.mk``, ``mk/ntf.mk`` and
-``dv/tests/cases/regression.txt``. Each prints one line, and the run ends with
+once each, with coverage counters, and runs every case listed in ``mk/unit.mk``, ``mk/tlb.mk``,
+``mk/ntf.mk`` and ``dv/tests/cases/regression.txt``. Each prints one line, and the run ends with
 ``N passed, N failed``. A test listed in a ``known_issues.txt`` file still runs and is reported as a
 known failure with its reason. Any other failure, a build failure, a crash or a time-out fails the target.
 
@@ -284,6 +284,194 @@ backpressure, and checks every entry and MSI against the model: ring address, ph
 full ring, per-context order, forwarding between back-to-back operations on one context, register
 writes racing notifications, MSIs by count and by holdoff, MSI after its entry's B, reset in
 mid-traffic, one request per cycle and the latency from request to the entry's AWVALID.
+
+Coverage
+--------
+
+``make test`` builds every testbench under ``build/cov`` with Verilator's ``--coverage-line`` and
+``--coverage-user``, and each run writes its own data file into ``build/cov/data``. The same runs
+serve the tests and the coverage, so no testbench is built or run twice. ``make coverage`` then
+checks that every case of the four lists left a data file, parses every line of every file, merges
+them with ``verilator_coverage`` into ``build/cov/report/merged.dat``, writes the annotated sources
+to ``build/cov/report/annotated`` and prints the figures per unit (each folder of ``rtl/``) and for
+the whole of ``rtl/``. The script is ``dv/cover/cov_report.py``. It fails on a missing data file, a
+line it cannot parse, a unit without data, an exclusion that matches no point, a cover point not hit
+or a figure below its target. The points never reached are listed in
+``build/cov/report/missed.txt``. ``make tb-build`` and the mutant copies keep the build without
+coverage in ``build/tb``.
+
+Points
+~~~~~~
+
+Verilator 5.052 places these points. Only points in files under ``rtl/`` count, because
+``dv/cover/cw_cover.vlt`` turns line coverage off for the testbenches, checkers and cover modules.
+A point is summed over the instances of its module and over the testbenches, so it counts as hit
+when any run reaches it in either node or in a unit testbench.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Type
+     - Option
+     - Placed on
+   * - ``line``
+     - ``--coverage-line``
+     - Each statement block of an ``always`` or ``initial`` block. Each arm of an ``if`` whose
+       ``else`` is another ``if`` (an ``if`` / ``else if`` / ``else`` chain, the last ``else``
+       included). Each ``case`` item, ``default`` included.
+   * - ``branch``
+     - ``--coverage-line``
+     - Both arms of every other ``if``, with an ``else`` point even when the source has no
+       ``else``. Both arms of every ``?:`` operator, in continuous assignments too.
+   * - ``user``
+     - ``--coverage-user``
+     - Each ``cover property``, counting the clock edges at which it holds.
+   * - ``expr``
+     - ``--coverage-expr``
+     - Each combination of the terms of a condition that decides it. Not enabled, and not part of
+       the figures.
+
+A continuous assignment without ``?:`` has no point. The line figure is the share of ``line``
+points hit and the branch figure the share of ``branch`` points hit, each after exclusions. Both
+targets are 90% of the whole of ``rtl/``.
+
+Exclusions
+~~~~~~~~~~
+
+Every exclusion is a line of ``dv/cover/exclusions.txt`` with the source line, the point type and
+the reason. An excluded point leaves the figures and is counted in the report's ``excl`` columns.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are concurrent ``cover property`` statements in modules bound from
+``dv/cover/``. They read the top's pins and the units' ports where that expresses the point, and
+internal signals only for the TLB, notification pipeline, hazard table and teardown sequencer. The
+two-node testbench binds all of them, and the translation unit and notification engine testbenches
+bind the modules of their own unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module (bound to)
+     - Points
+   * - ``cw_rma_cov`` (``cw_rma``)
+     - Each command with success (its completer entry) and with each error code it can get, each
+       notification kind, a ring overflow, abort flits out and in, a full command queue holding
+       ``AWREADY`` low, and a reset of each node with traffic on its pins.
+   * - ``cw_ntf_cov`` (``cw_ntf_pipe``)
+     - A notification dropped on a full ring, an MSI by count and an MSI by holdoff.
+   * - ``cw_tlb_cov`` (``cw_tlb``)
+     - Hit, miss, join, hit under miss, walk fault, eight walks in flight and each invalidation
+       kind.
+   * - ``cw_rsp_cov`` (``cw_rsp_amo``)
+     - A hazard-table hit, the write gate holding a completer write, compare-and-swap success and
+       failure.
+   * - ``cw_net_cov`` (``cw_net``)
+     - Zero credits on each VC with a packet waiting for it.
+   * - ``cw_reg_cov`` (``cw_reg``)
+     - A late and a stale reply dropped, a management put and a management get.
+   * - ``cw_td_cov`` (``cw_reg_td``)
+     - The start and end of a teardown, the marker sent, and a wait on each condition of the
+       finish (marker, tags, inbound work, notifications).
+
+The error codes each command can get are these. ``UNSUPPORTED`` is left out because a correct
+origin never sends such a packet, and ``NTF_WRITE`` never appears in an entry.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Error codes
+   * - Put
+     - ``BAD_LENGTH``, ``PAGE_CROSS``, ``XLAT_FAULT``, ``READ``, ``WRITE``, ``TIMEOUT``,
+       ``ABORTED``, ``CTX_DISABLED``, ``NODE_DISABLED``
+   * - Get
+     - As a put, and ``MGMT_DENIED``
+   * - Immediate put
+     - ``BAD_LENGTH``, ``XLAT_FAULT``, ``WRITE``, ``TIMEOUT``, ``ABORTED``, ``CTX_DISABLED``,
+       ``MGMT_DENIED``, ``NODE_DISABLED``
+   * - Notification put
+     - ``TIMEOUT``, ``ABORTED``, ``CTX_DISABLED``, ``NODE_DISABLED``
+   * - Fetch-add, swap, compare-and-swap
+     - ``BAD_ALIGN``, ``XLAT_FAULT``, ``READ``, ``WRITE``, ``TIMEOUT``, ``ABORTED``,
+       ``CTX_DISABLED``, ``NODE_DISABLED``
+
+The tests of ``dv/tests/cw_tb_cover.svh`` reach points that no other test reaches.
+``cover_timeouts`` times out an immediate put, a notification put, a swap and a compare-and-swap.
+``cover_aborts`` queues six rounds of every command kind on a context behind a stalled put and
+tears the context down, so the last rounds end ``ABORTED``. ``cover_refusals`` sends a
+notification put, a swap and a compare-and-swap to a disabled context, and atomics to words whose
+read or write fails at the destination.
+
+Results
+~~~~~~~
+
+``make test`` followed by ``make coverage`` measured these figures, with all 101 cover points hit.
+Two line points are excluded.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Line points hit
+     - Branch points hit
+   * - ``axm``
+     - 16 of 16 (100%)
+     - 36 of 36 (100%)
+   * - ``cmdq``
+     - 8 of 8 (100%)
+     - 26 of 26 (100%)
+   * - ``cmp``
+     - 121 of 127 (95.3%)
+     - 224 of 230 (97.4%)
+   * - ``common``
+     - 14 of 14 (100%)
+     - 32 of 32 (100%)
+   * - ``db``
+     - 11 of 11 (100%)
+     - 19 of 20 (95.0%)
+   * - ``gtrk``
+     - 52 of 52 (100%)
+     - 151 of 152 (99.3%)
+   * - ``net``
+     - 38 of 39 (97.4%)
+     - 77 of 80 (96.2%)
+   * - ``ntf``
+     - 43 of 43 (100%)
+     - 92 of 94 (97.9%)
+   * - ``reg``
+     - 110 of 117 (94.0%), 2 excluded
+     - 100 of 102 (98.0%)
+   * - ``req``
+     - 99 of 99 (100%)
+     - 144 of 144 (100%)
+   * - ``rsp``
+     - 168 of 170 (98.8%)
+     - 240 of 240 (100%)
+   * - ``tlb``
+     - 69 of 69 (100%)
+     - 106 of 106 (100%)
+   * - ``top``
+     - No points (wiring only)
+     - No points
+   * - All of ``rtl/``
+     - 749 of 765 (97.9%)
+     - 1247 of 1262 (98.8%)
+
+The points never reached include register reads that no test makes (``TT_BASE``, ``INV_PAGE``,
+``MSI_ADDR`` and ``CTRL`` in the ``rd_sel`` case of ``cw_reg``), the ``UNSUPPORTED`` and
+``PAGE_CROSS`` checks of the responder, which a correct origin never lets a request reach, and the
+saturation of the pending interrupt count at 0xffff.
+
+Coverage counters add no state that the design reads, so they cannot change its cycles. The
+``PERF`` lines of ``perf_latency``, ``perf_rate``, ``perf_bandwidth``, ``perf_ntf_latency`` and
+``perf_latency_xlat`` are identical in the builds with and without coverage. ``perf_arbiter``,
+whose traffic is random, prints different figures from the two builds (``egress_request_starve``
+12 and 18 cycles, against its limit of 64), and each build repeats its own figure exactly. Its
+random traffic differs between the builds, so a random test can measure other traffic with
+coverage on. The simulation CPU time of the perf tests is the same with and without coverage
+within the noise of the machine, and the cost of coverage is in the builds.
 
 Mutation tests
 --------------
