@@ -117,7 +117,8 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | Review tests that cannot force their case | `dr3_timeout_walk_in_flight` cannot make a new get take the tag while its chunk's write is reserved, because the tag pool would have to wrap during the walk; an early free would show as an early `TIMEOUT` entry, which the test checks. `dr4_poison_second_fault` cannot choose whether the write error's B comes before the abort flit, and it sets the expected NACK code itself, because the reference model predicts a read error for every poisoned put. The translation counterexamples at the top level are lined up from the pins and cannot force the exact cycle of each event. |
 | Get tracker size | Every per-tag counter is a flop, as the architecture places it. The timeout age and a copy of each tag's source context are flops too, where the architecture keeps issue time and contexts in the tag table RAM, because the age has three writers and the teardown check reads every tag's context at once (syn/README.md). Synthesized alone the unit has 127,228 cells (`make synth CW_UNIT=gtrk`), most of them these counters and their selection logic. |
 | Layout | `cw_db`, `cw_cmdq` and `cw_axm` are laid out with no violation. The other units have not completed a layout run (syn/README.md). |
-| Coverage and formal targets | Not yet in CI, now that every unit runs at the top level. |
+| Formal targets | Not yet in CI, now that every unit runs at the top level. |
+| Coverage | 97.9% of line points and 98.8% of branch points of `rtl/`, and all 101 cover points, are hit (`make coverage`). `perf_arbiter` draws different random traffic in the coverage build than in a plain build, so its egress figures differ between the two (12 and 18 cycles of request starve, limit 64). |
 | Mutants | All 30 rows of the table ran. 23 are killed, rows 13, 16, 21, 36 and 37 are proved equivalent with eqy, and rows 9 and 11 are waived because each changes only a reset value that no output or later state can see (reasons in the table). Rows 25 and 31 left the table because the register file and responder changes removed their lines, and rows 34 to 39 were drawn over the notification engine and the responder (dv/mutants/README.md). |
 
 ## Build and test
@@ -128,12 +129,13 @@ Test command: `make ci`
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the shipped build and the checkers, and on the translation unit with its checker |
 | `make elab` | Yosys (read_slang) elaboration with checks for latches, loops, undriven and multiply driven nets |
-| `make test` | The requester, translation unit and notification engine testbenches and the two-node tests, with assertions on, random initial state, fixed seeds, and the target measurements |
+| `make test` | The requester, translation unit and notification engine testbenches and the two-node tests, with assertions on, random initial state, fixed seeds, and the target measurements, built with coverage counters under `build/cov` |
+| `make coverage` | Merges the coverage data of the last `make test` and reports line and branch coverage per unit and the cover points (doc/verification.rst, section Coverage) |
 | `make mutants` | Planted-fault runs of the landed units against their tests |
 | `make model` | Murphi models of the protocol and the translation pipeline (outside CI) |
 | `make synth` | ASAP7 synthesis of the full design (outside CI) |
 | `make same-netlist SAME_NETLIST_REF=<rev>` | Compares the elaborated netlist of the tree with that of a git revision, statement by statement, for changes that must leave the design as it is (outside CI) |
-| `make ci` | `lint`, `elab`, `test` and `mutants` |
+| `make ci` | `lint`, `elab`, `test`, `coverage` and `mutants` |
 
 `bash .ci/run` on a clean clone with an empty HOME, held to 2 cores with `taskset -c 0,1`, took 41
 minutes, within the 60 minutes required on a 2-core machine. Lint, elaboration, the four testbench
@@ -141,5 +143,13 @@ builds, the 85 unit cases and the 115 two-node runs took 11 minutes, and the 30 
 minutes. The eqy proofs of rows 21, 36 and 37 are the longest part of the mutant run (up to 14
 minutes each). Each mutant copy rebuilds the testbench in about 35 seconds, because the testbench is
 compiled one generated file at a time and the copies share ccache, and the rows run one per core.
+
+Since `make test` builds with coverage, `make ci` also builds the plain testbenches before the
+mutants, so that the mutant copies find their objects in ccache. On 2 cores (`taskset -c 0,1`), on a
+machine loaded by other work, the coverage builds of the three unit testbenches with their 85 cases
+took 10.6 minutes, the two-node coverage build 13.5 minutes and the 117 two-node runs 9.3 minutes.
+The plain two-node build took 23.2 minutes on two other cores while the load was higher, and the
+simulation CPU time of a test is the same with and without coverage. The whole of `make ci` has not
+been timed again with coverage.
 
 Verilator 5.052, slang, Yosys with read_slang, eqy and SymbiYosys, ccache (Debian package, used for the testbench builds when present) and for the models rumur (Debian package) are used.
