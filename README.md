@@ -118,7 +118,7 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | Get tracker size | Every per-tag counter is a flop, as the architecture places it. The timeout age and a copy of each tag's source context are flops too, where the architecture keeps issue time and contexts in the tag table RAM, because the age has three writers and the teardown check reads every tag's context at once (syn/README.md). Synthesized alone the unit has 127,228 cells (`make synth CW_UNIT=gtrk`), most of them these counters and their selection logic. |
 | Layout | `cw_db`, `cw_cmdq` and `cw_axm` are laid out with no violation. The other units have not completed a layout run (syn/README.md). |
 | Formal targets | Not yet in CI, now that every unit runs at the top level. |
-| Coverage | 97.9% of line points and 98.8% of branch points of `rtl/`, and all 101 cover points, are hit (`make coverage`). `perf_arbiter` draws different random traffic in the coverage build than in a plain build, so its egress figures differ between the two (12 and 18 cycles of request starve, limit 64). |
+| Coverage | 97.9% of line points and 98.8% of branch points of `rtl/`, and all 101 cover points, are hit (`make coverage`). `perf_arbiter` draws different random traffic in the coverage build than in a plain build, so its egress figures differ between the two (12 and 18 cycles of request starve, limit 64), probably because its two `$urandom_range` draws are arguments of one call and their order is not defined (doc/verification.rst, section Coverage). |
 | Mutants | All 30 rows of the table ran. 23 are killed, rows 13, 16, 21, 36 and 37 are proved equivalent with eqy, and rows 9 and 11 are waived because each changes only a reset value that no output or later state can see (reasons in the table). Rows 25 and 31 left the table because the register file and responder changes removed their lines, and rows 34 to 39 were drawn over the notification engine and the responder (dv/mutants/README.md). |
 
 ## Build and test
