@@ -148,6 +148,7 @@ Since `make test` builds with coverage, `make ci` also builds the plain testbenc
 mutants, so that the mutant copies find their objects in ccache. On 2 cores (`taskset -c 0,1`), on a
 machine loaded by other work, the coverage builds of the three unit testbenches with their 85 cases
 took 10.6 minutes, the two-node coverage build 13.5 minutes and the 117 two-node runs 9.3 minutes.
+With the builds up to date, `make test` ran its 85 unit cases and 118 two-node runs in 8.0 minutes.
 Plain two-node builds on two other cores took 23.2 and 7.6 minutes at different loads, so the
 build cost of coverage could not be measured cleanly on this machine. The simulation CPU time of a
 test is the same with and without coverage. The whole of `make ci` has not been timed again with
