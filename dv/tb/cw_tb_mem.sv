@@ -78,6 +78,7 @@ module cw_tb_mem
   int write_latency_min = 4;
   int write_latency_max = 20;
   int gap_percent = 0;
+  int aw_gap_percent = 0;
   bit out_of_order = 1;
   bit commit_on_b = 0;
   int w_stall_after = -1;
@@ -411,7 +412,7 @@ module cw_tb_mem
       out_of_reset++;
 
       // Randomize ready, holding W once the stall count runs out
-      awready <= !gap();
+      awready <= !gap() && !(aw_gap_percent > 0 && $urandom_range(99) < aw_gap_percent);
       wready <= !gap() && w_stall_after != 0;
       arready <= !gap();
     end

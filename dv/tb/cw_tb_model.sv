@@ -98,6 +98,10 @@ package cw_tb_model_pkg;
     int msi_seen;
     int irq_entries;
     bit status_cleared;
+    bit write_error;
+    bit irq_retry;
+    int write_failures;
+    longint first_pending_aw;
   } ring_t;
 
   // A host write still waiting for its B
@@ -136,6 +140,7 @@ package cw_tb_model_pkg;
     int abort_rx;
     int late_drop;
     int late_drop_slack;
+    int ntf_err;
   } counts_t;
 
   class cw_tb_model;
@@ -203,6 +208,15 @@ package cw_tb_model_pkg;
     int err_seen[16];
     int kind_seen[NODES][4];
 
+    // Holdoff lateness from the pins: AWVALID of each engine write, write response times
+    longint ntf_aw_cycles[NODES][$];
+    longint write_aw_cycle;
+    longint holdoff_time_base[NODES];
+    longint holdoff_lateness[NODES][$];
+    int ntf_b_wait_max[NODES];
+    int armed_max[NODES];
+    int msi_slack = MSI_SLACK;
+
     // Statistics
     int accepted_total;
     int packets_total;
@@ -240,6 +254,7 @@ package cw_tb_model_pkg;
       overflow_total[node] = 0;
       open_writes[node].delete();
       aw_snapshots[node].delete();
+      ntf_aw_cycles[node].delete();
       counts[node] = '{default: 0};
       error_events[node].delete();
       packet_beats[node][0].delete();
@@ -1424,11 +1439,14 @@ package cw_tb_model_pkg;
     function void ntf_awvalid(int node);
       open_write_t snapshot[$] = open_writes[node];
       aw_snapshots[node].push_back(snapshot);
+      ntf_aw_cycles[node].push_back(cycle);
     endfunction
 
     function void axi_b(int node, logic [6:0] id);
       foreach (open_writes[node][i])
         if (open_writes[node][i].id == int'(id)) begin
+          if ((id >> 4) == CW_WR_CLIENT_NTF && cycle - open_writes[node][i].aw_cycle > ntf_b_wait_max[node])
+            ntf_b_wait_max[node] = int'(cycle - open_writes[node][i].aw_cycle);
           open_writes[node].delete(i);
           return;
         end
@@ -1475,17 +1493,18 @@ package cw_tb_model_pkg;
 
     // One write of the notification engine, an entry or an MSI
     function void ntf_write(int node, longint unsigned line_addr, logic [31:0] strb,
-                            logic [255:0] data);
+                            logic [255:0] data, bit failed = 0);
       open_write_t snapshot[$];
       int lane = 0;
       int bytes = $countones(strb);
       longint unsigned addr;
       if (aw_snapshots[node].size() == 0) error($sformatf("node %0d engine write without AW", node));
       else snapshot = aw_snapshots[node].pop_front();
+      write_aw_cycle = ntf_aw_cycles[node].size() > 0 ? ntf_aw_cycles[node].pop_front() : cycle;
       while (lane < 32 && !strb[lane]) lane++;
       addr = line_addr + lane;
       if (bytes == CW_MSI_DATA_W / 8 && addr == msi_addr[node]) begin
-        msi_write(node, data[lane*8+:32], snapshot);
+        msi_write(node, data[lane*8+:32], snapshot, failed);
         return;
       end
       if (bytes != CW_NE_BYTES || lane % CW_NE_BYTES != 0 || strb != 32'hffff << lane) begin
@@ -1493,12 +1512,35 @@ package cw_tb_model_pkg;
                         node, line_addr, strb));
         return;
       end
-      ring_entry(node, addr, data[lane*8+:CW_NE_W], snapshot);
+      ring_entry(node, addr, data[lane*8+:CW_NE_W], snapshot, failed);
+    endfunction
+
+    // A notification write answered with an error
+    function void ntf_write_failed(int node, int ctx, int cmd, longint unsigned addr);
+      counts[node].ntf_err++;
+      rings[node][ctx].write_error = 1;
+      rings[node][ctx].write_failures++;
+      error_events[node].push_back('{CW_ERR_NTF_WRITE, ctx, cmd, 0, 0, addr, addr, 0});
+      if (verbose) $display("[%0d] trace node %0d ctx %0d write error at %h", cycle, node, ctx, addr);
+    endfunction
+
+    // Owe an MSI for an entry whatever the moderation, unless moderation already owes it
+    function void force_msi(int node, int ctx, longint unsigned addr, int triggers_before);
+      if (msi_triggers[node][ctx].size() == triggers_before) begin
+        rings[node][ctx].msi_due = 1;
+        msi_triggers[node][ctx].push_back(addr);
+        msi_trigger_cycles[node][ctx].push_back(cycle);
+        if (armed.find_first_index(item) with (item == node * CW_NUM_CTX + ctx).size() == 0)
+          armed.push_back(node * CW_NUM_CTX + ctx);
+      end
+      rings[node][ctx].pending = 0;
     endfunction
 
     function void ring_entry(int node, longint unsigned addr, logic [127:0] entry,
-                             ref open_write_t snapshot[$]);
+                             ref open_write_t snapshot[$], input bit failed = 0);
       int ctx;
+      int triggers_before;
+      bit forced;
       int expected_index;
       bit expected_phase;
       int id;
@@ -1527,7 +1569,14 @@ package cw_tb_model_pkg;
       rings[node][ctx].write_index = (rings[node][ctx].write_index + 1) & 16'hffff;
       if (ring_full(node, ctx)) mark_droppable(node, ctx);
       id = match_entry(node, ctx, entry, snapshot);
+
+      // Send the MSI after a failed entry, and after every entry while a failed MSI is pending
+      forced = failed || rings[node][ctx].irq_retry;
+      triggers_before = msi_triggers[node][ctx].size();
+      if (failed) ntf_write_failed(node, ctx, int'(entry[CW_NE_CMD_LSB+:CW_CMD_W]), addr);
       if (id >= 0 && commands[id].irq) irq_entry(node, ctx, addr);
+      if (forced && !(rings[node][ctx].irq_retry && !failed && triggers_before > 0))
+        force_msi(node, ctx, addr, triggers_before);
     endfunction
 
     // Match one entry to the oldest command that fits every field
@@ -1740,6 +1789,7 @@ package cw_tb_model_pkg;
       rings[node][ctx].irq_entries++;
       if (rings[node][ctx].pending++ == 0) begin
         rings[node][ctx].first_pending = cycle;
+        rings[node][ctx].first_pending_aw = write_aw_cycle;
         armed.push_back(node * CW_NUM_CTX + ctx);
       end
       if (threshold > 0 && rings[node][ctx].pending >= threshold) begin
@@ -1750,7 +1800,8 @@ package cw_tb_model_pkg;
       end
     endfunction
 
-    function void msi_write(int node, logic [31:0] value, ref open_write_t snapshot[$]);
+    function void msi_write(int node, logic [31:0] value, ref open_write_t snapshot[$],
+                           input bit failed = 0);
       int ctx = -1;
       msi_total++;
       for (int c = 0; c < CW_NUM_CTX && ctx < 0; c++)
@@ -1770,26 +1821,39 @@ package cw_tb_model_pkg;
       end else begin
         longint earliest = rings[node][ctx].first_pending +
             longint'(rings[node][ctx].holdoff - 1) * (1 << CW_IRQ_UNIT_LOG2);
+        longint unit = 1 << CW_IRQ_UNIT_LOG2;
+        longint deadline = holdoff_time_base[node] + unit *
+            ((rings[node][ctx].first_pending_aw - holdoff_time_base[node]) / unit +
+             longint'(rings[node][ctx].holdoff));
         if (rings[node][ctx].holdoff == 0 || cycle < earliest)
           error($sformatf("node %0d ctx %0d MSI after %0d cycles with %0d pending, threshold %0d holdoff %0d",
                           node, ctx, cycle - rings[node][ctx].first_pending,
                           rings[node][ctx].pending, rings[node][ctx].threshold,
                           rings[node][ctx].holdoff));
+        holdoff_lateness[node].push_back(write_aw_cycle - deadline);
         rings[node][ctx].pending = 0;
       end
       rings[node][ctx].msi_seen++;
+      rings[node][ctx].irq_retry = failed;
+      if (failed) ntf_write_failed(node, ctx, 0, msi_addr[node]);
     endfunction
 
     // Report MSIs that are overdue
     function void msi_tick();
+      int timers[NODES] = '{default: 0};
+      foreach (armed[i])
+        if (rings[armed[i] / CW_NUM_CTX][armed[i] % CW_NUM_CTX].holdoff > 0 &&
+            rings[armed[i] / CW_NUM_CTX][armed[i] % CW_NUM_CTX].pending > 0)
+          timers[armed[i] / CW_NUM_CTX]++;
+      foreach (timers[n]) if (timers[n] > armed_max[n]) armed_max[n] = timers[n];
       for (int i = armed.size() - 1; i >= 0; i--) begin
         int node = armed[i] / CW_NUM_CTX;
         int ctx = armed[i] % CW_NUM_CTX;
-        longint late = MSI_SLACK + longint'(rings[node][ctx].holdoff) * (1 << CW_IRQ_UNIT_LOG2);
+        longint late = msi_slack + longint'(rings[node][ctx].holdoff) * (1 << CW_IRQ_UNIT_LOG2);
         if (rings[node][ctx].msi_due &&
-            cycle > msi_trigger_cycles[node][ctx][0] + MSI_SLACK) begin
+            cycle > msi_trigger_cycles[node][ctx][0] + msi_slack) begin
           error($sformatf("node %0d ctx %0d MSI missing %0d cycles after its count was reached",
-                          node, ctx, MSI_SLACK));
+                          node, ctx, msi_slack));
           void'(msi_triggers[node][ctx].pop_front());
           void'(msi_trigger_cycles[node][ctx].pop_front());
           rings[node][ctx].msi_due = msi_triggers[node][ctx].size() > 0;
@@ -1942,6 +2006,7 @@ package cw_tb_model_pkg;
     // Operations on one word, for the serial order search
     int word_ops[$];
     bit word_required[$];
+    longint unsigned word_base;
     bit word_memo[string];
 
     function logic [63:0] apply_op(int id, logic [63:0] state, output bit allowed);
@@ -1959,10 +2024,18 @@ package cw_tb_model_pkg;
           default: if (current == operand[31:0]) next[half*32+:32] = operand[63:32];
         endcase
       end else begin
+        longint unsigned first = commands[id].dst_addr + (word_base - commands[id].dst_phys);
         for (int b = 0; b < 8; b++) begin
-          longint unsigned addr = (commands[id].dst_addr & ~longint'(7)) + b;
-          if (addr >= commands[id].dst_addr && addr < commands[id].dst_addr + commands[id].len)
+          longint unsigned addr = first + b;
+          byte unsigned values[$];
+          if (addr < commands[id].dst_addr || addr >= commands[id].dst_addr + commands[id].len)
+            continue;
+          if (is_get(id)) begin
+            source_candidates(id, addr, values);
+            next[b*8+:8] = values[0];
+          end else begin
             next[b*8+:8] = command_byte(id, addr);
+          end
         end
       end
       return next;
@@ -2023,17 +2096,22 @@ package cw_tb_model_pkg;
       word_ops.delete();
       word_required.delete();
       word_memo.delete();
+      word_base = word;
       for (int b = 0; b < 8; b++) initial_value[b*8+:8] = host_byte(node, word + b);
       foreach (commands[id]) begin
         bit takes_part;
         bit needed;
-        if (commands[id].dst_node != node || !commands[id].writes) continue;
-        if (commands[id].dst_phys >= word + 8 ||
-            commands[id].dst_phys + commands[id].len <= word || is_get(id))
+        if (write_node(id) != node || !commands[id].writes) continue;
+        if (commands[id].dst_phys >= word + 8 || commands[id].dst_phys + commands[id].len <= word ||
+            commands[id].mgmt)
           continue;
         if (is_atomic(commands[id].cmd)) begin
           needed = commands[id].old_seen;
           takes_part = needed || commands[id].uncertain || commands[id].late;
+        end else if (is_get(id)) begin
+          // Get data lands on the word like a put, once every byte of the get is written
+          needed = commands[id].bytes_written >= commands[id].len && !commands[id].failed;
+          takes_part = 1;
         end else begin
           needed = commands[id].ack_seen;
           takes_part = 1;
@@ -2044,7 +2122,7 @@ package cw_tb_model_pkg;
         required += needed;
         listing = {listing, $sformatf(" %0d:%s%s", id, is_atomic(commands[id].cmd) ?
                    $sformatf("cmd%0d(%h,old %h)", commands[id].cmd, commands[id].data[63:0],
-                   commands[id].old_value) : "put", needed ? "" : "?")};
+                   commands[id].old_value) : is_get(id) ? "get" : "put", needed ? "" : "?")};
       end
       words_checked++;
       if (word_ops.size() > 24) begin

@@ -39,6 +39,7 @@ static const struct {
     ENTRY(CW_REG_CNT_ABORT_RX),
     ENTRY(CW_REG_CNT_OVERFLOW),
     ENTRY(CW_REG_CNT_ACK_RX),
+    ENTRY(CW_REG_CNT_NTF_ERR),
     ENTRY(CW_REG_ERR_INFO),
     ENTRY(CW_REG_ERR_NODE),
     ENTRY(CW_REG_ERR_ADDR_LO),
@@ -61,6 +62,8 @@ static const struct {
     ENTRY(CW_CTX_CTRL_INC_SHIFT),
     ENTRY(CW_CTX_CTRL_TEARDOWN),
     ENTRY(CW_ERR_INFO_VALID),
+    ENTRY(CW_RING_STATUS_OVERFLOW),
+    ENTRY(CW_RING_STATUS_WRITE_ERR),
 };
 
 /* Return a named constant, or -1 when the name is unknown */

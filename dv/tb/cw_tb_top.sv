@@ -372,7 +372,7 @@ module cw_tb_top;
         model.axi_aw(n, axi_awid, axi_awaddr, int'(axi_awlen) + 1);
       if (log_valid && rst_n[n]) model.axi_w(n, log_id, log_addr, log_strb);
       if (log_valid && log_id[6:4] == 3'(CW_WR_CLIENT_NTF)) begin
-        if (rst_n[n]) model.ntf_write(n, log_addr, log_strb, log_data);
+        if (rst_n[n]) model.ntf_write(n, log_addr, log_strb, log_data, log_error);
       end else if (log_valid) begin
         model.host_write(n, log_addr, log_strb, log_data);
       end
@@ -713,6 +713,7 @@ module cw_tb_top;
   `include "cw_tb_ntf.svh"
   `include "cw_tb_egress.svh"
   `include "cw_tb_review.svh"
+  `include "cw_tb_closure.svh"
 
   initial begin
     model = new();

@@ -113,6 +113,9 @@
       if (!model.rings[node][c].full_seen && value[0])
         tb_error($sformatf("node %0d ctx %0d RING_STATUS overflow set, the ring was never full",
                            node, c));
+      if (value[1] != model.rings[node][c].write_error)
+        tb_error($sformatf("node %0d ctx %0d RING_STATUS write error %0d, expected %0d", node, c,
+                           value[1], model.rings[node][c].write_error));
     end
     reg_read(node, reg_offset("CW_REG_CNT_OVERFLOW"), value);
     if (value < least_total || value > most_total)
@@ -287,6 +290,7 @@
     reg_expect(node, "CW_REG_CNT_NACK_TX", expected.nack_tx);
     reg_expect(node, "CW_REG_CNT_STALE_DROP", expected.stale_drop);
     reg_expect(node, "CW_REG_CNT_ABORT_RX", expected.abort_rx);
+    reg_expect(node, "CW_REG_CNT_NTF_ERR", expected.ntf_err);
     if (expected.late_drop_slack == 0) begin
       reg_expect(node, "CW_REG_CNT_LATE_DROP", expected.late_drop);
     end else begin
@@ -348,7 +352,8 @@
       "CW_REG_CNT_LATE_DROP",
       "CW_REG_CNT_ABORT_RX",
       "CW_REG_CNT_OVERFLOW",
-      "CW_REG_CNT_ACK_RX"
+      "CW_REG_CNT_ACK_RX",
+      "CW_REG_CNT_NTF_ERR"
   };
 
   // Compare host memory with the expected image
