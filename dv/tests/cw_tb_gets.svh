@@ -675,8 +675,10 @@
     end else begin
       span = ingress_rsp_tail_cycles[0][$] - ingress_rsp_head_cycles[0][0] + 1;
       bytes_per_cycle = real'(ingress_rsp_bytes[0]) / real'(span);
-      $display("PERF get_bandwidth %0.2f bytes per cycle, %0.1f%% of 32 (no limit set)",
+      $display("PERF get_bandwidth %0.2f bytes per cycle, %0.1f%% of 32 (limit 90%%)",
                bytes_per_cycle, bytes_per_cycle * 100.0 / 32.0);
+      if (bytes_per_cycle < 28.8)
+        tb_error($sformatf("4 KB get bandwidth %0.2f bytes per cycle below 28.8", bytes_per_cycle));
     end
   endtask
 

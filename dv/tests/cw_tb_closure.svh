@@ -1,0 +1,443 @@
+// Write error, holdoff, write gate and get bandwidth tests
+
+  // Address of a ring slot by running index
+  function automatic longint unsigned ring_slot_addr(int node, int ctx, int index);
+    return model.rings[node][ctx].base + CW_NE_BYTES * (index & (model.ring_size(node, ctx) - 1));
+  endfunction
+
+  // Drop the newest write error range of a node
+  function automatic void pop_write_error(int node);
+    void'(model.write_error_lo[node].pop_back());
+    void'(model.write_error_hi[node].pop_back());
+    if (node == 0) begin
+      void'(g_node[0].u_mem.write_error_lo.pop_back());
+      void'(g_node[0].u_mem.write_error_hi.pop_back());
+    end else begin
+      void'(g_node[1].u_mem.write_error_lo.pop_back());
+      void'(g_node[1].u_mem.write_error_hi.pop_back());
+    end
+  endfunction
+
+  // Check the first-error registers hold one notification write error
+  task automatic expect_ntf_capture(int node, int ctx, int cmd, longint unsigned addr);
+    logic [31:0] info;
+    logic [31:0] peer;
+    logic [31:0] addr_lo;
+    logic [31:0] addr_hi;
+    reg_read(node, reg_offset("CW_REG_ERR_INFO"), info);
+    reg_read(node, reg_offset("CW_REG_ERR_NODE"), peer);
+    reg_read(node, reg_offset("CW_REG_ERR_ADDR_LO"), addr_lo);
+    reg_read(node, reg_offset("CW_REG_ERR_ADDR_HI"), addr_hi);
+    $display("[%0d] node %0d ERR_INFO %h ERR_NODE %h ERR_ADDR %h_%h", cycle, node, info, peer,
+             addr_hi[15:0], addr_lo);
+    if (!info[31] || info[3:0] != CW_ERR_NTF_WRITE || info[11:4] != ctx[7:0] ||
+        info[14:12] != cmd[2:0] || info[15] || peer[11:0] != 0 || {addr_hi[15:0], addr_lo} != addr)
+      tb_error($sformatf("node %0d capture %h/%h/%h_%h, expected NTF_WRITE ctx %0d cmd %0d addr %h",
+                         node, info, peer, addr_hi[15:0], addr_lo, ctx, cmd, addr));
+  endtask
+
+  // Free the first-error registers for the next capture
+  task automatic release_capture(int node);
+    reg_write(node, reg_offset("CW_REG_ERR_INFO"), reg_offset("CW_ERR_INFO_VALID"));
+    reg_expect(node, "CW_REG_ERR_INFO", 0, reg_offset("CW_ERR_INFO_VALID"));
+  endtask
+
+  task automatic expect_ring_status(int node, int ctx, logic [31:0] expected);
+    logic [31:0] value;
+    reg_read(node, ctx_offset(ctx, "CW_CTX_RING_STATUS"), value);
+    if (value[1:0] != expected[1:0])
+      tb_error($sformatf("node %0d ctx %0d RING_STATUS %h, expected %h", node, ctx, value,
+                         expected));
+  endtask
+
+  // Wait for the MSIs of a context to settle and compare their number
+  task automatic expect_msis(int node, int ctx, int expected, string what);
+    tick(300);
+    if (model.rings[node][ctx].msi_seen != expected)
+      tb_error($sformatf("%s: node %0d ctx %0d saw %0d MSIs, expected %0d", what, node, ctx,
+                         model.rings[node][ctx].msi_seen, expected));
+    else
+      $display("[%0d] %s: %0d MSIs as expected", cycle, what, expected);
+  endtask
+
+  // Resynchronize a ring as a polling consumer does after a write error
+  task automatic resync_ring(int node, int ctx, ref int failed[$]);
+    logic [31:0] value;
+    int write_index;
+    int skipped = 0;
+    reg_write(node, ctx_offset(ctx, "CW_CTX_RING_STATUS"), reg_offset("CW_RING_STATUS_WRITE_ERR"));
+    model.rings[node][ctx].write_error = 0;
+    reg_read(node, ctx_offset(ctx, "CW_CTX_RING_WRITE"), value);
+    write_index = int'(value[15:0]);
+    if (write_index != (model.rings[node][ctx].write_index & 16'hffff))
+      tb_error($sformatf("node %0d ctx %0d RING_WRITE %0d, model wrote %0d entries", node, ctx,
+                         write_index, model.rings[node][ctx].write_index));
+
+    // Skip slots whose phase is stale; only a failed slot may hold one
+    for (int index = model.rings[node][ctx].read_index; index != write_index;
+         index = (index + 1) & 16'hffff) begin
+      bit phase = !index[model.rings[node][ctx].log_size];
+      bit is_failed = 0;
+      foreach (failed[i]) if (failed[i] == index) is_failed = 1;
+      if (ring_slot(node, ctx, index)[CW_NE_PHASE_BIT] != phase) begin
+        skipped++;
+        if (!is_failed)
+          tb_error($sformatf("node %0d ctx %0d slot %0d has a stale phase, its write succeeded",
+                             node, ctx, index));
+      end
+    end
+    ring_read_write(node, ctx, write_index);
+    $display("[%0d] node %0d ctx %0d resynchronized at index %0d, %0d stale slots skipped", cycle,
+             node, ctx, write_index, skipped);
+    expect_ring_status(node, ctx, 0);
+    failed.delete();
+  endtask
+
+  // Entries of one context, each waited for
+  task automatic ring_entries(int count, int ctx, bit irq);
+    for (int i = 0; i < count; i++) begin
+      imm_ntf(0, 1, ctx, ctx, {$urandom, $urandom}, dst_page(1) + 8 * (i % 32), 8, CMP_NTF, irq);
+      wait_done(20000, 20);
+    end
+  endtask
+
+  // Entry and MSI writes answered SLVERR, then normal traffic
+  task automatic test_ntf_write_error();
+    int ctx = 3;
+    int failed[$];
+    int msis;
+    longint unsigned slot;
+    longint unsigned msi = model.msi_addr[1];
+    mem_timing(4, 10, 4, 12, 0);
+    clear_counters(1);
+    setup_ring(1, ctx, 4, 4, 0);
+
+    // Fail one entry without the interrupt bit, count threshold 4
+    $display("[%0d] node 1 ctx %0d: entry 2 answered SLVERR, threshold 4, interrupt bit clear",
+             cycle, ctx);
+    ring_entries(2, ctx, 0);
+    failed.push_back(model.rings[1][ctx].write_index);
+    slot = ring_slot_addr(1, ctx, model.rings[1][ctx].write_index);
+    write_error_range(1, slot, slot + CW_NE_BYTES);
+    msis = model.rings[1][ctx].msi_seen;
+    ring_entries(1, ctx, 0);
+    expect_msis(1, ctx, msis + 1, "failed entry");
+    pop_write_error(1);
+    reg_expect(1, "CW_REG_CNT_NTF_ERR", 1);
+    expect_ring_status(1, ctx, reg_offset("CW_RING_STATUS_WRITE_ERR"));
+    expect_ntf_capture(1, ctx, CW_CMD_IMM_PUT, slot);
+    ring_entries(2, ctx, 0);
+    expect_msis(1, ctx, msis + 1, "entries after the failed one");
+    resync_ring(1, ctx, failed);
+
+    // Keep the ring moving past its size after the resynchronization
+    $display("[%0d] 24 entries through the 16-entry ring, read index following", cycle);
+    for (int i = 0; i < 24; i++) begin
+      ring_entries(1, ctx, 0);
+      ring_read_write(1, ctx, model.rings[1][ctx].write_index);
+    end
+    reg_expect(1, "CW_REG_CNT_OVERFLOW", 0);
+
+    // Fail the MSI that the count threshold sends, and its first retry
+    $display("[%0d] node 1 MSI address answered SLVERR", cycle);
+    release_capture(1);
+    msis = model.rings[1][ctx].msi_seen;
+    write_error_range(1, msi, msi + 4);
+    ring_entries(4, ctx, 1);
+    expect_msis(1, ctx, msis + 1, "count MSI");
+    reg_expect(1, "CW_REG_CNT_NTF_ERR", 2);
+    expect_ring_status(1, ctx, reg_offset("CW_RING_STATUS_WRITE_ERR"));
+    expect_ntf_capture(1, ctx, 0, msi);
+    ring_entries(1, ctx, 0);
+    expect_msis(1, ctx, msis + 2, "first retry, failing again");
+    reg_expect(1, "CW_REG_CNT_NTF_ERR", 3);
+    pop_write_error(1);
+    ring_entries(1, ctx, 0);
+    expect_msis(1, ctx, msis + 3, "second retry, answered OKAY");
+    reg_expect(1, "CW_REG_CNT_NTF_ERR", 3);
+    ring_entries(2, ctx, 0);
+    expect_msis(1, ctx, msis + 3, "entries once the interrupt is delivered");
+    reg_write(1, ctx_offset(ctx, "CW_CTX_RING_STATUS"), reg_offset("CW_RING_STATUS_WRITE_ERR"));
+    model.rings[1][ctx].write_error = 0;
+    expect_ring_status(1, ctx, 0);
+
+    // Fail the entry that also reaches the count threshold: one MSI
+    $display("[%0d] the fourth interrupting entry answered SLVERR", cycle);
+    msis = model.rings[1][ctx].msi_seen;
+    ring_entries(3, ctx, 1);
+    expect_msis(1, ctx, msis, "three interrupting entries");
+    failed.push_back(model.rings[1][ctx].write_index);
+    slot = ring_slot_addr(1, ctx, model.rings[1][ctx].write_index);
+    write_error_range(1, slot, slot + CW_NE_BYTES);
+    ring_entries(1, ctx, 1);
+    expect_msis(1, ctx, msis + 1, "failed entry at the threshold");
+    pop_write_error(1);
+    reg_expect(1, "CW_REG_CNT_NTF_ERR", 4);
+    resync_ring(1, ctx, failed);
+
+    // Mixed traffic with moderation afterwards
+    $display("[%0d] traffic with notifications and interrupts both ways", cycle);
+    for (int c = 0; c < 4; c++) set_irq_mod(1, c, 2, 0);
+    ntf_traffic(120, 8, 1);
+  endtask
+
+  // Start the holdoff time base of each node when its reset ends
+  logic [NODES-1:0] reset_before = '0;
+
+  always @(posedge clk) begin
+    for (int n = 0; n < NODES; n++)
+      if (rst_n[n] && !reset_before[n]) model.holdoff_time_base[n] = cycle;
+    reset_before <= rst_n;
+  end
+
+  // Four notification sources saturated with the holdoff set on many contexts.
+  // The bound is taken at the notification engine's own write port, which the pins do not show.
+  // The test measures at m_axi_awvalid instead, takes A and W over the whole run, and places each
+  // deadline from the first pending entry's AWVALID, which comes after the entry was counted.
+  task automatic test_ntf_holdoff_bound();
+    int contexts = 12;
+    int holdoff = 2;
+    int worst = -1000000;
+    int over = 0;
+    int armed;
+    int wait_b;
+    longint bound;
+    mem_timing(4, 20, 4, 20, 0);
+    switch_delays(2, 2);
+    model.msi_slack = 100000;
+    model.holdoff_lateness[1].delete();
+    model.ntf_b_wait_max[1] = 0;
+    model.armed_max[1] = 0;
+    for (int c = 0; c < contexts; c++) set_irq_mod(1, c, 0, holdoff);
+    $display("[%0d] node 1 ctx 0 to %0d with a holdoff of %0d units, every source busy", cycle,
+             contexts - 1, holdoff);
+
+    // Requester, responder, completer and get tracker entries all land at node 1
+    for (int i = 0; i < 800; i++) begin
+      int ctx = $urandom_range(contexts - 1);
+      case ($urandom_range(5))
+        0: put_ntf(1, 0, ctx, ctx, src_page($urandom_range(200)), dst_page(0), 512, REQ_NTF, 1);
+        1: get(0, 1, ctx, ctx, src_page($urandom_range(200)), dst_page(0), 256, RSP_NTF,
+               DB_TOGETHER, 0, 0, 1);
+        2: imm_ntf(0, 1, ctx, ctx, {$urandom, $urandom}, dst_page(1) + 8, 8, CMP_NTF, 1);
+        3: get(1, 0, ctx, ctx, src_page($urandom_range(200)), dst_page(1), 512, CMP_NTF,
+               DB_TOGETHER, 0, 0, 1);
+        4: imm_ntf(1, 0, ctx, 40, {$urandom, $urandom}, dst_page(0), 8, 0, 1);
+        default: amo_ntf(1, 0, ctx, ctx, CW_CMD_FADD, 64'(i), amo_word(0), 0, 1);
+      endcase
+      if (i % 100 == 99) tick($urandom_range(600));
+    end
+    wait_done(400000, 3000);
+
+    // Compare every holdoff MSI with the bound
+    armed = model.armed_max[1];
+    wait_b = model.ntf_b_wait_max[1];
+    bound = 32 + longint'(armed) * (wait_b + 4) + 16 * longint'(wait_b);
+    foreach (model.holdoff_lateness[1][i]) begin
+      if (model.holdoff_lateness[1][i] > worst) worst = int'(model.holdoff_lateness[1][i]);
+      if (model.holdoff_lateness[1][i] > bound) over++;
+    end
+    $display("[%0d] %0d holdoff MSIs, at most %0d contexts armed, write response at most %0d cycles",
+             cycle, model.holdoff_lateness[1].size(), armed, wait_b);
+    $display("PERF holdoff_lateness %0d cycles after the deadline (bound %0d = 32 + %0d x (%0d + 4) + 16 x %0d)",
+             worst, bound, armed, wait_b, wait_b);
+    if (over > 0) tb_error($sformatf("%0d holdoff MSIs later than %0d cycles after their deadline",
+                                     over, bound));
+    if (model.holdoff_lateness[1].size() < 20)
+      tb_error($sformatf("only %0d holdoff MSIs measured", model.holdoff_lateness[1].size()));
+    model.msi_slack = MSI_SLACK;
+  endtask
+
+  // Serial fetch-adds from node 0 on fresh words of node 1, doorbell to response
+  task automatic amo_latency(int count, output int worst, output real mean);
+    longint total = 0;
+    worst = 0;
+    for (int i = 0; i < count; i++) begin
+      int id;
+      longint start = cycle;
+      atomic(0, 1, 2, 2, CW_CMD_FADD, 64'(i + 1), amo_word(1));
+      id = last_command();
+      while (!model.commands[id].done && cycle - start < 20000) tick(1);
+      if (!model.commands[id].done) begin
+        tb_error($sformatf("atomic %0d not answered within 20000 cycles", id));
+        return;
+      end
+      total += model.commands[id].reply_cycle - start;
+      if (model.commands[id].reply_cycle - start > worst)
+        worst = int'(model.commands[id].reply_cycle - start);
+      tick($urandom_range(20));
+    end
+    mean = real'(total) / real'(count);
+  endtask
+
+  // Atomic latency with and without a get stream landing at the atomics' node
+  task automatic test_gate_get_stream();
+    int worst_idle;
+    int worst_busy;
+    real mean_idle;
+    real mean_busy;
+    int gets = 96;
+    int first_get;
+    longint span;
+    mem_timing(20, 20, 8, 8, 0, 0);
+    $display("[%0d] 30 fetch-adds from node 0 on node 1, idle", cycle);
+    amo_latency(30, worst_idle, mean_idle);
+    wait_done();
+
+    $display("[%0d] %0d gets of 4 KB landing at node 1 while the fetch-adds run", cycle, gets);
+    clear_events();
+    record_events = 1;
+    first_get = model.commands.size();
+    for (int i = 0; i < gets; i++) get(1, 0, 4 + i % 8, 4 + i % 8, src_page(i), dst_page(1), 4096);
+    while (ingress_rsp_head_cycles[1].size() < 16) tick(4);
+    amo_latency(30, worst_busy, mean_busy);
+    if (model.commands[first_get + gets - 1].done)
+      tb_error("the get stream ended before the fetch-adds, so they did not run under it");
+    wait_done(200000, 100);
+    record_events = 0;
+    span = ingress_rsp_tail_cycles[1][$] - ingress_rsp_head_cycles[1][0] + 1;
+    $display("PERF amo_latency_idle mean %0.1f max %0d cycles (no limit)", mean_idle, worst_idle);
+    $display("PERF amo_latency_get_stream mean %0.1f max %0d cycles (no limit)", mean_busy,
+             worst_busy);
+    $display("PERF gate_get_stream %0.2f bytes per cycle into node 1 with the fetch-adds (no limit)",
+             real'(ingress_rsp_bytes[1]) / real'(span));
+  endtask
+
+  // Atomics, puts, immediate puts and get data on the same words from both nodes
+  task automatic test_gate_same_word();
+    longint unsigned words[6];
+    mem_timing(4, 20, 20, 60, 0);
+    g_node[1].u_mem.aw_gap_percent = 70;
+    switch_delays(4, 4);
+    for (int round = 0; round < 3; round++) begin
+      $display("[%0d] round %0d: 48 operations on 6 words of node 1, AWREADY low 70%% of cycles",
+               cycle, round);
+      foreach (words[w]) words[w] = amo_block(1);
+      for (int i = 0; i < 48; i++) begin
+        int w = $urandom_range(5);
+        int src = $urandom_range(1);
+        int gap = $urandom_range(6);
+        case ($urandom_range(6))
+          0: atomic(src, 1, 1, 1, CW_CMD_FADD, $urandom_range(1000, 1), words[w], DB_TOGETHER, 0,
+                    gap);
+          1: atomic(src, 1, 2, 2, CW_CMD_SWAP, {$urandom, $urandom}, words[w], DB_TOGETHER, 0, gap);
+          2: begin
+            logic [63:0] now = mem_word(1, words[w]);
+            int half = $urandom_range(1);
+            cas(src, 1, 3, 3, now[half*32+:32], $urandom, words[w] + 4 * half, DB_TOGETHER, 0, gap);
+          end
+          3: put(src, 1, 4, 4, src_page(i) + 40, words[w] - 200, 216, DB_TOGETHER, 0, gap);
+          4: imm_put(src, 1, 5, 5, {$urandom, $urandom}, words[w], 8, DB_TOGETHER, 0, gap);
+          5: get(1, src, 6, 6, src_page(64 + i) + 8, words[w] - 100, 116, CMP_NTF, DB_TOGETHER, 0,
+                 gap);
+          default: get(1, src, 7, 7, src_page(128 + i), words[w], 8, CMP_NTF, DB_TOGETHER, 0, gap);
+        endcase
+      end
+      wait_done();
+    end
+    g_node[1].u_mem.aw_gap_percent = 0;
+  endtask
+
+  // A put or get chunk on a word and a fetch-add on it, swept around the gate's check and B.
+  // The pins cannot place an insert in the exact cycle of a check or of a slot's B, so the
+  // doorbell gap, the AW acceptance and the first chunk's B latency are swept instead.
+  task automatic test_gate_sweep();
+    mem_timing(6, 6, 6, 6, 0, 0);
+    g_node[1].u_mem.aw_gap_percent = 50;
+    for (int kind = 0; kind < 3; kind++)
+      for (int route = 0; route < 2; route++)
+        for (int delay = 0; delay < 16; delay++) begin
+          longint unsigned word = amo_block(1);
+          if (delay == 0)
+            $display("[%0d] %s, fetch-add from node %0d, gaps 0 to 15", cycle,
+                     kind == 0 ? "put with the word in its second chunk" :
+                     kind == 1 ? "get data on the word" : "put with a slow first chunk B", route);
+          case (kind)
+            0: put(0, 1, 1, 1, src_page(delay) + 16, word - 120, 136);
+            1: get(1, 0, 1, 1, src_page(32 + delay) + 24, word - 88, 104, CMP_NTF);
+            default: begin
+              g_node[1].u_mem.slow_write_lo = word - 256;
+              g_node[1].u_mem.slow_write_hi = word;
+              g_node[1].u_mem.slow_write_latency = 4 + 3 * delay;
+              put(1, 1, 1, 1, src_page(64 + delay), word - 256, 264);
+            end
+          endcase
+          atomic(route, 1, 2, 2, CW_CMD_FADD, 64'h100 + delay, word, DB_TOGETHER, 0,
+                 (kind == 2) ? 4 : delay);
+          wait_done(20000, 5);
+        end
+    g_node[1].u_mem.slow_write_latency = 0;
+    g_node[1].u_mem.aw_gap_percent = 0;
+  endtask
+
+  // Put payload arriving at each node's request ingress
+  bit put_rx_record = 0;
+  bit put_rx_open[NODES];
+  longint put_rx_first[NODES];
+  longint put_rx_last[NODES];
+  longint put_rx_bytes[NODES];
+
+  always @(negedge clk)
+    for (int n = 0; n < NODES; n++)
+      if (put_rx_record && rst_n[n] && in_valid[n] && in_vc[n] == CW_VC_REQ) begin
+        if (in_head[n]) begin
+          put_rx_open[n] = in_data[n][CW_HDR_TYPE_LSB+:CW_PKT_TYPE_W] == CW_PKT_PUT;
+          if (put_rx_open[n]) begin
+            if (put_rx_first[n] < 0) put_rx_first[n] = cycle;
+            put_rx_bytes[n] += model.field(in_data[n], CW_HDR_LEN_LSB, CW_LEN_W);
+          end
+        end
+        if (in_tail[n] && put_rx_open[n]) put_rx_last[n] = cycle;
+      end
+
+  // Get stream into node 0 and put stream into node 1 at the same time
+  task automatic test_perf_get_put_bandwidth();
+    int total = 24;
+    real get_rate;
+    real put_rate;
+    longint span;
+    mem_timing(77, 77, 10, 10, 0, 0);
+    for (int n = 0; n < NODES; n++) begin
+      put_rx_first[n] = -1;
+      put_rx_last[n] = -1;
+      put_rx_bytes[n] = 0;
+      put_rx_open[n] = 0;
+    end
+    clear_events();
+    record_events = 1;
+    put_rx_record = 1;
+    $display("[%0d] %0d gets of 4 KB from node 0 and %0d puts of 4 KB from node 0 to node 1",
+             cycle, total, total);
+    for (int i = 0; i < total; i++) begin
+      get(0, 1, i % 8, i % 8, src_page(i), dst_page(0), 4096);
+      put(0, 1, 8 + i % 8, 8 + i % 8, src_page(100 + i), dst_page(1), 4096);
+    end
+    wait_done(200000, 100);
+    record_events = 0;
+    put_rx_record = 0;
+    if (ingress_rsp_head_cycles[0].size() != 16 * total || put_rx_bytes[1] != 4096 * total) begin
+      tb_error($sformatf("%0d get response packets and %0d put bytes seen, expected %0d and %0d",
+                         ingress_rsp_head_cycles[0].size(), put_rx_bytes[1], 16 * total,
+                         4096 * total));
+      return;
+    end
+    span = ingress_rsp_tail_cycles[0][$] - ingress_rsp_head_cycles[0][0] + 1;
+    get_rate = real'(ingress_rsp_bytes[0]) / real'(span);
+    span = put_rx_last[1] - put_rx_first[1] + 1;
+    put_rate = real'(put_rx_bytes[1]) / real'(span);
+    $display("PERF get_bandwidth_with_puts %0.2f bytes per cycle, %0.1f%% of 32 (limit 90%%)",
+             get_rate, get_rate * 100.0 / 32.0);
+    $display("PERF put_bandwidth_with_gets %0.2f bytes per cycle, %0.1f%% of 32 (limit 90%%)",
+             put_rate, put_rate * 100.0 / 32.0);
+    if (get_rate < 28.8)
+      tb_error($sformatf("4 KB get bandwidth %0.2f bytes per cycle below 28.8 with puts", get_rate));
+    if (put_rate < 28.8)
+      tb_error($sformatf("4 KB put bandwidth %0.2f bytes per cycle below 28.8 with gets", put_rate));
+  endtask
+
+  `CW_TB_TEST("ntf_write_error", test_ntf_write_error())
+  `CW_TB_TEST("ntf_holdoff_bound", test_ntf_holdoff_bound())
+  `CW_TB_TEST("gate_get_stream", test_gate_get_stream())
+  `CW_TB_TEST("gate_same_word", test_gate_same_word())
+  `CW_TB_TEST("gate_sweep", test_gate_sweep())
+  `CW_TB_TEST("perf_get_put_bandwidth", test_perf_get_put_bandwidth())
