@@ -162,3 +162,43 @@ A second reading of the plan against the requirements found these cases.
        reset until their transactions are discarded. The testbench resets each node's memory model
        with the node.
      - ``reset_mid_burst`` and the reset tests, whose memory model is reset with its node.
+
+Review of the closure changes
+-----------------------------
+
+The changes for bounded teardown, the exact atomic write gate, the larger landing buffer and
+notification write errors were reviewed with only the requirements and the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R3-2
+     - A request-lane chunk that covers word W passes the gate's check in cycle 10, but its AW
+       waits for the master until cycle 19. A fetch-add on W inserted in cycle 10 takes an empty
+       snapshot, reads W, the chunk lands, and the atomic's write-back loses the put's bytes. The
+       B of chunk 0 can also release an atomic while chunk 1 of the same slot still covers W, and
+       an atomic inserted in the cycle of a slot's last B can wait forever.
+     - high
+     - A write is outstanding from the cycle it passes the check. A check and an insert in the same
+       cycle see each other, and an atomic waits while its snapshot bit is set and the slot still
+       has a write outstanding.
+     - ``gate_same_word`` (atomics, puts, immediate puts and get data on the same words from both
+       nodes with AWREADY mostly low, checked for one serial order per word), ``gate_sweep`` (a
+       two-chunk put or get and a fetch-add on its word, swept across the check and the first
+       chunk's B) and ``gate_get_stream``.
+   * - R3-3
+     - The entry at index 10 of context 3 is answered SLVERR while the write index moves to 11.
+       A consumer polling slot 10 by phase never moves on, the ring fills and later entries are
+       dropped. With a count threshold of 4, no MSI is sent either.
+     - medium
+     - A failed entry sends the context's MSI whatever the moderation, a failed MSI keeps the
+       interrupt pending until an MSI is answered OKAY, and software resynchronizes from
+       ``RING_WRITE`` when ``RING_STATUS[1]`` is set.
+     - ``ntf_write_error`` (a failed entry, a failed MSI and its retries, a failed entry at the
+       count threshold, the software resynchronization, then normal traffic).

@@ -199,9 +199,28 @@ Tests
        atomics, immediate puts), so every egress source of each node is busy at once, with random
        credit return delays and random credit holds on both VCs. The slow variant returns every
        credit after 200 cycles.
+   * - ``ntf_write_error``
+     - Host memory answers SLVERR to one ring entry, then to the MSI address, then to an entry that
+       reaches the count threshold. The model expects ``CNT_NTF_ERR``, ``RING_STATUS[1]`` and its
+       clear, the ``NTF_WRITE`` capture, an MSI after every failed entry whatever the moderation,
+       and the MSI sent again after each later entry until one is answered OKAY. The test then
+       resynchronizes the ring as software does and runs mixed traffic with moderation.
+   * - ``gate_get_stream``
+     - Serial fetch-adds from node 0 on words of node 1, idle and while 96 gets of 4 KB land at
+       node 1. Both latencies and the stream's bandwidth are printed without a limit.
+   * - ``gate_same_word``
+     - Atomics, puts, immediate puts and get data on six words of node 1 from both nodes, with
+       node 1's AWREADY low in 70% of cycles and slow B responses. Every word must fit one serial
+       order, so a lost put or get byte fails the test.
+   * - ``gate_sweep``
+     - A two-chunk put or get whose second chunk covers a word, and a fetch-add on that word, with
+       the doorbell gap swept from 0 to 15 cycles, and a put whose first chunk's B latency is
+       swept. The pins cannot place an insert in the exact cycle of a check or of a B, so the
+       timing is swept instead.
    * - ``perf_latency``, ``perf_rate``, ``perf_bandwidth``, ``perf_arbiter``, ``perf_get_bandwidth``,
-       ``perf_latency_xlat``, ``perf_bandwidth_xlat``, ``perf_ntf_latency``, ``perf_rate_ntf``
-     - The target measurements below, and the get stream bandwidth, which has no limit.
+       ``perf_latency_xlat``, ``perf_bandwidth_xlat``, ``perf_ntf_latency``, ``perf_rate_ntf``,
+       ``perf_get_put_bandwidth``
+     - The target measurements below.
 
 Measurements
 ------------
@@ -236,6 +255,13 @@ The conditions are those of doc/interface.rst, section Targets and their measure
      - ``perf_bandwidth``, ``perf_bandwidth_xlat``, and the requester testbench's ``throughput_4k``
      - Payload bytes per cycle with 77-cycle host reads, translation bypassed, and with translation
        on and every put on a new page at both ends.
+   * - 4 KB gets at 90% of 32 bytes per cycle
+     - ``perf_get_bandwidth``, ``perf_get_put_bandwidth``
+     - Get response payload bytes per cycle at node 0's ingress, 4 KB gets served by node 1 with
+       77-cycle host reads and translation bypassed. ``perf_get_put_bandwidth`` runs the same gets
+       with 4 KB puts from node 0 to node 1 at the same time and also counts the put payload at
+       node 1's ingress. The puts travel opposite to the get data, because both streams on one link
+       could not reach 90% each.
    * - Egress arbiter wait at most 64 cycles
      - Every two-node test, through the network port's checker, ``perf_egress_wait``,
        ``perf_egress_wait_slow`` and ``perf_arbiter``
