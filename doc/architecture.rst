@@ -91,7 +91,7 @@ Units
        per-tag write reservations and byte counts, notification requests.
    * - Responder
      - ``cw_rsp``
-     - Get streaming through 8 landing slots, atomics under an 8-entry hazard table, and the gate
+     - Get streaming through 16 landing slots, atomics under an 8-entry hazard table, and the gate
        that holds completer writes behind atomics on the same word.
    * - Translation unit
      - ``cw_tlb``
@@ -99,7 +99,7 @@ Units
    * - Notification engine
      - ``cw_ntf``
      - Ring state table with forwarding, overflow drop, interrupt moderation with a holdoff
-       scanner, MSI after the entry's B.
+       scanner on a reserved slot, MSI after the entry's B, notification write errors.
 
 Common cells are ``cw_ram_1r1w`` and ``cw_ram_1rw`` (RAM wrappers), ``cw_fifo`` (flop FIFO),
 ``cw_skid`` (skid buffer) and ``cw_rr_arb`` (round-robin arbiter). Shared widths, opcodes and
@@ -175,7 +175,7 @@ RAMs
      - 64 x 113 and 64 x 72
      - 1R1W
    * - Responder landing buffer
-     - 64 x 256
+     - 128 x 256
      - 1R1W
    * - TLB
      - 256 x 296
@@ -321,6 +321,21 @@ from the final B of a completer operation to the notification's AWVALID is: requ
 the completer (1), arbitration and ring state read (1), address and overflow check (1), AXI master
 output register (1).
 
+The holdoff scanner walks the contexts in groups of eight, one group per cycle, and asks for a slot
+for each context in the group that is armed or owed an MSI after a failed entry. It takes a free
+slot at once. After three cycles without one, its request is urgent and takes the next slot alone,
+without moving the round-robin order of the other requesters. Notifications leave the last place
+of the 8-entry MSI queue free, so a scanner visit is held only while that place is taken.
+
+Every entry and MSI write keeps its context, address, command and whether an MSI was decided with
+it in one of two 512-entry RAMs, indexed by the low bits of its sequence number. The RAM is read at
+the write's B. A B other than OKAY is reported one cycle later to the register file (count and
+first-error capture) and to the execute stage, which keeps three flags per context in registers
+beside the ring state: the write-error flag read as ``RING_STATUS[1]``, an MSI owed after a failed
+entry, which the scanner or the next notification of the context pays, and an MSI owed after a
+failed MSI, which the next entry written pays. A report in the same cycle as a clear or an MSI
+decision for the context wins.
+
 Register accesses to ring state enter the same pipeline as operations of their own. The register
 file sends one operation per access of a per-context register at offsets +0x04 to +0x20 and waits
 for its answer before it answers the AXI4-Lite access. Answers come back in order, one per
@@ -346,10 +361,16 @@ operation, writes included.
    * - ``overflow``
      - out
      - Pulse: an entry was dropped on a full ring (``CNT_OVERFLOW``).
+   * - ``write_err_valid``, ``write_err_ctx``, ``write_err_cmd``, ``write_err_addr``
+     - out
+     - Pulse one cycle after a B other than OKAY on an entry or MSI write, with the ring's context,
+       the entry's command (0 for an MSI) and the address of the write (``CNT_NTF_ERR``,
+       ``NTF_WRITE`` capture).
    * - ``td_ctx``, ``td_idle``
      - in, out
-     - ``td_idle`` is high while no operation for context ``td_ctx`` is in the pipeline and no entry
-       or MSI of it waits for its B.
+     - ``td_idle`` is high while no operation for context ``td_ctx`` is in the pipeline, no entry
+       or MSI of it waits for its B or for its error report, and it owes no MSI after a failed
+       entry.
 
 Translation clients
 ~~~~~~~~~~~~~~~~~~~
@@ -464,16 +485,111 @@ arbitrates it against the completer's replies packet by packet. Read tags with b
 ``CW_RSP_RD_AMO_BIT`` set belong to the atomic engine (low bits: hazard entry), the others to the
 get streamer (low bits: landing slot).
 
-Completer writes pass the responder's hazard gate. The gate sees the AW each completer lane
-presents (``cw_awvalid``, ``cw_awaddr``, ``cw_awlen``) and raises ``cw_awblock`` for a lane whose
-write covers a 32-byte beat that holds a word in the hazard table. The top level masks the lane's
-AWVALID towards the AXI master and its AWREADY with it. The gate also sees each completer AW
-handshake (``cw_awfire``) and each completer B (``cw_bvalid``, ``cw_bid``). An atomic that enters
-the table in cycle t waits, before its read, for the B of every completer write whose AW handshake
-was in cycle t or earlier. It waits for every such write, not only for overlapping ones, because
-the request lane's writes share one AXI ID and are tracked by count. The gate does not see the
-response lane's write slots, so an atomic that finds a response-lane write outstanding waits until
-that lane has none, and the lane's AWs are held until then.
+Hazard table and write gate
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Completer writes pass the responder's hazard gate on their way to the AXI master. Each completer
+lane presents its AW to the gate and holds it stable until the handshake. The gate raises
+``cw_awblock`` while the write covers a 32-byte beat that holds a live word of the hazard table, or
+the word an atomic inserts in the same cycle. The top level masks the lane's AWVALID towards the AXI
+master and its AWREADY with ``cw_awblock``. The table holds at most one live entry per word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal (at ``cw_rsp``)
+     - Dir
+     - Meaning
+   * - ``cw_awvalid``, ``cw_awaddr``, ``cw_awlen``
+     - in
+     - The AW each lane presents, index 0 for the request lane and 1 for the response lane.
+   * - ``cw_awslot``
+     - in
+     - Write slot (``awid[3:0]``) of the response lane's AW.
+   * - ``cw_awblock``
+     - out
+     - The lane's AW has not passed and covers a live or inserted word.
+   * - ``cw_awfire``
+     - in
+     - AW handshake of each lane at the AXI master.
+   * - ``cw_bvalid``, ``cw_bid``
+     - in
+     - B of each lane and its sub-ID.
+
+The first cycle in which a presented AW is not blocked is its pass. The write counts as outstanding
+from its pass until its B, and the gate never blocks it again. An atomic on a word the write covers
+may enter the table while the write still waits for the master's write port, and that atomic then
+waits for the write's B. Blocking the write at that point instead would leave the two waiting for
+each other.
+
+An atomic inserted in cycle t waits, before its read, for the B of every completer write that passed
+in cycle t or earlier, overlapping or not. A pass and a B of cycle t are both part of the snapshot
+taken at the insert. The two lanes are tracked as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lane
+     - Outstanding writes
+     - Entry snapshot at insert
+     - Atomic released when
+   * - Request
+     - A count of writes passed and not answered. The lane's writes share one AXI ID, so their B
+       responses return in pass order.
+     - The count
+     - The snapshot count has been decremented to zero by the lane's B responses.
+   * - Response
+     - One bit per write slot, set at the pass and cleared by the slot's B. A slot has at most one
+       write outstanding.
+     - The 16 slot bits
+     - No snapshot bit is set on a slot that still has its write outstanding.
+
+A snapshot bit is dropped with its slot's B, so a later write that reuses the slot does not hold the
+atomic. Neither lane is held by a waiting atomic, only by a live word that its write overlaps. Chunk
+1 of a put that covers the word and passed before the insert keeps the atomic waiting after chunk
+0's B, because the count includes both.
+
+Responder get streaming
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The get streamer (``cw_rsp_get``) cuts each get into 256-byte-aligned bursts of at most 8 beats and
+gives every burst a landing slot before its AR is issued, so R data is never stalled. The landing
+buffer holds 16 slots of 8 beats in one 128 x 256 ``cw_ram_1r1w``. Slots are handed out and freed
+in ring order, so ``CW_LAND_SLOTS`` must be a power of two. The read engine runs ahead of the packet
+builder across gets, and up to 16 gets whose reads have started wait in the descriptor queue. The
+builder (``cw_rsp_get_out``) starts a response packet only once every source beat it carries has
+landed, rotates the beats to the origin's alignment, and frees a slot after its last beat is read.
+
+A slot is held from its AR to the read of its last beat, which is about 100 cycles with 77-cycle
+host reads (8 slots gave 20.57 bytes per cycle, one burst every 12.4 cycles). The builder takes
+one burst every 10 cycles, and about 10 slots must be in use to keep the port busy. The other 6
+slots cover spread in the read latency.
+
+A response packet of 256 bytes takes 10 beats on the port (a two-beat header flit and four payload
+flits), so a stream of 4 KB gets can deliver at most 25.6 bytes per cycle, 80% of the port. The
+16 slots reach that limit, as the table shows. The interface specification's target of 90% for
+4 KB gets cannot be met with 256-byte response packets, and it is not met in this release. A put
+stream that leaves the serving node at the same time shares its egress port with the responses,
+which limits the two streams together to 32 bytes per cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - Measured
+     - Make target (test)
+   * - 24 gets of 4 KB from node 0 served by node 1, 77-cycle host reads, translation bypassed
+     - 25.60 bytes per cycle (80.0% of 32)
+     - ``make test`` (``perf_get_bandwidth``)
+
+The responder shares the AXI master's 32 read IDs with the requester and the translation walks.
+There is no fixed split. The responder can hold at most 24 IDs (16 landing slots and one read per
+hazard entry), and the requester at most 32 (one per reorder slot). The master serves walks first
+and grants the requester and the responder in round-robin order. While both wait, each is granted
+at least every second ID that the walks leave, and neither is starved. The AXI master's
+checker asserts this alternation (``payload_alternates``). A read ID is held for about 90 cycles,
+and a 4 KB get stream needs about 9 IDs and a 4 KB put stream about 11. Either stream still has
+enough while the other runs.
 
 Completer response lane
 ~~~~~~~~~~~~~~~~~~~~~~~
