@@ -667,10 +667,13 @@ package cw_tb_model_pkg;
         end
         run_end = lane;
         while (run_end < 32 && strb[run_end]) run_end++;
+        // Try the writers with known bytes before atomics, which match any bytes of their word
+        for (int pass = 0; pass < 2 && !found; pass++)
         for (int i = active_writers[node].size() - 1; i >= 0 && !found; i--) begin
           int id = active_writers[node][i];
           bit match = 1;
           longint unsigned base = commands[id].dst_phys;
+          if (is_atomic(commands[id].cmd) != (pass == 1)) continue;
           if (commands[id].dst_dual && line_addr + lane >= commands[id].dst_alt &&
               line_addr + run_end <= commands[id].dst_alt + commands[id].len)
             base = commands[id].dst_alt;
