@@ -306,6 +306,7 @@
   // Atomics, puts, immediate puts and get data on the same words from both nodes
   task automatic test_gate_same_word();
     longint unsigned words[6];
+    bit get_taken[6];
     mem_timing(4, 20, 20, 60, 0);
     g_node[1].u_mem.aw_gap_percent = 70;
     switch_delays(4, 4);
@@ -313,11 +314,17 @@
       $display("[%0d] round %0d: 48 operations on 6 words of node 1, AWREADY low 70%% of cycles",
                cycle, round);
       foreach (words[w]) words[w] = amo_block(1);
+      get_taken = '{default: 0};
       for (int i = 0; i < 48; i++) begin
         int w = $urandom_range(5);
         int src = $urandom_range(1);
         int gap = $urandom_range(6);
-        case ($urandom_range(6))
+        int pick = $urandom_range(6);
+
+        // Land one get per word and round, so the model can tell whose write a B answers
+        if (pick >= 5 && get_taken[w]) pick = 4;
+        if (pick >= 5) get_taken[w] = 1;
+        case (pick)
           0: atomic(src, 1, 1, 1, CW_CMD_FADD, $urandom_range(1000, 1), words[w], DB_TOGETHER, 0,
                     gap);
           1: atomic(src, 1, 2, 2, CW_CMD_SWAP, {$urandom, $urandom}, words[w], DB_TOGETHER, 0, gap);
