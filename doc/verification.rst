@@ -205,6 +205,10 @@ Tests
        clear, the ``NTF_WRITE`` capture, an MSI after every failed entry whatever the moderation,
        and the MSI sent again after each later entry until one is answered OKAY. The test then
        resynchronizes the ring as software does and runs mixed traffic with moderation.
+   * - ``ntf_holdoff_bound``
+     - Requester, responder, completer and get tracker entries with the interrupt bit stream into
+       12 contexts of node 1, each with a holdoff of 2 units. Every holdoff MSI is checked against
+       the holdoff bound of doc/interface.rst (see the measurements below).
    * - ``gate_get_stream``
      - Serial fetch-adds from node 0 on words of node 1, idle and while 96 gets of 4 KB land at
        node 1. Both latencies and the stream's bandwidth are printed without a limit.
@@ -215,8 +219,9 @@ Tests
    * - ``gate_sweep``
      - A two-chunk put or get whose second chunk covers a word, and a fetch-add on that word, with
        the doorbell gap swept from 0 to 15 cycles, and a put whose first chunk's B latency is
-       swept. The pins cannot place an insert in the exact cycle of a check or of a B, so the
-       timing is swept instead.
+       swept. Node 1's AWREADY is held low in stretches of 16 to 32 cycles, so a chunk past the
+       gate's check waits for the master. The pins cannot place an insert in the exact cycle of a
+       check or of a B, so the timing is swept instead, and each sweep must see both orders.
    * - ``perf_latency``, ``perf_rate``, ``perf_bandwidth``, ``perf_arbiter``, ``perf_get_bandwidth``,
        ``perf_latency_xlat``, ``perf_bandwidth_xlat``, ``perf_ntf_latency``, ``perf_rate_ntf``,
        ``perf_get_put_bandwidth``
@@ -262,6 +267,14 @@ The conditions are those of doc/interface.rst, section Targets and their measure
        with 4 KB puts from node 0 to node 1 at the same time and also counts the put payload at
        node 1's ingress. The puts travel opposite to the get data, because both streams on one link
        could not reach 90% each.
+   * - Holdoff MSI at most 32 + A x (W + 4) + 16 x W cycles after its deadline
+     - ``ntf_holdoff_bound``
+     - The bound is stated at the notification engine's own write port, which the pins do not
+       show. The test takes the MSI's ``m_axi_awvalid``, places the deadline from the
+       ``m_axi_awvalid`` of the first pending entry and a time base started when reset ends, and
+       takes A (contexts armed at once) and W (a notification write's AWVALID to its B) as their
+       largest values over the whole run, so the bound it applies is never tighter than the
+       specification's.
    * - Egress arbiter wait at most 64 cycles
      - Every two-node test, through the network port's checker, ``perf_egress_wait``,
        ``perf_egress_wait_slow`` and ``perf_arbiter``
