@@ -79,6 +79,7 @@ module cw_tb_mem
   int write_latency_max = 20;
   int gap_percent = 0;
   int aw_gap_percent = 0;
+  bit aw_hold = 0;
   bit out_of_order = 1;
   bit commit_on_b = 0;
   int w_stall_after = -1;
@@ -412,7 +413,7 @@ module cw_tb_mem
       out_of_reset++;
 
       // Randomize ready, holding W once the stall count runs out
-      awready <= !gap() && !(aw_gap_percent > 0 && $urandom_range(99) < aw_gap_percent);
+      awready <= !gap() && !aw_hold && !(aw_gap_percent > 0 && $urandom_range(99) < aw_gap_percent);
       wready <= !gap() && w_stall_after != 0;
       arready <= !gap();
     end

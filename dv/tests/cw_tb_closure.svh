@@ -346,19 +346,34 @@
   endtask
 
   // A put or get chunk on a word and a fetch-add on it, swept around the gate's check and B.
-  // The pins cannot place an insert in the exact cycle of a check or of a slot's B, so the
-  // doorbell gap, the AW acceptance and the first chunk's B latency are swept instead.
+  // The pins cannot place an insert in the exact cycle of a check or of a slot's B, so the delay
+  // of the atomic's doorbell and the first chunk's B latency are swept instead, while node 1's
+  // AWREADY is held low in long stretches so that a chunk past its check waits for the master.
+  // Get data makes a round trip before it lands, so its sweep takes steps of 6 cycles.
   task automatic test_gate_sweep();
-    mem_timing(6, 6, 6, 6, 0, 0);
-    g_node[1].u_mem.aw_gap_percent = 50;
+    bit stop = 0;
+    int orders[3][2];
+    mem_timing(4, 4, 6, 6, 0, 0);
+    orders = '{default: 0};
+    fork
+      while (!stop) begin
+        g_node[1].u_mem.aw_hold = 1;
+        tick(16 + $urandom_range(16));
+        g_node[1].u_mem.aw_hold = 0;
+        tick(4 + $urandom_range(8));
+      end
+    join_none
     for (int kind = 0; kind < 3; kind++)
       for (int route = 0; route < 2; route++)
         for (int delay = 0; delay < 16; delay++) begin
           longint unsigned word = amo_block(1);
+          int adder;
+          logic [63:0] start = init_word(1, word);
           if (delay == 0)
-            $display("[%0d] %s, fetch-add from node %0d, gaps 0 to 15", cycle,
+            $display("[%0d] %s, fetch-add from node %0d, delay swept", cycle,
                      kind == 0 ? "put with the word in its second chunk" :
                      kind == 1 ? "get data on the word" : "put with a slow first chunk B", route);
+          while (!drivers_idle()) tick(1);
           case (kind)
             0: put(0, 1, 1, 1, src_page(delay) + 16, word - 120, 136);
             1: get(1, 0, 1, 1, src_page(32 + delay) + 24, word - 88, 104, CMP_NTF);
@@ -369,12 +384,26 @@
               put(1, 1, 1, 1, src_page(64 + delay), word - 256, 264);
             end
           endcase
-          atomic(route, 1, 2, 2, CW_CMD_FADD, 64'h100 + delay, word, DB_TOGETHER, 0,
-                 (kind == 2) ? 4 : delay);
+          tick((kind == 1) ? 6 * delay : (kind == 2) ? 4 : delay);
+          atomic(route, 1, 2, 2, CW_CMD_FADD, 64'h100 + delay, word);
+          adder = last_command();
           wait_done(20000, 5);
+
+          // Count which of the two came first; the model checks that one of them did
+          if (model.commands[adder].old_value == start) orders[kind][1]++;
+          else orders[kind][0]++;
         end
+    stop = 1;
+    tick(40);
+    g_node[1].u_mem.aw_hold = 0;
     g_node[1].u_mem.slow_write_latency = 0;
-    g_node[1].u_mem.aw_gap_percent = 0;
+    for (int kind = 0; kind < 3; kind++) begin
+      $display("[%0d] kind %0d: write first %0d, fetch-add first %0d", cycle, kind,
+               orders[kind][0], orders[kind][1]);
+      if (orders[kind][0] == 0 || orders[kind][1] == 0)
+        tb_error($sformatf("kind %0d sweep saw only one order, so it missed the race window",
+                           kind));
+    end
   endtask
 
   // Put payload arriving at each node's request ingress
