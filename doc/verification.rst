@@ -217,9 +217,9 @@ Tests
        node 1's AWREADY low in 70% of cycles and slow B responses. Every word must fit one serial
        order, so a lost put or get byte fails the test.
    * - ``gate_sweep``
-     - A two-chunk put or get whose second chunk covers a word, and a fetch-add on that word, with
-       the doorbell gap swept from 0 to 15 cycles, and a put whose first chunk's B latency is
-       swept. Node 1's AWREADY is held low in stretches of 16 to 32 cycles, so a chunk past the
+     - A two-chunk put or get whose second chunk covers a word, and a fetch-add on that word
+       issued 0 to 15 cycles later (0 to 90 for get data), and a put whose first chunk's B latency
+       is swept. Node 1's AWREADY is held low in stretches of 16 to 32 cycles, so a chunk past the
        gate's check waits for the master. The pins cannot place an insert in the exact cycle of a
        check or of a B, so the timing is swept instead, and each sweep must see both orders.
    * - ``perf_latency``, ``perf_rate``, ``perf_bandwidth``, ``perf_arbiter``, ``perf_get_bandwidth``,
