@@ -73,7 +73,7 @@
       tb_error($sformatf("node %0d ctx %0d RING_WRITE %0d, model wrote %0d entries", node, ctx,
                          write_index, model.rings[node][ctx].write_index));
 
-    // Skip slots whose phase is stale; only a failed slot may hold one
+    // Skip slots with a stale phase, which only a failed slot may hold
     for (int index = model.rings[node][ctx].read_index; index != write_index;
          index = (index + 1) & 16'hffff) begin
       bit phase = !index[model.rings[node][ctx].log_size];
@@ -389,7 +389,7 @@
           adder = last_command();
           wait_done(20000, 5);
 
-          // Count which of the two came first; the model checks that one of them did
+          // Count which of the two came first
           if (model.commands[adder].old_value == start) orders[kind][1]++;
           else orders[kind][0]++;
         end
