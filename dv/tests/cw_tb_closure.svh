@@ -349,7 +349,8 @@
   // The pins cannot place an insert in the exact cycle of a check or of a slot's B, so the delay
   // of the atomic's doorbell and the first chunk's B latency are swept instead, while node 1's
   // AWREADY is held low in long stretches so that a chunk past its check waits for the master.
-  // Get data makes a round trip before it lands, so its sweep takes steps of 6 cycles.
+  // Get data makes a round trip before it lands, so its sweep takes steps of 6 cycles. The second
+  // pass lands two 4 KB gets at node 1 around every pair, so the master's write port is also busy.
   task automatic test_gate_sweep();
     bit stop = 0;
     int orders[3][2];
@@ -363,6 +364,7 @@
         tick(4 + $urandom_range(8));
       end
     join_none
+    for (int load = 0; load < 2; load++)
     for (int kind = 0; kind < 3; kind++)
       for (int route = 0; route < 2; route++)
         for (int delay = 0; delay < 16; delay++) begin
@@ -370,9 +372,15 @@
           int adder;
           logic [63:0] start = init_word(1, word);
           if (delay == 0)
-            $display("[%0d] %s, fetch-add from node %0d, delay swept", cycle,
+            $display("[%0d] %s, fetch-add from node %0d, delay swept%s", cycle,
                      kind == 0 ? "put with the word in its second chunk" :
-                     kind == 1 ? "get data on the word" : "put with a slow first chunk B", route);
+                     kind == 1 ? "get data on the word" : "put with a slow first chunk B", route,
+                     load ? ", 4 KB gets landing alongside" : "");
+          if (load) begin
+            get(1, 0, 9, 9, src_page(100 + delay), dst_page(1), 4096);
+            get(1, 0, 10, 10, src_page(120 + delay), dst_page(1), 4096);
+            tick(40);
+          end
           while (!drivers_idle()) tick(1);
           case (kind)
             0: put(0, 1, 1, 1, src_page(delay) + 16, word - 120, 136);
