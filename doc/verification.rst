@@ -221,7 +221,9 @@ Tests
        issued 0 to 15 cycles later (0 to 90 for get data), and a put whose first chunk's B latency
        is swept. Node 1's AWREADY is held low in stretches of 16 to 32 cycles, so a chunk past the
        gate's check waits for the master. The pins cannot place an insert in the exact cycle of a
-       check or of a B, so the timing is swept instead, and each sweep must see both orders.
+       check or of a B, so the timing is swept instead, and each sweep must see both orders. A
+       second pass lands two 4 KB gets at node 1 around every pair, so the master's write port is
+       busy as well.
    * - ``perf_latency``, ``perf_rate``, ``perf_bandwidth``, ``perf_arbiter``, ``perf_get_bandwidth``,
        ``perf_latency_xlat``, ``perf_bandwidth_xlat``, ``perf_ntf_latency``, ``perf_rate_ntf``,
        ``perf_get_put_bandwidth``
