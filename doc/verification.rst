@@ -223,7 +223,9 @@ Tests
        gate's check waits for the master. The pins cannot place an insert in the exact cycle of a
        check or of a B, so the timing is swept instead, and each sweep must see both orders. A
        second pass lands two 4 KB gets at node 1 around every pair, so the master's write port is
-       busy as well.
+       busy as well. Note that ``gate_sweep`` and ``gate_same_word`` also pass on the release
+       before the exact gate, so they check the gate under this stimulus but do not reproduce the
+       R3-2 case from the pins.
    * - ``perf_latency``, ``perf_rate``, ``perf_bandwidth``, ``perf_arbiter``, ``perf_get_bandwidth``,
        ``perf_latency_xlat``, ``perf_bandwidth_xlat``, ``perf_ntf_latency``, ``perf_rate_ntf``,
        ``perf_get_put_bandwidth``
