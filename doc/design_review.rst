@@ -167,8 +167,8 @@ Review of the closure changes
 -----------------------------
 
 The changes for bounded teardown, the exact atomic write gate, the timing of the origin's get
-notification, the larger landing buffer and notification write errors were read against the
-requirements and the plan. These cases concern the end of a tag.
+notification, the larger landing buffer and notification write errors were reviewed with only the
+requirements and the plan.
 
 .. list-table::
    :header-rows: 1
@@ -202,3 +202,27 @@ requirements and the plan. These cases concern the end of a tag.
        sends no packet.
      - ``r3_4_all_tags_busy`` (the context's gets hold all 256 tags at a node held in reset,
        ``TIMEOUT`` 0, and one more get waits for a tag).
+   * - R3-2
+     - A request-lane chunk that covers word W passes the gate's check in cycle 10, but its AW
+       waits for the master until cycle 19. A fetch-add on W inserted in cycle 10 takes an empty
+       snapshot, reads W, the chunk lands, and the atomic's write-back loses the put's bytes. The
+       B of chunk 0 can also release an atomic while chunk 1 of the same slot still covers W, and
+       an atomic inserted in the cycle of a slot's last B can wait forever.
+     - high
+     - A write is outstanding from the cycle it passes the check. A check and an insert in the same
+       cycle see each other, and an atomic waits while its snapshot bit is set and the slot still
+       has a write outstanding.
+     - ``gate_same_word`` (atomics, puts, immediate puts and get data on the same words from both
+       nodes with AWREADY mostly low, checked for one serial order per word), ``gate_sweep`` (a
+       two-chunk put or get and a fetch-add on its word, swept across the check and the first
+       chunk's B) and ``gate_get_stream``.
+   * - R3-3
+     - The entry at index 10 of context 3 is answered SLVERR while the write index moves to 11.
+       A consumer polling slot 10 by phase never moves on, the ring fills and later entries are
+       dropped. With a count threshold of 4, no MSI is sent either.
+     - medium
+     - A failed entry sends the context's MSI whatever the moderation, a failed MSI keeps the
+       interrupt pending until an MSI is answered OKAY, and software resynchronizes from
+       ``RING_WRITE`` when ``RING_STATUS[1]`` is set.
+     - ``ntf_write_error`` (a failed entry, a failed MSI and its retries, a failed entry at the
+       count threshold, the software resynchronization, then normal traffic).
