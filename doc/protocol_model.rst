@@ -180,12 +180,17 @@ Responder and hazard table
   remaining chunks. Chunks already sent are written at the origin before the
   NACK is acted on, and the get ends in failure.
 * The hazard table grants completer writes and atomics in one update per cycle.
-  A completer write to a word issues its AW in the same cycle that it sees no
+  A completer write to a word passes the gate in the same cycle that it sees no
   atomic on the word in the table, and an atomic enters the table in the same
-  cycle that it sees no completer write to the word with AW issued and no B.
+  cycle that it sees no completer write to the word that has passed and has no B.
 * A completer write waits only for an atomic that is in the table, and an atomic
-  waits only for completer writes whose AW has been issued, so the two never
+  waits only for completer writes that have passed the gate, so the two never
   wait for each other.
+* The model counted a write from its AW handshake. The RTL counts it from the
+  cycle it passes the gate's check, because a write whose AW waits for the
+  master after its check would otherwise land under an atomic inserted in that
+  wait and lose its bytes to the atomic's write-back. The model was not run
+  again with this change.
 * The request lane issues its AWs in arrival order. A chunk held by the hazard
   table holds the chunks behind it, so that one AXI ID keeps two puts to one
   word in order.
