@@ -41,7 +41,9 @@ This release carries every command of the specification between nodes:
   context in teardown.
 - Responder that translates get sources and atomic targets, streams gets through 16 landing slots,
   serves management gets, and raises responder notifications. Fetch-add, swap and compare-and-swap
-  run under an 8-entry hazard table, and completer writes to a word in the table are held back.
+  run under an 8-entry hazard table. A completer write of either lane is held only while it
+  overlaps a word in the table, and an atomic waits only for the writes that passed the gate
+  before its insert.
 - Network port with per-VC packet arbitration, flit-level VC arbitration, credit flow control,
   ingress buffers of 64 and 16 flits and resynchronization after reset.
 - Completer request lane that parses headers as they enter the ingress buffer and translates the
@@ -89,6 +91,9 @@ Figures are clock cycles in simulation, measured against the requirements' limit
 | Last ingress beat of a get response to its data write's AWVALID at the origin, idle, translation bypassed | 10 cycles | 4 cycles | `make test` (`perf_origin_latency`) |
 | Last ingress beat of a get response to its data write's AWVALID at the origin, idle, TLB hit | 10 cycles | 4 cycles | `make test` (`perf_origin_latency`) |
 | Last ingress beat of an atomic response to the origin's completer entry AWVALID, idle | 10 cycles | 9 cycles | `make test` (`perf_origin_latency`) |
+| Stream of 4 KB gets node 1 to node 0 with a 4 KB put stream node 0 to node 1 | 90% of 32 bytes per cycle each way | gets 24.86 bytes per cycle (77.7%), not met for the reason above; puts 31.03 (97.0%) | `make test` (`perf_get_put_bandwidth`) |
+| Holdoff MSI after its deadline, four notification sources saturated | the specification's bound, 920 cycles in this run | 102 cycles (seed 1), 104 (seed 2) at the AXI pins | `make test` (`ntf_holdoff_bound`) |
+| Fetch-add latency, idle and with a 4 KB get stream landing at the same node | no limit set | 66 cycles idle, mean 83.1 and at most 88 under the stream | `make test` (`gate_get_stream`) |
 
 The doorbell rate counts accepted doorbells from the first to the last acceptance, so it includes
 the fill of the 512-entry queue. The egress port itself carries one immediate put every two cycles.
@@ -117,8 +122,17 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | Get completion entry latency under load | The origin's completer entry of a get comes 4 cycles after its final B (`perf_ntf_latency`) when the get's entry is held and no other tracker request is offered to the engine. A get that finds the four held entries taken, or ends while the tracker's queue is not empty, ends through the end stage, about 9 cycles after its final B. |
 | 4 KB get bandwidth | A 256-byte get response packet takes 10 beats on the port (a two-beat header flit and 8 payload beats), so a stream of 4 KB gets carries at most 25.6 bytes per cycle, 80% of the port, below the specification's 90%. The 16 landing slots reach that figure (`perf_get_bandwidth`). |
 | Teardown waits for all inbound work | Inbound operations are counted by epoch, not by context, so a teardown waits for every operation accepted before it, of any context. The wait is bounded, but steady inbound traffic to other contexts delays the teardown. |
-| Holdoff bound | The bound of 32 + A x (W + 4) + 16 x W cycles covers the worst order of queued writes and is far above the lateness measured, at most 251 cycles against a bound of 3,640 in the `backpressure` case of `make ntf-test`. It is stated at the engine's write port, so a top-level test has to observe `cw_ntf` there. |
+| Holdoff bound | The bound of 32 + A x (W + 4) + 16 x W cycles covers the worst order of queued writes and is far above the lateness measured, at most 251 cycles against a bound of 3,640 in the `backpressure` case of `make ntf-test`. It is stated at the engine's write port. `ntf_holdoff_bound` measures at the AXI pins instead, takes A and W as their largest values over the whole run, and cannot see lateness hidden by the rounding of the deadline to a 256-cycle unit. |
+| Gate tests against the old gate | `gate_sweep` and `gate_same_word` also pass on the gate of the previous release, so they check the exact gate under their traffic but do not reproduce review case R3-2 from the pins. Of the regression, only `random_mixed` seed 2 reached an atomic inserted between a write's check and its AW handshake, where the hazard checker's `a_read_req_drained` caught the old counting. |
+| Request-lane gate tracking | The hazard entries keep a count of the request lane's writes in pass order rather than a per-slot snapshot, which is exact because that lane's writes share one AXI ID and their B responses return in order. |
+| Origin-side latency under load | The origin figures above are taken on an idle engine, as the requirement states them. The monitor `cw_origin_perf_chk` pairs a response with the next write of its write client, so its figures in busy runs (up to about 80 cycles) are not latencies, and no limit is asserted under load. |
+| Timing of the fast get completion | A get's held entry goes from the response lane's write-done register through the hold lookup and the tag state into the notification arbiter in one cycle. That path has not been timed: the synthesis of the get tracker alone was stopped after 50 minutes in ABC, and the full design was not synthesized again. |
+| Synthesis figures | The synthesis figures above and in syn/README.md predate the changes of this release to the get tracker, the notification engine (now 14 macros), the hazard gate and the landing buffer (128 x 256). Only the notification engine and the responder were synthesized alone again. |
+| R3-1 test windows | `r3_1_one_end_per_tag` cannot see the internal claim, B, NACK or timeout cycle from the pins. It sweeps the teardown over windows found by a measuring run and checks that each window gives both outcomes. The timeout window assumes the scanner visits tags in order. |
+| Model teardown window | For 20,000 cycles after its reply, an ended command of a torn-down context may still match an `ABORTED` entry, so the model would not catch a second outcome of a put whose ACK was already taken. |
+| Notification write error test | `ntf_write_error` spaces the entries of one context apart, so several entries arriving while a repeated MSI is still owed are not tested at the top level. They are in the notification engine testbench (`make ntf-test`). |
 | MSI owed across a teardown | An MSI owed after a failed MSI write is kept through a teardown of the context, so the first entry after the context is enabled again sends it. |
+| Notification engine size | The engine keeps the context, command and address of every open entry and MSI write in two 512-entry RAMs to report write errors, which adds 8 macros. |
 | Notification timing of the AXI master output | An entry that finds the write client idle is presented to the AXI master straight from the engine's second stage, so the full check, the master's write arbitration and its output register fall in one cycle. Its slack is in the synthesis figures above. Synthesized alone, `cw_ntf` has +177.3 ps on the port path from `rst_n` to `td_idle` (`make synth CW_UNIT=ntf`), because the unit run gives both ends the 781 ps port delays. |
 | Scoreboard gaps | A single-beat data write whose W has not been seen is left out of the B-before-entry check, because its address covers neighbouring bytes of the line. An invalidation's completion is taken as the cycle its done bit is first read back, so an access between the true completion and that read is not caught. |
 | Review tests that cannot force their case | `dr3_timeout_walk_in_flight` cannot make a new get take the tag while its chunk's write is reserved, because the tag pool would have to wrap during the walk; an early free would show as an early `TIMEOUT` entry, which the test checks. `dr4_poison_second_fault` cannot choose whether the write error's B comes before the abort flit, and it sets the expected NACK code itself, because the reference model predicts a read error for every poisoned put. The translation counterexamples at the top level are lined up from the pins and cannot force the exact cycle of each event. |
