@@ -193,15 +193,6 @@ requirements and the plan.
        claim, a final B, a NACK and a timeout of one get, and checks one outcome per run, no entry
        before the data's B, the counters, the written bytes and that every teardown completes.
        ``teardown_walk_in_flight`` covers a claimed chunk whose destination walk is in flight.
-   * - R3-4
-     - A get of a context has left the queue before the teardown and waits for a tag. The teardown
-       ends the context's tags, the get takes one and sends its request to a node in reset, so the
-       teardown waits on the remote node again.
-     - medium
-     - A command of a context in teardown that reaches tag allocation ends ``ABORTED`` there and
-       sends no packet.
-     - ``r3_4_all_tags_busy`` (the context's gets hold all 256 tags at a node held in reset,
-       ``TIMEOUT`` 0, and one more get waits for a tag).
    * - R3-2
      - A request-lane chunk that covers word W passes the gate's check in cycle 10, but its AW
        waits for the master until cycle 19. A fetch-add on W inserted in cycle 10 takes an empty
@@ -215,7 +206,10 @@ requirements and the plan.
      - ``gate_same_word`` (atomics, puts, immediate puts and get data on the same words from both
        nodes with AWREADY mostly low, checked for one serial order per word), ``gate_sweep`` (a
        two-chunk put or get and a fetch-add on its word, swept across the check and the first
-       chunk's B) and ``gate_get_stream``.
+       chunk's B) and ``gate_get_stream``. These tests also pass on the earlier gate, so they do not
+       force the case from the pins. The hazard checker's ``a_read_req_drained`` and the
+       ``haz_wait_older`` proof (``make formal``) check it directly, and the checker caught the
+       earlier counting in ``random_mixed`` seed 2.
    * - R3-3
      - The entry at index 10 of context 3 is answered SLVERR while the write index moves to 11.
        A consumer polling slot 10 by phase never moves on, the ring fills and later entries are
@@ -226,3 +220,12 @@ requirements and the plan.
        ``RING_WRITE`` when ``RING_STATUS[1]`` is set.
      - ``ntf_write_error`` (a failed entry, a failed MSI and its retries, a failed entry at the
        count threshold, the software resynchronization, then normal traffic).
+   * - R3-4
+     - A get of a context has left the queue before the teardown and waits for a tag. The teardown
+       ends the context's tags, the get takes one and sends its request to a node in reset, so the
+       teardown waits on the remote node again.
+     - medium
+     - A command of a context in teardown that reaches tag allocation ends ``ABORTED`` there and
+       sends no packet.
+     - ``r3_4_all_tags_busy`` (the context's gets hold all 256 tags at a node held in reset,
+       ``TIMEOUT`` 0, and one more get waits for a tag).

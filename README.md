@@ -103,6 +103,14 @@ two-node run and prints the largest wait of each source at the end (the `EGRESS_
 log). The `perf_egress_wait` tests also measure it from the pins, from the event that makes each
 packet ready, and fail above 64 cycles.
 
+`make coverage` finds 97.8% of the line points (764 of 781, 2 excluded) and 98.7% of the branch
+points (1,297 of 1,314) of `rtl/` hit by the runs of `make test`, against 90% each, and all 101
+cover points of the verification plan hit. `make formal` passes 8 SymbiYosys proofs: the command
+queue, the AXI master's read IDs, the network port's egress credits and credit return, the
+completer's in-order retire and the translation unit's epochs are proved in full with pdr, and the
+get tracker's tags (16 cycles) and the hazard table (10 cycles) are proved to a bounded depth. Both
+are described in doc/verification.rst.
+
 Synthesis of the full design for ASAP7 (`make synth`) gives 456,728 cells and 63 register-file
 macros with +391 ps worst setup slack (15 % of the period) at the slow corner before placement, on a
 path from the `rst_n` input to the translation unit's epoch counters, and every array over 4,096
@@ -138,7 +146,8 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | Review tests that cannot force their case | `dr3_timeout_walk_in_flight` cannot make a new get take the tag while its chunk's write is reserved, because the tag pool would have to wrap during the walk; an early free would show as an early `TIMEOUT` entry, which the test checks. `dr4_poison_second_fault` cannot choose whether the write error's B comes before the abort flit, and it sets the expected NACK code itself, because the reference model predicts a read error for every poisoned put. The translation counterexamples at the top level are lined up from the pins and cannot force the exact cycle of each event. |
 | Get tracker size | Every per-tag counter is a flop, as the architecture places it. The timeout age and a copy of each tag's source context are flops too, where the architecture keeps issue time and contexts in the tag table RAM, because the age has three writers and the teardown check reads every tag's context at once (syn/README.md). Synthesized alone the unit has 127,228 cells (`make synth CW_UNIT=gtrk`), most of them these counters and their selection logic. |
 | Layout | `cw_db`, `cw_cmdq` and `cw_axm` are laid out with no violation. The other units have not completed a layout run (syn/README.md). |
-| Coverage | 97.9% of line points and 98.8% of branch points of `rtl/`, and all 101 cover points, are hit (`make coverage`). `perf_arbiter` draws different random traffic in the coverage build than in a plain build, so its egress figures differ between the two (12 and 18 cycles of request starve, limit 64), probably because its two `$urandom_range` draws are arguments of one call and their order is not defined (doc/verification.rst, section Coverage). |
+| `perf_arbiter` traffic depends on the build | `perf_arbiter` draws different random traffic in the coverage build than in a plain build, so its egress figures differ between the two (12 and 18 cycles of request starve, limit 64), probably because its two `$urandom_range` draws are arguments of one call and their order is not defined. |
+| Bounded proofs | The get tracker proof (4 tags) is bounded at 16 cycles and the hazard table proof (4 entries) at 10 cycles, because pdr did not close them within 5 minutes or closed them only on some builds. The completer retire proof runs at 2 slots. The network and translation proofs are on sub-units (`cw_net_vc_arb`, `cw_net_credit_ret`, `cw_tlb_inv`), not the whole unit. |
 | Mutants | All 30 rows of the table ran. 23 are killed, rows 13, 16, 21, 36 and 37 are proved equivalent with eqy, and rows 9 and 11 are waived because each changes only a reset value that no output or later state can see (reasons in the table). Rows 25 and 31 left the table because the register file and responder changes removed their lines, and rows 34 to 39 were drawn over the notification engine and the responder (dv/mutants/README.md). |
 
 ## Build and test
@@ -151,12 +160,12 @@ Test command: `make ci`
 | `make elab` | Yosys (read_slang) elaboration with checks for latches, loops, undriven and multiply driven nets |
 | `make test` | The requester, translation unit and notification engine testbenches and the two-node tests, with assertions on, random initial state, fixed seeds, and the target measurements |
 | `make coverage` | Merges the coverage data of the last `make test` and reports line and branch coverage per unit and the cover points (doc/verification.rst, section Coverage) |
-| `make formal` | SymbiYosys proofs of the command queue, network credits, AXI read IDs, completer retire, translation epochs and hazard table, at small sizes (doc/verification.rst) |
+| `make formal` | SymbiYosys proofs of the command queue, network credits, AXI read IDs, completer retire, translation epochs, get tracker tags and hazard table, at small sizes (doc/verification.rst) |
 | `make mutants` | Planted-fault runs of the landed units against their tests |
 | `make model` | Murphi models of the protocol and the translation pipeline (outside CI) |
 | `make synth` | ASAP7 synthesis of the full design (outside CI) |
 | `make same-netlist SAME_NETLIST_REF=<rev>` | Compares the elaborated netlist of the tree with that of a git revision, statement by statement, for changes that must leave the design as it is (outside CI) |
-| `make ci` | `lint`, `elab`, `test`, `coverage` and `mutants` |
+| `make ci` | `lint`, `elab`, `test`, `coverage`, `formal` and `mutants` |
 
 `bash .ci/run` on a clean clone with an empty HOME, held to 2 cores with `taskset -c 0,1`, took 41
 minutes, within the 60 minutes required on a 2-core machine. Lint, elaboration, the four testbench
