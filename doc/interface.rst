@@ -801,7 +801,8 @@ Interrupt moderation and MSI:
   when the pending count reaches the count threshold (``IRQ_MOD[15:0]``, 0 disables the count) or the
   holdoff (``IRQ_MOD[31:16]`` x 256 cycles, 0 disables the timer) expires with a pending count above
   zero, and only after the B of the notification write that triggered it. The pending count and
-  timer then restart.
+  timer restart in the cycle the MSI is decided, so an entry counted after that cycle belongs to
+  the next MSI even when it is written to memory before the MSI.
 
 The notification engine settles these points:
 
