@@ -26,7 +26,6 @@ ci:
 	$(MAKE) test
 	$(MAKE) coverage
 	$(MAKE) formal
-	$(MAKE) tb-build unit-build tlb-build ntf-build
 	$(MAKE) mutants
 
 include $(wildcard mk/*.mk)

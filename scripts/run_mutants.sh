@@ -325,11 +325,11 @@ for id in "${ids[@]}"; do
     rm -f "$out/$id/result.tsv"
 done
 
-# Start the two-node builds first, they take longest
+# Start the equivalence proofs first, then the two-node builds, longest first
 for id in "${ids[@]}"; do
     IFS=$'\t' read -r _ file line old new test result proof <<<"$(row_of "$id")"
     case $proof:$test in
-    eqy*) echo "3 $id" ;;
+    eqy*) echo "0 $id" ;;
     *:unit-test | *:tlb-test | *:ntf-test) echo "2 $id" ;;
     *) echo "1 $id" ;;
     esac
