@@ -102,3 +102,8 @@ load, the same script fails, which was checked once by hand.
 The line numbers of rows 1, 3, 6, 10 to 13, 18, 21 to 23, 27 to 30, 32 and 33 were updated when
 the table was realigned, because their files were edited around them. Their old text and new text
 are unchanged.
+
+The line numbers of rows 22, 28, 29, 34 to 37 and 39 were updated again when the get tracker, the
+notification engine and the responder's hazard gate were changed, with their old and new text
+unchanged. No row lost its line. The proofs of rows 36 and 37 pass on the changed notification
+pipeline.
