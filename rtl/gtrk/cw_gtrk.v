@@ -395,9 +395,6 @@ module cw_gtrk (
   assign hold_capture_entry[CW_NE_LEN_LSB+:CW_LEN_W] = desc[D_LEN_LSB+:CW_LEN_W];
   assign hold_capture_entry[CW_NE_W-1:CW_NE_BODY_W] = {(CW_NE_W - CW_NE_BODY_W) {1'b0}};
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire hold_room_unused;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire hold_hit;
   wire [CW_CTX_W-1:0] hold_ctx;
   wire hold_irq;
@@ -413,7 +410,6 @@ module cw_gtrk (
       .capture_ctx  (desc_ctx),
       .capture_irq  (desc[D_IRQ_BIT]),
       .capture_entry(hold_capture_entry),
-      .capture_room (hold_room_unused),
       .look_tag     (wdone_tag),
       .look_gen     (wdone_gen),
       .hit          (hold_hit),

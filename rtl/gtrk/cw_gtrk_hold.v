@@ -9,7 +9,6 @@ module cw_gtrk_hold (
     capture_ctx,
     capture_irq,
     capture_entry,
-    capture_room,
     look_tag,
     look_gen,
     hit,
@@ -36,7 +35,6 @@ module cw_gtrk_hold (
   input wire [CW_CTX_W-1:0] capture_ctx;
   input wire capture_irq;
   input wire [CW_NE_W-1:0] capture_entry;
-  output wire capture_room;
 
   // Lookup by the write completion
   input wire [CW_TAG_W-1:0] look_tag;
@@ -90,7 +88,7 @@ module cw_gtrk_hold (
   end
 
   // Hold a tag at most once, the first chunk that finds room captures it
-  assign capture_room = free_found && (capture_match == {ENTRIES{1'b0}});
+  wire capture_room = free_found && (capture_match == {ENTRIES{1'b0}});
   assign hit = (look_match != {ENTRIES{1'b0}});
   assign hit_ctx = ctx_reg[hit_index];
   assign hit_irq = irq_reg[hit_index];
