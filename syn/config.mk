@@ -19,6 +19,12 @@ CW_RTL_LISTS := rtl/common/common.f rtl/$(CW_UNIT)/$(CW_UNIT).f
 CW_TOP_FILES :=
 endif
 
+# Port clock latency in ps, the register insertion delay of the unit's own
+# clock tree at its clock tree synthesis. cw_net's tree is 330 to 394 ps; the
+# other units keep the 150 ps measured on cw_cmdq until their own tree is known.
+CW_PORT_LATENCY_net := 350
+export CW_PORT_LATENCY = $(or $(CW_PORT_LATENCY_$(CW_UNIT)),150)
+
 export DESIGN_NICKNAME = $(DESIGN_NAME)
 export PLATFORM = asap7
 

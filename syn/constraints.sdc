@@ -9,12 +9,16 @@ set output_delay_min 0
 create_clock -name clk -period $clock_period [get_ports clk]
 
 # Time the ports against a virtual clock whose source latency stands for the
-# clock tree insertion delay of the neighbouring unit, because the flops
-# outside the port share this clock tree. Without it an input that reaches a
-# flop or macro directly races a 150 to 260 ps tree and hold repair runs out
-# of buffers. 150 ps is the fast-corner register insertion delay of cw_cmdq.
-# A unit with a shorter tree of its own gets an optimistic port hold check.
-set port_clock_latency 150
+# clock tree insertion delay of the neighbouring units, because the flops
+# outside the port share this clock tree. A balanced top-level tree gives them
+# about the insertion delay of this unit's own flops, so config.mk sets the
+# value per unit from its measured tree. Without it an input that reaches a
+# flop or macro directly races the whole tree and hold repair runs out of
+# buffers.
+if {![info exists ::env(CW_PORT_LATENCY)]} {
+  error "CW_PORT_LATENCY is not set"
+}
+set port_clock_latency $::env(CW_PORT_LATENCY)
 create_clock -name clk_io -period $clock_period
 set_clock_latency -source $port_clock_latency [get_clocks clk_io]
 
