@@ -1103,6 +1103,10 @@ Global registers
      - ``TIMEOUT``
      - RW
      - [15:0] tag timeout in units of 256 cycles, 0 disables.
+   * - 0x0014
+     - ``VERSION``
+     - RO
+     - [15:8] major and [7:0] minor release, 0x00000100 for release 1.0.
    * - 0x0020, 0x0024
      - ``TT_BASE_LO``, ``TT_BASE_HI``
      - RW

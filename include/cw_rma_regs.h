@@ -8,6 +8,7 @@
 #define CW_REG_NODE_ID            0x0008u /* RW  [11:0] node ID */
 #define CW_REG_STATUS             0x000cu /* RO  [0] teardown busy, [1] invalidation busy */
 #define CW_REG_TIMEOUT            0x0010u /* RW  [15:0] get timeout, units of 256 cycles, 0 off */
+#define CW_REG_VERSION            0x0014u /* RO  [15:8] major, [7:0] minor release */
 #define CW_REG_TT_BASE_LO         0x0020u /* RW  translation table base [31:3] */
 #define CW_REG_TT_BASE_HI         0x0024u /* RW  translation table base [47:32] */
 #define CW_REG_TT_SIZE            0x0028u /* RW  number of table entries (pages) */
@@ -54,6 +55,7 @@
 
 /* Field values */
 #define CW_REG_ID_VALUE           0x43574d41u /* "CWMA" */
+#define CW_REG_VERSION_VALUE      0x00000100u /* release 1.0 */
 #define CW_CTRL_ENABLE            0x00000001u
 #define CW_STATUS_TD_BUSY         0x00000001u
 #define CW_STATUS_INV_BUSY        0x00000002u

@@ -153,6 +153,7 @@
   task automatic setup_node(int node, int contexts = 16, int inc_base = 1);
     $display("[%0d] setup node %0d with %0d contexts", cycle, node, contexts);
     reg_expect(node, "CW_REG_ID", reg_offset("CW_REG_ID_VALUE"));
+    reg_expect(node, "CW_REG_VERSION", reg_offset("CW_REG_VERSION_VALUE"));
     reg_write(node, reg_offset("CW_REG_NODE_ID"), node);
     reg_expect(node, "CW_REG_NODE_ID", node, 32'hfff);
     set_global_enable(node, 1);

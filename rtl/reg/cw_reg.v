@@ -220,6 +220,7 @@ module cw_reg (
   localparam [CW_REG_ADDR_W-1:0] REG_NODE_ID = 16'h0008;
   localparam [CW_REG_ADDR_W-1:0] REG_STATUS = 16'h000c;
   localparam [CW_REG_ADDR_W-1:0] REG_TIMEOUT = 16'h0010;
+  localparam [CW_REG_ADDR_W-1:0] REG_VERSION = 16'h0014;
   localparam [CW_REG_ADDR_W-1:0] REG_TT_BASE_LO = 16'h0020;
   localparam [CW_REG_ADDR_W-1:0] REG_TT_BASE_HI = 16'h0024;
   localparam [CW_REG_ADDR_W-1:0] REG_TT_SIZE = 16'h0028;
@@ -246,6 +247,7 @@ module cw_reg (
   localparam integer CNT_INDEX_W = 4;
   localparam integer CTRL_ENABLE_BIT = 0;
   localparam [CW_REG_DATA_W-1:0] ID_VALUE = 32'h4357_4d41;
+  localparam [CW_REG_DATA_W-1:0] VERSION_VALUE = 32'h0000_0100;
 
   // Implemented bits of the stored registers
   localparam [CW_REG_DATA_W-1:0] CTRL_MASK = 32'h0000_0001;
@@ -315,6 +317,7 @@ module cw_reg (
   localparam [SEL_W-1:0] SEL_TD_CMD = 5'd21;
   localparam [SEL_W-1:0] SEL_TD_STATUS = 5'd22;
   localparam [SEL_W-1:0] SEL_CTX_RING = 5'd23;
+  localparam [SEL_W-1:0] SEL_VERSION = 5'd24;
 
   // Accesses waiting at the slave and the management ports
   wire axi_wr_req;
@@ -462,6 +465,7 @@ module cw_reg (
           REG_NODE_ID:     decode = SEL_NODE_ID;
           REG_STATUS:      decode = SEL_STATUS;
           REG_TIMEOUT:     decode = SEL_TIMEOUT;
+          REG_VERSION:     decode = SEL_VERSION;
           REG_TT_BASE_LO:  decode = SEL_TT_BASE_LO;
           REG_TT_BASE_HI:  decode = SEL_TT_BASE_HI;
           REG_TT_SIZE:     decode = SEL_TT_SIZE;
@@ -795,6 +799,7 @@ module cw_reg (
       SEL_NODE_ID:     rd_data = node_id_reg;
       SEL_STATUS:      rd_data = status_value;
       SEL_TIMEOUT:     rd_data = timeout_reg;
+      SEL_VERSION:     rd_data = VERSION_VALUE;
       SEL_TT_BASE_LO:  rd_data = tt_base_lo_reg;
       SEL_TT_BASE_HI:  rd_data = tt_base_hi_reg;
       SEL_TT_SIZE:     rd_data = tt_size_reg;
