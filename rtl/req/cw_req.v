@@ -242,6 +242,7 @@ module cw_req (
   localparam integer SENT_DEPTH = 8;
   localparam integer SENT_CNT_W = $clog2(SENT_DEPTH + 1);
 
+  // Decoder
   cw_req_dec u_dec (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -283,6 +284,7 @@ module cw_req (
       .m_lk_write       (m_lk_write)
   );
 
+  // Read engine
   cw_req_rd u_rd (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -314,9 +316,10 @@ module cw_req (
       .rd_last_slot    (s_rd_tag[SLOT_W-1:0])
   );
 
-  // Read tags carry only the slot, so the upper bits come back as zero.
+  // The upper read-tag bits are unused because tags carry only the slot.
   wire [CW_RD_TAG_W-SLOT_W-1:0] rd_tag_unused = s_rd_tag[CW_RD_TAG_W-1:SLOT_W];
 
+  // Reorder buffer
   cw_req_rob u_rob (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -337,6 +340,7 @@ module cw_req (
       .failed         (slot_failed)
   );
 
+  // Sequencer
   cw_req_seq u_seq (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -411,6 +415,7 @@ module cw_req (
       .ctx_teardown     (ctx_teardown)
   );
 
+  // Output stage
   cw_req_out u_out (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -437,9 +442,9 @@ module cw_req (
   assign m_pkt_valid = pkt_valid;
   assign m_pkt_tail  = pkt_tail;
 
-  // Tags of packets between header push and tail beat. Headers enter the
-  // output stage in packet order, and at most one packet per flit of its
-  // queue plus the one being built is in flight, so the FIFO never fills.
+  // Tags of packets in flight
+  // The FIFO cannot fill because at most one packet per flit of its queue, plus the one
+  // being built, is in flight.
   wire                  sent_pop = pkt_valid && m_pkt_ready && pkt_tail;
   wire                  sent_ready_unused;
   wire                  sent_valid_unused;

@@ -98,7 +98,7 @@ module cw_req_dec (
   output wire m_lk_read;
   output wire m_lk_write;
 
-  // Command kinds towards the packet builder
+  // Builder command kinds
   localparam [KIND_W-1:0] KIND_ERR = 3'd0;
   localparam [KIND_W-1:0] KIND_IMM = 3'd1;
   localparam [KIND_W-1:0] KIND_PUT = 3'd2;
@@ -157,7 +157,7 @@ module cw_req_dec (
       {{(IMM_REACH_W - WORD_BYTES_W) {1'b0}}, imm_dst[WORD_BYTES_W-1:0]} + {1'b0, imm_len};
   wire imm_bad = (imm_len == {CW_CD_IMM_LEN_W{1'b0}}) || (imm_reach > 5'd8);
 
-  // Check management accesses, one aligned word
+  // Check one-word management accesses
   wire mgmt_other = mgmt && !is_imm && !is_get;
   wire mgmt_imm_bad =
       mgmt && ((imm_len != CW_MGMT_LEN[CW_CD_IMM_LEN_W-1:0]) || (imm_dst[1:0] != 2'd0));
@@ -170,13 +170,13 @@ module cw_req_dec (
   reg [CW_ADDR_W-1:0] err_addr;
   reg [KIND_W-1:0] build_kind;
 
-  // Destination of the command, zero for a notification put
+  // Select the command destination
   wire [CW_ADDR_W-1:0] cmd_dst = (is_put || is_get) ? put_dst : (is_ntf ? {CW_ADDR_W{1'b0}} : imm_dst);
 
   always @(*) begin
     err_code = CW_ERR_NONE;
     err_addr = {CW_ADDR_W{1'b0}};
-    // A marker passes even though its context is in teardown
+    // Pass a marker even when its context is in teardown
     if (is_mark) begin
       err_code = CW_ERR_NONE;
     end else if (aborted) begin
@@ -236,7 +236,7 @@ module cw_req_dec (
     end
   end
 
-  // Gate with reset so a command is never taken in the first reset cycle
+  // Gate ready with reset to avoid taking a command in the first reset cycle
   assign s_cmd_ready   = rst_n && pace_reg && m_build_ready && m_fetch_ready && lk_fifo_ready;
 
   // Hand the command on
@@ -280,7 +280,7 @@ module cw_req_dec (
   assign m_fetch_src_beat = put_src[CW_ADDR_W-1:BEAT_BYTES_W];
   assign m_fetch_end_beat = src_end_beat;
 
-  // Translate the source of a put that passed its checks
+  // Translate checked put sources
   wire xlat = is_put && !failed && !s_cmd_data[CW_CQ_BYPASS_BIT];
   wire [LK_W-1:0] lk_head;
   wire [$clog2(LK_DEPTH+1)-1:0] lk_count_unused;

@@ -24,7 +24,7 @@ module cw_req_ntf (
   input wire clk;
   input wire rst_n;
 
-  // Requests from the sequencer, in command order
+  // Requests in command order
   input wire s_valid;
   output wire s_ready;
   input wire s_marker;
@@ -33,7 +33,7 @@ module cw_req_ntf (
   input wire s_irq;
   input wire [CW_NE_BODY_W-1:0] s_entry;
 
-  // Tail of a packet whose request waits for it
+  // Packet tail sent
   input wire tail_done;
 
   // Notification engine
@@ -79,14 +79,14 @@ module cw_req_ntf (
   wire [CW_CTX_W-1:0] head_ctx = head[CW_NE_BODY_W+:CW_CTX_W];
   wire [CW_NE_BODY_W-1:0] head_body = head[CW_NE_BODY_W-1:0];
 
-  // Hold a request back until the tail of its packet has left
+  // Wait for the packet tail
   wire released = !head_wait || (credit_reg != {CREDIT_W{1'b0}});
   wire marker_pop = head_valid && head_marker;
 
   assign m_ntf_valid = head_valid && !head_marker && released;
   assign head_pop = (m_ntf_valid && m_ntf_ready) || marker_pop;
 
-  // Count tails that have left ahead of their requests
+  // Count tails sent early
   wire credit_use = m_ntf_valid && m_ntf_ready && head_wait;
 
   always @(posedge clk) begin

@@ -51,7 +51,7 @@ module cw_req_out (
   output wire m_pkt_tail;
   output wire m_pkt_abort;
 
-  // Flit queue entry with head, tail and abort bits
+  // Flit queue entry layout
   localparam integer FLIT_DEPTH = 4;
   localparam integer FLIT_COUNT_W = $clog2(FLIT_DEPTH + 1);
   localparam integer FLIT_ABORT_BIT = CW_FLIT_W;
@@ -65,7 +65,7 @@ module cw_req_out (
   localparam integer WINDOW_W = CW_BEAT_W + PREV_W;
   localparam integer COARSE_W = CW_BEAT_W + 24;
 
-  // Stage one, coarse rotation by words
+  // Stage one, word rotation
   reg                    s1_valid_reg;
   reg                    s1_read_reg;
   reg                    s1_second_reg;
@@ -91,15 +91,15 @@ module cw_req_out (
     s1_rot_reg    <= op_rot;
   end
 
-  // Keep the previous source beat for the window
+  // Keep the previous beat
   always @(posedge clk) begin
     if (s1_read_reg) begin
       prev_reg <= rd_data[CW_BEAT_W-1:8];
     end
   end
 
-  // A rotation of r takes bytes r+1 to r+32 of the two-beat window, so the
-  // low byte of the older beat is never kept.
+  // A rotation of r takes bytes r+1 to r+32 of the two-beat window. The low byte of the
+  // older beat is never used.
   wire [WINDOW_W-1:0] window = {rd_data, prev_reg};
   reg  [COARSE_W-1:0] coarse;
 
@@ -116,7 +116,7 @@ module cw_req_out (
     endcase
   end
 
-  // Stage two, fine rotation by bytes
+  // Stage two, byte rotation
   reg                s2_valid_reg;
   reg                s2_second_reg;
   reg                s2_tail_reg;
@@ -165,7 +165,7 @@ module cw_req_out (
   wire [FLIT_W-1:0] flit_in = head_push ? {1'b1, head_tail, 1'b0, head_flit} :
       {1'b0, s2_tail_reg, s2_abort_reg, beat, first_reg};
 
-  // Flit queue in front of the port
+  // Port flit queue
   wire flit_valid;
   wire [FLIT_W-1:0] flit_out;
   reg half_reg;

@@ -60,7 +60,7 @@ module cw_req_rd (
   output wire m_rel_valid;
   output wire m_rel_epoch;
 
-  // Translation outcome of each translated put, in command order
+  // Put translation outcomes
   output wire m_xlat_valid;
   input wire m_xlat_ready;
   output wire m_xlat_fault;
@@ -77,7 +77,7 @@ module cw_req_rd (
   output wire [CHUNK_BEAT_W-1:0] slot_alloc_beat;
   input wire slot_free;
 
-  // Last R beat of a burst
+  // Last R beat per burst
   input wire rd_last_valid;
   input wire [SLOT_W-1:0] rd_last_slot;
 
@@ -99,7 +99,7 @@ module cw_req_rd (
   reg  [   CW_FRAME_W-1:0] frame_reg;
   reg                      epoch_reg;
 
-  // Release walk over the slots in allocation order
+  // Release walk state
   reg  [        SLOTS-1:0] done_reg;
   reg  [        SLOTS-1:0] rel_flag_reg;
   reg  [        SLOTS-1:0] rel_epoch_reg;
@@ -118,7 +118,7 @@ module cw_req_rd (
   reg  [ CHUNK_BEAT_W-1:0] ar_len_reg;
   reg  [       SLOT_W-1:0] ar_slot_reg;
 
-  // Queue of puts waiting for reads
+  // Puts waiting for reads
   cw_fifo #(
       .WIDTH(FETCH_W),
       .DEPTH(FETCH_DEPTH)
@@ -138,18 +138,18 @@ module cw_req_rd (
   wire [SRC_BEAT_W-1:0] head_src_beat = head_data[FETCH_W-2:PAGE_BEAT_W];
   wire [PAGE_BEAT_W-1:0] head_end_beat = head_data[PAGE_BEAT_W-1:0];
 
-  // Take the result once the put reaches the head, a fault drops the put
+  // Take the outcome at the head. A fault drops the put.
   wire res_take = head_valid && head_xlat && !have_reg && xlat_fifo_ready;
   wire fault_pop = res_take && s_res_valid && s_res_fault;
   wire [CW_FRAME_W-1:0] page = head_xlat ? frame_reg : head_src_beat[SRC_BEAT_W-1:PAGE_BEAT_W];
 
-  // Cut the head put into 256-byte bursts
+  // Cut puts into 256-byte bursts
   wire [PAGE_CHUNK_W-1:0] chunk = first_reg ? head_src_beat[PAGE_BEAT_W-1:CHUNK_BEAT_W] : chunk_reg;
   wire [CHUNK_BEAT_W-1:0] start_beat = first_reg ? head_src_beat[CHUNK_BEAT_W-1:0] : 3'd0;
   wire last_chunk = (chunk == head_end_beat[PAGE_BEAT_W-1:CHUNK_BEAT_W]);
   wire [CHUNK_BEAT_W-1:0] end_beat = last_chunk ? head_end_beat[CHUNK_BEAT_W-1:0] : 3'd7;
 
-  // Issue when a slot is free and the request register is empty
+  // Issue into a free slot
   wire slots_full = (used_reg == SLOTS[USED_W-1:0]) || (walk_used_reg == SLOTS[USED_W-1:0]);
   wire issue = head_valid && (!head_xlat || have_reg) && !slots_full &&
                (!ar_valid_reg || m_rd_ready);
@@ -181,8 +181,8 @@ module cw_req_rd (
     end
   end
 
-  // Count slots in use. Slots are handed out in ring order because the
-  // builder frees them in the same order, so no free-slot search is needed.
+  // Count slots in use
+  // Slots are handed out in ring order because the builder frees them in that order.
   always @(posedge clk) begin
     if (!rst_n) begin
       used_reg <= 6'd0;
@@ -193,7 +193,7 @@ module cw_req_rd (
     end
   end
 
-  // Hold the frame until the last burst of the put is issued
+  // Hold the frame per put
   always @(posedge clk) begin
     if (!rst_n) begin
       have_reg <= 1'b0;
@@ -211,7 +211,7 @@ module cw_req_rd (
     end
   end
 
-  // Tell the sequencer the outcome of each lookup
+  // Report lookup outcomes
   cw_fifo #(
       .WIDTH(1),
       .DEPTH(XLAT_DEPTH)
@@ -229,10 +229,9 @@ module cw_req_rd (
 
   assign s_res_ready = res_take;
 
-  // Walk the slots as their last R beats arrive. A release is due when the
-  // walk passes the last burst of a translated put, so every burst of the put
-  // has finished even when the bursts complete out of order. A fault takes
-  // the release port first and the walk waits a cycle.
+  // Walk the slots as their last R beats arrive
+  // A release is due once the walk passes a put's last burst, because bursts can complete
+  // out of order. A fault takes the release port first and delays the walk by a cycle.
   wire walk = (walk_used_reg != 6'd0) && done_reg[walk_ptr_reg] && !fault_pop;
 
   always @(posedge clk) begin

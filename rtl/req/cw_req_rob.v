@@ -59,7 +59,6 @@ module cw_req_rob (
   reg [       SLOTS-1:0] landed_reg;
   reg [       SLOTS-1:0] failed_reg;
 
-
   // Register the returning beat
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -76,7 +75,7 @@ module cw_req_rob (
     beat_slot_reg  <= s_rd_slot;
   end
 
-  // Place the beat by slot and beat count
+  // Place beats by slot
   wire [CHUNK_BEAT_W-1:0] beat_index = fill_reg[beat_slot_reg];
 
   cw_ram_1r1w #(
@@ -110,7 +109,7 @@ module cw_req_rob (
     end
   end
 
-  // Mark landed and failed bursts until the slot is freed
+  // Mark landed and failed bursts
   always @(posedge clk) begin : flag_update
     integer i;
     if (!rst_n) begin

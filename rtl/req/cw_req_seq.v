@@ -125,7 +125,7 @@ module cw_req_seq (
   output wire rd_en;
   output wire [ROB_ADDR_W-1:0] rd_addr;
 
-  // Beat operations towards the output stage
+  // Output stage beat operations
   output wire op_beat;
   output wire op_read;
   output wire op_second;
@@ -180,7 +180,7 @@ module cw_req_seq (
   localparam [KIND_W-1:0] KIND_NTF = 3'd5;
   localparam [KIND_W-1:0] KIND_MARK = 3'd6;
 
-  // Header flag bits as packed by the decoder
+  // Decoder header flag bits
   localparam integer FLAG_BYPASS = 0;
   localparam integer FLAG_IRQ = 1;
   localparam integer FLAG_PRIV = 2;
@@ -192,11 +192,11 @@ module cw_req_seq (
   localparam [STATE_W-1:0] ST_LAST = 2'd2;
   localparam [STATE_W-1:0] ST_DRAIN = 2'd3;
 
-  // Counters of beats and bursts left
+  // Beat and burst counters
   localparam integer LEFT_W = PAGE_BEAT_W + 1;
   localparam integer SLOTS_LEFT_W = PAGE_CHUNK_W + 1;
 
-  // Address padded to a notification word
+  // Notification word padding
   localparam integer ADDR_PAD_W = CW_WORD_W - CW_ADDR_W;
 
   localparam integer CMD_DEPTH = 16;
@@ -284,7 +284,7 @@ module cw_req_seq (
 
   wire [CW_ADDR_W-1:0] put_src = data[CW_CD_SRC_ADDR_LSB+:CW_ADDR_W];
 
-  // Pick the header fields of the command
+  // Pick the header fields
   wire is_put = (kind == KIND_PUT);
   wire is_get = (kind == KIND_GET);
   wire is_amo = (kind == KIND_AMO);
@@ -337,7 +337,7 @@ module cw_req_seq (
 
   assign head_flit = {{(CW_FLIT_W - CW_BEAT_W - CW_CD_W) {1'b0}}, data, header};
 
-  // Destination and length of the command as written in the doorbell
+  // Doorbell destination and length
   reg [CW_ADDR_W-1:0] cmd_dst;
   reg [ CW_LEN_W-1:0] cmd_len;
 
@@ -366,7 +366,7 @@ module cw_req_seq (
     endcase
   end
 
-  // Fill the entry fields of a requester or error notification
+  // Fill notification entry fields
   wire is_ntf_put = (cmd == CW_CMD_NTF_PUT);
   wire [CW_WORD_W-1:0] req_data =
       is_put ? {{ADDR_PAD_W{1'b0}}, put_src} :
@@ -414,7 +414,7 @@ module cw_req_seq (
   reg [CW_ERR_W-1:0] report_code;
   reg [CW_ADDR_W-1:0] report_addr;
 
-  // Requester notification of the put being sent
+  // Notification of the current put
   reg put_ntf_en_reg;
   reg [CW_NE_BODY_W-1:0] put_ntf_entry_reg;
   reg [CW_CTX_W-1:0] put_ntf_ctx_reg;
@@ -583,7 +583,7 @@ module cw_req_seq (
       end
 
       ST_LAST: begin
-        // Close the flit with a pad or abort beat
+        // Pad or abort the flit
         beat       = 1'b1;
         beat_tail  = 1'b1;
         beat_abort = abort_reg;
@@ -687,7 +687,7 @@ module cw_req_seq (
   assign head_push    = push;
   assign head_tail    = !is_put;
 
-  // Take the tag with the header
+  // Take the tag at the header
   assign tag_take     = push;
   assign tag_ctx      = src_ctx;
   assign tag_cmd      = cmd;
