@@ -143,20 +143,20 @@ module cw_cmp (
   input wire [CW_NUM_CTX-1:0] ctx_priv;
   input wire [CW_NUM_CTX*CW_INC_W-1:0] ctx_incarnation;
 
-  // Request VC beats as they are written into the ingress buffer
+  // Request VC ingress monitor
   input wire mon_req_valid;
   input wire [CW_BEAT_W-1:0] mon_req_data;
   input wire mon_req_head;
   input wire mon_req_tail;
   input wire mon_req_abort;
 
-  // Response VC beats as they are written into the ingress buffer
+  // Response VC ingress monitor
   input wire mon_rsp_valid;
   input wire mon_rsp_head;
   input wire mon_rsp_tail;
   input wire mon_rsp_abort;
 
-  // Request lane input from the ingress buffer
+  // Request lane input
   input wire s_req_valid;
   output wire s_req_ready;
   input wire [CW_BEAT_W-1:0] s_req_data;
@@ -164,7 +164,7 @@ module cw_cmp (
   input wire s_req_tail;
   input wire s_req_abort;
 
-  // Response lane input from the ingress buffer
+  // Response lane input
   input wire s_rsp_valid;
   output wire s_rsp_ready;
   input wire [CW_BEAT_W-1:0] s_rsp_data;
@@ -187,7 +187,7 @@ module cw_cmp (
   input wire [CW_WR_SUB_ID_W-1:0] s_wr_bid;
   input wire [CW_AXI_RESP_W-1:0] s_wr_bresp;
 
-  // Response lane memory writes, sub-ID is the write slot
+  // Response lane writes (sub-ID is the write slot)
   output wire m_rw_awvalid;
   input wire m_rw_awready;
   output wire [CW_ADDR_W-1:0] m_rw_awaddr;
@@ -202,7 +202,7 @@ module cw_cmp (
   input wire [CW_WR_SUB_ID_W-1:0] s_rw_bid;
   input wire [CW_AXI_RESP_W-1:0] s_rw_bresp;
 
-  // Tag claims and write completions at the get tracker
+  // Get tracker claims and completions
   output wire m_clm_valid;
   output wire [CW_CLM_KIND_W-1:0] m_clm_kind;
   output wire [CW_TAG_W-1:0] m_clm_tag;
@@ -220,7 +220,7 @@ module cw_cmp (
   output wire [CW_LEN_W-1:0] m_wdone_bytes;
   output wire [CW_ERR_W-1:0] m_wdone_err;
 
-  // Response VC packets (ACK and NACK)
+  // ACK and NACK packets
   output wire m_pkt_valid;
   input wire m_pkt_ready;
   output wire [CW_BEAT_W-1:0] m_pkt_data;
@@ -305,7 +305,7 @@ module cw_cmp (
   localparam integer RELEASE_COUNT_W = 8;
   localparam integer INBOUND_COUNT_W = 8;
 
-  // Write IDs carry one sub-ID, so the B ID needs no check.
+  // The B ID needs no check because write IDs carry one sub-ID.
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_inputs = &{1'b0, s_wr_bid};
   /* verilator lint_on UNUSEDSIGNAL */
@@ -360,6 +360,7 @@ module cw_cmp (
   wire op_epoch;
   wire [CW_NTF_EN_W-1:0] op_ntf_en;
 
+  // Header parse
   cw_cmp_parse u_parse (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -408,8 +409,8 @@ module cw_cmp (
       .op_count     (op_count)
   );
 
-  // Queue destination lookups. Every queued operation may hold one, so the
-  // queue is as deep as the operation queue.
+  // Queue destination lookups
+  // Every queued operation can hold one lookup, so this queue is as deep as the operation queue.
   localparam integer LOOKUP_W = CW_PAGE_NUM_W + CW_CTX_W;
 
   wire [LOOKUP_W-1:0] lookup_head;
@@ -452,6 +453,7 @@ module cw_cmp (
   wire value_valid;
   wire [CW_WORD_W+CW_AUX_W-1:0] value_data;
 
+  // Chunk write engine
   cw_cmp_write u_write (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -528,6 +530,7 @@ module cw_cmp (
   wire retire_rel_valid;
   wire retire_rel_epoch;
 
+  // Operation slots
   cw_cmp_slot u_slot (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -604,7 +607,8 @@ module cw_cmp (
       .rel_epoch       (retire_rel_epoch)
   );
 
-  // Release translations, at once for an operation that writes nothing
+  // Release translations
+  // An operation that writes nothing releases its translation at once.
   cw_cmp_release u_release (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -652,7 +656,7 @@ module cw_cmp (
       .sent_epoch  (reply_epoch)
   );
 
-  // Count inbound work per epoch for teardown
+  // Count inbound work per epoch
   cw_epoch_count u_inbound (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -669,7 +673,7 @@ module cw_cmp (
       .open1       (inb_count1)
   );
 
-  // Take replies and write get data
+  // Response lane
   cw_cmp_resp u_resp (
       .clk             (clk),
       .rst_n           (rst_n),

@@ -70,14 +70,14 @@ module cw_cmp_parse (
   input wire [CW_NUM_CTX-1:0] ctx_teardown;
   input wire inb_epoch;
 
-  // Request VC beats as they are written into the ingress buffer
+  // Request VC ingress monitor
   input wire mon_req_valid;
   input wire [CW_BEAT_W-1:0] mon_req_data;
   input wire mon_req_head;
   input wire mon_req_tail;
   input wire mon_req_abort;
 
-  // Packet progress seen by the write engine
+  // Write engine progress
   input wire req_pop;
   input wire pkt_finish;
   output wire pkt_ended;
@@ -89,7 +89,7 @@ module cw_cmp_parse (
   output wire [CW_PAGE_NUM_W-1:0] lookup_page;
   output wire [CW_CTX_W-1:0] lookup_ctx;
 
-  // Header accepted, for the inbound count
+  // Inbound count charge
   output wire charge_valid;
   output wire charge_epoch;
 
@@ -157,7 +157,7 @@ module cw_cmp_parse (
   wire mon_mgmt = mon_req_data[CW_HDR_MGMT_BIT];
   wire mon_bypass = mon_req_data[CW_HDR_BYPASS_BIT];
 
-  // Track packet framing on the monitor
+  // Track monitor framing
   reg put_open_reg;
   reg check_reg;
   reg [BEATS_W-1:0] remaining_reg;
@@ -167,8 +167,8 @@ module cw_cmp_parse (
   reg [SEQ_N-1:0] cut_reg;
   reg head_cut_reg;
 
-  // Payload beat count and lane span of a put. The low bits of the sum are not
-  // needed because only the beat count is kept.
+  // Payload beat count and lane span
+  // Only the beat count of the sum is kept.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [CW_LEN_W:0] span = {{(CW_LEN_W + 1 - LANE_W) {1'b0}}, mon_addr[LANE_W-1:0]} +
       {1'b0, mon_len} + {{(CW_LEN_W + 1 - LANE_W) {1'b0}}, {LANE_W{1'b1}}};
@@ -182,16 +182,15 @@ module cw_cmp_parse (
   wire mon_put_body = mon_req_valid && !mon_req_head && put_open_reg;
   wire mon_put_beat = mon_put_head || mon_put_body;
 
-  // A head inside an open put ends that packet as cut
+  // End an open put at a new head
   wire end_open = mon_req_valid && mon_req_head && put_open_reg;
   wire end_this = (mon_put_head || mon_put_body) && mon_req_tail;
   wire end_this_cut = mon_req_abort || mon_req_head || (check_reg && (remaining_reg != 8'd1));
   wire [SEQ_W-1:0] end_this_seq = end_seq_reg + {{(SEQ_W - 1) {1'b0}}, end_open};
 
-  // Keep the cut flag of the oldest unfinished packet in a flop, because a
-  // wide select on the write engine's ready path does not meet timing. Both
-  // candidates are formed ahead of the finish pulse, and a flag written in
-  // this cycle is forwarded.
+  // Keep the cut flag of the oldest unfinished packet in a flop, because a wide select on
+  // the write engine's ready path misses timing. Both candidates are formed ahead of the
+  // finish pulse, and a flag written in the same cycle is forwarded.
   wire [SEQ_W-1:0] finish_seq_plus = finish_seq_reg + 1'b1;
   wire head_cut_stay = (end_this && (end_this_seq == finish_seq_reg)) ? end_this_cut :
       ((end_open && (end_seq_reg == finish_seq_reg)) || head_cut_reg);
@@ -244,7 +243,7 @@ module cw_cmp_parse (
   assign pkt_cut   = head_cut_reg;
   assign pkt_avail = avail_reg;
 
-  // Look up the destination of a translated put as its header arrives
+  // Look up put destinations
   wire mon_xlat = (mon_is_put || mon_is_imm) && !mon_mgmt && !mon_bypass;
 
   assign lookup_push = mon_put_head && mon_xlat;
@@ -277,7 +276,7 @@ module cw_cmp_parse (
   reg [CW_TAG_W-1:0] hdr_tag_reg;
   reg [CW_GEN_W-1:0] hdr_gen_reg;
 
-  // Apply length rules per packet type
+  // Apply length rules
   wire [CW_PAGE_W:0] page_end = {1'b0, mon_addr[CW_PAGE_W-1:0]} + mon_len;
   wire [WORD_BYTE_W:0] imm_end = {1'b0, mon_addr[WORD_BYTE_W-1:0]} + mon_len[WORD_BYTE_W:0];
   wire put_bad_len = (mon_len == {CW_LEN_W{1'b0}}) || (mon_len > CW_MAX_LEN[CW_LEN_W-1:0]);
@@ -321,8 +320,9 @@ module cw_cmp_parse (
     end
   end
 
-  // Check node, context, management and length. A translation fault ranks
-  // between management and length and is merged when the result is taken.
+  // Check node, context, management and length
+  // A translation fault ranks between management and length and is merged when the result
+  // is taken.
   reg [CW_ERR_W-1:0] hdr_err;
 
   wire mgmt_imm = hdr_mgmt_reg && hdr_imm_reg;
@@ -375,7 +375,7 @@ module cw_cmp_parse (
   assign charge_valid = hdr_valid_reg;
   assign charge_epoch = hdr_epoch_reg;
 
-  // Queue operations in RAM behind a fall-through head register
+  // Operation queue
   reg [QUEUE_COUNT_W-1:0] queue_count_reg;
   reg [QUEUE_PTR_W-1:0] queue_wr_reg;
   reg [QUEUE_PTR_W-1:0] queue_rd_reg;

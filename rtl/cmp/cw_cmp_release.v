@@ -26,7 +26,7 @@ module cw_cmp_release #(
   input wire second_valid;
   input wire second_epoch;
 
-  // One release per cycle to the translation unit
+  // Translation releases
   output wire m_rel_valid;
   output wire m_rel_epoch;
 
@@ -41,8 +41,8 @@ module cw_cmp_release #(
   reg [COUNT_W-1:0] count1_reg;
   reg last_epoch_reg;
 
-  // Alternate between the epochs while both have releases pending, so the old
-  // epoch drains while new work keeps releasing.
+  // Alternate between epochs while both have releases pending. The old epoch then drains
+  // while new work keeps releasing.
   wire want0 = (count0_reg != {COUNT_W{1'b0}});
   wire want1 = (count1_reg != {COUNT_W{1'b0}});
   wire send1 = want1 && (!want0 || !last_epoch_reg);

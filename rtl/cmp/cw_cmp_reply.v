@@ -64,7 +64,7 @@ module cw_cmp_reply (
 
   output wire nack_tx;
 
-  // Reply sent, for the inbound count
+  // Inbound count release
   output wire sent_valid;
   output wire sent_epoch;
 
@@ -75,7 +75,7 @@ module cw_cmp_reply (
   reg  [CW_BEAT_W-1:0] header_reg;
   reg                  nack_tx_reg;
 
-  // Take the next reply while the second beat of the previous one leaves
+  // Take the next reply during the second beat
   wire                 head_sent = flit_valid_reg && !second_reg && m_pkt_ready;
   wire                 tail_sent = flit_valid_reg && second_reg && m_pkt_ready;
   wire                 load = ret_valid && (!flit_valid_reg || tail_sent);
@@ -104,7 +104,7 @@ module cw_cmp_reply (
     header[CW_HDR_ERR_LSB+:CW_ERR_W] = ret_err;
   end
 
-  // Send both beats of the flit
+  // Send both flit beats
   always @(posedge clk) begin
     if (!rst_n) begin
       flit_valid_reg <= 1'b0;

@@ -84,13 +84,13 @@ module cw_cmp_resp (
   input wire [CW_NUM_CTX-1:0] ctx_enable;
   input wire [CW_NUM_CTX*CW_INC_W-1:0] ctx_incarnation;
 
-  // Response VC beats as they are written into the ingress buffer
+  // Response VC ingress monitor
   input wire mon_rsp_valid;
   input wire mon_rsp_head;
   input wire mon_rsp_tail;
   input wire mon_rsp_abort;
 
-  // Response lane input from the ingress buffer
+  // Response lane input
   input wire s_rsp_valid;
   output wire s_rsp_ready;
   input wire [CW_BEAT_W-1:0] s_rsp_data;
@@ -98,7 +98,7 @@ module cw_cmp_resp (
   input wire s_rsp_tail;
   input wire s_rsp_abort;
 
-  // Tag claims at the get tracker
+  // Tag claims
   output wire m_clm_valid;
   output wire [CW_CLM_KIND_W-1:0] m_clm_kind;
   output wire [CW_TAG_W-1:0] m_clm_tag;
@@ -127,7 +127,7 @@ module cw_cmp_resp (
   output wire m_rrel_valid;
   output wire m_rrel_epoch;
 
-  // Write completions to the get tracker
+  // Write completions
   output wire m_wdone_valid;
   output wire [CW_TAG_W-1:0] m_wdone_tag;
   output wire [CW_GEN_W-1:0] m_wdone_gen;
@@ -160,7 +160,7 @@ module cw_cmp_resp (
   output wire [CW_CMD_W-1:0] nack_rx_cmd;
   output wire [CW_ADDR_W-1:0] nack_rx_addr;
 
-  // Take beats while the write engine has room
+  // Take beats while there is room
   reg run_reg;
   reg [JOB_COUNT_W-1:0] jobs_reg;
   wire beat_room;
@@ -189,7 +189,7 @@ module cw_cmp_resp (
   wire second_beat = beat && !s_rsp_head && open_reg && !body_reg;
   wire payload_beat = beat && !s_rsp_head && open_reg && body_reg;
 
-  // Keep the header of the open packet
+  // Keep the open header
   reg [CW_PKT_TYPE_W-1:0] type_reg;
   reg [CW_CTX_W-1:0] ctx_reg;
   reg [CW_INC_W-1:0] inc_reg;
@@ -218,7 +218,7 @@ module cw_cmp_resp (
     end
   end
 
-  // Check the origin context and its incarnation once the header flit is whole
+  // Check origin context and incarnation
   wire is_get_rsp = (type_reg == CW_PKT_GET_RSP);
   wire is_amo_rsp = (type_reg == CW_PKT_AMO_RSP);
   wire is_nack = (type_reg == CW_PKT_NACK);
@@ -252,13 +252,13 @@ module cw_cmp_resp (
     end
   end
 
-  // Pass payload beats of claimed chunks. A head inside such a packet ends
-  // it with an empty entry, so the write engine finds the end of every packet
-  // it was given.
+  // Pass payload beats of claimed chunks
+  // A head inside such a packet ends it with an empty entry, so the write engine finds the
+  // end of every packet it was given.
   wire beat_valid = (payload_beat || (head_beat && open_reg)) && pass_reg;
   wire beat_mark = head_beat || beat_end;
 
-  // Count chunks between claim and write decision
+  // Count chunks awaiting a decision
   wire job_done;
 
   always @(posedge clk) begin
@@ -334,8 +334,8 @@ module cw_cmp_resp (
   assign m_clm_value = clm_value_reg;
   assign m_clm_ofs   = clm_ofs_reg;
 
-  // Hold the claim until its result. Claims come at most every other cycle,
-  // so one stage covers the two cycles.
+  // Hold the claim until its result
+  // Claims come at most every other cycle, so one stage covers the two cycles.
   reg wait_first_reg;
   reg wait_second_reg;
   reg [CW_CLM_KIND_W-1:0] wait_kind_reg;
@@ -426,15 +426,14 @@ module cw_cmp_resp (
   assign nack_rx_cmd = nack_cmd_reg;
   assign nack_rx_addr = nack_addr_reg;
 
-  // Look up the destination of each accepted chunk
+  // Look up chunk destinations
   localparam integer LOOKUP_W = CW_PAGE_NUM_W + CW_CTX_W;
 
   wire job_xlat = accepted && wait_chunk && !s_clm_res_bypass;
   wire lookup_valid;
   wire [LOOKUP_W-1:0] lookup_out;
 
-  // The lane holds at most JOB_LIMIT chunks between claim and decision, so
-  // the lookup FIFO never fills and its level is not needed.
+  // The lookup FIFO level is unused because at most JOB_LIMIT chunks wait for a decision.
   /* verilator lint_off UNUSEDSIGNAL */
   wire lookup_room;
   wire [$clog2(JOB_LIMIT+1)-1:0] lookup_level;

@@ -93,7 +93,7 @@ module cw_cmp_rwrite #(
   input wire clk;
   input wire rst_n;
 
-  // Response VC beats as they are written into the ingress buffer
+  // Response VC ingress monitor
   input wire mon_rsp_valid;
   input wire mon_rsp_head;
   input wire mon_rsp_tail;
@@ -119,20 +119,20 @@ module cw_cmp_rwrite #(
   input wire job_xlat;
   output wire job_done;
 
-  // Destination translation results in job order
+  // Translation results in job order
   input wire s_rres_valid;
   output wire s_rres_ready;
   input wire [CW_FRAME_W-1:0] s_rres_frame;
   input wire s_rres_fault;
   input wire s_rres_epoch;
 
-  // Translations to release, at the decision and at the B
+  // Translation releases
   output wire rel_now_valid;
   output wire rel_now_epoch;
   output wire rel_b_valid;
   output wire rel_b_epoch;
 
-  // Memory writes, sub-ID is the write slot
+  // Memory writes (sub-ID is the write slot)
   output wire m_rw_awvalid;
   input wire m_rw_awready;
   output wire [CW_ADDR_W-1:0] m_rw_awaddr;
@@ -147,7 +147,7 @@ module cw_cmp_rwrite #(
   input wire [CW_WR_SUB_ID_W-1:0] s_rw_bid;
   input wire [CW_AXI_RESP_W-1:0] s_rw_bresp;
 
-  // Write completions to the get tracker
+  // Write completions
   output wire m_wdone_valid;
   output wire [CW_TAG_W-1:0] m_wdone_tag;
   output wire [CW_GEN_W-1:0] m_wdone_gen;
@@ -157,8 +157,8 @@ module cw_cmp_rwrite #(
   integer pick;
   integer slot;
 
-  // Record each packet as the monitor sees it end. The 32 records cover more
-  // packets than the ingress buffer and the beat FIFO can hold together.
+  // Record packet ends
+  // The 32 records cover more packets than the ingress buffer and the beat FIFO hold together.
   reg mon_open_reg;
   reg [SEQ_W-1:0] mon_seq_reg;
   reg [SEQ_W-1:0] mon_cur_reg;
@@ -178,7 +178,7 @@ module cw_cmp_rwrite #(
       ended_reg <= {SEQ_N{1'b0}};
       cut_reg <= {SEQ_N{1'b0}};
     end else if (mon_head) begin
-      // A head inside an open packet ends that packet as cut
+      // End an open packet at a new head
       if (mon_open_reg) begin
         ended_reg[mon_cur_reg] <= 1'b1;
         cut_reg[mon_cur_reg]   <= 1'b1;
@@ -204,12 +204,12 @@ module cw_cmp_rwrite #(
     end
   end
 
-  // Buffer payload beats while claims resolve
+  // Payload beat buffer
   wire bf_valid;
   wire bf_pop;
   wire [BEAT_ENTRY_W-1:0] bf_entry;
 
-  // The lane pops the ingress buffer only while this FIFO has room, so its level is not needed.
+  // The FIFO level is unused because the lane pops the ingress buffer only while there is room.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [$clog2(BEAT_FIFO_DEPTH+1)-1:0] bf_level;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -232,15 +232,14 @@ module cw_cmp_rwrite #(
   wire [CW_BEAT_W-1:0] bf_data = bf_entry[CW_BEAT_W-1:0];
   wire bf_end = bf_entry[CW_BEAT_W];
 
-  // The phantom flag marks the end entry of a cut packet. It is kept for the checker.
+  // The phantom flag marks the end entry of a cut packet and is kept for the checker.
   /* verilator lint_off UNUSEDSIGNAL */
   wire bf_phantom = bf_entry[CW_BEAT_W+1];
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Size the burst from the claimed address. A chunk that would leave its
-  // 256-byte block, or whose header disagrees with the tracker on the low
-  // address bits, is written like a cut packet, because its beats do not
-  // line up with the burst.
+  // Size the burst from the claimed address
+  // A chunk that would leave its 256-byte block, or whose header disagrees with the tracker
+  // on the low address bits, is written like a cut packet because its beats do not line up.
   wire [CHUNK_LSB:0] chunk_end = {1'b0, job_addr[CHUNK_LSB-1:0]} + job_len[CHUNK_LSB:0];
   wire len_fits = (job_len != {CW_LEN_W{1'b0}}) &&
       (job_len <= CW_CHUNK_BYTES[CW_LEN_W-1:0]) && (chunk_end <= CW_CHUNK_BYTES[CHUNK_LSB:0]);
@@ -277,7 +276,7 @@ module cw_cmp_rwrite #(
   wire job_head_valid;
   wire [JOB_W-1:0] job_head;
 
-  // The lane never claims more chunks than the queue holds, so the push ignores ready.
+  // The push ignores ready because the lane never claims more chunks than the queue holds.
   /* verilator lint_off UNUSEDSIGNAL */
   wire job_push_ready;
   wire [$clog2(JOB_FIFO_DEPTH+1)-1:0] job_level;
@@ -312,7 +311,7 @@ module cw_cmp_rwrite #(
   wire [LANE_W-1:0] head_last_lane = job_head[J_LAST_LANE_LSB+:LANE_W];
   wire [PKT_BEATS_W-1:0] head_expect = job_head[J_EXPECT_LSB+:PKT_BEATS_W];
 
-  // Look up the packet of the head job
+  // Find the head job's packet
   wire rec_ended = ended_reg[head_seq];
   wire rec_whole = !cut_reg[head_seq] && (count_reg[head_seq] == head_expect);
 
@@ -359,7 +358,7 @@ module cw_cmp_rwrite #(
 
   assign job_done = refused_go || write_go || cut_go;
 
-  // Stream the burst, then drop the rest of the packet
+  // Stream the burst, drop the rest
   reg [BEAT_INDEX_W-1:0] beats_left_reg;
   reg first_reg;
   reg [LANE_W-1:0] first_lane_reg;
@@ -418,7 +417,7 @@ module cw_cmp_rwrite #(
     end
   end
 
-  // Hold the AW stable until accepted, because the hazard gate may mask it
+  // Hold the AW stable until accepted, because the hazard gate can mask it
   reg [CW_ADDR_W-1:0] aw_addr_reg;
   reg [CW_AXI_LEN_W-1:0] aw_len_reg;
   reg [SLOT_W-1:0] aw_slot_reg;
@@ -446,7 +445,7 @@ module cw_cmp_rwrite #(
   assign m_rw_awlen   = aw_len_reg;
   assign m_rw_awid    = aw_slot_reg;
 
-  // Build write beats with strobes for the chunk's bytes
+  // Build write beats and strobes
   wire [CW_STRB_W-1:0] strb_first = first_reg ? ({CW_STRB_W{1'b1}} << first_lane_reg) :
       {CW_STRB_W{1'b1}};
   wire [CW_STRB_W-1:0] strb_last = stream_last ?
@@ -508,11 +507,12 @@ module cw_cmp_rwrite #(
     end
   end
 
-  // Release the translation of a written chunk at its B
+  // Release translations at the B
   assign rel_b_valid = s_rw_bvalid && slot_xlat_reg[s_rw_bid];
   assign rel_b_epoch = slot_epoch_reg[s_rw_bid];
 
-  // Report completions, a B ahead of a cut chunk
+  // Report completions
+  // A B is reported ahead of a cut chunk.
   reg [CW_TAG_W-1:0] cut_tag_reg;
   reg [CW_GEN_W-1:0] cut_gen_reg;
   reg [CW_ERR_W-1:0] cut_err_reg;

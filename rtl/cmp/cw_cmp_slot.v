@@ -111,12 +111,12 @@ module cw_cmp_slot (
   input wire alloc_xlat;
   input wire alloc_xlat_epoch;
 
-  // Second header beat of notification and management puts
+  // Second header beat
   input wire value_valid;
   input wire [SLOT_W-1:0] value_slot;
   input wire [CW_WORD_W+CW_AUX_W-1:0] value_data;
 
-  // Writes issued, failures found and packets closed by the write engine
+  // Write engine progress
   output wire issue_space;
   input wire issue_valid;
   input wire [SLOT_W-1:0] issue_slot;
@@ -171,7 +171,7 @@ module cw_cmp_slot (
   input wire s_mw_done;
   input wire s_mw_err;
 
-  // Translation held until the slot retires
+  // Held translation release
   output wire rel_valid;
   output wire rel_epoch;
 
@@ -206,7 +206,7 @@ module cw_cmp_slot (
   reg  [    SLOTS-1:0] xlat_reg;
   reg  [    SLOTS-1:0] xlat_epoch_reg;
 
-  // Queue slot numbers in AW order
+  // Slot numbers in AW order
   wire                 b_fifo_valid;
   wire [B_LEVEL_W-1:0] b_fifo_count;
   wire                 b_pop = s_wr_bvalid;
@@ -270,7 +270,7 @@ module cw_cmp_slot (
     end
   end
 
-  // Keep the retire flags of each slot
+  // Keep per-slot retire flags
   always @(posedge clk) begin
     if (!rst_n) begin
       notify_reg <= {SLOTS{1'b0}};
@@ -287,8 +287,8 @@ module cw_cmp_slot (
     end
   end
 
-  // Retire the oldest slot once every write has its B. The B of the slot is
-  // forwarded, so the final B retires in its own cycle and the notification
+  // Retire the oldest slot once every write has its B
+  // The slot's B is forwarded, so the final B retires in its own cycle and the notification
   // request is raised in the next.
   reg ret_valid_reg;
   reg [CW_ERR_W-1:0] ret_err_reg;
@@ -315,7 +315,7 @@ module cw_cmp_slot (
   wire pick_mgmt = pick && pick_ok && mgmt_reg[retire_ptr_reg];
   wire pick_notify = pick && pick_ok && !mgmt_reg[retire_ptr_reg] && notify_reg[retire_ptr_reg];
 
-  // Write the management register, then reply
+  // Write management register, then reply
   wire mw_take = mw_valid_reg && m_mw_ready;
   wire mw_end = mw_busy_reg && !mw_valid_reg && s_mw_done;
   wire mw_notify = mw_end && !s_mw_err && mw_notify_reg;
@@ -394,7 +394,7 @@ module cw_cmp_slot (
   assign retire_pick = pick;
   assign retire_slot = retire_ptr_reg;
 
-  // Keep the descriptor for the reply
+  // Reply descriptor
   wire [D_W-1:0] desc_in;
   wire [D_W-1:0] desc_out;
 
@@ -438,7 +438,7 @@ module cw_cmp_slot (
   assign ret_irq = desc_out[D_IRQ_BIT];
   assign ret_ntf_en = desc_out[D_NTF_EN_LSB+:CW_NTF_EN_W];
 
-  // Keep the values of notification and management puts
+  // Notification and management values
   wire [CW_WORD_W+CW_AUX_W-1:0] value_out;
 
   cw_ram_1r1w #(
@@ -454,7 +454,7 @@ module cw_cmp_slot (
       .rd_data(value_out)
   );
 
-  // Build the completer entry from the descriptor read at the pick
+  // Build the completer entry
   wire ntf_put = desc_out[D_NTF_PUT_BIT];
   reg [CW_NE_W-1:0] entry;
 
@@ -485,7 +485,7 @@ module cw_cmp_slot (
   assign m_mw_data = value_out[CW_REG_DATA_W-1:0];
   assign m_mw_strb = {CW_REG_STRB_W{1'b1}};
 
-  // Release a held translation when its slot retires
+  // Release at retire
   assign rel_valid = pick && xlat_reg[retire_ptr_reg];
   assign rel_epoch = xlat_epoch_reg[retire_ptr_reg];
 

@@ -70,7 +70,7 @@ module cw_cmp_write (
   input wire clk;
   input wire rst_n;
 
-  // Request lane input from the ingress buffer
+  // Request lane input
   input wire s_req_valid;
   output wire s_req_ready;
   input wire [CW_BEAT_W-1:0] s_req_data;
@@ -89,18 +89,18 @@ module cw_cmp_write (
   input wire op_xlat;
   input wire op_no_write;
 
-  // Destination translation results in header order
+  // Translation results in header order
   input wire s_qres_valid;
   output wire s_qres_ready;
   input wire [CW_FRAME_W-1:0] s_qres_frame;
   input wire s_qres_fault;
 
-  // Operation started, with the translation fault merged into its error
+  // Operation start (fault merged into the error)
   output wire [CW_ERR_W-1:0] start_err;
   output wire start_hold;
   output wire start_drop;
 
-  // Second header beat of an operation without a data write
+  // Second header beat
   output wire value_valid;
   output wire [CW_WORD_W+CW_AUX_W-1:0] value_data;
 
@@ -166,16 +166,15 @@ module cw_cmp_write (
   reg [CW_ADDR_W-1:0] aw_addr_reg;
   reg [CW_AXI_LEN_W-1:0] aw_len_reg;
 
-  // Load a new AW only into an empty output register, so AWREADY stays off
-  // the ingress buffer's read path. Only a one-beat chunk followed at once by
-  // another chunk loses a cycle.
+  // Load a new AW only into an empty output register to keep AWREADY off the ingress
+  // buffer's read path. Only a one-beat chunk followed at once by another loses a cycle.
   wire w_in_ready;
   wire aw_free = !aw_valid_reg;
   wire can_issue = aw_free && issue_space && w_in_ready;
 
-  // Size the next chunk up to the 256-byte boundary. It waits for the whole
-  // flit that holds its last beat, because an abort flag arrives only on the
-  // second beat of a flit.
+  // Size the next chunk up to the 256-byte boundary
+  // The chunk waits for the whole flit that holds its last beat, because an abort flag
+  // arrives only on the second beat of a flit.
   function [SIZE_W-1:0] chunk_size;
     input [BEATS_W-1:0] beats_left;
     input [BEAT_INDEX_W-1:0] addr_low;
@@ -195,8 +194,8 @@ module cw_cmp_write (
       (pkt_avail >= {{(AVAIL_W - NEEDED_W) {1'b0}}, needed_reg});
   wire chunk_cut = pkt_ended && pkt_cut;
 
-  // Close a packet that was cut by a head the demux dropped. No beat of it is
-  // left, and the next put may be far off.
+  // Close a packet cut by a dropped head
+  // No beat of it is left, and the next put may be far off.
   wire packet_gone = pkt_ended && (pkt_avail == {AVAIL_W{1'b0}});
 
   // Decode the current state
@@ -216,7 +215,7 @@ module cw_cmp_write (
   wire [BEAT_ADDR_W-1:0] op_beat_addr = op_xlat ? {s_qres_frame, op_addr[CW_PAGE_W-1:LANE_W]} :
       op_addr[CW_ADDR_W-1:LANE_W];
 
-  // Take the second header beat of a notification or management put
+  // Take the second header beat
   wire value_go = in_hdr1 && no_write_reg && s_req_valid && !s_req_head && !s_req_abort;
   wire stray = in_head && s_req_valid && !s_req_head;
   wire imm_go = in_hdr1 && imm_reg && s_req_valid && !s_req_head && !s_req_abort && can_issue;
@@ -318,7 +317,7 @@ module cw_cmp_write (
       end
     endcase
 
-    // Close the packet once the monitor has seen its end
+    // Close the packet at its end
     if (leave) begin
       state_next = pkt_ended ? S_HEAD : S_FINISH;
     end
@@ -372,7 +371,7 @@ module cw_cmp_write (
     end
   end
 
-  // Size the chunk ahead from the next address, count and flit phase
+  // Size the next chunk ahead
   reg [SIZE_W-1:0] size_next;
 
   always @(*) begin
@@ -391,7 +390,7 @@ module cw_cmp_write (
     needed_reg <= size_next[SIZE_W-1:CHUNK_COUNT_W];
   end
 
-  // Stop issuing chunks once a write of the operation has failed
+  // Stop after a failed write
   always @(posedge clk) begin
     if (!rst_n) begin
       abandon_reg <= 1'b0;
@@ -402,7 +401,7 @@ module cw_cmp_write (
     end
   end
 
-  // Issue one burst per chunk, or one beat per immediate put
+  // Issue bursts and immediate beats
   wire aw_load = chunk_go || imm_go;
 
   always @(posedge clk) begin
@@ -433,7 +432,7 @@ module cw_cmp_write (
   assign m_wr_awaddr = aw_addr_reg;
   assign m_wr_awlen = aw_len_reg;
 
-  // Place the immediate value at its byte lanes, repeated in every 8-byte word
+  // Place the immediate value in every 8-byte word
   wire [CW_WORD_W-1:0] imm_value =
       s_req_data[CW_HDR1_CMD_DATA_LSB+:CW_WORD_W] << {imm_shift_reg, 3'd0};
 
