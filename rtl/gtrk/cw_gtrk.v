@@ -76,7 +76,7 @@ module cw_gtrk (
   input wire sent_valid;
   input wire [CW_TAG_W-1:0] sent_tag;
 
-  // Claims from the completer response lane
+  // Response lane claims
   input wire clm_valid;
   input wire [CW_CLM_KIND_W-1:0] clm_kind;
   input wire [CW_TAG_W-1:0] clm_tag;
@@ -119,8 +119,7 @@ module cw_gtrk (
   input wire [CW_CTX_W-1:0] td_ctx;
   output wire td_tags_clear;
 
-  // A get has at most 17 chunks, so five bits leave room for a faulty lane
-  // to be refused rather than wrap
+  // A get has at most 17 chunks. Five bits let a faulty lane be refused rather than wrap.
   localparam integer RESV_W = 5;
   localparam [RESV_W-1:0] RESV_MAX = {RESV_W{1'b1}};
 
@@ -182,7 +181,8 @@ module cw_gtrk (
   assign alloc_tag   = pool_tag;
   assign alloc_gen   = pool_gen;
 
-  // Descriptor RAM, read by claims first and by the end stage in other cycles
+  // Descriptor RAM
+  // Claims read it first, and the end stage reads it in other cycles.
   wire ntf_rd_en;
   wire [CW_TAG_W-1:0] ntf_rd_tag;
   wire [D_W-1:0] desc_wr_data;
@@ -214,7 +214,7 @@ module cw_gtrk (
   wire [CW_CTX_W-1:0] desc_ctx = desc[D_CTX_LSB+:CW_CTX_W];
   wire [CW_ADDR_W-1:0] desc_addr = desc[D_ADDR_LSB+:CW_ADDR_W];
 
-  // Register the claim while its descriptor is read
+  // Register the claim
   reg claim_valid_reg;
   reg claim_fresh_reg;
   reg [CW_CLM_KIND_W-1:0] claim_kind_reg;
@@ -232,8 +232,8 @@ module cw_gtrk (
     end
   end
 
-  // A reply cannot belong to a tag handed out in its own cycle, and its
-  // descriptor read would return the previous owner's words.
+  // A reply cannot belong to a tag handed out in its own cycle, whose descriptor read would
+  // return the previous owner's words.
   always @(posedge clk) begin
     if (clm_valid) begin
       claim_fresh_reg <= alloc_fire && (pool_tag == clm_tag);
@@ -246,7 +246,7 @@ module cw_gtrk (
     end
   end
 
-  // Look up the teardown flag of the context being torn down
+  // Look up the teardown flag
   reg abort_valid_reg;
   reg [CW_CTX_W-1:0] abort_ctx_reg;
 
@@ -280,7 +280,7 @@ module cw_gtrk (
 
   wire tmo_hit = scan_valid && counting[scan_tag];
 
-  // Release the reservation and count bytes in the cycle of the completion
+  // Release and count at completion
   wire [RESV_W-1:0] wdone_resv = resv_reg[wdone_tag];
   wire wdone_ok = wdone_valid && busy_reg[wdone_tag] && (gen_reg[wdone_tag] == wdone_gen) &&
       (wdone_resv != {RESV_W{1'b0}});
@@ -293,8 +293,8 @@ module cw_gtrk (
   wire wdone_all = wdone_count && (wdone_left_next == {CW_LEN_W{1'b0}});
   wire wdone_ends = wdone_fail || wdone_all;
 
-  // Check the claim against the tag. A timeout, teardown or write that ends
-  // the tag in the claim's own cycle refuses the claim.
+  // Check the claim against the tag
+  // A timeout, teardown or write that ends the tag in the claim's own cycle refuses the claim.
   wire [RESV_W-1:0] claim_resv = resv_reg[claim_tag_reg];
   wire claim_get = get_reg[claim_tag_reg];
   wire claim_amo = amo_reg[claim_tag_reg];
@@ -322,13 +322,13 @@ module cw_gtrk (
   wire claim_amo_ok = claim_ok && (claim_kind_reg == CW_CLM_AMO);
   wire claim_nack = claim_ok && (claim_kind_reg == CW_CLM_NACK);
 
-  // End an atomic or put at its claim when the request has left and the
-  // output queue has room, otherwise through the end stage
+  // End an atomic or put at its claim when the request has left and the output queue has
+  // room. Otherwise it ends through the end stage.
   wire direct_room;
   wire direct_end = claim_finish && sent_reg[claim_tag_reg] && (!claim_amo_ok || direct_room);
   wire claim_done = claim_finish && !direct_end;
 
-  // Keep atomic old values for an atomic ended by the end stage
+  // Keep atomic old values
   wire [CW_WORD_W-1:0] value_rd_data;
 
   cw_ram_1r1w #(
@@ -379,8 +379,8 @@ module cw_gtrk (
   assign clm_res_ctx   = res_ctx_reg;
   assign clm_res_bypass = res_bypass_reg;
 
-  // Hold the completion entry of a get from a chunk's claim, which reads the
-  // descriptor anyway, so that the final B need not wait for a read
+  // Hold a get's completion entry at a chunk claim
+  // The claim reads the descriptor anyway, and the final B then need not wait for a read.
   wire claim_hold = claim_chunk && desc[D_NTF_EN_LSB+CW_NTF_EN_CMP];
 
   wire [CW_NE_W-1:0] hold_capture_entry;
@@ -421,19 +421,19 @@ module cw_gtrk (
       .release_tag  (free_tag)
   );
 
-  // End a get at its final B when its entry is held and the output is free.
-  // A write still reserved leaves the get to the end stage.
+  // End a get at its final B when its entry is held and the output is free. A write still
+  // reserved leaves the get to the end stage.
   wire fast_room;
   wire wdone_last = (wdone_resv == {{(RESV_W - 1) {1'b0}}, 1'b1});
   assign fast_end = wdone_all && wdone_last && hold_hit && sent_reg[wdone_tag] &&
       !done_reg[wdone_tag] && !ending_reg[wdone_tag] && fast_room;
   wire wdone_done = wdone_all && !fast_end;
 
-  // A write that ends the tag takes precedence over a timeout
+  // A write that ends the tag wins over a timeout
   wire tmo_fire = tmo_hit && !(wdone_ends && (wdone_tag == scan_tag));
 
-  // Set the end code of every live tag of a context in teardown. A tag that
-  // ends by its own write or times out in this cycle keeps that outcome.
+  // End live tags in teardown
+  // A tag that ends by its own write or times out in this cycle keeps that outcome.
   wire [CW_NUM_TAGS-1:0] abort_set;
 
   genvar tag_index;
@@ -447,10 +447,9 @@ module cw_gtrk (
     end
   endgenerate
 
-  // End a tag when nothing is reserved, it has finished or failed, and its
-  // request has left. A destination can NACK a put while its payload is still
-  // streaming, and a tag freed then would take the old tail's sent pulse as
-  // the next owner's.
+  // End a tag when nothing is reserved, it has finished or failed, and its request has left.
+  // A destination can NACK a put while its payload still streams, and a tag freed then would
+  // take the old tail's sent pulse as the next owner's.
   wire [CW_NUM_TAGS-1:0] resv_clear;
   wire pick_fire;
   wire [CW_TAG_W-1:0] pick_tag;
@@ -519,8 +518,9 @@ module cw_gtrk (
       .queue_hit    (queue_hit)
   );
 
-  // Hold busy from allocation until the tag is freed by the end stage, at its
-  // claim or at its final B. The last two can meet in one cycle on two tags.
+  // Hold busy from allocation to free
+  // The tag is freed by the end stage, at its claim or at its final B. The last two can meet
+  // in one cycle on two tags.
   always @(posedge clk) begin
     if (!rst_n) begin
       busy_reg <= {CW_NUM_TAGS{1'b0}};
@@ -580,7 +580,7 @@ module cw_gtrk (
     end
   end
 
-  // Step the generation whenever a tag is freed
+  // Step the generation at free
   integer gen_index;
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -597,9 +597,9 @@ module cw_gtrk (
     end
   end
 
-  // Record the first end code. A claim is refused in a cycle that sets a
-  // code, so a NACK never meets another cause. Otherwise a write error is
-  // taken ahead of a timeout and a timeout ahead of teardown.
+  // Record the first end code
+  // A claim is refused in a cycle that sets a code, so a NACK never meets another cause.
+  // Otherwise a write error wins over a timeout, and a timeout over teardown.
   integer abort_index;
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -670,7 +670,7 @@ module cw_gtrk (
     end
   end
 
-  // Mark success left to the end stage
+  // Mark success for the end stage
   always @(posedge clk) begin
     if (!rst_n) begin
       done_reg <= {CW_NUM_TAGS{1'b0}};
@@ -687,7 +687,8 @@ module cw_gtrk (
     end
   end
 
-  // Count reservations. A claim and a release of one tag in one cycle cancel.
+  // Count reservations
+  // A claim and a release of one tag in the same cycle cancel.
   wire resv_both = claim_chunk && wdone_ok && (claim_tag_reg == wdone_tag);
 
   integer resv_index;
@@ -709,7 +710,7 @@ module cw_gtrk (
     end
   end
 
-  // Count down the get bytes still to be written
+  // Count down bytes left
   integer left_index;
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -728,15 +729,15 @@ module cw_gtrk (
 
   assign tag_busy = busy_reg;
 
-  // Keep the owning context of every tag for teardown
+  // Keep each tag's context
   always @(posedge clk) begin
     if (alloc_fire) begin
       ctx_reg[pool_tag] <= alloc_ctx;
     end
   end
 
-  // Look for a busy tag of the context. A tag taken in this cycle is not
-  // busy yet, so it is matched on the allocation port.
+  // Look for a busy tag of the context
+  // A tag taken in this cycle is not busy yet, so it is matched on the allocation port.
   wire [CW_NUM_TAGS-1:0] td_match;
 
   generate
@@ -748,7 +749,7 @@ module cw_gtrk (
   wire td_alloc_hit = alloc_fire && (alloc_ctx == td_ctx);
   wire td_hit = (td_match != {CW_NUM_TAGS{1'b0}}) || td_alloc_hit || queue_hit;
 
-  // Answer only for the context the last check was made for
+  // Answer for the checked context only
   reg td_clear_reg;
   reg [CW_CTX_W-1:0] td_ctx_reg;
 

@@ -28,7 +28,7 @@ module cw_gtrk_hold (
   input wire clk;
   input wire rst_n;
 
-  // Entry built from the descriptor at a chunk claim
+  // Capture at a chunk claim
   input wire capture;
   input wire [CW_TAG_W-1:0] capture_tag;
   input wire [CW_GEN_W-1:0] capture_gen;
@@ -44,7 +44,7 @@ module cw_gtrk_hold (
   output wire hit_irq;
   output wire [CW_NE_W-1:0] hit_entry;
 
-  // Entry used by the completion, or tag freed another way
+  // Take or release
   input wire take;
   input wire release_valid;
   input wire [CW_TAG_W-1:0] release_tag;
@@ -56,7 +56,7 @@ module cw_gtrk_hold (
   reg [ENTRIES-1:0] irq_reg;
   reg [CW_NE_W-1:0] entry_reg[0:ENTRIES-1];
 
-  // Match the lookup and the capture tag
+  // Match lookup, capture and release tags
   reg [ENTRIES-1:0] look_match;
   reg [ENTRIES-1:0] capture_match;
   reg [ENTRIES-1:0] release_match;
@@ -87,7 +87,8 @@ module cw_gtrk_hold (
     end
   end
 
-  // Hold a tag at most once, the first chunk that finds room captures it
+  // Hold a tag at most once
+  // The first chunk that finds room captures it.
   wire capture_room = free_found && (capture_match == {ENTRIES{1'b0}});
   assign hit = (look_match != {ENTRIES{1'b0}});
   assign hit_ctx = ctx_reg[hit_index];
@@ -108,6 +109,7 @@ module cw_gtrk_hold (
     end
   end
 
+  // Capture an entry
   always @(posedge clk) begin
     if (capture_fire) begin
       tag_reg[free_index]   <= capture_tag;

@@ -64,12 +64,12 @@ module cw_gtrk_ntf (
   input wire clk;
   input wire rst_n;
 
-  // Tags ready to end, and the one taken this cycle
+  // Tags ready to end
   input wire [CW_NUM_TAGS-1:0] end_ready;
   output wire pick_fire;
   output wire [CW_TAG_W-1:0] pick_tag;
 
-  // Tag state of the tag waiting for the descriptor read
+  // State of the tag being read
   input wire port_busy;
   output wire [CW_TAG_W-1:0] look_tag;
   input wire look_failed;
@@ -78,7 +78,7 @@ module cw_gtrk_ntf (
   input wire look_get;
   input wire look_amo;
 
-  // Descriptor and atomic value reads, data one cycle after rd_en
+  // Descriptor and value reads (data one cycle after rd_en)
   output wire rd_en;
   output wire [CW_TAG_W-1:0] rd_tag;
   input wire [CW_CTX_W-1:0] desc_ctx;
@@ -91,7 +91,7 @@ module cw_gtrk_ntf (
   input wire [CW_NTF_EN_W-1:0] desc_ntf_en;
   input wire [CW_WORD_W-1:0] desc_value;
 
-  // Atomic or put ended at its claim, with the claim's descriptor read
+  // Direct end at a claim
   input wire direct_stage;
   input wire direct_valid;
   input wire direct_notify;
@@ -99,14 +99,14 @@ module cw_gtrk_ntf (
   input wire [CW_WORD_W-1:0] direct_value;
   output wire direct_room;
 
-  // Get completion from a held entry, in the cycle of its final write
+  // Fast get completion at the final write
   input wire fast_valid;
   input wire [CW_CTX_W-1:0] fast_ctx;
   input wire fast_irq;
   input wire [CW_NE_W-1:0] fast_entry;
   output wire fast_room;
 
-  // Tag returned to the pool by the build stage or a direct end
+  // Tag return to the pool
   output wire free_valid;
   output wire [CW_TAG_W-1:0] free_tag;
 
@@ -125,11 +125,11 @@ module cw_gtrk_ntf (
   output wire [CW_CMD_W-1:0] err_cmd;
   output wire [CW_ADDR_W-1:0] err_addr;
 
-  // Teardown check on the queued requests
+  // Teardown check of queued requests
   input wire [CW_CTX_W-1:0] td_ctx;
   output wire queue_hit;
 
-  // Pick round robin, starting after the last tag taken
+  // Pick round robin
   reg [CW_TAG_W-1:0] start_reg;
   wire pick_found;
 
@@ -152,10 +152,9 @@ module cw_gtrk_ntf (
 
   wire [OUT_COUNT_W-1:0] out_count;
 
-  // Read the descriptor when the claim path leaves the port free. A put
-  // ending by its ACK sends nothing, so it needs no room in the queue. A
-  // claim in its check stage may push an entry, so it holds a place too,
-  // whether or not it ends the tag, to keep the claim check off this path.
+  // Read the descriptor when the claim path leaves the port free
+  // A put that ends by its ACK sends nothing and needs no queue room. A claim in its check
+  // stage can push an entry, so it holds a place too, which keeps the claim check off this path.
   wire quiet = !look_failed && !look_get && !look_amo;
   wire room = ({1'b0, out_count} + {{OUT_COUNT_W{1'b0}}, build_valid_reg} +
       {{OUT_COUNT_W{1'b0}}, direct_stage}) < OUT_DEPTH[OUT_COUNT_W:0];
@@ -187,7 +186,7 @@ module cw_gtrk_ntf (
     end
   end
 
-  // Carry the tag state to the build stage
+  // Carry tag state to build
   always @(posedge clk) begin
     if (!rst_n) begin
       build_valid_reg  <= 1'b0;
@@ -210,8 +209,9 @@ module cw_gtrk_ntf (
     end
   end
 
-  // Build the entry. A direct end never meets the build stage, because the
-  // descriptor port is issued only in cycles without a claim.
+  // Build the entry
+  // A direct end never meets the build stage because the descriptor port is issued only in
+  // cycles without a claim.
   wire end_valid = build_valid_reg || direct_valid;
   wire end_failed = !direct_valid && build_failed_reg;
   wire end_get = !direct_valid && build_get_reg;
@@ -257,9 +257,8 @@ module cw_gtrk_ntf (
 
   assign direct_room = out_ready;
 
-  // Present a fast completion at once when nothing else is offered, and
-  // hold it while the engine is busy. The queue waits behind a held one,
-  // so an offered request never changes before it is taken.
+  // Present a fast completion at once when nothing else is offered, and hold it while the
+  // engine is busy. The queue waits behind a held one, so an offered request never changes.
   reg fast_hold_reg;
   reg [OUT_W-1:0] fast_data_reg;
   wire [OUT_W-1:0] fast_data = {fast_ctx, fast_irq, fast_entry};
@@ -285,7 +284,7 @@ module cw_gtrk_ntf (
   assign ntf_valid = fast_hold_reg || fast_valid || out_valid;
   assign out_take  = ntf_ready && !fast_hold_reg && !fast_valid;
 
-  // Track the context of every queued request
+  // Queued request contexts
   reg [CW_CTX_W-1:0] queue_ctx_reg[0:OUT_DEPTH-1];
   reg [OUT_DEPTH-1:0] queue_live_reg;
   reg [OUT_PTR_W-1:0] queue_wr_reg;
@@ -338,11 +337,11 @@ module cw_gtrk_ntf (
   assign ntf_irq = ntf_data[CW_NE_W];
   assign ntf_entry = ntf_data[0+:CW_NE_W];
 
-  // Free the tag once its entry is queued
+  // Free the tag once queued
   assign free_valid = end_valid;
   assign free_tag = direct_valid ? direct_tag : build_tag_reg;
 
-  // Report a failure whose first cause was found here
+  // Report failures found here
   reg                 err_valid_reg;
   reg [ CW_ERR_W-1:0] err_code_reg;
   reg [ CW_CTX_W-1:0] err_ctx_reg;

@@ -14,7 +14,7 @@ module cw_gtrk_pick (
   output wire found;
   output wire [CW_TAG_W-1:0] index;
 
-  // Find the lowest set bit with a balanced tree of pairs
+  // Lowest set bit, balanced tree
   function [CW_TAG_W:0] find_first;
     input [CW_NUM_TAGS-1:0] bits;
     reg [CW_NUM_TAGS-1:0] hit;
@@ -36,7 +36,7 @@ module cw_gtrk_pick (
     end
   endfunction
 
-  // Prefer tags at or above the start, then wrap
+  // Search from the start, then wrap
   wire [CW_NUM_TAGS-1:0] upper_mask = {CW_NUM_TAGS{1'b1}} << start;
   wire [CW_TAG_W:0] first_upper = find_first(request & upper_mask);
   wire [CW_TAG_W:0] first_any = find_first(request);

@@ -17,7 +17,7 @@ module cw_gtrk_pool (
   input wire clk;
   input wire rst_n;
 
-  // Tag state, and the generation of the tag picked next
+  // Tag state and next generation
   input wire [CW_NUM_TAGS-1:0] busy;
   output wire [CW_TAG_W-1:0] next_tag;
   input wire [CW_GEN_W-1:0] next_gen;
@@ -33,8 +33,8 @@ module cw_gtrk_pool (
   reg [CW_GEN_W-1:0] gen_reg;
   reg [CW_TAG_W-1:0] start_reg;
 
-  // Pick a free tag other than the one on offer, round robin so that a tag
-  // is reused as late as possible
+  // Pick a free tag other than the one on offer
+  // Round robin reuses a tag as late as possible.
   wire [CW_NUM_TAGS-1:0] offered = {{(CW_NUM_TAGS - 1) {1'b0}}, avail_reg} << tag_reg;
   wire next_found;
 
@@ -47,7 +47,7 @@ module cw_gtrk_pool (
 
   wire load = next_found && (!avail_reg || take);
 
-  // Hold the offer until it is taken
+  // Hold the offer until taken
   always @(posedge clk) begin
     if (!rst_n) begin
       avail_reg <= 1'b0;

@@ -19,7 +19,7 @@ module cw_gtrk_scan (
   input wire rst_n;
   input wire [CW_TMO_W-1:0] timeout;
 
-  // Events that restart a tag's age
+  // Age restart events
   input wire alloc_fire;
   input wire [CW_TAG_W-1:0] alloc_tag;
   input wire sent_valid;
@@ -28,7 +28,7 @@ module cw_gtrk_scan (
   // Tags whose age runs
   input wire [CW_NUM_TAGS-1:0] counting;
 
-  // Expired tag, one cycle after its visit
+  // Expired tag (one cycle after its visit)
   output wire tmo_valid;
   output wire [CW_TAG_W-1:0] tmo_tag;
 
@@ -48,7 +48,7 @@ module cw_gtrk_scan (
     end
   end
 
-  // Read the visited age and compare it with the limit
+  // Compare the visited age
   wire [CW_TMO_W-1:0] scan_age = age_reg[scan_ptr_reg];
   wire scan_live = counting[scan_ptr_reg];
   wire scan_over = (timeout != {CW_TMO_W{1'b0}}) && (scan_age >= timeout);
@@ -68,9 +68,9 @@ module cw_gtrk_scan (
     end
   end
 
-  // Age the visited tag. A tag counts only once allocated and sent, so a
-  // restart never falls between a visit and its write, and a restart in the
-  // write cycle wins.
+  // Age the visited tag
+  // A tag counts only once allocated and sent, so a restart never falls between a visit and
+  // its write. A restart in the write cycle wins.
   integer index;
   always @(posedge clk) begin
     if (!rst_n) begin
