@@ -96,7 +96,7 @@ module cw_rsp (
   localparam integer REC_W = 1 + 1 + CW_CTX_W + 1 + CW_NE_W;
   localparam integer OPEN_W = 7;
   localparam integer PEND_W = 7;
-  // The atomic engine releases at most two translations per epoch and cycle
+  // The atomic engine releases at most two translations per epoch and cycle.
   localparam integer RELEASE_COUNT_W = 2;
   localparam integer RELEASE_ADD_W = RELEASE_COUNT_W + 1;
 
@@ -107,7 +107,7 @@ module cw_rsp (
   input wire [CW_NUM_CTX-1:0] ctx_enable;
   input wire [CW_NUM_CTX-1:0] ctx_teardown;
 
-  // Get and atomic requests from the request-VC ingress buffer
+  // Request VC input
   input wire s_req_valid;
   output wire s_req_ready;
   input wire [CW_BEAT_W-1:0] s_req_data;
@@ -134,7 +134,7 @@ module cw_rsp (
   input wire [CW_AXI_RESP_W-1:0] s_rd_resp;
   input wire s_rd_last;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Only the owner bit and the slot or entry bits are ever set.
+  // Only the owner bit and the slot or entry bits are set.
   input wire [CW_RD_TAG_W-1:0] s_rd_tag;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -216,6 +216,7 @@ module cw_rsp (
   wire                  fail_release;
   wire                  fail_release_epoch;
 
+  // Request intake
   cw_rsp_in u_in (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -257,7 +258,7 @@ module cw_rsp (
       .rel_epoch    (fail_release_epoch)
   );
 
-  // Dispatch to the NACK builder, the atomic engine or the get streamer
+  // Dispatch requests
   wire nack_push_ready;
   wire amo_push_ready;
   wire get_ready;
@@ -291,7 +292,7 @@ module cw_rsp (
     nack_hdr[CW_HDR_ERR_LSB+:CW_ERR_W] = req_err;
   end
 
-  // Send each NACK as one flit
+  // Send NACKs as one flit
   wire                             nack_valid;
   wire [            CW_BEAT_W-1:0] nack_head_beat;
   wire                             nack_pop;
@@ -364,7 +365,7 @@ module cw_rsp (
   wire                      get_pkt_tail;
   wire                      get_pkt_end;
   /* verilator lint_off UNUSEDSIGNAL */
-  // A record is always there when its tail is taken, the checker verifies it
+  // A record is always present when its tail is taken, and the checker verifies it.
   wire                      get_rec_valid;
   /* verilator lint_on UNUSEDSIGNAL */
   wire                      get_rec_ready;
@@ -377,6 +378,7 @@ module cw_rsp (
   wire                      get_rel_epoch;
   wire                      rd_to_amo = s_rd_tag[CW_RSP_RD_AMO_BIT];
 
+  // Get streamer
   cw_rsp_get u_get (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -438,6 +440,7 @@ module cw_rsp (
   wire                         amo_rec_inb;
   wire [2*RELEASE_COUNT_W-1:0] amo_rel_count;
 
+  // Atomic engine
   cw_rsp_amo u_amo (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -492,7 +495,7 @@ module cw_rsp (
       .cw_bid      (cw_bid)
   );
 
-  // Merge packets, one whole packet per grant
+  // Merge whole packets
   wire [      SOURCES-1:0] source_valid = {amo_pkt_valid, get_pkt_valid, nack_valid};
   wire [SOURCES*PKT_W-1:0] source_beats;
   wire [      SOURCES-1:0] source_grant;
@@ -506,7 +509,7 @@ module cw_rsp (
   assign source_beats[SOURCE_GET*PKT_W+:PKT_W] = {get_pkt_head, get_pkt_tail, get_pkt_data};
   assign source_beats[SOURCE_AMO*PKT_W+:PKT_W] = {amo_pkt_head, amo_pkt_tail, amo_pkt_data};
 
-  // Each source marks the tail that ends an operation and offers its record
+  // Operation ends and records
   wire [SOURCES-1:0] source_end = {amo_pkt_tail, get_pkt_end, nack_second_reg};
   wire [SOURCES*REC_W-1:0] source_recs;
   wire [REC_W-1:0] nack_rec = {nack_inb, 1'b0, {CW_CTX_W{1'b0}}, 1'b0, {CW_NE_W{1'b0}}};
@@ -581,9 +584,9 @@ module cw_rsp (
       .m_data (out_beat)
   );
 
-  // Keep the records of the operation tails still in the output stage. A
-  // packet starts only while the records and the queued notifications leave
-  // room for one more, so neither queue can overflow and a tail never waits.
+  // Keep records of tails in the output stage
+  // A packet starts only while the records and the queued notifications leave room for one
+  // more, so neither queue can overflow and a tail never waits.
   /* verilator lint_off UNUSEDSIGNAL */
   wire                             rec_valid;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -626,7 +629,7 @@ module cw_rsp (
   assign m_pkt_head = out_beat[CW_BEAT_W+1];
   assign m_pkt_abort = 1'b0;
 
-  // Queue the responder notifications of operations whose last packet left
+  // Queue responder notifications
   wire rec_inb = rec_out[REC_W-1];
   wire rec_ntf = rec_out[REC_W-2];
   wire ntf_inb;
@@ -649,12 +652,12 @@ module cw_rsp (
 
   assign m_ntf_valid = ntf_out_valid && rst_n;
 
-  // Count open inbound operations per epoch. An operation ends when its last
-  // packet has left and its notification, if any, has been taken.
+  // Count open inbound operations per epoch
+  // An operation ends when its last packet has left and its notification, if any, is taken.
   wire end_plain = end_sent && !rec_ntf;
   wire end_ntf = m_ntf_valid && m_ntf_ready;
 
-  // Only the open flags are used here
+  // Only the open flags are used here.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [OPEN_W-1:0] inb_count0;
   wire [OPEN_W-1:0] inb_count1;
@@ -678,7 +681,8 @@ module cw_rsp (
       .open1       (inb_count1)
   );
 
-  // Merge the translation releases, one a cycle, counting those that wait
+  // Merge translation releases
+  // Releases are passed one a cycle, and those that wait are counted.
   reg [PEND_W-1:0] rel_pend0_reg;
   reg [PEND_W-1:0] rel_pend1_reg;
   reg rel_valid_reg;
@@ -711,7 +715,7 @@ module cw_rsp (
   assign m_rel_valid = rel_valid_reg;
   assign m_rel_epoch = rel_epoch_reg;
 
-  // Count each NACK as its head leaves
+  // Count NACKs as they leave
   reg nack_tx_reg;
 
   always @(posedge clk) begin
@@ -725,7 +729,7 @@ module cw_rsp (
 
   assign nack_tx = nack_tx_reg;
 
-  // Merge reads of the get streamer and the atomic engine
+  // Merge source reads
   wire [READERS-1:0] reader_valid = {amo_rd_valid, get_rd_valid};
   wire [READERS-1:0] reader_grant;
   wire rd_slot_ready;

@@ -88,15 +88,15 @@ module cw_rsp_amo (
   input wire rst_n;
   input wire [CW_NODE_W-1:0] node_id;
 
-  // Atomic requests. Only the fields echoed in the reply and the operands are
-  // used, the responder has checked the rest.
+  // Atomic requests
+  // Only the echoed fields and the operands are used because the responder has checked the rest.
   input wire s_amo_valid;
   output wire s_amo_ready;
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [CW_BEAT_W-1:0] s_amo_hdr;
   input wire [CW_BEAT_W-1:0] s_amo_data;
   /* verilator lint_on UNUSEDSIGNAL */
-  // Translated target, and the translation and inbound epochs it holds
+  // Translated target and epochs
   input wire [CW_ADDR_W-1:0] s_amo_paddr;
   input wire s_amo_xlat;
   input wire s_amo_xepoch;
@@ -112,7 +112,7 @@ module cw_rsp_amo (
   input wire [CW_BEAT_W-1:0] s_rd_data;
   input wire [CW_AXI_RESP_W-1:0] s_rd_resp;
 
-  // Single-beat writes, sub-ID is the entry
+  // Single-beat writes (sub-ID is the entry)
   output wire m_wr_awvalid;
   input wire m_wr_awready;
   output wire [CW_ADDR_W-1:0] m_wr_awaddr;
@@ -136,14 +136,14 @@ module cw_rsp_amo (
   output wire m_pkt_head;
   output wire m_pkt_tail;
 
-  // Operation record, valid with the packet
+  // Operation record
   output wire m_rec_ntf;
   output wire [CW_CTX_W-1:0] m_rec_ctx;
   output wire m_rec_irq;
   output wire [CW_NE_W-1:0] m_rec_entry;
   output wire m_rec_inb;
 
-  // Translations released in this cycle, per epoch
+  // Releases per epoch
   output wire [2*RELEASE_COUNT_W-1:0] rel_count;
 
   // Completer write gate
@@ -201,7 +201,7 @@ module cw_rsp_amo (
     template[CW_HDR_GEN_LSB+:CW_GEN_W] = s_amo_hdr[CW_HDR_GEN_LSB+:CW_GEN_W];
   end
 
-  // Hold the request until its word is free and an entry is idle
+  // Wait for a free word and entry
   assign s_amo_ready = rst_n && (!in_valid_reg || insert);
 
   always @(posedge clk) begin
@@ -322,7 +322,7 @@ module cw_rsp_amo (
       .rd_data(old_data)
   );
 
-  // Issue reads of entries that no longer wait
+  // Issue reads
   reg     [CW_HAZ_ENTRIES-1:0] read_request;
   wire    [CW_HAZ_ENTRIES-1:0] read_grant;
   reg                          rd_valid_reg;
@@ -385,7 +385,7 @@ module cw_rsp_amo (
   assign m_rd_addr  = rd_addr_reg;
   assign m_rd_entry = rd_entry_reg;
 
-  // Take the word out of the read beat
+  // Extract the read word
   wire [LANE_W-1:0] rd_lane = entry_word[s_rd_entry*WORD_W+:LANE_W];
   reg [CW_WORD_W-1:0] rd_value;
 
@@ -441,7 +441,7 @@ module cw_rsp_amo (
 
   // Queue the writes
   wire                   wq_push = calc_valid_reg && calc_write;
-  // The queue holds one write per entry at most, so it is never full
+  // The queue is never full because it holds at most one write per entry.
   /* verilator lint_off UNUSEDSIGNAL */
   wire                   wq_ready;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -471,7 +471,7 @@ module cw_rsp_amo (
   wire                      wq_cas = wq_data[CW_WORD_W];
   wire [     CW_WORD_W-1:0] wq_value = wq_data[0+:CW_WORD_W];
 
-  // Send AW and W of the queue head
+  // Send AW and W
   reg                       aw_sent_reg;
   reg                       w_sent_reg;
   wire                      aw_done = aw_sent_reg || (m_wr_awvalid && m_wr_awready);
@@ -512,7 +512,8 @@ module cw_rsp_amo (
   assign m_wr_wstrb = wq_strb;
   assign m_wr_wlast = 1'b1;
 
-  // Leave the table after the B, or at once without a write
+  // Leave the table
+  // An entry leaves after its B, or at once when it writes nothing.
   wire    [CW_HAZ_INDEX_W-1:0] b_entry = s_wr_bid[CW_HAZ_INDEX_W-1:0];
   wire                         b_failed = (s_wr_bresp != CW_AXI_RESP_OKAY);
   reg     [CW_HAZ_ENTRIES-1:0] remove_mask;
@@ -527,13 +528,13 @@ module cw_rsp_amo (
 
   assign remove = remove_mask;
 
-  // Release the translations of the entries that leave the table
+  // Release translations on leaving
   wire [CW_HAZ_ENTRIES-1:0] release_old = remove_mask & xlat_reg & ~xepoch_reg;
   wire [CW_HAZ_ENTRIES-1:0] release_new = remove_mask & xlat_reg & xepoch_reg;
   reg [RELEASE_COUNT_W-1:0] release_old_count;
   reg [RELEASE_COUNT_W-1:0] release_new_count;
 
-  // Only a B and a read without a write remove entries, two at most
+  // Only a B and a read without a write remove entries, so at most two leave per cycle.
   integer release_index;
   always @* begin
     release_old_count = {RELEASE_COUNT_W{1'b0}};
@@ -548,7 +549,7 @@ module cw_rsp_amo (
 
   assign rel_count = {release_new_count, release_old_count};
 
-  // Pick a finished entry for the reply
+  // Pick an entry to reply
   reg     [CW_HAZ_ENTRIES-1:0] reply_request;
   wire    [CW_HAZ_ENTRIES-1:0] reply_grant;
   reg                          pick_valid_reg;
@@ -701,7 +702,7 @@ module cw_rsp_amo (
     end
   end
 
-  // Responder notification: target address, the origin as peer
+  // Responder notification (target address, origin as peer)
   assign pick_entry[CW_NE_DATA_LSB+:CW_WORD_W] = {
     {(CW_WORD_W - CW_ADDR_W) {1'b0}}, desc_data[CW_HDR_DST_ADDR_LSB+:CW_ADDR_W]
   };

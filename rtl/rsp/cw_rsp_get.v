@@ -82,7 +82,7 @@ module cw_rsp_get (
   input wire rst_n;
   input wire [CW_NODE_W-1:0] node_id;
 
-  // Get requests that passed the checks, as their header beat
+  // Checked get requests
   input wire s_get_valid;
   output wire s_get_ready;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -95,7 +95,7 @@ module cw_rsp_get (
   input wire s_get_inb;
   input wire s_get_mgmt;
 
-  // Source reads, tagged by landing slot
+  // Source reads (tagged by slot)
   output wire m_rd_valid;
   input wire m_rd_ready;
   output wire [CW_ADDR_W-1:0] m_rd_addr;
@@ -115,7 +115,7 @@ module cw_rsp_get (
   output wire m_pkt_tail;
   output wire m_pkt_end;
 
-  // Operation records, one per get, taken with the get's last tail
+  // Operation records
   output wire m_rec_valid;
   input wire m_rec_ready;
   output wire m_rec_ntf;
@@ -124,7 +124,7 @@ module cw_rsp_get (
   output wire [CW_NE_W-1:0] m_rec_entry;
   output wire m_rec_inb;
 
-  // Translation release, one pulse per translated get
+  // Translation release
   output wire rel_valid;
   output wire rel_epoch;
 
@@ -136,7 +136,7 @@ module cw_rsp_get (
   input wire [CW_REG_DATA_W-1:0] s_mr_data;
   input wire s_mr_err;
 
-  // Slot events between the read engine, the landing flags and the builder
+  // Slot events
   wire slot_alloc;
   wire [CW_LAND_SLOT_W-1:0] slot_alloc_id;
   wire [CHUNK_BEAT_W-1:0] slot_alloc_beat;
@@ -183,7 +183,7 @@ module cw_rsp_get (
       .count  (req_count_unused)
   );
 
-  // Queue the gets whose reads have started for the builder
+  // Gets for the builder
   wire desc_push_ready;
   wire desc_valid;
   wire desc_pop;
@@ -224,25 +224,25 @@ module cw_rsp_get (
   reg  [    WORD_SEL_W-1:0] ar_word_reg;
   reg                       mr_busy_reg;
 
-  // Find the last source beat of the next get
+  // Find the last source beat
   wire [     CW_PAGE_W-1:0] req_src = req_desc[DESC_SRC_ADDR_LSB+:CW_PAGE_W];
   wire [     CW_PAGE_W-1:0] req_len_low = req_desc[DESC_LEN_LSB+:CW_PAGE_W];
   /* verilator lint_off UNUSEDSIGNAL */
-  // Only the page beat of the last byte is kept. A 4 KB get starts at the
-  // page base, so the length wraps to zero here and still ends at the page end.
+  // Only the page beat of the last byte is kept. A 4 KB get starts at the page base, so its
+  // length wraps to zero here and still ends at the page end.
   wire [     CW_PAGE_W-1:0] req_end_byte = req_src[CW_PAGE_W-1:0] + req_len_low - 1'b1;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign req_pop = req_valid && !rd_busy_reg && desc_push_ready;
 
-  // Cut the get into 256-byte-aligned bursts
+  // Cut gets into aligned bursts
   wire last_burst = (rd_chunk_reg == rd_end_reg[PAGE_BEAT_W-1:CHUNK_BEAT_W]);
   wire [CHUNK_BEAT_W-1:0] burst_end =
       last_burst ? rd_end_reg[CHUNK_BEAT_W-1:0] : {CHUNK_BEAT_W{1'b1}};
   wire slots_full = (used_reg == CW_LAND_SLOTS[SLOT_COUNT_W-1:0]);
 
-  // A management get reads one register in place of its burst. One register
-  // read is outstanding at a time, so a second one waits in the AR register.
+  // A management get reads one register in place of its burst. Only one register read is
+  // outstanding, so a second one waits in the AR register.
   wire mr_open = !mr_busy_reg;
   wire ar_ready = ar_mgmt_reg ? (m_mr_ready && mr_open) : m_rd_ready;
   wire issue = rd_busy_reg && !slots_full && (!ar_valid_reg || ar_ready);
@@ -291,8 +291,8 @@ module cw_rsp_get (
     end
   end
 
-  // Count slots in use. The builder frees slots in ring order, so the next
-  // slot to hand out is always the one after the last.
+  // Count slots in use
+  // The builder frees slots in ring order, so the next slot handed out is the one after the last.
   always @(posedge clk) begin
     if (!rst_n) begin
       used_reg <= {SLOT_COUNT_W{1'b0}};
@@ -315,7 +315,7 @@ module cw_rsp_get (
   assign m_mr_valid = ar_valid_reg && ar_mgmt_reg && mr_open && rst_n;
   assign m_mr_addr = {ar_addr_reg[CW_REG_ADDR_W-1:BEAT_BYTES_W], ar_word_reg, {REG_BYTES_W{1'b0}}};
 
-  // Hold the register answer until the landing write port is free
+  // Hold the register answer
   reg mr_hold_reg;
   reg [CW_LAND_SLOT_W-1:0] mr_slot_reg;
   reg [CW_REG_DATA_W-1:0] mr_data_reg;
@@ -350,8 +350,8 @@ module cw_rsp_get (
     end
   end
 
-  // Merge register answers into the landing writes. The word is repeated
-  // across the beat, so it sits under the source offset whatever it is.
+  // Merge register answers into landing writes
+  // The word is repeated across the beat, so it sits under the source offset whatever it is.
   wire land_valid = s_rd_valid || mr_land;
   wire [CW_LAND_SLOT_W-1:0] land_slot = s_rd_valid ? s_rd_slot : mr_slot_reg;
   wire [CW_BEAT_W-1:0] land_data = s_rd_valid ? s_rd_data : {REG_WORDS{mr_data_reg}};
@@ -365,7 +365,7 @@ module cw_rsp_get (
   reg [CW_LAND_SLOTS-1:0] failed_reg;
   wire [CW_LAND_SLOTS*CHUNK_BEAT_W-1:0] fill;
 
-  // Write each returning beat at its slot and position
+  // Land returning beats
   wire land_rd_en;
   wire [CW_LAND_SLOT_W+CHUNK_BEAT_W-1:0] land_rd_addr;
   wire [CW_BEAT_W-1:0] land_rd_data;
@@ -383,7 +383,7 @@ module cw_rsp_get (
       .rd_data(land_rd_data)
   );
 
-  // Track the fill position of each slot
+  // Track slot fill positions
   always @(posedge clk) begin : fill_update
     integer slot_index;
     if (!rst_n) begin
@@ -408,7 +408,7 @@ module cw_rsp_get (
     end
   endgenerate
 
-  // Mark slots in use, and landed and failed bursts, until the slot is freed
+  // Mark slot use, landing and failure
   always @(posedge clk) begin : flag_update
     integer slot_index;
     if (!rst_n) begin

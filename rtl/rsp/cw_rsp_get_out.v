@@ -91,7 +91,7 @@ module cw_rsp_get_out (
   input wire rst_n;
   input wire [CW_NODE_W-1:0] node_id;
 
-  // Next get whose reads have started
+  // Next started get
   input wire desc_valid;
   output wire desc_pop;
   input wire [CW_ADDR_W-1:0] desc_src;
@@ -193,14 +193,14 @@ module cw_rsp_get_out (
   wire [ROOM_W-1:0] dst_chunk_ofs = {1'b0, get_dst_reg[CHUNK_BYTES_W-1:0]};
   wire [ROOM_W-1:0] first_room = CW_CHUNK_BYTES[ROOM_W-1:0] - dst_chunk_ofs;
 
-  // Size and address the next packet
+  // Size the next packet
   wire [CW_LEN_W-1:0] first_room_wide = {{(CW_LEN_W - ROOM_W) {1'b0}}, get_room_reg};
   wire [CW_LEN_W-1:0] room = plan_first_reg ? first_room_wide : CW_CHUNK_BYTES[CW_LEN_W-1:0];
   wire size_last = (plan_rem_reg <= room);
   wire [CW_PAGE_W-1:0] size_src_low = get_src_reg[CW_PAGE_W-1:0] + plan_ofs_reg;
   wire [CW_ADDR_W-1:0] size_dst = get_dst_reg + {{(CW_ADDR_W - CW_OFS_W) {1'b0}}, plan_ofs_reg};
 
-  // Find the last source beat and the payload beats
+  // Find source and payload beats
   wire [CHUNK_BYTES_W:0] shape_dst_ofs = {
     {(CHUNK_BYTES_W - BEAT_BYTES_W + 1) {1'b0}}, plan_dst_reg[BEAT_BYTES_W-1:0]
   };
@@ -275,8 +275,8 @@ module cw_rsp_get_out (
     end
   end
 
-  // The window starts one byte into the older beat, so a source that leads
-  // the destination by r bytes is rotated by r - 1, and equal alignment by 31.
+  // The window starts one byte into the older beat. A source that leads the destination by
+  // r bytes is rotated by r - 1, and equal alignment by 31.
   always @(posedge clk) begin
     if (plan_state_reg == PLAN_LOAD) begin
       get_lead_reg      <= (get_src_reg[BEAT_BYTES_W-1:0] > get_dst_reg[BEAT_BYTES_W-1:0]);
@@ -287,7 +287,7 @@ module cw_rsp_get_out (
     end
   end
 
-  // Step through the packets of the get
+  // Step through the packets
   always @(posedge clk) begin
     case (plan_state_reg)
       PLAN_LOAD: begin
@@ -358,7 +358,7 @@ module cw_rsp_get_out (
 
   wire flit_credit;
 
-  // Cursor as it stands, or as the first packet of a new get sets it
+  // Current or reloaded cursor
   wire loading = (build_state_reg == BUILD_IDLE) && plan_first_reg;
   wire [SRC_BEATS_W-1:0] start_src_left = loading ? get_src_beats_reg : src_left_reg;
   wire [PAGE_CHUNK_W-1:0] first_chunk = get_src_reg[CW_PAGE_W-1:CHUNK_BYTES_W];
@@ -367,9 +367,9 @@ module cw_rsp_get_out (
   wire [CHUNK_BEAT_W-1:0] start_beat = loading ? first_beat : beat_reg;
   wire [GET_SLOTS_W-1:0] start_slots_left = loading ? get_slots_reg : slots_left_reg;
 
-  // A packet starts only once every source beat it reads has landed, so a
-  // read error never shows inside a packet. Its reads end in the current slot
-  // or in the one after it, and bursts land in beat order.
+  // A packet starts only once every source beat it reads has landed, so a read error never
+  // shows inside a packet. Its reads end in the current slot or the next, and bursts land in
+  // beat order.
   wire [PAGE_CHUNK_W-1:0] chunk_gap = plan_end_chunk_reg - start_chunk;
   wire reads_left = (start_src_left != {SRC_BEATS_W{1'b0}});
   wire need_after = reads_left && (chunk_gap == {{(PAGE_CHUNK_W - 1) {1'b0}}, 1'b1});
@@ -426,7 +426,7 @@ module cw_rsp_get_out (
             src_left_next    = {SRC_BEATS_W{1'b0}};
             build_state_next = BUILD_NACK;
           end else begin
-            // Read the first source beat with the header when it leads
+            // Read ahead when the source leads
             read             = plan_first_reg && get_lead_reg;
             dst_left_next    = plan_beats_reg;
             pad_next         = plan_pad_reg;
@@ -468,7 +468,7 @@ module cw_rsp_get_out (
       end
 
       default: begin
-        // Free the rest of a failed get as its bursts land
+        // Free a failed get as it lands
         if (slots_left_reg == {GET_SLOTS_W{1'b0}}) begin
           build_state_next = BUILD_IDLE;
         end else if (landed[slot_reg]) begin
@@ -477,7 +477,7 @@ module cw_rsp_get_out (
       end
     endcase
 
-    // Advance the read cursor, freeing a slot after its last beat
+    // Advance the read cursor
     if (read) begin
       beat_next     = start_beat + 1'b1;
       src_left_next = start_src_left - 1'b1;
@@ -525,8 +525,8 @@ module cw_rsp_get_out (
     end
   end
 
-  // Release the translation once the last slot of the get is freed, after
-  // its last R beat. A failed get frees its slots as they land.
+  // Release the translation when the last slot is freed, after its last R beat. A failed
+  // get frees its slots as they land.
   wire last_free = free && (start_slots_left == {{(GET_SLOTS_W - 1) {1'b0}}, 1'b1});
   wire free_xlat = loading ? get_xlat_reg : xlat_reg;
   wire free_xepoch = loading ? get_xepoch_reg : xepoch_reg;
@@ -534,7 +534,7 @@ module cw_rsp_get_out (
   assign rel_valid = last_free && free_xlat;
   assign rel_epoch = free_xepoch;
 
-  // Record the end of the get as its last packet is taken
+  // Record the get's end
   wire rec_push = take && (plan_last_reg || nack);
   wire [CW_NE_W-1:0] rec_entry;
 
@@ -551,8 +551,8 @@ module cw_rsp_get_out (
   wire rec_ntf = !nack && get_ntf_en_reg[CW_NTF_EN_RSP];
   wire [REC_W-1:0] rec_out;
   wire [CREDIT_W-1:0] rec_count_unused;
-  // Every record belongs to a packet that holds a flit credit until its tail
-  // leaves, so the queue cannot overflow
+  // The queue cannot overflow because every record belongs to a packet that holds a flit
+  // credit until its tail leaves.
   /* verilator lint_off UNUSEDSIGNAL */
   wire rec_room;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -585,7 +585,7 @@ module cw_rsp_get_out (
   assign land_rd_en   = read;
   assign land_rd_addr = {slot_reg, start_beat};
 
-  // Build the header of a response, or of the NACK that ends a failed get
+  // Build the response or NACK header
   reg [CW_BEAT_W-1:0] header;
 
   always @(*) begin
@@ -608,7 +608,7 @@ module cw_rsp_get_out (
     header[CW_HDR_ERR_LSB+:CW_ERR_W] = nack ? CW_ERR_READ : CW_ERR_NONE;
   end
 
-  // Stage one, landing read and coarse rotation by words
+  // Stage one, landing read and word rotation
   reg                          s1_valid_reg;
   reg                          s1_read_reg;
   reg                          s1_header_reg;
@@ -644,7 +644,7 @@ module cw_rsp_get_out (
     end
   end
 
-  // Keep the older source beat, less its low byte, for the window
+  // Keep the older beat
   always @(posedge clk) begin
     if (s1_read_reg) begin
       prev_reg <= land_rd_data[CW_BEAT_W-1:8];
@@ -667,12 +667,12 @@ module cw_rsp_get_out (
     endcase
   end
 
-  // Header beats skip the rotation, and the second header beat and the pad are zero
+  // Header beats skip the rotation. The second header beat and the pad are zero.
   wire [COARSE_W-1:0] s1_header_wide = {{(COARSE_W - CW_BEAT_W) {1'b0}}, s1_header_data_reg};
   wire [COARSE_W-1:0] s1_data =
       s1_header_reg ? s1_header_wide : s1_blank_reg ? {COARSE_W{1'b0}} : coarse;
 
-  // Stage two, fine rotation by bytes
+  // Stage two, byte rotation
   reg s2_valid_reg;
   reg s2_second_reg;
   reg s2_head_reg;
@@ -722,7 +722,7 @@ module cw_rsp_get_out (
 
   wire                flit_push = s2_valid_reg && s2_second_reg;
 
-  // Flit queue in front of the port
+  // Port flit queue
   wire                flit_valid;
   wire [  FLIT_W-1:0] flit_out;
   reg                 half_reg;

@@ -32,13 +32,13 @@ module cw_rsp_haz (
   localparam integer LANE_RSP = 1;
   localparam integer SLOTS = CW_CMPRSP_WSLOTS;
   localparam integer SLOT_W = CW_WR_SUB_ID_W;
-  // Request-lane writes outstanding are bounded by its B FIFO of 64 slots
+  // Outstanding request-lane writes are bounded by its B FIFO of 64 slots.
   localparam integer REQ_OUT_W = 8;
 
   input wire clk;
   input wire rst_n;
 
-  // Word of the atomic waiting at the input
+  // Waiting atomic word
   input wire [WORD_W-1:0] lookup_word;
   output wire lookup_hit;
 
@@ -52,7 +52,7 @@ module cw_rsp_haz (
   output wire [CW_HAZ_ENTRIES-1:0] entry_live;
   output wire [CW_HAZ_ENTRIES-1:0] entry_wait;
 
-  // Completer write gate, the slot is that of the response lane's AW
+  // Completer write gate (slot of the response lane AW)
   input wire [CW_RSP_CMP_CLIENTS-1:0] cw_awvalid;
   input wire [CW_RSP_CMP_CLIENTS*CW_ADDR_W-1:0] cw_awaddr;
   input wire [CW_RSP_CMP_CLIENTS*CW_AXI_LEN_W-1:0] cw_awlen;
@@ -70,7 +70,7 @@ module cw_rsp_haz (
   reg     [             SLOTS-1:0] rsp_out_reg;
   reg     [CW_RSP_CMP_CLIENTS-1:0] passed_reg;
 
-  // Match the waiting atomic against live words
+  // Match the waiting atomic
   reg     [    CW_HAZ_ENTRIES-1:0] word_match;
 
   integer                          match_index;
@@ -104,7 +104,7 @@ module cw_rsp_haz (
     end
   end
 
-  // Compare each presented AW with the live words and the word being inserted
+  // Compare AWs with live words
   reg     [CW_RSP_CMP_CLIENTS-1:0] covered;
   reg     [           CHUNK_W-1:0] aw_chunk;
   reg     [      BEAT_INDEX_W-1:0] aw_first;
@@ -139,9 +139,9 @@ module cw_rsp_haz (
     end
   end
 
-  // Check each AW once. A write that passed is never blocked again, because an
-  // atomic inserted after the pass already waits for it, and blocking it then
-  // would deadlock the two.
+  // Check each AW once
+  // A passed write is never blocked again, because an atomic inserted after the pass already
+  // waits for it and blocking the write would deadlock the two.
   wire [CW_RSP_CMP_CLIENTS-1:0] check = cw_awvalid & ~passed_reg;
   wire [CW_RSP_CMP_CLIENTS-1:0] pass = check & ~covered;
 
@@ -155,12 +155,12 @@ module cw_rsp_haz (
     end
   end
 
-  // Count request-lane writes from their pass to their B
+  // Count request-lane writes
   wire [REQ_OUT_W-1:0] req_out_next =
       req_out_reg + {{(REQ_OUT_W - 1) {1'b0}}, pass[LANE_REQ]} -
       {{(REQ_OUT_W - 1) {1'b0}}, cw_bvalid[LANE_REQ]};
 
-  // Mark response-lane write slots from their pass to their B
+  // Mark response-lane slots
   wire [SLOTS-1:0] rsp_set = {{(SLOTS - 1) {1'b0}}, pass[LANE_RSP]} << cw_awslot;
   wire [SLOTS-1:0] rsp_clear = {{(SLOTS - 1) {1'b0}}, cw_bvalid[LANE_RSP]} << cw_bid;
   wire [SLOTS-1:0] rsp_out_next = (rsp_out_reg & ~rsp_clear) | rsp_set;
@@ -175,10 +175,9 @@ module cw_rsp_haz (
     end
   end
 
-  // Snapshot the writes outstanding at each insert
-  // The request lane's writes share one AXI ID, so their B responses return in
-  // pass order and a count of those ahead is exact. Response-lane slots keep a
-  // bit each, dropped when the slot's B returns.
+  // Snapshot outstanding writes at insert
+  // The request lane's writes share one AXI ID, so their B responses return in pass order
+  // and a count of those ahead is exact. Response-lane slots keep one bit each until their B.
   integer wait_index;
   always @(posedge clk) begin
     if (!rst_n) begin

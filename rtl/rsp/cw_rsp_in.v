@@ -61,7 +61,7 @@ module cw_rsp_in (
   input wire [CW_NUM_CTX-1:0] ctx_priv;
   input wire inb_epoch;
 
-  // Get and atomic requests from the request-VC ingress buffer
+  // Request VC input
   input wire s_req_valid;
   output wire s_req_ready;
   input wire [CW_BEAT_W-1:0] s_req_data;
@@ -82,11 +82,11 @@ module cw_rsp_in (
   input wire s_res_fault;
   input wire s_res_epoch;
 
-  // Pulse: a request is accepted and charged to the inbound epoch
+  // Accepted request, charged to the inbound epoch
   output wire accept;
 
-  // Checked and translated requests, the frame being the untranslated page
-  // when no lookup was made
+  // Checked and translated requests
+  // The frame is the untranslated page when no lookup was made.
   output wire m_req_valid;
   input wire m_req_ready;
   output wire m_req_amo;
@@ -99,7 +99,7 @@ module cw_rsp_in (
   output wire [CW_BEAT_W-1:0] m_req_data;
   output wire [CW_FRAME_W-1:0] m_req_frame;
 
-  // Pulse: the translation of a failed request is released
+  // Failed request release
   output wire rel_valid;
   output wire rel_epoch;
 
@@ -111,9 +111,8 @@ module cw_rsp_in (
 
   assign s_req_ready = rst_n && (!chk_valid_reg || chk_go);
 
-  // A request is its header beat and the beat after it. A head beat inside
-  // an open request ends it as cut, as does an abort beat, and beats after
-  // the second one of a longer packet are dropped.
+  // A request is its header beat and the next. A head or abort beat inside an open request
+  // ends it as cut, and beats after the second of a longer packet are dropped.
   wire beat = s_req_valid && s_req_ready;
   wire emit = beat && pend_reg;
   wire emit_cut = s_req_head || s_req_abort;
@@ -132,7 +131,7 @@ module cw_rsp_in (
     end
   end
 
-  // Check the request in the specified order
+  // Check in error priority order
   wire [CW_PKT_TYPE_W-1:0] check_type = pend_hdr_reg[CW_HDR_TYPE_LSB+:CW_PKT_TYPE_W];
   wire [CW_CTX_W-1:0] check_ctx = pend_hdr_reg[CW_HDR_DST_CTX_LSB+:CW_CTX_W];
   wire [CW_CMD_W-1:0] check_cmd = pend_hdr_reg[CW_HDR_CMD_LSB+:CW_CMD_W];
@@ -147,7 +146,7 @@ module cw_rsp_in (
   wire check_denied = check_mgmt && !(pend_hdr_reg[CW_HDR_PRIV_BIT] && ctx_priv[check_ctx]);
   wire check_unsupported = check_amo && (check_mgmt || !check_amo_cmd);
 
-  // A management get reads exactly one aligned register
+  // Check one-register management gets
   wire check_mgmt_shape = (check_len == CW_MGMT_LEN[CW_LEN_W-1:0]) &&
       (check_src_low[REG_BYTES_W-1:0] == {REG_BYTES_W{1'b0}});
   wire [CW_LEN_W:0] check_src_low_wide = {{(CW_LEN_W + 1 - CW_PAGE_W) {1'b0}}, check_src_low};
@@ -159,7 +158,7 @@ module cw_rsp_in (
   wire check_half_off = (check_dst_low[CW_HAZ_WORD_LSB-2:0] != {(CW_HAZ_WORD_LSB - 1) {1'b0}});
   wire check_bad_align = check_amo && ((check_cmd == CW_CMD_CAS) ? check_half_off : check_word_off);
 
-  // Failures ahead of the translation, and those after it
+  // Early and late failures
   reg [CW_ERR_W-1:0] check_early;
   reg [CW_ERR_W-1:0] check_late;
 
@@ -191,8 +190,7 @@ module cw_rsp_in (
     end
   end
 
-  // A request that passes the first checks is translated unless it bypasses
-  // translation or is a management get
+  // Decide the lookup
   wire check_lookup = (check_early == CW_ERR_NONE) && !pend_hdr_reg[CW_HDR_BYPASS_BIT] &&
       !check_mgmt;
 
@@ -228,7 +226,7 @@ module cw_rsp_in (
     end
   end
 
-  // Look up the get source or the atomic target as the request moves on
+  // Look up source or target
   wire [CW_PAGE_NUM_W-1:0] chk_src_page = chk_hdr_reg[CW_HDR_SRC_ADDR_LSB+CW_PAGE_W+:CW_PAGE_NUM_W];
   wire [CW_PAGE_NUM_W-1:0] chk_dst_page = chk_hdr_reg[CW_HDR_DST_ADDR_LSB+CW_PAGE_W+:CW_PAGE_NUM_W];
   wire [LK_W-1:0] lk_in = {
@@ -264,7 +262,7 @@ module cw_rsp_in (
   assign m_lk_read  = lk_out[LK_READ_BIT];
   assign m_lk_write = lk_out[LK_WRITE_BIT];
 
-  // Wait for the results in request order
+  // Wait for results in order
   wire                            wait_valid;
   wire                            wait_pop;
   wire [              WAIT_W-1:0] wait_out;
@@ -303,7 +301,7 @@ module cw_rsp_in (
   wire                     wait_mgmt = wait_out[WAIT_W-2];
   wire                     wait_amo = wait_out[WAIT_W-1];
 
-  // Take the head with its result
+  // Take the head and result
   reg                      req_valid_reg;
   reg                      req_amo_reg;
   reg                      req_mgmt_reg;
@@ -370,7 +368,7 @@ module cw_rsp_in (
   assign m_req_data   = req_data_reg;
   assign m_req_frame  = req_frame_reg;
 
-  // Release at once a translation whose request fails
+  // Release failed translations at once
   assign rel_valid = wait_pop && wait_lookup && (wait_err != CW_ERR_NONE);
   assign rel_epoch = s_res_epoch;
   assign accept    = emit;
