@@ -103,6 +103,7 @@ module cw_ntf (
   wire [ CW_REG_STRB_W-1:0] op_wstrb;
   wire                      op_td_match;
 
+  // Operation arbiter
   cw_ntf_arb u_arb (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -145,6 +146,7 @@ module cw_ntf (
   wire                  wb_armed;
   wire [CW_NUM_CTX-1:0] force_msi;
 
+  // Holdoff scanner
   cw_ntf_scan u_scan (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -176,6 +178,7 @@ module cw_ntf (
   wire [     CW_CMD_W-1:0] fail_cmd;
   wire [    CW_ADDR_W-1:0] fail_addr;
 
+  // Ring-state pipeline
   cw_ntf_pipe u_pipe (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -262,7 +265,7 @@ module cw_ntf (
   assign td_idle = !op_td_match && !ex_td_match && !wb_td_match && write_td_idle &&
                    !fail_td_match && !force_msi[td_ctx];
 
-  // Report failed writes to the register file
+  // Report failed writes
   assign write_err_valid = fail_valid;
   assign write_err_ctx = fail_ctx;
   assign write_err_cmd = fail_cmd;

@@ -69,7 +69,7 @@ module cw_ntf_arb (
   output wire scan_grant;
   output wire others_valid;
 
-  // Space downstream for one more operation
+  // Room for one more operation
   input wire room;
   input wire scan_room;
 
@@ -86,18 +86,16 @@ module cw_ntf_arb (
   output wire [CW_REG_DATA_W-1:0] op_wdata;
   output wire [CW_REG_STRB_W-1:0] op_wstrb;
 
-  // Teardown view of the granted operation
+  // Teardown view
   input wire [CW_CTX_W-1:0] td_ctx;
   output wire td_match;
 
   integer src;
 
   // Round-robin over sources, register operations and scanner
-  // Register operations write nothing to memory, so they are taken even
-  // while the write queues are full and keep their answer time.
-  // An urgent scanner request takes the slot alone, which bounds the wait of
-  // a holdoff check however busy the sources are. That grant leaves the
-  // round-robin order alone, so register operations keep their answer time.
+  // Register operations write nothing to memory, so they are taken even while the write
+  // queues are full. An urgent scanner request takes the slot alone to bound the wait of a
+  // holdoff check, and leaves the round-robin order unchanged.
   wire scan_open = scan_valid && scan_room;
   wire scan_alone = scan_open && scan_urgent;
   wire [PORTS-1:0] open_mask = {scan_room, 1'b1, {CW_NTF_SRCS{room}}};

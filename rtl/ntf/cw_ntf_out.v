@@ -55,14 +55,14 @@ module cw_ntf_out (
   localparam integer OPEN_W = SEQ_W - 1;
   localparam integer ENTRY_INFO_W = CW_CTX_W + BASE_W + CW_CMD_W + 1;
   localparam integer MSI_INFO_W = CW_CTX_W + MSI_ADDR_W;
-  // Writes pushed and not yet answered stay below half the sequence space, so
-  // that the sign of a difference orders two sequence numbers.
+  // Writes pushed and not yet answered stay below half the sequence space, so the sign of a
+  // difference orders two sequence numbers.
   localparam [SEQ_W-1:0] OPEN_LIMIT = (1 << (SEQ_W - 1)) - 4;
 
   input wire clk;
   input wire rst_n;
 
-  // Space for the operation about to be granted
+  // Room for the next grant
   input wire ex_valid;
   output wire room;
   output wire scan_room;
@@ -138,7 +138,7 @@ module cw_ntf_out (
   wire [ENTRY_COUNT_W-1:0] entry_count;
   wire                     entry_store;
 
-  // Pushes are limited by room, so the input ready is not needed.
+  // The input ready is unused because pushes are limited by room.
   /* verilator lint_off PINCONNECTEMPTY */
   cw_fifo #(
       .WIDTH(ENTRY_Q_W),
@@ -155,7 +155,8 @@ module cw_ntf_out (
       .count  (entry_count)
   );
 
-  // MSI queue, each MSI waiting for the entries pushed up to its own
+  // MSI queue
+  // Each MSI waits for the entries pushed up to its own.
   wire                   msi_valid;
   wire                   msi_pop;
   wire [    MSI_Q_W-1:0] msi_head;
@@ -181,15 +182,15 @@ module cw_ntf_out (
   wire [      SEQ_W-1:0] msi_behind = entry_done_reg - msi_wait;
   wire                   msi_ready = msi_valid && !msi_behind[SEQ_W-1];
 
-  // Room for one more operation besides the one in execute
+  // Room beyond the execute stage
   wire [      SEQ_W-1:0] entry_open = entry_seq_reg - entry_done_reg;
   wire [      SEQ_W-1:0] msi_open = msi_seq_reg - msi_done_reg;
   wire [ENTRY_COUNT_W:0] entry_need = {1'b0, entry_count} + {{ENTRY_COUNT_W{1'b0}}, ex_valid};
   wire [  MSI_COUNT_W:0] msi_need = {1'b0, msi_count} + {{MSI_COUNT_W{1'b0}}, ex_valid};
 
   // Keep the last MSI place for the holdoff scanner
-  // Notifications stop one place short of a full MSI queue, so that a scanner
-  // visit is never held behind a burst of notifications deciding MSIs.
+  // Notifications stop one place short of a full MSI queue to avoid holding a scanner visit
+  // behind a burst of notifications that decide MSIs.
   wire                   msi_open_ok = (msi_open < OPEN_LIMIT);
 
   assign room = (entry_need < ENTRY_DEPTH[ENTRY_COUNT_W:0]) &&
@@ -198,18 +199,16 @@ module cw_ntf_out (
   assign scan_room = (msi_need < MSI_DEPTH[MSI_COUNT_W:0]) && msi_open_ok;
 
   // Pick the write on the client
-  // The choice holds from the first cycle a write is presented until both of
-  // its handshakes are done, and an MSI that is ready goes ahead of queued
-  // entries.
+  // The choice holds from the first cycle a write is presented until both of its handshakes
+  // are done. A ready MSI goes ahead of queued entries.
   reg  held_reg;
   reg  aw_done_reg;
   reg  w_done_reg;
   reg  sel_msi_reg;
 
-  // An entry meeting an idle client is presented straight from the execute
-  // stage, which saves the queue's cycle on the final-B-to-AWVALID path. It
-  // is queued only when the client does not take both halves at once, and
-  // the queue head then presents the same write.
+  // An entry that meets an idle client is presented straight from the execute stage, which
+  // saves the queue's cycle on the final-B-to-AWVALID path. It is queued only when the client
+  // does not take both halves at once, and the queue head then presents the same write.
   wire bypass = entry_push && !held_reg && !entry_valid && !msi_ready;
 
   wire sel_msi = held_reg ? sel_msi_reg : msi_ready;
@@ -241,7 +240,7 @@ module cw_ntf_out (
     end
   end
 
-  // Entry beat on its half of the 32-byte word
+  // Entry beat on its half
   wire [BASE_W-1:0] head_addr = entry_valid ? entry_head[CW_NE_W+:BASE_W] : entry_addr;
   wire [CW_NE_W-1:0] head_entry = entry_valid ? entry_head[0+:CW_NE_W] : entry_data;
   wire upper_half = head_addr[0];
@@ -249,8 +248,7 @@ module cw_ntf_out (
                                                   {{HALF_STRB{1'b0}}, {HALF_STRB{1'b1}}};
 
   // MSI beat on its 4-byte lane
-  // The MSI address is taken when the MSI is queued, so that it stays stable
-  // while the write is presented.
+  // The MSI address is taken when the MSI is queued so that it is stable while presented.
   wire [MSI_ADDR_W-1:0] head_msi_addr = msi_head[SEQ_W+CW_MSI_DATA_W+:MSI_ADDR_W];
   wire [CW_ADDR_W-1:0] msi_word_addr = {head_msi_addr, {CW_MSI_ADDR_LSB{1'b0}}};
   wire [LANE_SEL_W-1:0] msi_lane = head_msi_addr[0+:LANE_SEL_W];
@@ -310,9 +308,9 @@ module cw_ntf_out (
   assign td_idle = td_same ? (!td_entry_busy_reg && !td_msi_busy_reg) :
                              (entry_all_done && msi_all_done);
 
-  // Keep what each open write needs for its error report
-  // Writes open at once stay below OPEN_DEPTH, so the low sequence bits name a
-  // write uniquely and the read of an answered write never meets its own push.
+  // Keep error report details
+  // Open writes stay below OPEN_DEPTH, so the low sequence bits name a write uniquely and the
+  // read of an answered write never meets its own push.
   wire [ENTRY_INFO_W-1:0] entry_info;
   wire [  MSI_INFO_W-1:0] msi_info;
 
@@ -342,7 +340,7 @@ module cw_ntf_out (
       .rd_data(msi_info)
   );
 
-  // Report a failed write one cycle after its B
+  // Report a failed write
   reg fail_entry_reg;
   reg fail_msi_reg;
 

@@ -80,7 +80,7 @@ module cw_ntf_pipe (
   output wire [CW_CTX_W-1:0] wb_ctx;
   output wire wb_armed;
 
-  // Entry and MSI requests, at the end of the execute stage
+  // Entry and MSI requests
   output wire entry_push;
   output wire [CW_CTX_W-1:0] entry_ctx;
   output wire [BASE_W-1:0] entry_addr;
@@ -101,7 +101,7 @@ module cw_ntf_pipe (
   input wire [CW_CTX_W-1:0] fail_ctx;
   output wire [CW_NUM_CTX-1:0] force_msi;
 
-  // Holdoff time base in units of 256 cycles
+  // Holdoff time base (256 cycles)
   reg [CW_IRQ_UNIT_LOG2-1:0] tick_reg;
   reg [DEAD_W-1:0] now_reg;
 
@@ -141,7 +141,7 @@ module cw_ntf_pipe (
   reg [CW_REG_DATA_W-1:0] wb_rdata_reg;
   reg wb_drop_reg;
 
-  // Copy of the word written last cycle
+  // Last written word
   reg [ST_W-1:0] last_state_reg;
 
   // Contexts written since reset
@@ -163,9 +163,9 @@ module cw_ntf_pipe (
       .rd_data(ram_rd_data)
   );
 
-  // Read stage: pick the forwarding source
-  // The operation now in execute writes back next cycle, and the one now in
-  // write-back writes the RAM in this cycle, too late for this read.
+  // Read stage, pick the forwarding source
+  // The operation in execute writes back next cycle, and the one in write-back writes the
+  // RAM in this cycle, too late for this read.
   always @(posedge clk) begin
     if (!rst_n) begin
       ex_valid_reg <= 1'b0;
@@ -192,9 +192,9 @@ module cw_ntf_pipe (
     end
   end
 
-  // Write-error flags, kept beside the ring state
-  // A failure arrives outside the pipeline, so these flags live in registers
-  // read by the execute stage rather than in the state word.
+  // Write-error flags
+  // A failure arrives outside the pipeline, so these flags are kept in registers read by the
+  // execute stage rather than in the state word.
   reg [CW_NUM_CTX-1:0] write_err_reg;
   reg [CW_NUM_CTX-1:0] msi_owed_reg;
   reg [CW_NUM_CTX-1:0] force_reg;
@@ -222,7 +222,7 @@ module cw_ntf_pipe (
   wire [CW_IRQ_COUNT_W-1:0] threshold = cur_mod[0+:CW_IRQ_COUNT_W];
   wire [CW_IRQ_HOLDOFF_W-1:0] holdoff = cur_mod[CW_IRQ_COUNT_W+:CW_IRQ_HOLDOFF_W];
 
-  // Slot address, phase and full check
+  // Slot address, phase and fullness
   wire [CW_RING_IDX_W-1:0] size_entries = {{(CW_RING_IDX_W - 1) {1'b0}}, 1'b1} << cur_size;
   wire [CW_RING_IDX_W-1:0] slot = cur_widx & (size_entries - 1'b1);
   wire [CW_RING_IDX_W-1:0] used = cur_widx - cur_ridx;
@@ -239,12 +239,12 @@ module cw_ntf_pipe (
   wire count_hit = threshold_on && (count_inc >= threshold);
   wire [DEAD_W-1:0] since_dead = now_reg - cur_dead;
   wire expired = !since_dead[DEAD_W-1];
-  // The deadline counts whole units from the current one, so a holdoff MSI
-  // is due between (holdoff - 1) x 256 + 1 and holdoff x 256 cycles after
-  // the first pending entry. The extra bit keeps the expiry test a sign test.
+  // The deadline counts whole units from the current one, so a holdoff MSI is due between
+  // (holdoff - 1) x 256 + 1 and holdoff x 256 cycles after the first pending entry. The
+  // extra bit keeps the expiry test a sign test.
   wire [DEAD_W-1:0] new_dead = now_reg + {1'b0, holdoff};
 
-  // Register view of the addressed field
+  // Addressed field view
   reg [CW_REG_DATA_W-1:0] reg_view;
 
   always @* begin
@@ -307,7 +307,7 @@ module cw_ntf_pipe (
     do_msi          = 1'b0;
     clear_write_err = 1'b0;
 
-    // Notification: write or drop the entry, then count it
+    // Write or drop the entry, then count it
     if (ex_ntf_reg) begin
       if (full) begin
         do_drop = 1'b1;
@@ -331,10 +331,10 @@ module cw_ntf_pipe (
       end
     end
 
-    // Check the holdoff on notifications and scanner visits
-    // A notification to an armed context does the scanner's job as it passes,
-    // which keeps busy contexts from waiting for a scanner slot. A holdoff
-    // cleared while armed disarms the context at the next scanner visit.
+    // Check the holdoff
+    // A notification to an armed context does the scanner's job as it passes, so busy contexts
+    // do not wait for a scanner slot. A holdoff cleared while armed disarms the context at the
+    // next scanner visit.
     if ((ex_ntf_reg || ex_scan_reg) && cur_armed && !do_msi) begin
       if (holdoff_on && !count_zero && expired) begin
         do_msi    = 1'b1;
@@ -345,9 +345,9 @@ module cw_ntf_pipe (
       end
     end
 
-    // Send an MSI owed after a failed write
-    // A failed entry owes one at the next visit or notification of its
-    // context. A failed MSI owes one at the next entry written.
+    // Send an owed MSI
+    // A failed entry owes one at the next visit or notification of its context. A failed MSI
+    // owes one at the next entry written.
     if (((ex_ntf_reg || ex_scan_reg) && cur_force) || (do_entry && cur_owed)) begin
       do_msi    = 1'b1;
       new_count = {CW_IRQ_COUNT_W{1'b0}};
@@ -441,8 +441,8 @@ module cw_ntf_pipe (
   end
 
   // Update the write-error flags
-  // A failure reported in the cycle of a clear or of an MSI decision wins, so
-  // a report is never lost to an operation that read the flags before it.
+  // A failure reported in the cycle of a clear or of an MSI decision wins, so a report is
+  // never lost to an operation that read the flags before it.
   wire msi_now = ex_valid_reg && do_msi;
   wire err_clear_now = ex_valid_reg && ex_rop_reg && ex_write_reg && clear_write_err;
   integer ctx_index;

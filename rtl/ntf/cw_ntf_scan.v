@@ -32,12 +32,12 @@ module cw_ntf_scan (
   output wire [CW_CTX_W-1:0] scan_ctx;
   input wire scan_grant;
 
-  // Armed flags from the write-back stage
+  // Write-back armed flags
   input wire wb_valid;
   input wire [CW_CTX_W-1:0] wb_ctx;
   input wire wb_armed;
 
-  // Contexts owed an MSI after a failed entry write
+  // Contexts owed an MSI
   input wire [CW_NUM_CTX-1:0] force_msi;
 
   reg [CW_NUM_CTX-1:0] armed_reg;
@@ -45,11 +45,10 @@ module cw_ntf_scan (
   reg [GROUP-1:0] visited_reg;
   reg [WAIT_W-1:0] wait_reg;
 
-  // Visit a group of eight contexts per cycle
-  // Only armed contexts and those owed an MSI ask for a slot. The armed flags
-  // copy the armed bit of every write-back, so they lag the ring state by the
-  // pipeline depth at most, and a context armed in that window is caught on
-  // the next sweep.
+  // Visit eight contexts per cycle
+  // Only armed contexts and those owed an MSI ask for a slot. The armed flags copy every
+  // write-back and lag the ring state by at most the pipeline depth, and a context armed in
+  // that window is caught on the next sweep.
   wire [CW_NUM_CTX-1:0] wanted = armed_reg | force_msi;
   wire [GROUP-1:0] candidates = wanted[{group_reg, {GROUP_BITS{1'b0}}}+:GROUP] & ~visited_reg;
   wire [GROUP-1:0] first = candidates & ~(candidates - 1'b1);
@@ -84,7 +83,7 @@ module cw_ntf_scan (
     end
   end
 
-  // Move to the next group and count the wait for a slot
+  // Step the group, count the wait
   always @(posedge clk) begin
     if (!rst_n) begin
       group_reg   <= {GROUP_W{1'b0}};
