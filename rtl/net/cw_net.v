@@ -119,20 +119,20 @@ module cw_net #(
   input wire s_rsp_tail;
   input wire s_rsp_abort;
 
-  // Request VC beats as they are written into the buffer
+  // Request VC buffer monitor
   output wire mon_req_valid;
   output wire [CW_BEAT_W-1:0] mon_req_data;
   output wire mon_req_head;
   output wire mon_req_tail;
   output wire mon_req_abort;
 
-  // Response VC beats as they are written into the buffer
+  // Response VC buffer monitor
   output wire mon_rsp_valid;
   output wire mon_rsp_head;
   output wire mon_rsp_tail;
   output wire mon_rsp_abort;
 
-  // Request VC to the completer request lane (put types)
+  // Completer request lane (put types)
   output wire m_cmpreq_valid;
   input wire m_cmpreq_ready;
   output wire [CW_BEAT_W-1:0] m_cmpreq_data;
@@ -140,7 +140,7 @@ module cw_net #(
   output wire m_cmpreq_tail;
   output wire m_cmpreq_abort;
 
-  // Request VC to the responder (get and atomic requests)
+  // Responder (get and atomic requests)
   output wire m_rspreq_valid;
   input wire m_rspreq_ready;
   output wire [CW_BEAT_W-1:0] m_rspreq_data;
@@ -148,7 +148,7 @@ module cw_net #(
   output wire m_rspreq_tail;
   output wire m_rspreq_abort;
 
-  // Response VC to the completer response lane
+  // Completer response lane
   output wire m_cmprsp_valid;
   input wire m_cmprsp_ready;
   output wire [CW_BEAT_W-1:0] m_cmprsp_data;
@@ -156,7 +156,7 @@ module cw_net #(
   output wire m_cmprsp_tail;
   output wire m_cmprsp_abort;
 
-  // Packet received cut or aborted, one pulse each
+  // Cut or aborted packet received
   output wire abort_rx;
 
   localparam integer PARTNER_MAX_FLITS =
@@ -270,7 +270,8 @@ module cw_net #(
       .m_beat (rsp_vc_beat)
   );
 
-  // Arbitrate flits between VCs, the request VC has one source
+  // Arbitrate flits between VCs
+  // The request VC has one source.
   cw_net_vc_arb #(
       .PARTNER_REQ_FLITS(PARTNER_REQ_FLITS),
       .PARTNER_RSP_FLITS(PARTNER_RSP_FLITS),
@@ -317,7 +318,7 @@ module cw_net #(
       .abort_rx     (cut_rx)
   );
 
-  // Show request VC beats as they are written
+  // Monitor request VC writes
   assign mon_req_valid = rx_req_valid;
   assign mon_req_data  = rx_data;
   assign mon_req_head  = rx_head;
@@ -394,13 +395,12 @@ module cw_net #(
       .discard    (discard_rx)
   );
 
-  // Merge cut and discarded packets into one event
+  // Merge cut and discard events
   reg  [DISCARD_COUNT_W-1:0] discard_pending_reg;
   wire                       discard_due = (discard_pending_reg != {DISCARD_COUNT_W{1'b0}});
 
-  // A discard that meets a cut waits for a free cycle so both are counted. The
-  // count saturates, which only a peer that cuts a packet in every cycle for
-  // a long time can reach.
+  // A discard that meets a cut waits for a free cycle so both are counted. The count
+  // saturates, which only a peer cutting a packet every cycle for a long time can reach.
   always @(posedge clk) begin
     if (!rst_n) begin
       discard_pending_reg <= {DISCARD_COUNT_W{1'b0}};
@@ -430,8 +430,8 @@ module cw_net #(
       .m_credit_vc   (m_net_credit_vc)
   );
 
-  // Credit counts and occupancy are read only by the bound checker, and the
-  // request VC has no second source to block.
+  // Credit counts and occupancy are read only by the bound checker, and the request VC has
+  // no second source to block.
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_observed = ^{req_open, req_credit, rsp_credit, req_occupancy, rsp_occupancy};
   /* verilator lint_on UNUSEDSIGNAL */

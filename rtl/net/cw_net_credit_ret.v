@@ -42,13 +42,13 @@ module cw_net_credit_ret #(
   wire             send;
   wire             send_rsp;
 
-  // Alternate between VCs when both owe credits
+  // Alternate VCs when both owe
   assign req_has = (req_pending_reg != {REQ_W{1'b0}}) || req_read_free || req_drop_free;
   assign rsp_has = (rsp_pending_reg != {RSP_W{1'b0}}) || rsp_read_free || rsp_drop_free;
   assign send_rsp = rsp_has && (!req_has || (credit_vc_reg == CW_VC_REQ));
   assign send = req_has || rsp_has;
 
-  // Queue credits that cannot go out this cycle
+  // Queue waiting credits
   always @(*) begin
     req_pending_next = req_pending_reg + {{(REQ_W - 1) {1'b0}}, req_read_free} +
         {{(REQ_W - 1) {1'b0}}, req_drop_free};
@@ -78,8 +78,8 @@ module cw_net_credit_ret #(
     end
   end
 
-  // Gate the credit pin with reset so no credit leaves in the first reset
-  // cycle, before the register has been cleared.
+  // Gate the credit pin with reset to avoid sending a credit in the first reset cycle, before
+  // the register is cleared.
   assign m_credit_valid = credit_valid_reg && rst_n;
   assign m_credit_vc    = credit_vc_reg;
 

@@ -65,7 +65,7 @@ module cw_net_req_demux (
   wire [      ROUTE_W-1:0] route;
   wire                     pop;
 
-  // Route put types to the completer, get and atomic requests to the responder
+  // Route by packet type
   assign packet_type = s_data[CW_HDR_TYPE_LSB+:CW_PKT_TYPE_W];
 
   always @(*) begin
@@ -76,9 +76,8 @@ module cw_net_req_demux (
     endcase
   end
 
-  // Drop any other packet whole, and any beat outside a packet. The completer
-  // counts only beats of open put-type packets as they are buffered, so it
-  // must be handed exactly those beats.
+  // Drop any other packet whole, and any beat outside a packet. The completer counts only
+  // beats of open put-type packets as they are buffered, so it must be given exactly those.
   assign route = s_head ? head_route : route_reg;
   assign pop   = s_valid && s_ready;
 
@@ -92,9 +91,9 @@ module cw_net_req_demux (
 
   assign s_ready = (route == ROUTE_CMP) ? m_cmp_ready : (route == ROUTE_RSP) ? m_rsp_ready : rst_n;
 
-  // Count a dropped packet of unknown type as received and discarded. A cut
-  // one is counted by the ingress front end already, so only a clean tail
-  // raises the pulse here.
+  // Count unknown-type drops
+  // A cut packet is already counted by the ingress front end, so only a clean tail raises
+  // the pulse here.
   always @(posedge clk) begin
     if (!rst_n) begin
       discard_reg <= 1'b0;

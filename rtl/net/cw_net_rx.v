@@ -69,7 +69,7 @@ module cw_net_rx (
   wire                    cut;
   integer                 v;
 
-  // Realign the flit phase on every head beat
+  // Realign the phase at heads
   assign first_beat = s_net_head || !second_beat_reg;
 
   always @(posedge clk) begin
@@ -80,7 +80,7 @@ module cw_net_rx (
     end
   end
 
-  // Drop beats on a VC until its first head beat
+  // Drop beats until the first head
   assign synced = synced_reg[s_net_vc] || s_net_head;
   assign keep = s_net_valid && synced;
   assign drop_flit = s_net_valid && !synced && !first_beat;

@@ -61,7 +61,8 @@ module cw_net_rx_buf #(
   wire [CW_NET_BEAT_W-1:0] out_beat;
   wire                     out_valid;
 
-  // Store beats without backpressure, the partner holds a credit for each
+  // Store beats without backpressure
+  // The partner holds a credit for each one.
   cw_ram_1r1w #(
       .DEPTH(DEPTH),
       .WIDTH(CW_BEAT_W)
@@ -88,11 +89,11 @@ module cw_net_rx_buf #(
       .rd_data(ram_flags)
   );
 
-  // Read ahead while the output stage has room for the word in flight
+  // Read ahead while there is room
   assign read = (count_reg != {(ADDR_W + 1) {1'b0}}) &&
                 ({1'b0, out_count} + {{OUT_COUNT_W{1'b0}}, read_pending_reg} < OUT_DEPTH[OUT_COUNT_W:0]);
 
-  // Free a flit when its second beat leaves the RAM
+  // Free a flit on its second beat
   assign flit_free = read && rd_ptr_reg[0];
 
   always @(*) begin
@@ -139,7 +140,7 @@ module cw_net_rx_buf #(
       .count  (out_count)
   );
 
-  // Gate the flags so they are known while the stage is empty
+  // Gate the flags so they are known while empty
   assign m_valid   = out_valid;
   assign m_data    = out_beat[CW_BEAT_W-1:0];
   assign m_head    = out_valid && out_beat[CW_BEAT_W];

@@ -38,7 +38,7 @@ module cw_net_src_arb #(
   reg     [CW_NET_BEAT_W-1:0] beat_mux;
   integer                     i;
 
-  // Pick a new source only between packets
+  // Pick sources between packets
   cw_rr_arb #(
       .N(N)
   ) u_rr (
@@ -64,7 +64,7 @@ module cw_net_src_arb #(
   assign m_beat = beat_mux;
   assign s_pop = select & {N{m_pop}};
 
-  // Hold the grant from head to tail
+  // Hold the grant to the tail
   assign last_beat = beat_mux[TAIL_BIT] || beat_mux[ABORT_BIT];
 
   always @(posedge clk) begin

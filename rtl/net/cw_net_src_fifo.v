@@ -46,16 +46,15 @@ module cw_net_src_fifo (
   wire               push;
   wire               fifo_ready;
 
-  // Take a first beat only with room for the whole flit
+  // Take a flit only with room
   assign room = (count < DEPTH[COUNT_W-1:0] - 1'b1);
 
-  // Hold a new packet back while another source of the VC has one open.
-  // Its predecessor then drains before the source can offer the next one,
-  // which keeps a packet's wait to about one foreign packet.
+  // Hold a new packet back while another source of the VC has one open. Its predecessor then
+  // drains first, so a packet waits for about one foreign packet at most.
   assign s_ready = rst_n && (second_beat_reg || (room && (open_reg || !head_blocked)));
   assign push = s_valid && s_ready;
 
-  // Track the flit phase of the source
+  // Track the flit phase
   assign second_beat_next = push ? !second_beat_reg : second_beat_reg;
 
   always @(posedge clk) begin
@@ -66,7 +65,7 @@ module cw_net_src_fifo (
     end
   end
 
-  // Track a packet from head to tail at the input
+  // Track open packets
   always @(posedge clk) begin
     if (!rst_n) begin
       open_reg <= 1'b0;
@@ -77,7 +76,7 @@ module cw_net_src_fifo (
 
   assign packet_open = open_reg;
 
-  // Hold beats until the arbiter takes them
+  // Hold beats for the arbiter
   cw_fifo #(
       .WIDTH(CW_NET_BEAT_W),
       .DEPTH(DEPTH),

@@ -93,13 +93,13 @@ module cw_net_vc_arb #(
     end
   end
 
-  // Choose a VC at each flit boundary
+  // Choose a VC per flit
   assign req_eligible = req_valid && (req_credit_reg != {CREDIT_W{1'b0}});
   assign rsp_eligible = rsp_valid && (rsp_credit_reg != {CREDIT_W{1'b0}});
   assign start_rsp = rsp_eligible && (!req_eligible || (flit_vc_reg == CW_VC_REQ));
   assign start = !second_beat_reg && (req_eligible || rsp_eligible);
 
-  // Send the second beat of the open flit
+  // Send the second beat
   assign finish = second_beat_reg && ((flit_vc_reg == CW_VC_RSP) ? rsp_valid : req_valid);
 
   assign send = start || finish;
