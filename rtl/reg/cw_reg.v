@@ -214,7 +214,7 @@ module cw_reg (
   input wire [CW_INB_EPOCHS-1:0] rsp_inb_open;
   input wire td_ntf_idle;
 
-  // Register offsets, as in the software header
+  // Register offsets
   localparam [CW_REG_ADDR_W-1:0] REG_ID = 16'h0000;
   localparam [CW_REG_ADDR_W-1:0] REG_CTRL = 16'h0004;
   localparam [CW_REG_ADDR_W-1:0] REG_NODE_ID = 16'h0008;
@@ -249,7 +249,7 @@ module cw_reg (
   localparam [CW_REG_DATA_W-1:0] ID_VALUE = 32'h4357_4d41;
   localparam [CW_REG_DATA_W-1:0] VERSION_VALUE = 32'h0000_0100;
 
-  // Implemented bits of the stored registers
+  // Implemented register bits
   localparam [CW_REG_DATA_W-1:0] CTRL_MASK = 32'h0000_0001;
   localparam [CW_REG_DATA_W-1:0] NODE_ID_MASK = 32'h0000_0fff;
   localparam [CW_REG_DATA_W-1:0] TIMEOUT_MASK = 32'h0000_ffff;
@@ -277,7 +277,8 @@ module cw_reg (
   localparam integer DONE_BIT = 1;
   localparam integer CTX_CTRL_STRB_W = 2;
 
-  // Counter order, index is the word offset from CNT_DB_REJECT
+  // Counter order
+  // A counter's index is its word offset from CNT_DB_REJECT.
   localparam integer COUNTERS = 10;
   localparam integer CNT_DB_REJECT = 0;
   localparam integer CNT_LOCAL_ERR = 1;
@@ -319,7 +320,7 @@ module cw_reg (
   localparam [SEL_W-1:0] SEL_CTX_RING = 5'd23;
   localparam [SEL_W-1:0] SEL_VERSION = 5'd24;
 
-  // Accesses waiting at the slave and the management ports
+  // Pending port accesses
   wire axi_wr_req;
   wire [CW_REG_ADDR_W-1:0] axi_wr_addr;
   wire [CW_REG_DATA_W-1:0] axi_wr_data;
@@ -344,7 +345,7 @@ module cw_reg (
   wire mr_answer;
   wire ring_answer;
 
-  // Register bus, one write and one read per cycle
+  // Register bus
   wire wr_valid;
   wire [CW_REG_ADDR_W-1:0] wr_addr = mw_issue ? mw_addr : axi_wr_addr;
   wire [CW_REG_DATA_W-1:0] wr_data = mw_issue ? mw_data : axi_wr_data;
@@ -357,7 +358,8 @@ module cw_reg (
   wire wr_error;
   wire rd_error = (rd_sel == SEL_NONE);
 
-  // Answers to the ports, ring answers never meet a local access
+  // Port answers
+  // A ring answer never meets a local access.
   wire answer_wr_error = wr_error && !ring_answer;
   wire answer_rd_error = rd_error && !ring_answer;
   wire [CW_REG_DATA_W-1:0] answer_rd_data = ring_answer ? s_rop_rdata : rd_data;
@@ -405,7 +407,7 @@ module cw_reg (
   reg [CW_REG_DATA_W-1:0] inv_status_value;
   reg [CW_REG_DATA_W-1:0] td_status_value;
 
-  // Counters, first error and context table
+  // Counters, first error and contexts
   wire [COUNTERS*COUNT_ADD_W-1:0] count_add;
   reg [COUNTERS-1:0] count_clear;
   wire [COUNTERS*CW_REG_DATA_W-1:0] count_value;
@@ -419,7 +421,7 @@ module cw_reg (
   wire [CW_REG_DATA_W-1:0] err_addr_hi;
   wire [CW_REG_DATA_W-1:0] rd_ctx_ctrl;
 
-  // Ignore the byte offset inside a word
+  // Byte offsets are ignored.
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_ok = &{1'b0, wr_addr[WORD_LSB-1:0], rd_addr[WORD_LSB-1:0]};
   /* verilator lint_on UNUSEDSIGNAL */
@@ -487,7 +489,7 @@ module cw_reg (
     end
   endfunction
 
-  // Tell whether an address is a ring register kept by the engine
+  // Test for an engine ring register
   function ring;
     input [REGION_W-1:0] region;
     input [CTX_WORD_W-1:0] word;
@@ -498,7 +500,7 @@ module cw_reg (
     end
   endfunction
 
-  // Merge the written byte lanes into a register
+  // Merge written byte lanes
   function [CW_REG_DATA_W-1:0] merge;
     input [CW_REG_DATA_W-1:0] old;
     input [CW_REG_DATA_W-1:0] data;
@@ -579,7 +581,7 @@ module cw_reg (
       .rd_error  (answer_rd_error)
   );
 
-  // Access issue and ring register operations
+  // Access issue and ring operations
   cw_reg_issue u_issue (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -647,7 +649,7 @@ module cw_reg (
     end
   end
 
-  // Start an invalidation and hold it busy until the unit shows it
+  // Start and track an invalidation
   always @(posedge clk) begin
     if (!rst_n) begin
       inv_valid_reg <= 1'b0;
@@ -666,7 +668,8 @@ module cw_reg (
     end
   end
 
-  // Latch the invalidation done flag, a new done wins over the clear
+  // Latch invalidation done
+  // A new done wins over a clear in the same cycle.
   always @(posedge clk) begin
     if (!rst_n) begin
       inv_done_reg <= 1'b0;
@@ -700,7 +703,8 @@ module cw_reg (
       .td_ntf_idle   (td_ntf_idle)
   );
 
-  // Route events and clears to the counters, two sources may count at once
+  // Route events and clears to counters
+  // Two sources can count at once.
   assign count_add[CNT_DB_REJECT*COUNT_ADD_W+:COUNT_ADD_W] = {1'b0, db_reject};
   assign count_add[CNT_LOCAL_ERR*COUNT_ADD_W+:COUNT_ADD_W] =
       {1'b0, req_err_valid} + {1'b0, trk_err_valid};
@@ -713,6 +717,7 @@ module cw_reg (
   assign count_add[CNT_ACK_RX*COUNT_ADD_W+:COUNT_ADD_W] = {1'b0, ack_rx};
   assign count_add[CNT_NTF_ERR*COUNT_ADD_W+:COUNT_ADD_W] = {1'b0, ntf_err_valid};
 
+  // Decode counter clears
   integer n;
   always @* begin
     for (n = 0; n < COUNTERS; n = n + 1) begin
@@ -720,6 +725,7 @@ module cw_reg (
     end
   end
 
+  // Error counters and first error
   cw_reg_err #(
       .COUNTERS   (COUNTERS),
       .COUNT_ADD_W(COUNT_ADD_W)
@@ -758,6 +764,7 @@ module cw_reg (
       .err_addr_hi  (err_addr_hi)
   );
 
+  // Context flags
   cw_reg_ctx u_ctx (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -791,7 +798,8 @@ module cw_reg (
     td_status_value[TD_STATUS_CTX_LSB+:CW_CTX_W] = td_status_ctx;
   end
 
-  // Select the read data, write-only commands read zero
+  // Select the read data
+  // Write-only command registers read as zero.
   always @* begin
     case (rd_sel)
       SEL_ID:          rd_data = ID_VALUE;

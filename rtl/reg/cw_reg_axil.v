@@ -59,7 +59,7 @@ module cw_reg_axil (
   output wire s_reg_rvalid;
   input wire s_reg_rready;
 
-  // Write access to the issue stage
+  // Write access
   output wire wr_req;
   output wire [CW_REG_ADDR_W-1:0] wr_addr;
   output wire [CW_REG_DATA_W-1:0] wr_data;
@@ -68,7 +68,7 @@ module cw_reg_axil (
   input wire wr_answer;
   input wire wr_error;
 
-  // Read access to the issue stage
+  // Read access
   output wire rd_req;
   output wire [CW_REG_ADDR_W-1:0] rd_addr;
   input wire rd_issue;
@@ -76,7 +76,7 @@ module cw_reg_axil (
   input wire [CW_REG_DATA_W-1:0] rd_data;
   input wire rd_error;
 
-  // Write address and data holding registers
+  // Write holding registers
   reg                      aw_full_reg;
   reg                      aw_full_next;
   reg  [CW_REG_ADDR_W-1:0] aw_addr_reg;
@@ -117,7 +117,8 @@ module cw_reg_axil (
   assign s_reg_rdata = r_data_reg;
   assign s_reg_rresp = r_resp_reg;
 
-  // Hold the access until it is answered, one of each kind at a time
+  // Hold accesses until answered
+  // One of each kind is open at a time.
   assign wr_req = aw_full_reg && w_full_reg && !b_valid_reg && !wr_wait_reg;
   assign wr_addr = aw_addr_reg;
   assign wr_data = w_data_reg;
@@ -160,7 +161,8 @@ module cw_reg_axil (
     end
   end
 
-  // Handshake state, READY lowered while a transfer is held or answered
+  // Handshake state
+  // READY is held low while a transfer is held or answered.
   always @(posedge clk) begin
     if (!rst_n) begin
       aw_full_reg  <= 1'b0;
@@ -201,7 +203,7 @@ module cw_reg_axil (
     end
   end
 
-  // Register the responses, an error reads zero
+  // Register the responses
   always @(posedge clk) begin
     if (wr_answer) begin
       b_resp_reg <= wr_error ? CW_AXI_RESP_SLVERR : CW_AXI_RESP_OKAY;

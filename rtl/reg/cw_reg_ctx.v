@@ -69,7 +69,7 @@ module cw_reg_ctx (
     rd_ctrl[TEARDOWN_BIT] = teardown_reg[rd_ctx];
   end
 
-  // Write the addressed context, byte lanes 0 and 1
+  // Write the addressed context (byte lanes 0 and 1)
   integer c;
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -90,7 +90,7 @@ module cw_reg_ctx (
       end
     end
 
-    // Disable the context when its teardown ends, over a write in the same cycle
+    // Disable the context when its teardown ends, ahead of a write in the same cycle
     if (rst_n && td_finish) begin
       enable_reg[td_finish_ctx] <= 1'b0;
     end

@@ -40,13 +40,13 @@ module cw_reg_err #(
 
   `include "cw_rma_defs.vh"
 
-  // Reserved bits of ERR_INFO between the valid and remote flags
+  // ERR_INFO reserved bits
   localparam integer INFO_PAD_W = CW_REG_DATA_W - 2 - CW_CMD_W - CW_CTX_W - CW_ERR_W;
 
   input wire clk;
   input wire rst_n;
 
-  // Counter increments and clears, one field per counter
+  // Counter increments and clears
   input wire [COUNTERS*COUNT_ADD_W-1:0] count_add;
   input wire [COUNTERS-1:0] count_clear;
   output wire [COUNTERS*CW_REG_DATA_W-1:0] count_value;
@@ -94,13 +94,13 @@ module cw_reg_err #(
   reg [CW_NODE_W-1:0] err_node_reg;
   reg [CW_ADDR_W-1:0] err_addr_reg;
 
-  // A clear and a new error in one cycle capture the new error
+  // A clear and a new error in the same cycle capture the new error.
   wire err_held = err_valid_reg && !err_clear;
   wire origin_valid = req_err_valid || trk_err_valid;
   wire capture = !err_held && (origin_valid || nack_rx_valid || ntf_err_valid);
   wire remote = !origin_valid && nack_rx_valid;
 
-  // Pick one source: the requester, the tracker, a NACK, then a notification write
+  // Pick the requester, tracker, NACK, then notification write
   reg [CW_ERR_W-1:0] pick_code;
   reg [CW_CTX_W-1:0] pick_ctx;
   reg [CW_CMD_W-1:0] pick_cmd;
@@ -144,7 +144,8 @@ module cw_reg_err #(
       wire [CW_REG_DATA_W:0] sum =
           {1'b0, count_reg[g]} + {{(CW_REG_DATA_W + 1 - COUNT_ADD_W) {1'b0}}, add};
 
-      // Count up to saturation, a clear keeps same-cycle events
+      // Count up to saturation
+      // A clear keeps events of the same cycle.
       always @(posedge clk) begin
         if (!rst_n) begin
           count_reg[g] <= {CW_REG_DATA_W{1'b0}};

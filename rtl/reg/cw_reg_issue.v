@@ -53,7 +53,7 @@ module cw_reg_issue (
   input wire clk;
   input wire rst_n;
 
-  // Pending accesses, with the ring register flag of each
+  // Pending accesses and ring flags
   input wire axi_wr_req;
   input wire axi_wr_ring;
   input wire axi_rd_req;
@@ -81,7 +81,7 @@ module cw_reg_issue (
   input wire [CW_REG_STRB_W-1:0] wr_strb;
   input wire [CW_REG_ADDR_W-1:0] rd_addr;
 
-  // Ring register operations to the notification engine
+  // Ring register operations
   output wire m_rop_valid;
   input wire m_rop_ready;
   output wire m_rop_write;
@@ -100,7 +100,7 @@ module cw_reg_issue (
   reg  [ CW_REG_DATA_W-1:0] rop_wdata_reg;
   reg  [ CW_REG_STRB_W-1:0] rop_wstrb_reg;
 
-  // Grant one port a turn while no ring operation is outstanding
+  // Grant a port while no ring operation is open
   wire [       SOURCES-1:0] request;
   wire [       SOURCES-1:0] grant;
 
@@ -118,7 +118,7 @@ module cw_reg_issue (
       .grant  (grant)
   );
 
-  // The slave's write and read go together unless both need the engine
+  // The slave's write and read go together unless both need the engine.
   wire both_ring = axi_wr_req && axi_wr_ring && axi_rd_ring;
 
   assign axi_wr_issue = grant[SRC_AXI] && axi_wr_req;
@@ -132,7 +132,7 @@ module cw_reg_issue (
 
   assign wr_local = (axi_wr_issue || mw_issue) && !wr_ring;
 
-  // Route the engine's answer to the access that started the operation
+  // Route the engine's answer
   assign ring_answer = busy_reg && !rop_valid_reg && s_rop_valid;
   assign axi_wr_answer = (axi_wr_issue && !axi_wr_ring) ||
       (ring_answer && (owner_reg == OWN_AXI_WR));
@@ -141,7 +141,7 @@ module cw_reg_issue (
   assign mw_answer = (mw_issue && !mw_ring) || (ring_answer && (owner_reg == OWN_MW));
   assign mr_answer = (mr_issue && !mr_ring) || (ring_answer && (owner_reg == OWN_MR));
 
-  // Pick the owner of a new operation
+  // Pick the new owner
   reg [OWNER_W-1:0] owner_next;
   always @* begin
     if (axi_wr_issue && axi_wr_ring) begin
@@ -155,7 +155,7 @@ module cw_reg_issue (
     end
   end
 
-  // Index is the word offset less one, never below zero for a ring register
+  // The index is the word offset less one, which is never below zero for a ring register.
   wire [CW_REG_ADDR_W-1:0] rop_addr = wr_ring ? wr_addr : rd_addr;
   wire [WORD_W-1:0] rop_word = rop_addr[WORD_LSB+:WORD_W] - 1'b1;
 

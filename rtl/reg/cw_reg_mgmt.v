@@ -53,7 +53,7 @@ module cw_reg_mgmt (
   output wire [CW_REG_DATA_W-1:0] m_mr_data;
   output wire m_mr_err;
 
-  // Write access to the issue stage
+  // Write access
   output wire wr_req;
   output wire [CW_REG_ADDR_W-1:0] wr_addr;
   output wire [CW_REG_DATA_W-1:0] wr_data;
@@ -62,7 +62,7 @@ module cw_reg_mgmt (
   input wire wr_answer;
   input wire wr_error;
 
-  // Read access to the issue stage
+  // Read access
   output wire rd_req;
   output wire [CW_REG_ADDR_W-1:0] rd_addr;
   input wire rd_issue;
@@ -70,7 +70,7 @@ module cw_reg_mgmt (
   input wire [CW_REG_DATA_W-1:0] rd_data;
   input wire rd_error;
 
-  // Holding registers, one access of each kind
+  // Holding registers, one per kind
   reg                      mw_full_reg;
   reg                      mw_full_next;
   reg                      mw_ready_reg;
@@ -108,7 +108,7 @@ module cw_reg_mgmt (
   assign rd_req = mr_full_reg && !mr_wait_reg;
   assign rd_addr = mr_addr_reg;
 
-  // Next holding state, a slot frees when its access is answered
+  // Next holding state
   always @* begin
     mw_full_next = mw_full_reg;
     if (mw_hs) begin
@@ -163,7 +163,7 @@ module cw_reg_mgmt (
     end
   end
 
-  // Hold the read data of the last answer, zero on an error
+  // Hold the last read data
   always @(posedge clk) begin
     if (!rst_n) begin
       mr_data_reg <= {CW_REG_DATA_W{1'b0}};

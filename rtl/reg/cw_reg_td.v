@@ -36,7 +36,7 @@ module cw_reg_td (
   output wire [CW_CTX_W-1:0] ctx;
   output wire finish;
 
-  // Drain steps in the other units
+  // Drain steps
   output wire inb_epoch;
   output wire td_mark_valid;
   input wire td_mark_ready;
@@ -55,7 +55,8 @@ module cw_reg_td (
   reg                 mark_reg;
   reg                 marker_reg;
 
-  // Check the four drain conditions, the old epoch is the one not in force
+  // Check the four drain conditions
+  // The old epoch is the one not in force.
   wire                old_epoch = !epoch_reg;
   wire                marker_seen = marker_reg || td_marker_done;
   wire                inbound_closed = !cmp_inb_open[old_epoch] && !rsp_inb_open[old_epoch];
@@ -87,7 +88,8 @@ module cw_reg_td (
     end
   end
 
-  // Status, a completion wins over a clear in the same cycle
+  // Status
+  // A completion wins over a clear in the same cycle.
   always @(posedge clk) begin
     if (!rst_n) begin
       done_reg <= 1'b0;
