@@ -162,6 +162,7 @@ module cw_tlb (
   reg grant_write;
   reg [SLOT_W-1:0] grant_slot;
 
+  // Select the granted lookup
   always @* begin
     grant_client = {CLIENT_W{1'b0}};
     grant_page   = {CW_PAGE_NUM_W{1'b0}};
@@ -201,6 +202,7 @@ module cw_tlb (
   reg [WAY_SEL_W-1:0] hit_way;
   reg [WAY_W-1:0] hit_entry;
 
+  // Find the hit way
   always @* begin
     hit_way = {WAY_SEL_W{1'b0}};
     for (way = CW_TLB_WAYS - 1; way >= 0; way = way - 1) begin
@@ -230,7 +232,7 @@ module cw_tlb (
   wire hit_fault = (use_entry[WAY_OWNER_LSB+:CW_CTX_W] != cmp_ctx_reg) ||
       (cmp_read_reg && !use_entry[WAY_READ_BIT]) || (cmp_write_reg && !use_entry[WAY_WRITE_BIT]);
 
-  // Join a pending walk, start one or hold
+  // Join, start or hold a walk
   wire miss = cmp_valid_reg && !cmp_range_reg && !ram_hit && !fill_match && !last_match;
   wire join_now = miss && join_hit && ret_valid && (join_walk == ret_walk);
   wire issue = miss && !join_hit && free_any;
@@ -244,6 +246,7 @@ module cw_tlb (
   reg [CW_FRAME_W-1:0] resolve_frame;
   reg resolve_fault;
 
+  // Resolve the frame or fault
   always @* begin
     if (cmp_range_reg) begin
       resolve_frame = {CW_FRAME_W{1'b0}};
@@ -284,7 +287,7 @@ module cw_tlb (
 
   wire rd_en = page_read || fill_read || sweep_read || (lookup_port && lk_any);
 
-  // Give the sweep every other cycle under lookup load
+  // Give the sweep every other cycle under load
   always @(posedge clk) begin
     if (!rst_n) begin
       sweep_turn_reg <= 1'b0;
@@ -311,6 +314,7 @@ module cw_tlb (
     end
   end
 
+  // Capture the granted lookup
   always @(posedge clk) begin
     if (!rst_n) begin
       cmp_client_reg <= {CLIENT_W{1'b0}};
@@ -333,7 +337,8 @@ module cw_tlb (
     end
   end
 
-  // Return buffers, no result driven in reset
+  // Return buffers
+  // No result is driven in reset.
   wire [CLIENTS-1:0] res_valid;
 
   assign m_res_valid = res_valid & {CLIENTS{rst_n}};
@@ -478,7 +483,7 @@ module cw_tlb (
       .count1            (count1)
   );
 
-  // Observed only by the bound checker
+  // Observed only by the bound checker.
   wire unused_ok = &{1'b0, old_epoch, count0, count1, walk_busy, fill_write, fill_write_set, rbuf_count};
 
 endmodule

@@ -54,17 +54,17 @@ module cw_tlb_array (
   input wire [CW_TLB_SET_W-1:0] rd_set;
   output wire [ROW_W-1:0] rd_row;
 
-  // Valid bits for the lookup reading a set this cycle
+  // Lookup valid bits
   input wire [CW_TLB_SET_W-1:0] sample_set;
   output wire [CW_TLB_WAYS-1:0] sample_valid;
 
-  // Fill read, merged and written in the next cycle
+  // Fill read and merge
   input wire fill_read;
   input wire [CW_PAGE_NUM_W-1:0] fill_page;
   input wire [CW_TTE_W-1:0] fill_tte;
   input wire cancel;
 
-  // Page and context invalidation reads, cleared in the next cycle
+  // Invalidation reads
   input wire page_read;
   input wire [CW_PAGE_NUM_W-1:0] page_clear;
   input wire sweep_read;
@@ -82,7 +82,7 @@ module cw_tlb_array (
   output wire fill_write;
   output wire [CW_TLB_SET_W-1:0] fill_write_set;
 
-  // Fills not yet visible to a lookup that read the set before them
+  // Fills a lookup has not yet seen
   output wire fwd_fill;
   output wire [CW_PAGE_NUM_W-1:0] fwd_fill_page;
   output wire [WAY_W-1:0] fwd_fill_entry;
@@ -97,7 +97,7 @@ module cw_tlb_array (
   integer way;
   integer mask_way;
 
-  // Point the tree away from the way just used
+  // Point away from the used way
   function [PLRU_W-1:0] plru_touch;
     input [PLRU_W-1:0] tree;
     input [WAY_SEL_W-1:0] used;
@@ -112,7 +112,7 @@ module cw_tlb_array (
     end
   endfunction
 
-  // Follow the tree to the least recently used way
+  // Find the least recently used way
   function [WAY_SEL_W-1:0] plru_victim;
     input [PLRU_W-1:0] tree;
     begin
@@ -193,7 +193,7 @@ module cw_tlb_array (
     end
   end
 
-  // Merge the fill into its set
+  // Merge the fill
   wire [CW_TLB_SET_W-1:0] fill_set = fill_page_reg[0+:CW_TLB_SET_W];
   wire [TAG_W-1:0] fill_tag = fill_page_reg[CW_TLB_SET_W+:TAG_W];
   wire [CW_TLB_WAYS-1:0] fill_valid = valid_reg[fill_set];
@@ -205,7 +205,7 @@ module cw_tlb_array (
   reg [WAY_SEL_W-1:0] victim_way;
   reg [ROW_W-1:0] merged_row;
 
-  // Evaluate the tree outside the choice, so its argument is never held
+  // Evaluate the tree outside the choice so that its argument is never held.
   wire [WAY_SEL_W-1:0] plru_way = plru_victim(plru_reg[fill_set]);
 
   always @* begin
@@ -235,7 +235,7 @@ module cw_tlb_array (
     merged_row[victim_way*WAY_W+:WAY_W] = fill_entry_reg;
   end
 
-  // A fill whose write falls in an invalidation command cycle is dropped
+  // Drop a fill whose write falls in an invalidation command cycle.
   assign wr_en = fill_stage_reg && !cancel;
   assign wr_row = merged_row;
   assign fill_write = wr_en;
@@ -262,7 +262,7 @@ module cw_tlb_array (
   assign fwd_last_set   = last_set_reg;
   assign fwd_last_entry = last_entry_reg;
 
-  // Ways matching the page or the context being invalidated
+  // Match invalidated ways
   wire [CW_TLB_SET_W-1:0] page_set = page_clear_reg[0+:CW_TLB_SET_W];
   wire [TAG_W-1:0] page_tag = page_clear_reg[CW_TLB_SET_W+:TAG_W];
   reg [CW_TLB_WAYS-1:0] page_mask;
@@ -278,11 +278,11 @@ module cw_tlb_array (
   assign sweep_cleared     = sweep_stage_reg;
   assign sweep_cleared_set = sweep_set_reg;
 
-  // Forward the page clear to a lookup of the same set
+  // Forward the page clear
   wire page_forward = page_stage_reg && (sample_set == page_set);
   assign sample_valid = valid_reg[sample_set] & ~(page_forward ? page_mask : {CW_TLB_WAYS{1'b0}});
 
-  // Valid bits, clears of the cycle ahead of its fill
+  // Valid bits after clears, then fill
   function [CW_TLB_WAYS-1:0] valid_after;
     input [CW_TLB_WAYS-1:0] current;
     input page_here;
@@ -319,7 +319,8 @@ module cw_tlb_array (
     end
   end
 
-  // Replacement trees, a hit applied after a fill of the same set
+  // Replacement trees
+  // A hit is applied after a fill of the same set.
   function [PLRU_W-1:0] plru_after;
     input [PLRU_W-1:0] current;
     input fill_here;

@@ -49,7 +49,7 @@ module cw_tlb_inv (
   output wire inv_busy;
   output wire inv_done;
 
-  // Actions on the array and the walks
+  // Array and walk actions
   output wire page_read;
   output wire clear_all;
   output wire mark_stale;
@@ -80,7 +80,8 @@ module cw_tlb_inv (
   reg [CW_CTX_W-1:0] sweep_ctx_reg;
   reg [CHARGE_W-1:0] count_reg[0:EPOCHS-1];
 
-  // Decode the command, a reserved kind clears everything
+  // Decode the command
+  // A reserved kind clears everything.
   wire command = s_inv_valid && (phase_reg == PH_IDLE);
   wire kind_page = (s_inv_kind == CW_INV_PAGE);
   wire kind_ctx = (s_inv_kind == CW_INV_CTX);
@@ -140,7 +141,8 @@ module cw_tlb_inv (
   assign epoch     = epoch_reg;
   assign old_epoch = old_epoch_reg;
 
-  // Charge counters per epoch, one add of the summed change
+  // Charge counters per epoch
+  // Each counter takes one add of the summed change.
   localparam integer DELTA_W = 4;
   reg [DELTA_W-1:0] delta[0:EPOCHS-1];
   reg [CHARGE_W-1:0] count_next[0:EPOCHS-1];

@@ -97,7 +97,7 @@ module cw_tlb_rbuf #(
   assign m_res_fault = fault_reg[head_reg];
   assign m_res_epoch = epoch_reg[head_reg];
 
-  // Check a returned entry against one waiting request
+  // Check a returned entry
   function walk_fault;
     input [CW_TTE_W-1:0] tte;
     input error;

@@ -70,7 +70,7 @@ module cw_tlb_walk (
   input wire s_rd_last;
   input wire [CW_RD_TAG_W-1:0] s_rd_tag;
 
-  // Returned walk, one cycle after its beat
+  // Returned walk
   output wire ret_valid;
   output wire [WALK_W-1:0] ret_walk;
   output wire [CW_PAGE_NUM_W-1:0] ret_page;
@@ -94,7 +94,7 @@ module cw_tlb_walk (
 
   assign busy = busy_reg;
 
-  // Find a joinable walk and a free one
+  // Find joinable and free walks
   reg [CW_TLB_WALKS-1:0] joinable;
 
   always @* begin
@@ -114,7 +114,7 @@ module cw_tlb_walk (
   assign join_hit = |joinable;
   assign free_any = !(&busy_reg);
 
-  // Place the entry address at issue
+  // Place the entry address
   localparam integer ENTRY_ADDR_W = CW_ADDR_W - ENTRY_SEL_LSB;
   wire [ENTRY_ADDR_W-1:0] entry_addr = tt_base[CW_ADDR_W-1:ENTRY_SEL_LSB] +
       {{(ENTRY_ADDR_W - CW_PAGE_NUM_W) {1'b0}}, issue_page};
@@ -205,7 +205,7 @@ module cw_tlb_walk (
   assign ret_stale = stale_reg[ret_walk_reg];
   assign ret_epoch = epoch_reg[ret_walk_reg];
 
-  // The queue never fills with at most one read per walk, and every beat is the last
+  // The queue never fills with one read per walk, and every beat is the last.
   wire unused_ok = &{1'b0, tt_base[ENTRY_SEL_LSB-1:0], ar_ready, ar_count, s_rd_last, s_rd_tag[CW_RD_TAG_W-1:WALK_W]};
 
 endmodule
