@@ -148,8 +148,8 @@ module cw_axm_wr #(
   assign m_axi_awvalid = aw_out_valid && rst_n;
 
   // Pick the W owner
-  // A burst granted in this cycle owns W at once when no older burst is
-  // waiting, so back-to-back single-beat bursts leave no bubble.
+  // A burst granted in this cycle owns W at once when no older burst waits, so back-to-back
+  // single-beat bursts leave no bubble.
   wire                order_valid;
   wire [CLIENT_W-1:0] order_client;
   wire [CLIENT_W-1:0] w_client = order_valid ? order_client : aw_client;
@@ -225,7 +225,7 @@ module cw_axm_wr #(
   assign m_axi_wlast  = w_out[W_W-1] && w_out_valid;
   assign m_axi_wvalid = w_out_valid && rst_n;
 
-  // Steer B by the client field of its ID
+  // Steer B by client
   wire [CLIENT_W-1:0] b_client = m_axi_bid[CW_AXI_ID_W-1:CW_WR_SUB_ID_W];
   reg  [     WRN-1:0] b_onehot;
 
