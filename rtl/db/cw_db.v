@@ -91,7 +91,7 @@ module cw_db #(
   input wire [CW_NUM_CTX-1:0] ctx_priv;
   input wire [CW_NUM_CTX-1:0] ctx_teardown;
 
-  // Command queue slot reservation and push
+  // Command queue reservation and push
   input wire cmdq_space;
   output wire cmdq_reserve;
   output wire cmdq_release;
@@ -113,20 +113,20 @@ module cw_db #(
   localparam integer CREDIT_W = $clog2(B_DEPTH + 1);
   localparam integer DATA_W = CW_CQ_NTF_EN_LSB;
 
-  // Address bits [42:6] map one to one onto the upper queue entry fields
+  // Address bits [42:6] map one to one onto the upper queue entry fields.
   localparam integer FIELD_W = CW_CQ_W - CW_CQ_NTF_EN_LSB;
   localparam integer FIELD_LSB = CW_DB_NTF_EN_LSB;
   localparam integer AW_ENTRY_W = DB_ID_W + CW_AXI_LEN_W + 1 + FIELD_W;
   localparam integer B_ENTRY_W = DB_ID_W + CW_AXI_RESP_W;
 
-  // Positions inside the address field group
+  // Field group positions
   localparam integer SRC_CTX_LSB = CW_DB_SRC_CTX_LSB - FIELD_LSB;
   localparam integer MGMT_BIT = CW_DB_MGMT_BIT - FIELD_LSB;
   localparam integer BYPASS_BIT = CW_DB_BYPASS_BIT - FIELD_LSB;
 
   localparam [CW_AXI_BURST_W-1:0] BURST_RSVD = 2'b11;
 
-  // Check the address alone at the AW handshake
+  // Check the address at AW
   wire [CW_CMD_W-1:0] aw_cmd = s_db_awaddr[CW_DB_CMD_LSB+:CW_CMD_W];
   wire aw_format_ok = (s_db_awlen == {CW_AXI_LEN_W{1'b0}}) &&
                       (s_db_awsize == CW_DB_AWSIZE) &&
@@ -174,7 +174,7 @@ module cw_db #(
   wire check_accept = check_ok_reg && global_enable && ctx_enable[check_src] &&
                       !ctx_teardown[check_src] && (!check_rights || ctx_priv[check_src]);
 
-  // Push a teardown marker once every accepted doorbell is queued
+  // Push a teardown marker after queued doorbells
   wire mark_issue = td_mark_valid && live_reg && cmdq_space && !head_valid && !check_valid_reg;
   wire [CW_CQ_W-1:0] mark_entry = {
     {(CW_CQ_W - CW_CQ_DST_CTX_LSB) {1'b0}},
@@ -192,7 +192,8 @@ module cw_db #(
   reg [DB_ID_W-1:0] resp_id_reg;
   reg [CW_AXI_RESP_W-1:0] resp_code_reg;
 
-  // Queue B responses, the credits keep the input ready
+  // Queue B responses
+  // The credits keep the FIFO input ready.
   wire b_fifo_ready;
   wire [B_COUNT_W-1:0] b_count;
   wire [B_ENTRY_W-1:0] b_entry;
@@ -207,8 +208,8 @@ module cw_db #(
   wire ar_hs = s_db_arvalid && s_db_arready;
   wire r_hs = s_db_rvalid && s_db_rready;
 
-  // The window base, upper data lanes and AR attributes are not decoded, and
-  // the FIFO counts are not needed. The bound checker watches b_fifo_ready.
+  // The window base, upper data lanes and AR attributes are not decoded, and the FIFO
+  // counts are not needed. The bound checker watches b_fifo_ready.
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_ok = &{1'b0, s_db_awaddr[CW_ADDR_W-1:CW_DB_WINDOW_W], s_db_wdata[CW_BEAT_W-1:DATA_W],
                      s_db_araddr, s_db_arsize, s_db_arburst, b_fifo_ready, aw_count, b_count};
@@ -263,7 +264,7 @@ module cw_db #(
       .count  (b_count)
   );
 
-  // Claim a B entry per burst and return it with the B handshake
+  // Claim and return B credits
   always @* begin
     credit_next = credit_reg;
     if (burst_done && !b_hs) begin
@@ -296,7 +297,7 @@ module cw_db #(
     end
   end
 
-  // Capture the last beat of a burst
+  // Capture the last beat
   always @(posedge clk) begin
     if (burst_done) begin
       check_id_reg     <= head_id;
@@ -306,7 +307,7 @@ module cw_db #(
     end
   end
 
-  // Build the queue entry and the response
+  // Build the entry and response
   always @(posedge clk) begin
     if (mark_issue) begin
       cmd_data_reg <= mark_entry;
@@ -319,7 +320,7 @@ module cw_db #(
     end
   end
 
-  // Answer every read beat with SLVERR, one read at a time
+  // Answer reads with SLVERR
   always @(posedge clk) begin
     if (!rst_n) begin
       ar_ready_reg <= 1'b0;
@@ -341,6 +342,7 @@ module cw_db #(
     end
   end
 
+  // Capture the read ID
   always @(posedge clk) begin
     if (ar_hs) begin
       r_id_reg <= s_db_arid;
