@@ -35,11 +35,11 @@ module cw_cmdq #(
   localparam integer PTR_W = $clog2(DEPTH);
   localparam integer CNT_W = $clog2(DEPTH + 1);
 
-  // Three output slots let a RAM read issue every cycle without looking at
-  // m_cmd_ready: one slot drains, one receives the read data, one is spare.
+  // Three output slots let a RAM read issue every cycle without looking at m_cmd_ready.
+  // One slot drains, one receives the read data and one is spare.
   localparam integer SLOTS = 3;
 
-  // Occupancy, counting reserved slots and stored entries
+  // Reserved and stored entries
   reg [CNT_W-1:0] used_reg;
   reg [CNT_W-1:0] used_next;
   reg space_reg;
@@ -51,7 +51,7 @@ module cw_cmdq #(
   reg read_pending_reg;
   wire [CW_CQ_W-1:0] ram_rd_data;
 
-  // Output slots, slot 0 is the head
+  // Output slots (slot 0 is the head)
   reg [SLOTS-1:0] slot_valid_reg;
   reg [SLOTS-1:0] slot_valid_next;
   reg [CW_CQ_W-1:0] slot_data_reg[0:SLOTS-1];
@@ -60,12 +60,12 @@ module cw_cmdq #(
 
   wire pop = slot_valid_reg[0] && m_cmd_ready;
 
-  // Skip the RAM when nothing older is stored there or on its way out
+  // Skip the RAM when nothing older waits
   wire               bypass = s_cmd_valid && (ram_count_reg == {CNT_W{1'b0}}) &&
                               !read_pending_reg && !slot_valid_reg[SLOTS-1];
   wire ram_write = s_cmd_valid && !bypass;
 
-  // Read only when the slots can take the data without a pop
+  // Read only with slot room
   wire slots_room = read_pending_reg ? !slot_valid_reg[1] : !slot_valid_reg[2];
   wire ram_read = (ram_count_reg != {CNT_W{1'b0}}) && slots_room;
 
@@ -116,7 +116,7 @@ module cw_cmdq #(
     end
   end
 
-  // Shift the slots on a pop and fill the lowest free one
+  // Shift on pop, fill the lowest
   integer i;
   always @* begin
     shifted_valid   = pop ? (slot_valid_reg >> 1) : slot_valid_reg;
