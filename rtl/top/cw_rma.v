@@ -244,7 +244,7 @@ module cw_rma #(
   wire                           inv_busy;
   wire                           inv_done;
 
-  // Notification requests, register operations on ring state
+  // Notification requests and ring operations
   wire [                NSN-1:0] ntf_valid;
   wire [                NSN-1:0] ntf_ready;
   wire [       NSN*CW_CTX_W-1:0] ntf_ctx;
@@ -348,7 +348,7 @@ module cw_rma #(
   wire                           cmp_pkt_tail;
   wire                           cmp_pkt_abort;
 
-  // Request VC ingress, monitor and consumers
+  // Request VC ingress
   wire                           mon_req_valid;
   wire [          CW_BEAT_W-1:0] mon_req_data;
   wire                           mon_req_head;
@@ -415,7 +415,7 @@ module cw_rma #(
   wire [           CW_CMD_W-1:0] trk_err_cmd;
   wire [          CW_ADDR_W-1:0] trk_err_addr;
 
-  // Tags between requester and get tracker
+  // Get tags
   wire                           tag_avail;
   wire [           CW_TAG_W-1:0] tag_id;
   wire [           CW_GEN_W-1:0] tag_gen;
@@ -433,7 +433,7 @@ module cw_rma #(
   wire [           CW_TAG_W-1:0] tag_sent_tag;
   wire [        CW_NUM_TAGS-1:0] tag_busy;
 
-  // Claims and write completions of the response lane
+  // Response lane claims and completions
   wire                           clm_valid;
   wire [      CW_CLM_KIND_W-1:0] clm_kind;
   wire [           CW_TAG_W-1:0] clm_tag;
@@ -452,14 +452,14 @@ module cw_rma #(
   wire [           CW_LEN_W-1:0] wdone_bytes;
   wire [           CW_ERR_W-1:0] wdone_err;
 
-  // Notification requests of the get tracker
+  // Get tracker notifications
   wire                           ntf_trk_valid;
   wire [           CW_CTX_W-1:0] ntf_trk_ctx;
   wire                           ntf_trk_irq;
   wire [            CW_NE_W-1:0] ntf_trk_entry;
   wire                           ntf_trk_ready;
 
-  // Completer write lanes ahead of the hazard gate, index as cw_awblock
+  // Completer write lanes ahead of the hazard gate (indexed as cw_awblock)
   localparam integer GATEN = CW_RSP_CMP_CLIENTS;
   localparam integer GATE_REQ = 0;
   localparam integer GATE_RSP = 1;
@@ -909,7 +909,7 @@ module cw_rma #(
       .inb_open        (cmp_inb_open)
   );
 
-  // Gate completer writes behind atomics in the hazard table
+  // Gate completer writes behind atomics
   assign wr_aw_valid[CW_WR_CLIENT_CMP_REQ] = lane_awvalid[GATE_REQ] && !cw_awblock[GATE_REQ];
   assign wr_aw_valid[CW_WR_CLIENT_CMP_RSP] = lane_awvalid[GATE_RSP] && !cw_awblock[GATE_RSP];
   assign lane_awready[GATE_REQ] = wr_aw_ready[CW_WR_CLIENT_CMP_REQ] && !cw_awblock[GATE_REQ];
@@ -1071,7 +1071,7 @@ module cw_rma #(
       .inb_open     (rsp_inb_open)
   );
 
-  // Tag states are only observed by the checkers
+  // Tag states are observed only by the checkers.
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_tag_busy = ^tag_busy;
   /* verilator lint_on UNUSEDSIGNAL */
