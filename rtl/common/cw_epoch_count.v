@@ -40,10 +40,10 @@ module cw_epoch_count #(
   output wire [COUNT_W-1:0] open0;
   output wire [COUNT_W-1:0] open1;
 
-  // Units opened or closed in one epoch per cycle, zero to two
+  // Zero to two units per epoch and cycle
   localparam integer STEP_W = 2;
 
-  // Count the units open in each epoch, up to two opened and two closed per cycle
+  // Count open units per epoch
   reg [COUNT_W-1:0] count0_reg;
   reg [COUNT_W-1:0] count1_reg;
 

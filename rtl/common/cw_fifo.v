@@ -43,7 +43,7 @@ module cw_fifo #(
   assign m_data  = data_reg[rd_ptr_reg];
   assign count   = count_reg;
 
-  // Advance a pointer, wrapping at the depth
+  // Advance a pointer
   function [PTR_W-1:0] next_ptr;
     input [PTR_W-1:0] ptr;
     begin
@@ -55,10 +55,10 @@ module cw_fifo #(
     end
   endfunction
 
-  // Store. The entries are cleared in reset although nothing reads them before a
-  // push, because synthesis merges the reset into cones that also read the head
-  // entry, and an unknown entry would then keep the count unknown in gate-level
-  // simulation.
+  // Store
+  // Clear the entries in reset although nothing reads them before a push. Synthesis merges
+  // the reset into cones that read the head entry, and an unknown entry would keep the count
+  // unknown in gate-level simulation.
   integer entry;
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -48,8 +48,7 @@ module cw_ram_1r1w #(
           .rd_data(rd_data)
       );
     end else begin : g_array
-      // Read data is registered; a read of the address written in the same
-      // cycle returns the old word.
+      // A read of the address being written returns the old word.
       reg [WIDTH-1:0] mem_reg[0:DEPTH-1];
       reg [WIDTH-1:0] rd_data_reg;
 

@@ -34,7 +34,7 @@ module cw_ram_1r1w_tiled #(
   localparam integer ROW_ADDR_W = (ADDR_W > MACRO_ADDR_W) ? ADDR_W - MACRO_ADDR_W : 1;
   localparam [PAD_W-1:0] WRITE_MASK = {PAD_W{1'b1}} >> (PAD_W - WIDTH);
 
-  // Split addresses into row and word
+  // Split row and word
   wire [MACRO_ADDR_W-1:0] wr_word;
   wire [MACRO_ADDR_W-1:0] rd_word;
   wire [  ROW_ADDR_W-1:0] wr_row;
@@ -59,7 +59,7 @@ module cw_ram_1r1w_tiled #(
     end
   endgenerate
 
-  // Pad write data to whole macros
+  // Pad write data
   wire [PAD_W-1:0] wr_data_pad;
 
   generate

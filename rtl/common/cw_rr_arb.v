@@ -18,7 +18,7 @@ module cw_rr_arb #(
   input wire advance;
   output wire [N-1:0] grant;
 
-  // Priority mask: requesters above the last grant win first
+  // Requesters above the last grant win first
   reg  [N-1:0] mask_reg;
   wire [N-1:0] req_masked = req & mask_reg;
   wire [N-1:0] grant_masked = req_masked & ~(req_masked - 1'b1);
@@ -26,7 +26,7 @@ module cw_rr_arb #(
 
   assign grant = (req_masked != {N{1'b0}}) ? grant_masked : grant_plain;
 
-  // Move the mask past the granted requester
+  // Move the mask past the grant
   always @(posedge clk) begin
     if (!rst_n) begin
       mask_reg <= {N{1'b1}};
