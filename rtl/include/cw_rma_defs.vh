@@ -1,10 +1,7 @@
 // Conwy-RMA shared definitions
-//
-// Included inside the body of every unit. Positions are LSB and width pairs,
-// used as vec[X_LSB +: X_W].
 
+// Every unit includes the whole set inside its body but uses only part of it.
 /* verilator lint_off UNUSEDPARAM */
-// Every unit includes the whole set but uses only part of it.
 
 // Basic widths
 localparam integer CW_ADDR_W = 48;
@@ -184,7 +181,7 @@ localparam integer CW_RD_ID_W = 5;
 localparam integer CW_RD_TAG_W = 8;
 localparam integer CW_WR_SUB_ID_W = 4;
 
-// AXI master clients, write ID is {client, sub-ID}
+// AXI master clients (write ID is {client, sub-ID})
 localparam integer CW_RD_CLIENTS = 3;
 localparam integer CW_RD_CLIENT_REQ = 0;
 localparam integer CW_RD_CLIENT_RSP = 1;
@@ -195,24 +192,25 @@ localparam integer CW_WR_CLIENT_CMP_RSP = 1;
 localparam integer CW_WR_CLIENT_RSP = 2;
 localparam integer CW_WR_CLIENT_NTF = 3;
 
-// Network port, a beat inside the port carries data, head, tail and abort
+// Network port beats carry data, head, tail and abort
 localparam integer CW_NET_BEAT_W = CW_BEAT_W + 3;
 localparam integer CW_INGRESS_REQ_FLITS = 64;
 localparam integer CW_INGRESS_RSP_FLITS = 16;
 localparam integer CW_MIN_PARTNER_FLITS = 16;
+
 // Get tracker
 localparam integer CW_NUM_TAGS = 1 << CW_TAG_W;
 localparam integer CW_TMO_W = 16;
 localparam integer CW_TMO_UNIT_LOG2 = 8;
 
-// Claim kinds, completer response lane to get tracker
+// Response lane claim kinds
 localparam integer CW_CLM_KIND_W = 2;
 localparam [1:0] CW_CLM_CHUNK = 2'd0;
 localparam [1:0] CW_CLM_AMO = 2'd1;
 localparam [1:0] CW_CLM_ACK = 2'd2;
 localparam [1:0] CW_CLM_NACK = 2'd3;
 
-// Notification requests: context, interrupt bit and entry without its phase
+// Notification request fields (entry without its phase)
 localparam integer CW_WORD_W = 64;
 localparam integer CW_AUX_W = 8;
 localparam integer CW_NE_KIND_W = 2;
@@ -269,6 +267,7 @@ localparam integer CW_INV_KIND_W = 2;
 localparam [1:0] CW_INV_PAGE = 2'd0;
 localparam [1:0] CW_INV_CTX = 2'd1;
 localparam [1:0] CW_INV_ALL = 2'd2;
+
 // Notification engine sources and write sub-IDs
 localparam integer CW_NTF_SRCS = 4;
 localparam integer CW_NTF_SRC_REQ = 0;
@@ -290,7 +289,7 @@ localparam integer CW_IRQ_UNIT_LOG2 = 8;
 localparam integer CW_MSI_DATA_W = 32;
 localparam integer CW_MSI_ADDR_LSB = 2;
 
-// Register operations on ring state, index = (per-context offset - 4) / 4
+// Ring-state register operations, indexed by (per-context offset - 4) / 4
 localparam integer CW_ROP_INDEX_W = 3;
 localparam [2:0] CW_ROP_RING_BASE_LO = 3'd0;
 localparam [2:0] CW_ROP_RING_BASE_HI = 3'd1;
