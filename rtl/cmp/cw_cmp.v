@@ -360,7 +360,6 @@ module cw_cmp (
   wire op_epoch;
   wire [CW_NTF_EN_W-1:0] op_ntf_en;
 
-  // Header parse
   cw_cmp_parse u_parse (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -453,7 +452,6 @@ module cw_cmp (
   wire value_valid;
   wire [CW_WORD_W+CW_AUX_W-1:0] value_data;
 
-  // Chunk write engine
   cw_cmp_write u_write (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -530,7 +528,6 @@ module cw_cmp (
   wire retire_rel_valid;
   wire retire_rel_epoch;
 
-  // Operation slots
   cw_cmp_slot u_slot (
       .clk             (clk),
       .rst_n           (rst_n),
