@@ -178,7 +178,6 @@ module cw_ntf (
   wire [     CW_CMD_W-1:0] fail_cmd;
   wire [    CW_ADDR_W-1:0] fail_addr;
 
-  // Ring-state pipeline
   cw_ntf_pipe u_pipe (
       .clk        (clk),
       .rst_n      (rst_n),
