@@ -415,7 +415,7 @@ module cw_req (
       .ctx_teardown     (ctx_teardown)
   );
 
-  // Output stage
+  // Rotation and output
   cw_req_out u_out (
       .clk        (clk),
       .rst_n      (rst_n),
