@@ -216,7 +216,6 @@ module cw_rsp (
   wire                  fail_release;
   wire                  fail_release_epoch;
 
-  // Request intake
   cw_rsp_in u_in (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -378,7 +377,6 @@ module cw_rsp (
   wire                      get_rel_epoch;
   wire                      rd_to_amo = s_rd_tag[CW_RSP_RD_AMO_BIT];
 
-  // Get streamer
   cw_rsp_get u_get (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -440,7 +438,6 @@ module cw_rsp (
   wire                         amo_rec_inb;
   wire [2*RELEASE_COUNT_W-1:0] amo_rel_count;
 
-  // Atomic engine
   cw_rsp_amo u_amo (
       .clk         (clk),
       .rst_n       (rst_n),
