@@ -162,7 +162,6 @@ module cw_tlb (
   reg grant_write;
   reg [SLOT_W-1:0] grant_slot;
 
-  // Select the granted lookup
   always @* begin
     grant_client = {CLIENT_W{1'b0}};
     grant_page   = {CW_PAGE_NUM_W{1'b0}};
