@@ -409,7 +409,7 @@ module cw_cmp (
   );
 
   // Queue destination lookups
-  // Every queued operation can hold one lookup, so this queue is as deep as the operation queue.
+  // This queue is as deep as the operation queue because every queued operation can hold one.
   localparam integer LOOKUP_W = CW_PAGE_NUM_W + CW_CTX_W;
 
   wire [LOOKUP_W-1:0] lookup_head;

@@ -32,7 +32,7 @@ module cw_cmp_queue #(
 
   output wire [COUNT_W-1:0] count;
 
-  // An empty queue fills the head register directly, so a push is visible in the next cycle.
+  // An empty queue fills the head register directly to make a push visible in the next cycle.
   reg  [COUNT_W-1:0] count_reg;
   reg  [  PTR_W-1:0] wr_ptr_reg;
   reg  [  PTR_W-1:0] rd_ptr_reg;

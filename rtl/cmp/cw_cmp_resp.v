@@ -335,7 +335,7 @@ module cw_cmp_resp (
   assign m_clm_ofs   = clm_ofs_reg;
 
   // Hold the claim until its result
-  // Claims come at most every other cycle, so one stage covers the two cycles.
+  // One stage covers the two cycles because claims come at most every other cycle.
   reg wait_first_reg;
   reg wait_second_reg;
   reg [CW_CLM_KIND_W-1:0] wait_kind_reg;

@@ -276,7 +276,7 @@ module cw_cmp_rwrite #(
   wire job_head_valid;
   wire [JOB_W-1:0] job_head;
 
-  // The push ignores ready because the lane never claims more chunks than the queue holds.
+  // The push ignores ready because the lane claims no more chunks than the queue holds.
   /* verilator lint_off UNUSEDSIGNAL */
   wire job_push_ready;
   wire [$clog2(JOB_FIFO_DEPTH+1)-1:0] job_level;

@@ -288,8 +288,8 @@ module cw_cmp_slot (
   end
 
   // Retire the oldest slot once every write has its B
-  // The slot's B is forwarded, so the final B retires in its own cycle and the notification
-  // request is raised in the next.
+  // The slot's B is forwarded. The final B then retires the slot in its own cycle, and the
+  // notification request is raised in the next.
   reg ret_valid_reg;
   reg [CW_ERR_W-1:0] ret_err_reg;
   reg [CW_CTX_W-1:0] ret_ctx_reg;
