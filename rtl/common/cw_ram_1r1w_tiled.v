@@ -144,7 +144,7 @@ module cw_ram_1r1w_tiled #(
     end
   end
 
-  // The pad columns of the last macro are never written and are dropped here.
+  // The pad columns of the last macro are unwritten and are dropped here.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [PAD_W-1:0] rd_data_all = rd_data_pad;
   /* verilator lint_on UNUSEDSIGNAL */
