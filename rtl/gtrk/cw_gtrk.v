@@ -737,7 +737,7 @@ module cw_gtrk (
   end
 
   // Look for a busy tag of the context
-  // A tag taken in this cycle is not busy yet, so it is matched on the allocation port.
+  // A tag taken in this cycle is matched on the allocation port because it is not busy yet.
   wire [CW_NUM_TAGS-1:0] td_match;
 
   generate

@@ -69,8 +69,8 @@ module cw_gtrk_scan (
   end
 
   // Age the visited tag
-  // A tag counts only once allocated and sent, so a restart never falls between a visit and
-  // its write. A restart in the write cycle wins.
+  // A tag counts only once allocated and sent, which keeps a restart from falling between a
+  // visit and its write. A restart in the write cycle wins.
   integer index;
   always @(posedge clk) begin
     if (!rst_n) begin
