@@ -92,8 +92,8 @@ module cw_net_req_demux (
   assign s_ready = (route == ROUTE_CMP) ? m_cmp_ready : (route == ROUTE_RSP) ? m_rsp_ready : rst_n;
 
   // Count unknown-type drops
-  // A cut packet is already counted by the ingress front end, so only a clean tail raises
-  // the pulse here.
+  // Only a clean tail raises the pulse here because the ingress front end already counts a
+  // cut packet.
   always @(posedge clk) begin
     if (!rst_n) begin
       discard_reg <= 1'b0;

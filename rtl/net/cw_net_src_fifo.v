@@ -50,7 +50,7 @@ module cw_net_src_fifo (
   assign room = (count < DEPTH[COUNT_W-1:0] - 1'b1);
 
   // Hold a new packet back while another source of the VC has one open. Its predecessor then
-  // drains first, so a packet waits for about one foreign packet at most.
+  // drains first, and a packet waits for about one foreign packet at most.
   assign s_ready = rst_n && (second_beat_reg || (room && (open_reg || !head_blocked)));
   assign push = s_valid && s_ready;
 
