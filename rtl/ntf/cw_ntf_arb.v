@@ -93,9 +93,9 @@ module cw_ntf_arb (
   integer src;
 
   // Round-robin over sources, register operations and scanner
-  // Register operations write nothing to memory, so they are taken even while the write
-  // queues are full. An urgent scanner request takes the slot alone to bound the wait of a
-  // holdoff check, and leaves the round-robin order unchanged.
+  // Register operations write nothing to memory and are taken even while the write queues
+  // are full. An urgent scanner request takes the slot alone to bound the wait of a holdoff
+  // check, and leaves the round-robin order unchanged.
   wire scan_open = scan_valid && scan_room;
   wire scan_alone = scan_open && scan_urgent;
   wire [PORTS-1:0] open_mask = {scan_room, 1'b1, {CW_NTF_SRCS{room}}};

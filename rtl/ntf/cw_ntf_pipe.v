@@ -193,8 +193,8 @@ module cw_ntf_pipe (
   end
 
   // Write-error flags
-  // A failure arrives outside the pipeline, so these flags are kept in registers read by the
-  // execute stage rather than in the state word.
+  // These flags are kept in registers read by the execute stage rather than in the state
+  // word, because a failure arrives outside the pipeline.
   reg [CW_NUM_CTX-1:0] write_err_reg;
   reg [CW_NUM_CTX-1:0] msi_owed_reg;
   reg [CW_NUM_CTX-1:0] force_reg;
@@ -332,9 +332,9 @@ module cw_ntf_pipe (
     end
 
     // Check the holdoff
-    // A notification to an armed context does the scanner's job as it passes, so busy contexts
-    // do not wait for a scanner slot. A holdoff cleared while armed disarms the context at the
-    // next scanner visit.
+    // A notification to an armed context does the scanner's job as it passes, which keeps busy
+    // contexts from waiting for a scanner slot. A holdoff cleared while armed disarms the
+    // context at the next scanner visit.
     if ((ex_ntf_reg || ex_scan_reg) && cur_armed && !do_msi) begin
       if (holdoff_on && !count_zero && expired) begin
         do_msi    = 1'b1;
