@@ -359,7 +359,7 @@ module cw_reg (
   wire rd_error = (rd_sel == SEL_NONE);
 
   // Port answers
-  // A ring answer never meets a local access.
+  // A ring answer cannot meet a local access.
   wire answer_wr_error = wr_error && !ring_answer;
   wire answer_rd_error = rd_error && !ring_answer;
   wire [CW_REG_DATA_W-1:0] answer_rd_data = ring_answer ? s_rop_rdata : rd_data;

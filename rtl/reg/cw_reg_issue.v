@@ -155,7 +155,7 @@ module cw_reg_issue (
     end
   end
 
-  // The index is the word offset less one, which is never below zero for a ring register.
+  // The index is the word offset less one, which cannot go below zero for a ring register.
   wire [CW_REG_ADDR_W-1:0] rop_addr = wr_ring ? wr_addr : rd_addr;
   wire [WORD_W-1:0] rop_word = rop_addr[WORD_LSB+:WORD_W] - 1'b1;
 
