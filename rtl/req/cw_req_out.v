@@ -99,7 +99,7 @@ module cw_req_out (
   end
 
   // A rotation of r takes bytes r+1 to r+32 of the two-beat window. The low byte of the
-  // older beat is never used.
+  // older beat is not used.
   wire [WINDOW_W-1:0] window = {rd_data, prev_reg};
   reg  [COARSE_W-1:0] coarse;
 
@@ -196,7 +196,7 @@ module cw_req_out (
     end
   end
 
-  // Reserve flit space at issue so the pipeline never stalls
+  // Reserve flit space at issue to avoid a pipeline stall
   reg  [FLIT_COUNT_W-1:0] credit_reg;
   wire                    credit_take = head_push || (op_beat && !op_second);
 
