@@ -441,7 +441,7 @@ module cw_rsp_amo (
 
   // Queue the writes
   wire                   wq_push = calc_valid_reg && calc_write;
-  // The queue is never full because it holds at most one write per entry.
+  // The queue cannot fill because it holds at most one write per entry.
   /* verilator lint_off UNUSEDSIGNAL */
   wire                   wq_ready;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -534,7 +534,7 @@ module cw_rsp_amo (
   reg [RELEASE_COUNT_W-1:0] release_old_count;
   reg [RELEASE_COUNT_W-1:0] release_new_count;
 
-  // Only a B and a read without a write remove entries, so at most two leave per cycle.
+  // At most two entries leave per cycle, one by a B and one by a read without a write.
   integer release_index;
   always @* begin
     release_old_count = {RELEASE_COUNT_W{1'b0}};

@@ -242,7 +242,7 @@ module cw_rsp_get (
   wire slots_full = (used_reg == CW_LAND_SLOTS[SLOT_COUNT_W-1:0]);
 
   // A management get reads one register in place of its burst. Only one register read is
-  // outstanding, so a second one waits in the AR register.
+  // outstanding, and a second one waits in the AR register.
   wire mr_open = !mr_busy_reg;
   wire ar_ready = ar_mgmt_reg ? (m_mr_ready && mr_open) : m_rd_ready;
   wire issue = rd_busy_reg && !slots_full && (!ar_valid_reg || ar_ready);
@@ -292,7 +292,8 @@ module cw_rsp_get (
   end
 
   // Count slots in use
-  // The builder frees slots in ring order, so the next slot handed out is the one after the last.
+  // The next slot handed out is the one after the last because the builder frees slots in
+  // ring order.
   always @(posedge clk) begin
     if (!rst_n) begin
       used_reg <= {SLOT_COUNT_W{1'b0}};
@@ -351,7 +352,7 @@ module cw_rsp_get (
   end
 
   // Merge register answers into landing writes
-  // The word is repeated across the beat, so it sits under the source offset whatever it is.
+  // The word is repeated across the beat to place it under the source offset whatever it is.
   wire land_valid = s_rd_valid || mr_land;
   wire [CW_LAND_SLOT_W-1:0] land_slot = s_rd_valid ? s_rd_slot : mr_slot_reg;
   wire [CW_BEAT_W-1:0] land_data = s_rd_valid ? s_rd_data : {REG_WORDS{mr_data_reg}};

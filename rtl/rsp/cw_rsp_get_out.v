@@ -753,7 +753,7 @@ module cw_rsp_get_out (
     end
   end
 
-  // Reserve flit space at issue so the pipeline never stalls
+  // Reserve flit space at issue to avoid a pipeline stall
   reg  [CREDIT_W-1:0] credit_reg;
   wire                credit_take = op_valid && !op_second;
 
