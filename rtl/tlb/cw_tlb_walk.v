@@ -205,7 +205,7 @@ module cw_tlb_walk (
   assign ret_stale = stale_reg[ret_walk_reg];
   assign ret_epoch = epoch_reg[ret_walk_reg];
 
-  // The queue never fills with one read per walk, and every beat is the last.
+  // The queue cannot fill with one read per walk, and every beat is the last.
   wire unused_ok = &{1'b0, tt_base[ENTRY_SEL_LSB-1:0], ar_ready, ar_count, s_rd_last, s_rd_tag[CW_RD_TAG_W-1:WALK_W]};
 
 endmodule
