@@ -16,13 +16,13 @@ are written from it. Bit positions given here are also defined as named constant
 The whole engine runs on one clock, ``clk`` (384 MHz, 2.604 ns), with one active-low synchronous
 reset, ``rst_n``.
 
-Release status
---------------
+Release
+-------
 
-This release carries every command of this specification between nodes: put, immediate put,
-notification put, get and the three atomics, with translation, notifications, interrupt moderation,
-teardown and remote management. The section `Behaviour of this release`_ lists what it does not
-do yet.
+This specification describes release 1.0, whose ``VERSION`` register reads 0x00000100. The release
+carries every command of this specification between nodes: put, immediate put, notification put,
+get and the three atomics, with translation, notifications, interrupt moderation, teardown and
+remote management.
 
 Ports
 -----
@@ -124,8 +124,8 @@ Register slave (``s_reg_``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 An AXI4-Lite slave with 32-bit data and a 16-bit address. AW and W may come in either order. One
-write and one read are processed at a time. An address that is not mapped, or not backed in the
-current release, is answered SLVERR and has no effect (reads return zero).
+write and one read are processed at a time. An address that is not mapped is answered SLVERR and
+has no effect (reads return zero).
 
 .. list-table::
    :header-rows: 1
@@ -359,6 +359,7 @@ and the command enters the queue. Each refusal increments ``CNT_DB_REJECT``.
 * The global enable (``CTRL[0]``) is clear.
 * The source context is not enabled, or it is in teardown.
 * Management or translation bypass is set and the source context is not privileged.
+* Management is set and the command is neither an immediate put nor a get.
 * The command is 7.
 
 Command data
@@ -997,7 +998,8 @@ context's ring at the origin and no completer notification anywhere.
    * - 12
      - ``UNSUPPORTED``
      - Destination completer or responder
-     - NACK. A packet the receiver does not carry (see `Behaviour of this release`_).
+     - NACK. A packet that a correct origin never sends (the management bit on a put or
+       notification put, or an atomic request whose command is not an atomic).
    * - 13
      - ``NTF_WRITE``
      - Notification engine
@@ -1051,16 +1053,15 @@ Registers
 ---------
 
 All registers are 32 bits at word addresses. Address bits [1:0] are ignored, and write strobes
-select the bytes written. Reset clears every register to zero. A read answers two cycles after the
-AR handshake, and B comes two cycles after both AW and W are held, except for the per-context ring,
-interrupt and MSI registers (offsets +0x04 to +0x20), which are kept by the notification engine and
-answer within 16 cycles.
+select the bytes written. Reset clears every stored register to zero. A read answers two cycles
+after the AR handshake, and B comes two cycles after both AW and W are held, except for the
+per-context ring, interrupt and MSI registers (offsets +0x04 to +0x20), which are kept by the
+notification engine and answer within 16 cycles.
 
 * Counters saturate at 0xffffffff. A write with any strobe set clears a counter. An event in the
   same cycle as the clear leaves the counter at 1.
 * A write to a read-only register is answered OKAY and changes nothing.
-* An address that is not mapped, or not backed in the current release, reads zero with SLVERR and
-  ignores writes with SLVERR.
+* An address that is not mapped reads zero with SLVERR and ignores writes with SLVERR.
 * A write of ``ERR_INFO`` with bit 31 set clears the capture and its fields. An error in the same
   cycle is captured. When an origin error and a NACK arrive in the same cycle, the origin error is
   captured.
@@ -1367,8 +1368,8 @@ Where requests meet on one address or resource, the outcome is as follows.
 Protocol rules
 --------------
 
-These rules were settled with the protocol models (doc/protocol_model.rst gives each model, its
-size and the counterexample behind each rule). They bind the get tracker, the responder and the
+These rules were settled with the protocol models (the Protocol models document gives each model,
+its size and the counterexample behind each rule). They bind the get tracker, the responder and the
 translation unit.
 
 * A tag's timeout counts from the cycle in which the last beat of its request packet leaves the
@@ -1501,10 +1502,3 @@ The targets are the requirements' figures. The testbench measures each in clock 
        backpressure holds every source of the VC alike and no arbiter can bound it. The limit
        therefore assumes no particular credit return rate, and is also measured with every credit
        returned 200 cycles late.
-
-Behaviour of this release
--------------------------
-
-* ``UNSUPPORTED`` is raised only for packets that a correct origin never sends (the management bit
-  on a put or notification put, a non-atomic command in an atomic request), because the decoder
-  refuses every other combination.
