@@ -3,8 +3,10 @@ Design review
 
 The plan was reviewed before design work by reviewers who had only the requirements and the plan.
 They worked concrete cases through it and reported the faults they could show. Each row below gives
-the failing case, its severity, the fix now in the design and the test or run that covers it. A row
-whose test does not exist yet says so, and the test is listed in the known issues of the README.
+the failing case, its severity, the fix now in the design and the tests, checkers, proofs or model
+runs that cover it. A two-node test is run by ``make test`` from its regression list, and a unit
+case by the unit testbench's own target (``make tlb-test`` or ``make ntf-test``). No test named here
+is a known failure. Where a test cannot force the exact case from the pins, the row says so.
 
 Architecture review
 -------------------
@@ -25,14 +27,21 @@ Architecture review
      - Every beat carries an abort bit. The switch ends a cut packet with an abort beat, and a head
        beat inside a packet counts as one. The receiver drops the partial chunk, frees the slot and
        NACKs.
-     - ``reset_node0``, ``reset_node1`` (a 4 KB put cut by the sender's reset, then traffic again), ``reset_busy0``, ``reset_busy1``.
+     - ``reset_node0``, ``reset_node1`` (a 4 KB put cut by the sender's reset, then traffic
+       again), ``reset_busy0``, ``reset_busy1``.
    * - DR2
      - A node is reset, or a context torn down and enabled again, while replies are still in the
        network. A reused tag accepts an old reply, or the new owner sees an error it never caused.
      - high
      - Each context has an 8-bit incarnation set by software at enable, carried in requests and
        echoed in replies. The origin drops and counts a mismatch.
-     - ``stale_nack`` (a NACK and an ACK in flight while the origin context is disabled and enabled with a new incarnation), ``stale_get`` (the same with get responses in flight), ``first_cycle`` (a stale ACK at reset end) and ``reset_gets0``, ``reset_gets1`` (reset of the origin with gets outstanding, then new gets on the same tags). ``teardown_remote_gets`` drops and counts the replies that arrive after the teardown has disabled the context. ``dr2_reenable_nack_in_flight`` enables a torn-down context again with a NACK still in flight.
+     - ``stale_nack`` (a NACK and an ACK in flight while the origin context is disabled and
+       enabled with a new incarnation), ``stale_get`` (the same with get responses in flight),
+       ``first_cycle`` (a stale ACK at reset end) and ``reset_gets0``, ``reset_gets1`` (reset of
+       the origin with gets outstanding, then new gets on the same tags).
+       ``teardown_remote_gets`` drops and counts the replies that arrive after the teardown has
+       disabled the context. ``dr2_reenable_nack_in_flight`` enables a torn-down context again
+       with a NACK still in flight.
    * - DR3
      - A get's last response passes the tag check and then misses in the TLB. The timeout frees the
        tag and a new get takes it. The old chunk is then counted against the new get.
@@ -40,14 +49,22 @@ Architecture review
      - The response lane reserves its write in the tag in the same update as the check. The scanner
        frees a tag only when nothing is reserved or waiting for a B. Every update carries the
        generation.
-     - ``dr3_timeout_reserved`` (a chunk's write in flight when the timeout fires), ``get_after_timeout`` (responses after the timeout, dropped and counted, tag reused) and the message model. ``dr3_timeout_walk_in_flight`` covers the variant with a destination walk in flight when the timeout fires.
+     - ``dr3_timeout_reserved`` (a chunk's write in flight when the timeout fires),
+       ``get_after_timeout`` (responses after the timeout, dropped and counted, tag reused) and
+       the message model (``make model``). ``dr3_timeout_walk_in_flight`` covers the variant
+       with a destination walk in flight when the timeout fires. It cannot make a new get take
+       the tag while the write is reserved, so it checks instead that the ``TIMEOUT`` entry
+       follows the reserved write's B.
    * - DR4
      - A 4 KB put's payload read fails after the header has left and the destination also NACKs.
        The origin writes two error notifications.
      - medium
      - The abort bit carries poison. Once the header has left, the origin does not report the read
        error. The destination sends one NACK per operation, after its last B, with the first error.
-     - ``read_error_late`` (abort flit, one NACK, no origin error) and ``read_error_first`` (origin error, no packet). ``dr4_poison_second_fault`` covers the case with a second destination fault (a write error, then a page without write permission).
+     - ``read_error_late`` (abort flit, one NACK, no origin error) and ``read_error_first``
+       (origin error, no packet). ``dr4_poison_second_fault`` covers the case with a second
+       destination fault (a write error, then a page without write permission). The memory
+       latencies, not the test, decide whether the write error's B comes before the abort flit.
    * - DR5
      - A TLB hit for page P2 waits in a client's return buffer behind a walk for P1. P2 is
        invalidated, the old epoch drains, and the stale frame is then used.
@@ -58,7 +75,8 @@ Architecture review
        translated, with a hit waiting behind a miss, and the scoreboard that flags any access to an
        invalidated frame after the invalidation completes), ``tlb_join_stale_walk``,
        ``tlb_sweep_lookup_ahead``, and the translation unit testbench (``inv_hold``, random
-       invalidations of all three kinds with held translations) and the pipeline model.
+       invalidations of all three kinds with held translations, ``make tlb-test``) and the
+       pipeline model (``make model``).
    * - DR6
      - A notification reads a ring's state, software writes the read index, and the notification
        writes the whole word back. The read index is lost.
@@ -67,15 +85,15 @@ Architecture review
        notification pipeline with forwarding.
      - ``dr6_read_index_race`` (software writes ``RING_READ`` every few cycles while notifications
        stream into the same ring, checked against the reference model), and the notification
-       engine testbench (``read_index``).
+       engine testbench (``read_index``, ``make ntf-test``).
    * - DR7
      - A 4 KB put is followed by a notification put to the same context. The notification is written
        about 80 cycles before the put's last B.
      - medium
      - The request lane retires in arrival order, so a notification waits for every older slot's B.
-     - ``dr7_put_then_ntf_put`` (a 4 KB put followed at once by a notification put; the scoreboard
-       checks that the entry's AW comes after every B of the put). In-order retire is asserted in
-       the completer's checker.
+     - ``dr7_put_then_ntf_put`` (a 4 KB put followed at once by a notification put, with the
+       scoreboard checking that the entry's AW comes after every B of the put). In-order retire is
+       asserted in the completer's checker and proved at 2 slots by ``make formal``.
    * - DR8
      - At one immediate put every two cycles with the completer notification on, the far node needs
        a single-beat write every cycle. A bubble per change of writer misses the rate.
@@ -98,14 +116,16 @@ Architecture review
      - medium
      - Completer writes wait on an overlapping atomic in the hazard table, and atomics wait on an
        overlapping completer write without its B.
-     - ``dr10_amo_put_word`` (atomics, puts and immediate puts on one word from two nodes) and ``rsp_amo_put_same_word_race``. The reference model accepts only results that fit one serial order.
+     - ``dr10_amo_put_word`` (atomics, puts and immediate puts on one word from two nodes) and
+       ``rsp_amo_put_same_word_race``. The reference model accepts only results that fit one
+       serial order.
    * - DR11
      - With operation slots in a RAM, the final B reaches the notification's AWVALID in 5 cycles.
      - medium
      - Slot B count, last-chunk, error and context are flops, and the descriptor is read in parallel
        with the ring state.
-     - ``perf_ntf_latency`` (4 cycles from the final B of a put, immediate put or notification put to
-       its entry's AWVALID).
+     - ``perf_ntf_latency`` (4 cycles from the final B of a put, immediate put or notification put
+       to its entry's AWVALID).
    * - DR12
      - W arrives three cycles before AW. The decoder cannot check the beat until the address comes,
        and the doorbell-to-egress count reaches 12.
@@ -134,17 +154,18 @@ A second reading of the plan against the requirements found these cases.
      - high
      - Every put takes a tag. The destination returns one ACK or NACK after the last B, and timeout
        and teardown cover puts as they cover gets.
-     - ``put_dest_reset_timeout`` (the put ends with ``TIMEOUT``), ``gtrk_put_timeout_during_payload``,
-       ``teardown_remote_gets`` (queued commands and busy tags end ``ABORTED``, tags that timed
-       out first end ``TIMEOUT``), and ``put_sizes``, ``random_traffic`` and ``nack_errors``, which check one ACK or
-       NACK per put.
+     - ``put_dest_reset_timeout`` (the put ends with ``TIMEOUT``),
+       ``gtrk_put_timeout_during_payload``, ``teardown_remote_gets`` (queued commands and busy
+       tags end ``ABORTED``, tags that timed out first end ``TIMEOUT``), and ``put_sizes``,
+       ``random_traffic`` and ``nack_errors``, which check one ACK or NACK per put.
    * - R2-2
      - Two immediate puts from one context to one address take different slots and AXI IDs, so
        memory may perform the second first and leave the older value.
      - medium
      - Every request-lane data write uses one AXI ID, and B responses are matched to slots through a
        FIFO. Puts from one source to one address land in order.
-     - ``same_address_order`` (host writes committed out of order across AXI IDs) and ``imm_put`` (overwrites from one context).
+     - ``same_address_order`` (host writes committed out of order across AXI IDs) and
+       ``imm_put`` (overwrites from one context).
    * - R2-3
      - A put for context 7 waits in the ingress buffer behind a blocked get request. Context 7 is
        torn down, given to a new owner, and the put then writes the old owner's data.
@@ -153,7 +174,7 @@ A second reading of the plan against the requirements found these cases.
        operation accepted before it has ended. The engine counts inbound operations by epoch, so
        the teardown waits for those of every context.
      - ``teardown_inbound_drain`` (the peer's puts and gets to the context in flight when the
-       teardown starts) and the message model.
+       teardown starts) and the message model (``make model``).
    * - R2-4
      - The engine is reset in mid-burst while the AXI fabric stays live. The fabric takes the next
        write's beats as the rest of the old burst.
@@ -192,7 +213,10 @@ requirements and the plan.
      - ``r3_1_one_end_per_tag`` starts the teardown at every cycle of a window around a last-chunk
        claim, a final B, a NACK and a timeout of one get, and checks one outcome per run, no entry
        before the data's B, the counters, the written bytes and that every teardown completes.
-       ``teardown_walk_in_flight`` covers a claimed chunk whose destination walk is in flight.
+       The pins do not show the claim, B, NACK or timeout cycle, so each window is found by a
+       measuring run and the test checks that it gives both outcomes. The timeout window assumes
+       that the scanner visits tags in order. ``teardown_walk_in_flight`` covers a claimed chunk
+       whose destination walk is in flight.
    * - R3-2
      - A request-lane chunk that covers word W passes the gate's check in cycle 10, but its AW
        waits for the master until cycle 19. A fetch-add on W inserted in cycle 10 takes an empty
@@ -208,8 +232,8 @@ requirements and the plan.
        two-chunk put or get and a fetch-add on its word, swept across the check and the first
        chunk's B) and ``gate_get_stream``. These tests also pass on the earlier gate, so they do not
        force the case from the pins. The hazard checker's ``a_read_req_drained`` and the
-       ``haz_wait_older`` proof (``make formal``) check it directly, and the checker caught the
-       earlier counting in ``random_mixed`` seed 2.
+       ``haz_wait_older`` proof (``make formal``, 4 entries, bounded at 10 cycles) check it
+       directly, and the checker caught the earlier counting in ``random_mixed`` seed 2.
    * - R3-3
      - The entry at index 10 of context 3 is answered SLVERR while the write index moves to 11.
        A consumer polling slot 10 by phase never moves on, the ring fills and later entries are
@@ -219,7 +243,10 @@ requirements and the plan.
        interrupt pending until an MSI is answered OKAY, and software resynchronizes from
        ``RING_WRITE`` when ``RING_STATUS[1]`` is set.
      - ``ntf_write_error`` (a failed entry, a failed MSI and its retries, a failed entry at the
-       count threshold, the software resynchronization, then normal traffic).
+       count threshold, the software resynchronization, then normal traffic). It spaces the
+       entries of one context apart, so several entries that arrive while a repeated MSI is owed
+       are covered only by the notification engine testbench (``write_error`` and
+       ``write_error_busy``, ``make ntf-test``).
    * - R3-4
      - A get of a context has left the queue before the teardown and waits for a tag. The teardown
        ends the context's tags, the get takes one and sends its request to a node in reset, so the
