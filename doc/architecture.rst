@@ -61,7 +61,8 @@ Units
        AW order.
    * - Command queue
      - ``cw_cmdq``
-     - 512 commands in one 1R1W RAM with an output register. Counts reserved and stored slots.
+     - 512 commands in one 1R1W RAM and three output slots. A command that finds the queue empty
+       goes straight to the output slots. Counts reserved and stored entries.
    * - Requester
      - ``cw_req``
      - Checks and decodes commands, reads put payload in 256-byte bursts through 32 reorder slots,
@@ -87,8 +88,9 @@ Units
        incarnations, counters, first-error capture, invalidation commands, teardown sequencing.
    * - Get tracker
      - ``cw_gtrk``
-     - 256 tags for every put, get and atomic, generations, timeout scanner, late-reply discard,
-       per-tag write reservations and byte counts, notification requests.
+     - 256 tags for every command that sends a packet, generations, timeout scanner, late-reply
+       discard, per-tag write reservations and byte counts, four held get completions,
+       notification requests.
    * - Responder
      - ``cw_rsp``
      - Get streaming through 16 landing slots, atomics under an 8-entry hazard table, and the gate
@@ -99,19 +101,22 @@ Units
    * - Notification engine
      - ``cw_ntf``
      - Ring state table with forwarding, overflow drop, interrupt moderation with a holdoff
-       scanner on a reserved slot, MSI after the entry's B, notification write errors.
+       scanner on a reserved slot, MSI after the entry's B, notification write errors recorded in
+       two 512-entry RAMs.
 
-Common cells are ``cw_ram_1r1w`` and ``cw_ram_1rw`` (RAM wrappers), ``cw_fifo`` (flop FIFO),
-``cw_skid`` (skid buffer) and ``cw_rr_arb`` (round-robin arbiter). Shared widths, opcodes and
-layouts are in ``rtl/include/cw_rma_defs.vh``. Every module and bound checker includes that file
-in its body and declares its ports after the include (non-ANSI port lists), so that port widths
-and field positions use its names.
+Common cells are ``cw_ram_1r1w`` and ``cw_ram_1rw`` (RAM wrappers, with ``cw_ram_1r1w_tiled`` for
+the ASAP7 macros), ``cw_fifo`` (flop FIFO), ``cw_skid`` (skid buffer), ``cw_rr_arb`` (round-robin
+arbiter) and ``cw_epoch_count`` (open inbound operations per epoch, in the completer and the
+responder). No ``cw_ram_1rw`` is instantiated. Shared widths, opcodes and layouts are in
+``rtl/include/cw_rma_defs.vh``. Every module and bound checker includes that file in its body and
+declares its ports after the include (non-ANSI port lists), so that port widths and field positions
+use its names.
 
 Put path
 --------
 
-An immediate put takes this path through an idle engine, within the 10-cycle budget from the
-doorbell W handshake to the first egress beat:
+An immediate put takes this path through an idle engine, 7 cycles from the doorbell W handshake to
+the first egress beat against a limit of 10 (``make test``, ``perf_latency``):
 
 .. list-table::
    :header-rows: 1
@@ -122,10 +127,8 @@ doorbell W handshake to the first egress beat:
      - 1
    * - Context flag check
      - 1
-   * - Queue write
+   * - Queue bypass into the output slots
      - 1
-   * - Queue read and output register
-     - 2
    * - Requester decode and header
      - 2
    * - Egress arbitration and output register
@@ -171,11 +174,17 @@ RAMs
    * - Completer operation queue
      - 64 x 143
      - 1R1W
+   * - Completer lookup queue
+     - 64 x 44
+     - 1R1W
    * - Completer slot descriptors and values
      - 64 x 113 and 64 x 72
      - 1R1W
    * - Responder landing buffer
      - 128 x 256
+     - 1R1W
+   * - Hazard table descriptors, operands and old values
+     - 8 x 203, 8 x 64 and 8 x 64
      - 1R1W
    * - TLB
      - 256 x 296
@@ -185,6 +194,9 @@ RAMs
      - 1R1W
    * - Ring table
      - 256 x 179
+     - 1R1W
+   * - Open entry writes and open MSI writes
+     - 512 x 56 and 512 x 54
      - 1R1W
 
 RAMs are reached only through the wrappers. In simulation a wrapper is a behavioural array. For the
@@ -218,11 +230,12 @@ Widths are the names of ``rtl/include/cw_rma_defs.vh``.
 Requester and get tracker
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every put, immediate put, get and atomic that sends a packet holds a tag from the cycle its header
-is pushed to the output stage. A command that fails at the origin before its header leaves takes no
-tag. The requester holds the header while no tag is free. A command whose context is in teardown
-(``ctx_teardown``) when it reaches tag allocation takes no tag and sends no packet. It ends there
-with an ``ABORTED`` error notification, and a put first drains the bursts already read for it.
+Every put, immediate put, notification put, get and atomic that sends a packet holds a tag from the
+cycle its header is pushed to the output stage. A command that fails at the origin before its header
+leaves takes no tag. The requester holds the header while no tag is free. A command whose context
+is in teardown (``ctx_teardown``) when it reaches tag allocation takes no tag and sends no packet.
+It ends there with an ``ABORTED`` error notification, and a put first drains the bursts already
+read for it.
 
 .. list-table::
    :header-rows: 1
@@ -589,14 +602,13 @@ builder (``cw_rsp_get_out``) starts a response packet only once every source bea
 landed, rotates the beats to the origin's alignment, and frees a slot after its last beat is read.
 
 A slot is held from its AR to the read of its last beat, which is about 100 cycles with 77-cycle
-host reads (8 slots gave 20.57 bytes per cycle, one burst every 12.4 cycles). The builder takes
-one burst every 10 cycles, and about 10 slots must be in use to keep the port busy. The other 6
-slots cover spread in the read latency.
+host reads. The builder takes one burst every 10 cycles, and about 10 slots must be in use to keep
+the port busy. The other 6 slots cover spread in the read latency.
 
 A response packet of 256 bytes takes 10 beats on the port (a two-beat header flit and four payload
 flits), so a stream of 4 KB gets can deliver at most 25.6 bytes per cycle, 80% of the port. The
 16 slots reach that limit, as the table shows. The interface specification's target of 90% for
-4 KB gets cannot be met with 256-byte response packets, and it is not met in this release.
+4 KB gets cannot be met with 256-byte response packets, and release 1.0 does not meet it.
 
 .. list-table::
    :header-rows: 1
