@@ -234,11 +234,10 @@ Findings and directed tests
 ---------------------------
 
 Each finding below is a counterexample to the rule as first written. The fixed
-rule is given in the previous section. The first three run as two-node tests of
-``make test``, and the four translation findings as cases of the translation
-unit testbench (``make tlb-test``), because the translation unit is not yet in
-the engine. In ``gtrk_get_nack_after_chunk`` the first chunk's write is held by
-slow B responses at the origin instead of a TLB miss, for the same reason.
+rule is given in the previous section. Every one runs as a two-node test of
+``make test``, and the four translation findings also run as cases of the
+translation unit testbench (``make tlb-test``), where their cycles can be set
+directly.
 
 .. list-table::
    :header-rows: 1
@@ -256,7 +255,7 @@ slow B responses at the origin instead of a TLB miss, for the same reason.
        with its ACK when the destination answers in time.
    * - ``gtrk_get_nack_after_chunk``
      - A 512-byte get whose responder read fails on the second burst, with the
-       first chunk's write at the origin held on a TLB miss.
+       first chunk's write at the origin held by a B response 800 cycles late.
        First written, the NACK freed the tag and the first chunk was written
        afterwards.
      - The first chunk's write and B complete before the single error
