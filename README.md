@@ -5,16 +5,28 @@ immediate put, notification put, get or remote atomic with one 16-byte posted st
 page. The engine reads the payload from host memory, carries it in 64-byte flits over a
 credit-controlled network port to another node, writes the data there and reports completion in
 per-context notification rings, or fetches remote memory back for a get or an atomic. The design is
-Verilog-2005 for one 384 MHz clock on ASAP7, with 256 contexts and 4,096 nodes.
+Verilog-2005 for one 384 MHz clock on ASAP7, with 256 contexts and 4,096 nodes. This is release 1.0,
+and its `VERSION` register reads 0x00000100.
 
 ```
-   doorbell AXI4 ──► cw_db ──► cw_cmdq ──► cw_req ──► cw_net ══ network ══ cw_net ──► cw_cmp ──► host AXI4
-                                             │ tags     ▲  ▲                  │   └──► cw_rsp (gets, atomics)
-                                          cw_gtrk ◄─────┼──┼── cw_cmp ◄── response VC ◄──┘
-   register AXI4-Lite ──► cw_reg (context flags, teardown, management, counters, error capture)
-                     cw_tlb: translation for cw_req, cw_rsp and both lanes of cw_cmp
-                     cw_ntf: notification rings and MSIs for cw_req, cw_gtrk, cw_rsp and cw_cmp
-                     cw_axm: host AXI4 master shared by cw_req, cw_rsp, cw_tlb (reads) and cw_cmp, cw_rsp, cw_ntf (writes)
+                                                                                      ┌────────┐
+  doorbell AXI4 ──► cw_db ──► cw_cmdq ──► cw_req ───────── request VC ───────────────►│        │
+                                            ▲                                         │        │
+                                            │ tags                                    │        │
+                                            ▼      claims,            puts, replies   │        │
+                                         cw_gtrk ◄──────────► cw_cmp ◄───────────────►│ cw_net │ ◄══► network
+                                                   write done   │     ACK, NACK       │        │
+                                                                ▼ write gate          │        │
+                                                              cw_rsp ◄───────────────►│        │
+                                                                      gets, atomics   │        │
+                                                                                      └────────┘
+
+  register AXI4-Lite ──► cw_reg: node and context state, teardown, counters and error capture,
+                         invalidations for cw_tlb, ring registers through cw_ntf, management
+                         writes from cw_cmp and reads from cw_rsp
+  cw_tlb: translation for cw_req, cw_rsp and both lanes of cw_cmp
+  cw_ntf: notification rings and MSIs for cw_req, cw_gtrk, cw_rsp and cw_cmp
+  cw_axm ◄══► host AXI4: reads of cw_req, cw_rsp and cw_tlb, writes of cw_cmp, cw_rsp and cw_ntf
 ```
 
 The interface is specified in [doc/interface.rst](doc/interface.rst), the structure in
@@ -23,52 +35,67 @@ The interface is specified in [doc/interface.rst](doc/interface.rst), the struct
 
 ## Features
 
-This release carries every command of the specification between nodes:
+Release 1.0 carries every command of the specification between nodes. Each feature below is in the
+RTL and is checked at the top level by the two-node tests named with it, which `make test` runs.
 
 - Doorbell decoder with every format and rights check, SLVERR for refused stores, W accepted only
-  after its AW, B in AW order, and the teardown marker in the queue.
-- 512-entry command queue with reverse flow control on AWREADY.
+  after its AW, B in AW order, and the teardown marker in the queue (`db_violations`).
+- 512-entry command queue with reverse flow control on AWREADY, so that no doorbell is dropped
+  (`queue_full`).
 - Requester that translates the put source at decode, fetches payload in 256-byte bursts through
-  32 reorder slots, rotates bytes to the destination alignment and sends the header as soon as the
-  first burst has landed. A read error after the header has left ends the packet with an abort
-  flit. Get, atomic, notification-put and management requests are one flit. It raises requester
-  notifications and the error notifications of failures found at the origin, and ends the queued
-  commands of a context in teardown with `ABORTED`, including those already waiting for a tag.
+  32 reorder slots while the host returns reads out of order, rotates bytes to the destination
+  alignment and sends the header as soon as the first burst has landed (`put_sizes`). A read error
+  after the header has left ends the packet with an abort flit (`read_error_late`). Get, atomic,
+  notification-put and management requests are one flit. It raises requester notifications and
+  the error notifications of failures found at the origin, and ends the queued commands of a
+  context in teardown with `ABORTED`, including those already waiting for a tag
+  (`r3_4_all_tags_busy`).
 - Get tracker with 256 tags and generations, a timeout scanner that visits one tag per cycle,
-  per-tag write reservations and byte counts, late-reply discard, one notification request per
-  completed get or atomic and per failed command, one end code per tag (reply, timeout, NACK,
-  write error or teardown, the first one wins), and the `ABORTED` end of every busy tag of a
-  context in teardown.
+  per-tag write reservations and byte counts, and late-reply discard (`get_after_timeout`). It
+  raises one notification request per completed get or atomic and per failed command, keeps one
+  end code per tag (reply, timeout, NACK, write error or teardown, the first one wins), and ends
+  every busy tag of a context in teardown with `ABORTED` (`r3_1_one_end_per_tag`).
 - Responder that translates get sources and atomic targets, streams gets through 16 landing slots,
-  serves management gets, and raises responder notifications. Fetch-add, swap and compare-and-swap
-  run under an 8-entry hazard table. A completer write of either lane is held only while it
-  overlaps a word in the table, and an atomic waits only for the writes that passed the gate
-  before its insert.
+  serves management gets, and raises responder notifications (`get_sizes`). Fetch-add, swap and
+  compare-and-swap run under an 8-entry hazard table (`atomics`, and `cas_race` for
+  compare-and-swaps from both nodes on one word in consecutive cycles). A completer write of
+  either lane is held only while it overlaps a word in the table, and an atomic waits only for the
+  writes that passed the gate before its insert (`dr10_amo_put_word`).
 - Network port with per-VC packet arbitration, flit-level VC arbitration, credit flow control,
-  ingress buffers of 64 and 16 flits and resynchronization after reset.
+  ingress buffers of 64 and 16 flits and resynchronization after reset (`perf_egress_wait`).
 - Completer request lane that parses headers as they enter the ingress buffer and translates the
   destination there, writes 256-byte chunks once their data is buffered, retires 64 operation slots
   in order, raises completer notifications (always for a notification put) after every B of the
   operation and of every older slot, writes management puts to the register file and answers every
-  put with one ACK or NACK. The response lane checks context and incarnation, claims the tag,
-  translates the local destination and writes get data in 256-byte chunks through 16 write slots.
+  put with one ACK or NACK (`dr7_put_then_ntf_put`). The response lane checks context and
+  incarnation, claims the tag, translates the local destination and writes get data in 256-byte
+  chunks through 16 write slots (`stale_get`).
 - Translation unit (1,024 entries, 4 ways, two-cycle hit, eight walks with hit under miss and
-  joins, invalidation by page, context or all with epoch counting) serving four clients, with walks
-  ahead of payload reads for free read IDs.
+  joins, owner-context and read and write checks, invalidation by page, context or all with epoch
+  counting) serving four clients, with walks ahead of payload reads for free read IDs
+  (`xlat_random`). An invalidation completes only after every operation that translated before it
+  has finished its access (`xlat_inval_race`).
 - Notification engine with one ring of 128-bit entries per context, ring state in a 256-entry RAM
   with forwarding between back-to-back operations, register accesses to ring state through the same
-  pipeline, overflow drop and flag, interrupt moderation by count and holdoff with a bounded holdoff
-  lateness, MSIs after the B of their entry, and entry and MSI write errors counted, captured and
-  answered with an MSI.
+  pipeline, and overflow drop and flag (`ntf_ring_fill_gets`). Interrupt moderation by count and
+  holdoff sends MSIs after the B of their entry (`irq_moderation_count`,
+  `irq_moderation_holdoff`). Entry and MSI write errors are counted,
+  captured and answered with an MSI (`ntf_write_error`).
+- Per-operation fault containment. Every accepted command ends with exactly one completion or one
+  error notification at its origin, and a failure at the destination returns as one NACK per
+  operation (`error_ntf_all`).
 - Teardown of a context by register command: doorbells refused, queued commands and busy tags
-  aborted, reserved writes and inbound work drained, then the context disabled. It never waits on
-  a remote node or on `TIMEOUT`.
+  aborted, reserved writes and inbound work drained, then the context disabled
+  (`teardown_remote_gets`). It never waits on a remote node or on `TIMEOUT` (`teardown_silent`).
 - Remote management: management immediate puts and 4-byte gets reach the destination's register
-  file, with the privilege checks at both ends.
+  file, with the privilege checks at both ends (`mgmt_put_get`).
+- Reset of one node alone in mid-traffic, after which its peer carries on, and the doorbell,
+  register and network ports of the reset node take an access in the first cycle after reset
+  (`reset_busy0`, `first_cycle`).
 - AXI master with 32 read IDs, a write arbiter that grants a single-beat burst every cycle, and
-  B and R steering.
+  B and R steering (`perf_rate_ntf`).
 - Register file with global and per-context control, error counters and first-error capture, and
-  the local AXI4-Lite slave and both management ports served in turn.
+  the local AXI4-Lite slave and both management ports served in turn (`reg_reset`).
 
 ## Measured results
 
