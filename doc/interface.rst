@@ -1279,11 +1279,11 @@ One teardown runs at a time; a command written while one is busy is answered SLV
 
 A management immediate put or a management get reaches the destination's register file instead of
 memory, at the register offset given by the destination address (immediate put) or the source
-address (get), bits [15:0]. Both move exactly 4 bytes at a 4-byte aligned register address, otherwise
-the origin requester fails the command with ``BAD_LENGTH``. The local destination of a management
-get is not checked. Management puts and gets are never
-translated. The origin's decoder requires a privileged source context and refuses the management bit
-on every other command. The destination requires the packet's privileged bit and a privileged
+address (get), bits [15:0]. Both move exactly 4 bytes at a 4-byte aligned register address,
+otherwise the origin requester fails the command with ``BAD_LENGTH``. The local destination of a
+management get is not checked. Management puts and gets are never translated. The origin's decoder
+requires a privileged source context and refuses the management bit on every other command (see
+`Acceptance checks`_). The destination requires the packet's privileged bit and a privileged
 destination context, and NACKs with ``MGMT_DENIED`` otherwise. A register access that the register
 file would answer with SLVERR is NACKed with ``WRITE`` (put) or ``READ`` (get). A management get's
 4 bytes are written at the origin like any get response. Remote register accesses and the local
