@@ -288,7 +288,7 @@
     put(1, 0, 2, 2, src_page(4), dst_page(0), 100);
   endtask
 
-  // Management immediate put, not built in the first release
+  // Management immediate put
   task automatic test_mgmt_put();
     longint unsigned register_target = reg_offset("CW_REG_TIMEOUT");
     longint unsigned memory_target = dst_page(1) + 16;
