@@ -137,6 +137,15 @@ module cw_gtrk (
 
   localparam integer ADDR_HIGH_W = CW_ADDR_W - CW_OFS_W;
 
+  // Tag indexes
+  // A build that holds fewer tags than the tag field can number refuses a
+  // claim or write end whose tag is out of its range.
+  wire [CW_TAG_INDEX_W-1:0] sent_index = sent_tag[CW_TAG_INDEX_W-1:0];
+  wire [CW_TAG_INDEX_W-1:0] clm_index = clm_tag[CW_TAG_INDEX_W-1:0];
+  wire [CW_TAG_INDEX_W-1:0] wdone_index = wdone_tag[CW_TAG_INDEX_W-1:0];
+  wire claim_held;
+  wire wdone_held;
+
   // Per-tag state
   reg [CW_NUM_TAGS-1:0] busy_reg;
   reg [CW_NUM_TAGS-1:0] sent_reg;
@@ -154,7 +163,7 @@ module cw_gtrk (
 
   // Offer a free tag
   wire pool_avail;
-  wire [CW_TAG_W-1:0] pool_tag;
+  wire [CW_TAG_INDEX_W-1:0] pool_tag;
   wire [CW_GEN_W-1:0] pool_gen;
   wire alloc_fire = alloc_take && pool_avail;
   wire alloc_get = (alloc_cmd == CW_CMD_GET);
@@ -162,8 +171,8 @@ module cw_gtrk (
       (alloc_cmd == CW_CMD_CAS);
 
   wire free_valid;
-  wire [CW_TAG_W-1:0] free_tag;
-  wire [CW_TAG_W-1:0] pool_next_tag;
+  wire [CW_TAG_INDEX_W-1:0] free_tag;
+  wire [CW_TAG_INDEX_W-1:0] pool_next_tag;
 
   cw_gtrk_pool u_pool (
       .clk     (clk),
@@ -178,13 +187,37 @@ module cw_gtrk (
   );
 
   assign alloc_avail = pool_avail;
-  assign alloc_tag   = pool_tag;
   assign alloc_gen   = pool_gen;
+
+  // Widen tags to the field
+  generate
+    if (CW_TAG_INDEX_W < CW_TAG_W) begin : g_few_tags
+      localparam integer HIGH_W = CW_TAG_W - CW_TAG_INDEX_W;
+      reg clm_held_reg;
+
+      always @(posedge clk) begin
+        if (clm_valid) begin
+          clm_held_reg <= (clm_tag[CW_TAG_W-1:CW_TAG_INDEX_W] == {HIGH_W{1'b0}});
+        end
+      end
+
+      assign alloc_tag  = {{HIGH_W{1'b0}}, pool_tag};
+      assign claim_held = clm_held_reg;
+      assign wdone_held = (wdone_tag[CW_TAG_W-1:CW_TAG_INDEX_W] == {HIGH_W{1'b0}});
+
+      // The requester only reports tags it was given
+      wire unused_sent_high = ^sent_tag[CW_TAG_W-1:CW_TAG_INDEX_W];
+    end else begin : g_all_tags
+      assign alloc_tag  = pool_tag;
+      assign claim_held = 1'b1;
+      assign wdone_held = 1'b1;
+    end
+  endgenerate
 
   // Descriptor RAM
   // Claims read it first, and the end stage reads it in other cycles.
   wire ntf_rd_en;
-  wire [CW_TAG_W-1:0] ntf_rd_tag;
+  wire [CW_TAG_INDEX_W-1:0] ntf_rd_tag;
   wire [D_W-1:0] desc_wr_data;
   wire [D_W-1:0] desc;
 
@@ -207,7 +240,7 @@ module cw_gtrk (
       .wr_addr(pool_tag),
       .wr_data(desc_wr_data),
       .rd_en  (clm_valid || ntf_rd_en),
-      .rd_addr(clm_valid ? clm_tag : ntf_rd_tag),
+      .rd_addr(clm_valid ? clm_index : ntf_rd_tag),
       .rd_data(desc)
   );
 
@@ -218,7 +251,7 @@ module cw_gtrk (
   reg claim_valid_reg;
   reg claim_fresh_reg;
   reg [CW_CLM_KIND_W-1:0] claim_kind_reg;
-  reg [CW_TAG_W-1:0] claim_tag_reg;
+  reg [CW_TAG_INDEX_W-1:0] claim_tag_reg;
   reg [CW_GEN_W-1:0] claim_gen_reg;
   reg [CW_ERR_W-1:0] claim_err_reg;
   reg [CW_WORD_W-1:0] claim_value_reg;
@@ -236,9 +269,9 @@ module cw_gtrk (
   // return the previous owner's words.
   always @(posedge clk) begin
     if (clm_valid) begin
-      claim_fresh_reg <= alloc_fire && (pool_tag == clm_tag);
+      claim_fresh_reg <= alloc_fire && (pool_tag == clm_index);
       claim_kind_reg  <= clm_kind;
-      claim_tag_reg   <= clm_tag;
+      claim_tag_reg   <= clm_index;
       claim_gen_reg   <= clm_gen;
       claim_err_reg   <= clm_err;
       claim_value_reg <= clm_value;
@@ -263,7 +296,7 @@ module cw_gtrk (
   // Scan for timeouts
   wire [CW_NUM_TAGS-1:0] counting = busy_reg & sent_reg & ~failed_reg & ~done_reg & ~ending_reg;
   wire scan_valid;
-  wire [CW_TAG_W-1:0] scan_tag;
+  wire [CW_TAG_INDEX_W-1:0] scan_tag;
 
   cw_gtrk_scan u_scan (
       .clk       (clk),
@@ -272,7 +305,7 @@ module cw_gtrk (
       .alloc_fire(alloc_fire),
       .alloc_tag (pool_tag),
       .sent_valid(sent_valid),
-      .sent_tag  (sent_tag),
+      .sent_tag  (sent_index),
       .counting  (counting),
       .tmo_valid (scan_valid),
       .tmo_tag   (scan_tag)
@@ -281,12 +314,12 @@ module cw_gtrk (
   wire tmo_hit = scan_valid && counting[scan_tag];
 
   // Release and count at completion
-  wire [RESV_W-1:0] wdone_resv = resv_reg[wdone_tag];
-  wire wdone_ok = wdone_valid && busy_reg[wdone_tag] && (gen_reg[wdone_tag] == wdone_gen) &&
-      (wdone_resv != {RESV_W{1'b0}});
+  wire [RESV_W-1:0] wdone_resv = resv_reg[wdone_index];
+  wire wdone_ok = wdone_valid && wdone_held && busy_reg[wdone_index] &&
+      (gen_reg[wdone_index] == wdone_gen) && (wdone_resv != {RESV_W{1'b0}});
   wire wdone_fail = wdone_ok && (wdone_err != CW_ERR_NONE);
-  wire wdone_count = wdone_ok && (wdone_err == CW_ERR_NONE) && !failed_reg[wdone_tag];
-  wire [CW_LEN_W-1:0] wdone_left = left_reg[wdone_tag];
+  wire wdone_count = wdone_ok && (wdone_err == CW_ERR_NONE) && !failed_reg[wdone_index];
+  wire [CW_LEN_W-1:0] wdone_left = left_reg[wdone_index];
   wire [CW_LEN_W:0] wdone_diff = {1'b0, wdone_left} - {1'b0, wdone_bytes};
   wire [CW_LEN_W-1:0] wdone_left_next = wdone_diff[CW_LEN_W] ? {CW_LEN_W{1'b0}} :
       wdone_diff[CW_LEN_W-1:0];
@@ -300,7 +333,7 @@ module cw_gtrk (
   wire claim_amo = amo_reg[claim_tag_reg];
   wire claim_aborts = abort_valid_reg && (ctx_reg[claim_tag_reg] == abort_ctx_reg);
   wire claim_times_out = tmo_hit && (scan_tag == claim_tag_reg);
-  wire claim_write_ends = wdone_ends && (wdone_tag == claim_tag_reg);
+  wire claim_write_ends = wdone_ends && (wdone_index == claim_tag_reg);
   reg claim_kind_ok;
 
   always @(*) begin
@@ -312,7 +345,7 @@ module cw_gtrk (
     endcase
   end
 
-  wire claim_ok = claim_valid_reg && !claim_fresh_reg && busy_reg[claim_tag_reg] &&
+  wire claim_ok = claim_valid_reg && claim_held && !claim_fresh_reg && busy_reg[claim_tag_reg] &&
       (gen_reg[claim_tag_reg] == claim_gen_reg) && !failed_reg[claim_tag_reg] &&
       !done_reg[claim_tag_reg] && !ending_reg[claim_tag_reg] && !claim_aborts &&
       !claim_times_out && !claim_write_ends && claim_kind_ok;
@@ -410,7 +443,7 @@ module cw_gtrk (
       .capture_ctx  (desc_ctx),
       .capture_irq  (desc[D_IRQ_BIT]),
       .capture_entry(hold_capture_entry),
-      .look_tag     (wdone_tag),
+      .look_tag     (wdone_index),
       .look_gen     (wdone_gen),
       .hit          (hold_hit),
       .hit_ctx      (hold_ctx),
@@ -425,12 +458,12 @@ module cw_gtrk (
   // reserved leaves the get to the end stage.
   wire fast_room;
   wire wdone_last = (wdone_resv == {{(RESV_W - 1) {1'b0}}, 1'b1});
-  assign fast_end = wdone_all && wdone_last && hold_hit && sent_reg[wdone_tag] &&
-      !done_reg[wdone_tag] && !ending_reg[wdone_tag] && fast_room;
+  assign fast_end = wdone_all && wdone_last && hold_hit && sent_reg[wdone_index] &&
+      !done_reg[wdone_index] && !ending_reg[wdone_index] && fast_room;
   wire wdone_done = wdone_all && !fast_end;
 
   // A write that ends the tag wins over a timeout
-  wire tmo_fire = tmo_hit && !(wdone_ends && (wdone_tag == scan_tag));
+  wire tmo_fire = tmo_hit && !(wdone_ends && (wdone_index == scan_tag));
 
   // End live tags in teardown
   // A tag that ends by its own write or times out in this cycle keeps that outcome.
@@ -442,7 +475,7 @@ module cw_gtrk (
       assign abort_set[tag_index] = abort_valid_reg && busy_reg[tag_index] &&
           (ctx_reg[tag_index] == abort_ctx_reg) && !failed_reg[tag_index] &&
           !done_reg[tag_index] && !ending_reg[tag_index] &&
-          !(wdone_ends && (wdone_tag == tag_index)) &&
+          !(wdone_ends && (wdone_index == tag_index)) &&
           !(tmo_hit && (scan_tag == tag_index));
     end
   endgenerate
@@ -452,7 +485,7 @@ module cw_gtrk (
   // take the old tail's sent pulse as the next owner's.
   wire [CW_NUM_TAGS-1:0] resv_clear;
   wire pick_fire;
-  wire [CW_TAG_W-1:0] pick_tag;
+  wire [CW_TAG_INDEX_W-1:0] pick_tag;
 
   generate
     for (tag_index = 0; tag_index < CW_NUM_TAGS; tag_index = tag_index + 1) begin : g_clear
@@ -463,7 +496,7 @@ module cw_gtrk (
   wire [CW_NUM_TAGS-1:0] end_ready = busy_reg & sent_reg & ~ending_reg & resv_clear &
       (failed_reg | done_reg);
 
-  wire [CW_TAG_W-1:0] look_tag;
+  wire [CW_TAG_INDEX_W-1:0] look_tag;
   wire queue_hit;
 
   cw_gtrk_ntf u_ntf (
@@ -529,7 +562,7 @@ module cw_gtrk (
         busy_reg[free_tag] <= 1'b0;
       end
       if (fast_end) begin
-        busy_reg[wdone_tag] <= 1'b0;
+        busy_reg[wdone_index] <= 1'b0;
       end
       if (alloc_fire) begin
         busy_reg[pool_tag] <= 1'b1;
@@ -555,7 +588,7 @@ module cw_gtrk (
       sent_reg <= {CW_NUM_TAGS{1'b0}};
     end else begin
       if (sent_valid) begin
-        sent_reg[sent_tag] <= 1'b1;
+        sent_reg[sent_index] <= 1'b1;
       end
       if (alloc_fire) begin
         sent_reg[pool_tag] <= 1'b0;
@@ -592,7 +625,7 @@ module cw_gtrk (
         gen_reg[free_tag] <= gen_reg[free_tag] + 1'b1;
       end
       if (fast_end) begin
-        gen_reg[wdone_tag] <= gen_reg[wdone_tag] + 1'b1;
+        gen_reg[wdone_index] <= gen_reg[wdone_index] + 1'b1;
       end
     end
   end
@@ -613,7 +646,7 @@ module cw_gtrk (
         failed_reg[claim_tag_reg] <= 1'b1;
       end
       if (wdone_fail) begin
-        failed_reg[wdone_tag] <= 1'b1;
+        failed_reg[wdone_index] <= 1'b1;
       end
       if (alloc_fire) begin
         failed_reg[pool_tag] <= 1'b0;
@@ -621,7 +654,7 @@ module cw_gtrk (
     end
   end
 
-  wire wdone_first = wdone_fail && !failed_reg[wdone_tag];
+  wire wdone_first = wdone_fail && !failed_reg[wdone_index];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -635,7 +668,7 @@ module cw_gtrk (
         local_reg[claim_tag_reg] <= 1'b0;
       end
       if (wdone_first) begin
-        local_reg[wdone_tag] <= 1'b1;
+        local_reg[wdone_index] <= 1'b1;
       end
       if (alloc_fire) begin
         local_reg[pool_tag] <= 1'b0;
@@ -662,7 +695,7 @@ module cw_gtrk (
         err_reg[claim_tag_reg] <= claim_err_reg;
       end
       if (wdone_first) begin
-        err_reg[wdone_tag] <= wdone_err;
+        err_reg[wdone_index] <= wdone_err;
       end
       if (alloc_fire) begin
         err_reg[pool_tag] <= CW_ERR_NONE;
@@ -679,7 +712,7 @@ module cw_gtrk (
         done_reg[claim_tag_reg] <= 1'b1;
       end
       if (wdone_done) begin
-        done_reg[wdone_tag] <= 1'b1;
+        done_reg[wdone_index] <= 1'b1;
       end
       if (alloc_fire) begin
         done_reg[pool_tag] <= 1'b0;
@@ -689,7 +722,7 @@ module cw_gtrk (
 
   // Count reservations
   // A claim and a release of one tag in the same cycle cancel.
-  wire resv_both = claim_chunk && wdone_ok && (claim_tag_reg == wdone_tag);
+  wire resv_both = claim_chunk && wdone_ok && (claim_tag_reg == wdone_index);
 
   integer resv_index;
   always @(posedge clk) begin
@@ -699,7 +732,7 @@ module cw_gtrk (
       end
     end else begin
       if (wdone_ok && !resv_both) begin
-        resv_reg[wdone_tag] <= wdone_resv - 1'b1;
+        resv_reg[wdone_index] <= wdone_resv - 1'b1;
       end
       if (claim_chunk && !resv_both) begin
         resv_reg[claim_tag_reg] <= claim_resv + 1'b1;
@@ -719,7 +752,7 @@ module cw_gtrk (
       end
     end else begin
       if (wdone_count) begin
-        left_reg[wdone_tag] <= wdone_left_next;
+        left_reg[wdone_index] <= wdone_left_next;
       end
       if (alloc_fire) begin
         left_reg[pool_tag] <= alloc_len;

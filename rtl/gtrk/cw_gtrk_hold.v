@@ -30,14 +30,14 @@ module cw_gtrk_hold (
 
   // Capture at a chunk claim
   input wire capture;
-  input wire [CW_TAG_W-1:0] capture_tag;
+  input wire [CW_TAG_INDEX_W-1:0] capture_tag;
   input wire [CW_GEN_W-1:0] capture_gen;
   input wire [CW_CTX_W-1:0] capture_ctx;
   input wire capture_irq;
   input wire [CW_NE_W-1:0] capture_entry;
 
   // Lookup by the write completion
-  input wire [CW_TAG_W-1:0] look_tag;
+  input wire [CW_TAG_INDEX_W-1:0] look_tag;
   input wire [CW_GEN_W-1:0] look_gen;
   output wire hit;
   output wire [CW_CTX_W-1:0] hit_ctx;
@@ -47,10 +47,10 @@ module cw_gtrk_hold (
   // Take or release
   input wire take;
   input wire release_valid;
-  input wire [CW_TAG_W-1:0] release_tag;
+  input wire [CW_TAG_INDEX_W-1:0] release_tag;
 
   reg [ENTRIES-1:0] valid_reg;
-  reg [CW_TAG_W-1:0] tag_reg[0:ENTRIES-1];
+  reg [CW_TAG_INDEX_W-1:0] tag_reg[0:ENTRIES-1];
   reg [CW_GEN_W-1:0] gen_reg[0:ENTRIES-1];
   reg [CW_CTX_W-1:0] ctx_reg[0:ENTRIES-1];
   reg [ENTRIES-1:0] irq_reg;

@@ -67,11 +67,11 @@ module cw_gtrk_ntf (
   // Tags ready to end
   input wire [CW_NUM_TAGS-1:0] end_ready;
   output wire pick_fire;
-  output wire [CW_TAG_W-1:0] pick_tag;
+  output wire [CW_TAG_INDEX_W-1:0] pick_tag;
 
   // State of the tag being read
   input wire port_busy;
-  output wire [CW_TAG_W-1:0] look_tag;
+  output wire [CW_TAG_INDEX_W-1:0] look_tag;
   input wire look_failed;
   input wire look_local;
   input wire [CW_ERR_W-1:0] look_err;
@@ -80,7 +80,7 @@ module cw_gtrk_ntf (
 
   // Descriptor and value reads (data one cycle after rd_en)
   output wire rd_en;
-  output wire [CW_TAG_W-1:0] rd_tag;
+  output wire [CW_TAG_INDEX_W-1:0] rd_tag;
   input wire [CW_CTX_W-1:0] desc_ctx;
   input wire [CW_CMD_W-1:0] desc_cmd;
   input wire [CW_NODE_W-1:0] desc_node;
@@ -95,7 +95,7 @@ module cw_gtrk_ntf (
   input wire direct_stage;
   input wire direct_valid;
   input wire direct_notify;
-  input wire [CW_TAG_W-1:0] direct_tag;
+  input wire [CW_TAG_INDEX_W-1:0] direct_tag;
   input wire [CW_WORD_W-1:0] direct_value;
   output wire direct_room;
 
@@ -108,7 +108,7 @@ module cw_gtrk_ntf (
 
   // Tag return to the pool
   output wire free_valid;
-  output wire [CW_TAG_W-1:0] free_tag;
+  output wire [CW_TAG_INDEX_W-1:0] free_tag;
 
   // Notification requests
   output wire ntf_valid;
@@ -130,7 +130,7 @@ module cw_gtrk_ntf (
   output wire queue_hit;
 
   // Pick round robin
-  reg [CW_TAG_W-1:0] start_reg;
+  reg [CW_TAG_INDEX_W-1:0] start_reg;
   wire pick_found;
 
   cw_gtrk_pick u_pick (
@@ -141,9 +141,9 @@ module cw_gtrk_ntf (
   );
 
   reg wait_valid_reg;
-  reg [CW_TAG_W-1:0] wait_tag_reg;
+  reg [CW_TAG_INDEX_W-1:0] wait_tag_reg;
   reg build_valid_reg;
-  reg [CW_TAG_W-1:0] build_tag_reg;
+  reg [CW_TAG_INDEX_W-1:0] build_tag_reg;
   reg build_failed_reg;
   reg build_local_reg;
   reg [CW_ERR_W-1:0] build_err_reg;
@@ -167,7 +167,7 @@ module cw_gtrk_ntf (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      start_reg <= {CW_TAG_W{1'b0}};
+      start_reg <= {CW_TAG_INDEX_W{1'b0}};
     end else if (pick_fire) begin
       start_reg <= pick_tag + 1'b1;
     end
@@ -177,7 +177,7 @@ module cw_gtrk_ntf (
   always @(posedge clk) begin
     if (!rst_n) begin
       wait_valid_reg <= 1'b0;
-      wait_tag_reg   <= {CW_TAG_W{1'b0}};
+      wait_tag_reg   <= {CW_TAG_INDEX_W{1'b0}};
     end else begin
       wait_valid_reg <= pick_fire || (wait_valid_reg && !issue);
       if (pick_fire) begin
@@ -190,7 +190,7 @@ module cw_gtrk_ntf (
   always @(posedge clk) begin
     if (!rst_n) begin
       build_valid_reg  <= 1'b0;
-      build_tag_reg    <= {CW_TAG_W{1'b0}};
+      build_tag_reg    <= {CW_TAG_INDEX_W{1'b0}};
       build_failed_reg <= 1'b0;
       build_local_reg  <= 1'b0;
       build_err_reg    <= {CW_ERR_W{1'b0}};

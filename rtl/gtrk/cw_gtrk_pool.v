@@ -19,19 +19,19 @@ module cw_gtrk_pool (
 
   // Tag state and next generation
   input wire [CW_NUM_TAGS-1:0] busy;
-  output wire [CW_TAG_W-1:0] next_tag;
+  output wire [CW_TAG_INDEX_W-1:0] next_tag;
   input wire [CW_GEN_W-1:0] next_gen;
 
   // Offered tag
   input wire take;
   output wire avail;
-  output wire [CW_TAG_W-1:0] tag;
+  output wire [CW_TAG_INDEX_W-1:0] tag;
   output wire [CW_GEN_W-1:0] gen;
 
   reg avail_reg;
-  reg [CW_TAG_W-1:0] tag_reg;
+  reg [CW_TAG_INDEX_W-1:0] tag_reg;
   reg [CW_GEN_W-1:0] gen_reg;
-  reg [CW_TAG_W-1:0] start_reg;
+  reg [CW_TAG_INDEX_W-1:0] start_reg;
 
   // Pick a free tag other than the one on offer
   // Round robin reuses a tag as late as possible.
@@ -58,9 +58,9 @@ module cw_gtrk_pool (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      tag_reg   <= {CW_TAG_W{1'b0}};
+      tag_reg   <= {CW_TAG_INDEX_W{1'b0}};
       gen_reg   <= {CW_GEN_W{1'b0}};
-      start_reg <= {CW_TAG_W{1'b0}};
+      start_reg <= {CW_TAG_INDEX_W{1'b0}};
     end else if (load) begin
       tag_reg   <= next_tag;
       gen_reg   <= next_gen;

@@ -21,28 +21,28 @@ module cw_gtrk_scan (
 
   // Age restart events
   input wire alloc_fire;
-  input wire [CW_TAG_W-1:0] alloc_tag;
+  input wire [CW_TAG_INDEX_W-1:0] alloc_tag;
   input wire sent_valid;
-  input wire [CW_TAG_W-1:0] sent_tag;
+  input wire [CW_TAG_INDEX_W-1:0] sent_tag;
 
   // Tags whose age runs
   input wire [CW_NUM_TAGS-1:0] counting;
 
   // Expired tag (one cycle after its visit)
   output wire tmo_valid;
-  output wire [CW_TAG_W-1:0] tmo_tag;
+  output wire [CW_TAG_INDEX_W-1:0] tmo_tag;
 
-  reg [CW_TAG_W-1:0] scan_ptr_reg;
+  reg [CW_TAG_INDEX_W-1:0] scan_ptr_reg;
   reg [CW_TMO_W-1:0] age_reg[0:CW_NUM_TAGS-1];
   reg visit_valid_reg;
   reg visit_over_reg;
-  reg [CW_TAG_W-1:0] visit_tag_reg;
+  reg [CW_TAG_INDEX_W-1:0] visit_tag_reg;
   reg [CW_TMO_W-1:0] visit_age_reg;
 
   // Visit one tag per cycle
   always @(posedge clk) begin
     if (!rst_n) begin
-      scan_ptr_reg <= {CW_TAG_W{1'b0}};
+      scan_ptr_reg <= {CW_TAG_INDEX_W{1'b0}};
     end else begin
       scan_ptr_reg <= scan_ptr_reg + 1'b1;
     end
@@ -58,7 +58,7 @@ module cw_gtrk_scan (
     if (!rst_n) begin
       visit_valid_reg <= 1'b0;
       visit_over_reg  <= 1'b0;
-      visit_tag_reg   <= {CW_TAG_W{1'b0}};
+      visit_tag_reg   <= {CW_TAG_INDEX_W{1'b0}};
       visit_age_reg   <= {CW_TMO_W{1'b0}};
     end else begin
       visit_valid_reg <= scan_live;

@@ -198,8 +198,12 @@ localparam integer CW_INGRESS_REQ_FLITS = 64;
 localparam integer CW_INGRESS_RSP_FLITS = 16;
 localparam integer CW_MIN_PARTNER_FLITS = 16;
 
-// Get tracker
-localparam integer CW_NUM_TAGS = 1 << CW_TAG_W;
+// Get tracker tags, set fewer only for layout. The tag field keeps CW_TAG_W bits.
+`ifndef CW_TAG_INDEX_W_SIZE
+`define CW_TAG_INDEX_W_SIZE `CW_TAG_W_SIZE
+`endif
+localparam integer CW_TAG_INDEX_W = `CW_TAG_INDEX_W_SIZE;
+localparam integer CW_NUM_TAGS = 1 << CW_TAG_INDEX_W;
 localparam integer CW_TMO_W = 16;
 localparam integer CW_TMO_UNIT_LOG2 = 8;
 
