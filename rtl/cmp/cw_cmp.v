@@ -296,7 +296,7 @@ module cw_cmp (
   localparam integer SLOT_W = $clog2(SLOTS);
   localparam integer B_FIFO_DEPTH = SLOTS;
   localparam integer B_LEVEL_W = $clog2(B_FIFO_DEPTH + 1);
-  localparam integer QUEUE_DEPTH = 64;
+  localparam integer QUEUE_DEPTH = CW_CMP_QUEUE_DEPTH;
   localparam integer QUEUE_COUNT_W = $clog2(QUEUE_DEPTH) + 1;
   localparam integer LANE_W = $clog2(CW_STRB_W);
   localparam integer BEATS_W = CW_LEN_W - LANE_W;

@@ -50,7 +50,7 @@ module cw_cmp_parse (
 
   `include "cw_rma_defs.vh"
 
-  localparam integer QUEUE_DEPTH = 64;
+  localparam integer QUEUE_DEPTH = CW_CMP_QUEUE_DEPTH;
   localparam integer QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
   localparam integer QUEUE_COUNT_W = QUEUE_PTR_W + 1;
   localparam integer LANE_W = $clog2(CW_STRB_W);
@@ -413,10 +413,10 @@ module cw_cmp_parse (
       queue_count_reg <= queue_count_reg + {{(QUEUE_COUNT_W - 1) {1'b0}}, store} -
           {{(QUEUE_COUNT_W - 1) {1'b0}}, fetch};
       if (store) begin
-        queue_wr_reg <= queue_wr_reg + 6'd1;
+        queue_wr_reg <= queue_wr_reg + {{(QUEUE_PTR_W - 1) {1'b0}}, 1'b1};
       end
       if (fetch) begin
-        queue_rd_reg <= queue_rd_reg + 6'd1;
+        queue_rd_reg <= queue_rd_reg + {{(QUEUE_PTR_W - 1) {1'b0}}, 1'b1};
       end
 
       if (fetch || bypass) begin

@@ -64,7 +64,7 @@ module cw_cmp_rwrite #(
   localparam integer PKT_BEATS_W = 4;
   localparam [PKT_BEATS_W-1:0] HEADER_BEATS = 2;
   localparam integer SLOT_W = CW_WR_SUB_ID_W;
-  localparam integer BEAT_FIFO_DEPTH = 6;
+  localparam integer BEAT_FIFO_DEPTH = CW_CMPRSP_BEATS;
   localparam integer JOB_FIFO_DEPTH = 4;
   localparam integer BEAT_ENTRY_W = CW_BEAT_W + 2;
   localparam integer W_PAYLOAD_W = CW_BEAT_W + CW_STRB_W + 1;

@@ -364,10 +364,10 @@ module cw_cmp_slot (
       ret_valid_reg <= 1'b0;
     end else begin
       if (alloc) begin
-        alloc_ptr_reg <= alloc_ptr_reg + 6'd1;
+        alloc_ptr_reg <= alloc_ptr_reg + {{(SLOT_W - 1) {1'b0}}, 1'b1};
       end
       if (pick) begin
-        retire_ptr_reg <= retire_ptr_reg + 6'd1;
+        retire_ptr_reg <= retire_ptr_reg + {{(SLOT_W - 1) {1'b0}}, 1'b1};
       end
       used_reg <= used_reg + {{(USED_W - 1) {1'b0}}, alloc} - {{(USED_W - 1) {1'b0}}, pick};
 

@@ -55,7 +55,7 @@ module cw_cmp_write (
 
   `include "cw_rma_defs.vh"
 
-  localparam integer SLOTS = 64;
+  localparam integer SLOTS = CW_CMP_SLOTS;
   localparam integer SLOT_W = $clog2(SLOTS);
   localparam integer LANE_W = $clog2(CW_STRB_W);
   localparam integer BEATS_W = CW_LEN_W - LANE_W;

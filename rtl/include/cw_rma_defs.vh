@@ -237,12 +237,23 @@ localparam integer CW_INB_EPOCHS = 2;
 
 // Completer response lane write slots (AXI sub-ID)
 localparam integer CW_CMPRSP_WSLOTS = 16;
+// Completer response lane payload beats, set fewer only for layout
+`ifndef CW_CMPRSP_BEATS_SIZE
+`define CW_CMPRSP_BEATS_SIZE 6
+`endif
+localparam integer CW_CMPRSP_BEATS = `CW_CMPRSP_BEATS_SIZE;
 
 // Completer request lane operation slots, set smaller only for proofs
 `ifndef CW_CMP_SLOTS_SIZE
 `define CW_CMP_SLOTS_SIZE 64
 `endif
 localparam integer CW_CMP_SLOTS = `CW_CMP_SLOTS_SIZE;
+
+// Completer request lane operation queue, set shallower only for layout
+`ifndef CW_CMP_QUEUE_DEPTH_SIZE
+`define CW_CMP_QUEUE_DEPTH_SIZE 64
+`endif
+localparam integer CW_CMP_QUEUE_DEPTH = `CW_CMP_QUEUE_DEPTH_SIZE;
 
 // Translation
 localparam integer CW_PAGE_NUM_W = 36;
