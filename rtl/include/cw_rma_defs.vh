@@ -220,9 +220,19 @@ localparam integer CW_AUX_W = 8;
 localparam integer CW_NE_KIND_W = 2;
 localparam integer CW_NE_BODY_W = CW_NE_LEN_LSB + CW_LEN_W;
 
-// Responder
-localparam integer CW_LAND_SLOTS = 16;
-localparam integer CW_LAND_SLOT_W = 4;
+// Outgoing flit queue of the requester and the responder, set shallower only
+// for layout
+`ifndef CW_OUT_FLITS_SIZE
+`define CW_OUT_FLITS_SIZE 4
+`endif
+localparam integer CW_OUT_FLITS = `CW_OUT_FLITS_SIZE;
+
+// Responder landing slots, set fewer only for layout
+`ifndef CW_LAND_SLOT_W_SIZE
+`define CW_LAND_SLOT_W_SIZE 4
+`endif
+localparam integer CW_LAND_SLOT_W = `CW_LAND_SLOT_W_SIZE;
+localparam integer CW_LAND_SLOTS = 1 << CW_LAND_SLOT_W;
 // Hazard table entries, set smaller only for proofs
 `ifndef CW_HAZ_INDEX_W_SIZE
 `define CW_HAZ_INDEX_W_SIZE 3
@@ -233,6 +243,11 @@ localparam integer CW_HAZ_WORD_LSB = 3;
 localparam integer CW_RSP_CMP_CLIENTS = 2;
 localparam integer CW_RSP_RD_AMO_BIT = 7;
 localparam integer CW_RSP_WSLOTS = 16;
+// Requests waiting for translation, set fewer only for layout
+`ifndef CW_RSP_WAIT_DEPTH_SIZE
+`define CW_RSP_WAIT_DEPTH_SIZE 4
+`endif
+localparam integer CW_RSP_WAIT_DEPTH = `CW_RSP_WAIT_DEPTH_SIZE;
 localparam integer CW_INB_EPOCHS = 2;
 
 // Completer response lane write slots (AXI sub-ID)

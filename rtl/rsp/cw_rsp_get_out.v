@@ -59,7 +59,7 @@ module cw_rsp_get_out (
   localparam integer GET_SLOTS_W = PAGE_CHUNK_W + 1;
   localparam integer PKT_BEATS_W = CHUNK_BEAT_W + 1;
   localparam integer ROOM_W = CHUNK_BYTES_W + 1;
-  localparam integer FLIT_DEPTH = 4;
+  localparam integer FLIT_DEPTH = CW_OUT_FLITS;
   localparam integer CREDIT_W = $clog2(FLIT_DEPTH + 1);
   localparam integer WINDOW_W = 2 * CW_BEAT_W - 8;
   localparam integer FINE_W = 2;

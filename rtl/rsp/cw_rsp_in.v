@@ -51,7 +51,7 @@ module cw_rsp_in (
   localparam integer REG_BYTES_W = $clog2(CW_REG_STRB_W);
   localparam integer WAIT_DATA_W = 2 * CW_WORD_W;
   localparam integer WAIT_W = CW_HDR_USED_W + WAIT_DATA_W + 2 * CW_ERR_W + 4;
-  localparam integer WAIT_DEPTH = 4;
+  localparam integer WAIT_DEPTH = CW_RSP_WAIT_DEPTH;
 
   input wire clk;
   input wire rst_n;
