@@ -198,6 +198,20 @@ localparam integer CW_INGRESS_REQ_FLITS = 64;
 localparam integer CW_INGRESS_RSP_FLITS = 16;
 localparam integer CW_MIN_PARTNER_FLITS = 16;
 
+// Requester reorder-buffer slots and queues, set smaller only for layout
+`ifndef CW_REQ_SLOTS_SIZE
+`define CW_REQ_SLOTS_SIZE 32
+`endif
+`ifndef CW_REQ_CMD_DEPTH_SIZE
+`define CW_REQ_CMD_DEPTH_SIZE 16
+`endif
+`ifndef CW_REQ_FETCH_DEPTH_SIZE
+`define CW_REQ_FETCH_DEPTH_SIZE 16
+`endif
+localparam integer CW_REQ_SLOTS = `CW_REQ_SLOTS_SIZE;
+localparam integer CW_REQ_CMD_DEPTH = `CW_REQ_CMD_DEPTH_SIZE;
+localparam integer CW_REQ_FETCH_DEPTH = `CW_REQ_FETCH_DEPTH_SIZE;
+
 // Get tracker tags, set fewer only for layout. The tag field keeps CW_TAG_W bits.
 `ifndef CW_TAG_INDEX_W_SIZE
 `define CW_TAG_INDEX_W_SIZE `CW_TAG_W_SIZE

@@ -161,7 +161,7 @@ module cw_req (
   localparam integer CHUNK_BEAT_W = $clog2(CW_CHUNK_BEATS);
   localparam integer PAGE_CHUNK_W = PAGE_BEAT_W - CHUNK_BEAT_W;
   localparam integer SRC_BEAT_W = CW_ADDR_W - BEAT_BYTES_W;
-  localparam integer SLOTS = 32;
+  localparam integer SLOTS = CW_REQ_SLOTS;
   localparam integer SLOT_W = $clog2(SLOTS);
   localparam integer ROB_ADDR_W = SLOT_W + CHUNK_BEAT_W;
 

@@ -52,7 +52,7 @@ module cw_req_out (
   output wire m_pkt_abort;
 
   // Flit queue entry layout
-  localparam integer FLIT_DEPTH = 4;
+  localparam integer FLIT_DEPTH = CW_OUT_FLITS;
   localparam integer FLIT_COUNT_W = $clog2(FLIT_DEPTH + 1);
   localparam integer FLIT_ABORT_BIT = CW_FLIT_W;
   localparam integer FLIT_TAIL_BIT = CW_FLIT_W + 1;
@@ -204,13 +204,13 @@ module cw_req_out (
     if (!rst_n) begin
       credit_reg <= FLIT_DEPTH[FLIT_COUNT_W-1:0];
     end else if (credit_take && !flit_pop) begin
-      credit_reg <= credit_reg - 3'd1;
+      credit_reg <= credit_reg - {{(FLIT_COUNT_W - 1) {1'b0}}, 1'b1};
     end else if (flit_pop && !credit_take) begin
-      credit_reg <= credit_reg + 3'd1;
+      credit_reg <= credit_reg + {{(FLIT_COUNT_W - 1) {1'b0}}, 1'b1};
     end
   end
 
-  assign flit_credit = (credit_reg != 3'd0);
+  assign flit_credit = (credit_reg != {FLIT_COUNT_W{1'b0}});
   assign pipe_empty  = !s1_valid_reg && !s2_valid_reg;
 
   assign m_pkt_valid = flit_valid;

@@ -38,7 +38,7 @@ module cw_req_rd (
   localparam integer PAGE_BEAT_W = CW_PAGE_W - BEAT_BYTES_W;
   localparam integer CHUNK_BEAT_W = $clog2(CW_CHUNK_BEATS);
   localparam integer PAGE_CHUNK_W = PAGE_BEAT_W - CHUNK_BEAT_W;
-  localparam integer SLOTS = 32;
+  localparam integer SLOTS = CW_REQ_SLOTS;
   localparam integer SLOT_W = $clog2(SLOTS);
   localparam integer USED_W = $clog2(SLOTS + 1);
 
@@ -81,10 +81,10 @@ module cw_req_rd (
   input wire rd_last_valid;
   input wire [SLOT_W-1:0] rd_last_slot;
 
-  localparam integer FETCH_DEPTH = 16;
+  localparam integer FETCH_DEPTH = CW_REQ_FETCH_DEPTH;
   localparam integer FETCH_W = SRC_BEAT_W + PAGE_BEAT_W + 1;
   localparam integer FETCH_COUNT_W = $clog2(FETCH_DEPTH + 1);
-  localparam integer XLAT_DEPTH = 16;
+  localparam integer XLAT_DEPTH = CW_REQ_FETCH_DEPTH;
   localparam integer XLAT_COUNT_W = $clog2(XLAT_DEPTH + 1);
 
   wire                     head_valid;
@@ -159,13 +159,13 @@ module cw_req_rd (
     if (!rst_n) begin
       first_reg     <= 1'b1;
       chunk_reg     <= 4'd0;
-      alloc_ptr_reg <= 5'd0;
+      alloc_ptr_reg <= {SLOT_W{1'b0}};
       ar_valid_reg  <= 1'b0;
     end else begin
       if (issue) begin
         first_reg     <= last_chunk;
         chunk_reg     <= chunk + 4'd1;
-        alloc_ptr_reg <= alloc_ptr_reg + 5'd1;
+        alloc_ptr_reg <= alloc_ptr_reg + {{(SLOT_W - 1) {1'b0}}, 1'b1};
         ar_valid_reg  <= 1'b1;
       end else if (m_rd_ready) begin
         ar_valid_reg <= 1'b0;
@@ -185,11 +185,11 @@ module cw_req_rd (
   // Slots are handed out in ring order because the builder frees them in that order.
   always @(posedge clk) begin
     if (!rst_n) begin
-      used_reg <= 6'd0;
+      used_reg <= {USED_W{1'b0}};
     end else if (issue && !slot_free) begin
-      used_reg <= used_reg + 6'd1;
+      used_reg <= used_reg + {{(USED_W - 1) {1'b0}}, 1'b1};
     end else if (slot_free && !issue) begin
-      used_reg <= used_reg - 6'd1;
+      used_reg <= used_reg - {{(USED_W - 1) {1'b0}}, 1'b1};
     end
   end
 
@@ -232,13 +232,13 @@ module cw_req_rd (
   // Walk the slots as their last R beats arrive
   // A release is due once the walk passes a put's last burst, because bursts can complete
   // out of order. A fault takes the release port first and delays the walk by a cycle.
-  wire walk = (walk_used_reg != 6'd0) && done_reg[walk_ptr_reg] && !fault_pop;
+  wire walk = (walk_used_reg != {USED_W{1'b0}}) && done_reg[walk_ptr_reg] && !fault_pop;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       done_reg      <= {SLOTS{1'b0}};
-      walk_ptr_reg  <= 5'd0;
-      walk_used_reg <= 6'd0;
+      walk_ptr_reg  <= {SLOT_W{1'b0}};
+      walk_used_reg <= {USED_W{1'b0}};
       rel_valid_reg <= 1'b0;
     end else begin
       if (rd_last_valid) begin
@@ -246,12 +246,12 @@ module cw_req_rd (
       end
       if (walk) begin
         done_reg[walk_ptr_reg] <= 1'b0;
-        walk_ptr_reg <= walk_ptr_reg + 5'd1;
+        walk_ptr_reg <= walk_ptr_reg + {{(SLOT_W - 1) {1'b0}}, 1'b1};
       end
       if (issue && !walk) begin
-        walk_used_reg <= walk_used_reg + 6'd1;
+        walk_used_reg <= walk_used_reg + {{(USED_W - 1) {1'b0}}, 1'b1};
       end else if (walk && !issue) begin
-        walk_used_reg <= walk_used_reg - 6'd1;
+        walk_used_reg <= walk_used_reg - {{(USED_W - 1) {1'b0}}, 1'b1};
       end
       rel_valid_reg <= fault_pop || (walk && rel_flag_reg[walk_ptr_reg]);
     end

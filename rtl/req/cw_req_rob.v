@@ -22,7 +22,7 @@ module cw_req_rob (
 
   `include "cw_rma_defs.vh"
 
-  localparam integer SLOTS = 32;
+  localparam integer SLOTS = CW_REQ_SLOTS;
   localparam integer SLOT_W = $clog2(SLOTS);
   localparam integer CHUNK_BEAT_W = $clog2(CW_CHUNK_BEATS);
   localparam integer ROB_ADDR_W = SLOT_W + CHUNK_BEAT_W;

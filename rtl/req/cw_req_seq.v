@@ -82,7 +82,7 @@ module cw_req_seq (
   localparam integer PAGE_BEAT_W = CW_PAGE_W - BEAT_BYTES_W;
   localparam integer CHUNK_BEAT_W = $clog2(CW_CHUNK_BEATS);
   localparam integer PAGE_CHUNK_W = PAGE_BEAT_W - CHUNK_BEAT_W;
-  localparam integer SLOTS = 32;
+  localparam integer SLOTS = CW_REQ_SLOTS;
   localparam integer SLOT_W = $clog2(SLOTS);
   localparam integer ROB_ADDR_W = SLOT_W + CHUNK_BEAT_W;
 
@@ -199,7 +199,7 @@ module cw_req_seq (
   // Notification word padding
   localparam integer ADDR_PAD_W = CW_WORD_W - CW_ADDR_W;
 
-  localparam integer CMD_DEPTH = 16;
+  localparam integer CMD_DEPTH = CW_REQ_CMD_DEPTH;
   localparam integer CMD_COUNT_W = $clog2(CMD_DEPTH + 1);
   localparam integer CMD_W = KIND_W + CW_NODE_W + 2 * CW_CTX_W + CW_INC_W + FLAGS_W + CW_NTF_EN_W +
       CW_CMD_W + CW_CD_W + 1 + BEAT_BYTES_W + 2 * PAGE_BEAT_W + PAGE_CHUNK_W + CW_ERR_W +
@@ -525,7 +525,7 @@ module cw_req_seq (
                 beat_next       = put_src[BEAT_BYTES_W+:CHUNK_BEAT_W] + {2'd0, lead};
                 src_left_next   = {1'b0, src_beats} + {7'd0, !lead};
                 free            = lead && prime_done;
-                slot_next       = slot_reg + {4'd0, free};
+                slot_next       = slot_reg + {{(SLOT_W - 1) {1'b0}}, free};
                 slots_left_next = {1'b0, bursts} + {4'd0, !free};
               end
             end
@@ -571,7 +571,7 @@ module cw_req_seq (
             src_left_next = src_left_reg - 8'd1;
             if (slot_done) begin
               free            = 1'b1;
-              slot_next       = slot_reg + 5'd1;
+              slot_next       = slot_reg + {{(SLOT_W - 1) {1'b0}}, 1'b1};
               slots_left_next = slots_left_reg - 5'd1;
             end
           end
@@ -594,7 +594,7 @@ module cw_req_seq (
         // Free the rest of a failed put as its bursts land
         if (slot_landed) begin
           free            = 1'b1;
-          slot_next       = slot_reg + 5'd1;
+          slot_next       = slot_reg + {{(SLOT_W - 1) {1'b0}}, 1'b1};
           slots_left_next = slots_left_reg - 5'd1;
           if (slots_left_reg == 5'd1) begin
             state_next = ST_IDLE;
@@ -607,7 +607,7 @@ module cw_req_seq (
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg      <= ST_IDLE;
-      slot_reg       <= 5'd0;
+      slot_reg       <= {SLOT_W{1'b0}};
       beat_reg       <= 3'd0;
       src_left_reg   <= 8'd0;
       dst_left_reg   <= 8'd0;
