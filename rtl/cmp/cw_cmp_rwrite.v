@@ -64,6 +64,7 @@ module cw_cmp_rwrite #(
   localparam integer PKT_BEATS_W = 4;
   localparam [PKT_BEATS_W-1:0] HEADER_BEATS = 2;
   localparam integer SLOT_W = CW_WR_SUB_ID_W;
+  localparam integer SLOT_INDEX_W = $clog2(CW_CMPRSP_WSLOTS);
   localparam integer BEAT_FIFO_DEPTH = CW_CMPRSP_BEATS;
   localparam integer JOB_FIFO_DEPTH = 4;
   localparam integer BEAT_ENTRY_W = CW_BEAT_W + 2;
@@ -486,8 +487,8 @@ module cw_cmp_rwrite #(
       slot_epoch_reg <= {CW_CMPRSP_WSLOTS{1'b0}};
     end else begin
       if (write_go) begin
-        slot_xlat_reg[free_slot]  <= head_xlat;
-        slot_epoch_reg[free_slot] <= s_rres_epoch;
+        slot_xlat_reg[free_slot[SLOT_INDEX_W-1:0]]  <= head_xlat;
+        slot_epoch_reg[free_slot[SLOT_INDEX_W-1:0]] <= s_rres_epoch;
       end
       for (slot = 0; slot < CW_CMPRSP_WSLOTS; slot = slot + 1) begin
         if (write_go && (free_slot == slot[SLOT_W-1:0])) begin
@@ -501,15 +502,15 @@ module cw_cmp_rwrite #(
 
   always @(posedge clk) begin
     if (write_go) begin
-      slot_tag_reg[free_slot]   <= head_tag;
-      slot_gen_reg[free_slot]   <= head_gen;
-      slot_bytes_reg[free_slot] <= head_len;
+      slot_tag_reg[free_slot[SLOT_INDEX_W-1:0]]   <= head_tag;
+      slot_gen_reg[free_slot[SLOT_INDEX_W-1:0]]   <= head_gen;
+      slot_bytes_reg[free_slot[SLOT_INDEX_W-1:0]] <= head_len;
     end
   end
 
   // Release translations at the B
-  assign rel_b_valid = s_rw_bvalid && slot_xlat_reg[s_rw_bid];
-  assign rel_b_epoch = slot_epoch_reg[s_rw_bid];
+  assign rel_b_valid = s_rw_bvalid && slot_xlat_reg[s_rw_bid[SLOT_INDEX_W-1:0]];
+  assign rel_b_epoch = slot_epoch_reg[s_rw_bid[SLOT_INDEX_W-1:0]];
 
   // Report completions
   // A B is reported ahead of a cut chunk.
@@ -550,9 +551,9 @@ module cw_cmp_rwrite #(
 
   always @(posedge clk) begin
     if (s_rw_bvalid) begin
-      wdone_tag_reg   <= slot_tag_reg[s_rw_bid];
-      wdone_gen_reg   <= slot_gen_reg[s_rw_bid];
-      wdone_bytes_reg <= slot_bytes_reg[s_rw_bid];
+      wdone_tag_reg   <= slot_tag_reg[s_rw_bid[SLOT_INDEX_W-1:0]];
+      wdone_gen_reg   <= slot_gen_reg[s_rw_bid[SLOT_INDEX_W-1:0]];
+      wdone_bytes_reg <= slot_bytes_reg[s_rw_bid[SLOT_INDEX_W-1:0]];
       wdone_err_reg   <= (s_rw_bresp == CW_AXI_RESP_OKAY) ? CW_ERR_NONE : CW_ERR_WRITE;
     end else begin
       wdone_tag_reg   <= cut_tag_reg;

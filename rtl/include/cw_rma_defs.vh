@@ -264,8 +264,11 @@ localparam integer CW_RSP_WSLOTS = 16;
 localparam integer CW_RSP_WAIT_DEPTH = `CW_RSP_WAIT_DEPTH_SIZE;
 localparam integer CW_INB_EPOCHS = 2;
 
-// Completer response lane write slots (AXI sub-ID)
-localparam integer CW_CMPRSP_WSLOTS = 16;
+// Completer response lane write slots (AXI sub-ID), set fewer only for layout
+`ifndef CW_CMPRSP_WSLOTS_SIZE
+`define CW_CMPRSP_WSLOTS_SIZE 16
+`endif
+localparam integer CW_CMPRSP_WSLOTS = `CW_CMPRSP_WSLOTS_SIZE;
 // Completer response lane payload beats, set fewer only for layout
 `ifndef CW_CMPRSP_BEATS_SIZE
 `define CW_CMPRSP_BEATS_SIZE 6
