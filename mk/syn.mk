@@ -15,7 +15,7 @@ flow-home:
 	  { echo "[syn] FAIL: FLOW_HOME does not point at the OpenROAD flow scripts"; exit 1; }
 
 synth: flow-home
-	@echo "[synth] full-size synthesis of $(SYN_DESIGN) for ASAP7"
+	@echo "[synth] $(if $(filter 1,$(CW_REDUCED)),reduced-size,full-size) synthesis of $(SYN_DESIGN) for ASAP7"
 	@mkdir -p $(SYN_DIR)
 	$(ORFS) synth-report
 	@$(MAKE) --no-print-directory synth-summary

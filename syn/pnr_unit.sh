@@ -12,8 +12,9 @@ design=cw_$unit
 # Keep the calling make's flags and variables away from the flow
 unset MAKEFLAGS MFLAGS MAKELEVEL
 
+# Lay out at the reduced sizes, which config.mk gives for the large units only
 flow=(make --no-print-directory -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk"
-  CW_UNIT="$unit" WORK_HOME="$work" NUM_CORES="$cores" TMPDIR=/tmp)
+  CW_UNIT="$unit" CW_REDUCED=1 WORK_HOME="$work" NUM_CORES="$cores" TMPDIR=/tmp)
 
 # Start clean so no stale report is read
 rm -rf "$work"
