@@ -198,8 +198,26 @@ localparam integer CW_INGRESS_REQ_FLITS = 64;
 localparam integer CW_INGRESS_RSP_FLITS = 16;
 localparam integer CW_MIN_PARTNER_FLITS = 16;
 
-// Get tracker
-localparam integer CW_NUM_TAGS = 1 << CW_TAG_W;
+// Requester reorder-buffer slots and queues, set smaller only for layout
+`ifndef CW_REQ_SLOTS_SIZE
+`define CW_REQ_SLOTS_SIZE 32
+`endif
+`ifndef CW_REQ_CMD_DEPTH_SIZE
+`define CW_REQ_CMD_DEPTH_SIZE 16
+`endif
+`ifndef CW_REQ_FETCH_DEPTH_SIZE
+`define CW_REQ_FETCH_DEPTH_SIZE 16
+`endif
+localparam integer CW_REQ_SLOTS = `CW_REQ_SLOTS_SIZE;
+localparam integer CW_REQ_CMD_DEPTH = `CW_REQ_CMD_DEPTH_SIZE;
+localparam integer CW_REQ_FETCH_DEPTH = `CW_REQ_FETCH_DEPTH_SIZE;
+
+// Get tracker tags, set fewer only for layout. The tag field keeps CW_TAG_W bits.
+`ifndef CW_TAG_INDEX_W_SIZE
+`define CW_TAG_INDEX_W_SIZE `CW_TAG_W_SIZE
+`endif
+localparam integer CW_TAG_INDEX_W = `CW_TAG_INDEX_W_SIZE;
+localparam integer CW_NUM_TAGS = 1 << CW_TAG_INDEX_W;
 localparam integer CW_TMO_W = 16;
 localparam integer CW_TMO_UNIT_LOG2 = 8;
 
@@ -216,9 +234,19 @@ localparam integer CW_AUX_W = 8;
 localparam integer CW_NE_KIND_W = 2;
 localparam integer CW_NE_BODY_W = CW_NE_LEN_LSB + CW_LEN_W;
 
-// Responder
-localparam integer CW_LAND_SLOTS = 16;
-localparam integer CW_LAND_SLOT_W = 4;
+// Outgoing flit queue of the requester and the responder, set shallower only
+// for layout
+`ifndef CW_OUT_FLITS_SIZE
+`define CW_OUT_FLITS_SIZE 4
+`endif
+localparam integer CW_OUT_FLITS = `CW_OUT_FLITS_SIZE;
+
+// Responder landing slots, set fewer only for layout
+`ifndef CW_LAND_SLOT_W_SIZE
+`define CW_LAND_SLOT_W_SIZE 4
+`endif
+localparam integer CW_LAND_SLOT_W = `CW_LAND_SLOT_W_SIZE;
+localparam integer CW_LAND_SLOTS = 1 << CW_LAND_SLOT_W;
 // Hazard table entries, set smaller only for proofs
 `ifndef CW_HAZ_INDEX_W_SIZE
 `define CW_HAZ_INDEX_W_SIZE 3
@@ -229,16 +257,35 @@ localparam integer CW_HAZ_WORD_LSB = 3;
 localparam integer CW_RSP_CMP_CLIENTS = 2;
 localparam integer CW_RSP_RD_AMO_BIT = 7;
 localparam integer CW_RSP_WSLOTS = 16;
+// Requests waiting for translation, set fewer only for layout
+`ifndef CW_RSP_WAIT_DEPTH_SIZE
+`define CW_RSP_WAIT_DEPTH_SIZE 4
+`endif
+localparam integer CW_RSP_WAIT_DEPTH = `CW_RSP_WAIT_DEPTH_SIZE;
 localparam integer CW_INB_EPOCHS = 2;
 
-// Completer response lane write slots (AXI sub-ID)
-localparam integer CW_CMPRSP_WSLOTS = 16;
+// Completer response lane write slots (AXI sub-ID), set fewer only for layout
+`ifndef CW_CMPRSP_WSLOTS_SIZE
+`define CW_CMPRSP_WSLOTS_SIZE 16
+`endif
+localparam integer CW_CMPRSP_WSLOTS = `CW_CMPRSP_WSLOTS_SIZE;
+// Completer response lane payload beats, set fewer only for layout
+`ifndef CW_CMPRSP_BEATS_SIZE
+`define CW_CMPRSP_BEATS_SIZE 6
+`endif
+localparam integer CW_CMPRSP_BEATS = `CW_CMPRSP_BEATS_SIZE;
 
 // Completer request lane operation slots, set smaller only for proofs
 `ifndef CW_CMP_SLOTS_SIZE
 `define CW_CMP_SLOTS_SIZE 64
 `endif
 localparam integer CW_CMP_SLOTS = `CW_CMP_SLOTS_SIZE;
+
+// Completer request lane operation queue, set shallower only for layout
+`ifndef CW_CMP_QUEUE_DEPTH_SIZE
+`define CW_CMP_QUEUE_DEPTH_SIZE 64
+`endif
+localparam integer CW_CMP_QUEUE_DEPTH = `CW_CMP_QUEUE_DEPTH_SIZE;
 
 // Translation
 localparam integer CW_PAGE_NUM_W = 36;
