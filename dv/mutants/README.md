@@ -107,3 +107,8 @@ The line numbers of rows 22, 28, 29, 34 to 37 and 39 were updated again when the
 notification engine and the responder's hazard gate were changed, with their old and new text
 unchanged. No row lost its line. The proofs of rows 36 and 37 pass on the changed notification
 pipeline.
+
+The get tracker and the requester were given size defines for reduced layouts. Row 28 moved to line
+754. The lines of rows 29 and 32 are still there but were renamed (`clm_tag` became `clm_index`,
+and the constant `5'd0` became `{SLOT_W{1'b0}}`), so their old and new text were rewritten to the
+new names with the same fault (`==` to `!=`, and a reset pointer of 0 to 1).
