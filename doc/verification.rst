@@ -64,6 +64,15 @@ taken as the cycle the done bit is first read back, polled with back-to-back rea
 between the true completion and that read is not caught. The final memory images must match
 exactly.
 
+A holdoff MSI is checked from the pins, although the engine restarts the count in the cycle it
+decides the MSI, which the pins do not show. The model places that decision between the earliest
+deadline and the MSI's AWVALID, and no further back than the holdoff bound. An entry written after
+the earliest decision, up to the last entry whose B came before the MSI, may belong to either
+period. The early check starts the next period at the first such entry, taking its count as up to
+32 cycles before its AWVALID, and the lateness and missing-MSI checks start it at the last. An MSI
+earlier than every legal deadline or later than the bound from every legal deadline fails, and so
+does an entry that must belong to a later period and never gets its MSI.
+
 Tests
 -----
 
@@ -305,10 +314,10 @@ The conditions are those of doc/interface.rst, section Targets and their measure
      - ``ntf_holdoff_bound``
      - The bound is stated at the notification engine's own write port, which the pins do not
        show. The test takes the MSI's ``m_axi_awvalid``, places the deadline from the
-       ``m_axi_awvalid`` of the first pending entry and a time base started when reset ends, and
-       takes A (contexts armed at once) and W (a notification write's AWVALID to its B) as their
-       largest values over the whole run, so the bound it applies is never tighter than the
-       specification's.
+       ``m_axi_awvalid`` of the latest entry that may have started the period and a time base
+       started when reset ends, and takes A (contexts armed at once) and W (a notification write's
+       AWVALID to its B) as their largest values over the whole run, so the bound it applies is
+       never tighter than the specification's.
    * - Egress arbiter wait at most 64 cycles
      - Every two-node test, through the network port's checker, ``perf_egress_wait``,
        ``perf_egress_wait_slow`` and ``perf_arbiter``

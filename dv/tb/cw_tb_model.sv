@@ -8,6 +8,11 @@ package cw_tb_model_pkg;
   localparam longint unsigned RING_STRIDE = 48'h0010_0000;
   localparam longint unsigned MSI_BASE = 48'h0700_0000_0000;
   localparam int MSI_SLACK = 400;
+
+  // The engine counts an entry a few cycles before its AWVALID, and more while the write waits for
+  // the AXI master. The pins do not show that wait, so the earliest holdoff deadline is taken from a
+  // count up to 32 cycles ahead of the entry's AWVALID.
+  localparam int NTF_COUNT_LEAD = 32;
   import cw_tb_xlat_pkg::*;
 
   typedef struct {
@@ -92,7 +97,7 @@ package cw_tb_model_pkg;
     int holdoff;
     logic [31:0] msi_data;
     int pending;
-    longint first_pending;
+    longint hold_floor;
     bit msi_due;
     longint due_cycle;
     longint unsigned trigger_addr;
@@ -102,8 +107,14 @@ package cw_tb_model_pkg;
     bit write_error;
     bit irq_retry;
     int write_failures;
-    longint first_pending_aw;
   } ring_t;
+
+  // An interrupting entry that may belong to the running holdoff period
+  typedef struct {
+    longint aw_cycle;
+    longint unsigned addr;
+    bit either;
+  } hold_entry_t;
 
   // A host write still waiting for its B
   typedef struct {
@@ -206,6 +217,7 @@ package cw_tb_model_pkg;
     longint entry_cycles[NODES][$];
     longint unsigned msi_triggers[NODES][CW_NUM_CTX][$];
     longint msi_trigger_cycles[NODES][CW_NUM_CTX][$];
+    hold_entry_t holds[NODES][CW_NUM_CTX][$];
     int err_seen[16];
     int kind_seen[NODES][4];
 
@@ -216,6 +228,7 @@ package cw_tb_model_pkg;
     longint holdoff_lateness[NODES][$];
     int ntf_b_wait_max[NODES];
     int armed_max[NODES];
+    longint holdoff_margin[NODES];
     int msi_slack = MSI_SLACK;
 
     // Statistics
@@ -250,12 +263,14 @@ package cw_tb_model_pkg;
         rings[node][c] = '{default: 0};
         msi_triggers[node][c].delete();
         msi_trigger_cycles[node][c].delete();
+        holds[node][c].delete();
       end
       msi_addr[node] = 0;
       overflow_total[node] = 0;
       open_writes[node].delete();
       aw_snapshots[node].delete();
       ntf_aw_cycles[node].delete();
+      holdoff_margin[node] = 64'h7fff_ffff_ffff_ffff;
       counts[node] = '{default: 0};
       error_events[node].delete();
       packet_beats[node][0].delete();
@@ -1292,6 +1307,9 @@ package cw_tb_model_pkg;
       rings[node][ctx].threshold = threshold;
       rings[node][ctx].holdoff = holdoff;
       rings[node][ctx].msi_data = msi_data;
+
+      // A holdoff of 0 cancels the running period without an MSI
+      if (holdoff == 0) holds[node][ctx].delete();
     endfunction
 
     function int ring_size(int node, int ctx);
@@ -1534,10 +1552,9 @@ package cw_tb_model_pkg;
         rings[node][ctx].msi_due = 1;
         msi_triggers[node][ctx].push_back(addr);
         msi_trigger_cycles[node][ctx].push_back(cycle);
-        if (armed.find_first_index(item) with (item == node * CW_NUM_CTX + ctx).size() == 0)
-          armed.push_back(node * CW_NUM_CTX + ctx);
+        arm(node, ctx);
       end
-      rings[node][ctx].pending = 0;
+      restart_count(node, ctx, write_aw_cycle - NTF_COUNT_LEAD + 1);
     endfunction
 
     function void ring_entry(int node, longint unsigned addr, logic [127:0] entry,
@@ -1879,20 +1896,124 @@ package cw_tb_model_pkg;
     // Interrupt moderation per context
     int armed[$];
 
+    function void arm(int node, int ctx);
+      if (armed.find_first_index(item) with (item == node * CW_NUM_CTX + ctx).size() == 0)
+        armed.push_back(node * CW_NUM_CTX + ctx);
+    endfunction
+
+    // Restart the count and the holdoff period at a decision
+    function void restart_count(int node, int ctx, longint floor);
+      rings[node][ctx].pending = 0;
+      rings[node][ctx].hold_floor = floor;
+      holds[node][ctx].delete();
+    endfunction
+
     function void irq_entry(int node, int ctx, longint unsigned addr);
       int threshold = rings[node][ctx].threshold;
       rings[node][ctx].irq_entries++;
-      if (rings[node][ctx].pending++ == 0) begin
-        rings[node][ctx].first_pending = cycle;
-        rings[node][ctx].first_pending_aw = write_aw_cycle;
-        armed.push_back(node * CW_NUM_CTX + ctx);
-      end
+
+      // A holdoff set while entries were pending waits for the next restart
+      if (rings[node][ctx].holdoff > 0 &&
+          (holds[node][ctx].size() > 0 || rings[node][ctx].pending == 0))
+        holds[node][ctx].push_back('{write_aw_cycle, addr, 0});
+      if (rings[node][ctx].pending < 16'hffff) rings[node][ctx].pending++;
+      arm(node, ctx);
+
+      // Decide by count, in the cycle the trigger is counted
       if (threshold > 0 && rings[node][ctx].pending >= threshold) begin
         rings[node][ctx].msi_due = 1;
         msi_triggers[node][ctx].push_back(addr);
         msi_trigger_cycles[node][ctx].push_back(cycle);
-        rings[node][ctx].pending = 0;
+        restart_count(node, ctx, write_aw_cycle - NTF_COUNT_LEAD + 1);
       end
+    endfunction
+
+    // Longest wait of the holdoff bound so far, 32 + A x (W + 4) + 16 x W
+    function longint holdoff_limit(int node);
+      longint response = ntf_b_wait_max[node];
+      foreach (open_writes[node][i])
+        if ((open_writes[node][i].id >> 4) == CW_WR_CLIENT_NTF &&
+            cycle - open_writes[node][i].aw_cycle > response)
+          response = cycle - open_writes[node][i].aw_cycle;
+      return 32 + longint'(armed_max[node]) * (response + 4) + 16 * response;
+    endfunction
+
+    // First entry that can only belong to the running period, or -1
+    function int first_certain(int node, int ctx);
+      foreach (holds[node][ctx][i]) if (!holds[node][ctx][i].either) return i;
+      return -1;
+    endfunction
+
+    // Check a holdoff MSI and split its entries from those of the next period.
+    // The pins do not show the cycle the MSI was decided. It lies between the earliest deadline and
+    // the MSI's AWVALID, and no further back than the holdoff bound. An entry written after the
+    // earliest decision, up to the last entry whose B came before the MSI, may belong to either.
+    function void holdoff_msi(int node, int ctx, ref open_write_t snapshot[$]);
+      int holdoff = rings[node][ctx].holdoff;
+      int count = holds[node][ctx].size();
+      longint unit = 1 << CW_IRQ_UNIT_LOG2;
+      longint msi_aw = write_aw_cycle;
+      longint earliest;
+      longint decision;
+      longint deadline;
+      bit done[$];
+      int last_done = -1;
+      int latest_first = 0;
+      int split = 1;
+      if (holdoff == 0 || count == 0) begin
+        error($sformatf("node %0d ctx %0d MSI with %0d pending and no holdoff running, threshold %0d holdoff %0d",
+                        node, ctx, rings[node][ctx].pending, rings[node][ctx].threshold, holdoff));
+        restart_count(node, ctx, msi_aw);
+        return;
+      end
+
+      // Compare with the earliest deadline, from the first entry that may have started the period
+      earliest = holds[node][ctx][0].aw_cycle - NTF_COUNT_LEAD;
+      if (earliest < rings[node][ctx].hold_floor) earliest = rings[node][ctx].hold_floor;
+      earliest += longint'(holdoff - 1) * unit + 1;
+      if (msi_aw < earliest)
+        error($sformatf("node %0d ctx %0d holdoff MSI %0d cycles before its earliest deadline (first entry AWVALID %0d, holdoff %0d)",
+                        node, ctx, earliest - msi_aw, holds[node][ctx][0].aw_cycle, holdoff));
+      if (msi_aw - earliest < holdoff_margin[node]) holdoff_margin[node] = msi_aw - earliest;
+
+      // Measure the lateness from the latest entry that may have started the period
+      while (latest_first < count - 1 && holds[node][ctx][latest_first].either) latest_first++;
+      deadline = holdoff_time_base[node] + unit *
+          ((holds[node][ctx][latest_first].aw_cycle - holdoff_time_base[node]) / unit +
+           longint'(holdoff));
+      holdoff_lateness[node].push_back(msi_aw - deadline);
+
+      // Find the latest entry that can be the trigger, one with its B before the MSI
+      foreach (holds[node][ctx][i]) begin
+        done.push_back(!write_open(snapshot, CW_WR_CLIENT_NTF, holds[node][ctx][i].addr,
+                                   holds[node][ctx][i].addr + CW_NE_BYTES));
+        if (done[i]) last_done = i;
+      end
+      if (last_done < 0) begin
+        error($sformatf("node %0d ctx %0d holdoff MSI issued before the B of every pending entry",
+                        node, ctx));
+        restart_count(node, ctx, msi_aw);
+        return;
+      end
+
+      // Place the earliest decision, then every entry written by it belongs to this period
+      decision = msi_aw - holdoff_limit(node);
+      if (decision < earliest) decision = earliest;
+      if (last_done + 1 < count && holds[node][ctx][last_done+1].aw_cycle <= decision)
+        error($sformatf("node %0d ctx %0d holdoff MSI issued before the B of its entry at %h", node,
+                        ctx, holds[node][ctx][last_done+1].addr));
+
+      // Keep the entries that may start the next period
+      while (split <= last_done && !(done[split-1] && holds[node][ctx][split].aw_cycle > decision))
+        split++;
+      for (int i = 0; i < split; i++) void'(holds[node][ctx].pop_front());
+      foreach (holds[node][ctx][i]) holds[node][ctx][i].either = i + split <= last_done;
+      rings[node][ctx].pending = count - last_done - 1;
+      rings[node][ctx].hold_floor = decision + 1;
+      if (verbose)
+        $display("[%0d] trace node %0d ctx %0d holdoff MSI, deadline from %0d, decision from %0d, %0d of %0d entries kept, %0d of either period",
+                 cycle, node, ctx, earliest, decision, holds[node][ctx].size(), count,
+                 last_done + 1 - split);
     endfunction
 
     function void msi_write(int node, logic [31:0] value, ref open_write_t snapshot[$],
@@ -1900,7 +2021,8 @@ package cw_tb_model_pkg;
       int ctx = -1;
       msi_total++;
       for (int c = 0; c < CW_NUM_CTX && ctx < 0; c++)
-        if (rings[node][c].msi_data == value && (rings[node][c].msi_due || rings[node][c].pending > 0))
+        if (rings[node][c].msi_data == value && (rings[node][c].msi_due ||
+            rings[node][c].pending > 0 || holds[node][c].size() > 0))
           ctx = c;
       if (ctx < 0) begin
         error($sformatf("node %0d MSI with data %h owed by no context", node, value));
@@ -1914,23 +2036,25 @@ package cw_tb_model_pkg;
           error($sformatf("node %0d ctx %0d MSI issued before the B of its entry", node, ctx));
         rings[node][ctx].msi_due = msi_triggers[node][ctx].size() > 0;
       end else begin
-        longint earliest = rings[node][ctx].first_pending +
-            longint'(rings[node][ctx].holdoff - 1) * (1 << CW_IRQ_UNIT_LOG2);
-        longint unit = 1 << CW_IRQ_UNIT_LOG2;
-        longint deadline = holdoff_time_base[node] + unit *
-            ((rings[node][ctx].first_pending_aw - holdoff_time_base[node]) / unit +
-             longint'(rings[node][ctx].holdoff));
-        if (rings[node][ctx].holdoff == 0 || cycle < earliest)
-          error($sformatf("node %0d ctx %0d MSI after %0d cycles with %0d pending, threshold %0d holdoff %0d",
-                          node, ctx, cycle - rings[node][ctx].first_pending,
-                          rings[node][ctx].pending, rings[node][ctx].threshold,
-                          rings[node][ctx].holdoff));
-        holdoff_lateness[node].push_back(write_aw_cycle - deadline);
-        rings[node][ctx].pending = 0;
+        holdoff_msi(node, ctx, snapshot);
       end
       rings[node][ctx].msi_seen++;
       rings[node][ctx].irq_retry = failed;
       if (failed) ntf_write_failed(node, ctx, 0, msi_addr[node]);
+    endfunction
+
+    // Latest cycle by which every running holdoff period of a node has its MSI, or -1
+    function longint holdoff_due(int node);
+      longint due = -1;
+      for (int c = 0; c < CW_NUM_CTX; c++) begin
+        int first = first_certain(node, c);
+        longint limit;
+        if (rings[node][c].holdoff == 0 || first < 0) continue;
+        limit = holds[node][c][first].aw_cycle +
+            longint'(rings[node][c].holdoff) * (1 << CW_IRQ_UNIT_LOG2) + holdoff_limit(node);
+        if (limit > due) due = limit;
+      end
+      return due;
     endfunction
 
     // Report MSIs that are overdue
@@ -1938,13 +2062,21 @@ package cw_tb_model_pkg;
       int timers[NODES] = '{default: 0};
       foreach (armed[i])
         if (rings[armed[i] / CW_NUM_CTX][armed[i] % CW_NUM_CTX].holdoff > 0 &&
-            rings[armed[i] / CW_NUM_CTX][armed[i] % CW_NUM_CTX].pending > 0)
+            holds[armed[i] / CW_NUM_CTX][armed[i] % CW_NUM_CTX].size() > 0)
           timers[armed[i] / CW_NUM_CTX]++;
       foreach (timers[n]) if (timers[n] > armed_max[n]) armed_max[n] = timers[n];
       for (int i = armed.size() - 1; i >= 0; i--) begin
         int node = armed[i] / CW_NUM_CTX;
         int ctx = armed[i] % CW_NUM_CTX;
-        longint late = msi_slack + longint'(rings[node][ctx].holdoff) * (1 << CW_IRQ_UNIT_LOG2);
+        longint period = longint'(rings[node][ctx].holdoff) * (1 << CW_IRQ_UNIT_LOG2);
+        longint late = msi_slack + period;
+        int first;
+
+        // An entry of either period whose next MSI would now be past the bound belonged to the last one
+        while (holds[node][ctx].size() > 0 && holds[node][ctx][0].either &&
+               cycle > holds[node][ctx][0].aw_cycle + period + holdoff_limit(node))
+          void'(holds[node][ctx].pop_front());
+        first = first_certain(node, ctx);
         if (rings[node][ctx].msi_due &&
             cycle > msi_trigger_cycles[node][ctx][0] + msi_slack) begin
           error($sformatf("node %0d ctx %0d MSI missing %0d cycles after its count was reached",
@@ -1953,13 +2085,15 @@ package cw_tb_model_pkg;
           void'(msi_trigger_cycles[node][ctx].pop_front());
           rings[node][ctx].msi_due = msi_triggers[node][ctx].size() > 0;
         end
-        if (rings[node][ctx].holdoff > 0 && rings[node][ctx].pending > 0 &&
-            cycle > rings[node][ctx].first_pending + late) begin
+        if (rings[node][ctx].holdoff > 0 && first >= 0 &&
+            cycle > holds[node][ctx][first].aw_cycle + late) begin
           error($sformatf("node %0d ctx %0d MSI missing %0d cycles after the first pending entry",
-                          node, ctx, cycle - rings[node][ctx].first_pending));
-          rings[node][ctx].pending = 0;
+                          node, ctx, cycle - holds[node][ctx][first].aw_cycle));
+          restart_count(node, ctx, cycle);
         end
-        if (!rings[node][ctx].msi_due && rings[node][ctx].pending == 0) armed.delete(i);
+        if (!rings[node][ctx].msi_due && rings[node][ctx].pending == 0 &&
+            holds[node][ctx].size() == 0)
+          armed.delete(i);
       end
     endfunction
 

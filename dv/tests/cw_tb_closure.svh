@@ -193,7 +193,8 @@
   // Four notification sources saturated with the holdoff set on many contexts.
   // The bound is taken at the notification engine's own write port, which the pins do not show.
   // The test measures at m_axi_awvalid instead, takes A and W over the whole run, and places each
-  // deadline from the first pending entry's AWVALID, which comes after the entry was counted.
+  // deadline from the AWVALID of the latest entry that may have started the period, which comes
+  // after the entry was counted.
   task automatic test_ntf_holdoff_bound();
     int contexts = 12;
     int holdoff = 2;
@@ -208,6 +209,7 @@
     model.holdoff_lateness[1].delete();
     model.ntf_b_wait_max[1] = 0;
     model.armed_max[1] = 0;
+    model.holdoff_margin[1] = 64'h7fff_ffff_ffff_ffff;
     for (int c = 0; c < contexts; c++) set_irq_mod(1, c, 0, holdoff);
     $display("[%0d] node 1 ctx 0 to %0d with a holdoff of %0d units, every source busy", cycle,
              contexts - 1, holdoff);
@@ -229,6 +231,11 @@
     end
     wait_done(400000, 3000);
 
+    // Wait out the bound of every period still running, then none may still owe its MSI
+    while (model.holdoff_due(1) >= cycle) tick(16);
+    if (model.holdoff_due(1) >= 0)
+      tb_error($sformatf("holdoff MSI missing on node 1, due by cycle %0d", model.holdoff_due(1)));
+
     // Compare every holdoff MSI with the bound
     armed = model.armed_max[1];
     wait_b = model.ntf_b_wait_max[1];
@@ -241,6 +248,8 @@
              cycle, model.holdoff_lateness[1].size(), armed, wait_b);
     $display("PERF holdoff_lateness %0d cycles after the deadline (bound %0d = 32 + %0d x (%0d + 4) + 16 x %0d)",
              worst, bound, armed, wait_b, wait_b);
+    $display("[%0d] closest holdoff MSI came %0d cycles after its earliest deadline", cycle,
+             model.holdoff_margin[1]);
     if (over > 0) tb_error($sformatf("%0d holdoff MSIs later than %0d cycles after their deadline",
                                      over, bound));
     if (model.holdoff_lateness[1].size() < 20)
