@@ -92,7 +92,7 @@ Figures are clock cycles in simulation, measured against the requirements' limit
 | Last ingress beat of a get response to its data write's AWVALID at the origin, idle, TLB hit | 10 cycles | 4 cycles | `make test` (`perf_origin_latency`) |
 | Last ingress beat of an atomic response to the origin's completer entry AWVALID, idle | 10 cycles | 9 cycles | `make test` (`perf_origin_latency`) |
 | Stream of 4 KB gets node 1 to node 0 with a 4 KB put stream node 0 to node 1 | 90% of 32 bytes per cycle each way | gets 24.86 bytes per cycle (77.7%), not met for the reason above; puts 31.03 (97.0%) | `make test` (`perf_get_put_bandwidth`) |
-| Holdoff MSI after its deadline, four notification sources saturated | the specification's bound, 920 cycles in this run | 102 cycles (seed 1), 104 (seed 2) at the AXI pins | `make test` (`ntf_holdoff_bound`) |
+| Holdoff MSI after its deadline, four notification sources saturated | the specification's bound, 892 cycles in these runs | 85 cycles (seed 1), 126 (seed 2) at the AXI pins | `make test` (`ntf_holdoff_bound`) |
 | Fetch-add latency, idle and with a 4 KB get stream landing at the same node | no limit set | 66 cycles idle, mean 83.1 and at most 88 under the stream | `make test` (`gate_get_stream`) |
 
 The doorbell rate counts accepted doorbells from the first to the last acceptance, so it includes
@@ -131,7 +131,6 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | 4 KB get bandwidth | A 256-byte get response packet takes 10 beats on the port (a two-beat header flit and 8 payload beats), so a stream of 4 KB gets carries at most 25.6 bytes per cycle, 80% of the port, below the specification's 90%. The 16 landing slots reach that figure (`perf_get_bandwidth`). |
 | Teardown waits for all inbound work | Inbound operations are counted by epoch, not by context, so a teardown waits for every operation accepted before it, of any context. The wait is bounded, but steady inbound traffic to other contexts delays the teardown. |
 | Holdoff bound | The bound of 32 + A x (W + 4) + 16 x W cycles covers the worst order of queued writes and is far above the lateness measured, at most 251 cycles against a bound of 3,640 in the `backpressure` case of `make ntf-test`. It is stated at the engine's write port. `ntf_holdoff_bound` measures at the AXI pins instead, takes A and W as their largest values over the whole run, and cannot see lateness hidden by the rounding of the deadline to a 256-cycle unit. |
-| `ntf_holdoff_bound` seed 2 | The test reports two holdoff MSIs as early (209 and 238 cycles after the first pending entry, with a holdoff of 2 units of 256 cycles). The engine restarts a context's pending count and timer in the cycle it decides an MSI, as the specification states, and the MSI then waits for the B of the entries decided before it. Entries counted after the decision can reach memory before the MSI. The reference model restarts the count when it sees the MSI written, so it starts the next period late. The pins do not show the decision cycle, so the model needs a state in which such entries may belong to either period. Two attempts at that rule in the model failed other seeds and were not kept. Seed 1 passes, and the test is listed in dv/tests/known_issues.txt. |
 | Gate tests against the old gate | `gate_sweep` and `gate_same_word` also pass on the gate of the previous release, so they check the exact gate under their traffic but do not reproduce review case R3-2 from the pins. Of the regression, only `random_mixed` seed 2 reached an atomic inserted between a write's check and its AW handshake, where the hazard checker's `a_read_req_drained` caught the old counting. |
 | Request-lane gate tracking | The hazard entries keep a count of the request lane's writes in pass order rather than a per-slot snapshot, which is exact because that lane's writes share one AXI ID and their B responses return in order. |
 | Origin-side latency under load | The origin figures above are taken on an idle engine, as the requirement states them. The monitor `cw_origin_perf_chk` pairs a response with the next write of its write client, so its figures in busy runs (up to about 80 cycles) are not latencies, and no limit is asserted under load. |
