@@ -69,7 +69,8 @@ decides the MSI, which the pins do not show. The model places that decision betw
 deadline and the MSI's AWVALID, and no further back than the holdoff bound. An entry written after
 the earliest decision, up to the last entry whose B came before the MSI, may belong to either
 period. The early check starts the next period at the first such entry, taking its count as up to
-32 cycles before its AWVALID, and the lateness and missing-MSI checks start it at the last. An MSI
+32 cycles before its AWVALID and the units of the time base as starting within 4 cycles of the end
+of reset. The lateness and missing-MSI checks start the period at the last such entry. An MSI
 earlier than every legal deadline or later than the bound from every legal deadline fails, and so
 does an entry that must belong to a later period and never gets its MSI.
 

@@ -13,6 +13,10 @@ package cw_tb_model_pkg;
   // the AXI master. The pins do not show that wait, so the earliest holdoff deadline is taken from a
   // count up to 32 cycles ahead of the entry's AWVALID.
   localparam int NTF_COUNT_LEAD = 32;
+
+  // The testbench starts the holdoff time base at the first cycle out of reset. The early check
+  // allows the engine's units to start up to 4 cycles either side of it.
+  localparam int BASE_SLACK = 4;
   import cw_tb_xlat_pkg::*;
 
   typedef struct {
@@ -1938,6 +1942,14 @@ package cw_tb_model_pkg;
       return 32 + longint'(armed_max[node]) * (response + 4) + 16 * response;
     endfunction
 
+    // First cycle of the unit that is the holdoff after the unit of the count
+    function longint holdoff_deadline(int node, longint counted, int holdoff, int shift);
+      longint unit = 1 << CW_IRQ_UNIT_LOG2;
+      longint base = holdoff_time_base[node] + shift;
+      longint units = counted >= base ? (counted - base) / unit : -((base - counted + unit - 1) / unit);
+      return base + unit * (units + longint'(holdoff));
+    endfunction
+
     // First entry that can only belong to the running period, or -1
     function int first_certain(int node, int ctx);
       foreach (holds[node][ctx][i]) if (!holds[node][ctx][i].either) return i;
@@ -1951,8 +1963,8 @@ package cw_tb_model_pkg;
     function void holdoff_msi(int node, int ctx, ref open_write_t snapshot[$]);
       int holdoff = rings[node][ctx].holdoff;
       int count = holds[node][ctx].size();
-      longint unit = 1 << CW_IRQ_UNIT_LOG2;
       longint msi_aw = write_aw_cycle;
+      longint counted;
       longint earliest;
       longint decision;
       longint deadline;
@@ -1968,9 +1980,12 @@ package cw_tb_model_pkg;
       end
 
       // Compare with the earliest deadline, from the first entry that may have started the period
-      earliest = holds[node][ctx][0].aw_cycle - NTF_COUNT_LEAD;
-      if (earliest < rings[node][ctx].hold_floor) earliest = rings[node][ctx].hold_floor;
-      earliest += longint'(holdoff - 1) * unit + 1;
+      counted = holds[node][ctx][0].aw_cycle - NTF_COUNT_LEAD;
+      if (counted < rings[node][ctx].hold_floor) counted = rings[node][ctx].hold_floor;
+      earliest = holdoff_deadline(node, counted, holdoff, -BASE_SLACK);
+      for (int shift = 1 - BASE_SLACK; shift <= BASE_SLACK; shift++)
+        if (holdoff_deadline(node, counted, holdoff, shift) < earliest)
+          earliest = holdoff_deadline(node, counted, holdoff, shift);
       if (msi_aw < earliest)
         error($sformatf("node %0d ctx %0d holdoff MSI %0d cycles before its earliest deadline (first entry AWVALID %0d, holdoff %0d)",
                         node, ctx, earliest - msi_aw, holds[node][ctx][0].aw_cycle, holdoff));
@@ -1978,9 +1993,7 @@ package cw_tb_model_pkg;
 
       // Measure the lateness from the latest entry that may have started the period
       while (latest_first < count - 1 && holds[node][ctx][latest_first].either) latest_first++;
-      deadline = holdoff_time_base[node] + unit *
-          ((holds[node][ctx][latest_first].aw_cycle - holdoff_time_base[node]) / unit +
-           longint'(holdoff));
+      deadline = holdoff_deadline(node, holds[node][ctx][latest_first].aw_cycle, holdoff, 0);
       holdoff_lateness[node].push_back(msi_aw - deadline);
 
       // Find the latest entry that can be the trigger, one with its B before the MSI
