@@ -942,6 +942,24 @@ package cw_tb_model_pkg;
       return chunk_end;
     endfunction
 
+    // Replies to requests that a test placed on the link itself, by tag and generation
+    int foreign_keys[NODES][$];
+
+    function void expect_foreign(int node, int tag, int gen);
+      foreign_keys[node].push_back((tag << CW_GEN_W) | gen);
+    endfunction
+
+    function bit foreign_reply(int node, logic [255:0] header);
+      int reply_key = int'((field(header, CW_HDR_TAG_LSB, CW_TAG_W) << CW_GEN_W) |
+                           field(header, CW_HDR_GEN_LSB, CW_GEN_W));
+      foreach (foreign_keys[node][i])
+        if (foreign_keys[node][i] == reply_key) begin
+          foreign_keys[node].delete(i);
+          return 1;
+        end
+      return 0;
+    endfunction
+
     function void response_packet(int node, bit abort);
       logic [255:0] header = packet_beats[node][1][0];
       int type_code = int'(header[CW_HDR_TYPE_LSB+:4]);
@@ -969,6 +987,7 @@ package cw_tb_model_pkg;
           break;
         end
       if (id < 0) begin
+        if (foreign_reply(node, header)) return;
         foreach (uncertain_ids[i])
           if (reply_matches(uncertain_ids[i], node, header)) begin
             uncertain_reply(uncertain_ids[i], node, type_code, abort);
