@@ -716,6 +716,7 @@ module cw_tb_top;
   `include "cw_tb_teardown.svh"
   `include "cw_tb_cover.svh"
   `include "cw_tb_closure.svh"
+  `include "cw_tb_release.svh"
 
   initial begin
     model = new();
