@@ -250,6 +250,41 @@ Tests
        busy as well. Note that ``gate_sweep`` and ``gate_same_word`` also pass on the release
        before the exact gate, so they check the gate under this stimulus but do not reproduce the
        R3-2 case from the pins.
+   * - ``release_registers``
+     - Node 1's register map: ``ID`` at every byte address of its word, ``VERSION``, writes to
+       read-only registers answered OKAY with no effect, every unmapped global address and context
+       offsets +0x24 to +0x3c answered SLVERR with zero data and no effect, the fields of the
+       global and the last context's registers, ``RING_SIZE`` above 15 stored as 15, counter and
+       ``ERR_INFO`` clears, and every register zero after a reset. A monitor on the pins times each
+       access: a read must answer 2 cycles after AR, a write's B at most 2 cycles after AW and W,
+       and the ring, interrupt and MSI registers within 16 cycles.
+   * - ``release_high_contexts``
+     - Every command with every notification enable between contexts 192 to 255 of both nodes,
+       with data, atomic words and the MSI address above address bit 43. The rings stay in the
+       region the reference model maps by context, below bit 43.
+   * - ``release_unsupported``
+     - A management notification put, a management put and an atomic request carrying a get
+       command, placed on node 1's ingress. Each must get one NACK with ``UNSUPPORTED``, nothing
+       is written, and the NACKs are dropped at node 0 as stale.
+   * - ``release_tlb_capacity``
+     - 1,024 puts from consecutive source pages of node 0, four to each TLB set, then the same
+       1,024 puts again. The first pass must read the table exactly once per page and the second
+       pass not at all.
+   * - ``release_tlb_walks``
+     - Table reads of node 0 held for 400 cycles while 24 misses arrive at its completer request
+       lane, responder and response lane. Exactly eight walks must be in flight at the peak. Then,
+       with three walks waiting, a put from a page already in the TLB must read its payload before
+       they return. Fewer than eight walks are used there, because a miss that finds no free walk
+       holds the lookup pipeline.
+   * - ``release_payload_bursts``
+     - A 4 KB put read as 16 aligned 256-byte bursts, with its header on the egress pins before
+       the last payload beat returns. Then 4 KB puts with 400-cycle reads, which must keep all 32
+       read IDs busy, and mixed traffic in which every AR and AW on both nodes must stay within 8
+       beats and one 256-byte block.
+   * - ``release_reset_ports``
+     - Each node reset alone for 24 cycles in mid-traffic. From the second reset cycle on, every
+       READY and valid output of its doorbell, register, host and network ports and its credit
+       output must be low. Traffic then runs again.
    * - ``perf_latency``, ``perf_rate``, ``perf_bandwidth``, ``perf_arbiter``, ``perf_get_bandwidth``,
        ``perf_latency_xlat``, ``perf_bandwidth_xlat``, ``perf_ntf_latency``, ``perf_rate_ntf``,
        ``perf_origin_latency``, ``perf_get_put_bandwidth``
@@ -309,6 +344,11 @@ The conditions are those of doc/interface.rst, section Targets and their measure
        takes A (contexts armed at once) and W (a notification write's AWVALID to its B) as their
        largest values over the whole run, so the bound it applies is never tighter than the
        specification's.
+   * - Register read 2 cycles after AR, B 2 cycles after AW and W, ring, interrupt and MSI
+       registers within 16 cycles
+     - ``release_registers``
+     - A monitor on node 1's register pins times every access of the test, about 300 in all, and
+       prints the ``PERF register_read`` and ``PERF ring_register`` lines.
    * - Egress arbiter wait at most 64 cycles
      - Every two-node test, through the network port's checker, ``perf_egress_wait``,
        ``perf_egress_wait_slow`` and ``perf_arbiter``
@@ -321,6 +361,194 @@ The conditions are those of doc/interface.rst, section Targets and their measure
        (doorbell, first read burst, last B or source beats) to its head on the egress pins,
        counting only cycles with a credit on its VC, so their figure also holds the engine's own
        path to the pins.
+
+Requirements and their tests
+----------------------------
+
+Every feature and figure of the requirements for release 1.0 is listed here with the two-node tests
+that check it against the reference model or a stated limit. A test that only drives traffic is not
+named. The invariants marked "every test" are checked by the scoreboard and the end-of-test checks
+(``final_checks``) of every two-node run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requirement
+     - Tests
+     - What is checked
+   * - 256 user contexts
+     - ``release_high_contexts``, ``random_traffic``, ``perf_rate``
+     - Contexts 192 to 255 carry every command with every notification, and 64 contexts carry
+       random traffic. Packets, memory and ring entries match the model.
+   * - 4,096 nodes
+     - None
+     - Not tested. The switch model routes only nodes 0 and 1, so the upper bits of the 12-bit
+       node fields are never set.
+   * - Put, get, immediate put, notification put and the three atomics, each from one 16-byte
+       posted store
+     - ``put_sizes``, ``imm_put``, ``get_sizes``, ``atomics``, ``ntf_basic``
+     - Every packet, memory image and ring entry is compared with the model, over every size class
+       and alignment.
+   * - Doorbell address and data fields (destination node and context, source context,
+       management, interrupt, bypass, command, three notification enables)
+     - ``db_violations``, ``ntf_basic``, ``mgmt_put_get``, ``xlat_basic``, ``irq_moderation_count``
+     - The model decodes every field from the doorbell and predicts the packet header, the
+       translation, the notifications and the MSIs that follow from it.
+   * - Doorbell slave: one fully strobed 16-byte beat in a 2^43-byte window, SLVERR for anything
+       else, source context checked against the page
+     - ``db_violations``, ``first_cycle``
+     - Every burst, size, strobe, alignment and rights violation is answered SLVERR with nothing
+       queued and counted in ``CNT_DB_REJECT``. Reads return ARLEN+1 SLVERR beats of zero. Address
+       bits [47:43] are ignored.
+   * - One shared 512-entry command queue, AWREADY low when full, nothing dropped
+     - ``queue_full``
+     - 600 doorbells from 64 contexts with egress blocked. At least 512 are accepted, AWREADY then
+       stays low, and every accepted command completes once egress is released.
+   * - One new operation every two cycles
+     - ``perf_rate``, ``perf_rate_ntf``
+     - 10,000 immediate puts from 64 contexts must reach 0.5 accepted doorbells per cycle.
+   * - Requester: packets, 256-byte payload bursts, 32 in flight, header ahead of the payload,
+       beats reordered by AXI ID
+     - ``put_sizes``, ``random_traffic``, ``release_payload_bursts``
+     - Payload bytes match the source for every alignment with R beats returned out of order. A
+       4 KB put is read in 16 aligned 256-byte bursts, its header leaves before the last payload
+       beat, and long reads keep all 32 read IDs busy.
+   * - Host master: 256-bit AXI4, 48-bit addresses, at most 32 reads outstanding, bursts of at
+       most 8 beats within 256 bytes
+     - Every test, ``release_payload_bursts``, ``release_high_contexts``
+     - The host memory model fails a 33rd outstanding read, a read ID outside the pool and a wrong
+       size or burst type. The release tests check every AR and AW against the 8-beat and
+       256-byte rules and place payload, atomic words and MSIs above address bit 43.
+   * - Get tracker: 256 tags, per-tag timeout, late responses discarded
+     - ``r3_4_all_tags_busy``, ``get_after_timeout``, ``dr3_timeout_reserved``,
+       ``dr3_timeout_walk_in_flight``, ``stale_get``
+     - 256 gets hold every tag and the 257th waits. A timed-out get ends once with ``TIMEOUT``,
+       its late responses are dropped and counted, and the tag is reused safely.
+   * - Responder: streamed get responses, 64-bit fetch-add and swap, 32-bit compare-and-swap,
+       serialized per address by the hazard table
+     - ``get_sizes``, ``atomics``, ``cas_race``, ``dr10_amo_put_word``, ``gate_same_word``,
+       ``gate_sweep``
+     - Get data, old values and final words match the model, and every atomic word fits one
+       serial order.
+   * - Completer: put and response data written, notification only after every B of its
+       operation
+     - Every test, ``dr7_put_then_ntf_put``, ``perf_ntf_latency``
+     - The scoreboard fails an entry whose AW comes before the B of any data write of its
+       operation or of an older put from the same origin.
+   * - Translation: own NLA space, one memory read per miss, 4 KB pages, owner and read and write
+       checks
+     - ``xlat_basic``, ``xlat_random``, ``xlat_walk_error``, ``release_tlb_capacity``
+     - Every access uses the frame the table model predicts, faults end with ``XLAT_FAULT``, and
+       each missing page costs exactly one table read.
+   * - TLB of 1,024 entries in 4 ways
+     - ``release_tlb_capacity``
+     - 1,024 pages, four to a set, are all held: the second pass makes no table read.
+   * - Two-cycle TLB hit
+     - ``perf_latency_xlat``, ``make tlb-test`` (``hit_latency``)
+     - The pins cannot show the lookup. The unit testbench checks 2 cycles on every hit, and
+       ``perf_latency_xlat`` holds the destination path with a hit to 10 cycles.
+   * - Eight misses in flight with hit under miss
+     - ``release_tlb_walks``
+     - The number of table reads in flight must reach eight and never exceed it, and a hit is
+       served while they wait.
+   * - Invalidation completes only when no operation holds the old translation
+     - ``xlat_inval_race``, ``tlb_join_stale_walk``, ``tlb_join_returning_walk``,
+       ``tlb_sweep_lookup_ahead``, ``tlb_inval_fill_same_cycle``, ``inv_busy_slverr``
+     - The invalidation scoreboard fails any access to an old frame after ``INV_STATUS`` reads
+       done.
+   * - Notification ring of 128-bit entries per context
+     - ``ntf_basic``, ``error_ntf_all``, ``dr6_read_index_race``
+     - Every entry's address, fields and phase match the model, with ``RING_READ`` written while
+       entries stream in.
+   * - Ring overflow flags the context and drops the entry without stalling
+     - ``ntf_ring_fill_gets``
+     - 40 gets into an 8-entry ring. ``CNT_OVERFLOW`` is 32, ``RING_STATUS[0]`` sets, every get
+       completes, and entries flow again after ``RING_READ`` moves.
+   * - Interrupt moderation by count and holdoff timer
+     - ``irq_moderation_count``, ``irq_moderation_holdoff``, ``ntf_holdoff_bound``,
+       ``ntf_write_error``
+     - Every MSI is predicted by the model and must follow the B of its entry. Holdoff MSIs are
+       checked against the specification's bound.
+   * - Network port: 64-byte flits, request and response VCs, credits, framing and arbitration
+     - Every test, ``foreign_request``, ``perf_egress_wait``
+     - The model parses every egress beat and the switch fails a flit sent without credit. Every
+       credit must be back at the end of each run.
+   * - Privileged check for remote management access
+     - ``mgmt_put_get``, ``mgmt_put``, ``db_violations``
+     - Allowed management puts and gets change and read registers. Unprivileged sources are
+       refused at the decoder, and unprivileged packets or contexts are NACKed ``MGMT_DENIED``.
+   * - Fault containment, error notifications and remote NACKs with their codes
+     - ``origin_errors``, ``nack_errors``, ``nack_write``, ``read_error_first``,
+       ``read_error_late``, ``error_ntf_all``, ``random_errors``, ``random_mixed_errors``,
+       ``cover_refusals``, ``release_unsupported``
+     - Each failing command ends with one error entry with the predicted code, the others
+       complete, and counters and the first-error capture match the model.
+   * - Teardown aborts queued commands and drains outstanding gets
+     - ``cover_aborts``, ``teardown_remote_gets``, ``teardown_silent``, ``teardown_inbound_drain``,
+       ``r3_1_one_end_per_tag``, ``r3_4_all_tags_busy``
+     - Queued and outstanding commands end ``ABORTED`` once, and the teardown completes with
+       ``TIMEOUT`` 0 and the peer silent.
+   * - Register file
+     - ``release_registers``, ``reg_reset``, every test
+     - The map, responses, field widths, reset values and response times of the specification.
+       Every run ends by comparing every counter and the first-error capture with the model.
+       Byte strobes and counter saturation are not tested, because the register driver always
+       writes all four bytes and a counter would need 2^32 events.
+   * - No port accepts a transfer in reset
+     - ``release_reset_ports``, ``reg_reset``
+     - Every READY and valid output of the node in reset is low from its second reset cycle.
+   * - Each reset alone, in mid-traffic, and an access in the first cycle after it
+     - ``reset_node0``, ``reset_node1``, ``reset_busy0``, ``reset_busy1``, ``reset_gets0``,
+       ``reset_gets1``, ``xlat_reset0``, ``xlat_reset1``, ``reset_ntf0``, ``reset_ntf1``,
+       ``reset_mid_burst``, ``first_cycle``, ``first_cycle_get``, ``first_cycle_xlat``,
+       ``first_cycle_ntf``
+     - The surviving node drains, cut packets are counted, and traffic after the reset matches
+       the model.
+   * - Every accepted command yields exactly one completion or error notification
+     - Every test
+     - Each ring entry is matched to one command, and each command must have its one outcome at
+       the end.
+   * - Destination bytes equal source bytes
+     - Every test
+     - The final memory images of both nodes must equal the model's byte for byte.
+   * - No notification before its data is acknowledged
+     - Every test
+     - Checked from the B and AW pins, with the single-beat gap given in the known issues.
+   * - Atomics linearizable per address
+     - Every test, ``cas_race``, ``dr10_amo_put_word``
+     - Old values and final words must fit one serial order per word.
+   * - No access uses a translation after its invalidation completes
+     - Every test with translation on, ``xlat_inval_race``
+     - The invalidation scoreboard, with completion taken at the first done read.
+   * - Corner cases: a ring filling while gets stream in, an invalidation racing a translated
+       operation, a get response after its timeout, compare-and-swaps from two nodes on one word in
+       consecutive cycles, teardown with gets outstanding remotely
+     - ``ntf_ring_fill_gets``, ``xlat_inval_race``, ``get_after_timeout``, ``cas_race``,
+       ``teardown_remote_gets``
+     - As in the rows above.
+   * - Immediate put, doorbell W handshake to first egress beat, 10 cycles
+     - ``perf_latency``
+     - Measured with AW first, together and W three cycles early.
+   * - Last ingress beat to the data write's AWVALID, 10 cycles with a TLB hit
+     - ``perf_latency_xlat``, ``perf_latency``
+     - Measured with a hit and with translation bypassed.
+   * - Final B to the notification's AWVALID, 4 cycles
+     - ``perf_ntf_latency``
+     - Measured for a put, an immediate put and a notification put at the destination, and a get
+       at its origin.
+   * - 4 KB puts at 90% of the port with 77-cycle host reads
+     - ``perf_bandwidth``, ``perf_bandwidth_xlat``
+     - Payload bytes per cycle, translation bypassed and on.
+   * - Egress arbiter wait at most 64 cycles under full random backpressure
+     - ``perf_egress_wait``, ``perf_egress_wait_slow``, every test
+     - The network port's checker asserts the limit in every run, and the egress tests also
+       measure it from the pins.
+   * - One 384 MHz clock on ASAP7
+     - ``make synth``, ``make pnr``
+     - Not a simulation test. The README gives the slack and which layouts are done.
+
+The later hardware features of the requirements (send and receive, triggered operations, barrier
+and reduction offload, 2 MB pages, selective retransmission) are not part of release 1.0.
 
 Requester testbench
 -------------------
