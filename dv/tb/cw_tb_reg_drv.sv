@@ -39,6 +39,7 @@ module cw_tb_reg_drv
     int unsigned addr;
     logic [31:0] data;
     int expect_resp;
+    logic [3:0] strb;
   } request_t;
 
   // Settings, changed by tests
@@ -68,9 +69,9 @@ module cw_tb_reg_drv
 
   // Queue an access and return its ticket, with the response it must get (-1 for any)
   function automatic int issue(bit write, int unsigned addr, logic [31:0] data,
-                               int expect_resp = CW_AXI_RESP_OKAY);
-    if (write) write_requests.push_back('{issued, addr, data, expect_resp});
-    else read_requests.push_back('{issued, addr, data, expect_resp});
+                               int expect_resp = CW_AXI_RESP_OKAY, logic [3:0] strb = 4'hf);
+    if (write) write_requests.push_back('{issued, addr, data, expect_resp, strb});
+    else read_requests.push_back('{issued, addr, data, expect_resp, strb});
     return issued++;
   endfunction
 
@@ -166,7 +167,7 @@ module cw_tb_reg_drv
             awaddr <= write_requests[0].addr[15:0];
             awvalid <= 1'b1;
             wdata <= write_requests[0].data;
-            wstrb <= 4'hf;
+            wstrb <= write_requests[0].strb;
             wvalid <= 1'b1;
             aw_done = 0;
             w_done = 0;

@@ -734,6 +734,76 @@
       tb_error($sformatf("%0d injected requests got no reply", model.foreign_keys[1].size()));
   endtask
 
+  // Write a register of node 1 with the given byte strobes
+  task automatic release_strobe_write(int unsigned addr, logic [31:0] data, logic [3:0] strobes);
+    int ticket = g_node[1].u_reg.issue(1, addr, data, CW_AXI_RESP_OKAY, strobes);
+    do tick(1); while (!g_node[1].u_reg.finished(ticket));
+    void'(g_node[1].u_reg.result(ticket));
+  endtask
+
+  // Byte strobes on node 1's register writes
+  task automatic test_release_register_strobes();
+    int ctx = CW_NUM_CTX - 1;
+    longint done_cycle;
+
+    // Merge bytes into read-write registers
+    $display("[%0d] partial writes of TIMEOUT, MSI_DATA and RING_READ", cycle);
+    reg_write(1, reg_offset("CW_REG_TIMEOUT"), 32'h0000_1234);
+    release_strobe_write(reg_offset("CW_REG_TIMEOUT"), 32'h0000_ab00, 4'b0010);
+    release_expect(1, 0, reg_offset("CW_REG_TIMEOUT"), 0, CW_AXI_RESP_OKAY, 32'hab34, 32'hffff);
+    release_strobe_write(reg_offset("CW_REG_TIMEOUT"), 32'hffff_ffcd, 4'b0001);
+    release_expect(1, 0, reg_offset("CW_REG_TIMEOUT"), 0, CW_AXI_RESP_OKAY, 32'habcd, 32'hffff);
+    release_strobe_write(reg_offset("CW_REG_TIMEOUT"), 32'hffff_ffff, 4'b0000);
+    release_expect(1, 0, reg_offset("CW_REG_TIMEOUT"), 0, CW_AXI_RESP_OKAY, 32'habcd, 32'hffff);
+    set_timeout(1, 0);
+    reg_write(1, ctx_offset(ctx, "CW_CTX_MSI_DATA"), 32'h1122_3344);
+    release_strobe_write(ctx_offset(ctx, "CW_CTX_MSI_DATA"), 32'haa00_00bb, 4'b1000);
+    release_expect(1, 0, ctx_offset(ctx, "CW_CTX_MSI_DATA"), 0, CW_AXI_RESP_OKAY, 32'haa22_3344);
+    reg_write(1, ctx_offset(ctx, "CW_CTX_RING_READ"), 32'h0000_1234);
+    release_strobe_write(ctx_offset(ctx, "CW_CTX_RING_READ"), 32'h0000_5678, 4'b0010);
+    release_expect(1, 0, ctx_offset(ctx, "CW_CTX_RING_READ"), 0, CW_AXI_RESP_OKAY, 32'h5634,
+                   32'hffff);
+
+    // Clear a counter only with a strobe set
+    $display("[%0d] counter and first-error clears under strobes", cycle);
+    for (int i = 0; i < 2; i++)
+      db_raw(1, db_addr(0, 1, 1, CW_CMD_PUT), 0, CW_DB_AWSIZE, CW_AXI_BURST_INCR, 32'h0000_00ff,
+             put_data(src_page(1), dst_page(0), 8));
+    put(1, 0, 1, 1, src_page(2), dst_page(0), 0);
+    wait_done(40000, 100);
+    release_strobe_write(reg_offset("CW_REG_CNT_DB_REJECT"), 32'h0, 4'b0000);
+    release_expect(1, 0, reg_offset("CW_REG_CNT_DB_REJECT"), 0, CW_AXI_RESP_OKAY, 2);
+    release_strobe_write(reg_offset("CW_REG_CNT_DB_REJECT"), 32'h0, 4'b0100);
+    release_expect(1, 0, reg_offset("CW_REG_CNT_DB_REJECT"), 0, CW_AXI_RESP_OKAY, 0);
+    model.counts[1].db_reject = 0;
+
+    // Clear the capture only with bit 31 under its strobe
+    release_strobe_write(reg_offset("CW_REG_ERR_INFO"), 32'h8000_0000, 4'b0111);
+    release_expect(1, 0, reg_offset("CW_REG_ERR_INFO"), 0, CW_AXI_RESP_OKAY, 32'h8000_0000,
+                   32'h8000_0000);
+    release_strobe_write(reg_offset("CW_REG_ERR_INFO"), 32'h8000_0000, 4'b1000);
+    release_expect(1, 0, reg_offset("CW_REG_ERR_INFO"), 0, CW_AXI_RESP_OKAY, 0);
+    clear_counters(1);
+
+    // Start no command without a strobe, and take only the written lanes of one
+    $display("[%0d] INV_CMD and TD_CMD under strobes", cycle);
+    release_strobe_write(reg_offset("CW_REG_INV_CMD"), 32'h0000_0002, 4'b0000);
+    release_strobe_write(reg_offset("CW_REG_TD_CMD"), 32'h0000_00fe, 4'b0000);
+    tick(50);
+    release_expect(1, 0, reg_offset("CW_REG_STATUS"), 0, CW_AXI_RESP_OKAY, 0);
+    release_expect(1, 0, reg_offset("CW_REG_INV_STATUS"), 0, CW_AXI_RESP_OKAY, 0);
+    release_expect(1, 0, reg_offset("CW_REG_TD_STATUS"), 0, CW_AXI_RESP_OKAY, 0);
+    model.teardown_begin(1, 254);
+    release_strobe_write(reg_offset("CW_REG_TD_CMD"), 32'h0000_fffe, 4'b0001);
+    wait_teardown(1, 254, 20000, done_cycle);
+    release_expect(1, 0, reg_offset("CW_REG_TD_STATUS"), 0, CW_AXI_RESP_OKAY, 32'h0000_fe00,
+                   32'h0000_ff03);
+
+    // Run traffic through the node afterwards
+    $display("[%0d] traffic after the partial writes", cycle);
+    for (int i = 0; i < 40; i++) random_command($urandom_range(1), $urandom_range(1), 16, 2);
+  endtask
+
   `CW_TB_TEST("release_registers", test_release_registers())
   `CW_TB_TEST("release_high_contexts", test_release_high_contexts())
   `CW_TB_TEST("release_tlb_capacity", test_release_tlb_capacity())
@@ -741,3 +811,4 @@
   `CW_TB_TEST("release_payload_bursts", test_release_payload_bursts())
   `CW_TB_TEST("release_reset_ports", test_release_reset_ports())
   `CW_TB_TEST("release_unsupported", test_release_unsupported())
+  `CW_TB_TEST("release_register_strobes", test_release_register_strobes())
