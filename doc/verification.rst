@@ -258,6 +258,11 @@ Tests
        ``ERR_INFO`` clears, and every register zero after a reset. A monitor on the pins times each
        access: a read must answer 2 cycles after AR, a write's B at most 2 cycles after AW and W,
        and the ring, interrupt and MSI registers within 16 cycles.
+   * - ``release_register_strobes``
+     - Partial writes of node 1's registers: bytes merged under their strobes, a counter cleared
+       and ``ERR_INFO`` released only with a strobe on the bit that does it, no ``INV_CMD`` or
+       ``TD_CMD`` without a strobe, and a teardown that takes its context from the written lane
+       alone.
    * - ``release_high_contexts``
      - Every command with every notification enable between contexts 192 to 255 of both nodes,
        with data, atomic words and the MSI address above address bit 43. The rings stay in the
@@ -489,11 +494,10 @@ named. The invariants marked "every test" are checked by the scoreboard and the 
      - Queued and outstanding commands end ``ABORTED`` once, and the teardown completes with
        ``TIMEOUT`` 0 and the peer silent.
    * - Register file
-     - ``release_registers``, ``reg_reset``, every test
-     - The map, responses, field widths, reset values and response times of the specification.
-       Every run ends by comparing every counter and the first-error capture with the model.
-       Byte strobes and counter saturation are not tested, because the register driver always
-       writes all four bytes and a counter would need 2^32 events.
+     - ``release_registers``, ``release_register_strobes``, ``reg_reset``, every test
+     - The map, responses, field widths, byte strobes, reset values and response times of the
+       specification. Every run ends by comparing every counter and the first-error capture with
+       the model. Counter saturation is not tested, because a counter would need 2^32 events.
    * - No port accepts a transfer in reset
      - ``release_reset_ports``, ``reg_reset``
      - Every READY and valid output of the node in reset is low from its second reset cycle.
