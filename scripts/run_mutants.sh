@@ -6,6 +6,7 @@ table=${MUTANTS_TABLE:-dv/mutants/table.tsv}
 out=${MUTANTS_OUT:-build/mutants}
 verilator=${VERILATOR:-verilator}
 eqy=${EQY:-eqy}
+prover=${MUTANTS_PROVER:-abc}
 cores=$(nproc 2>/dev/null || echo 2)
 jobs=${MUTANTS_JOBS:-$cores}
 [ "$jobs" -ge 1 ] 2>/dev/null || jobs=1
@@ -97,6 +98,17 @@ limit_for() {
     echo $((seconds * 5 > 300 ? seconds * 5 : 300))
 }
 
+# Replace the old text on one line of a file, fail if the line no longer holds it
+mutate() {
+    OLD=$3 NEW=$4 perl -i -ne '
+        if ($. == '"$2"') {
+            my $pos = index($_, $ENV{OLD});
+            if ($pos < 0) { $gone = 1 } else { substr($_, $pos, length $ENV{OLD}) = $ENV{NEW} }
+        }
+        print;
+        END { exit($gone ? 3 : 0) }' "$1" 2>/dev/null
+}
+
 # Run one mutant, leave its result line in its directory
 run_one() {
     local id=$1 row file line old new test result proof dir start outcome detail status added limit
@@ -113,20 +125,14 @@ run_one() {
     # Apply the one-line change
     outcome=""
     detail=""
-    if ! OLD=$old NEW=$new perl -i -ne '
-        if ($. == '"$line"') {
-            my $pos = index($_, $ENV{OLD});
-            if ($pos < 0) { $gone = 1 } else { substr($_, $pos, length $ENV{OLD}) = $ENV{NEW} }
-        }
-        print;
-        END { exit($gone ? 3 : 0) }' "$dir/$file" 2>/dev/null; then
+    if ! mutate "$dir/$file" "$line" "$old" "$new"; then
         outcome="line gone"
         detail="$file:$line no longer holds the old text"
     elif ! lint_design "$dir"; then
         outcome="build error"
         detail=$(grep -m1 '%Error' "$dir/lint.log" | cut -c1-160)
-    elif [ "${proof%% *}" = eqy ]; then
-        # Prove the mutant equivalent instead of running its test
+    elif [ "${proof%% *}" = eqy ] && [ "$prover" = eqy ]; then
+        # Prove the mutant equivalent with eqy instead of running its test
         if (cd "$dir" && TMPDIR=/tmp "$eqy" -f -j 2 -d eqy "$root/${proof#eqy }" >eqy.log 2>&1) &&
             [ -f "$dir/eqy/PASS" ]; then
             outcome=equivalent
@@ -135,6 +141,16 @@ run_one() {
             outcome="proof failed"
             detail=$(grep -m1 -E 'ERROR|FAIL|Error' "$dir/eqy.log" | cut -c1-160)
             detail=${detail:-see $dir/eqy.log}
+        fi
+    elif [ "${proof%% *}" = eqy ]; then
+        # Prove the mutant equivalent with a miter and ABC instead of running its test
+        if (cd "$dir" && bash "$root/scripts/mutant_equiv.sh" "$root/${proof#eqy }" equiv >equiv.log 2>&1); then
+            outcome=equivalent
+            detail="miter of ${proof#eqy }, $(grep -m1 -o 'kept registers: .*' "$dir/equiv.log")"
+        else
+            outcome="proof failed"
+            detail=$(grep -E '^equiv: ' "$dir/equiv.log" | tail -n 1 | cut -c1-160)
+            detail=${detail:-see $dir/equiv.log}
         fi
     elif ! build_for "$dir" "$test"; then
         outcome="build error"
@@ -188,6 +204,37 @@ run_one() {
 if [ "${1:-}" = --one ]; then
     run_one "$2"
     exit 0
+fi
+
+# Check that a proof script fails on the fault of a killed row. Each argument is ID:SCRIPT.
+if [ "${1:-}" = --control ]; then
+    shift
+    failed=0
+    for pair in "$@"; do
+        id=${pair%%:*}
+        script=${pair#*:}
+        IFS=$'\t' read -r _ file line old new test result proof <<<"$(row_of "$id")"
+        dir=$out/control-$id
+        copy_tree "$root" "$dir"
+        mkdir -p "$dir/gold/$(dirname "$file")"
+        cp "$root/$file" "$dir/gold/$file"
+        if ! mutate "$dir/$file" "$line" "$old" "$new"; then
+            echo "control $id: $file:$line no longer holds the old text"
+            failed=1
+            continue
+        fi
+        (cd "$dir" && bash "$root/scripts/mutant_equiv.sh" "$root/$script" equiv >equiv.log 2>&1)
+        status=$?
+        verdict=$(grep -E '^equiv: ' "$dir/equiv.log" | tail -n 1)
+        # Accept only a counterexample, never a miter that failed to build
+        if [ $status -ne 0 ] && echo "$verdict" | grep -Eq 'equiv: (SATISFIABLE|Networks are not equivalent|Networks are NOT EQUIVALENT)'; then
+            echo "control $id with $script: refuted as it must be ($verdict)"
+        else
+            echo "control $id with $script: FAIL, the proof did not refute the fault ($verdict)"
+            failed=1
+        fi
+    done
+    exit $failed
 fi
 
 [ -f "$table" ] || { echo "no mutant table $table"; exit 1; }

@@ -65,19 +65,43 @@ A row that survives its test is settled in the `survivor` column in one of three
 
 The proof scripts are run from the mutant copy. They read the mutated file from its own path and
 the unmutated file from `gold/`, where the runner places it, and compare the unit module. Unchanged
-submodules are read with `-lib` as black boxes, and wide buses are merged into one partition each
-to keep the proof short. Use the `sby` strategy. The `sat` strategy of the installed eqy passes
-designs whose registers differ (a register loading `d` against one loading `!d`), so it proves
-nothing about sequential logic. Set `TMPDIR=/tmp` if you run a proof by hand.
+submodules are read with `-lib` as black boxes.
 
-By default a proof compares every register one to one, so it cannot settle a fault that only
-changes a reset value, even when that value is never seen. Such a row is either waived with its
-reason, or proved as row 21 is: the register and every state register or net that decides when it
-is read are left unmatched on both sides (`gold-nomatch`, `gate-nomatch`), so they stay inside the
-partitions, and the `abc pdr` engine searches for an invariant from their reset. A net must be left
-unmatched under each of its names (row 21 lists `take`, `plan_take` and `op_header`), because a
-matched one is a free input and the proof then fails. With an observable fault added to the flag's
-load, the same script fails, which was checked once by hand.
+The runner proves a script with `scripts/mutant_equiv.sh`, which reads only the `[gold]` and
+`[gate]` sections and the `gold-nomatch` names of the script. It builds both sides in Yosys, turns
+every black box into ports (its outputs become inputs shared by both sides and its inputs are
+compared), unmaps enables and resets into logic and then cuts every register the same way. The
+two sides are joined into a miter, which is written as AIGER and proved by `dprove` of ABC. With
+no register left the proof is a combinational check of every output and every register input,
+from any state the two sides share. A register named in `gold-nomatch` is not cut and stays on
+both sides, starting from zero, and `dprove` searches for an inductive invariant over those
+registers. A proof passes only on `UNSATISFIABLE` or `Networks are equivalent`, and an undecided or
+broken proof fails the row. The work files are placed in `build/mutants/<id>/equiv/`.
+
+Each proof takes under a minute on 2 cores (rows 36 and 37 about 45 s, row 21 about 20 s), where
+eqy on the same scripts took about 14 minutes each, most of it spent starting one SymbiYosys run
+per partition (1,164 partitions for row 21). Set `MUTANTS_PROVER=eqy` to run the scripts through
+eqy instead. The `[match]`, `[partition]` and `[strategy]` sections are read by eqy only. Use the
+`sby` strategy there. The `sat` strategy of the installed eqy passes designs whose registers
+differ (a register loading `d` against one loading `!d`), so it proves nothing about sequential
+logic. Set `TMPDIR=/tmp` if you run a proof by hand.
+
+A fault that only changes a reset value cannot be settled with every register cut, even when the
+value is never seen. Such a row is either waived with its reason,
+or proved as row 21 is: the register and every state register that decides when it is read are
+named in `gold-nomatch` (row 21 lists `plan_state_reg`, `plan_valid_reg` and `plan_last_reg`), so
+they stay sequential on both sides. For eqy, a net must also be left unmatched under each of its
+names (row 21 lists `take`, `plan_take` and `op_header`), because a matched one is a free input.
+The miter ignores names that are not registers.
+
+`make mutants-control` checks that the proofs can fail. It applies the fault of a killed row to a
+copy and runs a proof script of the same module on it: row 23 (the reset value of
+`plan_valid_reg`) with the script of row 21, and row 35 (the inverted reset of `cw_ntf_pipe`) with
+the script of row 36. The target passes only if ABC finds a counterexample for both, so a miter
+that fails to build does not count. It takes about a minute and is not part of `make ci`. It was
+run and both faults were refuted. With the `gold-nomatch` lines removed from the script of row 21,
+the proof of row 21 itself fails as well, because the cut register then shows its changed reset
+value.
 
 ## Outcomes
 
