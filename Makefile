@@ -18,15 +18,26 @@ export OBJCACHE CCACHE_DIR CCACHE_BASEDIR CCACHE_SLOPPINESS
 .PHONY: all ci lint test coverage elab model mutants synth pnr clean
 all: lint elab test
 
-# Checks run on every change. The plain testbench builds before the mutants fill the compiler
-# cache that the mutant copies build from, since make test builds with coverage.
+# Checks run on every change, stage by stage, each with its minutes
+CI_STAGES := lint elab test coverage formal mutants
+
 ci:
-	$(MAKE) lint
-	$(MAKE) elab
-	$(MAKE) test
-	$(MAKE) coverage
-	$(MAKE) formal
-	$(MAKE) mutants
+	@ci_start=$$(date +%s); summary=""; \
+	for stage in $(CI_STAGES); do \
+	  start=$$(date +%s); \
+	  echo "[ci] make $$stage started at $$(date -u +%H:%M:%S)"; \
+	  $(MAKE) $$stage; status=$$?; \
+	  minutes=$$(awk -v s=$$(( $$(date +%s) - start )) 'BEGIN { printf "%.1f", s / 60 }'); \
+	  summary="$$summary$${summary:+, }$$stage $$minutes"; \
+	  if [ $$status -ne 0 ]; then \
+	    echo "[ci] make $$stage FAILED after $$minutes min"; \
+	    echo "[ci] minutes per stage: $$summary"; \
+	    exit $$status; \
+	  fi; \
+	  echo "[ci] make $$stage passed in $$minutes min"; \
+	done; \
+	echo "[ci] minutes per stage: $$summary"; \
+	echo "[ci] all stages passed in $$(awk -v s=$$(( $$(date +%s) - ci_start )) 'BEGIN { printf "%.1f", s / 60 }') min"
 
 include $(wildcard mk/*.mk)
 
