@@ -33,6 +33,7 @@ NTF_CASES ?= \
 	write_error_busy:20
 
 NTF_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal \
+	--output-groups 0 --output-split 20000 --output-split-cfuncs 20000 \
 	--x-assign unique --x-initial unique \
 	--timescale 1ns/1ps --top-module cw_ntf_tb +incdir+rtl/include
 

@@ -61,6 +61,7 @@ TLB_CASES ?= \
 	random_dense:54
 
 TLB_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal \
+	--output-groups 0 --output-split 20000 --output-split-cfuncs 20000 \
 	--x-assign unique --x-initial unique \
 	--timescale 1ns/1ps --top-module cw_tlb_tb +incdir+rtl/include +incdir+$(TLB_DIR)
 

@@ -55,6 +55,7 @@ UNIT_CASES ?= \
 	random_long:8
 
 UNIT_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal \
+	--output-groups 0 --output-split 20000 --output-split-cfuncs 20000 \
 	--x-assign unique --x-initial unique \
 	--timescale 1ns/1ps --top-module cw_req_tb +incdir+rtl/include
 
