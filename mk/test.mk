@@ -16,7 +16,7 @@ TB_VFLAGS := --binary --timing --assert --x-initial unique -j 2 --top-module cw_
 	-Irtl/include -Idv/tb -Idv/tests -CFLAGS -I$(abspath include) -CFLAGS -O1
 TB_UNIT := unit-test tlb-test ntf-test
 
-.PHONY: test tb-test tb-build
+.PHONY: test tb-test tb-build unit-tests
 
 tb-build: $(TB_BIN)
 
@@ -33,5 +33,12 @@ test:
 	@mkdir -p $(COV_DATA)
 	@CW_COV_DIR=$(abspath $(COV_DATA)) $(COV_MAKE) tb-test
 
-tb-test: $(TB_UNIT)
+# Build the two-node testbench while the unit testbenches build and run, because the unit
+# cases and the serial steps of each build leave a core idle
+tb-test:
+	@$(MAKE) --no-print-directory -j2 tb-build unit-tests
 	@bash dv/tests/run_tests.sh $(TB_BUILD) "$(MAKE) --no-print-directory tb-build"
+
+# Run the unit testbenches one after another
+unit-tests:
+	@for target in $(TB_UNIT); do $(MAKE) --no-print-directory $$target || exit 1; done
