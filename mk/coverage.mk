@@ -30,7 +30,12 @@ $(BUILD)/tlb_unit/obj/Vcw_tlb_tb: $(COV_TLB_SOURCES) dv/cover/cw_cover.vlt
 $(BUILD)/ntf_unit/obj/Vcw_ntf_tb: $(COV_NTF_SOURCES) dv/cover/cw_cover.vlt
 endif
 
-.PHONY: coverage
+.PHONY: coverage cov-unit-build cov-tlb-build cov-ntf-build cov-tb-build \
+	cov-unit-test cov-tlb-test cov-ntf-test
+
+# Build or run one coverage testbench alone, as the mutant copies do
+cov-unit-build cov-tlb-build cov-ntf-build cov-tb-build cov-unit-test cov-tlb-test cov-ntf-test:
+	@$(COV_MAKE) $(patsubst cov-%,%,$@)
 
 # Merge the data of the last make test and report it
 coverage:

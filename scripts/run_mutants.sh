@@ -37,17 +37,18 @@ lint_design() {
         --top-module cw_rma >lint.log 2>&1)
 }
 
-# Build the testbench a test needs
+# Build the testbench a test needs. The copies use the coverage builds of make test, so after
+# make test their unchanged objects come from the compiler cache.
 build_for() {
     local dir=$1 test=$2 target
     case $test in
-    unit-test) target=unit-build ;;
-    tlb-test) target=tlb-build ;;
-    ntf-test) target=ntf-build ;;
-    tb:*) target=tb-build ;;
+    unit-test) target=cov-unit-build ;;
+    tlb-test) target=cov-tlb-build ;;
+    ntf-test) target=cov-ntf-build ;;
+    tb:*) target=cov-tb-build ;;
     *) return 2 ;;
     esac
-    (cd "$dir" && make --no-print-directory "$target" BUILD=build >>"build-$target.log" 2>&1)
+    (cd "$dir" && make --no-print-directory "$target" >>"build-$target.log" 2>&1)
 }
 
 # Run one named test in a built copy. Prints the first failure line, returns 0 on a pass,
@@ -56,7 +57,9 @@ run_test() {
     local dir=$1 test=$2 limit=$3 log=$4 name seed status
     case $test in
     unit-test | tlb-test | ntf-test)
-        (cd "$dir" && timeout "$limit" make --no-print-directory "$test" BUILD=build) >"$log" 2>&1
+        mkdir -p "$dir/build/cov/data"
+        (cd "$dir" && CW_COV_DIR=$(pwd)/build/cov/data timeout "$limit" \
+            make --no-print-directory "cov-$test") >"$log" 2>&1
         status=$?
         [ $status -eq 124 ] && return 124
         if [ $status -eq 0 ] && grep -Eq '^[0-9]+ passed, 0 failed$' "$log"; then
@@ -69,8 +72,10 @@ run_test() {
         name=${test#tb:}
         seed=${name#*:}
         name=${name%%:*}
-        (cd "$dir" && timeout "$limit" build/tb/obj/Vcw_tb_top +TEST="$name" +SEED="$seed" \
-            +verilator+seed+"$seed" +verilator+rand+reset+2) >"$log" 2>&1
+        mkdir -p "$dir/build/cov/data"
+        (cd "$dir" && timeout "$limit" build/cov/tb/obj/Vcw_tb_top +TEST="$name" +SEED="$seed" \
+            +verilator+seed+"$seed" +verilator+rand+reset+2 \
+            +verilator+coverage+file+build/cov/data/"$name-$seed.dat") >"$log" 2>&1
         status=$?
         [ $status -eq 124 ] && return 124
         if [ $status -eq 0 ] && grep -q "^PASS $name" "$log" && ! grep -q '^FAIL' "$log"; then
@@ -192,7 +197,7 @@ run_one() {
     fi
 
     # Drop the compiled testbench, each copy holds about 200 MB of it
-    rm -rf "$dir"/build/*/obj
+    rm -rf "$dir"/build/cov/*/obj
 
     # Record and show the result
     printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$test" "$outcome" "$(($(date +%s) - start))" "$detail" \
@@ -372,15 +377,17 @@ for id in "${ids[@]}"; do
     rm -f "$out/$id/result.tsv"
 done
 
-# Start the equivalence proofs first, then the two-node builds, longest first
+# Start the longest rows first, so no core is left with a long row at the end. The two-node
+# rows rebuild the largest testbench, the unit rows a small one, and a proof takes about a minute.
 for id in "${ids[@]}"; do
     IFS=$'\t' read -r _ file line old new test result proof <<<"$(row_of "$id")"
+    seconds=$(awk -F'\t' -v t="$test" '$1 == t { print $2; exit }' "$base/times")
     case $proof:$test in
-    eqy*) echo "0 $id" ;;
-    *:unit-test | *:tlb-test | *:ntf-test) echo "2 $id" ;;
-    *) echo "1 $id" ;;
+    eqy*) echo "3 0 $id" ;;
+    *:unit-test | *:tlb-test | *:ntf-test) echo "2 ${seconds:-0} $id" ;;
+    *) echo "1 ${seconds:-0} $id" ;;
     esac
-done | sort -s -k1,1n | cut -d' ' -f2 | xargs -P "$jobs" -n 1 bash "$0" --one
+done | sort -s -k1,1n -k2,2nr | cut -d' ' -f3 | xargs -P "$jobs" -n 1 bash "$0" --one
 
 # Collect the results in table order
 results=$out/results.tsv

@@ -15,8 +15,14 @@ MUTANTS_JOBS=2 make mutants
 The runner first copies and lints the unmutated tree in `build/mutants/baseline/` and runs every test
 the rows name. If any of them fails there, the run stops, because its rows would be killed by the
 failure and not by the fault. The rows then run `MUTANTS_JOBS` at a time (one per core by default),
-each with its own testbench build. The copies share one ccache, and the testbench compiles each
-generated file on its own, so a copy recompiles only the few files its fault changed. A test is
+each building only the testbench its test needs. The rows with two-node tests start first, longest
+test first, then the unit rows and last the proofs, so that both cores stay busy to the end.
+
+The baseline and every copy use the coverage builds of `make test` (`make cov-tb-build` and the
+like, in `build/cov/`), and all of them share the ccache in `build/ccache`. After `make test`, as in
+`make ci`, the baseline compiles nothing, and a copy recompiles only the few files its fault
+changed, because the testbench compiles each generated file on its own. The coverage counters add
+no state that the design reads, so a row sees the same test as `make test` runs. A test is
 stopped after five times its unmutated run time, and at least 300 s, unless you set
 `MUTANTS_TIMEOUT` in seconds. The floor leaves a hung two-node run the time to reach its own
 200,000-cycle traffic timeout on a loaded 2-core machine, so the hang is reported by the testbench.
