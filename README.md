@@ -169,9 +169,27 @@ Test command: `make ci`
 | `make same-netlist SAME_NETLIST_REF=<rev>` | Compares the elaborated netlist of the tree with that of a git revision, statement by statement, for changes that must leave the design as it is (outside CI) |
 | `make ci` | `lint`, `elab`, `test`, `coverage`, `formal` and `mutants` |
 
-`bash .ci/run` was run on a clean clone with an empty HOME, held to 2 cores with `taskset -c 0,1`,
-on a machine that was running a layout and other simulations on its other cores at the same time.
-It had not finished after 78 minutes, with the three longest equivalence proofs of the mutant stage still running, so it is over the 60 minutes required on a 2-core machine. The stages took:
+`make ci` runs its stages in the order of the table and prints a `[ci]` line when each stage
+starts and ends, with its minutes, and at the end the minutes of every stage on one line, so a CI
+log shows where the time goes. The stages share their work where they can:
+
+- `make test` builds the two-node testbench while the three unit testbenches build and run their
+  cases, and then runs the two-node tests two at a time.
+- `make test` and `make coverage` share one coverage build and one set of runs.
+- `make mutants` builds its copies with the same coverage flags, so the compiler cache that
+  `make test` filled in `build/ccache` gives the baseline every object and each copy all but the
+  few files its fault changed.
+- The equivalent mutant rows are proved with a miter and ABC in under a minute each
+  (dv/mutants/README.md).
+
+The PERF figures of `perf_latency`, `perf_rate`, `perf_bandwidth`, `perf_ntf_latency` and
+`perf_latency_xlat` are identical with and without the coverage counters. `perf_arbiter` differs
+(see the known issues).
+
+The last timed run of `bash .ci/run` was made before these changes, on a clean clone with an empty
+HOME, held to 2 cores with `taskset -c 0,1`, on a machine that was running a layout and other
+simulations on its other cores. It had not finished after 78 minutes, which is over the 60 minutes
+required on a 2-core machine. Its stages took:
 
 | Stage | Minutes |
 | --- | --- |
@@ -182,14 +200,4 @@ It had not finished after 78 minutes, with the three longest equivalence proofs 
 | Plain testbench builds before the mutants | 11 |
 | `make mutants`, 30 rows | over 33 (27 rows in the first 33 minutes) |
 
-That run built the plain testbenches in the tree before the mutants. They were removed from
-`make ci` after it, because the mutant run's baseline copy builds the same testbenches into the
-shared ccache first, and the mutant run now starts its three long equivalence proofs (up to 14
-minutes each) first instead of last. The whole of `make ci` has not been timed again on 2 cores
-after these two changes. Without the plain builds the stages above still come to more than 67 minutes.
-
-`make test` and `make coverage` share one coverage build and one set of runs. The PERF figures of
-`perf_latency`, `perf_rate`, `perf_bandwidth`, `perf_ntf_latency` and `perf_latency_xlat` are
-identical with and without the coverage counters. `perf_arbiter` differs (see the known issues).
-
-Verilator 5.052, slang, Yosys with read_slang, eqy and SymbiYosys, ccache (Debian package, used for the testbench builds when present) and for the models rumur (Debian package) are used.
+Verilator 5.052, slang, Yosys with read_slang and its ABC (`yosys-abc`), eqy and SymbiYosys, ccache (Debian package, used for the testbench builds when present) and for the models rumur (Debian package) are used.
