@@ -84,9 +84,9 @@ both sides, starting from zero, and `dprove` searches for an inductive invariant
 registers. A proof passes only on `UNSATISFIABLE` or `Networks are equivalent`, and an undecided or
 broken proof fails the row. The work files are placed in `build/mutants/<id>/equiv/`.
 
-Each proof takes under a minute on 2 cores (rows 36 and 37 about 45 s, row 21 about 20 s), where
-eqy on the same scripts took about 14 minutes each, most of it spent starting one SymbiYosys run
-per partition (1,164 partitions for row 21). Set `MUTANTS_PROVER=eqy` to run the scripts through
+In a 2-core `make mutants` on a loaded machine the proofs of rows 21, 36 and 37 took 29, 26 and
+26 s. eqy took 1,096, 956 and 681 s on the same scripts in an earlier 2-core `make mutants`, most of
+it spent starting one SymbiYosys run per partition (1,164 partitions for row 21). Set `MUTANTS_PROVER=eqy` to run the scripts through
 eqy instead. The `[match]`, `[partition]` and `[strategy]` sections are read by eqy only. Use the
 `sby` strategy there. The `sat` strategy of the installed eqy passes designs whose registers
 differ (a register loading `d` against one loading `!d`), so it proves nothing about sequential
