@@ -6,6 +6,7 @@ table=${MUTANTS_TABLE:-dv/mutants/table.tsv}
 out=${MUTANTS_OUT:-build/mutants}
 verilator=${VERILATOR:-verilator}
 eqy=${EQY:-eqy}
+prover=${MUTANTS_PROVER:-abc}
 cores=$(nproc 2>/dev/null || echo 2)
 jobs=${MUTANTS_JOBS:-$cores}
 [ "$jobs" -ge 1 ] 2>/dev/null || jobs=1
@@ -36,17 +37,18 @@ lint_design() {
         --top-module cw_rma >lint.log 2>&1)
 }
 
-# Build the testbench a test needs
+# Build the testbench a test needs. The copies use the coverage builds of make test, so after
+# make test their unchanged objects come from the compiler cache.
 build_for() {
     local dir=$1 test=$2 target
     case $test in
-    unit-test) target=unit-build ;;
-    tlb-test) target=tlb-build ;;
-    ntf-test) target=ntf-build ;;
-    tb:*) target=tb-build ;;
+    unit-test) target=cov-unit-build ;;
+    tlb-test) target=cov-tlb-build ;;
+    ntf-test) target=cov-ntf-build ;;
+    tb:*) target=cov-tb-build ;;
     *) return 2 ;;
     esac
-    (cd "$dir" && make --no-print-directory "$target" BUILD=build >>"build-$target.log" 2>&1)
+    (cd "$dir" && make --no-print-directory "$target" >>"build-$target.log" 2>&1)
 }
 
 # Run one named test in a built copy. Prints the first failure line, returns 0 on a pass,
@@ -55,7 +57,9 @@ run_test() {
     local dir=$1 test=$2 limit=$3 log=$4 name seed status
     case $test in
     unit-test | tlb-test | ntf-test)
-        (cd "$dir" && timeout "$limit" make --no-print-directory "$test" BUILD=build) >"$log" 2>&1
+        mkdir -p "$dir/build/cov/data"
+        (cd "$dir" && CW_COV_DIR=$(pwd)/build/cov/data timeout "$limit" \
+            make --no-print-directory "cov-$test") >"$log" 2>&1
         status=$?
         [ $status -eq 124 ] && return 124
         if [ $status -eq 0 ] && grep -Eq '^[0-9]+ passed, 0 failed$' "$log"; then
@@ -68,8 +72,10 @@ run_test() {
         name=${test#tb:}
         seed=${name#*:}
         name=${name%%:*}
-        (cd "$dir" && timeout "$limit" build/tb/obj/Vcw_tb_top +TEST="$name" +SEED="$seed" \
-            +verilator+seed+"$seed" +verilator+rand+reset+2) >"$log" 2>&1
+        mkdir -p "$dir/build/cov/data"
+        (cd "$dir" && timeout "$limit" build/cov/tb/obj/Vcw_tb_top +TEST="$name" +SEED="$seed" \
+            +verilator+seed+"$seed" +verilator+rand+reset+2 \
+            +verilator+coverage+file+build/cov/data/"$name-$seed.dat") >"$log" 2>&1
         status=$?
         [ $status -eq 124 ] && return 124
         if [ $status -eq 0 ] && grep -q "^PASS $name" "$log" && ! grep -q '^FAIL' "$log"; then
@@ -97,6 +103,17 @@ limit_for() {
     echo $((seconds * 5 > 300 ? seconds * 5 : 300))
 }
 
+# Replace the old text on one line of a file, fail if the line no longer holds it
+mutate() {
+    OLD=$3 NEW=$4 perl -i -ne '
+        if ($. == '"$2"') {
+            my $pos = index($_, $ENV{OLD});
+            if ($pos < 0) { $gone = 1 } else { substr($_, $pos, length $ENV{OLD}) = $ENV{NEW} }
+        }
+        print;
+        END { exit($gone ? 3 : 0) }' "$1" 2>/dev/null
+}
+
 # Run one mutant, leave its result line in its directory
 run_one() {
     local id=$1 row file line old new test result proof dir start outcome detail status added limit
@@ -113,20 +130,14 @@ run_one() {
     # Apply the one-line change
     outcome=""
     detail=""
-    if ! OLD=$old NEW=$new perl -i -ne '
-        if ($. == '"$line"') {
-            my $pos = index($_, $ENV{OLD});
-            if ($pos < 0) { $gone = 1 } else { substr($_, $pos, length $ENV{OLD}) = $ENV{NEW} }
-        }
-        print;
-        END { exit($gone ? 3 : 0) }' "$dir/$file" 2>/dev/null; then
+    if ! mutate "$dir/$file" "$line" "$old" "$new"; then
         outcome="line gone"
         detail="$file:$line no longer holds the old text"
     elif ! lint_design "$dir"; then
         outcome="build error"
         detail=$(grep -m1 '%Error' "$dir/lint.log" | cut -c1-160)
-    elif [ "${proof%% *}" = eqy ]; then
-        # Prove the mutant equivalent instead of running its test
+    elif [ "${proof%% *}" = eqy ] && [ "$prover" = eqy ]; then
+        # Prove the mutant equivalent with eqy instead of running its test
         if (cd "$dir" && TMPDIR=/tmp "$eqy" -f -j 2 -d eqy "$root/${proof#eqy }" >eqy.log 2>&1) &&
             [ -f "$dir/eqy/PASS" ]; then
             outcome=equivalent
@@ -135,6 +146,16 @@ run_one() {
             outcome="proof failed"
             detail=$(grep -m1 -E 'ERROR|FAIL|Error' "$dir/eqy.log" | cut -c1-160)
             detail=${detail:-see $dir/eqy.log}
+        fi
+    elif [ "${proof%% *}" = eqy ]; then
+        # Prove the mutant equivalent with a miter and ABC instead of running its test
+        if (cd "$dir" && bash "$root/scripts/mutant_equiv.sh" "$root/${proof#eqy }" equiv >equiv.log 2>&1); then
+            outcome=equivalent
+            detail="miter of ${proof#eqy }, $(grep -m1 -o 'kept registers: .*' "$dir/equiv.log")"
+        else
+            outcome="proof failed"
+            detail=$(grep -E '^equiv: ' "$dir/equiv.log" | tail -n 1 | cut -c1-160)
+            detail=${detail:-see $dir/equiv.log}
         fi
     elif ! build_for "$dir" "$test"; then
         outcome="build error"
@@ -176,7 +197,7 @@ run_one() {
     fi
 
     # Drop the compiled testbench, each copy holds about 200 MB of it
-    rm -rf "$dir"/build/*/obj
+    rm -rf "$dir"/build/cov/*/obj
 
     # Record and show the result
     printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$test" "$outcome" "$(($(date +%s) - start))" "$detail" \
@@ -188,6 +209,37 @@ run_one() {
 if [ "${1:-}" = --one ]; then
     run_one "$2"
     exit 0
+fi
+
+# Check that a proof script fails on the fault of a killed row. Each argument is ID:SCRIPT.
+if [ "${1:-}" = --control ]; then
+    shift
+    failed=0
+    for pair in "$@"; do
+        id=${pair%%:*}
+        script=${pair#*:}
+        IFS=$'\t' read -r _ file line old new test result proof <<<"$(row_of "$id")"
+        dir=$out/control-$id
+        copy_tree "$root" "$dir"
+        mkdir -p "$dir/gold/$(dirname "$file")"
+        cp "$root/$file" "$dir/gold/$file"
+        if ! mutate "$dir/$file" "$line" "$old" "$new"; then
+            echo "control $id: $file:$line no longer holds the old text"
+            failed=1
+            continue
+        fi
+        (cd "$dir" && bash "$root/scripts/mutant_equiv.sh" "$root/$script" equiv >equiv.log 2>&1)
+        status=$?
+        verdict=$(grep -E '^equiv: ' "$dir/equiv.log" | tail -n 1)
+        # Accept only a counterexample, never a miter that failed to build
+        if [ $status -ne 0 ] && echo "$verdict" | grep -Eq 'equiv: (SATISFIABLE|Networks are not equivalent|Networks are NOT EQUIVALENT)'; then
+            echo "control $id with $script: refuted as it must be ($verdict)"
+        else
+            echo "control $id with $script: FAIL, the proof did not refute the fault ($verdict)"
+            failed=1
+        fi
+    done
+    exit $failed
 fi
 
 [ -f "$table" ] || { echo "no mutant table $table"; exit 1; }
@@ -325,15 +377,17 @@ for id in "${ids[@]}"; do
     rm -f "$out/$id/result.tsv"
 done
 
-# Start the equivalence proofs first, then the two-node builds, longest first
+# Start the longest rows first, so no core is left with a long row at the end. The two-node
+# rows rebuild the largest testbench, the unit rows a small one, and a proof takes about a minute.
 for id in "${ids[@]}"; do
     IFS=$'\t' read -r _ file line old new test result proof <<<"$(row_of "$id")"
+    seconds=$(awk -F'\t' -v t="$test" '$1 == t { print $2; exit }' "$base/times")
     case $proof:$test in
-    eqy*) echo "0 $id" ;;
-    *:unit-test | *:tlb-test | *:ntf-test) echo "2 $id" ;;
-    *) echo "1 $id" ;;
+    eqy*) echo "3 0 $id" ;;
+    *:unit-test | *:tlb-test | *:ntf-test) echo "2 ${seconds:-0} $id" ;;
+    *) echo "1 ${seconds:-0} $id" ;;
     esac
-done | sort -s -k1,1n | cut -d' ' -f2 | xargs -P "$jobs" -n 1 bash "$0" --one
+done | sort -s -k1,1n -k2,2nr | cut -d' ' -f3 | xargs -P "$jobs" -n 1 bash "$0" --one
 
 # Collect the results in table order
 results=$out/results.tsv
