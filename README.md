@@ -174,12 +174,17 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | Notification timing of the AXI master output | An entry that finds the write client idle is presented to the AXI master straight from the engine's second stage, so the full check, the master's write arbitration and its output register fall in one cycle. Its slack is in the synthesis figures above. Synthesized alone, `cw_ntf` has +177.3 ps on the port path from `rst_n` to `td_idle` (`make synth CW_UNIT=ntf`), because the unit run gives both ends the 781 ps port delays. |
 | Scoreboard gaps | A single-beat data write whose W has not been seen is left out of the B-before-entry check, because its address covers neighbouring bytes of the line. An invalidation's completion is taken as the cycle its done bit is first read back, so an access between the true completion and that read is not caught. |
 | Review tests that cannot force their case | `dr3_timeout_walk_in_flight` cannot make a new get take the tag while its chunk's write is reserved, because the tag pool would have to wrap during the walk; an early free would show as an early `TIMEOUT` entry, which the test checks. `dr4_poison_second_fault` cannot choose whether the write error's B comes before the abort flit, and it sets the expected NACK code itself, because the reference model predicts a read error for every poisoned put. The translation counterexamples at the top level are lined up from the pins and cannot force the exact cycle of each event. |
-| Get tracker size | Every per-tag counter is a flop, as the architecture places it. The timeout age and a copy of each tag's source context are flops too, where the architecture keeps issue time and contexts in the tag table RAM, because the age has three writers and the teardown check reads every tag's context at once (syn/README.md). Synthesized alone the unit has 127,228 cells (`make synth CW_UNIT=gtrk`), most of them these counters and their selection logic. |
+| Get tracker size | Every per-tag counter is a flop. The timeout age and a copy of each tag's source context are flops too, rather than fields of the tag table RAM, because the age has three writers and the teardown check reads every tag's context at once (doc/architecture.rst, syn/README.md). Synthesized alone the unit has 127,228 cells (`make synth CW_UNIT=gtrk`), most of them these counters and their selection logic. |
 | CI time on 2 cores | A 2-core `bash .ci/run` had not finished after 78 minutes, against the 60 minutes required (section Build and test). The coverage builds and the mutant stage's equivalence proofs of rows 21, 36 and 37 are the largest costs. The run was made while other work loaded the machine, and it has not been repeated after the plain builds were removed and the proofs moved to the front of the mutant run. |
 | Layout | `cw_db`, `cw_cmdq` and `cw_axm` are laid out with no violation. The other units have not completed a layout run (syn/README.md). A layout of `cw_net` (`make pnr CW_UNIT=net`) stopped at clock tree synthesis, because hold repair ran out of buffers (RSZ-0060) with 3,728 endpoints up to 145 ps short of hold. The failing paths run from the input ports into the network port's FIFO registers, because the unit's own clock tree is longer than the 150 ps of port clock latency that `syn/constraints.sdc` assumes for every unit. |
+| 4,096 nodes at the top level | The switch model and the reference model route nodes 0 and 1 only, so node numbers other than 0 and 1 reach the pins only in packet fields (`release_unsupported`, `foreign_request`), and no test runs traffic among more than two nodes. |
+| Counter saturation | A counter saturates at 0xffffffff only after 2^32 events, which no test reaches; the line is excluded from coverage with that reason (dv/cover/exclusions.txt). |
+| Rings above address bit 43 | The reference model finds a ring by its address region, so no test places a ring above bit 43. Data, atomic words and MSIs above bit 43 are tested (`release_high_contexts`). |
+| Hit under miss with eight walks busy | The specification lets a miss with no free walk hold the translation pipeline, so while all eight walks are busy a further miss also stalls the hits behind it. `release_tlb_walks` shows a hit served with three walks open. |
+| RTL reading | A reading of the RTL for style found these, none changed in this release: RAM queues built by hand beside the common FIFO (`cw_cmdq`, `cw_cmp_queue`, `cw_cmp_parse`'s operation queue, `cw_net_rx_buf`, `cw_tlb_rbuf`, and a context array kept in step with a FIFO in `cw_gtrk_ntf`); the payload rotation, flit pairing and credit reservation written twice (`cw_req_out` and `cw_rsp_get_out`), as are the slot flags of `cw_req_rob` and `cw_rsp_get`; short names such as `GATEN`, `NSN`, `D_W` and `SEQ_N`; `cw_ram_1rw`'s clocked `rd_data` without the `_reg` suffix; and literal widths and lengths (`13'd4`, `5'd8`, `3'd7`) in the requester and completer where a named constant would read better. |
 | `perf_arbiter` traffic depends on the build | `perf_arbiter` draws different random traffic in the coverage build than in a plain build, so its egress figures differ between the two (12 and 18 cycles of request starve, limit 64), probably because its two `$urandom_range` draws are arguments of one call and their order is not defined. |
 | Bounded proofs | The get tracker proof (4 tags) is bounded at 16 cycles and the hazard table proof (4 entries) at 10 cycles, because pdr did not close them within 5 minutes or closed them only on some builds. The completer retire proof runs at 2 slots. The network and translation proofs are on sub-units (`cw_net_vc_arb`, `cw_net_credit_ret`, `cw_tlb_inv`), not the whole unit. |
-| Mutants | All 30 rows of the table ran. 23 are killed, rows 13, 16, 21, 36 and 37 are proved equivalent with eqy, and rows 9 and 11 are waived because each changes only a reset value that no output or later state can see (reasons in the table). Rows 25 and 31 left the table because the register file and responder changes removed their lines, and rows 34 to 39 were drawn over the notification engine and the responder (dv/mutants/README.md). |
+| Mutants | All 30 rows of the table ran. 23 are killed, rows 13, 16, 21, 36 and 37 are proved equivalent, and rows 9 and 11 are waived because each changes only a reset value that no output or later state can see (reasons in the table). Rows 25 and 31 left the table because the register file and responder changes removed their lines, and rows 34 to 39 were drawn over the notification engine and the responder (dv/mutants/README.md). The equivalence proofs cut every register into a port pair and prove the miter with ABC's `dprove`, and the registers that a proof keeps sequential (row 21) start from zero on both sides, so that proof covers runs from that common state rather than from any shared state. `make mutants-control` shows that two faults of killed rows are refuted by the same scripts; it is outside `make ci`. |
 
 ## Build and test
 
