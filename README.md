@@ -130,8 +130,8 @@ two-node run and prints the largest wait of each source at the end (the `EGRESS_
 log). The `perf_egress_wait` tests also measure it from the pins, from the event that makes each
 packet ready, and fail above 64 cycles.
 
-`make coverage` finds 97.8% of the line points (764 of 781, 2 excluded) and 98.7% of the branch
-points (1,297 of 1,314) of `rtl/` hit by the runs of `make test`, against 90% each, and all 101
+`make coverage` finds 98.9% of the line points (774 of 783, 2 excluded) and 98.8% of the branch
+points (1,298 of 1,314) of `rtl/` hit by the runs of `make test`, against 90% each, and all 101
 cover points of the verification plan hit. `make formal` passes 8 SymbiYosys proofs: the command
 queue, the AXI master's read IDs, the network port's egress credits and credit return, the
 completer's in-order retire and the translation unit's epochs are proved in full with pdr, and the
@@ -175,7 +175,6 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | Scoreboard gaps | A single-beat data write whose W has not been seen is left out of the B-before-entry check, because its address covers neighbouring bytes of the line. An invalidation's completion is taken as the cycle its done bit is first read back, so an access between the true completion and that read is not caught. |
 | Review tests that cannot force their case | `dr3_timeout_walk_in_flight` cannot make a new get take the tag while its chunk's write is reserved, because the tag pool would have to wrap during the walk; an early free would show as an early `TIMEOUT` entry, which the test checks. `dr4_poison_second_fault` cannot choose whether the write error's B comes before the abort flit, and it sets the expected NACK code itself, because the reference model predicts a read error for every poisoned put. The translation counterexamples at the top level are lined up from the pins and cannot force the exact cycle of each event. |
 | Get tracker size | Every per-tag counter is a flop. The timeout age and a copy of each tag's source context are flops too, rather than fields of the tag table RAM, because the age has three writers and the teardown check reads every tag's context at once (doc/architecture.rst, syn/README.md). Synthesized alone the unit has 127,228 cells (`make synth CW_UNIT=gtrk`), most of them these counters and their selection logic. |
-| CI time on 2 cores | A 2-core `bash .ci/run` had not finished after 78 minutes, against the 60 minutes required (section Build and test). The coverage builds and the mutant stage's equivalence proofs of rows 21, 36 and 37 are the largest costs. The run was made while other work loaded the machine, and it has not been repeated after the plain builds were removed and the proofs moved to the front of the mutant run. |
 | Layout | `cw_db`, `cw_cmdq` and `cw_axm` are laid out with no violation. The other units have not completed a layout run (syn/README.md). A layout of `cw_net` (`make pnr CW_UNIT=net`) stopped at clock tree synthesis, because hold repair ran out of buffers (RSZ-0060) with 3,728 endpoints up to 145 ps short of hold. The failing paths run from the input ports into the network port's FIFO registers, because the unit's own clock tree is longer than the 150 ps of port clock latency that `syn/constraints.sdc` assumes for every unit. |
 | 4,096 nodes at the top level | The switch model and the reference model route nodes 0 and 1 only, so node numbers other than 0 and 1 reach the pins only in packet fields (`release_unsupported`, `foreign_request`), and no test runs traffic among more than two nodes. |
 | Counter saturation | A counter saturates at 0xffffffff only after 2^32 events, which no test reaches; the line is excluded from coverage with that reason (dv/cover/exclusions.txt). |
@@ -220,18 +219,18 @@ The PERF figures of `perf_latency`, `perf_rate`, `perf_bandwidth`, `perf_ntf_lat
 `perf_latency_xlat` are identical with and without the coverage counters. `perf_arbiter` differs
 (see the known issues).
 
-The last timed run of `bash .ci/run` was made before these changes, on a clean clone with an empty
-HOME, held to 2 cores with `taskset -c 0,1`, on a machine that was running a layout and other
-simulations on its other cores. It had not finished after 78 minutes, which is over the 60 minutes
-required on a 2-core machine. Its stages took:
+`bash .ci/run` was timed on a clean clone with an empty HOME, held to 2 cores with
+`taskset -c 0,1`, while a layout and a synthesis ran on the other cores of the machine. It passed
+in 40.6 minutes, against the 60 minutes required on a 2-core machine. The `[ci]` lines of its log
+give the stages:
 
 | Stage | Minutes |
 | --- | --- |
-| `make lint` and `make elab` | 3 |
-| `make test`: coverage builds of the four testbenches and the 85 unit cases | 19 |
-| `make test`: the two-node runs | 9 |
-| `make coverage` and `make formal` | 3 |
-| Plain testbench builds before the mutants | 11 |
-| `make mutants`, 30 rows | over 33 (27 rows in the first 33 minutes) |
+| `make lint` | 0.3 |
+| `make elab` | 0.2 |
+| `make test`, with the coverage builds | 18.0 |
+| `make coverage` | 0.2 |
+| `make formal` | 1.3 |
+| `make mutants`, 30 rows | 20.5 |
 
 Verilator 5.052, slang, Yosys with read_slang and its ABC (`yosys-abc`), eqy and SymbiYosys, ccache (Debian package, used for the testbench builds when present) and for the models rumur (Debian package) are used.
