@@ -28,6 +28,7 @@ foreach inst [[ord::get_db_block] getInsts] {
 }
 puts $summary "cells $cells"
 puts $summary "macros $macros"
+puts $summary "port_latency $::env(CW_PORT_LATENCY)"
 
 # Report worst slack per corner
 foreach corner {WC BC} {

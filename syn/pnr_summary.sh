@@ -17,8 +17,8 @@ is_number() {
   [[ $1 =~ ^-?[0-9]+(\.[0-9]+)?$ ]]
 }
 
-printf '%-8s %8s %7s %9s %9s %9s %9s %7s %5s %8s  %s\n' unit cells macros \
-  "setup WC" "hold WC" "setup BC" "hold BC" routed drc minutes result
+printf '%-8s %8s %7s %8s %9s %9s %9s %9s %7s %5s %8s %5s  %s\n' unit cells macros latency \
+  "setup WC" "hold WC" "setup BC" "hold BC" routed drc minutes cores result
 for unit in "$@"; do
   run=$pnr_dir/$unit/run.txt
   summary=$pnr_dir/$unit/summary.txt
@@ -27,9 +27,11 @@ for unit in "$@"; do
   # Collect the figures
   status=$(figure "$run" flow_status)
   minutes=$(figure "$run" minutes)
+  cores=$(figure "$run" cores)
   drc=$(figure "$run" drc)
   cells=$(figure "$summary" cells)
   macros=$(figure "$summary" macros)
+  latency=$(figure "$summary" port_latency)
   routed=$(figure "$summary" routed)
   slacks=()
   for key in setup_WC hold_WC setup_BC hold_BC; do
@@ -62,9 +64,10 @@ for unit in "$@"; do
     result="FAIL ($(printf '%s\n' "${problems[@]}" | awk '!seen[$0]++' | paste -sd ',' - | sed 's/,/, /g'))"
     failed=1
   fi
-  printf '%-8s %8s %7s %9s %9s %9s %9s %7s %5s %8s  %s\n' "cw_$unit" "${cells:--}" \
-    "${macros:--}" "${slacks[0]:--}" "${slacks[1]:--}" "${slacks[2]:--}" "${slacks[3]:--}" \
-    "$([ "${routed:-}" = 1 ] && echo yes || echo no)" "${drc:--}" "${minutes:--}" "$result"
+  printf '%-8s %8s %7s %8s %9s %9s %9s %9s %7s %5s %8s %5s  %s\n' "cw_$unit" "${cells:--}" \
+    "${macros:--}" "${latency:--}" "${slacks[0]:--}" "${slacks[1]:--}" "${slacks[2]:--}" \
+    "${slacks[3]:--}" "$([ "${routed:-}" = 1 ] && echo yes || echo no)" "${drc:--}" \
+    "${minutes:--}" "${cores:--}" "$result"
 done
 
 exit $failed

@@ -27,6 +27,7 @@ status=$?
 minutes=$(awk -v s=$(( $(date +%s) - start )) 'BEGIN { printf "%.1f", s / 60 }')
 echo "flow_status $status" > "$work/run.txt"
 echo "minutes $minutes" >> "$work/run.txt"
+echo "cores $cores" >> "$work/run.txt"
 echo "[pnr] $design: flow exit status $status after $minutes min"
 
 # Report slack per corner and routing state
@@ -41,6 +42,19 @@ drc=$work/reports/asap7/$design/base/5_route_drc.rpt
 if [ -f "$drc" ]; then
   echo "drc $(grep -c 'violation type' "$drc")" >> "$work/run.txt"
 fi
+
+# Record the wall-clock minutes of every flow stage
+logs=$work/logs/asap7/$design/base
+for log in "$logs"/[0-9]*.log; do
+  [ -f "$log" ] || continue
+  awk -v stage="$(basename "$log" .log)" '/^Elapsed time: / {
+    sub(/\[.*/, "", $3)
+    count = split($3, part, ":")
+    seconds = 0
+    for (i = 1; i <= count; i++) seconds = seconds * 60 + part[i]
+    printf "%s %.1f\n", stage, seconds / 60
+  }' "$log"
+done > "$work/stages.txt"
 
 # Copy the synthesized cell count
 stat=$work/reports/asap7/$design/base/synth_stat.txt
