@@ -56,6 +56,14 @@ for log in "$logs"/[0-9]*.log; do
   }' "$log"
 done > "$work/stages.txt"
 
+# Record the commands that took a minute or more, to show where a stage spends its time
+for log in "$logs"/[0-9]*.log; do
+  [ -f "$log" ] || continue
+  awk -v stage="$(basename "$log" .log)" '/^Took [0-9]+ seconds: / && $2 >= 60 {
+    printf "%s %s %.1f\n", stage, $4, $2 / 60
+  }' "$log"
+done > "$work/steps.txt"
+
 # Copy the synthesized cell count
 stat=$work/reports/asap7/$design/base/synth_stat.txt
 if [ -f "$stat" ]; then
