@@ -1,10 +1,7 @@
 // Conwy-RMA shared definitions
-//
-// Included inside the body of every unit. Positions are LSB and width pairs,
-// used as vec[X_LSB +: X_W].
 
+// Every unit includes the whole set inside its body but uses only part of it.
 /* verilator lint_off UNUSEDPARAM */
-// Every unit includes the whole set but uses only part of it.
 
 // Basic widths
 localparam integer CW_ADDR_W = 48;
@@ -184,7 +181,7 @@ localparam integer CW_RD_ID_W = 5;
 localparam integer CW_RD_TAG_W = 8;
 localparam integer CW_WR_SUB_ID_W = 4;
 
-// AXI master clients, write ID is {client, sub-ID}
+// AXI master clients (write ID is {client, sub-ID})
 localparam integer CW_RD_CLIENTS = 3;
 localparam integer CW_RD_CLIENT_REQ = 0;
 localparam integer CW_RD_CLIENT_RSP = 1;
@@ -195,32 +192,61 @@ localparam integer CW_WR_CLIENT_CMP_RSP = 1;
 localparam integer CW_WR_CLIENT_RSP = 2;
 localparam integer CW_WR_CLIENT_NTF = 3;
 
-// Network port, a beat inside the port carries data, head, tail and abort
+// Network port beats carry data, head, tail and abort
 localparam integer CW_NET_BEAT_W = CW_BEAT_W + 3;
 localparam integer CW_INGRESS_REQ_FLITS = 64;
 localparam integer CW_INGRESS_RSP_FLITS = 16;
 localparam integer CW_MIN_PARTNER_FLITS = 16;
-// Get tracker
-localparam integer CW_NUM_TAGS = 1 << CW_TAG_W;
+
+// Requester reorder-buffer slots and queues, set smaller only for layout
+`ifndef CW_REQ_SLOTS_SIZE
+`define CW_REQ_SLOTS_SIZE 32
+`endif
+`ifndef CW_REQ_CMD_DEPTH_SIZE
+`define CW_REQ_CMD_DEPTH_SIZE 16
+`endif
+`ifndef CW_REQ_FETCH_DEPTH_SIZE
+`define CW_REQ_FETCH_DEPTH_SIZE 16
+`endif
+localparam integer CW_REQ_SLOTS = `CW_REQ_SLOTS_SIZE;
+localparam integer CW_REQ_CMD_DEPTH = `CW_REQ_CMD_DEPTH_SIZE;
+localparam integer CW_REQ_FETCH_DEPTH = `CW_REQ_FETCH_DEPTH_SIZE;
+
+// Get tracker tags, set fewer only for layout. The tag field keeps CW_TAG_W bits.
+`ifndef CW_TAG_INDEX_W_SIZE
+`define CW_TAG_INDEX_W_SIZE `CW_TAG_W_SIZE
+`endif
+localparam integer CW_TAG_INDEX_W = `CW_TAG_INDEX_W_SIZE;
+localparam integer CW_NUM_TAGS = 1 << CW_TAG_INDEX_W;
 localparam integer CW_TMO_W = 16;
 localparam integer CW_TMO_UNIT_LOG2 = 8;
 
-// Claim kinds, completer response lane to get tracker
+// Response lane claim kinds
 localparam integer CW_CLM_KIND_W = 2;
 localparam [1:0] CW_CLM_CHUNK = 2'd0;
 localparam [1:0] CW_CLM_AMO = 2'd1;
 localparam [1:0] CW_CLM_ACK = 2'd2;
 localparam [1:0] CW_CLM_NACK = 2'd3;
 
-// Notification requests: context, interrupt bit and entry without its phase
+// Notification request fields (entry without its phase)
 localparam integer CW_WORD_W = 64;
 localparam integer CW_AUX_W = 8;
 localparam integer CW_NE_KIND_W = 2;
 localparam integer CW_NE_BODY_W = CW_NE_LEN_LSB + CW_LEN_W;
 
-// Responder
-localparam integer CW_LAND_SLOTS = 16;
-localparam integer CW_LAND_SLOT_W = 4;
+// Outgoing flit queue of the requester and the responder, set shallower only
+// for layout
+`ifndef CW_OUT_FLITS_SIZE
+`define CW_OUT_FLITS_SIZE 4
+`endif
+localparam integer CW_OUT_FLITS = `CW_OUT_FLITS_SIZE;
+
+// Responder landing slots, set fewer only for layout
+`ifndef CW_LAND_SLOT_W_SIZE
+`define CW_LAND_SLOT_W_SIZE 4
+`endif
+localparam integer CW_LAND_SLOT_W = `CW_LAND_SLOT_W_SIZE;
+localparam integer CW_LAND_SLOTS = 1 << CW_LAND_SLOT_W;
 // Hazard table entries, set smaller only for proofs
 `ifndef CW_HAZ_INDEX_W_SIZE
 `define CW_HAZ_INDEX_W_SIZE 3
@@ -231,16 +257,35 @@ localparam integer CW_HAZ_WORD_LSB = 3;
 localparam integer CW_RSP_CMP_CLIENTS = 2;
 localparam integer CW_RSP_RD_AMO_BIT = 7;
 localparam integer CW_RSP_WSLOTS = 16;
+// Requests waiting for translation, set fewer only for layout
+`ifndef CW_RSP_WAIT_DEPTH_SIZE
+`define CW_RSP_WAIT_DEPTH_SIZE 4
+`endif
+localparam integer CW_RSP_WAIT_DEPTH = `CW_RSP_WAIT_DEPTH_SIZE;
 localparam integer CW_INB_EPOCHS = 2;
 
-// Completer response lane write slots (AXI sub-ID)
-localparam integer CW_CMPRSP_WSLOTS = 16;
+// Completer response lane write slots (AXI sub-ID), set fewer only for layout
+`ifndef CW_CMPRSP_WSLOTS_SIZE
+`define CW_CMPRSP_WSLOTS_SIZE 16
+`endif
+localparam integer CW_CMPRSP_WSLOTS = `CW_CMPRSP_WSLOTS_SIZE;
+// Completer response lane payload beats, set fewer only for layout
+`ifndef CW_CMPRSP_BEATS_SIZE
+`define CW_CMPRSP_BEATS_SIZE 6
+`endif
+localparam integer CW_CMPRSP_BEATS = `CW_CMPRSP_BEATS_SIZE;
 
 // Completer request lane operation slots, set smaller only for proofs
 `ifndef CW_CMP_SLOTS_SIZE
 `define CW_CMP_SLOTS_SIZE 64
 `endif
 localparam integer CW_CMP_SLOTS = `CW_CMP_SLOTS_SIZE;
+
+// Completer request lane operation queue, set shallower only for layout
+`ifndef CW_CMP_QUEUE_DEPTH_SIZE
+`define CW_CMP_QUEUE_DEPTH_SIZE 64
+`endif
+localparam integer CW_CMP_QUEUE_DEPTH = `CW_CMP_QUEUE_DEPTH_SIZE;
 
 // Translation
 localparam integer CW_PAGE_NUM_W = 36;
@@ -269,6 +314,7 @@ localparam integer CW_INV_KIND_W = 2;
 localparam [1:0] CW_INV_PAGE = 2'd0;
 localparam [1:0] CW_INV_CTX = 2'd1;
 localparam [1:0] CW_INV_ALL = 2'd2;
+
 // Notification engine sources and write sub-IDs
 localparam integer CW_NTF_SRCS = 4;
 localparam integer CW_NTF_SRC_REQ = 0;
@@ -290,7 +336,7 @@ localparam integer CW_IRQ_UNIT_LOG2 = 8;
 localparam integer CW_MSI_DATA_W = 32;
 localparam integer CW_MSI_ADDR_LSB = 2;
 
-// Register operations on ring state, index = (per-context offset - 4) / 4
+// Ring-state register operations, indexed by (per-context offset - 4) / 4
 localparam integer CW_ROP_INDEX_W = 3;
 localparam [2:0] CW_ROP_RING_BASE_LO = 3'd0;
 localparam [2:0] CW_ROP_RING_BASE_HI = 3'd1;

@@ -51,8 +51,8 @@ module cw_req_out (
   output wire m_pkt_tail;
   output wire m_pkt_abort;
 
-  // Flit queue entry with head, tail and abort bits
-  localparam integer FLIT_DEPTH = 4;
+  // Flit queue entry layout
+  localparam integer FLIT_DEPTH = CW_OUT_FLITS;
   localparam integer FLIT_COUNT_W = $clog2(FLIT_DEPTH + 1);
   localparam integer FLIT_ABORT_BIT = CW_FLIT_W;
   localparam integer FLIT_TAIL_BIT = CW_FLIT_W + 1;
@@ -65,7 +65,7 @@ module cw_req_out (
   localparam integer WINDOW_W = CW_BEAT_W + PREV_W;
   localparam integer COARSE_W = CW_BEAT_W + 24;
 
-  // Stage one, coarse rotation by words
+  // Stage one, word rotation
   reg                    s1_valid_reg;
   reg                    s1_read_reg;
   reg                    s1_second_reg;
@@ -91,15 +91,15 @@ module cw_req_out (
     s1_rot_reg    <= op_rot;
   end
 
-  // Keep the previous source beat for the window
+  // Keep the previous beat
   always @(posedge clk) begin
     if (s1_read_reg) begin
       prev_reg <= rd_data[CW_BEAT_W-1:8];
     end
   end
 
-  // A rotation of r takes bytes r+1 to r+32 of the two-beat window, so the
-  // low byte of the older beat is never kept.
+  // A rotation of r takes bytes r+1 to r+32 of the two-beat window. The low byte of the
+  // older beat is not used.
   wire [WINDOW_W-1:0] window = {rd_data, prev_reg};
   reg  [COARSE_W-1:0] coarse;
 
@@ -116,7 +116,7 @@ module cw_req_out (
     endcase
   end
 
-  // Stage two, fine rotation by bytes
+  // Stage two, byte rotation
   reg                s2_valid_reg;
   reg                s2_second_reg;
   reg                s2_tail_reg;
@@ -165,7 +165,7 @@ module cw_req_out (
   wire [FLIT_W-1:0] flit_in = head_push ? {1'b1, head_tail, 1'b0, head_flit} :
       {1'b0, s2_tail_reg, s2_abort_reg, beat, first_reg};
 
-  // Flit queue in front of the port
+  // Port flit queue
   wire flit_valid;
   wire [FLIT_W-1:0] flit_out;
   reg half_reg;
@@ -196,7 +196,7 @@ module cw_req_out (
     end
   end
 
-  // Reserve flit space at issue so the pipeline never stalls
+  // Reserve flit space at issue to avoid a pipeline stall
   reg  [FLIT_COUNT_W-1:0] credit_reg;
   wire                    credit_take = head_push || (op_beat && !op_second);
 
@@ -204,13 +204,13 @@ module cw_req_out (
     if (!rst_n) begin
       credit_reg <= FLIT_DEPTH[FLIT_COUNT_W-1:0];
     end else if (credit_take && !flit_pop) begin
-      credit_reg <= credit_reg - 3'd1;
+      credit_reg <= credit_reg - {{(FLIT_COUNT_W - 1) {1'b0}}, 1'b1};
     end else if (flit_pop && !credit_take) begin
-      credit_reg <= credit_reg + 3'd1;
+      credit_reg <= credit_reg + {{(FLIT_COUNT_W - 1) {1'b0}}, 1'b1};
     end
   end
 
-  assign flit_credit = (credit_reg != 3'd0);
+  assign flit_credit = (credit_reg != {FLIT_COUNT_W{1'b0}});
   assign pipe_empty  = !s1_valid_reg && !s2_valid_reg;
 
   assign m_pkt_valid = flit_valid;

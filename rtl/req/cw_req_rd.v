@@ -38,7 +38,7 @@ module cw_req_rd (
   localparam integer PAGE_BEAT_W = CW_PAGE_W - BEAT_BYTES_W;
   localparam integer CHUNK_BEAT_W = $clog2(CW_CHUNK_BEATS);
   localparam integer PAGE_CHUNK_W = PAGE_BEAT_W - CHUNK_BEAT_W;
-  localparam integer SLOTS = 32;
+  localparam integer SLOTS = CW_REQ_SLOTS;
   localparam integer SLOT_W = $clog2(SLOTS);
   localparam integer USED_W = $clog2(SLOTS + 1);
 
@@ -60,7 +60,7 @@ module cw_req_rd (
   output wire m_rel_valid;
   output wire m_rel_epoch;
 
-  // Translation outcome of each translated put, in command order
+  // Put translation outcomes
   output wire m_xlat_valid;
   input wire m_xlat_ready;
   output wire m_xlat_fault;
@@ -77,14 +77,14 @@ module cw_req_rd (
   output wire [CHUNK_BEAT_W-1:0] slot_alloc_beat;
   input wire slot_free;
 
-  // Last R beat of a burst
+  // Last R beat per burst
   input wire rd_last_valid;
   input wire [SLOT_W-1:0] rd_last_slot;
 
-  localparam integer FETCH_DEPTH = 16;
+  localparam integer FETCH_DEPTH = CW_REQ_FETCH_DEPTH;
   localparam integer FETCH_W = SRC_BEAT_W + PAGE_BEAT_W + 1;
   localparam integer FETCH_COUNT_W = $clog2(FETCH_DEPTH + 1);
-  localparam integer XLAT_DEPTH = 16;
+  localparam integer XLAT_DEPTH = CW_REQ_FETCH_DEPTH;
   localparam integer XLAT_COUNT_W = $clog2(XLAT_DEPTH + 1);
 
   wire                     head_valid;
@@ -99,7 +99,7 @@ module cw_req_rd (
   reg  [   CW_FRAME_W-1:0] frame_reg;
   reg                      epoch_reg;
 
-  // Release walk over the slots in allocation order
+  // Release walk state
   reg  [        SLOTS-1:0] done_reg;
   reg  [        SLOTS-1:0] rel_flag_reg;
   reg  [        SLOTS-1:0] rel_epoch_reg;
@@ -118,7 +118,7 @@ module cw_req_rd (
   reg  [ CHUNK_BEAT_W-1:0] ar_len_reg;
   reg  [       SLOT_W-1:0] ar_slot_reg;
 
-  // Queue of puts waiting for reads
+  // Puts waiting for reads
   cw_fifo #(
       .WIDTH(FETCH_W),
       .DEPTH(FETCH_DEPTH)
@@ -138,18 +138,18 @@ module cw_req_rd (
   wire [SRC_BEAT_W-1:0] head_src_beat = head_data[FETCH_W-2:PAGE_BEAT_W];
   wire [PAGE_BEAT_W-1:0] head_end_beat = head_data[PAGE_BEAT_W-1:0];
 
-  // Take the result once the put reaches the head, a fault drops the put
+  // Take the outcome at the head. A fault drops the put.
   wire res_take = head_valid && head_xlat && !have_reg && xlat_fifo_ready;
   wire fault_pop = res_take && s_res_valid && s_res_fault;
   wire [CW_FRAME_W-1:0] page = head_xlat ? frame_reg : head_src_beat[SRC_BEAT_W-1:PAGE_BEAT_W];
 
-  // Cut the head put into 256-byte bursts
+  // Cut puts into 256-byte bursts
   wire [PAGE_CHUNK_W-1:0] chunk = first_reg ? head_src_beat[PAGE_BEAT_W-1:CHUNK_BEAT_W] : chunk_reg;
   wire [CHUNK_BEAT_W-1:0] start_beat = first_reg ? head_src_beat[CHUNK_BEAT_W-1:0] : 3'd0;
   wire last_chunk = (chunk == head_end_beat[PAGE_BEAT_W-1:CHUNK_BEAT_W]);
   wire [CHUNK_BEAT_W-1:0] end_beat = last_chunk ? head_end_beat[CHUNK_BEAT_W-1:0] : 3'd7;
 
-  // Issue when a slot is free and the request register is empty
+  // Issue into a free slot
   wire slots_full = (used_reg == SLOTS[USED_W-1:0]) || (walk_used_reg == SLOTS[USED_W-1:0]);
   wire issue = head_valid && (!head_xlat || have_reg) && !slots_full &&
                (!ar_valid_reg || m_rd_ready);
@@ -159,13 +159,13 @@ module cw_req_rd (
     if (!rst_n) begin
       first_reg     <= 1'b1;
       chunk_reg     <= 4'd0;
-      alloc_ptr_reg <= 5'd0;
+      alloc_ptr_reg <= {SLOT_W{1'b0}};
       ar_valid_reg  <= 1'b0;
     end else begin
       if (issue) begin
         first_reg     <= last_chunk;
         chunk_reg     <= chunk + 4'd1;
-        alloc_ptr_reg <= alloc_ptr_reg + 5'd1;
+        alloc_ptr_reg <= alloc_ptr_reg + {{(SLOT_W - 1) {1'b0}}, 1'b1};
         ar_valid_reg  <= 1'b1;
       end else if (m_rd_ready) begin
         ar_valid_reg <= 1'b0;
@@ -181,19 +181,19 @@ module cw_req_rd (
     end
   end
 
-  // Count slots in use. Slots are handed out in ring order because the
-  // builder frees them in the same order, so no free-slot search is needed.
+  // Count slots in use
+  // Slots are handed out in ring order because the builder frees them in that order.
   always @(posedge clk) begin
     if (!rst_n) begin
-      used_reg <= 6'd0;
+      used_reg <= {USED_W{1'b0}};
     end else if (issue && !slot_free) begin
-      used_reg <= used_reg + 6'd1;
+      used_reg <= used_reg + {{(USED_W - 1) {1'b0}}, 1'b1};
     end else if (slot_free && !issue) begin
-      used_reg <= used_reg - 6'd1;
+      used_reg <= used_reg - {{(USED_W - 1) {1'b0}}, 1'b1};
     end
   end
 
-  // Hold the frame until the last burst of the put is issued
+  // Hold the frame per put
   always @(posedge clk) begin
     if (!rst_n) begin
       have_reg <= 1'b0;
@@ -211,7 +211,7 @@ module cw_req_rd (
     end
   end
 
-  // Tell the sequencer the outcome of each lookup
+  // Report lookup outcomes
   cw_fifo #(
       .WIDTH(1),
       .DEPTH(XLAT_DEPTH)
@@ -229,17 +229,16 @@ module cw_req_rd (
 
   assign s_res_ready = res_take;
 
-  // Walk the slots as their last R beats arrive. A release is due when the
-  // walk passes the last burst of a translated put, so every burst of the put
-  // has finished even when the bursts complete out of order. A fault takes
-  // the release port first and the walk waits a cycle.
-  wire walk = (walk_used_reg != 6'd0) && done_reg[walk_ptr_reg] && !fault_pop;
+  // Walk the slots as their last R beats arrive
+  // A release is due once the walk passes a put's last burst, because bursts can complete
+  // out of order. A fault takes the release port first and delays the walk by a cycle.
+  wire walk = (walk_used_reg != {USED_W{1'b0}}) && done_reg[walk_ptr_reg] && !fault_pop;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       done_reg      <= {SLOTS{1'b0}};
-      walk_ptr_reg  <= 5'd0;
-      walk_used_reg <= 6'd0;
+      walk_ptr_reg  <= {SLOT_W{1'b0}};
+      walk_used_reg <= {USED_W{1'b0}};
       rel_valid_reg <= 1'b0;
     end else begin
       if (rd_last_valid) begin
@@ -247,12 +246,12 @@ module cw_req_rd (
       end
       if (walk) begin
         done_reg[walk_ptr_reg] <= 1'b0;
-        walk_ptr_reg <= walk_ptr_reg + 5'd1;
+        walk_ptr_reg <= walk_ptr_reg + {{(SLOT_W - 1) {1'b0}}, 1'b1};
       end
       if (issue && !walk) begin
-        walk_used_reg <= walk_used_reg + 6'd1;
+        walk_used_reg <= walk_used_reg + {{(USED_W - 1) {1'b0}}, 1'b1};
       end else if (walk && !issue) begin
-        walk_used_reg <= walk_used_reg - 6'd1;
+        walk_used_reg <= walk_used_reg - {{(USED_W - 1) {1'b0}}, 1'b1};
       end
       rel_valid_reg <= fault_pop || (walk && rel_flag_reg[walk_ptr_reg]);
     end

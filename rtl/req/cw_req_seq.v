@@ -82,7 +82,7 @@ module cw_req_seq (
   localparam integer PAGE_BEAT_W = CW_PAGE_W - BEAT_BYTES_W;
   localparam integer CHUNK_BEAT_W = $clog2(CW_CHUNK_BEATS);
   localparam integer PAGE_CHUNK_W = PAGE_BEAT_W - CHUNK_BEAT_W;
-  localparam integer SLOTS = 32;
+  localparam integer SLOTS = CW_REQ_SLOTS;
   localparam integer SLOT_W = $clog2(SLOTS);
   localparam integer ROB_ADDR_W = SLOT_W + CHUNK_BEAT_W;
 
@@ -125,7 +125,7 @@ module cw_req_seq (
   output wire rd_en;
   output wire [ROB_ADDR_W-1:0] rd_addr;
 
-  // Beat operations towards the output stage
+  // Output stage beat operations
   output wire op_beat;
   output wire op_read;
   output wire op_second;
@@ -180,7 +180,7 @@ module cw_req_seq (
   localparam [KIND_W-1:0] KIND_NTF = 3'd5;
   localparam [KIND_W-1:0] KIND_MARK = 3'd6;
 
-  // Header flag bits as packed by the decoder
+  // Decoder header flag bits
   localparam integer FLAG_BYPASS = 0;
   localparam integer FLAG_IRQ = 1;
   localparam integer FLAG_PRIV = 2;
@@ -192,14 +192,14 @@ module cw_req_seq (
   localparam [STATE_W-1:0] ST_LAST = 2'd2;
   localparam [STATE_W-1:0] ST_DRAIN = 2'd3;
 
-  // Counters of beats and bursts left
+  // Beat and burst counters
   localparam integer LEFT_W = PAGE_BEAT_W + 1;
   localparam integer SLOTS_LEFT_W = PAGE_CHUNK_W + 1;
 
-  // Address padded to a notification word
+  // Notification word padding
   localparam integer ADDR_PAD_W = CW_WORD_W - CW_ADDR_W;
 
-  localparam integer CMD_DEPTH = 16;
+  localparam integer CMD_DEPTH = CW_REQ_CMD_DEPTH;
   localparam integer CMD_COUNT_W = $clog2(CMD_DEPTH + 1);
   localparam integer CMD_W = KIND_W + CW_NODE_W + 2 * CW_CTX_W + CW_INC_W + FLAGS_W + CW_NTF_EN_W +
       CW_CMD_W + CW_CD_W + 1 + BEAT_BYTES_W + 2 * PAGE_BEAT_W + PAGE_CHUNK_W + CW_ERR_W +
@@ -284,7 +284,7 @@ module cw_req_seq (
 
   wire [CW_ADDR_W-1:0] put_src = data[CW_CD_SRC_ADDR_LSB+:CW_ADDR_W];
 
-  // Pick the header fields of the command
+  // Pick the header fields
   wire is_put = (kind == KIND_PUT);
   wire is_get = (kind == KIND_GET);
   wire is_amo = (kind == KIND_AMO);
@@ -337,7 +337,7 @@ module cw_req_seq (
 
   assign head_flit = {{(CW_FLIT_W - CW_BEAT_W - CW_CD_W) {1'b0}}, data, header};
 
-  // Destination and length of the command as written in the doorbell
+  // Doorbell destination and length
   reg [CW_ADDR_W-1:0] cmd_dst;
   reg [ CW_LEN_W-1:0] cmd_len;
 
@@ -366,7 +366,7 @@ module cw_req_seq (
     endcase
   end
 
-  // Fill the entry fields of a requester or error notification
+  // Fill notification entry fields
   wire is_ntf_put = (cmd == CW_CMD_NTF_PUT);
   wire [CW_WORD_W-1:0] req_data =
       is_put ? {{ADDR_PAD_W{1'b0}}, put_src} :
@@ -414,7 +414,7 @@ module cw_req_seq (
   reg [CW_ERR_W-1:0] report_code;
   reg [CW_ADDR_W-1:0] report_addr;
 
-  // Requester notification of the put being sent
+  // Notification of the current put
   reg put_ntf_en_reg;
   reg [CW_NE_BODY_W-1:0] put_ntf_entry_reg;
   reg [CW_CTX_W-1:0] put_ntf_ctx_reg;
@@ -525,7 +525,7 @@ module cw_req_seq (
                 beat_next       = put_src[BEAT_BYTES_W+:CHUNK_BEAT_W] + {2'd0, lead};
                 src_left_next   = {1'b0, src_beats} + {7'd0, !lead};
                 free            = lead && prime_done;
-                slot_next       = slot_reg + {4'd0, free};
+                slot_next       = slot_reg + {{(SLOT_W - 1) {1'b0}}, free};
                 slots_left_next = {1'b0, bursts} + {4'd0, !free};
               end
             end
@@ -571,7 +571,7 @@ module cw_req_seq (
             src_left_next = src_left_reg - 8'd1;
             if (slot_done) begin
               free            = 1'b1;
-              slot_next       = slot_reg + 5'd1;
+              slot_next       = slot_reg + {{(SLOT_W - 1) {1'b0}}, 1'b1};
               slots_left_next = slots_left_reg - 5'd1;
             end
           end
@@ -583,7 +583,7 @@ module cw_req_seq (
       end
 
       ST_LAST: begin
-        // Close the flit with a pad or abort beat
+        // Pad or abort the flit
         beat       = 1'b1;
         beat_tail  = 1'b1;
         beat_abort = abort_reg;
@@ -594,7 +594,7 @@ module cw_req_seq (
         // Free the rest of a failed put as its bursts land
         if (slot_landed) begin
           free            = 1'b1;
-          slot_next       = slot_reg + 5'd1;
+          slot_next       = slot_reg + {{(SLOT_W - 1) {1'b0}}, 1'b1};
           slots_left_next = slots_left_reg - 5'd1;
           if (slots_left_reg == 5'd1) begin
             state_next = ST_IDLE;
@@ -607,7 +607,7 @@ module cw_req_seq (
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg      <= ST_IDLE;
-      slot_reg       <= 5'd0;
+      slot_reg       <= {SLOT_W{1'b0}};
       beat_reg       <= 3'd0;
       src_left_reg   <= 8'd0;
       dst_left_reg   <= 8'd0;
@@ -687,7 +687,7 @@ module cw_req_seq (
   assign head_push    = push;
   assign head_tail    = !is_put;
 
-  // Take the tag with the header
+  // Take the tag at the header
   assign tag_take     = push;
   assign tag_ctx      = src_ctx;
   assign tag_cmd      = cmd;
