@@ -195,12 +195,13 @@ logic is checked against the same 1,042 ps budget as in the shipped run.
 ## Layout
 
 The full design synthesizes to about 458,000 cells, which is past the 40,000 cells that the flow
-routes in reasonable time on a shared machine, so the layout is done unit by unit. Every unit keeps
-its full size.
+routes in reasonable time on a shared machine, so the layout is done unit by unit. The seven units
+under 40,000 cells keep their full size, and `cw_gtrk`, `cw_req`, `cw_cmp` and `cw_rsp` are laid
+out at the reduced sizes above.
 
 | Command | Result |
 | --- | --- |
-| `make -j2 pnr` | Lays out every unit, two at a time, smallest first |
+| `make -j2 pnr` | Lays out every unit, two at a time, the full-size units first and smallest first |
 | `make pnr CW_UNIT=cmdq` | Lays out one unit |
 | `make pnr-summary` | Prints the table again from the reports in `build/pnr/` |
 
@@ -209,31 +210,51 @@ report (`pnr_report.tcl`) on the extracted parasitics of the final layout, and t
 printed from it. A unit passes when every net is routed, the router reports no DRC violation, and
 the worst setup and hold slack are positive at both the slow (WC) and the fast (BC) corner. A missing
 report or a figure that cannot be read is a failure. The worst path at each corner is kept in
-`setup_WC.rpt`, `hold_WC.rpt`, `setup_BC.rpt` and `hold_BC.rpt`.
+`setup_WC.rpt`, `hold_WC.rpt`, `setup_BC.rpt` and `hold_BC.rpt`. The unit folder also holds
+`stages.txt`, with the wall-clock minutes of every flow stage, and `steps.txt`, with every flow
+command that took a minute or more.
 
 | Column | Meaning |
 | --- | --- |
 | cells | Standard cells in the final layout, without fill and tap cells |
 | macros | Register-file macros |
+| latency | Port clock latency in ps (`CW_PORT_LATENCY`, see Constraints) |
 | setup WC, hold WC, setup BC, hold BC | Worst slack in ps |
 | routed | Every net has a routed wire |
 | drc | Violations left by the detailed router |
 | minutes | Wall-clock time of the flow run |
+| cores | Cores given to the run (`NUM_CORES`) |
 
 ### Results
 
-The table gives the units that have been laid out to the end with this configuration. The run
-times are wall-clock minutes on 2 cores of a shared machine.
+The table gives the units that have been laid out to the end with the current RTL and this
+configuration, as printed by `make pnr-summary`. The machine was shared with other jobs, so the
+minutes vary between runs of the same unit.
 
-| Unit | Cells after synthesis | Cells in layout | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Routed | Router DRC | Minutes |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `cw_db` | 4,774 | 6,267 | 858.2 | 97.9 | 956.9 | 5.1 | yes | 0 | 29.9 |
-| `cw_cmdq` | 4,327 | 5,997 (12 macros) | 1,038.9 | 75.5 | 1,353.3 | 16.8 | yes | 0 | 50.9 |
-| `cw_axm` | 9,282 | 11,643 | 599.1 | 53.6 | 836.4 | 1.0 | yes | 0 | 66.2 |
+| Unit | Cells after synthesis | Cells in layout | Port latency (ps) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Routed | Router DRC | Minutes | Cores |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `cw_db` | 4,857 | 6,386 | 150 | 709.4 | 89.8 | 896.8 | 4.2 | yes | 0 | 48.0 | 2 |
 
-`cw_axm` was laid out before the flop FIFO entries were cleared in reset, which adds reset logic to
-its 4-entry write-order FIFO. `cw_reg`, `cw_cmp`, `cw_net` and `cw_req` have not been laid out to
-the end.
+The worst hold path of `cw_db` at the fast corner ends at an output (`m_cmd_data[56]`). Its own
+tree is 141 ps to 164 ps at the slow corner, close to the 150 ps of port latency.
+
+The other units have not been laid out to the end with the current RTL. `cw_cmdq` and `cw_axm`
+passed on earlier RTL, and the figures of those runs no longer apply.
+
+| Unit | State |
+| --- | --- |
+| `cw_reg` | Run in progress, in detailed routing |
+| `cw_net` | Run in progress with 350 ps of port latency, in hold repair after global routing |
+| `cw_cmdq` | Run in progress |
+| `cw_axm`, `cw_ntf`, `cw_tlb` | Not started, waiting for cores |
+| `cw_gtrk`, `cw_req`, `cw_cmp`, `cw_rsp` | Not started at their reduced sizes, waiting for cores |
+
+### Run time
+
+Most of a run is routing. In the run of `cw_db` (48.0 minutes), global routing took 7.6 minutes, of
+which pin access took 6.2, and detailed routing took 31.6 minutes, of which pin access took 4.1.
+The flow computes pin access once before global routing and again at the start of detailed
+routing. Placement and clock tree synthesis together took under 5 minutes.
 
 ## Constraints
 
@@ -241,14 +262,25 @@ Every input except `clk` and every output has its own minimum and maximum delay.
 are 30 % of the period (781 ps) and the minimum delays are 50 ps for inputs and 0 ps for outputs.
 There are no false paths or multicycle paths.
 
-The port delays are referenced to a virtual clock (`clk_io`) with a source latency of 150 ps. The
-registers that drive and receive the ports sit in other units on the same clock tree, so they see
-an insertion delay too. Without it, an input that feeds a register or a macro directly races the
-full clock tree (150 ps to 260 ps in `cw_cmdq`), and hold repair at clock tree synthesis stops
-with RSZ-0060 after it runs out of buffers. The value is the register insertion delay of `cw_cmdq`
-at the fast corner. Note that a unit with a shorter tree of its own is checked optimistically at
-its ports. The tree of `cw_db` is 82 ps at the fast corner, so its port hold slack is about 70 ps
-better than a balanced top level would give. The port paths must be checked again at the top level.
+The port delays are referenced to a virtual clock (`clk_io`) whose source latency stands for the
+clock insertion delay of the registers in the neighbouring units, which drive and receive the ports
+from the same clock tree. `config.mk` sets this latency per unit (`CW_PORT_LATENCY_<unit>`) to the
+register insertion delay of the unit's own tree. You can read that delay from `report_clock_skew`
+and the worst hold path in `4_cts_final.rpt` of a run. A unit without its own value uses 150 ps,
+the insertion delay of `cw_cmdq` at the fast corner.
+
+| Unit | Port latency (ps) | Reason |
+| --- | --- | --- |
+| `cw_net` | 350 | Its tree is 330 ps to 394 ps at clock tree synthesis |
+| Every other unit | 150 | Tree of `cw_cmdq` at the fast corner |
+
+A latency shorter than the unit's tree makes every input that feeds a register or a macro directly
+race the whole tree. A run of `cw_net` with 150 ps stopped at clock tree synthesis with RSZ-0060,
+because hold repair ran out of buffers. The latency works on the outputs the other way round. Their
+minimum delay of 0 ps is referenced to the later virtual edge, so each extra picosecond of latency
+is one picosecond less hold slack at an output. A unit whose tree differs from its latency is
+therefore checked optimistically at one side of its ports, and the port paths must be checked
+again at the top level.
 
 Hold is repaired after clock tree synthesis and again after global routing with a margin of 20 ps
 (`HOLD_SLACK_MARGIN`). Detailed routing adds wire delay that is not repaired afterwards, so the
