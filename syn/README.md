@@ -234,20 +234,23 @@ minutes vary between runs of the same unit.
 | Unit | Cells after synthesis | Cells in layout | Port latency (ps) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Routed | Router DRC | Minutes | Cores |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `cw_db` | 4,857 | 6,386 | 150 | 709.4 | 89.8 | 896.8 | 4.2 | yes | 0 | 48.0 | 2 |
+| `cw_cmdq` | 4,327 | 5,997 (12 macros) | 150 | 1,038.9 | 75.5 | 1,353.3 | 16.8 | yes | 0 | 49.5 | 2 |
 
-The worst hold path of `cw_db` at the fast corner ends at an output (`m_cmd_data[56]`). Its own
-tree is 141 ps to 164 ps at the slow corner, close to the 150 ps of port latency.
+The worst hold path at the fast corner ends at an output in both units (`m_cmd_data[56]` of
+`cw_db`, `m_cmd_data[68]` of `cw_cmdq`). The register tree of `cw_db` is 141 ps to 164 ps at the
+slow corner, and that of `cw_cmdq` 159 ps to 220 ps, the longest branch ending at a macro's read
+clock. Both are close to the 150 ps of port latency.
 
-The other units have not been laid out to the end with the current RTL. `cw_cmdq` and `cw_axm`
-passed on earlier RTL, and the figures of those runs no longer apply.
+The other units have not been laid out to the end with the current RTL. `cw_axm` passed on earlier
+RTL, and the figures of that run no longer apply.
 
 | Unit | State |
 | --- | --- |
-| `cw_reg` | Run in progress, in detailed routing |
-| `cw_net` | Run in progress with 350 ps of port latency, in hold repair after global routing |
-| `cw_cmdq` | Run in progress |
-| `cw_axm`, `cw_ntf`, `cw_tlb` | Not started, waiting for cores |
-| `cw_gtrk`, `cw_req`, `cw_cmp`, `cw_rsp` | Not started at their reduced sizes, waiting for cores |
+| `cw_reg` | Run in progress, in detailed routing. Clock tree synthesis passed with 150 ps of port latency against its own tree of 219 ps to 253 ps at the slow corner. |
+| `cw_net` | Run in progress with 350 ps of port latency, in pin access of detailed routing. Clock tree synthesis and the hold repair after global routing passed. |
+| `cw_axm` | Run in progress |
+| `cw_ntf`, `cw_tlb` | Not started, because the cores were taken by the runs above |
+| `cw_gtrk`, `cw_req`, `cw_cmp`, `cw_rsp` | Not started at their reduced sizes, for the same reason |
 
 ### Run time
 
