@@ -254,10 +254,32 @@ RTL, and the figures of that run no longer apply.
 
 ### Run time
 
-Most of a run is routing. In the run of `cw_db` (48.0 minutes), global routing took 7.6 minutes, of
-which pin access took 6.2, and detailed routing took 31.6 minutes, of which pin access took 4.1.
-The flow computes pin access once before global routing and again at the start of detailed
-routing. Placement and clock tree synthesis together took under 5 minutes.
+Most of a run is pin access and detailed routing. The flow computes pin access twice, before global
+routing and again at the start of detailed routing, and each pass takes about as long as the other.
+The figures are wall-clock minutes from `stages.txt`, `steps.txt` and the router log of each run.
+
+| Unit | Pin access before global routing | Pin access in detailed routing | Detailed routing iterations | Whole run |
+| --- | --- | --- | --- | --- |
+| `cw_db` | 6.2 | 4.1 | 27.0 | 48.0 |
+| `cw_cmdq` | 1.6 | 1.7 | 38.4 | 49.5 |
+| `cw_reg` | 23.4 | 23.3 | 51.0 and 45.7 for the first two | not finished |
+| `cw_net` | 87.2 | over 45 | not reached | not finished |
+
+Hold repair after global routing took 30 minutes in `cw_net`, which inserted 626 buffers, mostly
+on outputs, and under a minute in the other units. Placement and clock tree synthesis take under 10
+minutes in every unit.
+
+Two settings were tried on `cw_db` alone, and `config.mk` does not use either yet.
+
+| Setting | Result on `cw_db` |
+| --- | --- |
+| `PLACE_DENSITY` 0.45 instead of 0.60 | Passed with 6,345 cells, setup WC 679.9 ps and hold BC 3.6 ps. Detailed routing needed 18 % less CPU time (2,180 s against 2,672 s), and the whole run took 34.9 minutes against 48.0, part of which is the load of the machine. |
+| Detailed routing with `-no_pin_access`, from the global routing result of the passing run | The router reused the access points stored in the database and gave the same violation count in every iteration, ending at 0. The step took 23.2 minutes against 31.1, with 1,915 s of CPU time against 2,672 s. |
+
+The second setting removes the repeated pass, which would save about 23 minutes in `cw_reg` and
+over an hour in `cw_net`. It has to be given through `DETAILED_ROUTE_ARGS`, which replaces every
+argument that the flow passes to the router, and the final timing report was not run on that
+layout, so try it on a full run of one more unit before you adopt it.
 
 ## Constraints
 
