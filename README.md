@@ -147,7 +147,7 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | Review tests that cannot force their case | `dr3_timeout_walk_in_flight` cannot make a new get take the tag while its chunk's write is reserved, because the tag pool would have to wrap during the walk; an early free would show as an early `TIMEOUT` entry, which the test checks. `dr4_poison_second_fault` cannot choose whether the write error's B comes before the abort flit, and it sets the expected NACK code itself, because the reference model predicts a read error for every poisoned put. The translation counterexamples at the top level are lined up from the pins and cannot force the exact cycle of each event. |
 | Get tracker size | Every per-tag counter is a flop, as the architecture places it. The timeout age and a copy of each tag's source context are flops too, where the architecture keeps issue time and contexts in the tag table RAM, because the age has three writers and the teardown check reads every tag's context at once (syn/README.md). Synthesized alone the unit has 127,228 cells (`make synth CW_UNIT=gtrk`), most of them these counters and their selection logic. |
 | CI time on 2 cores | A 2-core `bash .ci/run` had not finished after 78 minutes, against the 60 minutes required (section Build and test). The coverage builds and the mutant stage's equivalence proofs of rows 21, 36 and 37 are the largest costs. The run was made while other work loaded the machine, and it has not been repeated after the plain builds were removed and the proofs moved to the front of the mutant run. |
-| Layout | `cw_db`, `cw_cmdq` and `cw_axm` are laid out with no violation. The other units have not completed a layout run (syn/README.md). A layout of `cw_net` (`make pnr CW_UNIT=net`) stopped at clock tree synthesis, because hold repair ran out of buffers (RSZ-0060) with 3,728 endpoints up to 145 ps short of hold. The failing paths run from the input ports into the network port's FIFO registers, because the unit's own clock tree is longer than the 150 ps of port clock latency that `syn/constraints.sdc` assumes for every unit. |
+| Layout | `cw_db` and `cw_cmdq` are laid out on the current RTL with no violation (`make pnr`). The other units have not completed a layout run on it (syn/README.md). A layout of `cw_net` with 150 ps of port clock latency stopped at clock tree synthesis, because hold repair ran out of buffers (RSZ-0060). Its tree is 330 ps to 394 ps, so `syn/config.mk` now gives it 350 ps, and with that value it passed clock tree synthesis and global routing. |
 | `perf_arbiter` traffic depends on the build | `perf_arbiter` draws different random traffic in the coverage build than in a plain build, so its egress figures differ between the two (12 and 18 cycles of request starve, limit 64), probably because its two `$urandom_range` draws are arguments of one call and their order is not defined. |
 | Bounded proofs | The get tracker proof (4 tags) is bounded at 16 cycles and the hazard table proof (4 entries) at 10 cycles, because pdr did not close them within 5 minutes or closed them only on some builds. The completer retire proof runs at 2 slots. The network and translation proofs are on sub-units (`cw_net_vc_arb`, `cw_net_credit_ret`, `cw_tlb_inv`), not the whole unit. |
 | Mutants | All 30 rows of the table ran. 23 are killed, rows 13, 16, 21, 36 and 37 are proved equivalent with eqy, and rows 9 and 11 are waived because each changes only a reset value that no output or later state can see (reasons in the table). Rows 25 and 31 left the table because the register file and responder changes removed their lines, and rows 34 to 39 were drawn over the notification engine and the responder (dv/mutants/README.md). |
