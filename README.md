@@ -175,7 +175,9 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | Scoreboard gaps | A single-beat data write whose W has not been seen is left out of the B-before-entry check, because its address covers neighbouring bytes of the line. An invalidation's completion is taken as the cycle its done bit is first read back, so an access between the true completion and that read is not caught. |
 | Review tests that cannot force their case | `dr3_timeout_walk_in_flight` cannot make a new get take the tag while its chunk's write is reserved, because the tag pool would have to wrap during the walk; an early free would show as an early `TIMEOUT` entry, which the test checks. `dr4_poison_second_fault` cannot choose whether the write error's B comes before the abort flit, and it sets the expected NACK code itself, because the reference model predicts a read error for every poisoned put. The translation counterexamples at the top level are lined up from the pins and cannot force the exact cycle of each event. |
 | Get tracker size | Every per-tag counter is a flop. The timeout age and a copy of each tag's source context are flops too, rather than fields of the tag table RAM, because the age has three writers and the teardown check reads every tag's context at once (doc/architecture.rst, syn/README.md). Synthesized alone the unit has 127,228 cells (`make synth CW_UNIT=gtrk`), most of them these counters and their selection logic. |
-| Layout | `cw_db`, `cw_cmdq` and `cw_axm` are laid out with no violation. The other units have not completed a layout run (syn/README.md). A layout of `cw_net` (`make pnr CW_UNIT=net`) stopped at clock tree synthesis, because hold repair ran out of buffers (RSZ-0060) with 3,728 endpoints up to 145 ps short of hold. The failing paths run from the input ports into the network port's FIFO registers, because the unit's own clock tree is longer than the 150 ps of port clock latency that `syn/constraints.sdc` assumes for every unit. |
+| Layout | Release 1.0 has not passed `make pnr`. `cw_db` and `cw_cmdq` are laid out on the current RTL with every net routed, no router DRC violation and positive setup and hold slack at both corners (syn/README.md). `cw_reg`, `cw_net` and `cw_axm` runs had passed clock tree synthesis or global routing but had not finished detailed routing when these notes were written, and `cw_ntf`, `cw_tlb` and the reduced `cw_gtrk`, `cw_req`, `cw_cmp` and `cw_rsp` were not started, because a run takes 35 minutes to several hours on 2 cores and most of it is pin access and detailed routing. A `cw_net` run with 150 ps of port clock latency stopped at clock tree synthesis with hold repair out of buffers (RSZ-0060). Its tree is 330 ps to 394 ps at the slow corner, so `syn/config.mk` now gives it 350 ps, and with that value it passed clock tree synthesis and global routing. |
+| Port clock latency of a unit run | One latency serves both corners and both directions. A larger latency adds to input hold slack what it takes from output hold slack, because the 0 ps output minimum delay moves with the virtual edge. `cw_net`'s tree is about 231 ps at the fast corner against its 350 ps latency, so its input hold is checked optimistically and its outputs took 626 hold buffers, and `cw_reg`'s tree of 219 ps to 253 ps against 150 ps makes its output hold optimistic. The port paths must be checked again at the top level. |
+| Reduced `cw_rsp` size | At its reduced size (`make synth CW_UNIT=rsp CW_REDUCED=1`) the responder still has 47,455 cells, over the 40,000 of one layout run. Its counts are at 2 to 4 entries already, and the rest is the get output's rotation and a 2-entry atomic FIFO of whole flits, which do not scale with a count. |
 | 4,096 nodes at the top level | The switch model and the reference model route nodes 0 and 1 only, so node numbers other than 0 and 1 reach the pins only in packet fields (`release_unsupported`, `foreign_request`), and no test runs traffic among more than two nodes. |
 | Counter saturation | A counter saturates at 0xffffffff only after 2^32 events, which no test reaches; the line is excluded from coverage with that reason (dv/cover/exclusions.txt). |
 | Rings above address bit 43 | The reference model finds a ring by its address region, so no test places a ring above bit 43. Data, atomic words and MSIs above bit 43 are tested (`release_high_contexts`). |
