@@ -6,7 +6,8 @@ page. The engine reads the payload from host memory, carries it in 64-byte flits
 credit-controlled network port to another node, writes the data there and reports completion in
 per-context notification rings, or fetches remote memory back for a get or an atomic. The design is
 Verilog-2005 for one 384 MHz clock on ASAP7, with 256 contexts and 4,096 nodes. This is release 1.0,
-and its `VERSION` register reads 0x00000100.
+and its `VERSION` register reads 0x00000100. Its layout, full-design synthesis and gate-level
+checks are not complete (see Known issues).
 
 ```
                                                                                       ┌────────┐

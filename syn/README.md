@@ -246,9 +246,9 @@ RTL, and the figures of that run no longer apply.
 
 | Unit | State |
 | --- | --- |
-| `cw_reg` | Run in progress, in detailed routing. Clock tree synthesis passed with 150 ps of port latency against its own tree of 219 ps to 253 ps at the slow corner. |
-| `cw_net` | Run in progress with 350 ps of port latency, in pin access of detailed routing. Clock tree synthesis and the hold repair after global routing passed. |
-| `cw_axm` | Run in progress |
+| `cw_reg` | Not finished when this table was written, in detailed routing. Clock tree synthesis passed with 150 ps of port latency against its own tree of 219 ps to 253 ps at the slow corner. |
+| `cw_net` | Not finished when this table was written, with 350 ps of port latency, in pin access of detailed routing. Clock tree synthesis and the hold repair after global routing passed. |
+| `cw_axm` | Not finished when this table was written, in global routing |
 | `cw_ntf`, `cw_tlb` | Not started, because the cores were taken by the runs above |
 | `cw_gtrk`, `cw_req`, `cw_cmp`, `cw_rsp` | Not started at their reduced sizes, for the same reason |
 
