@@ -15,15 +15,21 @@ the platform's register-file macros (`fakeregfile_128x64`, `fakeregfile_64x64` a
 
 ### Full design
 
-`make synth` on the whole engine, with the translation unit and the notification engine in it,
-gives these figures before placement. The run took about an hour on 2 cores.
+`make synth` on the whole engine of release 1.0 gives these figures before placement. The run
+took about three hours on a machine shared with layout runs, most of it in ABC's technology mapping.
 
 | Figure | Value |
 | --- | --- |
-| Cells | 456,728, of which 70,354 flops |
-| Macros | 63 (46 `fakeregfile_128x64`, 11 `fakeregfile_64x64`, 6 `fakeregfile_32x46`) |
-| Worst setup slack, slow corner | +391 ps (15 % of the period), from the `rst_n` input to the translation unit's epoch counters |
-| Shortest period of the internal paths | 1,429 ps |
+| Cells | 482,186, of which 73,561 flops |
+| Macros | 71 (58 `fakeregfile_128x64`, 7 `fakeregfile_64x64`, 6 `fakeregfile_32x46`) |
+| Worst setup slack, slow corner | +293.4 ps (11 % of the period), from the `rst_n` input to `u_ntf.u_pipe.ex_known_reg` |
+| Shortest period of the internal paths | 2,003 ps, so every register-to-register path has at least 601 ps of slack |
+
+The run was made from the RTL before the reduced-size defines and a pass over the comments. Both
+give the same netlist at the shipped sizes, except in `cw_gtrk`, where the shipped tag width takes a
+generate branch that passes the tag through unchanged. The unit figures and sums below were
+measured before this release's changes to the get tracker, the notification engine, the hazard
+gate and the landing buffer.
 
 The flow flattens the design, so the run gives no count per unit. The units are measured one at a
 time below.
