@@ -103,6 +103,13 @@ limit_for() {
     echo $((seconds * 5 > 300 ? seconds * 5 : 300))
 }
 
+# Copy the tree for one row and keep the unmutated file beside it for a proof
+copy_with_gold() {
+    copy_tree "$root" "$1"
+    mkdir -p "$1/gold/$(dirname "$2")"
+    cp "$root/$2" "$1/gold/$2"
+}
+
 # Replace the old text on one line of a file, fail if the line no longer holds it
 mutate() {
     OLD=$3 NEW=$4 perl -i -ne '
@@ -121,11 +128,7 @@ run_one() {
     IFS=$'\t' read -r _ file line old new test result proof <<<"$row"
     dir=$out/$id
     start=$(date +%s)
-    copy_tree "$root" "$dir"
-
-    # Keep the unmutated file for the proof
-    mkdir -p "$dir/gold/$(dirname "$file")"
-    cp "$root/$file" "$dir/gold/$file"
+    copy_with_gold "$dir" "$file"
 
     # Apply the one-line change
     outcome=""
@@ -220,9 +223,7 @@ if [ "${1:-}" = --control ]; then
         script=${pair#*:}
         IFS=$'\t' read -r _ file line old new test result proof <<<"$(row_of "$id")"
         dir=$out/control-$id
-        copy_tree "$root" "$dir"
-        mkdir -p "$dir/gold/$(dirname "$file")"
-        cp "$root/$file" "$dir/gold/$file"
+        copy_with_gold "$dir" "$file"
         if ! mutate "$dir/$file" "$line" "$old" "$new"; then
             echo "control $id: $file:$line no longer holds the old text"
             failed=1
