@@ -2002,9 +2002,10 @@ package cw_tb_model_pkg;
       counted = holds[node][ctx][0].aw_cycle - NTF_COUNT_LEAD;
       if (counted < rings[node][ctx].hold_floor) counted = rings[node][ctx].hold_floor;
       earliest = holdoff_deadline(node, counted, holdoff, -BASE_SLACK);
-      for (int shift = 1 - BASE_SLACK; shift <= BASE_SLACK; shift++)
-        if (holdoff_deadline(node, counted, holdoff, shift) < earliest)
-          earliest = holdoff_deadline(node, counted, holdoff, shift);
+      for (int shift = 1 - BASE_SLACK; shift <= BASE_SLACK; shift++) begin
+        longint candidate = holdoff_deadline(node, counted, holdoff, shift);
+        if (candidate < earliest) earliest = candidate;
+      end
       if (msi_aw < earliest)
         error($sformatf("node %0d ctx %0d holdoff MSI %0d cycles before its earliest deadline (first entry AWVALID %0d, holdoff %0d)",
                         node, ctx, earliest - msi_aw, holds[node][ctx][0].aw_cycle, holdoff));
