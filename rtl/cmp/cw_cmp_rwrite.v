@@ -332,6 +332,10 @@ module cw_cmp_rwrite #(
     end
   end
 
+  // Index the slot arrays
+  wire [SLOT_INDEX_W-1:0] free_index = free_slot[SLOT_INDEX_W-1:0];
+  wire [SLOT_INDEX_W-1:0] b_index = s_rw_bid[SLOT_INDEX_W-1:0];
+
   // Decide the head job
   reg [STATE_W-1:0] state_reg;
   reg [STATE_W-1:0] state_next;
@@ -487,8 +491,8 @@ module cw_cmp_rwrite #(
       slot_epoch_reg <= {CW_CMPRSP_WSLOTS{1'b0}};
     end else begin
       if (write_go) begin
-        slot_xlat_reg[free_slot[SLOT_INDEX_W-1:0]]  <= head_xlat;
-        slot_epoch_reg[free_slot[SLOT_INDEX_W-1:0]] <= s_rres_epoch;
+        slot_xlat_reg[free_index]  <= head_xlat;
+        slot_epoch_reg[free_index] <= s_rres_epoch;
       end
       for (slot = 0; slot < CW_CMPRSP_WSLOTS; slot = slot + 1) begin
         if (write_go && (free_slot == slot[SLOT_W-1:0])) begin
@@ -502,15 +506,15 @@ module cw_cmp_rwrite #(
 
   always @(posedge clk) begin
     if (write_go) begin
-      slot_tag_reg[free_slot[SLOT_INDEX_W-1:0]]   <= head_tag;
-      slot_gen_reg[free_slot[SLOT_INDEX_W-1:0]]   <= head_gen;
-      slot_bytes_reg[free_slot[SLOT_INDEX_W-1:0]] <= head_len;
+      slot_tag_reg[free_index]   <= head_tag;
+      slot_gen_reg[free_index]   <= head_gen;
+      slot_bytes_reg[free_index] <= head_len;
     end
   end
 
   // Release translations at the B
-  assign rel_b_valid = s_rw_bvalid && slot_xlat_reg[s_rw_bid[SLOT_INDEX_W-1:0]];
-  assign rel_b_epoch = slot_epoch_reg[s_rw_bid[SLOT_INDEX_W-1:0]];
+  assign rel_b_valid = s_rw_bvalid && slot_xlat_reg[b_index];
+  assign rel_b_epoch = slot_epoch_reg[b_index];
 
   // Report completions
   // A B is reported ahead of a cut chunk.
@@ -551,9 +555,9 @@ module cw_cmp_rwrite #(
 
   always @(posedge clk) begin
     if (s_rw_bvalid) begin
-      wdone_tag_reg   <= slot_tag_reg[s_rw_bid[SLOT_INDEX_W-1:0]];
-      wdone_gen_reg   <= slot_gen_reg[s_rw_bid[SLOT_INDEX_W-1:0]];
-      wdone_bytes_reg <= slot_bytes_reg[s_rw_bid[SLOT_INDEX_W-1:0]];
+      wdone_tag_reg   <= slot_tag_reg[b_index];
+      wdone_gen_reg   <= slot_gen_reg[b_index];
+      wdone_bytes_reg <= slot_bytes_reg[b_index];
       wdone_err_reg   <= (s_rw_bresp == CW_AXI_RESP_OKAY) ? CW_ERR_NONE : CW_ERR_WRITE;
     end else begin
       wdone_tag_reg   <= cut_tag_reg;
