@@ -79,3 +79,8 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # because detailed routing adds wire delay that is not repaired afterwards.
 export HOLD_SLACK_MARGIN = 20
 export SETUP_SLACK_MARGIN = 0
+
+# Detailed routing reuses the pin access points that global routing stored in
+# the database instead of computing them a second time. The flow's own
+# arguments for ASAP7 are kept (64 iterations, a DRC report every 5).
+export DETAILED_ROUTE_ARGS = -droute_end_iter 64 -verbose 1 -drc_report_iter_step 5 -no_pin_access

@@ -16,8 +16,16 @@ unset MAKEFLAGS MFLAGS MAKELEVEL
 flow=(make --no-print-directory -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk"
   CW_UNIT="$unit" CW_REDUCED=1 WORK_HOME="$work" NUM_CORES="$cores" TMPDIR=/tmp)
 
-# Start clean so no stale report is read
-rm -rf "$work"
+# Start clean so no stale report is read, unless PNR_RESUME=1 continues a
+# stopped run from the stage results already in its folder
+resume=${PNR_RESUME:-0}
+if [ "$resume" = 1 ]; then
+  [ -d "$work/results" ] || { echo "[pnr] $design: FAIL: nothing to resume in $work"; exit 1; }
+  rm -f "$work/run.txt" "$work/summary.txt" "$work/stages.txt" "$work/steps.txt"
+  [ -f "$work/flow.log" ] && mv "$work/flow.log" "$work/flow.before_resume.log"
+else
+  rm -rf "$work"
+fi
 mkdir -p "$work"
 
 # Run the flow to the final report
@@ -29,6 +37,7 @@ minutes=$(awk -v s=$(( $(date +%s) - start )) 'BEGIN { printf "%.1f", s / 60 }')
 echo "flow_status $status" > "$work/run.txt"
 echo "minutes $minutes" >> "$work/run.txt"
 echo "cores $cores" >> "$work/run.txt"
+echo "resumed $resume" >> "$work/run.txt"
 echo "[pnr] $design: flow exit status $status after $minutes min"
 
 # Report slack per corner and routing state
