@@ -116,7 +116,7 @@ Put path
 --------
 
 An immediate put takes this path through an idle engine, 7 cycles from the doorbell W handshake to
-the first egress beat against a limit of 10 (``make test``, ``perf_latency``):
+the first egress beat against the specification's limit of 10 (``make test``, ``perf_latency``):
 
 .. list-table::
    :header-rows: 1

@@ -308,7 +308,7 @@ Tests
 Measurements
 ------------
 
-Each measurement prints its figure against the requirement's limit and fails when it is missed.
+Each measurement prints its figure against the specification's limit and fails when it is missed.
 The conditions are those of doc/interface.rst, section Targets and their measurement.
 
 .. list-table::

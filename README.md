@@ -100,9 +100,10 @@ RTL and is checked at the top level by the two-node tests named with it, which `
 
 ## Measured results
 
-Figures are clock cycles in simulation, measured against the requirements' limits.
+Figures are clock cycles in simulation, measured against the specification's limits
+(doc/interface.rst, section Targets and their measurement).
 
-| Target (requirement) | Limit | Measured | Make target (test) |
+| Target | Specification's limit | Measured | Make target (test) |
 | --- | --- | --- | --- |
 | Immediate put, doorbell W handshake to first egress beat, AW first and W three cycles before AW | 10 cycles | 7 cycles | `make test` (`perf_latency`) |
 | Last ingress beat to the data write's AWVALID, TLB hit | 10 cycles | 6 cycles | `make test` (`perf_latency_xlat`) |
@@ -121,7 +122,7 @@ Figures are clock cycles in simulation, measured against the requirements' limit
 | Last ingress beat of an atomic response to the origin's completer entry AWVALID, idle | 10 cycles | 9 cycles | `make test` (`perf_origin_latency`) |
 | Stream of 4 KB gets node 1 to node 0 with a 4 KB put stream node 0 to node 1 | 90% of 32 bytes per cycle each way | gets 24.86 bytes per cycle (77.7%), not met for the reason above; puts 31.03 (97.0%) | `make test` (`perf_get_put_bandwidth`) |
 | Holdoff MSI after its deadline, four notification sources saturated | the specification's bound, 892 cycles in these runs | 85 cycles (seed 1), 126 (seed 2) at the AXI pins | `make test` (`ntf_holdoff_bound`) |
-| Fetch-add latency, idle and with a 4 KB get stream landing at the same node | no limit set | 66 cycles idle, mean 83.1 and at most 88 under the stream | `make test` (`gate_get_stream`) |
+| Fetch-add latency, idle and with a 4 KB get stream landing at the same node | none | 66 cycles idle, mean 83.1 and at most 88 under the stream | `make test` (`gate_get_stream`) |
 
 The doorbell rate counts accepted doorbells from the first to the last acceptance, so it includes
 the fill of the 512-entry queue. The egress port itself carries one immediate put every two cycles.
@@ -164,7 +165,7 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | Holdoff late side | The holdoff bound (892 cycles in `ntf_holdoff_bound`) is longer than the 512-cycle holdoff, so the decision of a holdoff MSI can lie far back and many entries may belong to either period. A model expecting a holdoff one unit shorter still passes `ntf_holdoff_bound` and `irq_moderation_holdoff`, and the loss of a context's last MSI passes when all its entries may belong to the period before. Losing every MSI from cycle 5,000 of `ntf_holdoff_bound` seed 1 fails. |
 | Gate tests against the old gate | `gate_sweep` and `gate_same_word` also pass on the gate of the previous release, so they check the exact gate under their traffic but do not reproduce review case R3-2 from the pins. Of the regression, only `random_mixed` seed 2 reached an atomic inserted between a write's check and its AW handshake, where the hazard checker's `a_read_req_drained` caught the old counting. |
 | Request-lane gate tracking | The hazard entries keep a count of the request lane's writes in pass order rather than a per-slot snapshot, which is exact because that lane's writes share one AXI ID and their B responses return in order. |
-| Origin-side latency under load | The origin figures above are taken on an idle engine, as the requirement states them. The monitor `cw_origin_perf_chk` pairs a response with the next write of its write client, so its figures in busy runs (up to about 80 cycles) are not latencies, and no limit is asserted under load. |
+| Origin-side latency under load | The origin figures above are taken on an idle engine, as the specification states them. The monitor `cw_origin_perf_chk` pairs a response with the next write of its write client, so its figures in busy runs (up to about 80 cycles) are not latencies, and no limit is asserted under load. |
 | Timing of the fast get completion | A get's held entry goes from the response lane's write-done register through the hold lookup and the tag state into the notification arbiter in one cycle. The full design synthesized before placement (`make synth`) has a shortest internal period of 2,003 ps, so that path, like every register-to-register path, has at least 601 ps of slack at the slow corner. It has not been timed after placement. |
 | Synthesis and gate-level checks | `make synth` of this release gives 482,186 cells, 71 macros and +293.4 ps of worst setup slack before placement (syn/README.md). The unit figures in syn/README.md predate this release's changes to the get tracker, the notification engine, the hazard gate and the landing buffer. On that netlist `make gls-reset` passes (17 control outputs known for 64 cycles after reset, and unknown without reset). `make gls-test` had not finished building the flattened netlist when these notes were written, so the top-level test on the netlist has not been run for this release. |
 | R3-1 test windows | `r3_1_one_end_per_tag` cannot see the internal claim, B, NACK or timeout cycle from the pins. It sweeps the teardown over windows found by a measuring run and checks that each window gives both outcomes. The timeout window assumes the scanner visits tags in order. |
