@@ -113,7 +113,7 @@ Figures are clock cycles in simulation, measured against the specification's lim
 | 10,000 immediate puts from 64 contexts, completer notification set, far host taking a write beat every cycle | 0.5 commands per cycle | 0.527 commands per cycle over 18,980 cycles | `make test` (`perf_rate_ntf`) |
 | 4 KB puts with 77-cycle host reads, translation bypassed | 90% of 32 bytes per cycle | 97.7% (31.26 bytes per cycle) | `make test` (`perf_bandwidth`), also 97.7% in `make unit-test` (`throughput_4k`) |
 | 4 KB puts with 77-cycle host reads, translation on, every put on a new page at both ends, cold TLB | 90% of 32 bytes per cycle | 97.7% (31.26 bytes per cycle) | `make test` (`perf_bandwidth_xlat`) |
-| Egress arbiter wait, all three sources of both nodes busy, random credit return delays and holds on both VCs | 64 cycles | 22 cycles (completer replies; requests 2, responder packets 6) by the network port's checker, 27 cycles from the pins including the path to them; 1,153 cycles counting the cycles without a credit, with a 200-cycle credit return | `make test` (`perf_egress_wait` seeds 1 to 4, `perf_egress_wait_slow` seeds 1 and 2) |
+| Egress arbiter wait, all three sources of both nodes busy, random credit return delays and holds on both VCs | 64 cycles | 22 cycles (completer replies; requests 2, responder packets 6) by the network port's checker, 27 cycles from the pins including the path to them; 1,127 cycles counting the cycles without a credit, with a 200-cycle credit return | `make test` (`perf_egress_wait` seeds 1 to 4, `perf_egress_wait_slow` seeds 1 and 2) |
 | Translation hit, lookup handshake to result, warm TLB | 2 cycles | 2 cycles on every checked hit, 1.0 lookups per cycle from four clients | `make tlb-test` (`hit_latency`) |
 | Stream of 4 KB gets with 77-cycle host reads, translation bypassed | 90% of 32 bytes per cycle | 25.60 bytes per cycle (80.0% of 32), not met because a 256-byte response packet takes 10 beats on the port | `make test` (`perf_get_bandwidth`) |
 | Final B to the origin's completer entry of a get, idle | 4 cycles | 4 cycles | `make test` (`perf_ntf_latency`) |
@@ -121,8 +121,8 @@ Figures are clock cycles in simulation, measured against the specification's lim
 | Last ingress beat of a get response to its data write's AWVALID at the origin, idle, TLB hit | 10 cycles | 4 cycles | `make test` (`perf_origin_latency`) |
 | Last ingress beat of an atomic response to the origin's completer entry AWVALID, idle | 10 cycles | 9 cycles | `make test` (`perf_origin_latency`) |
 | Stream of 4 KB gets node 1 to node 0 with a 4 KB put stream node 0 to node 1 | 90% of 32 bytes per cycle each way | gets 24.86 bytes per cycle (77.7%), not met for the reason above; puts 31.03 (97.0%) | `make test` (`perf_get_put_bandwidth`) |
-| Holdoff MSI after its deadline, four notification sources saturated | the specification's bound, 892 cycles in these runs | 85 cycles (seed 1), 126 (seed 2) at the AXI pins | `make test` (`ntf_holdoff_bound`) |
-| Fetch-add latency, idle and with a 4 KB get stream landing at the same node | none | 66 cycles idle, mean 83.1 and at most 88 under the stream | `make test` (`gate_get_stream`) |
+| Holdoff MSI after its deadline, four notification sources saturated | 32 + A x (W + 4) + 16 x W cycles, 892 (seed 1) and 920 (seed 2) in these runs | 94 cycles (seed 1), 111 (seed 2) at the AXI pins | `make test` (`ntf_holdoff_bound`) |
+| Fetch-add latency, idle and with a 4 KB get stream landing at the same node | none | 66 cycles idle, mean 83.1 and at most 87 under the stream | `make test` (`gate_get_stream`) |
 
 The doorbell rate counts accepted doorbells from the first to the last acceptance, so it includes
 the fill of the 512-entry queue. The egress port itself carries one immediate put every two cycles.
@@ -160,12 +160,12 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | 4 KB get bandwidth | A 256-byte get response packet takes 10 beats on the port (a two-beat header flit and 8 payload beats), so a stream of 4 KB gets carries at most 25.6 bytes per cycle, 80% of the port, below the specification's 90%. The 16 landing slots reach that figure (`perf_get_bandwidth`). |
 | Teardown waits for all inbound work | Inbound operations are counted by epoch, not by context, so a teardown waits for every operation accepted before it, of any context. The wait is bounded, but steady inbound traffic to other contexts delays the teardown. |
 | Holdoff bound | The bound of 32 + A x (W + 4) + 16 x W cycles covers the worst order of queued writes and is far above the lateness measured, at most 251 cycles against a bound of 3,640 in the `backpressure` case of `make ntf-test`. It is stated at the engine's write port. `ntf_holdoff_bound` measures at the AXI pins instead, takes A and W as their largest values over the whole run, and cannot see lateness hidden by the rounding of the deadline to a 256-cycle unit. |
-| Holdoff early check | The pins do not show the cycle in which the engine counts an entry. The reference model takes the count as at most 32 cycles before the entry's AWVALID, and the 256-cycle units as starting within 4 cycles of the end of reset. The specification states neither, so an entry held longer inside the engine would make a legal holdoff MSI fail as early. The closest MSI of `ntf_holdoff_bound` seeds 1 to 8 came 5 cycles after its earliest deadline (seed 2). |
+| Holdoff early check | The pins do not show the cycle in which the engine counts an entry. The reference model takes the count as at most 32 cycles before the entry's AWVALID, and the 256-cycle units as starting within 4 cycles of the end of reset. The specification states neither, so an entry held longer inside the engine would make a legal holdoff MSI fail as early. In the regression runs of `ntf_holdoff_bound` the closest MSI came 7 cycles after its earliest deadline (seed 1). |
 | Count threshold with a holdoff | After a holdoff MSI the model counts towards the threshold only the entries that must belong to the new period. An engine that counted an entry of either period could then send a count MSI that the model reports as early. No test sets both on a context under load. |
-| Holdoff late side | The holdoff bound (892 cycles in `ntf_holdoff_bound`) is longer than the 512-cycle holdoff, so the decision of a holdoff MSI can lie far back and many entries may belong to either period. A model expecting a holdoff one unit shorter still passes `ntf_holdoff_bound` and `irq_moderation_holdoff`, and the loss of a context's last MSI passes when all its entries may belong to the period before. Losing every MSI from cycle 5,000 of `ntf_holdoff_bound` seed 1 fails. |
+| Holdoff late side | The holdoff bound (892 and 920 cycles in `ntf_holdoff_bound`) is longer than the 512-cycle holdoff, so the decision of a holdoff MSI can lie far back and many entries may belong to either period. A model expecting a holdoff one unit shorter still passes `ntf_holdoff_bound` and `irq_moderation_holdoff`, and the loss of a context's last MSI passes when all its entries may belong to the period before. Losing every MSI from cycle 5,000 of `ntf_holdoff_bound` seed 1 fails. |
 | Gate tests against the old gate | `gate_sweep` and `gate_same_word` also pass on the gate of the previous release, so they check the exact gate under their traffic but do not reproduce review case R3-2 from the pins. Of the regression, only `random_mixed` seed 2 reached an atomic inserted between a write's check and its AW handshake, where the hazard checker's `a_read_req_drained` caught the old counting. |
 | Request-lane gate tracking | The hazard entries keep a count of the request lane's writes in pass order rather than a per-slot snapshot, which is exact because that lane's writes share one AXI ID and their B responses return in order. |
-| Origin-side latency under load | The origin figures above are taken on an idle engine, as the specification states them. The monitor `cw_origin_perf_chk` pairs a response with the next write of its write client, so its figures in busy runs (up to about 80 cycles) are not latencies, and no limit is asserted under load. |
+| Origin-side latency under load | The origin figures above are taken on an idle engine, as the specification states them. The monitor `cw_origin_perf_chk` pairs a response with the next write of its write client, so its figures in busy runs (up to 281 cycles in `xlat_random`) are not latencies, and no limit is asserted under load. |
 | Timing of the fast get completion | A get's held entry goes from the response lane's write-done register through the hold lookup and the tag state into the notification arbiter in one cycle. The full design synthesized before placement (`make synth`) has a shortest internal period of 2,003 ps, so that path, like every register-to-register path, has at least 601 ps of slack at the slow corner. It has not been timed after placement. |
 | Synthesis and gate-level checks | `make synth` of this release gives 482,186 cells, 71 macros and +293.4 ps of worst setup slack before placement (syn/README.md). The unit figures in syn/README.md predate this release's changes to the get tracker, the notification engine, the hazard gate and the landing buffer. On that netlist `make gls-reset` passes (17 control outputs known for 64 cycles after reset, and unknown without reset). `make gls-test` had not finished building the flattened netlist when these notes were written, so the top-level test on the netlist has not been run for this release. |
 | R3-1 test windows | `r3_1_one_end_per_tag` cannot see the internal claim, B, NACK or timeout cycle from the pins. It sweeps the teardown over windows found by a measuring run and checks that each window gives both outcomes. The timeout window assumes the scanner visits tags in order. |
