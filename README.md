@@ -140,15 +140,16 @@ completer's in-order retire and the translation unit's epochs are proved in full
 get tracker's tags (16 cycles) and the hazard table (10 cycles) are proved to a bounded depth. Both
 are described in doc/verification.rst.
 
-Synthesis of the full design for ASAP7 (`make synth`) gives 456,728 cells and 63 register-file
-macros with +391 ps worst setup slack (15 % of the period) at the slow corner before placement, on a
-path from the `rst_n` input to the translation unit's epoch counters, and every array over 4,096
+Synthesis of the full design for ASAP7 (`make synth`) gives 482,186 cells and 71 register-file
+macros with +293.4 ps worst setup slack (11% of the period) at the slow corner before placement, on
+a path from the `rst_n` input to a register of the notification engine, and every array over 4,096
 bits in macros. Each unit is also synthesized alone (`make synth CW_UNIT=<unit>`), and the get
 tracker is the largest at 127,228 cells. The per-unit table and the array audit are in
-[syn/README.md](syn/README.md). The gate-level checks pass on this netlist: `make gls-reset` sees
-every handshake output known after reset in Icarus, and `make gls-test` runs `imm_put` on the
-flattened netlist in Verilator. The layout is done unit by unit at full size from one configuration
-and constraint file (`make pnr`), and [syn/README.md](syn/README.md) gives the results.
+[syn/README.md](syn/README.md). On this netlist `make gls-reset` sees every control output known
+after reset in Icarus, and unknown without reset. `make gls-test` runs `imm_put` on the flattened
+netlist in Verilator, and the known issues give where it stands. The layout is done unit by unit
+from one configuration and constraint file (`make pnr`), with the four largest units at reduced
+sizes, and [syn/README.md](syn/README.md) gives the results.
 
 ## Known issues
 
