@@ -619,8 +619,8 @@ to ``build/cov/report/annotated`` and prints the figures per unit (each folder o
 the whole of ``rtl/``. The script is ``dv/cover/cov_report.py``. It fails on a missing data file, a
 line it cannot parse, a unit without data, an exclusion that matches no point, a cover point not hit
 or a figure below its target. The points never reached are listed in
-``build/cov/report/missed.txt``. ``make tb-build`` and the mutant copies keep the build without
-coverage in ``build/tb``.
+``build/cov/report/missed.txt``. ``make tb-build`` keeps a build without coverage in ``build/tb``
+for single test runs, and the mutant copies use the coverage builds.
 
 Points
 ~~~~~~
@@ -754,23 +754,23 @@ Two line points are excluded.
      - 11 of 11 (100%)
      - 19 of 20 (95.0%)
    * - ``gtrk``
-     - 52 of 52 (100%)
-     - 151 of 152 (99.3%)
+     - 57 of 57 (100%)
+     - 179 of 180 (99.4%)
    * - ``net``
      - 38 of 39 (97.4%)
      - 77 of 80 (96.2%)
    * - ``ntf``
-     - 43 of 43 (100%)
-     - 92 of 94 (97.9%)
+     - 49 of 49 (100%)
+     - 112 of 114 (98.2%)
    * - ``reg``
-     - 110 of 117 (94.0%), 2 excluded
+     - 120 of 120 (100%), 2 excluded
      - 100 of 102 (98.0%)
    * - ``req``
-     - 99 of 99 (100%)
-     - 144 of 144 (100%)
+     - 101 of 102 (99.0%)
+     - 145 of 146 (99.3%)
    * - ``rsp``
-     - 168 of 170 (98.8%)
-     - 240 of 240 (100%)
+     - 170 of 171 (99.4%)
+     - 242 of 242 (100%)
    * - ``tlb``
      - 69 of 69 (100%)
      - 106 of 106 (100%)
@@ -778,13 +778,12 @@ Two line points are excluded.
      - No points (wiring only)
      - No points
    * - All of ``rtl/``
-     - 749 of 765 (97.9%)
-     - 1247 of 1262 (98.8%)
+     - 774 of 783 (98.9%)
+     - 1,298 of 1,314 (98.8%)
 
-The points never reached include register reads that no test makes (``TT_BASE``, ``INV_PAGE``,
-``MSI_ADDR`` and ``CTRL`` in the ``rd_sel`` case of ``cw_reg``), the ``UNSUPPORTED`` and
-``PAGE_CROSS`` checks of the responder, which a correct origin never lets a request reach, and the
-saturation of the pending interrupt count at 0xffff.
+The points never reached include the responder's ``PAGE_CROSS`` check, which a correct origin never
+lets a request reach, the saturation of the pending interrupt count at 0xffff and of a tag's timeout
+age, and the ``default`` arm of the completer response lane's write state machine.
 
 Coverage counters and cover modules add no state that the design reads. The ``PERF`` lines of
 ``perf_latency``, ``perf_rate``, ``perf_bandwidth``, ``perf_ntf_latency`` and ``perf_latency_xlat``
