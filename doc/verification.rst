@@ -4,10 +4,10 @@ Verification plan
 The engine is verified at two levels. A two-node testbench runs two ``cw_rma`` instances joined by a
 switch model, with a host memory model and drivers per node, and checks every result against one
 transaction-level reference model. The requester, the translation unit and the notification engine,
-the hardest units, also have testbenches of their own. Every unit carries a bound checker with concurrent assertions, and
-every simulation runs with assertions on, random initial state (``+verilator+rand+reset+2``) and a
-fixed seed. The tests and the reference model are written from doc/interface.rst and the top's
-ports, never from the RTL.
+the hardest units, also have testbenches of their own. Every unit carries a bound checker with
+concurrent assertions, and every simulation runs with assertions on, random initial state
+(``+verilator+rand+reset+2``) and a fixed seed. The tests and the reference model are written from
+doc/interface.rst and the top's ports, never from the RTL.
 
 Running
 -------
@@ -16,7 +16,8 @@ Running
 once each, with coverage counters, and runs every case listed in ``mk/unit.mk``, ``mk/tlb.mk``,
 ``mk/ntf.mk`` and ``dv/tests/cases/regression.txt``. Each prints one line, and the run ends with
 ``N passed, N failed``. A test listed in a ``known_issues.txt`` file still runs and is reported as a
-known failure with its reason. Any other failure, a build failure, a crash or a time-out fails the target.
+known failure with its reason. Any other failure, a build failure, a crash or a time-out fails the
+target.
 
 Two-node testbench
 ------------------
@@ -805,16 +806,16 @@ Formal proofs
 ``make formal`` runs every SymbiYosys proof in ``dv/formal``, two at a time, and prints one line per
 proof with its name, engine, result and reach (``full`` for an unbounded proof, otherwise the depth
 in cycles), then ``N passed, N failed``. A failed, undecided or broken proof, or a missing ``sby``,
-fails the target. The work directories and logs are placed in ``build/formal``. The whole target takes about
-2 minutes on 2 cores (``taskset -c 0,1 make formal``).
+fails the target. The work directories and logs are placed in ``build/formal``. The whole target
+takes about 2 minutes on 2 cores (``taskset -c 0,1 make formal``).
 
 Each proof runs one unit in a small harness (``dv/formal/cw_<unit>_fv.sv``). The harness starts in
 reset and constrains the inputs the way the neighbouring units drive them, for example a credit only
 for a flit the partner holds, or a B only for a write that was issued. The properties are kept in
-bound checkers (``dv/checkers/cw_<unit>_prop_chk.sv``). Under the ``FORMAL`` define each property is a
-clocked assertion of one expression, because Yosys accepts no implication or sequence. Otherwise the
-same property is a concurrent assertion, and it runs in every two-node test. A property has the same
-name in both forms.
+bound checkers (``dv/checkers/cw_<unit>_prop_chk.sv``). Under the ``FORMAL`` define each property is
+a clocked assertion of one expression, because Yosys accepts no implication or sequence. Otherwise
+the same property is a concurrent assertion, and it runs in every two-node test. A property has the
+same name in both forms.
 
 Proofs run at small sizes. Queue depths and credit counts are parameters of the harness. The
 completer's slot count, the TLB's set count, the hazard table's entry count and the get tracker's
@@ -901,14 +902,14 @@ define also narrows the tag field, so it is only for a proof of the get tracker 
      - 16 cycles (smtbmc)
 
 The command queue proof numbers the pushes in the low 3 data bits and compares only those bits,
-because every data bit takes the same path through the queue. The completer proof charges each B
-to the slot at the head of the unit's own AW-order FIFO, a plain ``cw_fifo``. The completer
-proof at 4 slots and the hazard table proof at 8 entries did not close within 5 minutes, so they run
-at 2 slots and 4 entries. The hazard table proof is bounded because the time pdr takes to close
-it swings from under a minute to over ten when unrelated definitions change. The translation
-proof does not have this problem because its harness also asserts that the unit's epoch counts
-equal its own, which gives pdr the invariant directly. The get tracker proof is bounded because
-pdr did not close it within 5 minutes at 4 tags. Its harness lets claims and write completions arrive with any tag and
+because every data bit takes the same path through the queue. The completer proof charges each B to
+the slot at the head of the unit's own AW-order FIFO, a plain ``cw_fifo``. The completer proof at 4
+slots and the hazard table proof at 8 entries did not close within 5 minutes, so they run at 2 slots
+and 4 entries. The hazard table proof is bounded because the time pdr takes to close it swings from
+under a minute to over ten when unrelated definitions change. The translation proof does not have
+this problem because its harness also asserts that the unit's epoch counts equal its own, which
+gives pdr the invariant directly. The get tracker proof is bounded because pdr did not close it
+within 5 minutes at 4 tags. Its harness lets claims and write completions arrive with any tag and
 generation, stale ones included, but completes a chunk write only after its claim has returned.
 
 Mutation tests
@@ -918,8 +919,7 @@ Mutation tests
 runs the test named in its row. These are deliberate test bugs, never switches in the product. The
 lines were drawn once with ``shuf`` by ``scripts/mutants.sh``, half in control logic, and each fault
 was picked from a fixed list of operators. A build error or a wall-clock time-out is not a kill; a
-failed check, an assertion or the testbench's cycle watchdog is. A two-node run stops as failed
-once it has counted 20 errors, so a broken design ends in simulated cycles rather than by running
-every later phase to its own timeout.
-The table's columns, the ways a survivor is settled and the rows removed are described in
-``dv/mutants/README.md``.
+failed check, an assertion or the testbench's cycle watchdog is. A two-node run stops as failed once
+it has counted 20 errors, so a broken design ends in simulated cycles rather than by running every
+later phase to its own timeout. The table's columns, the ways a survivor is settled and the rows
+removed are described in ``dv/mutants/README.md``.

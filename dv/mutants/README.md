@@ -85,20 +85,20 @@ registers. A proof passes only on `UNSATISFIABLE` or `Networks are equivalent`, 
 broken proof fails the row. The work files are placed in `build/mutants/<id>/equiv/`.
 
 In a 2-core `make mutants` on a loaded machine the proofs of rows 21, 36 and 37 took 29, 26 and
-26 s. eqy took 1,096, 956 and 681 s on the same scripts in an earlier 2-core `make mutants`, most of
-it spent starting one SymbiYosys run per partition (1,164 partitions for row 21). Set `MUTANTS_PROVER=eqy` to run the scripts through
-eqy instead. The `[match]`, `[partition]` and `[strategy]` sections are read by eqy only. Use the
-`sby` strategy there. The `sat` strategy of the installed eqy passes designs whose registers
-differ (a register loading `d` against one loading `!d`), so it proves nothing about sequential
-logic. Set `TMPDIR=/tmp` if you run a proof by hand.
+26 s. eqy took 1,096, 956 and 681 s on the same scripts in an earlier 2-core `make mutants`, most of it
+spent starting one SymbiYosys run per partition (1,164 partitions for row 21). Set
+`MUTANTS_PROVER=eqy` to run the scripts through eqy instead. The `[match]`, `[partition]` and
+`[strategy]` sections are read by eqy only. Use the `sby` strategy there. The `sat` strategy of the
+installed eqy passes designs whose registers differ (a register loading `d` against one loading
+`!d`), so it proves nothing about sequential logic. Set `TMPDIR=/tmp` if you run a proof by hand.
 
 A fault that only changes a reset value cannot be settled with every register cut, even when the
-value is never seen. Such a row is either waived with its reason,
-or proved as row 21 is: the register and every state register that decides when it is read are
-named in `gold-nomatch` (row 21 lists `plan_state_reg`, `plan_valid_reg` and `plan_last_reg`), so
-they stay sequential on both sides. For eqy, a net must also be left unmatched under each of its
-names (row 21 lists `take`, `plan_take` and `op_header`), because a matched one is a free input.
-The miter ignores names that are not registers.
+value is never seen. Such a row is either waived with its reason, or proved as row 21 is: the
+register and every state register that decides when it is read are named in `gold-nomatch` (row 21
+lists `plan_state_reg`, `plan_valid_reg` and `plan_last_reg`), so they stay sequential on both
+sides. For eqy, a net must also be left unmatched under each of its names (row 21 lists `take`,
+`plan_take` and `op_header`), because a matched one is a free input. The miter ignores names that
+are not registers.
 
 `make mutants-control` checks that the proofs can fail. It applies the fault of a killed row to a
 copy and runs a proof script of the same module on it: row 23 (the reset value of
