@@ -1,13 +1,14 @@
 Protocol models
 ===============
 
-Two Murphi models check the ordering and replay rules of the engine before the
-get tracker, responder and translation unit are written. The message model
-follows every packet of gets, puts and atomics between two nodes, with
-timeouts, teardown and resets. The translation model steps the translation
-unit cycle by cycle with all of its tables. Both are at the smallest size at
-which requests collide, and both end clean with the rules given below. Each
-counterexample found on the way is listed as a directed test for the RTL.
+Two Murphi models check the ordering and replay rules of the engine. They were
+written and run before the RTL of the get tracker, responder and translation
+unit. The message model follows every packet of gets, puts and atomics between
+two nodes, with timeouts, teardown and resets. The translation model steps the
+translation unit cycle by cycle with all of its tables. Both are at the
+smallest size at which requests collide, and both end clean with the rules
+given below. Each counterexample found on the way is listed as a directed test
+for the RTL.
 
 Running the models
 ------------------
@@ -147,8 +148,8 @@ violation.
 Rules decided for the specification
 -----------------------------------
 
-The architecture leaves the following rules open or states them in a way that
-fails. The models use the rules as given here, and the specification must state
+The architecture left the following rules open or stated them in a way that
+fails. The models use the rules as given here, and the specification states
 them.
 
 Get tracker
@@ -202,6 +203,10 @@ Teardown at the target
   or the responder accepts a request, and decrements when the operation's ACK
   or NACK, last response chunk or atomic response is sent. Requests refused
   during teardown are not counted.
+* The RTL counts inbound operations per epoch rather than per context, so a
+  teardown waits for every inbound operation accepted before it, of any
+  context. That is a stronger condition than the model's, which keeps the
+  per-context count.
 * A put refused during teardown still takes an operation slot, so that its NACK
   keeps arrival order and its payload beats are consumed.
 * A request is bound to the context as it is when the request is accepted.
