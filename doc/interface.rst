@@ -1388,9 +1388,8 @@ translation unit.
   passes the gate's check until its B, and an atomic waits only for outstanding writes that passed
   the check before or in the cycle of its insert. The request lane issues its AWs in arrival order,
   so a chunk held by the hazard table holds the chunks behind it.
-* The per-context inbound count rises when the completer accepts a header or the responder accepts a
-  request, and falls when the operation's ACK, NACK, last response chunk or atomic response is sent.
-  A put refused during teardown still takes an operation slot, so its NACK keeps arrival order.
+* A put refused during teardown still takes an operation slot, so its NACK keeps arrival order.
+  Inbound operations are counted by epoch, not by context, as a rule below gives.
 * Requests carry only the source incarnation. Software must not enable a torn-down context again
   until its peers have stopped sending to it, and must not reuse an incarnation while packets that
   carry it may still be in the network.
