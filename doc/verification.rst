@@ -789,16 +789,16 @@ age, and the ``default`` arm of the completer response lane's write state machin
 Coverage counters and cover modules add no state that the design reads. The ``PERF`` lines of
 ``perf_latency``, ``perf_rate``, ``perf_bandwidth``, ``perf_ntf_latency`` and ``perf_latency_xlat``
 are identical in the builds with and without coverage. ``perf_arbiter``, whose traffic is random,
-prints different figures from the two builds (``egress_request_starve`` 12 and 18 cycles, against
-its limit of 64), and each build repeats its own figure exactly. Its traffic differs between the
-builds. The ACKs per node are 210 and 190 in the plain build and 189 and 211 with coverage, which
-points at ``random_command($urandom_range(1), $urandom_range(1), ...)``. The two draws are arguments
-of one call, their order of evaluation is not defined, and the generated C++ of the two builds
-probably evaluates them in different orders, so source and destination swap. Drawing each into a
-variable first would make the traffic the same in both builds. Until then, the figures of
-``perf_arbiter`` come from the coverage build that ``make test`` runs. The simulation CPU time of
-the perf tests is the same with and without coverage within the noise of the machine, and the cost
-of coverage is in the builds.
+prints different figures from the two builds (``egress_request_starve`` 18 cycles in the plain build
+and 12 with coverage, against the specification's limit of 64), and each build repeats its own
+figure exactly. Its traffic differs between the builds. The ACKs per node are 210 and 190 in the
+plain build and 189 and 211 with coverage, which points at ``random_command($urandom_range(1),
+$urandom_range(1), ...)``. The two draws are arguments of one call, whose order of evaluation is not
+defined, so the generated C++ of the two builds can evaluate them in different orders and swap
+source and destination. Drawing each into a variable first would make the traffic the same in both
+builds. The figures of ``perf_arbiter`` given here come from the coverage build that ``make test``
+runs. The simulation CPU time of the perf tests is the same with and without coverage within the
+noise of the machine, and the cost of coverage is in the builds.
 
 Formal proofs
 -------------

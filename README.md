@@ -164,7 +164,7 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | Holdoff early check | The pins do not show the cycle in which the engine counts an entry. The reference model takes the count as at most 32 cycles before the entry's AWVALID, and the 256-cycle units as starting within 4 cycles of the end of reset. The specification states neither, so an entry held longer inside the engine would make a legal holdoff MSI fail as early. In the regression runs of `ntf_holdoff_bound` the closest MSI came 7 cycles after its earliest deadline (seed 1). |
 | Count threshold with a holdoff | After a holdoff MSI the model counts towards the threshold only the entries that must belong to the new period. An engine that counted an entry of either period could then send a count MSI that the model reports as early. No test sets both on a context under load. |
 | Holdoff late side | The holdoff bound (892 and 920 cycles in `ntf_holdoff_bound`) is longer than the 512-cycle holdoff, so the decision of a holdoff MSI can lie far back and many entries may belong to either period. A model expecting a holdoff one unit shorter still passes `ntf_holdoff_bound` and `irq_moderation_holdoff`, and the loss of a context's last MSI passes when all its entries may belong to the period before. Losing every MSI from cycle 5,000 of `ntf_holdoff_bound` seed 1 fails. |
-| Gate tests against the old gate | `gate_sweep` and `gate_same_word` also pass on the gate of the previous release, so they check the exact gate under their traffic but do not reproduce review case R3-2 from the pins. Of the regression, only `random_mixed` seed 2 reached an atomic inserted between a write's check and its AW handshake, where the hazard checker's `a_read_req_drained` caught the old counting. |
+| Gate tests against the old gate | `gate_sweep` and `gate_same_word` also pass on the earlier gate, which counted a write as outstanding only from its AW handshake, so they check the exact gate under their traffic but do not reproduce review case R3-2 from the pins. Of the regression, only `random_mixed` seed 2 reached an atomic inserted between a write's check and its AW handshake, where the hazard checker's `a_read_req_drained` caught the old counting. |
 | Request-lane gate tracking | The hazard entries keep a count of the request lane's writes in pass order rather than a per-slot snapshot, which is exact because that lane's writes share one AXI ID and their B responses return in order. |
 | Origin-side latency under load | The origin figures above are taken on an idle engine, as the specification states them. The monitor `cw_origin_perf_chk` pairs a response with the next write of its write client, so its figures in busy runs (up to 281 cycles in `xlat_random`) are not latencies, and no limit is asserted under load. |
 | Timing of the fast get completion | A get's held entry goes from the response lane's write-done register through the hold lookup and the tag state into the notification arbiter in one cycle. The full design synthesized before placement (`make synth`) has a shortest internal period of 2,003 ps, so that path, like every register-to-register path, has at least 601 ps of slack at the slow corner. It has not been timed after placement. |
@@ -186,7 +186,7 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | Rings above address bit 43 | The reference model finds a ring by its address region, so no test places a ring above bit 43. Data, atomic words and MSIs above bit 43 are tested (`release_high_contexts`). |
 | Hit under miss with eight walks busy | The specification lets a miss with no free walk hold the translation pipeline, so while all eight walks are busy a further miss also stalls the hits behind it. `release_tlb_walks` shows a hit served with three walks open. |
 | RTL reading | A reading of the RTL for style found these, none changed in this release: RAM queues built by hand beside the common FIFO (`cw_cmdq`, `cw_cmp_queue`, `cw_cmp_parse`'s operation queue, `cw_net_rx_buf`, `cw_tlb_rbuf`, and a context array kept in step with a FIFO in `cw_gtrk_ntf`); the payload rotation, flit pairing and credit reservation written twice (`cw_req_out` and `cw_rsp_get_out`), as are the slot flags of `cw_req_rob` and `cw_rsp_get`; short names such as `GATEN`, `NSN`, `D_W` and `SEQ_N`; `cw_ram_1rw`'s clocked `rd_data` without the `_reg` suffix; and literal widths and lengths (`13'd4`, `5'd8`, `3'd7`) in the requester and completer where a named constant would read better. |
-| `perf_arbiter` traffic depends on the build | `perf_arbiter` draws different random traffic in the coverage build than in a plain build, so its egress figures differ between the two (12 and 18 cycles of request starve, limit 64), probably because its two `$urandom_range` draws are arguments of one call and their order is not defined. |
+| `perf_arbiter` traffic depends on the build | `perf_arbiter` draws different random traffic in the coverage build than in a plain build, so its egress figures differ between the two (12 cycles of request starve with coverage and 18 without, against the specification's 64). Its two `$urandom_range` draws are arguments of one call, whose order of evaluation is not defined. |
 | Bounded proofs | The get tracker proof (4 tags) is bounded at 16 cycles and the hazard table proof (4 entries) at 10 cycles, because pdr did not close them within 5 minutes or closed them only on some builds. The completer retire proof runs at 2 slots. The network and translation proofs are on sub-units (`cw_net_vc_arb`, `cw_net_credit_ret`, `cw_tlb_inv`), not the whole unit. |
 | Mutants | All 30 rows of the table ran. 23 are killed, rows 13, 16, 21, 36 and 37 are proved equivalent, and rows 9 and 11 are waived because each changes only a reset value that no output or later state can see (reasons in the table). Rows 25 and 31 left the table because the register file and responder changes removed their lines, and rows 34 to 39 were drawn over the notification engine and the responder (dv/mutants/README.md). The equivalence proofs cut every register into a port pair and prove the miter with ABC's `dprove`, and the registers that a proof keeps sequential (row 21) start from zero on both sides, so that proof covers runs from that common state rather than from any shared state. `make mutants-control` shows that two faults of killed rows are refuted by the same scripts; it is outside `make ci`. |
 
