@@ -31,8 +31,10 @@ netlist are not complete (see Known issues).
 ```
 
 The interface is specified in [doc/interface.rst](doc/interface.rst), the structure in
-[doc/architecture.rst](doc/architecture.rst), and the review findings in
-[doc/design_review.rst](doc/design_review.rst).
+[doc/architecture.rst](doc/architecture.rst), the review findings in
+[doc/design_review.rst](doc/design_review.rst), the protocol models in
+[doc/protocol_model.rst](doc/protocol_model.rst) and the tests in
+[doc/verification.rst](doc/verification.rst).
 
 ## Features
 
@@ -201,9 +203,13 @@ Test command: `make ci`
 | `make test` | The requester, translation unit and notification engine testbenches and the two-node tests, with assertions on, random initial state, fixed seeds, and the target measurements |
 | `make coverage` | Merges the coverage data of the last `make test` and reports line and branch coverage per unit and the cover points (doc/verification.rst, section Coverage) |
 | `make formal` | SymbiYosys proofs of the command queue, network credits, AXI read IDs, completer retire, translation epochs, get tracker tags and hazard table, at small sizes (doc/verification.rst) |
-| `make mutants` | Planted-fault runs of the landed units against their tests |
+| `make mutants` | The 30 planted faults of `dv/mutants/table.tsv`, each in a copy of the tree against its test |
 | `make model` | Murphi models of the protocol and the translation pipeline (outside CI) |
-| `make synth` | ASAP7 synthesis of the full design (outside CI) |
+| `make unit-test`, `make tlb-test`, `make ntf-test` | The requester, translation unit or notification engine testbench alone, built without coverage (`make test` runs all three with coverage) |
+| `make mutants-control` | Two faults of killed rows against the proof scripts, which must refute both (outside CI) |
+| `make synth` | ASAP7 synthesis of the full design, or of one unit with `CW_UNIT=<unit>` (outside CI) |
+| `make pnr` | ASAP7 layout unit by unit, the four largest at reduced sizes (outside CI) |
+| `make gls-reset`, `make gls-test` | The synthesized netlist leaving reset from unknown state in Icarus, and `imm_put` on the flattened netlist in Verilator (outside CI) |
 | `make same-netlist SAME_NETLIST_REF=<rev>` | Compares the elaborated netlist of the tree with that of a git revision, statement by statement, for changes that must leave the design as it is (outside CI) |
 | `make ci` | `lint`, `elab`, `test`, `coverage`, `formal` and `mutants` |
 
