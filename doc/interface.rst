@@ -1042,7 +1042,8 @@ context and the node its destination node. The address is the one at fault:
      - The command's destination address (as for ``TIMEOUT``), zero for a notification put
 
 When several sources report in one cycle, the requester's error is captured first, then the get
-tracker's, then a NACK, then a notification write error. A counter that two sources increment in one cycle counts both events.
+tracker's, then a NACK, then a notification write error. A counter that two sources increment in
+one cycle counts both events.
 
 A destination checks a request in this order and reports the first failure: global enable
 (``NODE_DISABLED``), destination context (``CTX_DISABLED``), management or an unsupported type
@@ -1436,9 +1437,8 @@ translation unit.
   entry keeps a snapshot of the response lane's write slots with a write outstanding at its insert,
   and a snapshot bit stops holding the atomic once that slot's B has come. The request lane's writes
   share one AXI ID, so their B responses return in pass order and the entry keeps the count of that
-  lane's writes outstanding at its insert instead. Neither lane is
-  held by an atomic's wait, only by an overlapping live word. Replies from different hazard entries
-  may leave in any order.
+  lane's writes outstanding at its insert instead. Neither lane is held by an atomic's wait, only by
+  an overlapping live word. Replies from different hazard entries may leave in any order.
 * Replies carry zero in the management, privileged and bypass bits.
 
 Targets and their measurement
