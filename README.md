@@ -124,6 +124,7 @@ Figures are clock cycles in simulation, measured against the specification's lim
 | Last ingress beat of an atomic response to the origin's completer entry AWVALID, idle | 10 cycles | 9 cycles | `make test` (`perf_origin_latency`) |
 | Stream of 4 KB gets node 1 to node 0 with a 4 KB put stream node 0 to node 1 | 90% of 32 bytes per cycle each way | gets 24.86 bytes per cycle (77.7%), not met for the reason above; puts 31.03 (97.0%) | `make test` (`perf_get_put_bandwidth`) |
 | Holdoff MSI after its deadline, four notification sources saturated | 32 + A x (W + 4) + 16 x W cycles, 892 (seed 1) and 920 (seed 2) in these runs | 94 cycles (seed 1), 111 (seed 2) at the AXI pins | `make test` (`ntf_holdoff_bound`) |
+| Register access, AR handshake to R valid and AW and W to B valid | 2 cycles, and 16 for the ring, interrupt and MSI registers | 2 cycles, and at most 5 for the ring, interrupt and MSI registers, over 299 accesses | `make test` (`release_registers`) |
 | Fetch-add latency, idle and with a 4 KB get stream landing at the same node | none | 66 cycles idle, mean 83.1 and at most 87 under the stream | `make test` (`gate_get_stream`) |
 
 The doorbell rate counts accepted doorbells from the first to the last acceptance, so it includes
