@@ -245,4 +245,7 @@ give the stages:
 | `make formal` | 1.3 |
 | `make mutants`, 30 rows | 20.5 |
 
-Verilator 5.052, slang, Yosys with read_slang and its ABC (`yosys-abc`), eqy and SymbiYosys, ccache (Debian package, used for the testbench builds when present) and for the models rumur (Debian package) are used.
+The flow uses Verilator 5.052, slang, Yosys with read_slang and its ABC (`yosys-abc`), SymbiYosys
+with bitwuzla for the bounded proofs, eqy, and rumur (Debian package) for the models. ccache (Debian
+package) caches the testbench builds when it is present. Synthesis and layout use the OpenROAD flow
+scripts found through `FLOW_HOME`, and `make gls-reset` uses Icarus Verilog.
