@@ -81,9 +81,8 @@ RTL and is checked at the top level by the two-node tests named with it, which `
 - Notification engine with one ring of 128-bit entries per context, ring state in a 256-entry RAM
   with forwarding between back-to-back operations, register accesses to ring state through the same
   pipeline, and overflow drop and flag (`ntf_ring_fill_gets`). Interrupt moderation by count and
-  holdoff sends MSIs after the B of their entry (`irq_moderation_count`,
-  `irq_moderation_holdoff`). Entry and MSI write errors are counted,
-  captured and answered with an MSI (`ntf_write_error`).
+  holdoff sends MSIs after the B of their entry (`irq_moderation_count`, `irq_moderation_holdoff`).
+  Entry and MSI write errors are counted, captured and answered with an MSI (`ntf_write_error`).
 - Per-operation fault containment. Every accepted command ends with exactly one completion or one
   error notification at its origin, and a failure at the destination returns as one NACK per
   operation (`error_ntf_all`).
