@@ -184,10 +184,10 @@ A second reading of the plan against the requirements found these cases.
        with the node.
      - ``reset_mid_burst`` and the reset tests, whose memory model is reset with its node.
 
-Review of the closure changes
------------------------------
+Review of later changes
+-----------------------
 
-The changes for bounded teardown, the exact atomic write gate, the timing of the origin's get
+The later changes for bounded teardown, the exact atomic write gate, the timing of the origin's get
 notification, the larger landing buffer and notification write errors were reviewed with only the
 requirements and the plan.
 
