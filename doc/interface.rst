@@ -905,8 +905,8 @@ eight walks are in flight. A miss costs one 8-byte read of the table.
 
 Invalidation: software writes ``INV_PAGE`` and then ``INV_CMD`` (one page, every entry of one
 context, or all). The status bit ``INV_STATUS[1]`` sets when no operation still holds a translation
-that the invalidation removed. Software may then reuse the frames. One invalidation runs at a time;
-a command written while one is busy is answered SLVERR.
+that the invalidation removed. Software may then reuse the frames. One invalidation runs at a time,
+and a command written while one is busy is answered SLVERR.
 
 The translation unit settles these points, which its testbench checks:
 
@@ -968,7 +968,7 @@ context's ring at the origin and no completer notification anywhere.
    * - 5
      - ``READ``
      - Origin requester, remote responder, any receiver of a cut packet
-     - Before the header leaves, an error notification at the origin. After, an abort flit; the
+     - Before the header leaves, an error notification at the origin. After, an abort flit. The
        destination NACKs and the origin does not notify the read error itself.
    * - 6
      - ``WRITE``
@@ -1276,7 +1276,7 @@ None of these waits for a remote node or for ``TIMEOUT``, so a teardown ends wit
 and every peer silent. Inbound operations are counted by epoch, not by context, so the teardown also
 waits for the inbound operations of other contexts accepted before it. While a teardown waits, the
 ring of the context still takes its ``ABORTED`` entries and the notifications of operations that end.
-One teardown runs at a time; a command written while one is busy is answered SLVERR.
+One teardown runs at a time, and a command written while one is busy is answered SLVERR.
 
 A management immediate put or a management get reaches the destination's register file instead of
 memory, at the register offset given by the destination address (immediate put) or the source
@@ -1419,18 +1419,18 @@ translation unit.
 * ``CNT_LATE_DROP`` counts every reply that the get tracker refuses: free tag, generation mismatch
   or a tag that has already failed. ``CNT_LOCAL_ERR`` also counts timeouts and the failures found by
   the origin's response lane (``READ`` for a cut or malformed response, ``WRITE``, ``XLAT_FAULT``).
-* The response lane drops a reply whose header flit is cut, without a claim; the network port counts
-  it in ``CNT_ABORT_RX``. A get response is written only when it ended without abort, its beat
-  count fits its length and alignment, it holds 1 to 256 bytes within one 256-byte block, and its
-  destination address bits [7:0] equal those of the tag's local address plus the offset. Otherwise
-  nothing of it is written and the tag fails with ``READ``.
+* The response lane drops a reply whose header flit is cut, without a claim, and the network port
+  counts it in ``CNT_ABORT_RX``. A get response is written only when it ended without abort, its
+  beat count fits its length and alignment, it holds 1 to 256 bytes within one 256-byte block, and
+  its destination address bits [7:0] equal those of the tag's local address plus the offset.
+  Otherwise nothing of it is written and the tag fails with ``READ``.
 * The responder checks a request in the destination order of `Errors`_: ``NODE_DISABLED``,
   ``CTX_DISABLED``, ``UNSUPPORTED`` (management, or an atomic request whose command is not an
   atomic), ``XLAT_FAULT``, then ``BAD_LENGTH`` and ``PAGE_CROSS`` of a get's source or
   ``BAD_ALIGN`` of an atomic's target, then ``READ`` for a request cut by an abort.
 * The responder starts a get response packet only once every source beat it carries has landed,
   and a read error fails the whole burst. The get then ends with one NACK ``READ`` (offset 0) in
-  place of its remaining packets; packets sent before it are written at the origin as usual.
+  place of its remaining packets. Packets sent before it are written at the origin as usual.
 * The atomic engine reads and writes the 32-byte beat that holds the word, with strobes for the
   word alone. An atomic waits, before its read, for the B of every completer write of either lane
   that passed the gate's check before or in the cycle of its insert, overlapping or not. Each hazard

@@ -61,14 +61,14 @@ The model checks the following:
 
 * every accepted command ends exactly once, in success or failure, unless its
   own node is reset, and a pending command is always held by the queue or by a
-  tag;
-* a response is accepted only for the command that owns the tag;
-* no get data is written or acknowledged after its command has ended;
+  tag
+* a response is accepted only for the command that owns the tag
+* no get data is written or acknowledged after its command has ended
 * no notification (ACK, completer notification or error notification) is
-  written before every B of its data;
-* no target write lands in a context after its teardown has completed;
-* puts from one source land on one word in arrival order;
-* no other write lands on the word between an atomic's read and its write;
+  written before every B of its data
+* no target write lands in a context after its teardown has completed
+* puts from one source land on one word in arrival order
+* no other write lands on the word between an atomic's read and its write
 * no state is reached from which no rule can fire before every command has
   ended.
 
@@ -83,13 +83,13 @@ the RTL do.
 
 The pipeline has the parts the architecture gives it:
 
-* the set read in the first cycle, charged to the epoch then in force;
+* the set read in the first cycle, charged to the epoch then in force
 * the compare in the second cycle, which answers a hit, joins a pending walk or
-  issues a new one;
+  issues a new one
 * two walks in flight, each with its page, the page-table entry it read, its
-  stale flag and its epoch;
-* an in-order return buffer of two entries per client;
-* the two epoch counters and the epoch bit;
+  stale flag and its epoch
+* an in-order return buffer of two entries per client
+* the two epoch counters and the epoch bit
 * invalidation by page, and by sweep over the sets one per cycle.
 
 Software changes the page table before it writes the invalidation command.
@@ -307,26 +307,26 @@ What the models leave out
 The message model leaves out:
 
 * traffic from node 1 to node 0, so the two directions never share a network
-  port or a deadlock cycle through it;
+  port or a deadlock cycle through it
 * data values, immediate puts as a type of their own, compare-and-swap and
-  swap (the fetch-add stands for every atomic), and atomics that fail;
+  swap (the fetch-add stands for every atomic), and atomics that fail
 * credits, flits and multi-flit response packets, so a cut response is the
-  same as a lost one;
+  same as a lost one
 * notification rings, interrupts, notification puts, management packets and
-  requester notifications;
+  requester notifications
 * translation, except as the delay between a write's reservation and its
-  issue, and the faults it reports;
-* origin checks of length and page crossing;
+  issue, and the faults it reports
+* origin checks of length and page crossing
 * more than one command in the doorbell queue, more than one reset and more than
   one teardown per run, and the two together with three commands.
 
 The translation model leaves out:
 
 * the 256 sets of 4 ways, replacement and pseudo-LRU (each page has a set of
-  one way);
-* the owner-context and permission checks, and the page-number limit;
-* six of the eight walks and two of the four clients;
+  one way)
+* the owner-context and permission checks, and the page-number limit
+* six of the eight walks and two of the four clients
 * invalidation of one context (the sweep clears every set it visits), and a
-  second invalidation command while one is running;
+  second invalidation command while one is running
 * more than one memory access per translation (each translation is used once
   and then released).

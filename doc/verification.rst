@@ -918,7 +918,7 @@ Mutation tests
 ``make mutants`` applies each planted fault of ``dv/mutants/table.tsv`` to a copy of the tree and
 runs the test named in its row. These are deliberate test bugs, never switches in the product. The
 lines were drawn once with ``shuf`` by ``scripts/mutants.sh``, half in control logic, and each fault
-was picked from a fixed list of operators. A build error or a wall-clock time-out is not a kill; a
+was picked from a fixed list of operators. A build error or a wall-clock time-out is not a kill, but a
 failed check, an assertion or the testbench's cycle watchdog is. A two-node run stops as failed once
 it has counted 20 errors, so a broken design ends in simulated cycles rather than by running every
 later phase to its own timeout. The table's columns, the ways a survivor is settled and the rows
