@@ -114,14 +114,14 @@ Figures are clock cycles in simulation, measured against the specification's lim
 | 10,000 immediate puts from 64 contexts, completer notification set, far host taking a write beat every cycle | 0.5 commands per cycle | 0.527 commands per cycle over 18,980 cycles | `make test` (`perf_rate_ntf`) |
 | 4 KB puts with 77-cycle host reads, translation bypassed | 90% of 32 bytes per cycle | 97.7% (31.26 bytes per cycle) | `make test` (`perf_bandwidth`), also 97.7% in `make unit-test` (`throughput_4k`) |
 | 4 KB puts with 77-cycle host reads, translation on, every put on a new page at both ends, cold TLB | 90% of 32 bytes per cycle | 97.7% (31.26 bytes per cycle) | `make test` (`perf_bandwidth_xlat`) |
-| Egress arbiter wait, all three sources of both nodes busy, random credit return delays and holds on both VCs | 64 cycles | 22 cycles (completer replies; requests 2, responder packets 6) by the network port's checker, 27 cycles from the pins including the path to them; 1,127 cycles counting the cycles without a credit, with a 200-cycle credit return | `make test` (`perf_egress_wait` seeds 1 to 4, `perf_egress_wait_slow` seeds 1 and 2) |
+| Egress arbiter wait, all three sources of both nodes busy, random credit return delays and holds on both VCs | 64 cycles | 22 cycles by the network port's checker (completer replies, with requests at 2 and responder packets at 6), and 27 cycles from the pins including the path to them. Counting the cycles without a credit as well, 1,127 cycles with a 200-cycle credit return | `make test` (`perf_egress_wait` seeds 1 to 4, `perf_egress_wait_slow` seeds 1 and 2) |
 | Translation hit, lookup handshake to result, warm TLB | 2 cycles | 2 cycles on every checked hit, 1.0 lookups per cycle from four clients | `make tlb-test` (`hit_latency`) |
 | Stream of 4 KB gets with 77-cycle host reads, translation bypassed | 90% of 32 bytes per cycle | 25.60 bytes per cycle (80.0% of 32), not met because a 256-byte response packet takes 10 beats on the port | `make test` (`perf_get_bandwidth`) |
 | Final B to the origin's completer entry of a get, idle | 4 cycles | 4 cycles | `make test` (`perf_ntf_latency`) |
 | Last ingress beat of a get response to its data write's AWVALID at the origin, idle, translation bypassed | 10 cycles | 4 cycles | `make test` (`perf_origin_latency`) |
 | Last ingress beat of a get response to its data write's AWVALID at the origin, idle, TLB hit | 10 cycles | 4 cycles | `make test` (`perf_origin_latency`) |
 | Last ingress beat of an atomic response to the origin's completer entry AWVALID, idle | 10 cycles | 9 cycles | `make test` (`perf_origin_latency`) |
-| Stream of 4 KB gets node 1 to node 0 with a 4 KB put stream node 0 to node 1 | 90% of 32 bytes per cycle each way | gets 24.86 bytes per cycle (77.7%), not met for the reason above; puts 31.03 (97.0%) | `make test` (`perf_get_put_bandwidth`) |
+| Stream of 4 KB gets node 1 to node 0 with a 4 KB put stream node 0 to node 1 | 90% of 32 bytes per cycle each way | Gets 24.86 bytes per cycle (77.7%), not met for the reason above, and puts 31.03 (97.0%) | `make test` (`perf_get_put_bandwidth`) |
 | Holdoff MSI after its deadline, four notification sources saturated | 32 + A x (W + 4) + 16 x W cycles, 892 (seed 1) and 920 (seed 2) in these runs | 94 cycles (seed 1), 111 (seed 2) at the AXI pins | `make test` (`ntf_holdoff_bound`) |
 | Register access, AR handshake to R valid and AW and W to B valid | 2 cycles, and 16 for the ring, interrupt and MSI registers | 2 cycles, and at most 5 for the ring, interrupt and MSI registers, over 299 accesses | `make test` (`release_registers`) |
 | Fetch-add latency, idle and with a 4 KB get stream landing at the same node | none | 66 cycles idle, mean 83.1 and at most 87 under the stream | `make test` (`gate_get_stream`) |
@@ -178,19 +178,19 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | Notification engine size | The engine keeps the context, command and address of every open entry and MSI write in two 512-entry RAMs to report write errors, which adds 8 macros. |
 | Notification timing of the AXI master output | An entry that finds the write client idle is presented to the AXI master straight from the engine's second stage, so the full check, the master's write arbitration and its output register fall in one cycle. Its slack is in the synthesis figures above. Synthesized alone, `cw_ntf` has +177.3 ps on the port path from `rst_n` to `td_idle` (`make synth CW_UNIT=ntf`), because the unit run gives both ends the 781 ps port delays. |
 | Scoreboard gaps | A single-beat data write whose W has not been seen is left out of the B-before-entry check, because its address covers neighbouring bytes of the line. An invalidation's completion is taken as the cycle its done bit is first read back, so an access between the true completion and that read is not caught. |
-| Review tests that cannot force their case | `dr3_timeout_walk_in_flight` cannot make a new get take the tag while its chunk's write is reserved, because the tag pool would have to wrap during the walk; an early free would show as an early `TIMEOUT` entry, which the test checks. `dr4_poison_second_fault` cannot choose whether the write error's B comes before the abort flit, and it sets the expected NACK code itself, because the reference model predicts a read error for every poisoned put. The translation counterexamples at the top level are lined up from the pins and cannot force the exact cycle of each event. |
+| Review tests that cannot force their case | `dr3_timeout_walk_in_flight` cannot make a new get take the tag while its chunk's write is reserved, because the tag pool would have to wrap during the walk. An early free would show as an early `TIMEOUT` entry, which the test checks. `dr4_poison_second_fault` cannot choose whether the write error's B comes before the abort flit, and it sets the expected NACK code itself, because the reference model predicts a read error for every poisoned put. The translation counterexamples at the top level are lined up from the pins and cannot force the exact cycle of each event. |
 | Get tracker size | Every per-tag counter is a flop. The timeout age and a copy of each tag's source context are flops too, rather than fields of the tag table RAM, because the age has three writers and the teardown check reads every tag's context at once (doc/architecture.rst, syn/README.md). Synthesized alone the unit has 127,228 cells (`make synth CW_UNIT=gtrk`), most of them these counters and their selection logic. |
 | Layout | Release 1.0 has not passed `make pnr`. `cw_db` and `cw_cmdq` are laid out on the current RTL with every net routed, no router DRC violation and positive setup and hold slack at both corners (syn/README.md). `cw_reg`, `cw_net` and `cw_axm` runs had passed clock tree synthesis or global routing but had not finished detailed routing when these notes were written, and `cw_ntf`, `cw_tlb` and the reduced `cw_gtrk`, `cw_req`, `cw_cmp` and `cw_rsp` were not started, because a run takes 35 minutes to several hours on 2 cores and most of it is pin access and detailed routing. A `cw_net` run with 150 ps of port clock latency stopped at clock tree synthesis with hold repair out of buffers (RSZ-0060). Its tree is 330 ps to 394 ps at the slow corner, so `syn/config.mk` now gives it 350 ps, and with that value it passed clock tree synthesis and global routing. |
 | Port clock latency of a unit run | One latency serves both corners and both directions. A larger latency adds to input hold slack what it takes from output hold slack, because the 0 ps output minimum delay moves with the virtual edge. `cw_net`'s tree is about 231 ps at the fast corner against its 350 ps latency, so its input hold is checked optimistically and its outputs took 626 hold buffers, and `cw_reg`'s tree of 219 ps to 253 ps against 150 ps makes its output hold optimistic. The port paths must be checked again at the top level. |
 | Reduced `cw_rsp` size | At its reduced size (`make synth CW_UNIT=rsp CW_REDUCED=1`) the responder still has 47,455 cells, over the 40,000 of one layout run. Its counts are at 2 to 4 entries already, and the rest is the get output's rotation and a 2-entry atomic FIFO of whole flits, which do not scale with a count. |
 | 4,096 nodes at the top level | The switch model and the reference model route nodes 0 and 1 only, so node numbers other than 0 and 1 reach the pins only in packet fields (`release_unsupported`, `foreign_request`), and no test runs traffic among more than two nodes. |
-| Counter saturation | A counter saturates at 0xffffffff only after 2^32 events, which no test reaches; the line is excluded from coverage with that reason (dv/cover/exclusions.txt). |
+| Counter saturation | A counter saturates at 0xffffffff only after 2^32 events, which no test reaches, so the line is excluded from coverage with that reason (dv/cover/exclusions.txt). |
 | Rings above address bit 43 | The reference model finds a ring by its address region, so no test places a ring above bit 43. Data, atomic words and MSIs above bit 43 are tested (`release_high_contexts`). |
 | Hit under miss with eight walks busy | The specification lets a miss with no free walk hold the translation pipeline, so while all eight walks are busy a further miss also stalls the hits behind it. `release_tlb_walks` shows a hit served with three walks open. |
-| RTL reading | A reading of the RTL for style found these, none changed in this release: RAM queues built by hand beside the common FIFO (`cw_cmdq`, `cw_cmp_queue`, `cw_cmp_parse`'s operation queue, `cw_net_rx_buf`, `cw_tlb_rbuf`, and a context array kept in step with a FIFO in `cw_gtrk_ntf`); the payload rotation, flit pairing and credit reservation written twice (`cw_req_out` and `cw_rsp_get_out`), as are the slot flags of `cw_req_rob` and `cw_rsp_get`; short names such as `GATEN`, `NSN`, `D_W` and `SEQ_N`; `cw_ram_1rw`'s clocked `rd_data` without the `_reg` suffix; and literal widths and lengths (`13'd4`, `5'd8`, `3'd7`) in the requester and completer where a named constant would read better. |
+| RTL reading | A reading of the RTL for style found these points, none of them changed in this release. RAM queues are built by hand beside the common FIFO (`cw_cmdq`, `cw_cmp_queue`, `cw_cmp_parse`'s operation queue, `cw_net_rx_buf`, `cw_tlb_rbuf`), and `cw_gtrk_ntf` keeps a context array in step with a FIFO. The payload rotation, flit pairing and credit reservation are written twice (`cw_req_out` and `cw_rsp_get_out`), as are the slot flags of `cw_req_rob` and `cw_rsp_get`. Some names are short (`GATEN`, `NSN`, `D_W`, `SEQ_N`), the clocked `rd_data` of `cw_ram_1rw` has no `_reg` suffix, and the requester and completer use literal widths and lengths (`13'd4`, `5'd8`, `3'd7`) where a named constant would read better. |
 | `perf_arbiter` traffic depends on the build | `perf_arbiter` draws different random traffic in the coverage build than in a plain build, so its egress figures differ between the two (12 cycles of request starve with coverage and 18 without, against the specification's 64). Its two `$urandom_range` draws are arguments of one call, whose order of evaluation is not defined. |
 | Bounded proofs | The get tracker proof (4 tags) is bounded at 16 cycles and the hazard table proof (4 entries) at 10 cycles, because pdr did not close them within 5 minutes or closed them only on some builds. The completer retire proof runs at 2 slots. The network and translation proofs are on sub-units (`cw_net_vc_arb`, `cw_net_credit_ret`, `cw_tlb_inv`), not the whole unit. |
-| Mutants | All 30 rows of the table ran. 23 are killed, rows 13, 16, 21, 36 and 37 are proved equivalent, and rows 9 and 11 are waived because each changes only a reset value that no output or later state can see (reasons in the table). Rows 25 and 31 left the table because the register file and responder changes removed their lines, and rows 34 to 39 were drawn over the notification engine and the responder (dv/mutants/README.md). The equivalence proofs cut every register into a port pair and prove the miter with ABC's `dprove`, and the registers that a proof keeps sequential (row 21) start from zero on both sides, so that proof covers runs from that common state rather than from any shared state. `make mutants-control` shows that two faults of killed rows are refuted by the same scripts; it is outside `make ci`. |
+| Mutants | All 30 rows of the table ran. 23 are killed, rows 13, 16, 21, 36 and 37 are proved equivalent, and rows 9 and 11 are waived because each changes only a reset value that no output or later state can see (reasons in the table). Rows 25 and 31 left the table because the register file and responder changes removed their lines, and rows 34 to 39 were drawn over the notification engine and the responder (dv/mutants/README.md). The equivalence proofs cut every register into a port pair and prove the miter with ABC's `dprove`, and the registers that a proof keeps sequential (row 21) start from zero on both sides, so that proof covers runs from that common state rather than from any shared state. `make mutants-control` shows that two faults of killed rows are refuted by the same scripts. It is outside `make ci`. |
 
 ## Build and test
 
