@@ -66,8 +66,8 @@ Units
    * - Requester
      - ``cw_req``
      - Checks and decodes commands, reads put payload in 256-byte bursts through 32 reorder slots,
-       rotates bytes to destination alignment and builds packets. Cut-through: the header leaves
-       once the first burst has landed.
+       rotates bytes to destination alignment and builds packets. The header leaves once the first
+       burst has landed (cut-through).
    * - Network port
      - ``cw_net``
      - Per-VC packet arbitration, flit-level VC arbitration with credit counters, ingress buffers of
@@ -213,7 +213,7 @@ Deadlock freedom
 
 Request packets may wait for response-VC credits, because the responder and the completer's request
 lane send on the response VC. Response packets wait only for memory writes at the origin, and memory
-writes always complete. No unit makes the response path wait on the request path: the response lane
+writes always complete. No unit makes the response path wait on the request path. The response lane
 never waits on the request lane, and the AXI master's write arbiter serves every writer in turn. The
 response VC therefore always drains, and then the request VC drains too. The completer's two lanes
 are separate clients of the translation unit and do not block each other.

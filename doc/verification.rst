@@ -55,15 +55,15 @@ completion or error notification, read from the ring entries that the engine wri
 memory, and requester, responder and completer entries appear when enabled, in each lane's order,
 with the right phase, and are dropped only for a full ring. Destination bytes equal source bytes,
 and nothing is written that no command asked for. No notification is written before its data is
-acknowledged: an entry's AW must come after the B of every data write of its operation and, for a
-completer entry at the destination, of every older put from the same origin. No MSI comes before
-the B of the entry that triggered it. Atomics are linearizable per 8-byte word: the old values
-returned and the final value fit one serial order, with puts to the word free to fall anywhere in
-it. No access uses a translation after its invalidation completes: once ``INV_STATUS`` reads done,
-an access that starts, or ends, at an invalidated page's old frame fails the test. Completion is
-taken as the cycle the done bit is first read back, polled with back-to-back reads, so an access
-between the true completion and that read is not caught. The final memory images must match
-exactly.
+acknowledged. An entry's AW must come after the B of every data write of its operation and, for a
+completer entry at the destination, of every older put from the same origin. No MSI comes before the
+B of the entry that triggered it. Atomics are linearizable per 8-byte word, which means that the old
+values returned and the final value fit one serial order, with puts to the word free to fall
+anywhere in it. No access uses a translation after its invalidation completes. Once ``INV_STATUS``
+reads done, an access that starts, or ends, at an invalidated page's old frame fails the test.
+Completion is taken as the cycle the done bit is first read back, polled with back-to-back reads, so
+an access between the true completion and that read is not caught. The final memory images must
+match exactly.
 
 A holdoff MSI is checked from the pins, although the engine restarts the count in the cycle it
 decides the MSI, which the pins do not show. The model places that decision between the earliest
@@ -267,7 +267,7 @@ Tests
        offsets +0x24 to +0x3c answered SLVERR with zero data and no effect, the fields of the
        global and the last context's registers, ``RING_SIZE`` above 15 stored as 15, counter and
        ``ERR_INFO`` clears, and every register zero after a reset. A monitor on the pins times each
-       access: a read must answer 2 cycles after AR, a write's B at most 2 cycles after AW and W,
+       access. A read must answer 2 cycles after AR, a write's B at most 2 cycles after AW and W,
        and the ring, interrupt and MSI registers within 16 cycles.
    * - ``release_register_strobes``
      - Partial writes of node 1's registers: bytes merged under their strobes, a counter cleared

@@ -93,8 +93,8 @@ installed eqy passes designs whose registers differ (a register loading `d` agai
 `!d`), so it proves nothing about sequential logic. Set `TMPDIR=/tmp` if you run a proof by hand.
 
 A fault that only changes a reset value cannot be settled with every register cut, even when the
-value is never seen. Such a row is either waived with its reason, or proved as row 21 is: the
-register and every state register that decides when it is read are named in `gold-nomatch` (row 21
+value is never seen. Such a row is either waived with its reason, or proved as row 21 is, with the
+register and every state register that decides when it is read named in `gold-nomatch` (row 21
 lists `plan_state_reg`, `plan_valid_reg` and `plan_last_reg`), so they stay sequential on both
 sides. For eqy, a net must also be left unmatched under each of its names (row 21 lists `take`,
 `plan_take` and `op_header`), because a matched one is a free input. The miter ignores names that
