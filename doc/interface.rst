@@ -1301,9 +1301,9 @@ Reset
 
 ``rst_n`` clears every piece of control state: the command queue, tags, TLB valid bits, epochs,
 operation slots, ring write indices, registers and credit counters. RAM contents are not cleared and
-are never used before they are written. While ``rst_n`` is low, every READY output is low, no credit
-is returned and no valid is driven. After reset the egress counters start at the partner's depth, and
-the ingress drops beats until the next head beat.
+are never used before they are written. From the first clock edge with ``rst_n`` low until reset
+ends, every READY output is low, no credit is returned and no valid is driven. After reset the
+egress counters start at the partner's depth, and the ingress drops beats until the next head beat.
 
 The integrator must reset the AXI fabric ports on all three AXI interfaces and the network
 partner's port together with the engine, and hold ``rst_n`` until their outstanding transactions are
