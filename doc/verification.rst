@@ -258,8 +258,8 @@ Tests
        gate's check waits for the master. The pins cannot place an insert in the exact cycle of a
        check or of a B, so the timing is swept instead, and each sweep must see both orders. A
        second pass lands two 4 KB gets at node 1 around every pair, so the master's write port is
-       busy as well. Note that ``gate_sweep`` and ``gate_same_word`` also pass on the release
-       before the exact gate, so they check the gate under this stimulus but do not reproduce the
+       busy as well. Note that ``gate_sweep`` and ``gate_same_word`` also pass on the earlier
+       gate, so they check the gate under this stimulus but do not reproduce the
        R3-2 case from the pins.
    * - ``release_registers``
      - Node 1's register map: ``ID`` at every byte address of its word, ``VERSION``, writes to
