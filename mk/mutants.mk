@@ -13,8 +13,8 @@ mutants-draw:
 mutants:
 	VERILATOR=$(VERILATOR) EQY=$(EQY) bash scripts/run_mutants.sh $(MUTANTS_IDS)
 
-# Run two proof scripts on the faults of killed rows, each must be refuted
-MUTANTS_CONTROLS ?= 23:dv/mutants/eqy/21.eqy 35:dv/mutants/eqy/36.eqy
+# Run proof scripts on the faults of killed rows, each must be refuted
+MUTANTS_CONTROLS ?= 23:dv/mutants/eqy/21.eqy 35:dv/mutants/eqy/36.eqy 6:dv/mutants/eqy/11.eqy
 
 mutants-control:
 	bash scripts/run_mutants.sh --control $(MUTANTS_CONTROLS)

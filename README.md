@@ -190,7 +190,7 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | RTL reading | A reading of the RTL for style found these points, none of them changed in this release. RAM queues are built by hand beside the common FIFO (`cw_cmdq`, `cw_cmp_queue`, `cw_cmp_parse`'s operation queue, `cw_net_rx_buf`, `cw_tlb_rbuf`), and `cw_gtrk_ntf` keeps a context array in step with a FIFO. The payload rotation, flit pairing and credit reservation are written twice (`cw_req_out` and `cw_rsp_get_out`), as are the slot flags of `cw_req_rob` and `cw_rsp_get`. Some names are short (`GATEN`, `NSN`, `D_W`, `SEQ_N`), the clocked `rd_data` of `cw_ram_1rw` has no `_reg` suffix, and the requester and completer use literal widths and lengths (`13'd4`, `5'd8`, `3'd7`) where a named constant would read better. |
 | `perf_arbiter` traffic depends on the build | `perf_arbiter` draws different random traffic in the coverage build than in a plain build, so its egress figures differ between the two (12 cycles of request starve with coverage and 18 without, against the specification's 64). Its two `$urandom_range` draws are arguments of one call, whose order of evaluation is not defined. |
 | Bounded proofs | The get tracker proof (4 tags) is bounded at 16 cycles and the hazard table proof (4 entries) at 10 cycles, because pdr did not close them within 5 minutes or closed them only on some builds. The completer retire proof runs at 2 slots. The network and translation proofs are on sub-units (`cw_net_vc_arb`, `cw_net_credit_ret`, `cw_tlb_inv`), not the whole unit. |
-| Mutants | All 30 rows of the table ran. 23 are killed, rows 13, 16, 21, 36 and 37 are proved equivalent, and rows 9 and 11 are waived because each changes only a reset value that no output or later state can see (reasons in the table). Rows 25 and 31 left the table because the register file and responder changes removed their lines, and rows 34 to 39 were drawn over the notification engine and the responder (dv/mutants/README.md). The equivalence proofs cut every register into a port pair and prove the miter with ABC's `dprove`, and the registers that a proof keeps sequential (row 21) start from zero on both sides, so that proof covers runs from that common state rather than from any shared state. `make mutants-control` shows that two faults of killed rows are refuted by the same scripts. It is outside `make ci`. |
+| Mutants | All 30 rows of the table ran. 23 are killed, rows 11, 13, 16, 21, 36 and 37 are proved equivalent, and row 9 is waived because it changes only the reset value of the egress tail flag, which no receiver reads without valid (reason in the table). Rows 25 and 31 left the table because the register file and responder changes removed their lines, and rows 34 to 39 were drawn over the notification engine and the responder (dv/mutants/README.md). The equivalence proofs cut every register into a port pair and prove the miter with ABC's `dprove`, and the registers that a proof keeps sequential (rows 11 and 21) start from zero on both sides, so that proof covers runs from that common state rather than from any shared state. `make mutants-control` shows that three faults of killed rows are refuted by the same scripts. It is outside `make ci`. |
 
 ## Build and test
 
@@ -206,7 +206,7 @@ Test command: `make ci`
 | `make mutants` | The 30 planted faults of `dv/mutants/table.tsv`, each in a copy of the tree against its test |
 | `make model` | Murphi models of the protocol and the translation pipeline (outside CI) |
 | `make unit-test`, `make tlb-test`, `make ntf-test` | The requester, translation unit or notification engine testbench alone, built without coverage (`make test` runs all three with coverage) |
-| `make mutants-control` | Two faults of killed rows against the proof scripts, which must refute both (outside CI) |
+| `make mutants-control` | Three faults of killed rows against the proof scripts, which must refute each (outside CI) |
 | `make synth` | ASAP7 synthesis of the full design, or of one unit with `CW_UNIT=<unit>` (outside CI) |
 | `make pnr` | ASAP7 layout unit by unit, the four largest at reduced sizes (outside CI) |
 | `make gls-reset`, `make gls-test` | The synthesized netlist leaving reset from unknown state in Icarus, and `imm_put` on the flattened netlist in Verilator (outside CI) |

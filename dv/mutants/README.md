@@ -93,19 +93,19 @@ installed eqy passes designs whose registers differ (a register loading `d` agai
 `!d`), so it proves nothing about sequential logic. Set `TMPDIR=/tmp` if you run a proof by hand.
 
 A fault that only changes a reset value cannot be settled with every register cut, even when the
-value is never seen. Such a row is either waived with its reason, or proved as row 21 is, with the
-register and every state register that decides when it is read named in `gold-nomatch` (row 21
-lists `plan_state_reg`, `plan_valid_reg` and `plan_last_reg`), so they stay sequential on both
-sides. For eqy, a net must also be left unmatched under each of its names (row 21 lists `take`,
+value is never seen. Such a row is either waived with its reason, or proved as rows 11 and 21 are,
+with the register and every state register that decides when it is read named in `gold-nomatch`
+(row 21 lists `plan_state_reg`, `plan_valid_reg` and `plan_last_reg`, row 11 `state_reg` and
+`abandon_reg`), so they stay sequential on both sides. For eqy, a net must also be left unmatched under each of its names (row 21 lists `take`,
 `plan_take` and `op_header`), because a matched one is a free input. The miter ignores names that
 are not registers.
 
 `make mutants-control` checks that the proofs can fail. It applies the fault of a killed row to a
 copy and runs a proof script of the same module on it: row 23 (the reset value of
-`plan_valid_reg`) with the script of row 21, and row 35 (the inverted reset of `cw_ntf_pipe`) with
-the script of row 36. The target passes only if ABC finds a counterexample for both, so a miter
-that fails to build does not count. It takes about a minute and is not part of `make ci`. It was
-run and both faults were refuted. With the `gold-nomatch` lines removed from the script of row 21,
+`plan_valid_reg`) with the script of row 21, row 35 (the inverted reset of `cw_ntf_pipe`) with
+the script of row 36, and row 6 (the inverted reset of `abandon_reg`) with the script of row 11.
+The target passes only if ABC finds a counterexample for each, so a miter that fails to build does
+not count. It takes about a minute and is not part of `make ci`. With the `gold-nomatch` lines removed from the script of row 21,
 the proof of row 21 itself fails as well, because the cut register then shows its changed reset
 value.
 
