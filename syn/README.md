@@ -25,9 +25,11 @@ took about three hours on a machine shared with layout runs, most of it in ABC's
 | Worst setup slack, slow corner | +293.4 ps (11 % of the period), from the `rst_n` input to `u_ntf.u_pipe.ex_known_reg` |
 | Shortest period of the internal paths | 2,003 ps, so every register-to-register path has at least 601 ps of slack |
 
-The run was made from the RTL before the reduced-size defines and a pass over the comments. Both
-give the same netlist at the shipped sizes, except in `cw_gtrk`, where the shipped tag width takes a
-generate branch that passes the tag through unchanged. The unit figures and sums below were
+The run was made from the RTL before the reduced-size defines, a pass over the comments and a
+renaming of slot indexes in `cw_cmp_rwrite`. The first two give the same netlist at the shipped
+sizes, except in `cw_gtrk`, where the shipped tag width takes a generate branch that passes the tag
+through unchanged. The renamed `cw_cmp_rwrite` was proved equal to the earlier module with Yosys
+`equiv_simple` and `equiv_induct`. The unit figures and sums below were
 measured before this release's changes to the get tracker, the notification engine, the hazard
 gate and the landing buffer.
 
@@ -57,17 +59,18 @@ The worst path of every unit starts at a port. Note that a path from an input st
 of one unit is given both port delays of 781 ps, which leaves 1,042 ps for the unit's own logic. The
 `cw_ntf` figure is such a path, with about 860 ps of logic between `rst_n` and `td_idle`.
 Its slack is under 10 % of the period only under these unit-level port budgets. In the full design
-the path runs between registers of other units and is covered by the full run's +391 ps.
+the path runs between registers of other units, and the full run above has no internal path with
+less than 601 ps of slack.
 
 The get tracker is the largest unit because its per-tag state outside its two RAMs is kept in flops.
 That is the flags, generations, reservations, byte counts, error codes, a copy of the source context
 and the timeout age, about 15,900 bits for the 256 tags.
 
 The `cw_ntf` row was measured again after the engine gained its records of open writes for
-notification write errors (8 more macros). The full-design figures above and the sums below were
-measured before that change, with 14,703 cells and 6 macros in `cw_ntf`.
+notification write errors (8 more macros). The sums below were measured before that change, with
+14,703 cells and 6 macros in `cw_ntf`, against an earlier full run of 456,728 cells and 63 macros.
 
-The units add up to 458,775 cells and 63 macros, 2,047 cells more than the full design. The units
+The units add up to 458,775 cells and 63 macros, 2,047 cells more than that earlier full run. The units
 hold 71,087 flops and the full design 70,354, so the full run removes 733 flops that it finds
 constant, unused or equal to another flop once the units are joined. Examples are 480 bits of the
 completer's source FIFO in `cw_net`, 64 bits of read tags in `cw_axm` and 68 bits of the entry queue
@@ -99,18 +102,13 @@ Every array over 4,096 bits is a `cw_ram_1r1w` instance. No `cw_ram_1rw` is inst
 | Open entry writes | `u_ntf.u_out.u_entry_info` | 512 x 56 | 4 `fakeregfile_128x64` |
 | Open MSI writes | `u_ntf.u_out.u_msi_info` | 512 x 54 | 4 `fakeregfile_128x64` |
 
-In the full-design netlist each of these instances has exactly the macros in the table, and no
-register array over 4,096 bits is left in flops. The two rows of open notification writes were
-checked in the unit run of `cw_ntf` only, which holds exactly 14 macros. The largest array in flops is the get tracker's
-timeout age (`u_gtrk.u_scan.age_reg`, 256 x 16), at exactly 4,096 bits.
+In the netlist of the full run above each of these instances has exactly the macros in the table,
+71 in all. The earlier full run left no register array over 4,096 bits in flops, and its largest
+array in flops was the get tracker's timeout age (`u_gtrk.u_scan.age_reg`, 256 x 16), at exactly
+4,096 bits. That was not checked again in the netlist of release 1.0, whose flops carry no names.
 
-The landing buffer grew from 64 x 256 to 128 x 256 after these synthesis runs, and its row comes
-from a Yosys elaboration of the whole design with `-DCW_ASAP7_MACROS` (`read_slang` of
-`rtl/cw_rma.f` and `cw_ram_1r1w_tiled.v`, then `hierarchy -check -top cw_rma`). The wrapper tiles
-it as one row of four `fakeregfile_128x64`, and the design then holds 63 macros (50
-`fakeregfile_128x64`, 7 `fakeregfile_64x64` and 6 `fakeregfile_32x46`). The cell counts, slacks
-and macro counts above, the `cw_rsp` row among them, are from the 64 x 256 buffer and have not
-been measured again.
+The landing buffer grew from 64 x 256 to 128 x 256 after the unit runs, so the `cw_rsp` row of the
+units table is from the 64 x 256 buffer and has not been measured again.
 
 The tables with one entry per context or per tag sit where the architecture places them, with one
 exception. The architecture keeps the get tracker's issue time and contexts in its tag table RAM,
@@ -331,5 +329,9 @@ longer exist in a flat netlist. The flattened netlist gets the three top-level p
 their synthesized values (`DB_ID_W` 8, `PARTNER_REQ_FLITS` 64, `PARTNER_RSP_FLITS` 16) so that the
 testbench can instantiate it, and a testbench that sets other values will not match the netlist.
 
-Both checks pass on the full-design netlist of this release (456,728 cells). `make gls` took 19
-minutes on 2 cores, most of it the Verilator build of the flattened netlist.
+Both checks pass on the netlist of the full run above (482,186 cells). `make gls-test` ran
+`imm_put` seed 1 on it with the testbench of the synthesized revision: 135 commands accepted and
+270 packets checked against the reference model, and both memory images match. The Verilator build
+of the flattened netlist took 44 minutes on 2 threads of a loaded machine and 8.8 GB of memory, and
+the test itself 22 seconds. The later changes to the RTL are described under Full design, and the
+testbench has gained tests since, so `make gls-test` has not been run on the current tree.
