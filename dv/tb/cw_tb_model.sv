@@ -3,7 +3,7 @@
 package cw_tb_model_pkg;
   import cw_tb_pkg::*;
 
-  // Ring placement in host memory and MSI lateness bound
+  // Default ring and MSI placement in host memory, and MSI lateness bound
   localparam longint unsigned RING_REGION = 48'h0600_0000_0000;
   localparam longint unsigned RING_STRIDE = 48'h0010_0000;
   localparam longint unsigned MSI_BASE = 48'h0700_0000_0000;
@@ -208,6 +208,9 @@ package cw_tb_model_pkg;
 
     // Rings, MSIs and host writes awaiting their B
     ring_t rings[NODES][CW_NUM_CTX];
+    longint unsigned ring_span_lo[NODES][$];
+    longint unsigned ring_span_bytes[NODES][$];
+    int ring_span_last[NODES];
     extra_t extra_open[NODES][$];
     longint unsigned msi_addr[NODES];
     int overflow_total[NODES];
@@ -1322,8 +1325,9 @@ package cw_tb_model_pkg;
     // Ring configuration mirror
     function void set_ring(int node, int ctx, longint unsigned base, int log_size);
       rings[node][ctx].configured = 1;
-      rings[node][ctx].base = base;
-      rings[node][ctx].log_size = log_size;
+      rings[node][ctx].base = base & 48'hffff_ffff_fff0;
+      rings[node][ctx].log_size = (log_size > 15) ? 15 : log_size;
+      note_ring_span(node, rings[node][ctx].base, ring_bytes(node, ctx));
     endfunction
 
     function void set_irq(int node, int ctx, int threshold, int holdoff, logic [31:0] msi_data);
@@ -1337,6 +1341,56 @@ package cw_tb_model_pkg;
 
     function int ring_size(int node, int ctx);
       return 1 << rings[node][ctx].log_size;
+    endfunction
+
+    function longint unsigned ring_bytes(int node, int ctx);
+      return longint'(CW_NE_BYTES) << rings[node][ctx].log_size;
+    endfunction
+
+    // Distance of an address above a ring base, in the 48-bit address space
+    function longint unsigned ring_offset(longint unsigned base, longint unsigned addr);
+      return (addr - base) & 48'hffff_ffff_ffff;
+    endfunction
+
+    // Slot address of a running write index
+    function longint unsigned slot_addr(int node, int ctx, int index);
+      return (rings[node][ctx].base + CW_NE_BYTES * (index & (ring_size(node, ctx) - 1))) &
+          48'hffff_ffff_ffff;
+    endfunction
+
+    // Find the ring of an entry write from the ring registers. The ring whose next slot is the
+    // address wins, so that a ring placed over another one is still told apart.
+    function int ring_owner(int node, longint unsigned addr);
+      int holder = -1;
+      for (int c = 0; c < CW_NUM_CTX; c++) begin
+        if (!rings[node][c].configured ||
+            ring_offset(rings[node][c].base, addr) >= ring_bytes(node, c))
+          continue;
+        if (addr == slot_addr(node, c, rings[node][c].write_index)) return c;
+        if (holder < 0) holder = c;
+      end
+      return holder;
+    endfunction
+
+    // Keep every span a ring has covered, because its entries stay in memory after it moves
+    function void note_ring_span(int node, longint unsigned lo, longint unsigned bytes);
+      foreach (ring_span_lo[node][i])
+        if (ring_span_lo[node][i] == lo && ring_span_bytes[node][i] >= bytes) return;
+      ring_span_lo[node].push_back(lo);
+      ring_span_bytes[node].push_back(bytes);
+    endfunction
+
+    function bit in_ring_span(int node, longint unsigned addr);
+      int last = ring_span_last[node];
+      if (last < ring_span_lo[node].size() &&
+          ring_offset(ring_span_lo[node][last], addr) < ring_span_bytes[node][last])
+        return 1;
+      foreach (ring_span_lo[node][i])
+        if (ring_offset(ring_span_lo[node][i], addr) < ring_span_bytes[node][i]) begin
+          ring_span_last[node] = i;
+          return 1;
+        end
+      return 0;
     endfunction
 
     // Full against the oldest read index software may still have in force
@@ -1361,10 +1415,6 @@ package cw_tb_model_pkg;
         rings[node][ctx].read_busy = 0;
         rings[node][ctx].read_index = rings[node][ctx].read_newest;
       end
-    endfunction
-
-    function bit in_ring_region(longint unsigned addr);
-      return addr >= RING_REGION && addr < RING_REGION + RING_STRIDE * CW_NUM_CTX;
     endfunction
 
     // Mark every open expectation of a ring that may be dropped
@@ -1588,22 +1638,18 @@ package cw_tb_model_pkg;
       int expected_index;
       bit expected_phase;
       int id;
-      if (!in_ring_region(addr)) begin
+      ctx = ring_owner(node, addr);
+      if (ctx < 0) begin
         error($sformatf("node %0d entry %h written outside every ring at %h", node, entry, addr));
-        return;
-      end
-      ctx = int'((addr - RING_REGION) / RING_STRIDE);
-      if (!rings[node][ctx].configured) begin
-        error($sformatf("node %0d entry %h written to unconfigured ring %0d", node, entry, ctx));
         return;
       end
       expected_index = rings[node][ctx].write_index & (ring_size(node, ctx) - 1);
       expected_phase = !rings[node][ctx].write_index[rings[node][ctx].log_size];
       entry_total[node]++;
       entry_cycles[node].push_back(cycle);
-      if (addr != rings[node][ctx].base + CW_NE_BYTES * expected_index)
+      if (addr != slot_addr(node, ctx, rings[node][ctx].write_index))
         error($sformatf("node %0d ctx %0d entry at %h, expected index %0d at %h", node, ctx, addr,
-                        expected_index, rings[node][ctx].base + CW_NE_BYTES * expected_index));
+                        expected_index, slot_addr(node, ctx, rings[node][ctx].write_index)));
       if (entry[CW_NE_PHASE_BIT] != expected_phase)
         error($sformatf("node %0d ctx %0d entry %0d phase %0d, expected %0d", node, ctx,
                         rings[node][ctx].write_index, entry[CW_NE_PHASE_BIT], expected_phase));
@@ -2242,12 +2288,12 @@ package cw_tb_model_pkg;
       return 0;
     endfunction
 
+    // Data bytes first, because the ring spans are searched one by one
     function bit byte_expected(int node, longint unsigned addr);
-      if (in_ring_region(addr) || msi_addr[node] != 0 && addr >= msi_addr[node] &&
-          addr < msi_addr[node] + 4)
+      if (expect_mem.exists(key(node, addr)) || amo_words.exists(key(node, addr & ~longint'(7))))
         return 1;
-      return expect_mem.exists(key(node, addr)) ||
-          amo_words.exists(key(node, addr & ~longint'(7)));
+      return msi_addr[node] != 0 && addr >= msi_addr[node] && addr < msi_addr[node] + 4 ||
+          in_ring_span(node, addr);
     endfunction
 
     function void expected_addresses(int node, ref longint unsigned addrs[$]);
