@@ -275,8 +275,8 @@ Tests
        alone.
    * - ``release_high_contexts``
      - Every command with every notification enable between contexts 192 to 255 of both nodes,
-       with data, atomic words and the MSI address above address bit 43. The rings stay in the
-       region the reference model maps by context, below bit 43.
+       with data, atomic words and the MSI address above address bit 43. The rings of this test
+       stay at their default places below bit 43.
    * - ``release_unsupported``
      - A management notification put, a management put and an atomic request carrying a get
        command, placed on node 1's ingress. Each must get one NACK with ``UNSUPPORTED``, nothing
@@ -300,6 +300,22 @@ Tests
      - Each node reset alone for 24 cycles in mid-traffic. From the second reset cycle on, every
        READY and valid output of its doorbell, register, host and network ports and its credit
        output must be low. Traffic then runs again.
+   * - ``ring_high_top``
+     - Node 1's 8-entry ring is placed so that its last slot is 0xffff_ffff_fff0, filled, sent 3
+       entries that must be dropped and wrapped twice, then moved to the single slot at
+       0xffff_ffff_fff0, where each of 4 rounds lands one entry with the phase flipped and drops
+       the next. The test keeps its own count of landed and dropped notification puts and reads
+       every live slot back from host memory, and ``RING_WRITE``, ``CNT_OVERFLOW``, the overflow
+       flag and the MSIs by count must match it. A 32,768-entry ring based at 0xffff_fff8_0000 then
+       takes all 16 entries that every command kind both ways gives it, with an error entry among
+       them, and exactly 5 MSIs at a threshold of 3.
+   * - ``ring_high_bits``
+     - Three rings on each node at bases that set address bits above 43 (0x8fff_ffff_ffc0 and
+       0x7fff_ffff_ffe0, whose slots carry into bits 44 to 47, 0x0800_0000_0000, 0x5555_5555_5550,
+       0xaaaa_aaaa_aaa0 and 0xffff_0000_0000), 4 to 32 entries each, with count or holdoff
+       moderation and node 1's MSI address at 0xffff_ffff_fffc. Three rounds of every command
+       both ways with every notification and the interrupt bit fill the small rings and wrap the
+       others. After each round every ring is compared with the model and emptied.
    * - ``perf_latency``, ``perf_rate``, ``perf_bandwidth``, ``perf_arbiter``, ``perf_get_bandwidth``,
        ``perf_latency_xlat``, ``perf_bandwidth_xlat``, ``perf_ntf_latency``, ``perf_rate_ntf``,
        ``perf_origin_latency``, ``perf_get_put_bandwidth``
@@ -430,10 +446,12 @@ named. The invariants marked "every test" are checked by the scoreboard and the 
        beat, and long reads keep all 32 read IDs busy.
    * - Host master: 256-bit AXI4, 48-bit addresses, at most 32 reads outstanding, bursts of at
        most 8 beats within 256 bytes
-     - Every test, ``release_payload_bursts``, ``release_high_contexts``
+     - Every test, ``release_payload_bursts``, ``release_high_contexts``, ``ring_high_top``,
+       ``ring_high_bits``
      - The host memory model fails a 33rd outstanding read, a read ID outside the pool and a wrong
        size or burst type. The release tests check every AR and AW against the 8-beat and
-       256-byte rules and place payload, atomic words and MSIs above address bit 43.
+       256-byte rules and place payload, atomic words and MSIs above address bit 43. The ring
+       tests place rings and MSIs up to the top of the 48-bit space.
    * - Get tracker: 256 tags, per-tag timeout, late responses discarded
      - ``r3_4_all_tags_busy``, ``get_after_timeout``, ``dr3_timeout_reserved``,
        ``dr3_timeout_walk_in_flight``, ``stale_get``
@@ -472,13 +490,16 @@ named. The invariants marked "every test" are checked by the scoreboard and the 
      - The invalidation scoreboard fails any access to an old frame after ``INV_STATUS`` reads
        done.
    * - Notification ring of 128-bit entries per context
-     - ``ntf_basic``, ``error_ntf_all``, ``dr6_read_index_race``
+     - ``ntf_basic``, ``error_ntf_all``, ``dr6_read_index_race``, ``ring_high_top``,
+       ``ring_high_bits``
      - Every entry's address, fields and phase match the model, with ``RING_READ`` written while
-       entries stream in.
+       entries stream in. The model finds each entry's ring from the ring registers, so rings can
+       be placed anywhere in the 48-bit space, up to the slot at 0xffff_ffff_fff0.
    * - Ring overflow flags the context and drops the entry without stalling
-     - ``ntf_ring_fill_gets``
+     - ``ntf_ring_fill_gets``, ``ring_high_top``
      - 40 gets into an 8-entry ring. ``CNT_OVERFLOW`` is 32, ``RING_STATUS[0]`` sets, every get
-       completes, and entries flow again after ``RING_READ`` moves.
+       completes, and entries flow again after ``RING_READ`` moves. A full ring at the top of the
+       address space drops exactly the entries that find it full.
    * - Interrupt moderation by count and holdoff timer
      - ``irq_moderation_count``, ``irq_moderation_holdoff``, ``ntf_holdoff_bound``,
        ``ntf_write_error``
