@@ -185,7 +185,7 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | Reduced `cw_rsp` size | At its reduced size (`make synth CW_UNIT=rsp CW_REDUCED=1`) the responder still has 47,455 cells, over the 40,000 of one layout run. Its counts are at 2 to 4 entries already, and the rest is the get output's rotation and a 2-entry atomic FIFO of whole flits, which do not scale with a count. |
 | 4,096 nodes at the top level | The switch model and the reference model route nodes 0 and 1 only, so node numbers other than 0 and 1 reach the pins only in packet fields (`release_unsupported`, `foreign_request`), and no test runs traffic among more than two nodes. |
 | Counter saturation | A counter saturates at 0xffffffff only after 2^32 events, which no test reaches, so the line is excluded from coverage with that reason (dv/cover/exclusions.txt). |
-| Rings above address bit 43 | The reference model finds a ring by its address region, so no test places a ring above bit 43. Data, atomic words and MSIs above bit 43 are tested (`release_high_contexts`). |
+| Ring placement | The reference model finds an entry's ring from the ring registers, and `ring_high_top` and `ring_high_bits` place rings at the top of the 48-bit space and above bit 43. The specification does not say what happens to a ring that runs past 2^48 or to rings that overlap, and no test places either. The top slot of a 32,768-entry ring is not reached, because it takes 32,767 entries, and no test moves a ring or the MSI address while entries are in flight. |
 | Hit under miss with eight walks busy | The specification lets a miss with no free walk hold the translation pipeline, so while all eight walks are busy a further miss also stalls the hits behind it. `release_tlb_walks` shows a hit served with three walks open. |
 | RTL reading | A reading of the RTL for style found these points, none of them changed in this release. RAM queues are built by hand beside the common FIFO (`cw_cmdq`, `cw_cmp_queue`, `cw_cmp_parse`'s operation queue, `cw_net_rx_buf`, `cw_tlb_rbuf`), and `cw_gtrk_ntf` keeps a context array in step with a FIFO. The payload rotation, flit pairing and credit reservation are written twice (`cw_req_out` and `cw_rsp_get_out`), as are the slot flags of `cw_req_rob` and `cw_rsp_get`. Some names are short (`GATEN`, `NSN`, `D_W`, `SEQ_N`), the clocked `rd_data` of `cw_ram_1rw` has no `_reg` suffix, and the requester and completer use literal widths and lengths (`13'd4`, `5'd8`, `3'd7`) where a named constant would read better. |
 | `perf_arbiter` traffic depends on the build | `perf_arbiter` draws different random traffic in the coverage build than in a plain build, so its egress figures differ between the two (12 cycles of request starve with coverage and 18 without, against the specification's 64). Its two `$urandom_range` draws are arguments of one call, whose order of evaluation is not defined. |
