@@ -159,38 +159,38 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 
 | Item | Reason |
 | --- | --- |
-| Get completion entry latency under load | The origin's completer entry of a get comes 4 cycles after its final B (`perf_ntf_latency`) when the get's entry is held and no other tracker request is offered to the engine. A get that finds the four held entries taken, or ends while the tracker's queue is not empty, ends through the end stage, about 9 cycles after its final B. |
-| 4 KB get bandwidth | A 256-byte get response packet takes 10 beats on the port (a two-beat header flit and 8 payload beats), so a stream of 4 KB gets carries at most 25.6 bytes per cycle, 80% of the port, below the specification's 90%. The 16 landing slots reach that figure (`perf_get_bandwidth`). |
+| Get completion entry latency under load | The origin's completer entry of a get comes 4 cycles after its final B (`make test`, `perf_ntf_latency`) when the get's entry is held and no other tracker request is offered to the engine. A get that finds the four held entries taken, or ends while the tracker's queue is not empty, ends through the end stage, about 9 cycles after its final B. |
+| 4 KB get bandwidth | A 256-byte get response packet takes 10 beats on the port (a two-beat header flit and 8 payload beats), so a stream of 4 KB gets carries at most 25.6 bytes per cycle, 80% of the port, below the specification's 90%. The 16 landing slots reach that figure (`make test`, `perf_get_bandwidth`). |
 | Teardown waits for all inbound work | Inbound operations are counted by epoch, not by context, so a teardown waits for every operation accepted before it, of any context. The wait is bounded, but steady inbound traffic to other contexts delays the teardown. |
 | Holdoff bound | The bound of 32 + A x (W + 4) + 16 x W cycles covers the worst order of queued writes and is far above the lateness measured, at most 251 cycles against a bound of 3,640 in the `backpressure` case of `make ntf-test`. It is stated at the engine's write port. `ntf_holdoff_bound` measures at the AXI pins instead, takes A and W as their largest values over the whole run, and cannot see lateness hidden by the rounding of the deadline to a 256-cycle unit. |
-| Holdoff early check | The pins do not show the cycle in which the engine counts an entry. The reference model takes the count as at most 32 cycles before the entry's AWVALID, and the 256-cycle units as starting within 4 cycles of the end of reset. The specification states neither, so an entry held longer inside the engine would make a legal holdoff MSI fail as early. In the regression runs of `ntf_holdoff_bound` the closest MSI came 7 cycles after its earliest deadline (seed 1). |
+| Holdoff early check | The pins do not show the cycle in which the engine counts an entry. The reference model takes the count as at most 32 cycles before the entry's AWVALID, and the 256-cycle units as starting within 4 cycles of the end of reset. The specification states neither, so an entry held longer inside the engine would make a legal holdoff MSI fail as early. In the runs of `ntf_holdoff_bound` in `make test` the closest MSI came 7 cycles after its earliest deadline (seed 1). |
 | Count threshold with a holdoff | After a holdoff MSI the model counts towards the threshold only the entries that must belong to the new period. An engine that counted an entry of either period could then send a count MSI that the model reports as early. No test sets both on a context under load. |
-| Holdoff late side | The holdoff bound (892 and 920 cycles in `ntf_holdoff_bound`) is longer than the 512-cycle holdoff, so the decision of a holdoff MSI can lie far back and many entries may belong to either period. A model expecting a holdoff one unit shorter still passes `ntf_holdoff_bound` and `irq_moderation_holdoff`, and the loss of a context's last MSI passes when all its entries may belong to the period before. Losing every MSI from cycle 5,000 of `ntf_holdoff_bound` seed 1 fails. |
+| Holdoff late side | The holdoff bound (892 and 920 cycles in `ntf_holdoff_bound`, `make test`) is longer than the 512-cycle holdoff, so the decision of a holdoff MSI can lie far back and many entries may belong to either period. A model expecting a holdoff one unit shorter still passes `ntf_holdoff_bound` and `irq_moderation_holdoff`, and the loss of a context's last MSI passes when all its entries may belong to the period before. Losing every MSI from cycle 5,000 of `ntf_holdoff_bound` seed 1 fails. |
 | Gate tests against the old gate | `gate_sweep` and `gate_same_word` also pass on the earlier gate, which counted a write as outstanding only from its AW handshake, so they check the exact gate under their traffic but do not reproduce review case R3-2 from the pins. Of the regression, only `random_mixed` seed 2 reached an atomic inserted between a write's check and its AW handshake, where the hazard checker's `a_read_req_drained` caught the old counting. |
 | Request-lane gate tracking | The hazard entries keep a count of the request lane's writes in pass order rather than a per-slot snapshot, which is exact because that lane's writes share one AXI ID and their B responses return in order. |
-| Origin-side latency under load | The origin figures above are taken on an idle engine, as the specification states them. The monitor `cw_origin_perf_chk` pairs a response with the next write of its write client, so its figures in busy runs (up to 281 cycles in `xlat_random`) are not latencies, and no limit is asserted under load. |
+| Origin-side latency under load | The origin figures above are taken on an idle engine, as the specification states them. The monitor `cw_origin_perf_chk` pairs a response with the next write of its write client, so its figures in busy runs (up to 281 cycles in `xlat_random`, `make test`) are not latencies, and no limit is asserted under load. |
 | Timing of the fast get completion | A get's held entry goes from the response lane's write-done register through the hold lookup and the tag state into the notification arbiter in one cycle. The full design synthesized before placement (`make synth`) has a shortest internal period of 2,003 ps, so that path, like every register-to-register path, has at least 601 ps of slack at the slow corner. It has not been timed after placement. |
 | Synthesis and gate-level checks | `make synth` of this release gives 482,186 cells, 71 macros and +293.4 ps of worst setup slack before placement (syn/README.md). The unit figures in syn/README.md predate this release's changes to the get tracker, the notification engine, the hazard gate and the landing buffer. On that netlist `make gls-reset` passes (17 control outputs known for 64 cycles after reset, and unknown without reset), and `make gls-test` passes `imm_put` with the testbench of the synthesized revision. The RTL changes made after the run leave the netlist as it was or were proved equal (syn/README.md), but neither check has been run again on the current tree. |
 | R3-1 test windows | `r3_1_one_end_per_tag` cannot see the internal claim, B, NACK or timeout cycle from the pins. It sweeps the teardown over windows found by a measuring run and checks that each window gives both outcomes. The timeout window assumes the scanner visits tags in order. |
 | Model teardown window | For 20,000 cycles after its reply, an ended command of a torn-down context may still match an `ABORTED` entry, so the model would not catch a second outcome of a put whose ACK was already taken. |
 | Notification write error test | `ntf_write_error` spaces the entries of one context apart, so several entries arriving while a repeated MSI is still owed are not tested at the top level. They are in the notification engine testbench (`make ntf-test`). |
 | MSI owed across a teardown | An MSI owed after a failed MSI write is kept through a teardown of the context, so the first entry after the context is enabled again sends it. |
-| Notification engine size | The engine keeps the context, command and address of every open entry and MSI write in two 512-entry RAMs to report write errors, which adds 8 macros. |
+| Notification engine size | The engine keeps the context, command and address of every open entry and MSI write in two 512-entry RAMs to report write errors, which adds 8 macros (`make synth`, syn/README.md). |
 | Notification timing of the AXI master output | An entry that finds the write client idle is presented to the AXI master straight from the engine's second stage, so the full check, the master's write arbitration and its output register fall in one cycle. Its slack is in the synthesis figures above. Synthesized alone, `cw_ntf` has +177.3 ps on the port path from `rst_n` to `td_idle` (`make synth CW_UNIT=ntf`), because the unit run gives both ends the 781 ps port delays. |
 | Scoreboard gaps | A single-beat data write whose W has not been seen is left out of the B-before-entry check, because its address covers neighbouring bytes of the line. An invalidation's completion is taken as the cycle its done bit is first read back, so an access between the true completion and that read is not caught. |
 | Review tests that cannot force their case | `dr3_timeout_walk_in_flight` cannot make a new get take the tag while its chunk's write is reserved, because the tag pool would have to wrap during the walk. An early free would show as an early `TIMEOUT` entry, which the test checks. `dr4_poison_second_fault` cannot choose whether the write error's B comes before the abort flit, and it sets the expected NACK code itself, because the reference model predicts a read error for every poisoned put. The translation counterexamples at the top level are lined up from the pins and cannot force the exact cycle of each event. |
 | Get tracker size | Every per-tag counter is a flop. The timeout age and a copy of each tag's source context are flops too, rather than fields of the tag table RAM, because the age has three writers and the teardown check reads every tag's context at once (doc/architecture.rst, syn/README.md). Synthesized alone the unit has 127,228 cells (`make synth CW_UNIT=gtrk`), most of them these counters and their selection logic. |
 | Layout | Release 1.0 has not passed `make pnr`. `cw_db` and `cw_cmdq` are laid out on the current RTL with every net routed, no router DRC violation and positive setup and hold slack at both corners (syn/README.md). `cw_reg`, `cw_net` and `cw_axm` runs had passed clock tree synthesis or global routing but had not finished detailed routing when these notes were written, and `cw_ntf`, `cw_tlb` and the reduced `cw_gtrk`, `cw_req`, `cw_cmp` and `cw_rsp` were not started, because a run takes 35 minutes to several hours on 2 cores and most of it is pin access and detailed routing. A `cw_net` run with 150 ps of port clock latency stopped at clock tree synthesis with hold repair out of buffers (RSZ-0060). Its tree is 330 ps to 394 ps at the slow corner, so `syn/config.mk` now gives it 350 ps, and with that value it passed clock tree synthesis and global routing. |
-| Port clock latency of a unit run | One latency serves both corners and both directions. A larger latency adds to input hold slack what it takes from output hold slack, because the 0 ps output minimum delay moves with the virtual edge. `cw_net`'s tree is about 231 ps at the fast corner against its 350 ps latency, so its input hold is checked optimistically and its outputs took 626 hold buffers, and `cw_reg`'s tree of 219 ps to 253 ps against 150 ps makes its output hold optimistic. The port paths must be checked again at the top level. |
+| Port clock latency of a unit run | One latency serves both corners and both directions. A larger latency adds to input hold slack what it takes from output hold slack, because the 0 ps output minimum delay moves with the virtual edge. `cw_net`'s tree is about 231 ps at the fast corner against its 350 ps latency, so its input hold is checked optimistically and its outputs took 626 hold buffers, and `cw_reg`'s tree of 219 ps to 253 ps against 150 ps makes its output hold optimistic. These figures come from the unit runs of `make pnr`. The port paths must be checked again at the top level. |
 | Reduced `cw_rsp` size | At its reduced size (`make synth CW_UNIT=rsp CW_REDUCED=1`) the responder still has 47,455 cells, over the 40,000 of one layout run. Its counts are at 2 to 4 entries already, and the rest is the get output's rotation and a 2-entry atomic FIFO of whole flits, which do not scale with a count. |
 | 4,096 nodes at the top level | The switch model and the reference model route nodes 0 and 1 only, so node numbers other than 0 and 1 reach the pins only in packet fields (`release_unsupported`, `foreign_request`), and no test runs traffic among more than two nodes. |
 | Counter saturation | A counter saturates at 0xffffffff only after 2^32 events, which no test reaches, so the line is excluded from coverage with that reason (dv/cover/exclusions.txt). |
 | Ring placement | The reference model finds an entry's ring from the ring registers, and `ring_high_top` and `ring_high_bits` place rings at the top of the 48-bit space and above bit 43. The specification does not say what happens to a ring that runs past 2^48 or to rings that overlap, and no test places either. The top slot of a 32,768-entry ring is not reached, because it takes 32,767 entries, and no test moves a ring or the MSI address while entries are in flight. |
 | Hit under miss with eight walks busy | The specification lets a miss with no free walk hold the translation pipeline, so while all eight walks are busy a further miss also stalls the hits behind it. `release_tlb_walks` shows a hit served with three walks open. |
 | RTL reading | A reading of the RTL for style found these points, none of them changed in this release. RAM queues are built by hand beside the common FIFO (`cw_cmdq`, `cw_cmp_queue`, `cw_cmp_parse`'s operation queue, `cw_net_rx_buf`, `cw_tlb_rbuf`), and `cw_gtrk_ntf` keeps a context array in step with a FIFO. The payload rotation, flit pairing and credit reservation are written twice (`cw_req_out` and `cw_rsp_get_out`), as are the slot flags of `cw_req_rob` and `cw_rsp_get`. Some names are short (`GATEN`, `NSN`, `D_W`, `SEQ_N`), the clocked `rd_data` of `cw_ram_1rw` has no `_reg` suffix, and the requester and completer use literal widths and lengths (`13'd4`, `5'd8`, `3'd7`) where a named constant would read better. |
-| `perf_arbiter` traffic depends on the build | `perf_arbiter` draws different random traffic in the coverage build than in a plain build, so its egress figures differ between the two (12 cycles of request starve with coverage and 18 without, against the specification's 64). Its two `$urandom_range` draws are arguments of one call, whose order of evaluation is not defined. |
-| Bounded proofs | The get tracker proof (4 tags) is bounded at 16 cycles and the hazard table proof (4 entries) at 10 cycles, because pdr did not close them within 5 minutes or closed them only on some builds. The completer retire proof runs at 2 slots. The network and translation proofs are on sub-units (`cw_net_vc_arb`, `cw_net_credit_ret`, `cw_tlb_inv`), not the whole unit. |
-| Mutants | All 30 rows of the table ran. 23 are killed, rows 11, 13, 16, 21, 36 and 37 are proved equivalent, and row 9 is waived because it changes only the reset value of the egress tail flag, which no receiver reads without valid (reason in the table). Rows 25 and 31 left the table because the register file and responder changes removed their lines, and rows 34 to 39 were drawn over the notification engine and the responder (dv/mutants/README.md). The equivalence proofs cut every register into a port pair and prove the miter with ABC's `dprove`, and the registers that a proof keeps sequential (rows 11 and 21) start from zero on both sides, so that proof covers runs from that common state rather than from any shared state. `make mutants-control` shows that three faults of killed rows are refuted by the same scripts. It is outside `make ci`. |
+| `perf_arbiter` traffic depends on the build | `perf_arbiter` draws different random traffic in the coverage build than in a plain build, so its egress figures differ between the two (12 cycles of request starve in the coverage build of `make test` and 18 in the plain build of `make tb-test`, against the specification's 64). Its two `$urandom_range` draws are arguments of one call, whose order of evaluation is not defined. |
+| Bounded proofs | In `make formal` the get tracker proof (4 tags) is bounded at 16 cycles and the hazard table proof (4 entries) at 10 cycles, because pdr did not close them within 5 minutes or closed them only on some builds. The completer retire proof runs at 2 slots. The network and translation proofs are on sub-units (`cw_net_vc_arb`, `cw_net_credit_ret`, `cw_tlb_inv`), not the whole unit. |
+| Mutants | All 30 rows of the table ran in `make mutants`. 23 are killed, rows 11, 13, 16, 21, 36 and 37 are proved equivalent, and row 9 is waived because it changes only the reset value of the egress tail flag, which no receiver reads without valid (reason in the table). Rows 25 and 31 left the table because the register file and responder changes removed their lines, and rows 34 to 39 were drawn over the notification engine and the responder (dv/mutants/README.md). The equivalence proofs cut every register into a port pair and prove the miter with ABC's `dprove`, and the registers that a proof keeps sequential (rows 11 and 21) start from zero on both sides, so that proof covers runs from that common state rather than from any shared state. `make mutants-control` shows that three faults of killed rows are refuted by the same scripts. It is outside `make ci`. |
 
 ## Build and test
 
@@ -230,10 +230,10 @@ The PERF figures of `perf_latency`, `perf_rate`, `perf_bandwidth`, `perf_ntf_lat
 `perf_latency_xlat` are identical with and without the coverage counters. `perf_arbiter` differs
 (see the known issues).
 
-`bash .ci/run` was timed on a clean clone with an empty HOME, held to 2 cores with
-`taskset -c 0,1`, while a layout and a synthesis ran on the other cores of the machine. It passed
-in 40.6 minutes, against the 60 minutes required on a 2-core machine. The `[ci]` lines of its log
-give the stages:
+`bash .ci/run`, which runs `make ci`, was timed on a clean clone with an empty HOME, held to 2
+cores with `taskset -c 0,1`, while a layout and a synthesis ran on the other cores of the machine.
+It passed in 40.6 minutes, against the 60 minutes required on a 2-core machine. The `[ci]` lines of
+its log give the stages:
 
 | Stage | Minutes |
 | --- | --- |
