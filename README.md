@@ -97,7 +97,8 @@ RTL and is checked at the top level by the two-node tests named with it, which `
 - AXI master with 32 read IDs, a write arbiter that grants a single-beat burst every cycle, and
   B and R steering (`perf_rate_ntf`).
 - Register file with global and per-context control, error counters and first-error capture, and
-  the local AXI4-Lite slave and both management ports served in turn (`reg_reset`).
+  the local AXI4-Lite slave and both management ports served in turn (`release_registers`,
+  `mgmt_put_get`, `reg_reset`).
 
 ## Measured results
 
@@ -149,7 +150,7 @@ bits in macros. Each unit is also synthesized alone (`make synth CW_UNIT=<unit>`
 tracker is the largest at 127,228 cells. The per-unit table and the array audit are in
 [syn/README.md](syn/README.md). On this netlist `make gls-reset` sees every control output known
 after reset in Icarus, and unknown without reset. `make gls-test` runs `imm_put` on the flattened
-netlist in Verilator and passes. The layout is done unit by unit
+netlist in Verilator and passes. The layout is run unit by unit
 from one configuration and constraint file (`make pnr`), with the four largest units at reduced
 sizes, and [syn/README.md](syn/README.md) gives the results.
 
@@ -159,7 +160,7 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 
 | Item | Reason |
 | --- | --- |
-| Get completion entry latency under load | The origin's completer entry of a get comes 4 cycles after its final B (`make test`, `perf_ntf_latency`) when the get's entry is held and no other tracker request is offered to the engine. A get that finds the four held entries taken, or ends while the tracker's queue is not empty, ends through the end stage, about 9 cycles after its final B. |
+| Get completion entry latency under load | The origin's completer entry of a get comes 4 cycles after its final B (`make test`, `perf_ntf_latency`) when the get's entry is held and no other tracker request is offered to the engine. A get that finds the four held entries taken, or ends while the tracker's queue is not empty, ends through the end stage, which reads the tag's descriptor and queues the entry before the engine takes it. No test measures the latency of that path. |
 | 4 KB get bandwidth | A 256-byte get response packet takes 10 beats on the port (a two-beat header flit and 8 payload beats), so a stream of 4 KB gets carries at most 25.6 bytes per cycle, 80% of the port, below the specification's 90%. The 16 landing slots reach that figure (`make test`, `perf_get_bandwidth`). |
 | Teardown waits for all inbound work | Inbound operations are counted by epoch, not by context, so a teardown waits for every operation accepted before it, of any context. The wait is bounded, but steady inbound traffic to other contexts delays the teardown. |
 | Holdoff bound | The bound of 32 + A x (W + 4) + 16 x W cycles covers the worst order of queued writes and is far above the lateness measured, at most 251 cycles against a bound of 3,640 in the `backpressure` case of `make ntf-test`. It is stated at the engine's write port. `ntf_holdoff_bound` measures at the AXI pins instead, takes A and W as their largest values over the whole run, and cannot see lateness hidden by the rounding of the deadline to a 256-cycle unit. |
