@@ -41,7 +41,9 @@ Architecture review
        the origin with gets outstanding, then new gets on the same tags).
        ``teardown_remote_gets`` drops and counts the replies that arrive after the teardown has
        disabled the context. ``dr2_reenable_nack_in_flight`` enables a torn-down context again
-       with a NACK still in flight.
+       with a NACK still in flight. ``teardown_reenable_late`` enables it again under the same
+       incarnation while old get responses are held, lets a new get take an old tag, and checks
+       that the generation drops every old response.
    * - DR3
      - A get's last response passes the tag check and then misses in the TLB. The timeout frees the
        tag and a new get takes it. The old chunk is then counted against the new get.
@@ -156,7 +158,10 @@ A second reading of the plan against the requirements found these cases.
        and teardown cover puts as they cover gets.
      - ``put_dest_reset_timeout`` (the put ends with ``TIMEOUT``),
        ``gtrk_put_timeout_during_payload``, ``teardown_remote_gets`` (queued commands and busy
-       tags end ``ABORTED``, tags that timed out first end ``TIMEOUT``), and ``put_sizes``,
+       tags end ``ABORTED``, tags that timed out first end ``TIMEOUT``), ``teardown_silent``
+       (a put, an immediate put and a notification put to a node held in reset end ``ABORTED``),
+       ``dr2_reenable_nack_in_flight`` (a put's NACK delivered after its context was torn down is
+       dropped, and the put keeps its one ``ABORTED`` entry), and ``put_sizes``,
        ``random_traffic`` and ``nack_errors``, which check one ACK or NACK per put.
    * - R2-2
      - Two immediate puts from one context to one address take different slots and AXI IDs, so
@@ -233,7 +238,10 @@ requirements and the plan.
        chunk's B) and ``gate_get_stream``. These tests also pass on the earlier gate, so they do not
        force the case from the pins. The hazard checker's ``a_read_req_drained`` and the
        ``haz_wait_older`` proof (``make formal``, 4 entries, bounded at 10 cycles) check it
-       directly, and the checker caught the earlier counting in ``random_mixed`` seed 2.
+       directly, and the checker caught the earlier counting in ``random_mixed`` seed 2. No test
+       forces an insert into the cycle of a slot's last B, and the proofs state safety only. An
+       atomic that waited forever would leave its command without an outcome, which the
+       end-of-test checks of every two-node test fail.
    * - R3-3
      - The entry at index 10 of context 3 is answered SLVERR while the write index moves to 11.
        A consumer polling slot 10 by phase never moves on, the ring fills and later entries are
