@@ -1444,7 +1444,10 @@ translation unit.
 Targets and their measurement
 -----------------------------
 
-The targets are the requirements' figures. The testbench measures each in clock cycles.
+The targets of the doorbell latency, the far-side latencies, the command rate, the 4 KB put
+bandwidth and the egress arbiter wait are the requirements' figures. The origin-side latencies of
+gets and atomics and the 4 KB get bandwidth are added here with the limits of their put-side
+counterparts. The testbench measures each in clock cycles.
 
 .. list-table::
    :header-rows: 1
