@@ -96,7 +96,7 @@ Every array over 4,096 bits is a `cw_ram_1r1w` instance. No `cw_ram_1rw` is inst
 | Completer slot values | `u_cmp.u_slot.u_value_ram` | 64 x 72 | 2 `fakeregfile_64x64` |
 | Tag descriptors | `u_gtrk.u_desc` | 256 x 97 | 4 `fakeregfile_128x64` |
 | Atomic old values | `u_gtrk.u_value` | 256 x 64 | 2 `fakeregfile_128x64` |
-| Responder landing buffer | `u_rsp.u_get.u_land_ram` | 128 x 256 | 4 `fakeregfile_128x64` (elaborated, not synthesized) |
+| Responder landing buffer | `u_rsp.u_get.u_land_ram` | 128 x 256 | 4 `fakeregfile_128x64` |
 | TLB | `u_tlb.u_array.u_ram` | 256 x 296 | 10 `fakeregfile_128x64` |
 | Ring table | `u_ntf.u_pipe.u_state` | 256 x 179 | 6 `fakeregfile_128x64` |
 | Open entry writes | `u_ntf.u_out.u_entry_info` | 512 x 56 | 4 `fakeregfile_128x64` |
