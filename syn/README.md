@@ -273,17 +273,17 @@ Hold repair after global routing took 30 minutes in `cw_net`, which inserted 626
 on outputs, and under a minute in the other units. Placement and clock tree synthesis take under 10
 minutes in every unit.
 
-Two settings were tried on `cw_db` alone, and `config.mk` does not use either yet.
+Two settings were tried on `cw_db` alone.
 
 | Setting | Result on `cw_db` |
 | --- | --- |
 | `PLACE_DENSITY` 0.45 instead of 0.60 | Passed with 6,345 cells, setup WC 679.9 ps and hold BC 3.6 ps. Detailed routing needed 18 % less CPU time (2,180 s against 2,672 s), and the whole run took 34.9 minutes against 48.0, part of which is the load of the machine. |
 | Detailed routing with `-no_pin_access`, from the global routing result of the passing run | The router reused the access points stored in the database and gave the same violation count in every iteration, ending at 0. The step took 23.2 minutes against 31.1, with 1,915 s of CPU time against 2,672 s. |
 
-The second setting removes the repeated pass, which would save about 23 minutes in `cw_reg` and
-over an hour in `cw_net`. It has to be given through `DETAILED_ROUTE_ARGS`, which replaces every
-argument that the flow passes to the router, and the final timing report was not run on that
-layout, so try it on a full run of one more unit before you adopt it.
+`config.mk` uses the second setting since the `cw_db` and `cw_cmdq` runs above. It is given
+through `DETAILED_ROUTE_ARGS`, which replaces every argument that the flow passes to the router, so
+the variable repeats the flow's own ASAP7 arguments (64 iterations, a DRC report every 5) and adds
+`-no_pin_access`. Every unit run after those two used it. The density stays at 0.60.
 
 ## Constraints
 
