@@ -317,6 +317,22 @@ Tests
        moderation and node 1's MSI address at 0xffff_ffff_fffc. Three rounds of every command
        both ways with every notification and the interrupt bit fill the small rings and wrap the
        others. After each round every ring is compared with the model and emptied.
+   * - ``ntf_event_order``
+     - Requester and responder entries against the event each one reports, timed from the pins.
+       The requester entry of a put must follow the last beat of its payload reads, which land 80
+       cycles apart, for a 4 KB, a 3,796-byte and a 700-byte put. The requester entries of an
+       immediate put, a get, a notification put and each atomic must follow the tail of their
+       request packet, held for 1,500 cycles behind two 4 KB puts that use up node 0's request
+       credits. The responder entries of a 4 KB get, a short get and a fetch-add must follow the
+       tail of the last response packet, with node 1's egress held the same way.
+   * - ``timeout_units``
+     - Puts, fetch-adds and gets whose replies the switch holds, with ``TIMEOUT`` at 3 and 8. A
+       reply arriving about 300 cycles before (``TIMEOUT`` - 1) x 256 cycles after the request's
+       tail must complete the command. With the reply held past the timeout, the ``TIMEOUT``
+       entry's AWVALID must come between (``TIMEOUT`` - 1) x 256 and (``TIMEOUT`` + 2) x 256 + 64
+       cycles after the tail. The specification gives the unit but not the sweep time of the tag
+       scanner, so the window allows one unit early and two late. With ``TIMEOUT`` at 0, replies
+       held 5,000 cycles complete.
    * - ``perf_latency``, ``perf_rate``, ``perf_bandwidth``, ``perf_arbiter``, ``perf_get_bandwidth``,
        ``perf_latency_xlat``, ``perf_bandwidth_xlat``, ``perf_ntf_latency``, ``perf_rate_ntf``,
        ``perf_origin_latency``, ``perf_get_put_bandwidth``
@@ -455,9 +471,11 @@ named. The invariants marked "every test" are checked by the scoreboard and the 
        tests place rings and MSIs up to the top of the 48-bit space.
    * - Get tracker: 256 tags, per-tag timeout, late responses discarded
      - ``r3_4_all_tags_busy``, ``get_after_timeout``, ``dr3_timeout_reserved``,
-       ``dr3_timeout_walk_in_flight``, ``stale_get``
+       ``dr3_timeout_walk_in_flight``, ``stale_get``, ``timeout_units``
      - 256 gets hold every tag and the 257th waits. A timed-out get ends once with ``TIMEOUT``,
-       its late responses are dropped and counted, and the tag is reused safely.
+       its late responses are dropped and counted, and the tag is reused safely. The timeout
+       expires within one unit before and two units after ``TIMEOUT`` x 256 cycles from the
+       request's tail, a reply one unit early completes, and 0 disables the timeout.
    * - Responder: streamed get responses, 64-bit fetch-add and swap, 32-bit compare-and-swap,
        serialized per address by the hazard table
      - ``get_sizes``, ``atomics``, ``cas_race``, ``dr10_amo_put_word``, ``gate_same_word``,
@@ -490,6 +508,11 @@ named. The invariants marked "every test" are checked by the scoreboard and the 
        ``tlb_sweep_lookup_ahead``, ``tlb_inval_fill_same_cycle``, ``inv_busy_slverr``
      - The invalidation scoreboard fails any access to an old frame after ``INV_STATUS`` reads
        done.
+   * - Requester and responder notifications written after the event they report (the source
+       read for a put, so the buffer can be reused, otherwise the packet's tail)
+     - ``ntf_event_order``
+     - Each entry's AWVALID must come after the last payload read beat of its put, or after the
+       tail of its request or last response packet on the egress pins.
    * - Notification ring of 128-bit entries per context
      - ``ntf_basic``, ``error_ntf_all``, ``dr6_read_index_race``, ``ring_high_top``,
        ``ring_high_bits``
