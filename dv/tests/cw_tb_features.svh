@@ -250,7 +250,11 @@
         get(0, 1, base + 2, base + 2, src_page(u * 8 + late + 4), dst_page(0) + 64, 32, CMP_NTF);
         ids[2] = last_command();
         if (late) foreach (ids[k]) model.expect_timeout(ids[k]);
-        while (!drivers_idle()) tick(1);
+
+        // Keep the delay until every reply has entered the switch, which applies it on entry
+        for (int i = 0; i < 20000 && !(model.commands[ids[0]].done && model.commands[ids[1]].done &&
+                                      model.commands[ids[2]].done); i++)
+          tick(1);
         u_switch.response_delay_from[1] = 0;
         wait_done(period + delay + 20000, 100);
 

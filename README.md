@@ -179,6 +179,7 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | Notification timing of the AXI master output | An entry that finds the write client idle is presented to the AXI master straight from the engine's second stage, so the full check, the master's write arbitration and its output register fall in one cycle. Its slack is in the synthesis figures above. Synthesized alone, `cw_ntf` has +177.3 ps on the port path from `rst_n` to `td_idle` (`make synth CW_UNIT=ntf`), because the unit run gives both ends the 781 ps port delays. |
 | Scoreboard gaps | A single-beat data write whose W has not been seen is left out of the B-before-entry check, because its address covers neighbouring bytes of the line. An invalidation's completion is taken as the cycle its done bit is first read back, so an access between the true completion and that read is not caught. |
 | First-error capture check | `check_counters` accepts `ERR_INFO`, `ERR_NODE` and `ERR_ADDR` when they match any error the node saw, not only the first, and for an origin error either the source or the destination address. A capture that keeps the latest error, or an `ERR_ADDR` that breaks the table of captured addresses in doc/interface.rst, passes. The table gives no captured address for `BAD_ALIGN`. |
+| Tag timeout rounding | The specification gives the timeout in units of 256 cycles from the request's tail but not how late within a unit it may expire. `timeout_units` allows one unit early and two late, and measured expiries up to 261 cycles past `TIMEOUT` x 256 (1,029 cycles at `TIMEOUT` 3), so a programmed timeout of T units can last T + 1. |
 | Features without a top-level check | `INV_CMD` kind 3, a lowered count threshold taking effect at the next entry, a holdoff of 0 cancelling the timer, saturation of the pending count, `MSI_ADDR` sampled at the MSI decision, the intake stop at 508 open writes, a queued command of a context in teardown ending `ABORTED` ahead of its own origin error, remote register accesses against the local AXI4-Lite slave, a doorbell with `WLAST` clear, the same-cycle register rules (counter and `ERR_INFO` clears, capture priority, `CTX_CTRL` at the end of a teardown, done bits) and `PARTNER_REQ_FLITS`, `PARTNER_RSP_FLITS` and `DB_ID_W` at other than their defaults. The reference model treats the completer entry of a management immediate put and the responder entry of a management get as optional, so their loss passes. |
 | Review tests that cannot force their case | `dr3_timeout_walk_in_flight` cannot make a new get take the tag while its chunk's write is reserved, because the tag pool would have to wrap during the walk. An early free would show as an early `TIMEOUT` entry, which the test checks. `dr4_poison_second_fault` cannot choose whether the write error's B comes before the abort flit, and it sets the expected NACK code itself, because the reference model predicts a read error for every poisoned put. The translation counterexamples at the top level are lined up from the pins and cannot force the exact cycle of each event. |
 | Get tracker size | Every per-tag counter is a flop. The timeout age and a copy of each tag's source context are flops too, rather than fields of the tag table RAM, because the age has three writers and the teardown check reads every tag's context at once (doc/architecture.rst, syn/README.md). Synthesized alone the unit has 127,228 cells (`make synth CW_UNIT=gtrk`), most of them these counters and their selection logic. |
