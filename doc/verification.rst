@@ -332,9 +332,9 @@ Tests
        entry's AWVALID must come between (``TIMEOUT`` - 1) x 256 and (``TIMEOUT`` + 2) x 256 + 64
        cycles after the tail. The specification gives the unit but not the sweep time of the tag
        scanner, so the window allows one unit early and two late. With ``TIMEOUT`` at 0, replies
-       held 5,000 cycles complete. In runs of the ``make tb-build`` binary with seeds 1 and 2 the ``TIMEOUT``
-       entries came 774 to 1,029 cycles after the tail with ``TIMEOUT`` at 3, and 2,248 to 2,250
-       cycles with 8.
+       held 5,000 cycles complete. In runs of the ``make tb-build`` binary with seeds 1 and 2, the
+       ``TIMEOUT`` entries came 774 to 1,029 cycles after the tail with ``TIMEOUT`` at 3, and 2,248
+       to 2,250 cycles with 8.
    * - ``perf_latency``, ``perf_rate``, ``perf_bandwidth``, ``perf_arbiter``, ``perf_get_bandwidth``,
        ``perf_latency_xlat``, ``perf_bandwidth_xlat``, ``perf_ntf_latency``, ``perf_rate_ntf``,
        ``perf_origin_latency``, ``perf_get_put_bandwidth``
