@@ -57,13 +57,24 @@ with the right phase, and are dropped only for a full ring. Destination bytes eq
 and nothing is written that no command asked for. No notification is written before its data is
 acknowledged. An entry's AW must come after the B of every data write of its operation and, for a
 completer entry at the destination, of every older put from the same origin. No MSI comes before the
-B of the entry that triggered it. Atomics are linearizable per 8-byte word, which means that the old
-values returned and the final value fit one serial order, with puts to the word free to fall
-anywhere in it. No access uses a translation after its invalidation completes. Once ``INV_STATUS``
-reads done, an access that starts, or ends, at an invalidated page's old frame fails the test.
-Completion is taken as the cycle the done bit is first read back, polled with back-to-back reads, so
-an access between the true completion and that read is not caught. The final memory images must
-match exactly.
+B of the entry that triggered it. The scoreboard takes the writes still open when the entry's
+AWVALID rises and compares them when the entry's own W beat arrives. W beats follow AW order, so by
+then every one of those writes has its strobes in, even one whose W had not been sent at the
+AWVALID. A write counts over the bytes from its first to its last strobed byte, which means that a
+write to other bytes of the same line never counts, and a write with a gap in its strobes counts
+over the gap as well. Atomics are linearizable per 8-byte word, which means that the old values
+returned and the final value fit one serial order, with puts to the word free to fall anywhere in
+it. The final memory images must match exactly.
+
+No access uses a translation after its invalidation completes. A monitor on the register pins
+bounds the completion from both sides. The done bit of ``INV_STATUS`` can be set at the earliest in
+the cycle after the last old access ends, so an access at an invalidated page's old frame that
+starts or ends in or after the cycle of the RVALID of the first read that shows the bit fails the
+test. The AR handshake of the last read that shows the bit clear, or the AW handshake of
+``INV_CMD`` when no read did, bounds the completion from below. An old access that ends between the
+two bounds can be legal or late, and the pins cannot tell which. The translation tests count such
+accesses in their log, together with the widest window. The register driver polls with one read
+every 4 cycles, so the window is 5 cycles wide.
 
 A holdoff MSI is checked from the pins, although the engine restarts the count in the cycle it
 decides the MSI, which the pins do not show. The model places that decision between the earliest
@@ -194,6 +205,11 @@ Tests
    * - ``dr6_read_index_race``, ``dr7_put_then_ntf_put``
      - ``RING_READ`` written every few cycles while entries stream into the ring, and a notification
        put right behind a 4 KB put to the same context.
+   * - ``scoreboard_held_w``
+     - Immediate puts with completer entries into neighbouring bytes of one 32-byte line. Node 1
+       takes one W beat and then holds W, so that an entry raises AWVALID while newer data writes
+       wait for their W. The test fails if no entry does, and each held write must count for the
+       B-before-entry check over the bytes of its own put and no other put's.
    * - ``irq_moderation_count``, ``irq_moderation_holdoff``
      - MSIs by count threshold and by holdoff timer, each after the B of its entry.
    * - ``teardown_remote_gets``, ``teardown_inbound_drain``
@@ -466,7 +482,7 @@ named. The invariants marked "every test" are checked by the scoreboard and the 
        serial order.
    * - Completer: put and response data written, notification only after every B of its
        operation
-     - Every test, ``dr7_put_then_ntf_put``, ``perf_ntf_latency``
+     - Every test, ``dr7_put_then_ntf_put``, ``perf_ntf_latency``, ``scoreboard_held_w``
      - The scoreboard fails an entry whose AW comes before the B of any data write of its
        operation or of an older put from the same origin.
    * - Translation: own NLA space, one memory read per miss, 4 KB pages, owner and read and write
@@ -488,8 +504,8 @@ named. The invariants marked "every test" are checked by the scoreboard and the 
    * - Invalidation completes only when no operation holds the old translation
      - ``xlat_inval_race``, ``tlb_join_stale_walk``, ``tlb_join_returning_walk``,
        ``tlb_sweep_lookup_ahead``, ``tlb_inval_fill_same_cycle``, ``inv_busy_slverr``
-     - The invalidation scoreboard fails any access to an old frame after ``INV_STATUS`` reads
-       done.
+     - The invalidation scoreboard fails any access to an old frame that starts or ends in or after
+       the RVALID cycle of the first ``INV_STATUS`` read that shows done.
    * - Notification ring of 128-bit entries per context
      - ``ntf_basic``, ``error_ntf_all``, ``dr6_read_index_race``, ``ring_high_top``,
        ``ring_high_bits``
@@ -548,14 +564,17 @@ named. The invariants marked "every test" are checked by the scoreboard and the 
      - Every test
      - The final memory images of both nodes must equal the model's byte for byte.
    * - No notification before its data is acknowledged
-     - Every test
-     - Checked from the B and AW pins, with the single-beat gap given in the known issues.
+     - Every test, ``scoreboard_held_w``
+     - Checked from the B, AW and W pins, every write over its strobed bytes, including writes whose
+       W comes after the entry's AWVALID.
    * - Atomics linearizable per address
      - Every test, ``cas_race``, ``dr10_amo_put_word``
      - Old values and final words must fit one serial order per word.
    * - No access uses a translation after its invalidation completes
      - Every test with translation on, ``xlat_inval_race``
-     - The invalidation scoreboard, with completion taken at the first done read.
+     - The invalidation scoreboard, with completion bounded by the RVALID of the first
+       ``INV_STATUS`` read that shows done, and the old accesses that end in the 5 cycles it cannot
+       order counted in the log.
    * - Corner cases: a ring filling while gets stream in, an invalidation racing a translated
        operation, a get response after its timeout, compare-and-swaps from two nodes on one word in
        consecutive cycles, teardown with gets outstanding remotely

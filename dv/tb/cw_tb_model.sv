@@ -127,7 +127,22 @@ package cw_tb_model_pkg;
     longint unsigned hi;
     longint aw_cycle;
     bit refined;
+    int serial;
   } open_write_t;
+
+  // Bytes a host write's strobes selected, filled in as its W beats arrive in AW order
+  typedef struct {
+    int serial;
+    int id;
+    longint unsigned line;
+    int beats_left;
+  } w_pending_t;
+
+  typedef struct {
+    longint unsigned lo;
+    longint unsigned hi;
+    bit complete;
+  } write_span_t;
 
   typedef struct {
     longint unsigned lo;
@@ -216,6 +231,13 @@ package cw_tb_model_pkg;
     int overflow_total[NODES];
     open_write_t open_writes[NODES][$];
     open_write_t aw_snapshots[NODES][$][$];
+    int write_serial[NODES];
+    w_pending_t w_pending[NODES][$];
+    write_span_t write_spans[NODES][int];
+    int spans_checked;
+    int spans_unresolved;
+    int spans_late_w;
+    bit keep_spans = 0;
     int packet_count[NODES];
     int msi_total;
     int entry_total[NODES];
@@ -276,6 +298,8 @@ package cw_tb_model_pkg;
       overflow_total[node] = 0;
       open_writes[node].delete();
       aw_snapshots[node].delete();
+      w_pending[node].delete();
+      write_spans[node].delete();
       ntf_aw_cycles[node].delete();
       holdoff_margin[node] = 64'h7fff_ffff_ffff_ffff;
       counts[node] = '{default: 0};
@@ -1509,25 +1533,66 @@ package cw_tb_model_pkg;
 
     // Host writes of the AXI master, tracked until their B
     function void axi_aw(int node, logic [6:0] id, longint unsigned addr, int beats);
-      open_write_t item = '{int'(id), addr, (addr & ~longint'(31)) + 32 * beats, cycle, 0};
+      int serial = write_serial[node]++;
+      open_write_t item = '{int'(id), addr, (addr & ~longint'(31)) + 32 * beats, cycle, 0, serial};
       open_writes[node].push_back(item);
+      w_pending[node].push_back('{serial, int'(id), addr & ~longint'(31), beats});
+      write_spans[node][serial] = '{~longint'(0), 0, 0};
     endfunction
 
-    // Narrow a single-beat write to the bytes its strobes select
+    // Narrow each write to the bytes its strobes select. W beats follow AW order, so the beat
+    // belongs to the oldest write still owed data.
     function void axi_w(int node, logic [6:0] id, longint unsigned line_addr, logic [31:0] strb);
+      int serial;
+      if (w_pending[node].size() == 0) begin
+        error($sformatf("node %0d W beat at %h for ID %h with no write address", node, line_addr,
+                        id));
+        return;
+      end
+      serial = w_pending[node][0].serial;
+      if (w_pending[node][0].id != int'(id) || w_pending[node][0].line != line_addr)
+        error($sformatf("node %0d W beat for ID %h at %h, expected ID %h at %h", node, id,
+                        line_addr, w_pending[node][0].id, w_pending[node][0].line));
+
+      // Widen the span to the first and last strobe of the beat
+      if (strb != 0) begin
+        int first = 0;
+        int last = 31;
+        while (!strb[first]) first++;
+        while (!strb[last]) last--;
+        if (line_addr + first < write_spans[node][serial].lo)
+          write_spans[node][serial].lo = line_addr + first;
+        if (line_addr + last + 1 > write_spans[node][serial].hi)
+          write_spans[node][serial].hi = line_addr + last + 1;
+      end
+      w_pending[node][0].line += 32;
+      if (--w_pending[node][0].beats_left > 0) return;
+
+      // Last beat: the open write now covers its strobed bytes only
+      void'(w_pending[node].pop_front());
+      write_spans[node][serial].complete = 1;
       foreach (open_writes[node][i])
-        if (open_writes[node][i].id == int'(id) && !open_writes[node][i].refined &&
-            open_writes[node][i].hi - (open_writes[node][i].lo & ~longint'(31)) == 32 &&
-            (open_writes[node][i].lo & ~longint'(31)) == line_addr) begin
-          int first = 0;
-          int last = 31;
-          while (first < 31 && !strb[first]) first++;
-          while (last > 0 && !strb[last]) last--;
-          open_writes[node][i].lo = line_addr + first;
-          open_writes[node][i].hi = line_addr + last + 1;
+        if (open_writes[node][i].serial == serial) begin
+          if (write_spans[node][serial].hi > 0) begin
+            open_writes[node][i].lo = write_spans[node][serial].lo;
+            open_writes[node][i].hi = write_spans[node][serial].hi;
+          end
           open_writes[node][i].refined = 1;
-          return;
+          break;
         end
+    endfunction
+
+    // Forget the spans of writes that are closed and in no snapshot still to be checked
+    function void prune_spans(int node);
+      int oldest = write_serial[node];
+      int serial;
+      if (keep_spans) return;
+      if (open_writes[node].size() > 0 && open_writes[node][0].serial < oldest)
+        oldest = open_writes[node][0].serial;
+      foreach (aw_snapshots[node][s])
+        if (aw_snapshots[node][s].size() > 0 && aw_snapshots[node][s][0].serial < oldest)
+          oldest = aw_snapshots[node][s][0].serial;
+      while (write_spans[node].first(serial) && serial < oldest) write_spans[node].delete(serial);
     endfunction
 
     // Writes still open when an engine write first raises AWVALID
@@ -1543,18 +1608,32 @@ package cw_tb_model_pkg;
           if ((id >> 4) == CW_WR_CLIENT_NTF && cycle - open_writes[node][i].aw_cycle > ntf_b_wait_max[node])
             ntf_b_wait_max[node] = int'(cycle - open_writes[node][i].aw_cycle);
           open_writes[node].delete(i);
+          prune_spans(node);
           return;
         end
       error($sformatf("node %0d B for ID %h with no write open", node, id));
     endfunction
 
-    function bit write_open(ref open_write_t snapshot[$], input int client,
+    // A write of the client over bytes [lo, hi) open in the snapshot. Every write of a snapshot has
+    // its W beats in by the time the engine write's own beat is seen, because W follows AW order,
+    // so its strobed bytes are known. A write without them keeps the bytes of its address range.
+    function bit write_open(int node, ref open_write_t snapshot[$], input int client,
                             input longint unsigned lo, input longint unsigned hi);
       foreach (snapshot[i]) begin
-        // A single beat whose W has not been seen yet may hold other bytes of its line
-        if (!snapshot[i].refined && snapshot[i].hi - (snapshot[i].lo & ~longint'(31)) == 32)
-          continue;
-        if ((snapshot[i].id >> 4) == client && snapshot[i].lo < hi && snapshot[i].hi > lo) return 1;
+        longint unsigned write_lo = snapshot[i].lo;
+        longint unsigned write_hi = snapshot[i].hi;
+        int serial = snapshot[i].serial;
+        if ((snapshot[i].id >> 4) != client) continue;
+        spans_checked++;
+        if (!snapshot[i].refined) spans_late_w++;
+        if (write_spans[node].exists(serial) && write_spans[node][serial].complete &&
+            write_spans[node][serial].hi > 0) begin
+          write_lo = write_spans[node][serial].lo;
+          write_hi = write_spans[node][serial].hi;
+        end else begin
+          spans_unresolved++;
+        end
+        if (write_lo < hi && write_hi > lo) return 1;
       end
       return 0;
     endfunction
@@ -1564,25 +1643,25 @@ package cw_tb_model_pkg;
       longint unsigned lo = commands[id].dst_phys;
       longint unsigned hi = commands[id].dst_phys + commands[id].len;
       if (kind == CW_NE_KIND_CMP && is_acked(id)) begin
-        if (is_put_type(id) && write_open(snapshot, CW_WR_CLIENT_CMP_REQ, lo, hi))
+        if (is_put_type(id) && write_open(node, snapshot, CW_WR_CLIENT_CMP_REQ, lo, hi))
           error($sformatf("command %0d completer entry issued before the B of its data", id));
         foreach (active_writers[node][i]) begin
           int older = active_writers[node][i];
           if (older != id && is_put_type(older) && commands[older].packet_seen &&
               commands[older].src_node == commands[id].src_node &&
               commands[older].packet_order < commands[id].packet_order &&
-              write_open(snapshot, CW_WR_CLIENT_CMP_REQ, commands[older].dst_phys,
+              write_open(node, snapshot, CW_WR_CLIENT_CMP_REQ, commands[older].dst_phys,
                          commands[older].dst_phys + commands[older].len))
             error($sformatf("command %0d completer entry issued before the B of older put %0d",
                             id, older));
         end
       end
       if (is_get(id) && (kind == CW_NE_KIND_CMP || kind == CW_NE_KIND_ERR) &&
-          write_open(snapshot, CW_WR_CLIENT_CMP_RSP, lo, hi))
+          write_open(node, snapshot, CW_WR_CLIENT_CMP_RSP, lo, hi))
         error($sformatf("command %0d %s entry issued before the B of its get data", id,
                         kind_name(kind)));
       if (is_atomic(commands[id].cmd) && kind == CW_NE_KIND_RSP &&
-          write_open(snapshot, CW_WR_CLIENT_RSP, lo & ~longint'(7), (lo & ~longint'(7)) + 8))
+          write_open(node, snapshot, CW_WR_CLIENT_RSP, lo & ~longint'(7), (lo & ~longint'(7)) + 8))
         error($sformatf("command %0d responder entry issued before the B of its atomic write", id));
     endfunction
 
@@ -1593,6 +1672,7 @@ package cw_tb_model_pkg;
       int lane = 0;
       int bytes = $countones(strb);
       longint unsigned addr;
+      prune_spans(node);
       if (aw_snapshots[node].size() == 0) error($sformatf("node %0d engine write without AW", node));
       else snapshot = aw_snapshots[node].pop_front();
       write_aw_cycle = ntf_aw_cycles[node].size() > 0 ? ntf_aw_cycles[node].pop_front() : cycle;
@@ -2064,7 +2144,7 @@ package cw_tb_model_pkg;
 
       // Find the latest entry that can be the trigger, one with its B before the MSI
       foreach (holds[node][ctx][i]) begin
-        done.push_back(!write_open(snapshot, CW_WR_CLIENT_NTF, holds[node][ctx][i].addr,
+        done.push_back(!write_open(node, snapshot, CW_WR_CLIENT_NTF, holds[node][ctx][i].addr,
                                    holds[node][ctx][i].addr + CW_NE_BYTES));
         if (done[i]) last_done = i;
       end
@@ -2111,7 +2191,7 @@ package cw_tb_model_pkg;
       if (rings[node][ctx].msi_due) begin
         longint unsigned trigger = msi_triggers[node][ctx].pop_front();
         void'(msi_trigger_cycles[node][ctx].pop_front());
-        if (write_open(snapshot, CW_WR_CLIENT_NTF, trigger, trigger + CW_NE_BYTES))
+        if (write_open(node, snapshot, CW_WR_CLIENT_NTF, trigger, trigger + CW_NE_BYTES))
           error($sformatf("node %0d ctx %0d MSI issued before the B of its entry", node, ctx));
         rings[node][ctx].msi_due = msi_triggers[node][ctx].size() > 0;
       end else begin

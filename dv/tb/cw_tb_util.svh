@@ -401,7 +401,9 @@
       if (counters) check_counters(n);
       check_rings(n);
     end
-    $display("[%0d] %0d ring entries checked", cycle, model.ntf_total);
+    $display("[%0d] %0d ring entries checked, %0d open writes compared by strobed bytes (%0d with W after the AWVALID), %0d by address range",
+             cycle, model.ntf_total, model.spans_checked - model.spans_unresolved,
+             model.spans_late_w, model.spans_unresolved);
   endtask
 
   // Gets and atomics

@@ -13,12 +13,14 @@ package cw_tb_xlat_pkg;
     int id;
   } access_t;
 
-  // Frames that an invalidation took away, and the cycle it was seen complete
+  // Frames that an invalidation took away, the last cycle an old access may still run, and the
+  // last cycle the done bit was seen clear (-1 if not known)
   typedef struct {
     int node;
     longint unsigned lo;
     longint unsigned hi;
     longint done_cycle;
+    longint clear_cycle;
     string what;
   } stale_frame_t;
 
@@ -41,6 +43,8 @@ package cw_tb_xlat_pkg;
     bit walk_fails[NODES][longint unsigned];
     stale_frame_t stale[$];
     int old_uses;
+    int window_uses;
+    longint window_widest;
     int errors;
     int faults_predicted;
     int translations;
@@ -131,33 +135,44 @@ package cw_tb_xlat_pkg;
 
     // Invalidation scoreboard
 
-    // Record a frame that no access may touch once the invalidation is seen complete
+    // Record a frame that no access may touch after done_cycle
     function void retire_frame(int node, longint unsigned frame_addr, longint done_cycle,
-                               string what);
-      stale.push_back('{node, frame_addr, frame_addr + 4096, done_cycle, what});
+                               string what, longint clear_cycle = -1);
+      stale.push_back('{node, frame_addr, frame_addr + 4096, done_cycle, clear_cycle, what});
     endfunction
 
     // Flag accesses to retired frames that start after completion or are still running then
     function int check_stale(longint now, bit report = 1);
       int bad = 0;
+      cycle = now;
       old_uses = 0;
-      foreach (stale[s])
+      window_uses = 0;
+      window_widest = 0;
+      foreach (stale[s]) begin
+        if (stale[s].clear_cycle >= 0 && stale[s].done_cycle - stale[s].clear_cycle > window_widest)
+          window_widest = stale[s].done_cycle - stale[s].clear_cycle;
         foreach (access_log[stale[s].node][a]) begin
           access_t access = access_log[stale[s].node][a];
           longint unsigned hi = (access.addr & ~longint'(31)) + 32 * access.beats;
           longint finish = (access.finish < 0) ? now : access.finish;
+          string open_note = (access.finish < 0) ? ", still open" : "";
           if (access.addr >= stale[s].hi || hi <= stale[s].lo) continue;
           if (access.start <= stale[s].done_cycle && finish <= stale[s].done_cycle) old_uses++;
+
+          // Count old accesses that end where the pins cannot order them against completion
+          if (stale[s].clear_cycle >= 0 && finish > stale[s].clear_cycle &&
+              finish <= stale[s].done_cycle)
+            window_uses++;
           if (access.start > stale[s].done_cycle || finish > stale[s].done_cycle) begin
             if (bad < 10 && report)
-              error($sformatf("node %0d %s at %h (%0d beats, cycles %0d to %0d%s) uses frame %h after %s completed at cycle %0d",
+              error($sformatf("node %0d %s at %h (%0d beats, cycles %0d to %0d%s) uses frame %h after %s, whose old accesses end by cycle %0d",
                               stale[s].node, access.write ? "write" : "read", access.addr,
-                              access.beats, access.start, finish, access.finish < 0 ?
-                              ", still open" : "", stale[s].lo, stale[s].what,
-                              stale[s].done_cycle));
+                              access.beats, access.start, finish, open_note, stale[s].lo,
+                              stale[s].what, stale[s].done_cycle));
             bad++;
           end
         end
+      end
       return bad;
     endfunction
 

@@ -297,6 +297,71 @@
     end
   endtask
 
+  // Completer entries of immediate puts into neighbouring bytes of one line. Node 1 takes one W
+  // beat and then holds W, so an entry can raise AWVALID while the newer puts' data writes have
+  // their AW in and no W. Each such write must count with the bytes of its own put only.
+  task automatic test_scoreboard_held_w();
+    localparam int PUTS = 4;
+    int checked = 0;
+    int late_rounds = 0;
+    model.keep_spans = 1;
+    mem_timing(10, 10, 10, 30, 0);
+    for (int round = 0; round < 4; round++) begin
+      longint unsigned line = dst_page(1) + 32 * $urandom_range(127);
+      longint unsigned lo[PUTS];
+      longint unsigned hi[PUTS];
+      open_write_t held[$];
+      int late_before = model.spans_late_w;
+      int limit = 2000;
+
+      // Take one data beat, then hold W
+      g_node[1].u_mem.w_stall_after = 1;
+      for (int k = 0; k < PUTS; k++) begin
+        int len = $urandom_range(8, 1);
+        lo[k] = line + 8 * k + $urandom_range(8 - len);
+        hi[k] = lo[k] + len;
+        imm_ntf(0, 1, k + 1, 2, {$urandom, $urandom}, lo[k], len, 1 << CW_NTF_EN_CMP);
+      end
+
+      // Wait for an entry AWVALID taken while data writes wait for their W
+      do begin
+        tick(1);
+        foreach (model.aw_snapshots[1][s])
+          foreach (model.aw_snapshots[1][s][i])
+            if ((model.aw_snapshots[1][s][i].id >> 4) == CW_WR_CLIENT_CMP_REQ &&
+                !model.aw_snapshots[1][s][i].refined)
+              held.push_back(model.aw_snapshots[1][s][i]);
+      end while (held.size() == 0 && --limit > 0);
+      $display("[%0d] round %0d: %0d data writes without W at an entry AWVALID, line %h", cycle,
+               round, held.size(), line);
+      tick(20);
+      g_node[1].u_mem.w_stall_after = -1;
+      wait_done();
+
+      // Compare the held writes by bytes, each against its own put and no other
+      if (held.size() > 0) late_rounds++;
+      if (held.size() > 0 && model.spans_late_w == late_before)
+        tb_error($sformatf("round %0d: writes held at an entry AWVALID never compared", round));
+      foreach (held[h]) begin
+        open_write_t one[$] = '{held[h]};
+        int owner = -1;
+        for (int k = 0; k < PUTS; k++)
+          if (model.write_open(1, one, CW_WR_CLIENT_CMP_REQ, lo[k], hi[k])) begin
+            if (owner >= 0)
+              tb_error($sformatf("held write at %h seen over the bytes of puts %0d and %0d",
+                                 held[h].lo, owner, k));
+            owner = k;
+          end
+        if (owner < 0)
+          tb_error($sformatf("held write at %h not seen over the bytes of any put", held[h].lo));
+        checked++;
+      end
+    end
+    $display("[%0d] %0d rounds with writes held at an entry AWVALID, %0d writes checked", cycle,
+             late_rounds, checked);
+    if (late_rounds == 0) tb_error("no entry AWVALID came while a data write waited for its W");
+  endtask
+
   // MSIs by count threshold
   task automatic test_irq_moderation_count();
     int seen_before;
@@ -819,6 +884,7 @@
   `CW_TB_TEST("ntf_ring_fill_gets", test_ntf_ring_fill_gets())
   `CW_TB_TEST("dr6_read_index_race", test_dr6_read_index_race())
   `CW_TB_TEST("dr7_put_then_ntf_put", test_dr7_put_then_ntf_put())
+  `CW_TB_TEST("scoreboard_held_w", test_scoreboard_held_w())
   `CW_TB_TEST("irq_moderation_count", test_irq_moderation_count())
   `CW_TB_TEST("irq_moderation_holdoff", test_irq_moderation_holdoff())
   `CW_TB_TEST("teardown_remote_gets", test_teardown_remote_gets())

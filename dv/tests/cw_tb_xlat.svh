@@ -82,7 +82,41 @@
     db_store(src_node, db_addr(dst_node, dst_ctx, src_ctx, cmd, bypass), data);
   endfunction
 
-  // Run an invalidation and return the cycle its done bit was first read back
+  // Watch INV_CMD and INV_STATUS on the register pins. The done bit can first be set in the cycle
+  // after the last old access ends, so the RVALID of the first read that shows it, less one, bounds
+  // the completion from above. The AR of the last read that shows it clear, or the INV_CMD AW,
+  // bounds it from below, and an old access that ends between the two cannot be judged.
+  longint inv_done_shown[NODES] = '{-1, -1};
+  longint inv_clear_shown[NODES] = '{-1, -1};
+
+  for (genvar n = 0; n < NODES; n++) begin : g_inv_status
+    bit read_open = 0;
+    bit answered = 0;
+    longint ar_cycle = 0;
+    always @(negedge clk)
+      if (!rst_n[n]) begin
+        read_open = 0;
+      end else begin
+        if (read_open && g_node[n].reg_rvalid && !answered) begin
+          answered = 1;
+          if (!g_node[n].reg_rdata[1]) inv_clear_shown[n] = ar_cycle;
+          else if (inv_done_shown[n] < 0) inv_done_shown[n] = cycle;
+        end
+        if (g_node[n].reg_rvalid && g_node[n].reg_rready) read_open = 0;
+        if (g_node[n].reg_arvalid && g_node[n].reg_arready) begin
+          read_open = (g_node[n].reg_araddr & ~16'h3) == 16'(reg_offset("CW_REG_INV_STATUS"));
+          answered = 0;
+          ar_cycle = cycle;
+        end
+        if (g_node[n].reg_awvalid && g_node[n].reg_awready &&
+            (g_node[n].reg_awaddr & ~16'h3) == 16'(reg_offset("CW_REG_INV_CMD")) &&
+            inv_done_shown[n] < 0)
+          inv_clear_shown[n] = cycle;
+      end
+  end
+
+  // Run an invalidation and return the last cycle in which an access may still use a removed
+  // translation. inv_clear_shown then holds the last cycle the done bit was seen clear.
   task automatic xlat_invalidate(int node, int kind, int ctx, longint unsigned page,
                                  output longint done_cycle, input bit page_written = 0);
     logic [31:0] status;
@@ -91,11 +125,12 @@
       reg_write(node, reg_offset("CW_REG_INV_PAGE_LO"), page[31:0]);
       reg_write(node, reg_offset("CW_REG_INV_PAGE_HI"), 32'(page[35:32]));
     end
+    inv_done_shown[node] = -1;
+    inv_clear_shown[node] = -1;
     reg_write(node, reg_offset("CW_REG_INV_CMD"),
               kind | (ctx << INV_CTX_SHIFT));
 
-    // Poll back to back. Completion is taken as the cycle the done bit is first read back, so an
-    // access that ends between the true completion and that read is not caught.
+    // Poll back to back, one read every 4 cycles with this driver
     do begin
       reg_read(node, reg_offset("CW_REG_INV_STATUS"), status);
       polls++;
@@ -104,10 +139,14 @@
     if (!status[1])
       tb_error($sformatf("node %0d invalidation kind %0d not done after %0d polls", node, kind,
                          polls));
+    else if (inv_done_shown[node] < 0 || inv_clear_shown[node] < 0)
+      tb_error($sformatf("node %0d INV_CMD or INV_STATUS not seen on the register pins", node));
+    else
+      done_cycle = inv_done_shown[node] - 1;
     if (status[0])
       tb_error($sformatf("node %0d INV_STATUS %h busy together with done", node, status));
-    $display("[%0d] node %0d invalidation kind %0d ctx %0d page %h done after %0d polls", cycle,
-             node, kind, ctx, page, polls);
+    $display("[%0d] node %0d invalidation kind %0d ctx %0d page %h done after %0d polls, clear at cycle %0d, done shown at cycle %0d",
+             cycle, node, kind, ctx, page, polls, inv_clear_shown[node], inv_done_shown[node]);
     reg_write(node, reg_offset("CW_REG_INV_STATUS"), 32'h2);
   endtask
 
@@ -185,6 +224,8 @@
     int accesses = cw_tb_xlat_pkg::access_log[0].size() + cw_tb_xlat_pkg::access_log[1].size();
     $display("[%0d] scoreboard: %0d retired frames, %0d host accesses logged, %0d uses of old frames before completion, %0d late uses",
              cycle, model.xlat.stale.size(), accesses, model.xlat.old_uses, bad);
+    $display("[%0d] scoreboard: %0d old uses end in the cycles between the last clear and the first done INV_STATUS read, at most %0d such cycles per invalidation",
+             cycle, model.xlat.window_uses, model.xlat.window_widest);
 
     // Retire the frame of a logged access just before it started, which must be flagged
     for (int n = 0; n < NODES && accesses > 0; n++)
@@ -313,7 +354,8 @@
           longint done_cycle;
           xlat_invalidate(n, CW_INV_ALL, 0, 0, done_cycle);
           foreach (old_frames[n][i])
-            model.xlat.retire_frame(n, old_frames[n][i] << 12, done_cycle, "invalidate all");
+            model.xlat.retire_frame(n, old_frames[n][i] << 12, done_cycle, "invalidate all",
+                                   inv_clear_shown[n]);
           old_frames[n].delete();
         end
 
@@ -383,7 +425,8 @@
     wait_walk(1);
     old_frame = remap(1, warm, 0);
     xlat_invalidate(1, CW_INV_PAGE, 0, warm >> 12, done_cycle);
-    model.xlat.retire_frame(1, old_frame << 12, done_cycle, "page invalidation behind a miss");
+    model.xlat.retire_frame(1, old_frame << 12, done_cycle, "page invalidation behind a miss",
+                           inv_clear_shown[1]);
     if (!frame_touched(1, 1, old_frame)) $display("[%0d] note: the held hit had not written when the invalidation completed", cycle);
     ximm(0, 1, 2, 2, 64'h3333, warm + 80, 8);
     wait_done();
@@ -452,7 +495,8 @@
           xlat_invalidate(node, kind, ctx, page, done_cycle);
           foreach (retired[r])
             model.xlat.retire_frame(node, retired[r] << 12, done_cycle,
-                                    $sformatf("invalidation kind %0d round %0d", kind, round));
+                                    $sformatf("invalidation kind %0d round %0d", kind, round),
+                                    inv_clear_shown[node]);
         end
       end
       wait_done();
@@ -502,7 +546,7 @@
           else xamo(0, 1, 3, 3, CW_CMD_FADD, 64'h10, page + 2048);
         end
       join
-      model.xlat.retire_frame(1, old_frame << 12, done_cycle, "stale walk join");
+      model.xlat.retire_frame(1, old_frame << 12, done_cycle, "stale walk join", inv_clear_shown[1]);
       wait_done();
     end
     xlat_scoreboard();
@@ -554,7 +598,7 @@
       tick(40 + 20 * round);
       old_frame = remap(1, page, 0);
       xlat_invalidate(1, CW_INV_CTX, 5, 0, done_cycle);
-      model.xlat.retire_frame(1, old_frame << 12, done_cycle, "context sweep");
+      model.xlat.retire_frame(1, old_frame << 12, done_cycle, "context sweep", inv_clear_shown[1]);
       wait_done();
       reuse_frame(1, old_frame);
     end
@@ -584,7 +628,8 @@
       $display("[%0d] trial %0d: INV_CMD written %0d cycles after the walk's AR", cycle, trial,
                57 + trial);
       xlat_invalidate(1, CW_INV_PAGE, 0, page >> 12, done_cycle, 1);
-      model.xlat.retire_frame(1, old_frame << 12, done_cycle, "invalidation at the fill");
+      model.xlat.retire_frame(1, old_frame << 12, done_cycle, "invalidation at the fill",
+                           inv_clear_shown[1]);
       wait_done(20000, 10);
 
       // The walk must not have been filled, so this one walks again and uses the new frame
@@ -665,6 +710,7 @@
     $display("[%0d] invalidation while a write holds the translation", cycle);
     reg_write(1, reg_offset("CW_REG_INV_PAGE_LO"), 32'(page >> 12));
     reg_write(1, reg_offset("CW_REG_INV_PAGE_HI"), 32'(page >> 44));
+    inv_done_shown[1] = -1;
     reg_write(1, reg_offset("CW_REG_INV_CMD"), CW_INV_PAGE);
     reg_expect(1, "CW_REG_INV_STATUS", 32'h1, 32'h3);
     reg_expect(1, "CW_REG_STATUS", 32'h2, 32'h2);
@@ -680,11 +726,12 @@
     // Done only after the held write's B
     do reg_read(1, reg_offset("CW_REG_INV_STATUS"), status);
     while (!status[1] && cycle < 100000);
-    done_cycle = cycle;
+    done_cycle = inv_done_shown[1] < 0 ? cycle : inv_done_shown[1] - 1;
     foreach (cw_tb_xlat_pkg::access_log[1][i])
       if (cw_tb_xlat_pkg::access_log[1][i].write && (cw_tb_xlat_pkg::access_log[1][i].addr >> 12) == frame)
         write_end = cw_tb_xlat_pkg::access_log[1][i].finish;
-    $display("[%0d] INV_STATUS %h, held write ended at cycle %0d", cycle, status, write_end);
+    $display("[%0d] INV_STATUS %h shown at cycle %0d, held write ended at cycle %0d", cycle, status,
+             inv_done_shown[1], write_end);
     if (status[0]) tb_error($sformatf("INV_STATUS %h busy with done", status));
     if (write_end < 0 || write_end > done_cycle)
       tb_error($sformatf("invalidation done at cycle %0d before the held write's B (%0d)",

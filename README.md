@@ -177,7 +177,7 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | MSI owed across a teardown | An MSI owed after a failed MSI write is kept through a teardown of the context, so the first entry after the context is enabled again sends it. |
 | Notification engine size | The engine keeps the context, command and address of every open entry and MSI write in two 512-entry RAMs to report write errors, which adds 8 macros. |
 | Notification timing of the AXI master output | An entry that finds the write client idle is presented to the AXI master straight from the engine's second stage, so the full check, the master's write arbitration and its output register fall in one cycle. Its slack is in the synthesis figures above. Synthesized alone, `cw_ntf` has +177.3 ps on the port path from `rst_n` to `td_idle` (`make synth CW_UNIT=ntf`), because the unit run gives both ends the 781 ps port delays. |
-| Scoreboard gaps | A single-beat data write whose W has not been seen is left out of the B-before-entry check, because its address covers neighbouring bytes of the line. An invalidation's completion is taken as the cycle its done bit is first read back, so an access between the true completion and that read is not caught. |
+| Scoreboard gaps | The invalidation scoreboard places the completion between the AR of the last `INV_STATUS` read that shows the done bit clear and the RVALID of the first read that shows it set. With the register driver's one read every 4 cycles, that leaves 5 cycles in which an access at an old frame can end and be either legal or late, because the pins cannot tell which. The translation tests count such accesses in their log. The B-before-entry check counts a write with a gap in its strobes over the gap as well. |
 | Review tests that cannot force their case | `dr3_timeout_walk_in_flight` cannot make a new get take the tag while its chunk's write is reserved, because the tag pool would have to wrap during the walk. An early free would show as an early `TIMEOUT` entry, which the test checks. `dr4_poison_second_fault` cannot choose whether the write error's B comes before the abort flit, and it sets the expected NACK code itself, because the reference model predicts a read error for every poisoned put. The translation counterexamples at the top level are lined up from the pins and cannot force the exact cycle of each event. |
 | Get tracker size | Every per-tag counter is a flop. The timeout age and a copy of each tag's source context are flops too, rather than fields of the tag table RAM, because the age has three writers and the teardown check reads every tag's context at once (doc/architecture.rst, syn/README.md). Synthesized alone the unit has 127,228 cells (`make synth CW_UNIT=gtrk`), most of them these counters and their selection logic. |
 | Layout | Release 1.0 has not passed `make pnr`. `cw_db` and `cw_cmdq` are laid out on the current RTL with every net routed, no router DRC violation and positive setup and hold slack at both corners (syn/README.md). `cw_reg`, `cw_net` and `cw_axm` runs had passed clock tree synthesis or global routing but had not finished detailed routing when these notes were written, and `cw_ntf`, `cw_tlb` and the reduced `cw_gtrk`, `cw_req`, `cw_cmp` and `cw_rsp` were not started, because a run takes 35 minutes to several hours on 2 cores and most of it is pin access and detailed routing. A `cw_net` run with 150 ps of port clock latency stopped at clock tree synthesis with hold repair out of buffers (RSZ-0060). Its tree is 330 ps to 394 ps at the slow corner, so `syn/config.mk` now gives it 350 ps, and with that value it passed clock tree synthesis and global routing. |
