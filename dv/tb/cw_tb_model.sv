@@ -23,6 +23,7 @@ package cw_tb_model_pkg;
     int id;
     int src_node;
     int dst_node;
+    int dst_number;
     int cmd;
     bit mgmt;
     bit irq;
@@ -169,6 +170,10 @@ package cw_tb_model_pkg;
     bit verbose = 0;
     cw_tb_xlat xlat;
 
+    // Node number of each testbench node, and whether a test may address a node that is absent
+    int node_numbers[NODES] = '{0, 1};
+    bit absent_allowed = 0;
+
     // Configuration mirror, as written by the testbench
     bit global_enable[NODES];
     bit ctx_enable[NODES][CW_NUM_CTX];
@@ -250,6 +255,12 @@ package cw_tb_model_pkg;
         payload_bytes[n] = 0;
         reset_node_state(n);
       end
+    endfunction
+
+    // Testbench node of a node number, NODES when no node has it
+    function int node_index(int number);
+      for (int n = 0; n < NODES; n++) if (node_numbers[n] == number) return n;
+      return NODES;
     endfunction
 
     function void error(string text);
@@ -438,7 +449,8 @@ package cw_tb_model_pkg;
       command = '{outcome: OUT_NONE, ntf_kind: NTF_NONE, default: 0};
       command.id = commands.size();
       command.src_node = node;
-      command.dst_node = int'(addr[CW_DB_DST_NODE_LSB+:CW_NODE_W]);
+      command.dst_number = int'(addr[CW_DB_DST_NODE_LSB+:CW_NODE_W]);
+      command.dst_node = node_index(command.dst_number);
       command.cmd = cmd;
       command.mgmt = mgmt;
       command.irq = addr[CW_DB_IRQ_BIT];
@@ -468,7 +480,8 @@ package cw_tb_model_pkg;
         command.dst_addr = data[CW_CD_AMO_ADDR_LSB+:CW_ADDR_W];
         command.len = (cmd == CW_CMD_CAS) ? 4 : 8;
       end
-      if (command.dst_node >= NODES) error($sformatf("test sent to missing node %0d", command.dst_node));
+      if (command.dst_node >= NODES && !absent_allowed)
+        error($sformatf("test sent to missing node %0d", command.dst_number));
 
       // Translate both sides through the tables as they stand now
       command.src_phys = command.src_addr;
@@ -619,8 +632,10 @@ package cw_tb_model_pkg;
       // Check the test keeps sources and destinations apart
       if ((cmd == CW_CMD_PUT || cmd == CW_CMD_GET) && command.outcome != OUT_ORIGIN) begin
         int src_node = (cmd == CW_CMD_GET) ? command.dst_node : node;
-        source_lo[src_node].push_back(command.src_phys);
-        source_hi[src_node].push_back(command.src_phys + command.len);
+        if (src_node < NODES) begin
+          source_lo[src_node].push_back(command.src_phys);
+          source_hi[src_node].push_back(command.src_phys + command.len);
+        end
       end
       commands.push_back(command);
       accepted_total++;
@@ -628,14 +643,15 @@ package cw_tb_model_pkg;
           overlaps(command.dst_phys, command.dst_phys + command.len,
                    source_lo[write_node(command.id)], source_hi[write_node(command.id)]))
         error($sformatf("test bug: command %0d writes a source range", command.id));
-      if (is_atomic(cmd) && command.outcome != OUT_ORIGIN && !command.dst_fault)
+      if (is_atomic(cmd) && command.outcome != OUT_ORIGIN && !command.dst_fault &&
+          command.dst_node < NODES)
         amo_words[key(command.dst_node, command.dst_phys & ~longint'(7))] = 1;
 
       // Register expected traffic and counts
       case (command.outcome)
         OUT_ORIGIN: begin
           counts[node].local_err++;
-          error_events[node].push_back('{command.err, src_ctx, cmd, 0, command.dst_node,
+          error_events[node].push_back('{command.err, src_ctx, cmd, 0, command.dst_number,
                                           command.src_addr, command.dst_addr, 0});
           commands[command.id].done = 1;
           commands[command.id].ended = 1;
@@ -644,7 +660,7 @@ package cw_tb_model_pkg;
           counts[node].nack_rx++;
           counts[command.dst_node].nack_tx++;
           if (command.abort) counts[command.dst_node].abort_rx++;
-          error_events[node].push_back('{command.err, src_ctx, cmd, 1, command.dst_node,
+          error_events[node].push_back('{command.err, src_ctx, cmd, 1, command.dst_number,
                                           command.dst_addr, command.dst_addr, 0});
           request_expect[node].push_back(command.id);
           response_expect[command.dst_node].push_back(command.id);
@@ -657,7 +673,7 @@ package cw_tb_model_pkg;
           counts[node].late_drop_slack += int'(((command.dst_phys + command.len - 1) >> 8) -
                                                 (first_bad >> 8));
           counts[node].local_err++;
-          error_events[node].push_back('{command.err, src_ctx, cmd, 0, command.dst_node,
+          error_events[node].push_back('{command.err, src_ctx, cmd, 0, command.dst_number,
                                           command.dst_addr, command.src_addr, command.len});
           request_expect[node].push_back(command.id);
           response_expect[command.dst_node].push_back(command.id);
@@ -665,7 +681,7 @@ package cw_tb_model_pkg;
         default: begin
           if (is_acked(command.id)) counts[node].ack_rx++;
           request_expect[node].push_back(command.id);
-          response_expect[command.dst_node].push_back(command.id);
+          if (command.dst_node < NODES) response_expect[command.dst_node].push_back(command.id);
         end
       endcase
       if (command.writes) active_writers[write_node(command.id)].push_back(command.id);
@@ -828,8 +844,9 @@ package cw_tb_model_pkg;
 
       // Check the request header
       check_field(id, "TYPE", header, CW_HDR_TYPE_LSB, 4, request_type(cmd));
-      check_field(id, "DST_NODE", header, CW_HDR_DST_NODE_LSB, CW_NODE_W, commands[id].dst_node);
-      check_field(id, "SRC_NODE", header, CW_HDR_SRC_NODE_LSB, CW_NODE_W, node);
+      check_field(id, "DST_NODE", header, CW_HDR_DST_NODE_LSB, CW_NODE_W,
+                  commands[id].dst_number);
+      check_field(id, "SRC_NODE", header, CW_HDR_SRC_NODE_LSB, CW_NODE_W, node_numbers[node]);
       check_field(id, "DST_CTX", header, CW_HDR_DST_CTX_LSB, CW_CTX_W, commands[id].dst_ctx);
       check_field(id, "SRC_CTX", header, CW_HDR_SRC_CTX_LSB, CW_CTX_W, commands[id].src_ctx);
       check_field(id, "INC", header, CW_HDR_INC_LSB, CW_INC_W, commands[id].inc);
@@ -894,7 +911,7 @@ package cw_tb_model_pkg;
 
     // Find the command a reply belongs to, by tag
     function bit reply_matches(int c, int node, logic [255:0] header);
-      int origin = int'(field(header, CW_HDR_DST_NODE_LSB, CW_NODE_W));
+      int origin = node_index(int'(field(header, CW_HDR_DST_NODE_LSB, CW_NODE_W)));
       int origin_ctx = int'(field(header, CW_HDR_DST_CTX_LSB, CW_CTX_W));
       if (commands[c].dst_node != node || commands[c].src_node != origin ||
           commands[c].src_ctx != origin_ctx)
@@ -906,7 +923,8 @@ package cw_tb_model_pkg;
     endfunction
 
     function void check_reply_echo(int id, int node, logic [255:0] header);
-      check_field(id, "reply SRC_NODE", header, CW_HDR_SRC_NODE_LSB, CW_NODE_W, node);
+      check_field(id, "reply SRC_NODE", header, CW_HDR_SRC_NODE_LSB, CW_NODE_W,
+                  node_numbers[node]);
       check_field(id, "reply SRC_CTX", header, CW_HDR_SRC_CTX_LSB, CW_CTX_W,
                   commands[id].dst_ctx);
       check_field(id, "reply INC", header, CW_HDR_INC_LSB, CW_INC_W, commands[id].inc);
@@ -982,7 +1000,7 @@ package cw_tb_model_pkg;
     function void response_packet(int node, bit abort);
       logic [255:0] header = packet_beats[node][1][0];
       int type_code = int'(header[CW_HDR_TYPE_LSB+:4]);
-      int origin = int'(field(header, CW_HDR_DST_NODE_LSB, CW_NODE_W));
+      int origin = node_index(int'(field(header, CW_HDR_DST_NODE_LSB, CW_NODE_W)));
       int origin_ctx = int'(field(header, CW_HDR_DST_CTX_LSB, CW_CTX_W));
       int index = -1;
       int id = -1;
@@ -1420,7 +1438,7 @@ package cw_tb_model_pkg;
                                output int peer, output int peer_ctx);
       int cmd = commands[id].cmd;
       bit toward_origin = kind == CW_NE_KIND_RSP || kind == CW_NE_KIND_CMP && is_acked(id);
-      peer = toward_origin ? commands[id].src_node : commands[id].dst_node;
+      peer = toward_origin ? node_numbers[commands[id].src_node] : commands[id].dst_number;
       peer_ctx = toward_origin ? commands[id].src_ctx : commands[id].dst_ctx;
       aux = 0;
       data = commands[id].dst_addr;
@@ -1650,7 +1668,7 @@ package cw_tb_model_pkg;
           int c = ntf_open[node][i];
           bit fits;
           fits = commands[c].src_ctx == ctx && commands[c].cmd == cmd &&
-              commands[c].dst_node == peer && commands[c].dst_ctx == peer_ctx &&
+              commands[c].dst_number == peer && commands[c].dst_ctx == peer_ctx &&
               commands[c].len == len;
           if (fits && kind == CW_NE_KIND_ERR) begin
             fits = (commands[c].cmd == CW_CMD_NTF_PUT ? data == 0 : data == commands[c].dst_addr) &&
@@ -1771,7 +1789,7 @@ package cw_tb_model_pkg;
           break;
         end
       error_events[node].push_back('{CW_ERR_ABORTED, commands[id].src_ctx, commands[id].cmd, 0,
-                                      commands[id].dst_node, commands[id].dst_addr,
+                                      commands[id].dst_number, commands[id].dst_addr,
                                       commands[id].src_addr, 0});
       if (commands[id].writes) retire_writer(id);
       commands[id].writes = 0;
@@ -1831,7 +1849,7 @@ package cw_tb_model_pkg;
       int node = commands[id].src_node;
       counts[node].local_err++;
       error_events[node].push_back('{CW_ERR_ABORTED, commands[id].src_ctx, commands[id].cmd, 0,
-                                      commands[id].dst_node,
+                                      commands[id].dst_number,
                                       commands[id].cmd == CW_CMD_NTF_PUT ? 0 : commands[id].dst_addr,
                                       commands[id].src_addr, 0});
     endfunction
@@ -1847,12 +1865,14 @@ package cw_tb_model_pkg;
     // The destination never answers, because it is held in reset
     function void expect_no_reply(int id);
       int dst = commands[id].dst_node;
-      if (commands[id].outcome == OUT_NACK) counts[dst].nack_tx--;
-      foreach (response_expect[dst][i])
-        if (response_expect[dst][i] == id) begin
-          response_expect[dst].delete(i);
-          break;
-        end
+      if (dst < NODES) begin
+        if (commands[id].outcome == OUT_NACK) counts[dst].nack_tx--;
+        foreach (response_expect[dst][i])
+          if (response_expect[dst][i] == id) begin
+            response_expect[dst].delete(i);
+            break;
+          end
+      end
       drop_extras(id, 1);
       if (commands[id].writes && !is_get(id)) retire_writer(id);
     endfunction
@@ -1901,7 +1921,8 @@ package cw_tb_model_pkg;
         counts[node].nack_rx++;
         counts[dst].nack_tx++;
         error_events[node].push_back('{CW_ERR_CTX_DISABLED, commands[id].src_ctx,
-                                        commands[id].cmd, 1, dst, commands[id].dst_addr,
+                                        commands[id].cmd, 1, commands[id].dst_number,
+                                        commands[id].dst_addr,
                                         commands[id].dst_addr, 0});
       end
       if (commands[id].writes) retire_writer(id);

@@ -58,6 +58,8 @@ module cw_tb_switch
   int response_delay_from[INPUTS];
   bit hold[INPUTS];
   bit inject_in_reset = 0;
+  int node_numbers[NODES];
+  bit drop_absent = 0;
 
   longint cycle;
   beat_t in_queue[INPUTS][2][$];
@@ -80,6 +82,7 @@ module cw_tb_switch
   bit out_last_vc[NODES];
   int errors;
   int packets_cut;
+  int packets_absent;
   longint flits_forwarded;
 
   function automatic void error(string text);
@@ -95,8 +98,11 @@ module cw_tb_switch
     return vc ? PARTNER_RSP_FLITS : PARTNER_REQ_FLITS;
   endfunction
 
+  // Output port of the header's destination node, -1 when no node has that number
   function automatic int header_dst(logic [255:0] data);
-    return int'(data[CW_HDR_DST_NODE_LSB+:CW_NODE_W]);
+    int number = int'(data[CW_HDR_DST_NODE_LSB+:CW_NODE_W]);
+    for (int n = 0; n < NODES; n++) if (node_numbers[n] == number) return n;
+    return -1;
   endfunction
 
   // Free one flit of input buffer and queue its credit
@@ -213,9 +219,11 @@ module cw_tb_switch
   function automatic void drop_heads(int src, int vc);
     while (in_queue[src][vc].size() >= 2) begin
       beat_t first = in_queue[src][vc][0];
-      bit drop = in_discard[src][vc] ||
+      bit absent = first.head && first.dst < 0;
+      bit drop = in_discard[src][vc] || absent ||
           (first.head && !rst_n[first.dst] && !(src == INJECT && inject_in_reset));
       if (!drop) break;
+      if (absent) packets_absent++;
       if (first.head) in_discard[src][vc] = 1;
       if (in_queue[src][vc][1].tail) in_discard[src][vc] = 0;
       void'(in_queue[src][vc].pop_front());
@@ -247,8 +255,9 @@ module cw_tb_switch
             error($sformatf("node %0d tail or abort on a first flit beat", s));
           if (in_head[s]) begin
             in_dst[s][vc] = header_dst(in_data[s]);
-            if (in_dst[s][vc] >= NODES)
-              error($sformatf("node %0d sent to unknown node %0d", s, in_dst[s][vc]));
+            if (in_dst[s][vc] < 0 && !drop_absent)
+              error($sformatf("node %0d sent to absent node %0d", s,
+                              in_data[s][CW_HDR_DST_NODE_LSB+:CW_NODE_W]));
             if (in_data[s][CW_HDR_TYPE_LSB+CW_PKT_VC_BIT] != vc[0])
               error($sformatf("node %0d packet type on the wrong VC", s));
           end
@@ -266,7 +275,7 @@ module cw_tb_switch
           error($sformatf("node %0d head on a second flit beat", s));
         end
         if (in_abort[s] && !in_tail[s]) error($sformatf("node %0d abort without tail", s));
-        beat.dst = in_dst[s][vc] < NODES ? in_dst[s][vc] : 0;
+        beat.dst = in_dst[s][vc];
         beat.ready_cycle = last_ready[s][vc];
         in_queue[s][vc].push_back(beat);
         if (in_second[s][vc] && in_tail[s]) in_open[s][vc] = 0;
@@ -400,6 +409,7 @@ module cw_tb_switch
     cycle = 0;
     errors = 0;
     packets_cut = 0;
+    packets_absent = 0;
     flits_forwarded = 0;
     out_valid = '0;
     out_head = '0;
@@ -422,6 +432,7 @@ module cw_tb_switch
       end
     end
     for (int d = 0; d < NODES; d++) begin
+      node_numbers[d] = d;
       out_second[d] = 0;
       out_last_vc[d] = 0;
       credit_hold_end[d] = '{0, 0};

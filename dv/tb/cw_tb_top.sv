@@ -734,6 +734,20 @@ module cw_tb_top;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
     $display("test %s seed %0d", test_name, seed);
+
+    // Take the node numbers from +NODE0= and +NODE1=, 0 and 1 when not given
+    begin
+      int first = 0;
+      int second = 1;
+      void'($value$plusargs("NODE0=%d", first));
+      void'($value$plusargs("NODE1=%d", second));
+      if (first == second || first < 0 || second < 0 || first >= 1 << CW_NODE_W ||
+          second >= 1 << CW_NODE_W)
+        $fatal(1, "node numbers %0d and %0d must be distinct and below %0d", first, second,
+               1 << CW_NODE_W);
+      set_node_numbers(first, second);
+      $display("node numbers %0d and %0d", first, second);
+    end
     run_test(test_name);
   end
 

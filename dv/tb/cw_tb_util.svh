@@ -154,8 +154,8 @@
     $display("[%0d] setup node %0d with %0d contexts", cycle, node, contexts);
     reg_expect(node, "CW_REG_ID", reg_offset("CW_REG_ID_VALUE"));
     reg_expect(node, "CW_REG_VERSION", reg_offset("CW_REG_VERSION_VALUE"));
-    reg_write(node, reg_offset("CW_REG_NODE_ID"), node);
-    reg_expect(node, "CW_REG_NODE_ID", node, 32'hfff);
+    reg_write(node, reg_offset("CW_REG_NODE_ID"), model.node_numbers[node]);
+    reg_expect(node, "CW_REG_NODE_ID", model.node_numbers[node], 32'hfff);
     set_global_enable(node, 1);
     set_msi_addr(node);
     for (int c = 0; c < contexts; c++) setup_ctx(node, c, 1, 1, 8'(inc_base + c));
@@ -178,9 +178,30 @@
     tick(1);
   endtask
 
+  // Give both nodes their node numbers, in the switch and the model. The nodes take them when
+  // setup_node writes NODE_ID.
+  function automatic void set_node_numbers(int first, int second);
+    model.node_numbers = '{first, second};
+    u_switch.node_numbers = '{first, second};
+  endfunction
+
+  // Tests name the destination of a doorbell by its testbench node, 0 or 1, so put that node's
+  // number in the address. Any other value is a node number already.
+  function automatic logic [47:0] db_route(logic [47:0] addr);
+    int index = int'(addr[CW_DB_DST_NODE_LSB+:CW_NODE_W]);
+    if (index < NODES) addr[CW_DB_DST_NODE_LSB+:CW_NODE_W] = CW_NODE_W'(model.node_numbers[index]);
+    return addr;
+  endfunction
+
   // Queue a doorbell, predicting its response from the model
   function automatic void db_store(int node, logic [47:0] addr, logic [127:0] data,
                                    db_mode_e mode = DB_TOGETHER, int lead = 0, int gap = 0);
+    db_push(node, db_route(addr), data, mode, lead, gap);
+  endfunction
+
+  // Queue a doorbell with the address as given
+  function automatic void db_push(int node, logic [47:0] addr, logic [127:0] data,
+                                  db_mode_e mode = DB_TOGETHER, int lead = 0, int gap = 0);
     logic [1:0] resp = model.doorbell(node, addr, 0, CW_DB_AWSIZE, CW_AXI_BURST_INCR, CW_DB_WSTRB,
                                       data);
     if (node == 0) g_node[0].u_db.push(addr, data, resp, mode, lead, gap);
@@ -189,7 +210,9 @@
 
   function automatic void db_raw(int node, logic [47:0] addr, logic [7:0] len, logic [2:0] size,
                                  logic [1:0] burst, logic [31:0] strb, logic [127:0] data);
-    logic [1:0] resp = model.doorbell(node, addr, len, size, burst, strb, data);
+    logic [1:0] resp;
+    addr = db_route(addr);
+    resp = model.doorbell(node, addr, len, size, burst, strb, data);
     if (node == 0) g_node[0].u_db.push_raw(addr, len, size, burst, strb, {128'h0, data}, resp);
     else g_node[1].u_db.push_raw(addr, len, size, burst, strb, {128'h0, data}, resp);
   endfunction
