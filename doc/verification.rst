@@ -27,7 +27,10 @@ Two-node testbench
    * - Model
      - What it does
    * - Switch (``cw_tb_switch``)
-     - Routes on the destination node, loopback included. Per-VC credits toward each node and
+     - Routes on the destination node number, loopback included. The two numbers are 0 and 1
+       unless you give others with ``+NODE0=<n>`` and ``+NODE1=<n>`` or a test sets them. A packet
+       to a number that neither node has is dropped where a test allows it and fails the run
+       otherwise. Per-VC credits toward each node and
        credit returns from it, random forwarding and credit delay, in order per VC. When a node is
        reset it ends the packet it was delivering from that node with an abort flit and discards
        what it was delivering to it.
@@ -300,6 +303,16 @@ Tests
      - Each node reset alone for 24 cycles in mid-traffic. From the second reset cycle on, every
        READY and valid output of its doorbell, register, host and network ports and its credit
        output must be low. Traffic then runs again.
+   * - ``nodes_4095_2730``, ``nodes_0_4095``
+     - The nodes are numbered 4095 and 2730, then 0 and 4095, through ``NODE_ID``. Every command
+       with every notification enable on both routes and both loopbacks, with interrupts on some,
+       then 120 random commands. Each ring entry's peer node, a remote ``NODE_ID`` read by a
+       management get and ``ERR_NODE`` after a NACK must give the node numbers.
+   * - ``nodes_absent``
+     - Every command from the nodes numbered 4095 and 2730 to the absent numbers 4094, 682 and 0,
+       with ``TIMEOUT`` at 2 and traffic between the two nodes around them. The switch drops each
+       of these packets, and each command must end once with ``TIMEOUT`` naming the absent node,
+       in its entry and in ``ERR_NODE``. The contexts then carry traffic again.
    * - ``perf_latency``, ``perf_rate``, ``perf_bandwidth``, ``perf_arbiter``, ``perf_get_bandwidth``,
        ``perf_latency_xlat``, ``perf_bandwidth_xlat``, ``perf_ntf_latency``, ``perf_rate_ntf``,
        ``perf_origin_latency``, ``perf_get_put_bandwidth``
@@ -396,9 +409,10 @@ named. The invariants marked "every test" are checked by the scoreboard and the 
      - Contexts 192 to 255 carry every command with every notification, and 64 contexts carry
        random traffic. Packets, memory and ring entries match the model.
    * - 4,096 nodes
-     - None
-     - Not tested. The switch model routes only nodes 0 and 1, so the upper bits of the 12-bit
-       node fields are never set.
+     - ``nodes_4095_2730``, ``nodes_0_4095``, ``nodes_absent``
+     - Traffic between nodes numbered 4095 and 2730, and 0 and 4095, matches the model, with every
+       12-bit node field of the packets and entries checked, and a command to an absent number ends
+       with ``TIMEOUT``. The testbench has two nodes, so no test runs traffic among three or more.
    * - Put, get, immediate put, notification put and the three atomics, each from one 16-byte
        posted store
      - ``put_sizes``, ``imm_put``, ``get_sizes``, ``atomics``, ``ntf_basic``

@@ -717,6 +717,7 @@ module cw_tb_top;
   `include "cw_tb_cover.svh"
   `include "cw_tb_closure.svh"
   `include "cw_tb_release.svh"
+  `include "cw_tb_nodes.svh"
 
   initial begin
     model = new();
