@@ -1,13 +1,14 @@
 Protocol models
 ===============
 
-Two Murphi models check the ordering and replay rules of the engine before the
-get tracker, responder and translation unit are written. The message model
-follows every packet of gets, puts and atomics between two nodes, with
-timeouts, teardown and resets. The translation model steps the translation
-unit cycle by cycle with all of its tables. Both are at the smallest size at
-which requests collide, and both end clean with the rules given below. Each
-counterexample found on the way is listed as a directed test for the RTL.
+Two Murphi models check the ordering and replay rules of the engine. They were
+written and run before the RTL of the get tracker, responder and translation
+unit. The message model follows every packet of gets, puts and atomics between
+two nodes, with timeouts, teardown and resets. The translation model steps the
+translation unit cycle by cycle with all of its tables. Both are at the
+smallest size at which requests collide, and both end clean with the rules
+given below. Each counterexample found on the way is listed as a directed test
+for the RTL.
 
 Running the models
 ------------------
@@ -60,14 +61,14 @@ The model checks the following:
 
 * every accepted command ends exactly once, in success or failure, unless its
   own node is reset, and a pending command is always held by the queue or by a
-  tag;
-* a response is accepted only for the command that owns the tag;
-* no get data is written or acknowledged after its command has ended;
+  tag
+* a response is accepted only for the command that owns the tag
+* no get data is written or acknowledged after its command has ended
 * no notification (ACK, completer notification or error notification) is
-  written before every B of its data;
-* no target write lands in a context after its teardown has completed;
-* puts from one source land on one word in arrival order;
-* no other write lands on the word between an atomic's read and its write;
+  written before every B of its data
+* no target write lands in a context after its teardown has completed
+* puts from one source land on one word in arrival order
+* no other write lands on the word between an atomic's read and its write
 * no state is reached from which no rule can fire before every command has
   ended.
 
@@ -82,13 +83,13 @@ the RTL do.
 
 The pipeline has the parts the architecture gives it:
 
-* the set read in the first cycle, charged to the epoch then in force;
+* the set read in the first cycle, charged to the epoch then in force
 * the compare in the second cycle, which answers a hit, joins a pending walk or
-  issues a new one;
+  issues a new one
 * two walks in flight, each with its page, the page-table entry it read, its
-  stale flag and its epoch;
-* an in-order return buffer of two entries per client;
-* the two epoch counters and the epoch bit;
+  stale flag and its epoch
+* an in-order return buffer of two entries per client
+* the two epoch counters and the epoch bit
 * invalidation by page, and by sweep over the sets one per cycle.
 
 Software changes the page table before it writes the invalidation command.
@@ -147,8 +148,8 @@ violation.
 Rules decided for the specification
 -----------------------------------
 
-The architecture leaves the following rules open or states them in a way that
-fails. The models use the rules as given here, and the specification must state
+The architecture left the following rules open or stated them in a way that
+fails. The models use the rules as given here, and the specification states
 them.
 
 Get tracker
@@ -202,6 +203,10 @@ Teardown at the target
   or the responder accepts a request, and decrements when the operation's ACK
   or NACK, last response chunk or atomic response is sent. Requests refused
   during teardown are not counted.
+* The RTL counts inbound operations per epoch rather than per context, so a
+  teardown waits for every inbound operation accepted before it, of any
+  context. That is a stronger condition than the model's, which keeps the
+  per-context count.
 * A put refused during teardown still takes an operation slot, so that its NACK
   keeps arrival order and its payload beats are consumed.
 * A request is bound to the context as it is when the request is accepted.
@@ -302,26 +307,26 @@ What the models leave out
 The message model leaves out:
 
 * traffic from node 1 to node 0, so the two directions never share a network
-  port or a deadlock cycle through it;
+  port or a deadlock cycle through it
 * data values, immediate puts as a type of their own, compare-and-swap and
-  swap (the fetch-add stands for every atomic), and atomics that fail;
+  swap (the fetch-add stands for every atomic), and atomics that fail
 * credits, flits and multi-flit response packets, so a cut response is the
-  same as a lost one;
+  same as a lost one
 * notification rings, interrupts, notification puts, management packets and
-  requester notifications;
+  requester notifications
 * translation, except as the delay between a write's reservation and its
-  issue, and the faults it reports;
-* origin checks of length and page crossing;
+  issue, and the faults it reports
+* origin checks of length and page crossing
 * more than one command in the doorbell queue, more than one reset and more than
   one teardown per run, and the two together with three commands.
 
 The translation model leaves out:
 
 * the 256 sets of 4 ways, replacement and pseudo-LRU (each page has a set of
-  one way);
-* the owner-context and permission checks, and the page-number limit;
-* six of the eight walks and two of the four clients;
+  one way)
+* the owner-context and permission checks, and the page-number limit
+* six of the eight walks and two of the four clients
 * invalidation of one context (the sweep clears every set it visits), and a
-  second invalidation command while one is running;
+  second invalidation command while one is running
 * more than one memory access per translation (each translation is used once
   and then released).

@@ -4,10 +4,10 @@ Verification plan
 The engine is verified at two levels. A two-node testbench runs two ``cw_rma`` instances joined by a
 switch model, with a host memory model and drivers per node, and checks every result against one
 transaction-level reference model. The requester, the translation unit and the notification engine,
-the hardest units, also have testbenches of their own. Every unit carries a bound checker with concurrent assertions, and
-every simulation runs with assertions on, random initial state (``+verilator+rand+reset+2``) and a
-fixed seed. The tests and the reference model are written from doc/interface.rst and the top's
-ports, never from the RTL.
+the hardest units, also have testbenches of their own. Every unit carries a bound checker with
+concurrent assertions, and every simulation runs with assertions on, random initial state
+(``+verilator+rand+reset+2``) and a fixed seed. The tests and the reference model are written from
+doc/interface.rst and the top's ports, never from the RTL.
 
 Running
 -------
@@ -16,7 +16,8 @@ Running
 once each, with coverage counters, and runs every case listed in ``mk/unit.mk``, ``mk/tlb.mk``,
 ``mk/ntf.mk`` and ``dv/tests/cases/regression.txt``. Each prints one line, and the run ends with
 ``N passed, N failed``. A test listed in a ``known_issues.txt`` file still runs and is reported as a
-known failure with its reason. Any other failure, a build failure, a crash or a time-out fails the target.
+known failure with its reason. Any other failure, a build failure, a crash or a time-out fails the
+target.
 
 Two-node testbench
 ------------------
@@ -57,15 +58,15 @@ completion or error notification, read from the ring entries that the engine wri
 memory, and requester, responder and completer entries appear when enabled, in each lane's order,
 with the right phase, and are dropped only for a full ring. Destination bytes equal source bytes,
 and nothing is written that no command asked for. No notification is written before its data is
-acknowledged: an entry's AW must come after the B of every data write of its operation and, for a
-completer entry at the destination, of every older put from the same origin. No MSI comes before
-the B of the entry that triggered it. Atomics are linearizable per 8-byte word: the old values
-returned and the final value fit one serial order, with puts to the word free to fall anywhere in
-it. No access uses a translation after its invalidation completes: once ``INV_STATUS`` reads done,
-an access that starts, or ends, at an invalidated page's old frame fails the test. Completion is
-taken as the cycle the done bit is first read back, polled with back-to-back reads, so an access
-between the true completion and that read is not caught. The final memory images must match
-exactly.
+acknowledged. An entry's AW must come after the B of every data write of its operation and, for a
+completer entry at the destination, of every older put from the same origin. No MSI comes before the
+B of the entry that triggered it. Atomics are linearizable per 8-byte word, which means that the old
+values returned and the final value fit one serial order, with puts to the word free to fall
+anywhere in it. No access uses a translation after its invalidation completes. Once ``INV_STATUS``
+reads done, an access that starts, or ends, at an invalidated page's old frame fails the test.
+Completion is taken as the cycle the done bit is first read back, polled with back-to-back reads, so
+an access between the true completion and that read is not caught. The final memory images must
+match exactly.
 
 A holdoff MSI is checked from the pins, although the engine restarts the count in the cycle it
 decides the MSI, which the pins do not show. The model places that decision between the earliest
@@ -260,8 +261,8 @@ Tests
        gate's check waits for the master. The pins cannot place an insert in the exact cycle of a
        check or of a B, so the timing is swept instead, and each sweep must see both orders. A
        second pass lands two 4 KB gets at node 1 around every pair, so the master's write port is
-       busy as well. Note that ``gate_sweep`` and ``gate_same_word`` also pass on the release
-       before the exact gate, so they check the gate under this stimulus but do not reproduce the
+       busy as well. Note that ``gate_sweep`` and ``gate_same_word`` also pass on the earlier
+       gate, so they check the gate under this stimulus but do not reproduce the
        R3-2 case from the pins.
    * - ``release_registers``
      - Node 1's register map: ``ID`` at every byte address of its word, ``VERSION``, writes to
@@ -269,7 +270,7 @@ Tests
        offsets +0x24 to +0x3c answered SLVERR with zero data and no effect, the fields of the
        global and the last context's registers, ``RING_SIZE`` above 15 stored as 15, counter and
        ``ERR_INFO`` clears, and every register zero after a reset. A monitor on the pins times each
-       access: a read must answer 2 cycles after AR, a write's B at most 2 cycles after AW and W,
+       access. A read must answer 2 cycles after AR, a write's B at most 2 cycles after AW and W,
        and the ring, interrupt and MSI registers within 16 cycles.
    * - ``release_register_strobes``
      - Partial writes of node 1's registers: bytes merged under their strobes, a counter cleared
@@ -278,8 +279,8 @@ Tests
        alone.
    * - ``release_high_contexts``
      - Every command with every notification enable between contexts 192 to 255 of both nodes,
-       with data, atomic words and the MSI address above address bit 43. The rings stay in the
-       region the reference model maps by context, below bit 43.
+       with data, atomic words and the MSI address above address bit 43. The rings of this test
+       stay at their default places below bit 43.
    * - ``release_unsupported``
      - A management notification put, a management put and an atomic request carrying a get
        command, placed on node 1's ingress. Each must get one NACK with ``UNSUPPORTED``, nothing
@@ -303,6 +304,22 @@ Tests
      - Each node reset alone for 24 cycles in mid-traffic. From the second reset cycle on, every
        READY and valid output of its doorbell, register, host and network ports and its credit
        output must be low. Traffic then runs again.
+   * - ``ring_high_top``
+     - Node 1's 8-entry ring is placed so that its last slot is 0xffff_ffff_fff0, filled, sent 3
+       entries that must be dropped and wrapped twice, then moved to the single slot at
+       0xffff_ffff_fff0, where each of 4 rounds lands one entry with the phase flipped and drops
+       the next. The test keeps its own count of landed and dropped notification puts and reads
+       every live slot back from host memory, and ``RING_WRITE``, ``CNT_OVERFLOW``, the overflow
+       flag and the MSIs by count must match it. A 32,768-entry ring based at 0xffff_fff8_0000 then
+       takes all 16 entries that every command kind both ways gives it, with an error entry among
+       them, and exactly 5 MSIs at a threshold of 3.
+   * - ``ring_high_bits``
+     - Three rings on each node at bases that set address bits above 43 (0x8fff_ffff_ffc0 and
+       0x7fff_ffff_ffe0, whose slots carry into bits 44 to 47, 0x0800_0000_0000, 0x5555_5555_5550,
+       0xaaaa_aaaa_aaa0 and 0xffff_0000_0000), 4 to 32 entries each, with count or holdoff
+       moderation and node 1's MSI address at 0xffff_ffff_fffc. Three rounds of every command
+       both ways with every notification and the interrupt bit fill the small rings and wrap the
+       others. After each round every ring is compared with the model and emptied.
    * - ``nodes_4095_2730``, ``nodes_0_4095``
      - The nodes are numbered 4095 and 2730, then 0 and 4095, through ``NODE_ID``. Every command
        with every notification enable on both routes and both loopbacks, with interrupts on some,
@@ -321,7 +338,7 @@ Tests
 Measurements
 ------------
 
-Each measurement prints its figure against the requirement's limit and fails when it is missed.
+Each measurement prints its figure against the specification's limit and fails when it is missed.
 The conditions are those of doc/interface.rst, section Targets and their measurement.
 
 .. list-table::
@@ -444,10 +461,12 @@ named. The invariants marked "every test" are checked by the scoreboard and the 
        beat, and long reads keep all 32 read IDs busy.
    * - Host master: 256-bit AXI4, 48-bit addresses, at most 32 reads outstanding, bursts of at
        most 8 beats within 256 bytes
-     - Every test, ``release_payload_bursts``, ``release_high_contexts``
+     - Every test, ``release_payload_bursts``, ``release_high_contexts``, ``ring_high_top``,
+       ``ring_high_bits``
      - The host memory model fails a 33rd outstanding read, a read ID outside the pool and a wrong
        size or burst type. The release tests check every AR and AW against the 8-beat and
-       256-byte rules and place payload, atomic words and MSIs above address bit 43.
+       256-byte rules and place payload, atomic words and MSIs above address bit 43. The ring
+       tests place rings and MSIs up to the top of the 48-bit space.
    * - Get tracker: 256 tags, per-tag timeout, late responses discarded
      - ``r3_4_all_tags_busy``, ``get_after_timeout``, ``dr3_timeout_reserved``,
        ``dr3_timeout_walk_in_flight``, ``stale_get``
@@ -486,13 +505,16 @@ named. The invariants marked "every test" are checked by the scoreboard and the 
      - The invalidation scoreboard fails any access to an old frame after ``INV_STATUS`` reads
        done.
    * - Notification ring of 128-bit entries per context
-     - ``ntf_basic``, ``error_ntf_all``, ``dr6_read_index_race``
+     - ``ntf_basic``, ``error_ntf_all``, ``dr6_read_index_race``, ``ring_high_top``,
+       ``ring_high_bits``
      - Every entry's address, fields and phase match the model, with ``RING_READ`` written while
-       entries stream in.
+       entries stream in. The model finds each entry's ring from the ring registers, so rings can
+       be placed anywhere in the 48-bit space, up to the slot at 0xffff_ffff_fff0.
    * - Ring overflow flags the context and drops the entry without stalling
-     - ``ntf_ring_fill_gets``
+     - ``ntf_ring_fill_gets``, ``ring_high_top``
      - 40 gets into an 8-entry ring. ``CNT_OVERFLOW`` is 32, ``RING_STATUS[0]`` sets, every get
-       completes, and entries flow again after ``RING_READ`` moves.
+       completes, and entries flow again after ``RING_READ`` moves. A full ring at the top of the
+       address space drops exactly the entries that find it full.
    * - Interrupt moderation by count and holdoff timer
      - ``irq_moderation_count``, ``irq_moderation_holdoff``, ``ntf_holdoff_bound``,
        ``ntf_write_error``
@@ -633,8 +655,8 @@ to ``build/cov/report/annotated`` and prints the figures per unit (each folder o
 the whole of ``rtl/``. The script is ``dv/cover/cov_report.py``. It fails on a missing data file, a
 line it cannot parse, a unit without data, an exclusion that matches no point, a cover point not hit
 or a figure below its target. The points never reached are listed in
-``build/cov/report/missed.txt``. ``make tb-build`` and the mutant copies keep the build without
-coverage in ``build/tb``.
+``build/cov/report/missed.txt``. ``make tb-build`` keeps a build without coverage in ``build/tb``
+for single test runs, and the mutant copies use the coverage builds.
 
 Points
 ~~~~~~
@@ -768,23 +790,23 @@ Two line points are excluded.
      - 11 of 11 (100%)
      - 19 of 20 (95.0%)
    * - ``gtrk``
-     - 52 of 52 (100%)
-     - 151 of 152 (99.3%)
+     - 57 of 57 (100%)
+     - 179 of 180 (99.4%)
    * - ``net``
      - 38 of 39 (97.4%)
      - 77 of 80 (96.2%)
    * - ``ntf``
-     - 43 of 43 (100%)
-     - 92 of 94 (97.9%)
+     - 49 of 49 (100%)
+     - 112 of 114 (98.2%)
    * - ``reg``
-     - 110 of 117 (94.0%), 2 excluded
+     - 120 of 120 (100%), 2 excluded
      - 100 of 102 (98.0%)
    * - ``req``
-     - 99 of 99 (100%)
-     - 144 of 144 (100%)
+     - 101 of 102 (99.0%)
+     - 145 of 146 (99.3%)
    * - ``rsp``
-     - 168 of 170 (98.8%)
-     - 240 of 240 (100%)
+     - 170 of 171 (99.4%)
+     - 242 of 242 (100%)
    * - ``tlb``
      - 69 of 69 (100%)
      - 106 of 106 (100%)
@@ -792,27 +814,26 @@ Two line points are excluded.
      - No points (wiring only)
      - No points
    * - All of ``rtl/``
-     - 749 of 765 (97.9%)
-     - 1247 of 1262 (98.8%)
+     - 774 of 783 (98.9%)
+     - 1,298 of 1,314 (98.8%)
 
-The points never reached include register reads that no test makes (``TT_BASE``, ``INV_PAGE``,
-``MSI_ADDR`` and ``CTRL`` in the ``rd_sel`` case of ``cw_reg``), the ``UNSUPPORTED`` and
-``PAGE_CROSS`` checks of the responder, which a correct origin never lets a request reach, and the
-saturation of the pending interrupt count at 0xffff.
+The points never reached include the responder's ``PAGE_CROSS`` check, which a correct origin never
+lets a request reach, the saturation of the pending interrupt count at 0xffff and of a tag's timeout
+age, and the ``default`` arm of the completer response lane's write state machine.
 
 Coverage counters and cover modules add no state that the design reads. The ``PERF`` lines of
 ``perf_latency``, ``perf_rate``, ``perf_bandwidth``, ``perf_ntf_latency`` and ``perf_latency_xlat``
 are identical in the builds with and without coverage. ``perf_arbiter``, whose traffic is random,
-prints different figures from the two builds (``egress_request_starve`` 12 and 18 cycles, against
-its limit of 64), and each build repeats its own figure exactly. Its traffic differs between the
-builds. The ACKs per node are 210 and 190 in the plain build and 189 and 211 with coverage, which
-points at ``random_command($urandom_range(1), $urandom_range(1), ...)``. The two draws are arguments
-of one call, their order of evaluation is not defined, and the generated C++ of the two builds
-probably evaluates them in different orders, so source and destination swap. Drawing each into a
-variable first would make the traffic the same in both builds. Until then, the figures of
-``perf_arbiter`` come from the coverage build that ``make test`` runs. The simulation CPU time of
-the perf tests is the same with and without coverage within the noise of the machine, and the cost
-of coverage is in the builds.
+prints different figures from the two builds (``egress_request_starve`` 18 cycles in the plain build
+and 12 with coverage, against the specification's limit of 64), and each build repeats its own
+figure exactly. Its traffic differs between the builds. The ACKs per node are 210 and 190 in the
+plain build and 189 and 211 with coverage, which points at ``random_command($urandom_range(1),
+$urandom_range(1), ...)``. The two draws are arguments of one call, whose order of evaluation is not
+defined, so the generated C++ of the two builds can evaluate them in different orders and swap
+source and destination. Drawing each into a variable first would make the traffic the same in both
+builds. The figures of ``perf_arbiter`` given here come from the coverage build that ``make test``
+runs. The simulation CPU time of the perf tests is the same with and without coverage within the
+noise of the machine, and the cost of coverage is in the builds.
 
 Formal proofs
 -------------
@@ -820,16 +841,16 @@ Formal proofs
 ``make formal`` runs every SymbiYosys proof in ``dv/formal``, two at a time, and prints one line per
 proof with its name, engine, result and reach (``full`` for an unbounded proof, otherwise the depth
 in cycles), then ``N passed, N failed``. A failed, undecided or broken proof, or a missing ``sby``,
-fails the target. The work directories and logs are placed in ``build/formal``. The whole target takes about
-2 minutes on 2 cores (``taskset -c 0,1 make formal``).
+fails the target. The work directories and logs are placed in ``build/formal``. The whole target
+takes about 2 minutes on 2 cores (``taskset -c 0,1 make formal``).
 
 Each proof runs one unit in a small harness (``dv/formal/cw_<unit>_fv.sv``). The harness starts in
 reset and constrains the inputs the way the neighbouring units drive them, for example a credit only
 for a flit the partner holds, or a B only for a write that was issued. The properties are kept in
-bound checkers (``dv/checkers/cw_<unit>_prop_chk.sv``). Under the ``FORMAL`` define each property is a
-clocked assertion of one expression, because Yosys accepts no implication or sequence. Otherwise the
-same property is a concurrent assertion, and it runs in every two-node test. A property has the same
-name in both forms.
+bound checkers (``dv/checkers/cw_<unit>_prop_chk.sv``). Under the ``FORMAL`` define each property is
+a clocked assertion of one expression, because Yosys accepts no implication or sequence. Otherwise
+the same property is a concurrent assertion, and it runs in every two-node test. A property has the
+same name in both forms.
 
 Proofs run at small sizes. Queue depths and credit counts are parameters of the harness. The
 completer's slot count, the TLB's set count, the hazard table's entry count and the get tracker's
@@ -916,14 +937,14 @@ define also narrows the tag field, so it is only for a proof of the get tracker 
      - 16 cycles (smtbmc)
 
 The command queue proof numbers the pushes in the low 3 data bits and compares only those bits,
-because every data bit takes the same path through the queue. The completer proof charges each B
-to the slot at the head of the unit's own AW-order FIFO, a plain ``cw_fifo``. The completer
-proof at 4 slots and the hazard table proof at 8 entries did not close within 5 minutes, so they run
-at 2 slots and 4 entries. The hazard table proof is bounded because the time pdr takes to close
-it swings from under a minute to over ten when unrelated definitions change. The translation
-proof does not have this problem because its harness also asserts that the unit's epoch counts
-equal its own, which gives pdr the invariant directly. The get tracker proof is bounded because
-pdr did not close it within 5 minutes at 4 tags. Its harness lets claims and write completions arrive with any tag and
+because every data bit takes the same path through the queue. The completer proof charges each B to
+the slot at the head of the unit's own AW-order FIFO, a plain ``cw_fifo``. The completer proof at 4
+slots and the hazard table proof at 8 entries did not close within 5 minutes, so they run at 2 slots
+and 4 entries. The hazard table proof is bounded because the time pdr takes to close it swings from
+under a minute to over ten when unrelated definitions change. The translation proof does not have
+this problem because its harness also asserts that the unit's epoch counts equal its own, which
+gives pdr the invariant directly. The get tracker proof is bounded because pdr did not close it
+within 5 minutes at 4 tags. Its harness lets claims and write completions arrive with any tag and
 generation, stale ones included, but completes a chunk write only after its claim has returned.
 
 Mutation tests
@@ -932,9 +953,8 @@ Mutation tests
 ``make mutants`` applies each planted fault of ``dv/mutants/table.tsv`` to a copy of the tree and
 runs the test named in its row. These are deliberate test bugs, never switches in the product. The
 lines were drawn once with ``shuf`` by ``scripts/mutants.sh``, half in control logic, and each fault
-was picked from a fixed list of operators. A build error or a wall-clock time-out is not a kill; a
-failed check, an assertion or the testbench's cycle watchdog is. A two-node run stops as failed
-once it has counted 20 errors, so a broken design ends in simulated cycles rather than by running
-every later phase to its own timeout.
-The table's columns, the ways a survivor is settled and the rows removed are described in
-``dv/mutants/README.md``.
+was picked from a fixed list of operators. A build error or a wall-clock time-out is not a kill, but a
+failed check, an assertion or the testbench's cycle watchdog is. A two-node run stops as failed once
+it has counted 20 errors, so a broken design ends in simulated cycles rather than by running every
+later phase to its own timeout. The table's columns, the ways a survivor is settled and the rows
+removed are described in ``dv/mutants/README.md``.
