@@ -28,11 +28,11 @@ Two-node testbench
    * - Model
      - What it does
    * - Switch (``cw_tb_switch``)
-     - Routes on the destination node number, loopback included. The two numbers are 0 and 1
-       unless you give others with ``+NODE0=<n>`` and ``+NODE1=<n>`` or a test sets them. A packet
-       to a number that neither node has is dropped where a test allows it and fails the run
-       otherwise. Per-VC credits toward each node and
-       credit returns from it, random forwarding and credit delay, in order per VC. When a node is
+     - Routes on the destination node number, loopback included. The two nodes are numbered 0
+       and 1 unless a test renumbers them or you give other numbers with ``+NODE0=<n>`` and
+       ``+NODE1=<n>``. A packet to a number that neither node has fails the run, except in a test
+       that allows it, where the packet is dropped. Per-VC credits toward each node and credit
+       returns from it, random forwarding and credit delay, in order per VC. When a node is
        reset it ends the packet it was delivering from that node with an abort flit and discards
        what it was delivering to it.
    * - Host memory (``cw_tb_mem``)
@@ -327,9 +327,11 @@ Tests
        management get and ``ERR_NODE`` after a NACK must give the node numbers.
    * - ``nodes_absent``
      - Every command from the nodes numbered 4095 and 2730 to the absent numbers 4094, 682 and 0,
-       with ``TIMEOUT`` at 2 and traffic between the two nodes around them. The switch drops each
-       of these packets, and each command must end once with ``TIMEOUT`` naming the absent node,
-       in its entry and in ``ERR_NODE``. The contexts then carry traffic again.
+       with ``TIMEOUT`` at 4 and atomics, 8-byte immediate puts and puts of up to 256 bytes
+       between the two nodes around them. The switch drops each of these packets. Each command must
+       end once with a ``TIMEOUT`` entry naming the absent node, and each node's ``ERR_NODE`` must
+       hold one of the absent numbers it sent to. The contexts then carry 60 random commands with
+       ``TIMEOUT`` at 0.
    * - ``perf_latency``, ``perf_rate``, ``perf_bandwidth``, ``perf_arbiter``, ``perf_get_bandwidth``,
        ``perf_latency_xlat``, ``perf_bandwidth_xlat``, ``perf_ntf_latency``, ``perf_rate_ntf``,
        ``perf_origin_latency``, ``perf_get_put_bandwidth``
@@ -429,7 +431,8 @@ named. The invariants marked "every test" are checked by the scoreboard and the 
      - ``nodes_4095_2730``, ``nodes_0_4095``, ``nodes_absent``
      - Traffic between nodes numbered 4095 and 2730, and 0 and 4095, matches the model, with every
        12-bit node field of the packets and entries checked, and a command to an absent number ends
-       with ``TIMEOUT``. The testbench has two nodes, so no test runs traffic among three or more.
+       with ``TIMEOUT``. Every other test runs on nodes 0 and 1. The testbench has two nodes, so no
+       test runs traffic among three or more.
    * - Put, get, immediate put, notification put and the three atomics, each from one 16-byte
        posted store
      - ``put_sizes``, ``imm_put``, ``get_sizes``, ``atomics``, ``ntf_basic``

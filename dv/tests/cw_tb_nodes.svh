@@ -102,6 +102,23 @@
     reg_expect(1, "CW_REG_ERR_NODE", first, 32'hfff);
   endtask
 
+  // Queue a short command between the two nodes, one that ends well inside the timeout
+  function automatic void nodes_short_command(int contexts);
+    int src = $urandom_range(1);
+    int dst = $urandom_range(1);
+    int src_ctx = $urandom_range(contexts - 1);
+    int dst_ctx = $urandom_range(contexts - 1);
+    int pick = $urandom_range(2);
+    if (pick == 0)
+      random_atomic(src, dst, contexts, 3);
+    else if (pick == 1)
+      imm_put(src, dst, src_ctx, dst_ctx, {$urandom, $urandom},
+              dst_page(dst) + 8 * $urandom_range(511), 8);
+    else
+      put(src, dst, src_ctx, dst_ctx, src_page($urandom_range(255)) + $urandom_range(3840),
+          dst_page(dst) + $urandom_range(3840), $urandom_range(256, 1));
+  endfunction
+
   // Commands to node numbers that no node has. The specification gives the switch no rule for
   // them, so the switch model drops them, and each command must end once with TIMEOUT at its
   // origin, naming the absent node, while traffic between the two nodes carries on.
@@ -117,7 +134,7 @@
     model.absent_allowed = 1;
     mem_timing(4, 20, 2, 12, 10);
     switch_delays(8, 12);
-    for (int n = 0; n < NODES; n++) set_timeout(n, 2);
+    for (int n = 0; n < NODES; n++) set_timeout(n, 4);
 
     // Send one of each command to each absent number, among traffic between the nodes
     foreach (absent[a]) begin
@@ -139,12 +156,12 @@
         db_push(src, db_addr(absent[a], ctx, ctx, commands[c], 1, 0, 0, ALL_NTF), data);
         ids.push_back(last_command());
         model.expect_timeout(last_command(), 0);
-        random_any($urandom_range(1), $urandom_range(1), 8, 3);
+        nodes_short_command(8);
       end
     end
 
     // Wait for one TIMEOUT outcome each
-    for (int i = 0; i < 4000; i++) begin
+    for (int i = 0; i < 6000; i++) begin
       ended = 0;
       foreach (ids[k]) if (model.commands[ids[k]].ntf_seen > 0) ended++;
       if (ended == ids.size()) break;
@@ -170,7 +187,9 @@
                            peer[11:0]));
     end
 
-    // Reuse the contexts and tags between the two nodes
+    // Reuse the contexts and tags between the two nodes. Long gets behind other traffic can take
+    // longer than the timeout, so it is turned off.
+    for (int n = 0; n < NODES; n++) set_timeout(n, 0);
     $display("[%0d] traffic on the same contexts after the timeouts", cycle);
     for (int i = 0; i < 60; i++) random_any($urandom_range(1), $urandom_range(1), 16, 3);
   endtask
