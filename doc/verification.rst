@@ -239,6 +239,13 @@ Tests
        clear, the ``NTF_WRITE`` capture, an MSI after every failed entry whatever the moderation,
        and the MSI sent again after each later entry until one is answered OKAY. The test then
        resynchronizes the ring as software does and runs mixed traffic with moderation.
+   * - ``ntf_msi_retry_burst``
+     - Bursts of entries to a context of node 1 that owes the MSI of a failed MSI write, with
+       moderation off. While the MSI address still fails, every MSI of a 24-entry burst must fail,
+       count in ``CNT_NTF_ERR`` and follow the B of an entry whose AWVALID came after the B of the
+       MSI before it. Once the address answers OKAY, the next 16-entry burst sends exactly one MSI
+       and the burst after it none. Every entry must be written with its phase, the first capture
+       is kept, and count moderation works again afterwards.
    * - ``ntf_holdoff_bound``
      - Requester, responder, completer and get tracker entries with the interrupt bit stream into
        12 contexts of node 1, each with a holdoff of 2 units. Every holdoff MSI is checked against
@@ -481,9 +488,10 @@ named. The invariants marked "every test" are checked by the scoreboard and the 
        completes, and entries flow again after ``RING_READ`` moves.
    * - Interrupt moderation by count and holdoff timer
      - ``irq_moderation_count``, ``irq_moderation_holdoff``, ``ntf_holdoff_bound``,
-       ``ntf_write_error``
+       ``ntf_write_error``, ``ntf_msi_retry_burst``
      - Every MSI is predicted by the model and must follow the B of its entry. Holdoff MSIs are
-       checked against the specification's bound.
+       checked against the specification's bound. The MSIs owed after a failed MSI write are
+       counted from the pins during bursts of entries.
    * - Network port: 64-byte flits, request and response VCs, credits, framing and arbitration
      - Every test, ``foreign_request``, ``perf_egress_wait``
      - The model parses every egress beat and the switch fails a flit sent without credit. Every

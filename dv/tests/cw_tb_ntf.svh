@@ -830,3 +830,183 @@
   `CW_TB_TEST("reset_ntf0", test_reset_ntf(0))
   `CW_TB_TEST("reset_ntf1", test_reset_ntf(1))
   `CW_TB_TEST("first_cycle_ntf", test_first_cycle_ntf())
+
+
+  // Notification engine writes of node 1 at the host pins
+  typedef struct {
+    longint aw_cycle;
+    longint b_cycle;
+    longint unsigned addr;
+    int id;
+    bit msi;
+    bit failed;
+  } pin_ntf_write_t;
+
+  pin_ntf_write_t pin_ntf_writes[$];
+  bit pin_ntf_watch = 0;
+
+  // Record each write at its first AWVALID cycle, and pair a B with the oldest open write of its ID
+  always @(negedge clk) begin
+    int index;
+    if (pin_ntf_watch && rst_n[1] && g_node[1].axi_bvalid && g_node[1].axi_bready &&
+        g_node[1].axi_bid[6:4] == 3'(CW_WR_CLIENT_NTF)) begin
+      index = -1;
+      foreach (pin_ntf_writes[i])
+        if (index < 0 && pin_ntf_writes[i].b_cycle < 0 &&
+            pin_ntf_writes[i].id == int'(g_node[1].axi_bid))
+          index = i;
+      if (index < 0) begin
+        tb_error($sformatf("node 1 notification B with ID %h and no open write",
+                           g_node[1].axi_bid));
+      end else begin
+        pin_ntf_writes[index].b_cycle = cycle;
+        pin_ntf_writes[index].failed = g_node[1].axi_bresp != CW_AXI_RESP_OKAY;
+      end
+    end
+    if (pin_ntf_watch && rst_n[1] && host_aw_new[1] &&
+        host_awid_client[1] == 3'(CW_WR_CLIENT_NTF))
+      pin_ntf_writes.push_back('{cycle, -1, g_node[1].axi_awaddr, int'(g_node[1].axi_awid),
+                                 (g_node[1].axi_awaddr & ~48'h1f) ==
+                                 (model.msi_addr[1] & ~48'h1f), 0});
+  end
+
+  function automatic int pin_ring_ctx(longint unsigned addr);
+    if (addr < RING_REGION || addr >= RING_REGION + RING_STRIDE * CW_NUM_CTX) return -1;
+    return int'((addr - RING_REGION) / RING_STRIDE);
+  endfunction
+
+  // B cycle of the last MSI whose AWVALID came before a cycle
+  function automatic longint last_msi_b(longint limit);
+    longint b_cycle = -1;
+    foreach (pin_ntf_writes[i])
+      if (pin_ntf_writes[i].msi && pin_ntf_writes[i].aw_cycle < limit)
+        b_cycle = pin_ntf_writes[i].b_cycle;
+    return b_cycle;
+  endfunction
+
+  // Count the entries of a context from a cycle on, and those answered with an error
+  function automatic void pin_entries(int ctx, longint from, output int entries,
+                                      output int failed);
+    entries = 0;
+    failed = 0;
+    foreach (pin_ntf_writes[i])
+      if (!pin_ntf_writes[i].msi && pin_ntf_writes[i].aw_cycle >= from &&
+          pin_ring_ctx(pin_ntf_writes[i].addr) == ctx) begin
+        entries++;
+        if (pin_ntf_writes[i].failed) failed++;
+      end
+  endfunction
+
+  // Check the MSIs from a cycle on, while only write errors can send one. A failed MSI is owed
+  // again to the next entry written after its report, so each MSI must follow the B of an entry
+  // of the context whose AWVALID came after the B of the MSI before it.
+  function automatic void check_msi_debts(int ctx, longint from, longint owed_from,
+                                          output int msis, output int failed);
+    msis = 0;
+    failed = 0;
+    foreach (pin_ntf_writes[i]) begin
+      bit paid = 0;
+      if (!pin_ntf_writes[i].msi || pin_ntf_writes[i].aw_cycle < from) continue;
+      msis++;
+      foreach (pin_ntf_writes[j])
+        if (!pin_ntf_writes[j].msi && pin_ring_ctx(pin_ntf_writes[j].addr) == ctx &&
+            pin_ntf_writes[j].aw_cycle > owed_from && pin_ntf_writes[j].b_cycle >= 0 &&
+            pin_ntf_writes[j].b_cycle < pin_ntf_writes[i].aw_cycle)
+          paid = 1;
+      if (!paid)
+        tb_error($sformatf("MSI at %0d follows the B of no ctx %0d entry with AWVALID after %0d",
+                           pin_ntf_writes[i].aw_cycle, ctx, owed_from));
+      if (pin_ntf_writes[i].b_cycle < 0)
+        tb_error($sformatf("MSI at %0d has no B", pin_ntf_writes[i].aw_cycle));
+      if (pin_ntf_writes[i].failed) failed++;
+      owed_from = pin_ntf_writes[i].b_cycle;
+    end
+  endfunction
+
+  // Entries of one context sent back to back
+  task automatic ring_burst(int count, int ctx, bit irq);
+    longint unsigned page = dst_page(1);
+    for (int i = 0; i < count; i++)
+      imm_ntf(0, 1, ctx, ctx, {$urandom, $urandom}, page + 8 * (i % 32), 8, CMP_NTF, irq);
+    wait_done(20000, 60);
+  endtask
+
+  // Bursts of entries to a context that owes the MSI of a failed MSI write
+  task automatic test_ntf_msi_retry_burst();
+    int ctx = 5;
+    int first_index;
+    int msis;
+    int failed;
+    int entries;
+    int entry_errors;
+    int retries;
+    int none[$];
+    longint from;
+    longint owed_from;
+    longint unsigned msi = model.msi_addr[1];
+    mem_timing(4, 10, 4, 12, 0);
+    setup_ring(1, ctx, 6, 1, 0);
+    pin_ntf_watch = 1;
+    first_index = model.rings[1][ctx].write_index;
+
+    // Fail the MSI of one interrupting entry, then turn moderation off
+    $display("[%0d] node 1 ctx %0d: MSI of an interrupting entry answered SLVERR", cycle, ctx);
+    write_error_range(1, msi, msi + 4);
+    ring_entries(1, ctx, 1);
+    expect_msis(1, ctx, 1, "failed MSI");
+    set_irq_mod(1, ctx, 0, 0);
+    reg_expect(1, "CW_REG_CNT_NTF_ERR", 1);
+    expect_ring_status(1, ctx, reg_offset("CW_RING_STATUS_WRITE_ERR"));
+    expect_ntf_capture(1, ctx, 0, msi);
+
+    // Burst while the MSI address still fails, so each retry fails and is owed again
+    $display("[%0d] 24 entries back to back, interrupt bit clear, MSI address failing", cycle);
+    from = cycle;
+    owed_from = last_msi_b(from);
+    ring_burst(24, ctx, 0);
+    check_msi_debts(ctx, from, owed_from, retries, failed);
+    pin_entries(ctx, from, entries, entry_errors);
+    $display("[%0d] %0d MSIs during the burst, %0d failed, %0d entries", cycle, retries, failed,
+             entries);
+    if (retries < 1 || failed != retries)
+      tb_error($sformatf("%0d MSIs in the burst, %0d failed, expected at least one, all failed",
+                         retries, failed));
+    if (entries != 24 || entry_errors != 0)
+      tb_error($sformatf("%0d entries with %0d errors at the pins, expected 24 without",
+                         entries, entry_errors));
+    reg_expect(1, "CW_REG_CNT_NTF_ERR", 1 + retries);
+    expect_ntf_capture(1, ctx, 0, msi);
+
+    // The MSI address recovers: the next burst sends exactly one MSI, answered OKAY
+    pop_write_error(1);
+    $display("[%0d] 16 entries back to back, MSI address answering OKAY", cycle);
+    from = cycle;
+    owed_from = last_msi_b(from);
+    ring_burst(16, ctx, 0);
+    expect_msis(1, ctx, 2 + retries, "burst after the MSI address recovered");
+    check_msi_debts(ctx, from, owed_from, msis, failed);
+    if (msis != 1 || failed != 0)
+      tb_error($sformatf("%0d MSIs with %0d failed after recovery, expected one answered OKAY",
+                         msis, failed));
+    reg_expect(1, "CW_REG_CNT_NTF_ERR", 1 + retries);
+
+    // The debt is paid, so a further burst sends none
+    $display("[%0d] 16 more entries, no MSI owed", cycle);
+    ring_burst(16, ctx, 0);
+    expect_msis(1, ctx, 2 + retries, "burst once the MSI was delivered");
+
+    // Every entry written, every slot with its phase
+    if (model.rings[1][ctx].write_index != first_index + 57)
+      tb_error($sformatf("model saw %0d entries in ctx %0d, expected 57",
+                         model.rings[1][ctx].write_index - first_index, ctx));
+    resync_ring(1, ctx, none);
+
+    // Moderation by count works as before
+    $display("[%0d] threshold 4 again, 8 interrupting entries back to back", cycle);
+    set_irq_mod(1, ctx, 4, 0);
+    ring_burst(8, ctx, 1);
+    expect_msis(1, ctx, 4 + retries, "count MSIs after the debt");
+    reg_expect(1, "CW_REG_CNT_NTF_ERR", 1 + retries);
+  endtask
+
+  `CW_TB_TEST("ntf_msi_retry_burst", test_ntf_msi_retry_burst())
