@@ -246,6 +246,14 @@ Tests
        MSI before it. Once the address answers OKAY, the next 16-entry burst sends exactly one MSI
        and the burst after it none. Every entry must be written with its phase, the first capture
        is kept, and count moderation works again afterwards.
+   * - ``ntf_entry_error_burst``, ``ntf_entry_error_burst_count``
+     - The seventh entry of a 16-entry burst to one ring answered SLVERR, twice with moderation
+       off, and once with a count threshold of 4 and the interrupt bit on every entry. Only that
+       write fails, the capture holds its slot, and an MSI follows its B, one for each burst
+       without moderation and four in all with the threshold. Every other slot of the ring must
+       have its phase when software resynchronizes. ``ntf_entry_error_burst_count`` is a known
+       failure, because the reference model restarts the count at the failed entry rather than
+       where the specification decides its MSI, and so pairs a legal MSI with the wrong entry.
    * - ``ntf_holdoff_bound``
      - Requester, responder, completer and get tracker entries with the interrupt bit stream into
        12 contexts of node 1, each with a holdoff of 2 units. Every holdoff MSI is checked against
@@ -488,10 +496,11 @@ named. The invariants marked "every test" are checked by the scoreboard and the 
        completes, and entries flow again after ``RING_READ`` moves.
    * - Interrupt moderation by count and holdoff timer
      - ``irq_moderation_count``, ``irq_moderation_holdoff``, ``ntf_holdoff_bound``,
-       ``ntf_write_error``, ``ntf_msi_retry_burst``
+       ``ntf_write_error``, ``ntf_msi_retry_burst``, ``ntf_entry_error_burst``,
+       ``ntf_entry_error_burst_count``
      - Every MSI is predicted by the model and must follow the B of its entry. Holdoff MSIs are
-       checked against the specification's bound. The MSIs owed after a failed MSI write are
-       counted from the pins during bursts of entries.
+       checked against the specification's bound. The MSIs owed after failed entry and MSI writes
+       are counted from the pins during bursts of entries.
    * - Network port: 64-byte flits, request and response VCs, credits, framing and arbitration
      - Every test, ``foreign_request``, ``perf_egress_wait``
      - The model parses every egress beat and the switch fails a flit sent without credit. Every

@@ -923,6 +923,34 @@
     end
   endfunction
 
+  // Check a burst with one failed entry: every entry seen, only the given slot failed, and an MSI
+  // after its B
+  function automatic void check_failed_entry(int ctx, longint from, longint unsigned slot,
+                                             int count);
+    int entries = 0;
+    longint failed_b = -1;
+    bit msi_after = 0;
+    foreach (pin_ntf_writes[i])
+      if (!pin_ntf_writes[i].msi && pin_ntf_writes[i].aw_cycle >= from &&
+          pin_ring_ctx(pin_ntf_writes[i].addr) == ctx) begin
+        entries++;
+        if (pin_ntf_writes[i].failed && (pin_ntf_writes[i].addr != slot || failed_b >= 0))
+          tb_error($sformatf("entry write at %h failed, only %h should", pin_ntf_writes[i].addr,
+                             slot));
+        if (pin_ntf_writes[i].addr == slot && pin_ntf_writes[i].failed)
+          failed_b = pin_ntf_writes[i].b_cycle;
+      end
+    foreach (pin_ntf_writes[i])
+      if (pin_ntf_writes[i].msi && failed_b >= 0 && pin_ntf_writes[i].aw_cycle > failed_b)
+        msi_after = 1;
+    $display("[%0d] ctx %0d: %0d entries at the pins, failed entry B at %0d", cycle, ctx, entries,
+             failed_b);
+    if (entries != count)
+      tb_error($sformatf("%0d entries of ctx %0d at the pins, expected %0d", entries, ctx, count));
+    if (failed_b < 0) tb_error($sformatf("entry write at %h not answered with an error", slot));
+    else if (!msi_after) tb_error("no MSI after the B of the failed entry");
+  endfunction
+
   // Entries of one context sent back to back
   task automatic ring_burst(int count, int ctx, bit irq);
     longint unsigned page = dst_page(1);
@@ -1009,4 +1037,56 @@
     reg_expect(1, "CW_REG_CNT_NTF_ERR", 1 + retries);
   endtask
 
+  // A burst of 16 entries whose seventh is answered SLVERR. The slot is even, because the host
+  // memory fails every AW that covers the range, and an entry's AW covers its whole 32-byte beat.
+  task automatic entry_error_burst(int ctx, bit irq, int msis);
+    int failed_slots[$];
+    longint from;
+    longint unsigned slot;
+    int errors = model.counts[1].ntf_err;
+    int msis_before = model.rings[1][ctx].msi_seen;
+    release_capture(1);
+    failed_slots.push_back(model.rings[1][ctx].write_index + 6);
+    slot = ring_slot_addr(1, ctx, failed_slots[0]);
+    write_error_range(1, slot, slot + CW_NE_BYTES);
+    from = cycle;
+    ring_burst(16, ctx, irq);
+    expect_msis(1, ctx, msis_before + msis, "failed entry in a burst");
+    pop_write_error(1);
+    check_failed_entry(ctx, from, slot, 16);
+    foreach (pin_ntf_writes[i])
+      if (pin_ntf_writes[i].msi && pin_ntf_writes[i].aw_cycle >= from)
+        $display("[%0d] MSI AWVALID at %0d, B at %0d", cycle, pin_ntf_writes[i].aw_cycle,
+                 pin_ntf_writes[i].b_cycle);
+    reg_expect(1, "CW_REG_CNT_NTF_ERR", errors + 1);
+    expect_ring_status(1, ctx, reg_offset("CW_RING_STATUS_WRITE_ERR"));
+    expect_ntf_capture(1, ctx, CW_CMD_IMM_PUT, slot);
+    resync_ring(1, ctx, failed_slots);
+  endtask
+
+  // A failed entry write among good ones of a burst to the same ring, moderation off
+  task automatic test_ntf_entry_error_burst();
+    mem_timing(4, 10, 4, 12, 0);
+    setup_ring(1, 6, 6, 0, 0);
+    pin_ntf_watch = 1;
+    $display("[%0d] node 1 ctx 6: entry 7 of a 16-entry burst answered SLVERR", cycle);
+    entry_error_burst(6, 0, 1);
+    $display("[%0d] the same burst again", cycle);
+    entry_error_burst(6, 0, 1);
+  endtask
+
+  // The same with threshold 4 and the interrupt bit on every entry. Entries 1 to 4 send one MSI.
+  // The failed seventh's MSI restarts the count when it is decided and merges with a count MSI
+  // decided for the same entry, so the 16 entries send 4 MSIs wherever the decision falls.
+  task automatic test_ntf_entry_error_burst_count();
+    mem_timing(4, 10, 4, 12, 0);
+    setup_ring(1, 6, 6, 4, 0);
+    pin_ntf_watch = 1;
+    $display("[%0d] node 1 ctx 6, threshold 4: entry 7 of 16 interrupting entries answered SLVERR",
+             cycle);
+    entry_error_burst(6, 1, 4);
+  endtask
+
   `CW_TB_TEST("ntf_msi_retry_burst", test_ntf_msi_retry_burst())
+  `CW_TB_TEST("ntf_entry_error_burst", test_ntf_entry_error_burst())
+  `CW_TB_TEST("ntf_entry_error_burst_count", test_ntf_entry_error_burst_count())
