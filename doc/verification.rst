@@ -254,6 +254,12 @@ Tests
        have its phase when software resynchronizes. ``ntf_entry_error_burst_count`` is a known
        failure, because the reference model restarts the count at the failed entry rather than
        where the specification decides its MSI, and so pairs a legal MSI with the wrong entry.
+   * - ``ntf_msi_owed_teardown``
+     - An MSI owed after a failed MSI write when its context is torn down. With no entry in
+       flight the teardown completes without an MSI and ``RING_STATUS[1]`` stays set, and the first
+       entry after the context is enabled again sends the MSI, the later ones none. When the
+       teardown writes an ``ABORTED`` entry to the context, that entry sends the MSI and nothing is
+       owed after the re-enable.
    * - ``ntf_holdoff_bound``
      - Requester, responder, completer and get tracker entries with the interrupt bit stream into
        12 contexts of node 1, each with a holdoff of 2 units. Every holdoff MSI is checked against
@@ -497,10 +503,10 @@ named. The invariants marked "every test" are checked by the scoreboard and the 
    * - Interrupt moderation by count and holdoff timer
      - ``irq_moderation_count``, ``irq_moderation_holdoff``, ``ntf_holdoff_bound``,
        ``ntf_write_error``, ``ntf_msi_retry_burst``, ``ntf_entry_error_burst``,
-       ``ntf_entry_error_burst_count``
+       ``ntf_entry_error_burst_count``, ``ntf_msi_owed_teardown``
      - Every MSI is predicted by the model and must follow the B of its entry. Holdoff MSIs are
        checked against the specification's bound. The MSIs owed after failed entry and MSI writes
-       are counted from the pins during bursts of entries.
+       are counted from the pins during bursts of entries and across a teardown.
    * - Network port: 64-byte flits, request and response VCs, credits, framing and arbitration
      - Every test, ``foreign_request``, ``perf_egress_wait``
      - The model parses every egress beat and the switch fails a flit sent without credit. Every

@@ -1087,6 +1087,81 @@
     entry_error_burst(6, 1, 4);
   endtask
 
+  // An MSI owed after a failed MSI write across a teardown of its context
+  task automatic test_ntf_msi_owed_teardown();
+    int msis;
+    int aborted;
+    longint done_cycle;
+    longint sent_cycle;
+    longint unsigned msi = model.msi_addr[1];
+    mem_timing(4, 10, 4, 12, 0);
+    for (int ctx = 7; ctx <= 8; ctx++) setup_ring(1, ctx, 6, 1, 0);
+    pin_ntf_watch = 1;
+
+    // Fail the MSI of node 1 ctx 7, then tear the context down with no entry in flight
+    $display("[%0d] node 1 ctx 7: MSI answered SLVERR, then teardown", cycle);
+    write_error_range(1, msi, msi + 4);
+    ring_entries(1, 7, 1);
+    expect_msis(1, 7, 1, "failed MSI");
+    pop_write_error(1);
+    set_irq_mod(1, 7, 0, 0);
+    reg_expect(1, "CW_REG_CNT_NTF_ERR", 1);
+    expect_ntf_capture(1, 7, 0, msi);
+    start_teardown(1, 7);
+    wait_teardown(1, 7, 20000, done_cycle);
+    expect_msis(1, 7, 1, "teardown with the MSI owed");
+    expect_ring_status(1, 7, reg_offset("CW_RING_STATUS_WRITE_ERR"));
+
+    // The first entry after the context is enabled again sends the owed MSI, and only that one
+    setup_ctx(1, 7, 1, 1, 8'h77);
+    $display("[%0d] node 1 ctx 7 enabled again, entries without the interrupt bit", cycle);
+    ring_entries(1, 7, 0);
+    expect_msis(1, 7, 2, "first entry after the re-enable");
+    ring_entries(2, 7, 0);
+    expect_msis(1, 7, 2, "later entries");
+    reg_expect(1, "CW_REG_CNT_NTF_ERR", 1);
+    reg_write(1, ctx_offset(7, "CW_CTX_RING_STATUS"), reg_offset("CW_RING_STATUS_WRITE_ERR"));
+    model.rings[1][7].write_error = 0;
+    expect_ring_status(1, 7, 0);
+
+    // Fail the MSI of node 1 ctx 8, which then has a get outstanding at node 0
+    $display("[%0d] node 1 ctx 8: MSI answered SLVERR, then a get held at node 0", cycle);
+    write_error_range(1, msi, msi + 4);
+    ring_entries(1, 8, 1);
+    expect_msis(1, 8, 1, "failed MSI");
+    pop_write_error(1);
+    set_irq_mod(1, 8, 0, 0);
+    reg_expect(1, "CW_REG_CNT_NTF_ERR", 2);
+    u_switch.response_delay_from[0] = 1500;
+    get(1, 0, 8, 8, src_page(3), dst_page(1) + 64, 128, CMP_NTF);
+    model.expect_aborted(last_command(), 2);
+    wait_sent(last_command());
+    sent_cycle = cycle;
+    tick(50);
+
+    // The teardown's ABORTED entry is the next entry written, so it pays the MSI
+    aborted = model.err_seen[CW_ERR_ABORTED];
+    start_teardown(1, 8);
+    wait_teardown(1, 8, 20000, done_cycle);
+    u_switch.response_delay_from[0] = 0;
+    expect_msis(1, 8, 2, "ABORTED entry during the teardown");
+    if (model.err_seen[CW_ERR_ABORTED] != aborted + 1)
+      tb_error($sformatf("%0d ABORTED entries in the teardown, expected 1",
+                         model.err_seen[CW_ERR_ABORTED] - aborted));
+
+    // Let the held response arrive and drop, then nothing is owed after the re-enable
+    while (cycle < sent_cycle + 1800) tick(16);
+    setup_ctx(1, 8, 1, 1, 8'h88);
+    $display("[%0d] node 1 ctx 8 enabled again, entries without the interrupt bit", cycle);
+    ring_entries(2, 8, 0);
+    expect_msis(1, 8, 2, "entries after the re-enable");
+    reg_expect(1, "CW_REG_CNT_NTF_ERR", 2);
+    reg_write(1, ctx_offset(8, "CW_CTX_RING_STATUS"), reg_offset("CW_RING_STATUS_WRITE_ERR"));
+    model.rings[1][8].write_error = 0;
+    expect_ring_status(1, 8, 0);
+  endtask
+
   `CW_TB_TEST("ntf_msi_retry_burst", test_ntf_msi_retry_burst())
   `CW_TB_TEST("ntf_entry_error_burst", test_ntf_entry_error_burst())
   `CW_TB_TEST("ntf_entry_error_burst_count", test_ntf_entry_error_burst_count())
+  `CW_TB_TEST("ntf_msi_owed_teardown", test_ntf_msi_owed_teardown())
