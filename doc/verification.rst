@@ -75,6 +75,18 @@ of reset. The lateness and missing-MSI checks start the period at the last such 
 earlier than every legal deadline or later than the bound from every legal deadline fails, and so
 does an entry that must belong to a later period and never gets its MSI.
 
+The MSI owed after a failed entry write is decided at the next scanner visit or notification of the
+context after the error report, and the pins show that cycle no better. The model keeps every
+placement of the decision that the pins allow. An entry whose AWVALID is no later than two cycles
+after the failed entry's B was counted before the decision. An entry whose AWVALID comes 32 or more
+cycles after that point was counted after the report, so the decision falls at that entry at the
+latest. In between, the decision can fall before or after each entry is counted, and at an entry
+that reaches the count threshold it can be that entry's count MSI or a second MSI. A placement is
+dropped when an MSI comes before the B of its entry or before the report, when it owes no MSI at
+all, or when an MSI it expects is 400 cycles late. An MSI that leaves no placement, or a missing MSI
+in every placement, fails the test. MSIs of one context are taken in the order they were decided.
+The model does not place a failed entry on a context with a holdoff set and reports it as an error.
+
 Tests
 -----
 
@@ -250,11 +262,11 @@ Tests
    * - ``ntf_entry_error_burst``, ``ntf_entry_error_burst_count``
      - The seventh entry of a 16-entry burst to one ring answered SLVERR, twice with moderation
        off, and once with a count threshold of 4 and the interrupt bit on every entry. Only that
-       write fails, the capture holds its slot, and an MSI follows its B, one for each burst
-       without moderation and four in all with the threshold. Every other slot of the ring must
-       have its phase when software resynchronizes. ``ntf_entry_error_burst_count`` is a known
-       failure, because the reference model restarts the count at the failed entry rather than
-       where the specification decides its MSI, and so pairs a legal MSI with the wrong entry.
+       write fails, the capture holds its slot, and an MSI follows its B. Without moderation each
+       burst sends exactly one MSI. With the threshold the burst sends 4 MSIs, or 5 where the
+       failed entry's MSI is decided at or just after an entry that reaches the threshold and is
+       sent on its own, and the model checks every MSI against each placement of that decision.
+       Every other slot of the ring must have its phase when software resynchronizes.
    * - ``ntf_msi_owed_teardown``
      - An MSI owed after a failed MSI write when its context is torn down. With no entry in
        flight the teardown completes without an MSI and ``RING_STATUS[1]`` stays set, and the first

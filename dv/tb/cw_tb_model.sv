@@ -159,6 +159,69 @@ package cw_tb_model_pkg;
     int ntf_err;
   } counts_t;
 
+  // One placement of the MSI decisions of a context that a failed entry write left open
+  class ntf_reading;
+    int pending;
+    longint unsigned trigger_addr[$];
+    longint trigger_aw[$];
+    longint trigger_after[$];
+    longint trigger_cycle[$];
+    longint unsigned failures[$];
+    bit owed;
+    longint unsigned owed_addr;
+    longint report;
+    longint early_until = -1;
+    int early_pending;
+
+    function ntf_reading copy();
+      ntf_reading item = new();
+      item.pending = pending;
+      item.trigger_addr = trigger_addr;
+      item.trigger_aw = trigger_aw;
+      item.trigger_after = trigger_after;
+      item.trigger_cycle = trigger_cycle;
+      item.failures = failures;
+      item.owed = owed;
+      item.owed_addr = owed_addr;
+      item.report = report;
+      item.early_until = early_until;
+      item.early_pending = early_pending;
+      return item;
+    endfunction
+
+    // Queue an MSI that must follow the B of its entry and come after a cycle, and restart the count
+    function void decide(longint unsigned addr, longint aw, longint after, longint now);
+      trigger_addr.push_back(addr);
+      trigger_aw.push_back(aw);
+      trigger_after.push_back(after);
+      trigger_cycle.push_back(now);
+      pending = 0;
+    endfunction
+
+    // Pay the MSI owed after a failed entry
+    function void pay(longint now);
+      decide(owed_addr, 0, report, now);
+      owed = 0;
+    endfunction
+
+    function void pop();
+      void'(trigger_addr.pop_front());
+      void'(trigger_aw.pop_front());
+      void'(trigger_after.pop_front());
+      void'(trigger_cycle.pop_front());
+    endfunction
+
+    function string signature();
+      string text = $sformatf("%0d %0d %0h %0d %0d %0d :", pending, owed, owed_addr, report,
+                              early_until, early_pending);
+      foreach (trigger_addr[i])
+        text = {text, $sformatf(" %0h/%0d/%0d", trigger_addr[i], trigger_aw[i], trigger_after[i])};
+      text = {text, " :"};
+      foreach (failures[i]) text = {text, $sformatf(" %0h", failures[i])};
+      return text;
+    endfunction
+  endclass
+
   class cw_tb_model;
     typedef int unsigned candidate_q[$];
 
@@ -225,6 +288,10 @@ package cw_tb_model_pkg;
     longint unsigned msi_triggers[NODES][CW_NUM_CTX][$];
     longint msi_trigger_cycles[NODES][CW_NUM_CTX][$];
     hold_entry_t holds[NODES][CW_NUM_CTX][$];
+
+    // Placements still open after a failed entry write, and the contexts that have them
+    ntf_reading readings[NODES][CW_NUM_CTX][$];
+    int unsettled[$];
     int err_seen[16];
     int kind_seen[NODES][4];
 
@@ -271,7 +338,9 @@ package cw_tb_model_pkg;
         msi_triggers[node][c].delete();
         msi_trigger_cycles[node][c].delete();
         holds[node][c].delete();
+        readings[node][c].delete();
       end
+      unsettled = unsettled.find(item) with (item / CW_NUM_CTX != node);
       msi_addr[node] = 0;
       overflow_total[node] = 0;
       open_writes[node].delete();
@@ -1542,6 +1611,7 @@ package cw_tb_model_pkg;
         if (open_writes[node][i].id == int'(id)) begin
           if ((id >> 4) == CW_WR_CLIENT_NTF && cycle - open_writes[node][i].aw_cycle > ntf_b_wait_max[node])
             ntf_b_wait_max[node] = int'(cycle - open_writes[node][i].aw_cycle);
+          if ((id >> 4) == CW_WR_CLIENT_NTF) entry_reported(node, open_writes[node][i].lo);
           open_writes[node].delete(i);
           return;
         end
@@ -1619,14 +1689,12 @@ package cw_tb_model_pkg;
       if (verbose) $display("[%0d] trace node %0d ctx %0d write error at %h", cycle, node, ctx, addr);
     endfunction
 
-    // Owe an MSI for an entry whatever the moderation, unless moderation already owes it
-    function void force_msi(int node, int ctx, longint unsigned addr, int triggers_before);
-      if (msi_triggers[node][ctx].size() == triggers_before) begin
-        rings[node][ctx].msi_due = 1;
-        msi_triggers[node][ctx].push_back(addr);
-        msi_trigger_cycles[node][ctx].push_back(cycle);
-        arm(node, ctx);
-      end
+    // Owe an MSI for an entry whatever the moderation
+    function void force_msi(int node, int ctx, longint unsigned addr);
+      rings[node][ctx].msi_due = 1;
+      msi_triggers[node][ctx].push_back(addr);
+      msi_trigger_cycles[node][ctx].push_back(cycle);
+      arm(node, ctx);
       restart_count(node, ctx, write_aw_cycle - NTF_COUNT_LEAD + 1);
     endfunction
 
@@ -1634,7 +1702,7 @@ package cw_tb_model_pkg;
                              ref open_write_t snapshot[$], input bit failed = 0);
       int ctx;
       int triggers_before;
-      bit forced;
+      bit irq;
       int expected_index;
       bit expected_phase;
       int id;
@@ -1660,13 +1728,21 @@ package cw_tb_model_pkg;
       if (ring_full(node, ctx)) mark_droppable(node, ctx);
       id = match_entry(node, ctx, entry, snapshot);
 
-      // Send the MSI after a failed entry, and after every entry while a failed MSI is pending
-      forced = failed || rings[node][ctx].irq_retry;
-      triggers_before = msi_triggers[node][ctx].size();
+      // Follow a failed entry, and every later one until its MSI is placed, in every placement
+      irq = id >= 0 && commands[id].irq;
       if (failed) ntf_write_failed(node, ctx, int'(entry[CW_NE_CMD_LSB+:CW_CMD_W]), addr);
-      if (id >= 0 && commands[id].irq) irq_entry(node, ctx, addr);
-      if (forced && !(rings[node][ctx].irq_retry && !failed && triggers_before > 0))
-        force_msi(node, ctx, addr, triggers_before);
+      if (failed && readings[node][ctx].size() == 0) open_readings(node, ctx);
+      if (readings[node][ctx].size() > 0) begin
+        if (irq) rings[node][ctx].irq_entries++;
+        reading_entry(node, ctx, addr, irq, failed);
+        return;
+      end
+
+      // Send the MSI after the entry while a failed MSI is pending and no other MSI is decided
+      triggers_before = msi_triggers[node][ctx].size();
+      if (irq) irq_entry(node, ctx, addr);
+      if (rings[node][ctx].irq_retry && triggers_before == 0 && msi_triggers[node][ctx].size() == 0)
+        force_msi(node, ctx, addr);
     endfunction
 
     // Match one entry to the oldest command that fits every field
@@ -2101,14 +2177,17 @@ package cw_tb_model_pkg;
       msi_total++;
       for (int c = 0; c < CW_NUM_CTX && ctx < 0; c++)
         if (rings[node][c].msi_data == value && (rings[node][c].msi_due ||
-            rings[node][c].pending > 0 || holds[node][c].size() > 0))
+            rings[node][c].pending > 0 || holds[node][c].size() > 0 ||
+            readings[node][c].size() > 0))
           ctx = c;
       if (ctx < 0) begin
         error($sformatf("node %0d MSI with data %h owed by no context", node, value));
         return;
       end
       if (verbose) $display("[%0d] trace node %0d MSI ctx %0d", cycle, node, ctx);
-      if (rings[node][ctx].msi_due) begin
+      if (readings[node][ctx].size() > 0) begin
+        reading_msi(node, ctx, snapshot);
+      end else if (rings[node][ctx].msi_due) begin
         longint unsigned trigger = msi_triggers[node][ctx].pop_front();
         void'(msi_trigger_cycles[node][ctx].pop_front());
         if (write_open(snapshot, CW_WR_CLIENT_NTF, trigger, trigger + CW_NE_BYTES))
@@ -2120,6 +2199,214 @@ package cw_tb_model_pkg;
       rings[node][ctx].msi_seen++;
       rings[node][ctx].irq_retry = failed;
       if (failed) ntf_write_failed(node, ctx, 0, msi_addr[node]);
+    endfunction
+
+    // A failed entry write owes the context an MSI from two cycles after its B. The MSI is decided
+    // at the next scanner visit or notification of the context, and the count restarts there. The
+    // pins show neither the scanner nor the cycle an entry is counted, so the model keeps every
+    // placement of that decision that the pins allow and drops one when an MSI contradicts it or
+    // fails to come. An entry whose AWVALID is not after the report was counted before it. An
+    // entry whose AWVALID is NTF_COUNT_LEAD cycles after the report was counted after it, so the
+    // decision comes at that entry at the latest. A decision at an entry may come before or after
+    // the entry is counted, and where the entry reaches the count threshold its count MSI may pay
+    // the debt or be followed by a second MSI. MSIs of one context are taken in the order they
+    // were decided. Only placements with the holdoff timer off are followed.
+    function void open_readings(int node, int ctx);
+      ntf_reading item = new();
+      if (rings[node][ctx].holdoff > 0 || holds[node][ctx].size() > 0)
+        error($sformatf("node %0d ctx %0d failed entry write with a holdoff set, which the model does not place",
+                        node, ctx));
+      foreach (msi_triggers[node][ctx][i])
+        item.decide(msi_triggers[node][ctx][i], 0, -1, msi_trigger_cycles[node][ctx][i]);
+      item.pending = rings[node][ctx].pending;
+      readings[node][ctx].push_back(item);
+      msi_triggers[node][ctx].delete();
+      msi_trigger_cycles[node][ctx].delete();
+      rings[node][ctx].msi_due = 0;
+      restart_count(node, ctx, cycle);
+      unsettled.push_back(node * CW_NUM_CTX + ctx);
+    endfunction
+
+    // Count an entry in one placement, and tell whether an MSI was decided for it
+    function bit count_entry(ntf_reading item, int node, int ctx, longint unsigned addr,
+                             longint aw, bit irq, bit failed);
+      int threshold = rings[node][ctx].threshold;
+      int decided = item.trigger_addr.size();
+      if (irq) begin
+        if (item.pending < 16'hffff) item.pending++;
+        if (threshold > 0 && item.pending >= threshold) item.decide(addr, aw, -1, cycle);
+      end
+      if (rings[node][ctx].irq_retry && item.trigger_addr.size() == 0)
+        item.decide(addr, aw, -1, cycle);
+
+      // An MSI decided for the failed entry itself is its MSI
+      if (failed && item.trigger_addr.size() == decided) item.failures.push_back(addr);
+      return item.trigger_addr.size() > decided;
+    endfunction
+
+    function void reading_entry(int node, int ctx, longint unsigned addr, bit irq, bit failed);
+      ntf_reading next[$];
+      longint aw = write_aw_cycle;
+      int threshold = rings[node][ctx].threshold;
+      foreach (readings[node][ctx][i]) begin
+        ntf_reading item = readings[node][ctx][i];
+        bit may;
+        bit must;
+        bit triggered;
+
+        // Counted before a decision that its MSI already showed, without reaching an MSI of its own
+        if (item.early_until >= 0 && aw < item.early_until) begin
+          ntf_reading early = item.copy();
+          if (irq) early.early_pending++;
+          if (failed) early.failures.push_back(addr);
+          if (!(irq && threshold > 0 && early.early_pending >= threshold) &&
+              !rings[node][ctx].irq_retry)
+            next.push_back(early);
+        end
+        item.early_until = -1;
+
+        // Decide the debt before the entry, at it, or later
+        may = item.owed && aw > item.report;
+        must = item.owed && aw - NTF_COUNT_LEAD >= item.report;
+        if (may) begin
+          ntf_reading ahead = item.copy();
+          ahead.pay(cycle);
+          void'(count_entry(ahead, node, ctx, addr, aw, irq, failed));
+          next.push_back(ahead);
+        end
+        triggered = count_entry(item, node, ctx, addr, aw, irq, failed);
+        if (may) begin
+          ntf_reading later = item.copy();
+          later.pay(cycle);
+          next.push_back(later);
+          if (triggered) begin
+            ntf_reading merged = item.copy();
+            merged.trigger_after[merged.trigger_after.size()-1] = merged.report;
+            merged.owed = 0;
+            next.push_back(merged);
+          end
+        end
+        if (!must) next.push_back(item);
+      end
+      settle(node, ctx, next);
+    endfunction
+
+    // The B of a failed entry sets the debt two cycles later, unless one is already owed
+    function void entry_reported(int node, longint unsigned addr);
+      int ctx;
+      if (unsettled.size() == 0) return;
+      ctx = ring_owner(node, addr);
+      if (ctx < 0) return;
+      foreach (readings[node][ctx][i]) begin
+        ntf_reading item = readings[node][ctx][i];
+        int index[$] = item.failures.find_first_index(entry) with (entry == addr);
+        if (index.size() == 0) continue;
+        item.failures.delete(index[0]);
+        if (!item.owed) begin
+          item.owed = 1;
+          item.owed_addr = addr;
+          item.report = cycle + 2;
+          if (verbose)
+            $display("[%0d] trace node %0d ctx %0d failed entry at %h reported", cycle, node, ctx,
+                     addr);
+        end
+      end
+    endfunction
+
+    // Keep the placements whose next MSI this one can be
+    function void reading_msi(int node, int ctx, ref open_write_t snapshot[$]);
+      ntf_reading next[$];
+      longint aw = write_aw_cycle;
+      foreach (readings[node][ctx][i]) begin
+        ntf_reading item = readings[node][ctx][i];
+        if (item.trigger_addr.size() > 0) begin
+          if (item.trigger_aw[0] < aw && aw > item.trigger_after[0] &&
+              !write_open(snapshot, CW_WR_CLIENT_NTF, item.trigger_addr[0],
+                          item.trigger_addr[0] + CW_NE_BYTES)) begin
+            item.pop();
+            next.push_back(item);
+          end
+        end else if (item.owed && aw > item.report) begin
+          // Decided after the last entry seen, which later entries may have been counted before
+          item.early_until = aw + NTF_COUNT_LEAD;
+          item.early_pending = item.pending;
+          item.pending = 0;
+          item.owed = 0;
+          next.push_back(item);
+        end
+      end
+      if (next.size() == 0) begin
+        ntf_reading item = readings[node][ctx][0];
+        error($sformatf("node %0d ctx %0d MSI fits no placement of the MSI of a failed entry (%0d kept, first owes %0d MSIs, debt %0d reported at %0d)",
+                        node, ctx, readings[node][ctx].size(), item.trigger_addr.size(),
+                        item.owed, item.report));
+        if (item.trigger_addr.size() > 0) item.pop();
+        else item.owed = 0;
+        next.push_back(item);
+      end
+      settle(node, ctx, next);
+    endfunction
+
+    // Drop duplicate placements, and return to one count once a single placement is left
+    function void settle(int node, int ctx, ref ntf_reading next[$]);
+      ntf_reading single;
+      bit seen[string];
+      readings[node][ctx].delete();
+      foreach (next[i]) begin
+        string text = next[i].signature();
+        if (seen.exists(text)) continue;
+        seen[text] = 1;
+        readings[node][ctx].push_back(next[i]);
+      end
+      if (verbose)
+        $display("[%0d] trace node %0d ctx %0d %0d placements of the failed entry MSI", cycle, node,
+                 ctx, readings[node][ctx].size());
+      if (readings[node][ctx].size() != 1) return;
+      single = readings[node][ctx][0];
+      if (single.owed || single.failures.size() > 0 || single.early_until >= 0) return;
+      foreach (single.trigger_after[i]) if (single.trigger_after[i] >= 0) return;
+      rings[node][ctx].pending = single.pending;
+      msi_triggers[node][ctx] = single.trigger_addr;
+      msi_trigger_cycles[node][ctx] = single.trigger_cycle;
+      rings[node][ctx].msi_due = single.trigger_addr.size() > 0;
+      if (rings[node][ctx].msi_due || single.pending > 0) arm(node, ctx);
+      readings[node][ctx].delete();
+      unsettled = unsettled.find(entry) with (entry != node * CW_NUM_CTX + ctx);
+    endfunction
+
+    // Drop placements whose MSI is overdue, and close the early window once its entries are seen
+    function void reading_tick();
+      int contexts[$] = unsettled;
+      foreach (contexts[k]) begin
+        int node = contexts[k] / CW_NUM_CTX;
+        int ctx = contexts[k] % CW_NUM_CTX;
+        ntf_reading next[$];
+        bit changed = 0;
+        foreach (readings[node][ctx][i]) begin
+          ntf_reading item = readings[node][ctx][i];
+          if (item.trigger_addr.size() > 0 && cycle > item.trigger_cycle[0] + msi_slack ||
+              item.owed && cycle > item.report + msi_slack) begin
+            changed = 1;
+            continue;
+          end
+          if (item.early_until >= 0 && cycle > item.early_until &&
+              !(ntf_aw_cycles[node].size() > 0 && ntf_aw_cycles[node][0] < item.early_until)) begin
+            item.early_until = -1;
+            changed = 1;
+          end
+          next.push_back(item);
+        end
+        if (next.size() == 0) begin
+          ntf_reading item = readings[node][ctx][0];
+          error($sformatf("node %0d ctx %0d MSI missing %0d cycles after the decision or the report of a failed entry in every placement",
+                          node, ctx, msi_slack));
+          while (item.trigger_addr.size() > 0) item.pop();
+          item.owed = 0;
+          item.early_until = -1;
+          next.push_back(item);
+        end
+        if (changed) settle(node, ctx, next);
+      end
     endfunction
 
     // Latest cycle by which every running holdoff period of a node has its MSI, or -1
@@ -2139,6 +2426,7 @@ package cw_tb_model_pkg;
     // Report MSIs that are overdue
     function void msi_tick();
       int timers[NODES] = '{default: 0};
+      if (unsettled.size() > 0) reading_tick();
       foreach (armed[i])
         if (rings[armed[i] / CW_NUM_CTX][armed[i] % CW_NUM_CTX].holdoff > 0 &&
             holds[armed[i] / CW_NUM_CTX][armed[i] % CW_NUM_CTX].size() > 0)

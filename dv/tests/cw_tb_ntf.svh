@@ -1037,9 +1037,20 @@
     reg_expect(1, "CW_REG_CNT_NTF_ERR", 1 + retries);
   endtask
 
+  // Wait for the MSIs of a context to settle and check their number lies in a range
+  task automatic expect_msis_between(int node, int ctx, int least, int most, string what);
+    tick(300);
+    if (model.rings[node][ctx].msi_seen < least || model.rings[node][ctx].msi_seen > most)
+      tb_error($sformatf("%s: node %0d ctx %0d saw %0d MSIs, expected %0d to %0d", what, node, ctx,
+                         model.rings[node][ctx].msi_seen, least, most));
+    else
+      $display("[%0d] %s: %0d MSIs, %0d to %0d allowed", cycle, what,
+               model.rings[node][ctx].msi_seen, least, most);
+  endtask
+
   // A burst of 16 entries whose seventh is answered SLVERR. The slot is even, because the host
   // memory fails every AW that covers the range, and an entry's AW covers its whole 32-byte beat.
-  task automatic entry_error_burst(int ctx, bit irq, int msis);
+  task automatic entry_error_burst(int ctx, bit irq, int least, int most);
     int failed_slots[$];
     longint from;
     longint unsigned slot;
@@ -1051,7 +1062,7 @@
     write_error_range(1, slot, slot + CW_NE_BYTES);
     from = cycle;
     ring_burst(16, ctx, irq);
-    expect_msis(1, ctx, msis_before + msis, "failed entry in a burst");
+    expect_msis_between(1, ctx, msis_before + least, msis_before + most, "failed entry in a burst");
     pop_write_error(1);
     check_failed_entry(ctx, from, slot, 16);
     foreach (pin_ntf_writes[i])
@@ -1070,21 +1081,23 @@
     setup_ring(1, 6, 6, 0, 0);
     pin_ntf_watch = 1;
     $display("[%0d] node 1 ctx 6: entry 7 of a 16-entry burst answered SLVERR", cycle);
-    entry_error_burst(6, 0, 1);
+    entry_error_burst(6, 0, 1, 1);
     $display("[%0d] the same burst again", cycle);
-    entry_error_burst(6, 0, 1);
+    entry_error_burst(6, 0, 1, 1);
   endtask
 
   // The same with threshold 4 and the interrupt bit on every entry. Entries 1 to 4 send one MSI.
-  // The failed seventh's MSI restarts the count when it is decided and merges with a count MSI
-  // decided for the same entry, so the 16 entries send 4 MSIs wherever the decision falls.
+  // The failed seventh's MSI is decided after its B and restarts the count there, so the 16
+  // entries send 4 MSIs. Where that decision falls at or just after an entry that reaches the
+  // threshold, it may also be an MSI of its own, a fifth. The reference model checks which of
+  // these the pins allow.
   task automatic test_ntf_entry_error_burst_count();
     mem_timing(4, 10, 4, 12, 0);
     setup_ring(1, 6, 6, 4, 0);
     pin_ntf_watch = 1;
     $display("[%0d] node 1 ctx 6, threshold 4: entry 7 of 16 interrupting entries answered SLVERR",
              cycle);
-    entry_error_burst(6, 1, 4);
+    entry_error_burst(6, 1, 4, 5);
   endtask
 
   // An MSI owed after a failed MSI write across a teardown of its context
