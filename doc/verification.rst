@@ -89,6 +89,18 @@ of reset. The lateness and missing-MSI checks start the period at the last such 
 earlier than every legal deadline or later than the bound from every legal deadline fails, and so
 does an entry that must belong to a later period and never gets its MSI.
 
+The MSI owed after a failed entry write is decided at the next scanner visit or notification of the
+context after the error report, and the pins show that cycle no better. The model keeps every
+placement of the decision that the pins allow. An entry whose AWVALID is no later than two cycles
+after the failed entry's B was counted before the decision. An entry whose AWVALID comes 32 or more
+cycles after that point was counted after the report, so the decision falls at that entry at the
+latest. In between, the decision can fall before or after each entry is counted, and at an entry
+that reaches the count threshold it can be that entry's count MSI or a second MSI. A placement is
+dropped when an MSI comes before the B of its entry or before the report, when it owes no MSI at
+all, or when an MSI it expects is 400 cycles late. An MSI that leaves no placement, or a missing MSI
+in every placement, fails the test. MSIs of one context are taken in the order they were decided.
+The model does not place a failed entry on a context with a holdoff set and reports it as an error.
+
 Tests
 -----
 
@@ -259,6 +271,27 @@ Tests
        clear, the ``NTF_WRITE`` capture, an MSI after every failed entry whatever the moderation,
        and the MSI sent again after each later entry until one is answered OKAY. The test then
        resynchronizes the ring as software does and runs mixed traffic with moderation.
+   * - ``ntf_msi_retry_burst``
+     - Bursts of entries to a context of node 1 that owes the MSI of a failed MSI write, with
+       moderation off. While the MSI address still fails, every MSI of a 24-entry burst must fail,
+       count in ``CNT_NTF_ERR`` and follow the B of an entry whose AWVALID came after the B of the
+       MSI before it. Once the address answers OKAY, the next 16-entry burst sends exactly one MSI
+       and the burst after it none. Every entry must be written with its phase, the first capture
+       is kept, and count moderation works again afterwards.
+   * - ``ntf_entry_error_burst``, ``ntf_entry_error_burst_count``
+     - The seventh entry of a 16-entry burst to one ring answered SLVERR, twice with moderation
+       off, and once with a count threshold of 4 and the interrupt bit on every entry. Only that
+       write fails, the capture holds its slot, and an MSI follows its B. Without moderation each
+       burst sends exactly one MSI. With the threshold the burst sends 4 MSIs, or 5 where the
+       failed entry's MSI is decided at or just after an entry that reaches the threshold and is
+       sent on its own, and the model checks every MSI against each placement of that decision.
+       Every other slot of the ring must have its phase when software resynchronizes.
+   * - ``ntf_msi_owed_teardown``
+     - An MSI owed after a failed MSI write when its context is torn down. With no entry in
+       flight the teardown completes without an MSI and ``RING_STATUS[1]`` stays set, and the first
+       entry after the context is enabled again sends the MSI, the later ones none. When the
+       teardown writes an ``ABORTED`` entry to the context, that entry sends the MSI and nothing is
+       owed after the re-enable.
    * - ``ntf_holdoff_bound``
      - Requester, responder, completer and get tracker entries with the interrupt bit stream into
        12 contexts of node 1, each with a holdoff of 2 units. Every holdoff MSI is checked against
@@ -561,9 +594,11 @@ named. The invariants marked "every test" are checked by the scoreboard and the 
        address space drops exactly the entries that find it full.
    * - Interrupt moderation by count and holdoff timer
      - ``irq_moderation_count``, ``irq_moderation_holdoff``, ``ntf_holdoff_bound``,
-       ``ntf_write_error``
+       ``ntf_write_error``, ``ntf_msi_retry_burst``, ``ntf_entry_error_burst``,
+       ``ntf_entry_error_burst_count``, ``ntf_msi_owed_teardown``
      - Every MSI is predicted by the model and must follow the B of its entry. Holdoff MSIs are
-       checked against the specification's bound.
+       checked against the specification's bound. The MSIs owed after failed entry and MSI writes
+       are counted from the pins during bursts of entries and across a teardown.
    * - Network port: 64-byte flits, request and response VCs, credits, framing and arbitration
      - Every test, ``foreign_request``, ``perf_egress_wait``
      - The model parses every egress beat and the switch fails a flit sent without credit. Every
