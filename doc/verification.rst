@@ -185,6 +185,30 @@ Tests
    * - ``xlat_reset0``, ``xlat_reset1``, ``first_cycle_xlat``
      - Reset of each node alone with walks and an invalidation in flight, and an access in the first
        cycle after reset.
+   * - ``walks_seven_busy``
+     - Node 0's table reads are held for 800 cycles while four puts to its completer request lane
+       and three of its gets miss. A put and a get that hit must read their payload before the
+       first walk returns, with seven walks open. An eighth miss must take the free walk at once,
+       and then a get that hits, and a put that hits behind a miss joining a busy walk, must also
+       read their payload before the first return, with eight walks open.
+   * - ``walks_full_stall``
+     - Eight walks busy, held for 400 cycles with their returns 100 cycles apart, and a ninth miss
+       at the responder, the requester and the completer request lane in turn. The ninth table read
+       must come after the first return. A hit at another client may wait for the first walk to
+       return and must read its payload before the second. A put and an immediate put from the
+       same context behind the ninth miss must land last, and each missing page costs one table
+       read.
+   * - ``walks_full_inval``
+     - Invalidation by page, by context and of all entries while eight walks are busy, the last two
+       with a ninth miss waiting. A second ``INV_CMD`` is refused, the command completes only after
+       every walk begun before it has returned, and the changed pages are walked again and use
+       their new frames.
+   * - ``walks_full_faults``
+     - Eight walks at once, six of them faulting (entry not valid, table read error, wrong owner,
+       missing permission), joins on two faulting walks, a requester miss with no free walk and a
+       page past ``TT_SIZE``. Counters, first-error captures and NACKs must match the faults.
+       Entries that were not valid or were read with an error are walked again, and entries that
+       refused the access are held and hit.
    * - ``ntf_basic``, ``error_ntf_all``
      - Each notification kind for each command both ways, the notification put end to end, and one
        error entry for each origin error, NACK code, timeout, poison and ``ABORTED``.
@@ -482,9 +506,11 @@ named. The invariants marked "every test" are checked by the scoreboard and the 
      - The pins cannot show the lookup. The unit testbench checks 2 cycles on every hit, and
        ``perf_latency_xlat`` holds the destination path with a hit to 10 cycles.
    * - Eight misses in flight with hit under miss
-     - ``release_tlb_walks``
-     - The number of table reads in flight must reach eight and never exceed it, and a hit is
-       served while they wait.
+     - ``release_tlb_walks``, ``walks_seven_busy``, ``walks_full_stall``
+     - The number of table reads in flight must reach eight and never exceed it. While a walk is
+       free, or no miss waits for one, a hit at another client must read its payload before any
+       walk returns. Behind a miss that found all eight busy, it may wait for the first return and
+       must read its payload before the second.
    * - Invalidation completes only when no operation holds the old translation
      - ``xlat_inval_race``, ``tlb_join_stale_walk``, ``tlb_join_returning_walk``,
        ``tlb_sweep_lookup_ahead``, ``tlb_inval_fill_same_cycle``, ``inv_busy_slverr``

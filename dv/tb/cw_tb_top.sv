@@ -718,6 +718,7 @@ module cw_tb_top;
   `include "cw_tb_closure.svh"
   `include "cw_tb_release.svh"
   `include "cw_tb_rings.svh"
+  `include "cw_tb_walks.svh"
 
   initial begin
     model = new();
