@@ -720,6 +720,7 @@ module cw_tb_top;
   `include "cw_tb_rings.svh"
   `include "cw_tb_features.svh"
   `include "cw_tb_nodes.svh"
+  `include "cw_tb_walks.svh"
 
   initial begin
     model = new();
