@@ -2422,7 +2422,7 @@ package cw_tb_model_pkg;
         ntf_reading item = readings[node][ctx][i];
         if (item.trigger_addr.size() > 0) begin
           if (item.trigger_aw[0] < aw && aw > item.trigger_after[0] &&
-              !write_open(snapshot, CW_WR_CLIENT_NTF, item.trigger_addr[0],
+              !write_open(node, snapshot, CW_WR_CLIENT_NTF, item.trigger_addr[0],
                           item.trigger_addr[0] + CW_NE_BYTES)) begin
             item.pop();
             next.push_back(item);
