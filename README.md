@@ -152,9 +152,28 @@ bits in macros. Each unit is also synthesized alone (`make synth CW_UNIT=<unit>`
 tracker is the largest at 127,228 cells. The per-unit table and the array audit are in
 [syn/README.md](syn/README.md). On this netlist `make gls-reset` sees every control output known
 after reset in Icarus, and unknown without reset. `make gls-test` runs `imm_put` on the flattened
-netlist in Verilator and passes. The layout is run unit by unit
-from one configuration and constraint file (`make pnr`), with the four largest units at reduced
-sizes, and [syn/README.md](syn/README.md) gives the results.
+netlist in Verilator and passes.
+
+The layout is run unit by unit from one configuration and constraint file (`make pnr`), because the
+full design is past the 40,000 cells up to which the specification takes a block whole. The units
+under 40,000 cells are laid out at full size, and the four largest (`cw_gtrk`, `cw_req`, `cw_cmp`
+and `cw_rsp`) at reduced counts of tags, slots and entries with every datapath at full width
+(syn/README.md, Reduced sizes). A unit passes when every net is routed, the router leaves no DRC
+violation and setup and hold slack are positive at the slow (WC) and fast (BC) corners at 384 MHz.
+The figures are printed by `make pnr-summary` after `make pnr CW_UNIT=<unit>`.
+
+| Unit | Size | Cells in layout | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Routed, DRC | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `cw_db` | full | 6,386 | 709.4 | 89.8 | 896.8 | 4.2 | yes, 0 | pass |
+| `cw_cmdq` | full | 5,997 and 12 macros | 1,038.9 | 75.5 | 1,353.3 | 16.8 | yes, 0 | pass |
+| `cw_reg` | full | 22,687 | 937.7 | 55.9 | 1,290.1 | 14.8 | yes, 0 | pass |
+| `cw_ntf` | full | 25,859 and 14 macros | 71.0 | 94.7 | 585.5 | 26.9 | yes, 0 | pass |
+| `cw_gtrk` | reduced, 16 tags | 29,804 | 12.3 | 84.3 | 524.1 | 36.4 | yes, 0 | pass |
+| `cw_axm` | full | 11,386 | 623.6 | 70.8 | 857.7 | 0.2 | yes, 0 | pass |
+| `cw_net` | full | | | | | | | not finished |
+| `cw_tlb` | full | | | | | | | not laid out |
+| `cw_req` | reduced | | | | | | | not finished |
+| `cw_cmp`, `cw_rsp` | reduced | | | | | | | not laid out |
 
 ## Known issues
 
@@ -173,7 +192,7 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | Gate tests against the old gate | `gate_sweep` and `gate_same_word` also pass on the earlier gate, which counted a write as outstanding only from its AW handshake, so they check the exact gate under their traffic but do not reproduce review case R3-2 from the pins. Of the regression, only `random_mixed` seed 2 reached an atomic inserted between a write's check and its AW handshake, where the hazard checker's `a_read_req_drained` caught the old counting. |
 | Request-lane gate tracking | The hazard entries keep a count of the request lane's writes in pass order rather than a per-slot snapshot, which is exact because that lane's writes share one AXI ID and their B responses return in order. |
 | Origin-side latency under load | The origin figures above are taken on an idle engine, as the specification states them. The monitor `cw_origin_perf_chk` pairs a response with the next write of its write client, so its figures in busy runs (up to 281 cycles in `xlat_random`, `make test`) are not latencies, and no limit is asserted under load. |
-| Timing of the fast get completion | A get's held entry goes from the response lane's write-done register through the hold lookup and the tag state into the notification arbiter in one cycle. The full design synthesized before placement (`make synth`) has a shortest internal period of 2,003 ps, so that path, like every register-to-register path, has at least 601 ps of slack at the slow corner. It has not been timed after placement. |
+| Timing of the fast get completion | A get's held entry goes from the response lane's write-done register through the hold lookup and the tag state into the notification arbiter in one cycle. The full design synthesized before placement (`make synth`) has a shortest internal period of 2,003 ps, so that path, like every register-to-register path, has at least 601 ps of slack at the slow corner. The layout of the reduced `cw_gtrk` (`make pnr CW_UNIT=gtrk`) times the tracker's part of it, from the `wdone_tag` input to the `ntf_entry` output, with +12.3 ps at the slow corner under the 781 ps port delays at both ends. That run selects among 16 tags instead of 256, so the shipped tracker's part is deeper, and the whole path across the units has not been timed after placement. |
 | Synthesis and gate-level checks | `make synth` of this release gives 482,186 cells, 71 macros and +293.4 ps of worst setup slack before placement (syn/README.md). The unit figures in syn/README.md, except the `cw_ntf` row, predate this release's changes to the get tracker, the notification engine, the hazard gate and the landing buffer. On that netlist `make gls-reset` passes (17 control outputs known for 64 cycles after reset, and unknown without reset), and `make gls-test` passes `imm_put` with the testbench of the synthesized revision. The RTL changes made after the run leave the netlist as it was or were proved equal (syn/README.md), but neither check has been run again on the current tree. |
 | R3-1 test windows | `r3_1_one_end_per_tag` cannot see the internal claim, B, NACK or timeout cycle from the pins. It sweeps the teardown over windows found by a measuring run and checks that each window gives both outcomes. The timeout window assumes the scanner visits tags in order. |
 | Model teardown window | For 20,000 cycles after its reply, an ended command of a torn-down context may still match an `ABORTED` entry, so the model would not catch a second outcome of a put whose ACK was already taken. |
@@ -187,8 +206,8 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | Features without a top-level check | `INV_CMD` kind 3, a lowered count threshold taking effect at the next entry, a holdoff of 0 cancelling the timer, saturation of the pending count, `MSI_ADDR` sampled at the MSI decision, the intake stop at 508 open writes, a queued command of a context in teardown ending `ABORTED` ahead of its own origin error, remote register accesses against the local AXI4-Lite slave, a doorbell with `WLAST` clear, the same-cycle register rules (counter and `ERR_INFO` clears, capture priority, `CTX_CTRL` at the end of a teardown, done bits) and `PARTNER_REQ_FLITS`, `PARTNER_RSP_FLITS` and `DB_ID_W` at other than their defaults. The reference model treats the completer entry of a management immediate put and the responder entry of a management get as optional, so their loss passes. |
 | Review tests that cannot force their case | `dr3_timeout_walk_in_flight` cannot make a new get take the tag while its chunk's write is reserved, because the tag pool would have to wrap during the walk. An early free would show as an early `TIMEOUT` entry, which the test checks. `dr4_poison_second_fault` cannot choose whether the write error's B comes before the abort flit, and it sets the expected NACK code itself, because the reference model predicts a read error for every poisoned put. The translation counterexamples at the top level are lined up from the pins and cannot force the exact cycle of each event. |
 | Get tracker size | Every per-tag counter is a flop. The timeout age and a copy of each tag's source context are flops too, rather than fields of the tag table RAM, because the age has three writers and the teardown check reads every tag's context at once (doc/architecture.rst, syn/README.md). Synthesized alone the unit has 127,228 cells (`make synth CW_UNIT=gtrk`), most of them these counters and their selection logic. |
-| Layout | Release 1.0 has not passed `make pnr`. `cw_db` and `cw_cmdq` are laid out on the current RTL with every net routed, no router DRC violation and positive setup and hold slack at both corners (syn/README.md). `cw_reg`, `cw_net` and `cw_axm` runs had passed clock tree synthesis or global routing but had not finished detailed routing when these notes were written, and `cw_ntf`, `cw_tlb` and the reduced `cw_gtrk`, `cw_req`, `cw_cmp` and `cw_rsp` were not started, because a run takes 35 minutes to several hours on 2 cores and most of it is pin access and detailed routing. A `cw_net` run with 150 ps of port clock latency stopped at clock tree synthesis with hold repair out of buffers (RSZ-0060). Its tree is 330 ps to 394 ps at the slow corner, so `syn/config.mk` now gives it 350 ps, and with that value it passed clock tree synthesis and global routing. |
-| Port clock latency of a unit run | One latency serves both corners and both directions. A larger latency adds to input hold slack what it takes from output hold slack, because the 0 ps output minimum delay moves with the virtual edge. `cw_net`'s tree is about 231 ps at the fast corner against its 350 ps latency, so its input hold is checked optimistically and its outputs took 626 hold buffers, and `cw_reg`'s tree of 219 ps to 253 ps against 150 ps makes its output hold optimistic. These figures come from the unit runs of `make pnr`. The port paths must be checked again at the top level. |
+| Layout | Release 1.0 has not passed `make pnr` as a whole. `cw_db`, `cw_cmdq`, `cw_reg`, `cw_ntf`, `cw_axm` and the reduced `cw_gtrk` pass (table above, syn/README.md). `cw_net`, `cw_tlb` and the reduced `cw_req`, `cw_cmp` and `cw_rsp` have not been laid out to the end with the current RTL, because a run takes 45 minutes to over two hours on 2 or 3 cores and detailed routing needs up to 10 GB, so only two or three units can run at once on this machine. A `cw_net` run with 150 ps of port clock latency stopped at clock tree synthesis with hold repair out of buffers (RSZ-0060). Its tree is 330 ps to 394 ps at the slow corner, so `syn/config.mk` gives it 350 ps, and with that value it passed clock tree synthesis and global routing before its run was stopped. The reduced `cw_rsp` is over 40,000 cells (next row). The paths between units are timed only in the synthesis of the full design, before placement. |
+| Port clock latency of a unit run | One latency serves both corners and both directions. A larger latency adds to input hold slack what it takes from output hold slack, because the 0 ps output minimum delay moves with the virtual edge. `cw_net`'s tree is about 231 ps at the fast corner against its 350 ps latency, so its input hold is checked optimistically and its outputs took 626 hold buffers, and the trees of `cw_reg` (219 ps to 253 ps), `cw_ntf` (227 ps to 307 ps) and the reduced `cw_gtrk` (268 ps to 308 ps) against 150 ps make their output hold optimistic. These figures come from the unit runs of `make pnr`. The port paths must be checked again at the top level. |
 | Reduced `cw_rsp` size | At its reduced size (`make synth CW_UNIT=rsp CW_REDUCED=1`) the responder still has 47,455 cells, over the 40,000 of one layout run. Its counts are at 2 to 4 entries already, and the rest is the get output's rotation and a 2-entry atomic FIFO of whole flits, which do not scale with a count. |
 | 4,096 nodes at the top level | The testbench has two nodes, so no test runs traffic among three or more. `nodes_4095_2730` and `nodes_0_4095` renumber the two nodes through `NODE_ID` and run every command with every notification both ways and in loopback, then 120 random commands, and the node fields of every packet and entry, a remote `NODE_ID` and `ERR_NODE` must carry the new numbers. `nodes_absent` sends every command to three numbers that neither node has. The specification gives no rule for such a packet, so the switch model drops it and the test expects `TIMEOUT`. Every other test runs on nodes 0 and 1. `+NODE0=<n>` and `+NODE1=<n>` renumber any test, but tests that build headers or check node fields by hand still expect 0 and 1 (`ntf_basic` and `mgmt_put_get` fail with 4095 and 2730). No regression test sends a packet whose destination node differs from the receiver's `NODE_ID`, for which the specification gives no rule either. The engine takes such a packet as its own (`release_unsupported` with `+NODE0=0 +NODE1=4095`). |
 | Counter saturation | A counter saturates at 0xffffffff only after 2^32 events, which no test reaches, so the line is excluded from coverage with that reason (dv/cover/exclusions.txt). |
@@ -238,18 +257,18 @@ The PERF figures of `perf_latency`, `perf_rate`, `perf_bandwidth`, `perf_ntf_lat
 (see the known issues).
 
 `bash .ci/run`, which runs `make ci`, was timed on a clean clone with an empty HOME, held to 2
-cores with `taskset -c 0,1`, while a layout and a synthesis ran on the other cores of the machine.
-It passed in 40.6 minutes, against the 60 minutes required on a 2-core machine. The `[ci]` lines of
-its log give the stages:
+cores with `taskset -c 6,7`, while layouts ran on the other cores of the machine. It passed in 38.7
+minutes, against the 60 minutes required on a 2-core machine. The `[ci]` lines of its log give the
+stages:
 
 | Stage | Minutes |
 | --- | --- |
-| `make lint` | 0.3 |
+| `make lint` | 0.2 |
 | `make elab` | 0.2 |
-| `make test`, with the coverage builds | 18.0 |
-| `make coverage` | 0.2 |
-| `make formal` | 1.3 |
-| `make mutants`, 30 rows | 20.5 |
+| `make test`, with the coverage builds | 19.4 |
+| `make coverage` | 0.1 |
+| `make formal` | 1.0 |
+| `make mutants`, 30 rows | 17.6 |
 
 The flow uses Verilator 5.052, slang, Yosys with read_slang and its ABC (`yosys-abc`), SymbiYosys
 with bitwuzla for the bounded proofs, eqy, and rumur (Debian package) for the models. ccache (Debian

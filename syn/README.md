@@ -198,8 +198,8 @@ logic is checked against the same 1,042 ps budget as in the shipped run.
 
 ## Layout
 
-The full design synthesizes to about 458,000 cells, which is past the 40,000 cells that the flow
-routes in reasonable time on a shared machine, so the layout is done unit by unit. The seven units
+The full design synthesizes to about 482,000 cells, which is past the 40,000 cells up to which the
+specification takes a block whole, so the layout is done unit by unit. The seven units
 under 40,000 cells keep their full size, and `cw_gtrk`, `cw_req`, `cw_cmp` and `cw_rsp` are laid
 out at the reduced sizes above.
 
@@ -208,6 +208,7 @@ out at the reduced sizes above.
 | `make -j2 pnr` | Lays out every unit, two at a time, the full-size units first and smallest first |
 | `make pnr CW_UNIT=cmdq` | Lays out one unit |
 | `make pnr-summary` | Prints the table again from the reports in `build/pnr/` |
+| `PNR_RESUME=1 syn/pnr_unit.sh <unit> build/pnr/<unit>` | Continues a stopped run from the stage results in its folder, keeping the earlier log as `flow.before_resume.log` |
 
 Each unit runs in `build/pnr/<unit>/` with 2 cores (`PNR_NPROC`). A run ends with a per-corner
 report (`pnr_report.tcl`) on the extracted parasitics of the final layout, and the table below is
@@ -232,29 +233,47 @@ command that took a minute or more.
 ### Results
 
 The table gives the units that have been laid out to the end with the current RTL and this
-configuration, as printed by `make pnr-summary`. The machine was shared with other jobs, so the
-minutes vary between runs of the same unit.
+configuration, as printed by `make pnr-summary` (`make pnr CW_UNIT=<unit>`). `cw_gtrk` is at its
+reduced size (`CW_REDUCED=1`, 16 tags), and the others are at full size. The machine was shared
+with other jobs, so the minutes vary between runs of the same unit.
 
 | Unit | Cells after synthesis | Cells in layout | Port latency (ps) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Routed | Router DRC | Minutes | Cores |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `cw_db` | 4,857 | 6,386 | 150 | 709.4 | 89.8 | 896.8 | 4.2 | yes | 0 | 48.0 | 2 |
 | `cw_cmdq` | 4,327 | 5,997 (12 macros) | 150 | 1,038.9 | 75.5 | 1,353.3 | 16.8 | yes | 0 | 49.5 | 2 |
+| `cw_reg` | 22,371 | 22,687 | 150 | 937.7 | 55.9 | 1,290.1 | 14.8 | yes | 0 | 83.3 | 3 |
+| `cw_ntf` | 22,672 | 25,859 (14 macros) | 150 | 71.0 | 94.7 | 585.5 | 26.9 | yes | 0 | 138.4 | 2 |
+| `cw_gtrk`, reduced | 30,027 | 29,804 | 150 | 12.3 | 84.3 | 524.1 | 36.4 | yes | 0 | 92.8 | 3 |
+| `cw_axm` | 8,929 | 11,386 | 150 | 623.6 | 70.8 | 857.7 | 0.2 | yes | 0 | 46.6 | 2 |
 
-The worst hold path at the fast corner ends at an output in both units (`m_cmd_data[56]` of
-`cw_db`, `m_cmd_data[68]` of `cw_cmdq`). The register tree of `cw_db` is 141 ps to 164 ps at the
-slow corner, and that of `cw_cmdq` 159 ps to 220 ps, the longest branch ending at a macro's read
-clock. Both are close to the 150 ps of port latency.
+The worst setup path of `cw_ntf` and `cw_gtrk` runs from an input straight to an output (`rst_n`
+to `td_idle`, and `wdone_tag` through the end of a get to `ntf_entry`), so it is given both port
+delays of 781 ps and has 1,042 ps for its logic. The worst register path has 568.4 ps of slack in
+`cw_ntf` and 381.5 ps in `cw_gtrk` at the slow corner. The reduced `cw_gtrk` selects among 16 tags
+where the shipped unit selects among 256, so its `wdone_tag` to `ntf_entry` path is shallower than
+the shipped one (see Reduced sizes). The worst hold path at the fast corner ends at an output in
+`cw_db`, `cw_cmdq`, `cw_reg` (`ctx_priv[207]`), `cw_axm` (`m_rd_data[251]`, with 0.2 ps) and `cw_gtrk`
+(`clm_res_addr[30]`), and at a macro of the ring table in `cw_ntf`.
 
-The other units have not been laid out to the end with the current RTL. `cw_axm` passed on earlier
-RTL, and the figures of that run no longer apply.
+The register trees at the slow corner are 141 ps to 164 ps in `cw_db`, 159 ps to 220 ps in
+`cw_cmdq`, 219 ps to 253 ps in `cw_reg`, 171 ps to 196 ps in `cw_axm`, 227 ps to 307 ps in `cw_ntf` (the longest branch ends at a
+macro's read clock) and 268 ps to 308 ps in `cw_gtrk`, against the 150 ps of port latency that every
+one of these units uses (see Constraints).
+
+The `cw_gtrk` run was stopped by the kernel for lack of memory 3.7 minutes into detailed routing,
+while two other layouts ran, and was continued from its global routing result with `PNR_RESUME=1`
+(see Layout). Its minutes are the sum of the stages in `stages.txt`, without the stopped attempt.
+
+These units have not been laid out to the end with the current RTL, because the runs above took the
+memory and cores of the machine. The detailed routing of `cw_ntf` and `cw_gtrk` peaked at 10.3 GB
+and 10.2 GB.
 
 | Unit | State |
 | --- | --- |
-| `cw_reg` | Not finished when this table was written, in detailed routing. Clock tree synthesis passed with 150 ps of port latency against its own tree of 219 ps to 253 ps at the slow corner. |
-| `cw_net` | Not finished when this table was written, with 350 ps of port latency, in pin access of detailed routing. Clock tree synthesis and the hold repair after global routing passed. |
-| `cw_axm` | Not finished when this table was written, in global routing |
-| `cw_ntf`, `cw_tlb` | Not started, because the cores were taken by the runs above |
-| `cw_gtrk`, `cw_req`, `cw_cmp`, `cw_rsp` | Not started at their reduced sizes, for the same reason |
+| `cw_net` | Not finished. An earlier run with 350 ps of port latency passed clock tree synthesis, the hold repair after global routing and global routing, and was stopped in detailed routing when its machine was shut down. |
+| `cw_tlb` | Not laid out. An earlier run was stopped in placement to free memory. |
+| `cw_req` | Not finished at its reduced size. Its run was in detailed routing when these notes were written. |
+| `cw_cmp`, `cw_rsp` | Not started at their reduced sizes. The reduced `cw_rsp` has 47,455 cells, over the 40,000 of one run (see Reduced sizes). |
 
 ### Run time
 
@@ -262,15 +281,22 @@ Most of a run is pin access and detailed routing. The flow computes pin access t
 routing and again at the start of detailed routing, and each pass takes about as long as the other.
 The figures are wall-clock minutes from `stages.txt`, `steps.txt` and the router log of each run.
 
-| Unit | Pin access before global routing | Pin access in detailed routing | Detailed routing iterations | Whole run |
+| Unit | Pin access before global routing | Pin access in detailed routing | Detailed routing | Whole run |
 | --- | --- | --- | --- | --- |
 | `cw_db` | 6.2 | 4.1 | 27.0 | 48.0 |
 | `cw_cmdq` | 1.6 | 1.7 | 38.4 | 49.5 |
-| `cw_reg` | 23.4 | 23.3 | 51.0 and 45.7 for the first two | not finished |
-| `cw_net` | 87.2 | over 45 | not reached | not finished |
+| `cw_reg` | 6.7 | skipped | 62.2 | 83.3 |
+| `cw_ntf` | 8.4 | skipped | 108.9 | 138.4 |
+| `cw_gtrk`, reduced | 10.7 | skipped | 56.0 | 92.8 |
+| `cw_axm` | 3.9 | skipped | 32.0 | 46.6 |
 
-Hold repair after global routing took 30 minutes in `cw_net`, which inserted 626 buffers, mostly
-on outputs, and under a minute in the other units. Placement and clock tree synthesis take under 10
+The `cw_reg`, `cw_ntf`, `cw_gtrk` and `cw_axm` runs route with `-no_pin_access` (below), so detailed routing
+starts from the access points that global routing stored. An earlier `cw_reg` run without that
+setting spent 23.4 and 23.3 minutes in the two pin access passes on a more heavily loaded machine.
+
+Hold repair after global routing took 30 minutes in the earlier `cw_net` run, which inserted 626
+buffers, mostly on outputs, 4.1 minutes in `cw_gtrk`, where it also repaired setup, and under a
+minute in the other units. Placement and clock tree synthesis take under 10
 minutes in every unit.
 
 Two settings were tried on `cw_db` alone.
