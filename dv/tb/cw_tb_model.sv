@@ -1799,7 +1799,6 @@ package cw_tb_model_pkg;
     function void ring_entry(int node, longint unsigned addr, logic [127:0] entry,
                              ref open_write_t snapshot[$], input bit failed = 0);
       int ctx;
-      int triggers_before;
       bit irq;
       int expected_index;
       bit expected_phase;
@@ -1837,9 +1836,8 @@ package cw_tb_model_pkg;
       end
 
       // Send the MSI after the entry while a failed MSI is pending and no other MSI is decided
-      triggers_before = msi_triggers[node][ctx].size();
       if (irq) irq_entry(node, ctx, addr);
-      if (rings[node][ctx].irq_retry && triggers_before == 0 && msi_triggers[node][ctx].size() == 0)
+      if (rings[node][ctx].irq_retry && msi_triggers[node][ctx].size() == 0)
         force_msi(node, ctx, addr);
     endfunction
 
