@@ -160,6 +160,7 @@ module cw_gtrk (
   reg [RESV_W-1:0] resv_reg[0:CW_NUM_TAGS-1];
   reg [CW_LEN_W-1:0] left_reg[0:CW_NUM_TAGS-1];
   reg [CW_CTX_W-1:0] ctx_reg[0:CW_NUM_TAGS-1];
+  reg [CW_NUM_TAGS-1:0] abort_match_reg;
 
   // Offer a free tag
   wire pool_avail;
@@ -281,15 +282,12 @@ module cw_gtrk (
 
   // Look up the teardown flag
   reg abort_valid_reg;
-  reg [CW_CTX_W-1:0] abort_ctx_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       abort_valid_reg <= 1'b0;
-      abort_ctx_reg   <= {CW_CTX_W{1'b0}};
     end else begin
       abort_valid_reg <= ctx_teardown[td_ctx];
-      abort_ctx_reg   <= td_ctx;
     end
   end
 
@@ -331,7 +329,7 @@ module cw_gtrk (
   wire [RESV_W-1:0] claim_resv = resv_reg[claim_tag_reg];
   wire claim_get = get_reg[claim_tag_reg];
   wire claim_amo = amo_reg[claim_tag_reg];
-  wire claim_aborts = abort_valid_reg && (ctx_reg[claim_tag_reg] == abort_ctx_reg);
+  wire claim_aborts = abort_valid_reg && abort_match_reg[claim_tag_reg];
   wire claim_times_out = tmo_hit && (scan_tag == claim_tag_reg);
   wire claim_write_ends = wdone_ends && (wdone_index == claim_tag_reg);
   reg claim_kind_ok;
@@ -473,7 +471,7 @@ module cw_gtrk (
   generate
     for (tag_index = 0; tag_index < CW_NUM_TAGS; tag_index = tag_index + 1) begin : g_abort
       assign abort_set[tag_index] = abort_valid_reg && busy_reg[tag_index] &&
-          (ctx_reg[tag_index] == abort_ctx_reg) && !failed_reg[tag_index] &&
+          abort_match_reg[tag_index] && !failed_reg[tag_index] &&
           !done_reg[tag_index] && !ending_reg[tag_index] &&
           !(wdone_ends && (wdone_index == tag_index)) &&
           !(tmo_hit && (scan_tag == tag_index));
@@ -771,16 +769,33 @@ module cw_gtrk (
 
   // Look for a busy tag of the context
   // A tag taken in this cycle is matched on the allocation port because it is not busy yet.
+  wire [CW_NUM_TAGS-1:0] ctx_match;
   wire [CW_NUM_TAGS-1:0] td_match;
+  wire td_alloc_match = (alloc_ctx == td_ctx);
+  wire td_alloc_hit = alloc_fire && td_alloc_match;
 
   generate
     for (tag_index = 0; tag_index < CW_NUM_TAGS; tag_index = tag_index + 1) begin : g_td
-      assign td_match[tag_index] = busy_reg[tag_index] && (ctx_reg[tag_index] == td_ctx);
+      assign ctx_match[tag_index] = (ctx_reg[tag_index] == td_ctx);
+      assign td_match[tag_index]  = busy_reg[tag_index] && ctx_match[tag_index];
     end
   endgenerate
 
-  wire td_alloc_hit = alloc_fire && (alloc_ctx == td_ctx);
   wire td_hit = (td_match != {CW_NUM_TAGS{1'b0}}) || td_alloc_hit || queue_hit;
+
+  // Register the match for the abort stage
+  // A tag allocated in this cycle takes the allocation port's compare, because its context
+  // register is written at the same edge.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      abort_match_reg <= {CW_NUM_TAGS{1'b0}};
+    end else begin
+      abort_match_reg <= ctx_match;
+      if (alloc_fire) begin
+        abort_match_reg[pool_tag] <= td_alloc_match;
+      end
+    end
+  end
 
   // Answer for the checked context only
   reg td_clear_reg;
