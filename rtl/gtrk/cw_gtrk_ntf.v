@@ -259,6 +259,8 @@ module cw_gtrk_ntf (
 
   // Present a fast completion at once when nothing else is offered, and hold it while the
   // engine is busy. The queue waits behind a held one, so an offered request never changes.
+  // The common skid buffer is not used here because its output is registered, which would
+  // present the completion a cycle after its final B and add that cycle to the entry latency.
   reg fast_hold_reg;
   reg [OUT_W-1:0] fast_data_reg;
   wire [OUT_W-1:0] fast_data = {fast_ctx, fast_irq, fast_entry};
