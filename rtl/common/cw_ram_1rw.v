@@ -20,9 +20,10 @@ module cw_ram_1rw #(
   input wire wr;
   input wire [ADDR_W-1:0] addr;
   input wire [WIDTH-1:0] wr_data;
-  output reg [WIDTH-1:0] rd_data;
+  output wire [WIDTH-1:0] rd_data;
 
   reg [WIDTH-1:0] mem_reg[0:DEPTH-1];
+  reg [WIDTH-1:0] rd_data_reg;
 
   always @(posedge clk) begin
     if (en && wr) begin
@@ -32,8 +33,10 @@ module cw_ram_1rw #(
 
   always @(posedge clk) begin
     if (en && !wr) begin
-      rd_data <= mem_reg[addr];
+      rd_data_reg <= mem_reg[addr];
     end
   end
+
+  assign rd_data = rd_data_reg;
 
 endmodule
