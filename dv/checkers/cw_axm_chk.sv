@@ -1,8 +1,8 @@
 // AXI master checker
 
 module cw_axm_chk #(
-    parameter int RDN = 3,
-    parameter int WRN = 4,
+    parameter int READ_CLIENTS = 3,
+    parameter int WRITE_CLIENTS = 4,
     parameter int ReadIds = 32
 ) (
     clk,
@@ -78,20 +78,20 @@ module cw_axm_chk #(
   input logic m_axi_rvalid;
   input logic m_axi_rready;
 
-  input logic [RDN-1:0] s_rd_valid;
-  input logic [RDN-1:0] s_rd_ready;
-  input logic [RDN*CW_ADDR_W-1:0] s_rd_addr;
-  input logic [RDN*CW_AXI_LEN_W-1:0] s_rd_len;
-  input logic [RDN*CW_RD_TAG_W-1:0] s_rd_tag;
+  input logic [READ_CLIENTS-1:0] s_rd_valid;
+  input logic [READ_CLIENTS-1:0] s_rd_ready;
+  input logic [READ_CLIENTS*CW_ADDR_W-1:0] s_rd_addr;
+  input logic [READ_CLIENTS*CW_AXI_LEN_W-1:0] s_rd_len;
+  input logic [READ_CLIENTS*CW_RD_TAG_W-1:0] s_rd_tag;
   input logic [CW_RD_IDS-1:0] id_free;
   input logic ar_room;
-  input logic [RDN-1:0] m_rd_valid;
-  input logic [WRN-1:0] s_wr_awready;
-  input logic [WRN-1:0] s_wr_wready;
-  input logic [WRN-1:0] m_wr_bvalid;
+  input logic [READ_CLIENTS-1:0] m_rd_valid;
+  input logic [WRITE_CLIENTS-1:0] s_wr_awready;
+  input logic [WRITE_CLIENTS-1:0] s_wr_wready;
+  input logic [WRITE_CLIENTS-1:0] m_wr_bvalid;
 
   localparam int WalkClient = CW_RD_CLIENT_TLB;
-  localparam logic [RDN-1:0] WalkMask = RDN'(1) << WalkClient;
+  localparam logic [READ_CLIENTS-1:0] WalkMask = READ_CLIENTS'(1) << WalkClient;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -245,7 +245,7 @@ module cw_axm_chk #(
   assert property (walk_waits && ar_room |-> s_rd_ready[WalkClient]);
 
   // Clients hold their requests until taken
-  for (genvar c = 0; c < RDN; c++) begin : g_client
+  for (genvar c = 0; c < READ_CLIENTS; c++) begin : g_client
     client_rd_stable :
     assert property (s_rd_valid[c] && !s_rd_ready[c] |=> s_rd_valid[c] && $stable(
         {s_rd_addr[c*48+:48], s_rd_len[c*8+:8], s_rd_tag[c*8+:8]}
@@ -261,15 +261,15 @@ module cw_axm_chk #(
 
   // Alternate payload grants while both clients wait. A client passed over by
   // one grant takes the next, so neither the requester nor the responder starves.
-  localparam logic [RDN-1:0] PayloadMask = ~WalkMask;
-  logic [RDN-1:0] passed_over;
-  wire  [RDN-1:0] payload_grant = s_rd_valid & s_rd_ready & PayloadMask;
+  localparam logic [READ_CLIENTS-1:0] PayloadMask = ~WalkMask;
+  logic [READ_CLIENTS-1:0] passed_over;
+  wire  [READ_CLIENTS-1:0] payload_grant = s_rd_valid & s_rd_ready & PayloadMask;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       passed_over <= '0;
     end else begin
-      for (int c = 0; c < RDN; c++) begin
+      for (int c = 0; c < READ_CLIENTS; c++) begin
         if (payload_grant[c]) begin
           passed_over[c] <= 1'b0;
         end else if (payload_grant != '0 && s_rd_valid[c] && PayloadMask[c]) begin

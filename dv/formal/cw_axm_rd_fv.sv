@@ -17,7 +17,7 @@ module cw_axm_rd_fv (
 
   `include "cw_rma_defs.vh"
 
-  localparam integer RDN = CW_RD_CLIENTS;
+  localparam integer READ_CLIENTS = CW_RD_CLIENTS;
   localparam integer IDS = 1 << CW_AXI_ID_W;
 
   input wire clk;
@@ -28,10 +28,10 @@ module cw_axm_rd_fv (
   input wire [CW_AXI_RESP_W-1:0] m_axi_rresp;
   input wire m_axi_rlast;
   input wire m_axi_rvalid;
-  input wire [RDN-1:0] s_rd_valid;
-  input wire [RDN*CW_ADDR_W-1:0] s_rd_addr;
-  input wire [RDN*CW_AXI_LEN_W-1:0] s_rd_len;
-  input wire [RDN*CW_RD_TAG_W-1:0] s_rd_tag;
+  input wire [READ_CLIENTS-1:0] s_rd_valid;
+  input wire [READ_CLIENTS*CW_ADDR_W-1:0] s_rd_addr;
+  input wire [READ_CLIENTS*CW_AXI_LEN_W-1:0] s_rd_len;
+  input wire [READ_CLIENTS*CW_RD_TAG_W-1:0] s_rd_tag;
 
   wire [CW_AXI_ID_W-1:0] m_axi_arid;
   wire [CW_ADDR_W-1:0] m_axi_araddr;
@@ -40,15 +40,15 @@ module cw_axm_rd_fv (
   wire [CW_AXI_BURST_W-1:0] m_axi_arburst;
   wire m_axi_arvalid;
   wire m_axi_rready;
-  wire [RDN-1:0] s_rd_ready;
-  wire [RDN-1:0] m_rd_valid;
+  wire [READ_CLIENTS-1:0] s_rd_ready;
+  wire [READ_CLIENTS-1:0] m_rd_valid;
   wire [CW_BEAT_W-1:0] m_rd_data;
   wire [CW_AXI_RESP_W-1:0] m_rd_resp;
   wire m_rd_last;
   wire [CW_RD_TAG_W-1:0] m_rd_tag;
 
   cw_axm_rd #(
-      .RDN(RDN)
+      .READ_CLIENTS(READ_CLIENTS)
   ) u_rd (
       .clk          (clk),
       .rst_n        (rst_n),

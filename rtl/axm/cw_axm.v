@@ -1,8 +1,8 @@
 // Host AXI4 master
 
 module cw_axm #(
-    parameter integer RDN = 3,
-    parameter integer WRN = 4
+    parameter integer READ_CLIENTS  = 3,
+    parameter integer WRITE_CLIENTS = 4
 ) (
     clk,
     rst_n,
@@ -97,35 +97,35 @@ module cw_axm #(
   output wire m_axi_rready;
 
   // Read clients
-  input wire [RDN-1:0] s_rd_valid;
-  output wire [RDN-1:0] s_rd_ready;
-  input wire [RDN*CW_ADDR_W-1:0] s_rd_addr;
-  input wire [RDN*CW_AXI_LEN_W-1:0] s_rd_len;
-  input wire [RDN*CW_RD_TAG_W-1:0] s_rd_tag;
-  output wire [RDN-1:0] m_rd_valid;
+  input wire [READ_CLIENTS-1:0] s_rd_valid;
+  output wire [READ_CLIENTS-1:0] s_rd_ready;
+  input wire [READ_CLIENTS*CW_ADDR_W-1:0] s_rd_addr;
+  input wire [READ_CLIENTS*CW_AXI_LEN_W-1:0] s_rd_len;
+  input wire [READ_CLIENTS*CW_RD_TAG_W-1:0] s_rd_tag;
+  output wire [READ_CLIENTS-1:0] m_rd_valid;
   output wire [CW_BEAT_W-1:0] m_rd_data;
   output wire [CW_AXI_RESP_W-1:0] m_rd_resp;
   output wire m_rd_last;
   output wire [CW_RD_TAG_W-1:0] m_rd_tag;
 
   // Write clients
-  input wire [WRN-1:0] s_wr_awvalid;
-  output wire [WRN-1:0] s_wr_awready;
-  input wire [WRN*CW_ADDR_W-1:0] s_wr_awaddr;
-  input wire [WRN*CW_AXI_LEN_W-1:0] s_wr_awlen;
-  input wire [WRN*CW_WR_SUB_ID_W-1:0] s_wr_awid;
-  input wire [WRN-1:0] s_wr_wvalid;
-  output wire [WRN-1:0] s_wr_wready;
-  input wire [WRN*CW_BEAT_W-1:0] s_wr_wdata;
-  input wire [WRN*CW_STRB_W-1:0] s_wr_wstrb;
-  input wire [WRN-1:0] s_wr_wlast;
-  output wire [WRN-1:0] m_wr_bvalid;
+  input wire [WRITE_CLIENTS-1:0] s_wr_awvalid;
+  output wire [WRITE_CLIENTS-1:0] s_wr_awready;
+  input wire [WRITE_CLIENTS*CW_ADDR_W-1:0] s_wr_awaddr;
+  input wire [WRITE_CLIENTS*CW_AXI_LEN_W-1:0] s_wr_awlen;
+  input wire [WRITE_CLIENTS*CW_WR_SUB_ID_W-1:0] s_wr_awid;
+  input wire [WRITE_CLIENTS-1:0] s_wr_wvalid;
+  output wire [WRITE_CLIENTS-1:0] s_wr_wready;
+  input wire [WRITE_CLIENTS*CW_BEAT_W-1:0] s_wr_wdata;
+  input wire [WRITE_CLIENTS*CW_STRB_W-1:0] s_wr_wstrb;
+  input wire [WRITE_CLIENTS-1:0] s_wr_wlast;
+  output wire [WRITE_CLIENTS-1:0] m_wr_bvalid;
   output wire [CW_WR_SUB_ID_W-1:0] m_wr_bid;
   output wire [CW_AXI_RESP_W-1:0] m_wr_bresp;
 
   // Read path
   cw_axm_rd #(
-      .RDN(RDN)
+      .READ_CLIENTS(READ_CLIENTS)
   ) u_rd (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -156,7 +156,7 @@ module cw_axm #(
 
   // Write path
   cw_axm_wr #(
-      .WRN(WRN)
+      .WRITE_CLIENTS(WRITE_CLIENTS)
   ) u_wr (
       .clk          (clk),
       .rst_n        (rst_n),

@@ -1,7 +1,7 @@
 // AXI master read path
 
 module cw_axm_rd #(
-    parameter integer RDN = 3
+    parameter integer READ_CLIENTS = 3
 ) (
     clk,
     rst_n,
@@ -51,18 +51,18 @@ module cw_axm_rd #(
   output wire m_axi_rready;
 
   // Read clients
-  input wire [RDN-1:0] s_rd_valid;
-  output wire [RDN-1:0] s_rd_ready;
-  input wire [RDN*CW_ADDR_W-1:0] s_rd_addr;
-  input wire [RDN*CW_AXI_LEN_W-1:0] s_rd_len;
-  input wire [RDN*CW_RD_TAG_W-1:0] s_rd_tag;
-  output wire [RDN-1:0] m_rd_valid;
+  input wire [READ_CLIENTS-1:0] s_rd_valid;
+  output wire [READ_CLIENTS-1:0] s_rd_ready;
+  input wire [READ_CLIENTS*CW_ADDR_W-1:0] s_rd_addr;
+  input wire [READ_CLIENTS*CW_AXI_LEN_W-1:0] s_rd_len;
+  input wire [READ_CLIENTS*CW_RD_TAG_W-1:0] s_rd_tag;
+  output wire [READ_CLIENTS-1:0] m_rd_valid;
   output wire [CW_BEAT_W-1:0] m_rd_data;
   output wire [CW_AXI_RESP_W-1:0] m_rd_resp;
   output wire m_rd_last;
   output wire [CW_RD_TAG_W-1:0] m_rd_tag;
 
-  localparam integer CLIENT_W = (RDN > 1) ? $clog2(RDN) : 1;
+  localparam integer CLIENT_W = (READ_CLIENTS > 1) ? $clog2(READ_CLIENTS) : 1;
   localparam integer AR_W = CW_RD_ID_W + CW_ADDR_W + CW_AXI_LEN_W;
   localparam integer UPPER_ID_W = CW_AXI_ID_W - CW_RD_ID_W;
 
@@ -88,17 +88,17 @@ module cw_axm_rd #(
   end
 
   // Client arbitration
-  wire           tlb_request = s_rd_valid[CW_RD_CLIENT_TLB];
-  wire [RDN-1:0] shared_request = tlb_request ? {RDN{1'b0}} : s_rd_valid;
-  wire [RDN-1:0] shared_grant;
-  wire [RDN-1:0] tlb_grant = {{(RDN - 1) {1'b0}}, 1'b1} << CW_RD_CLIENT_TLB;
-  wire [RDN-1:0] grant = tlb_request ? tlb_grant : shared_grant;
-  wire           ar_slot_ready;
-  wire           ar_open = rst_n && id_available && ar_slot_ready;
-  wire           ar_fire = ar_open && (grant != {RDN{1'b0}});
+  wire                    tlb_request = s_rd_valid[CW_RD_CLIENT_TLB];
+  wire [READ_CLIENTS-1:0] shared_request = tlb_request ? {READ_CLIENTS{1'b0}} : s_rd_valid;
+  wire [READ_CLIENTS-1:0] shared_grant;
+  wire [READ_CLIENTS-1:0] tlb_grant = {{(READ_CLIENTS - 1) {1'b0}}, 1'b1} << CW_RD_CLIENT_TLB;
+  wire [READ_CLIENTS-1:0] grant = tlb_request ? tlb_grant : shared_grant;
+  wire                    ar_slot_ready;
+  wire                    ar_open = rst_n && id_available && ar_slot_ready;
+  wire                    ar_fire = ar_open && (grant != {READ_CLIENTS{1'b0}});
 
   cw_rr_arb #(
-      .N(RDN)
+      .N(READ_CLIENTS)
   ) u_arb (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -107,7 +107,7 @@ module cw_axm_rd #(
       .grant  (shared_grant)
   );
 
-  assign s_rd_ready = grant & {RDN{ar_open}};
+  assign s_rd_ready = grant & {READ_CLIENTS{ar_open}};
 
   // Select the granted request
   reg [    CLIENT_W-1:0] grant_client;
@@ -120,7 +120,7 @@ module cw_axm_rd #(
     grant_addr   = {CW_ADDR_W{1'b0}};
     grant_len    = {CW_AXI_LEN_W{1'b0}};
     grant_tag    = {CW_RD_TAG_W{1'b0}};
-    for (client = 0; client < RDN; client = client + 1) begin
+    for (client = 0; client < READ_CLIENTS; client = client + 1) begin
       if (grant[client]) begin
         grant_client = grant_client | client[CLIENT_W-1:0];
         grant_addr   = grant_addr | s_rd_addr[client*CW_ADDR_W+:CW_ADDR_W];
@@ -190,21 +190,21 @@ module cw_axm_rd #(
   end
 
   // Steer R to the owner
-  reg [RDN-1:0] rd_valid_reg;
+  reg [READ_CLIENTS-1:0] rd_valid_reg;
   reg [CW_BEAT_W-1:0] rd_data_reg;
   reg [CW_AXI_RESP_W-1:0] rd_resp_reg;
   reg rd_last_reg;
   reg [CW_RD_TAG_W-1:0] rd_tag_reg;
-  wire [RDN-1:0] r_owner_onehot = {{(RDN - 1) {1'b0}}, 1'b1} << owner_reg[r_id];
+  wire [READ_CLIENTS-1:0] r_owner_onehot = {{(READ_CLIENTS - 1) {1'b0}}, 1'b1} << owner_reg[r_id];
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rd_valid_reg <= {RDN{1'b0}};
+      rd_valid_reg <= {READ_CLIENTS{1'b0}};
       rd_resp_reg  <= CW_AXI_RESP_OKAY;
       rd_last_reg  <= 1'b0;
       rd_tag_reg   <= {CW_RD_TAG_W{1'b0}};
     end else begin
-      rd_valid_reg <= r_fire ? r_owner_onehot : {RDN{1'b0}};
+      rd_valid_reg <= r_fire ? r_owner_onehot : {READ_CLIENTS{1'b0}};
       if (r_fire) begin
         rd_resp_reg <= m_axi_rresp;
         rd_last_reg <= m_axi_rlast;
@@ -219,7 +219,7 @@ module cw_axm_rd #(
     end
   end
 
-  assign m_rd_valid = rd_valid_reg & {RDN{rst_n}};
+  assign m_rd_valid = rd_valid_reg & {READ_CLIENTS{rst_n}};
   assign m_rd_data  = rd_data_reg;
   assign m_rd_resp  = rd_resp_reg;
   assign m_rd_last  = rd_last_reg;

@@ -1,7 +1,7 @@
 // AXI master write path
 
 module cw_axm_wr #(
-    parameter integer WRN = 4
+    parameter integer WRITE_CLIENTS = 4
 ) (
     clk,
     rst_n,
@@ -60,17 +60,17 @@ module cw_axm_wr #(
   output wire m_axi_bready;
 
   // Write clients
-  input wire [WRN-1:0] s_wr_awvalid;
-  output wire [WRN-1:0] s_wr_awready;
-  input wire [WRN*CW_ADDR_W-1:0] s_wr_awaddr;
-  input wire [WRN*CW_AXI_LEN_W-1:0] s_wr_awlen;
-  input wire [WRN*CW_WR_SUB_ID_W-1:0] s_wr_awid;
-  input wire [WRN-1:0] s_wr_wvalid;
-  output wire [WRN-1:0] s_wr_wready;
-  input wire [WRN*CW_BEAT_W-1:0] s_wr_wdata;
-  input wire [WRN*CW_STRB_W-1:0] s_wr_wstrb;
-  input wire [WRN-1:0] s_wr_wlast;
-  output wire [WRN-1:0] m_wr_bvalid;
+  input wire [WRITE_CLIENTS-1:0] s_wr_awvalid;
+  output wire [WRITE_CLIENTS-1:0] s_wr_awready;
+  input wire [WRITE_CLIENTS*CW_ADDR_W-1:0] s_wr_awaddr;
+  input wire [WRITE_CLIENTS*CW_AXI_LEN_W-1:0] s_wr_awlen;
+  input wire [WRITE_CLIENTS*CW_WR_SUB_ID_W-1:0] s_wr_awid;
+  input wire [WRITE_CLIENTS-1:0] s_wr_wvalid;
+  output wire [WRITE_CLIENTS-1:0] s_wr_wready;
+  input wire [WRITE_CLIENTS*CW_BEAT_W-1:0] s_wr_wdata;
+  input wire [WRITE_CLIENTS*CW_STRB_W-1:0] s_wr_wstrb;
+  input wire [WRITE_CLIENTS-1:0] s_wr_wlast;
+  output wire [WRITE_CLIENTS-1:0] m_wr_bvalid;
   output wire [CW_WR_SUB_ID_W-1:0] m_wr_bid;
   output wire [CW_AXI_RESP_W-1:0] m_wr_bresp;
 
@@ -79,19 +79,19 @@ module cw_axm_wr #(
   localparam integer W_W = 1 + CW_STRB_W + CW_BEAT_W;
   localparam integer ORDER_DEPTH = 4;
 
-  integer           aw_index;
-  integer           w_index;
-  integer           b_index;
+  integer                     aw_index;
+  integer                     w_index;
+  integer                     b_index;
 
   // AW arbitration
-  wire    [WRN-1:0] aw_grant;
-  wire              aw_slot_ready;
-  wire              order_ready;
-  wire              aw_open = rst_n && aw_slot_ready && order_ready;
-  wire              aw_fire = aw_open && (aw_grant != {WRN{1'b0}});
+  wire    [WRITE_CLIENTS-1:0] aw_grant;
+  wire                        aw_slot_ready;
+  wire                        order_ready;
+  wire                        aw_open = rst_n && aw_slot_ready && order_ready;
+  wire                        aw_fire = aw_open && (aw_grant != {WRITE_CLIENTS{1'b0}});
 
   cw_rr_arb #(
-      .N(WRN)
+      .N(WRITE_CLIENTS)
   ) u_arb (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -100,7 +100,7 @@ module cw_axm_wr #(
       .grant  (aw_grant)
   );
 
-  assign s_wr_awready = aw_grant & {WRN{aw_open}};
+  assign s_wr_awready = aw_grant & {WRITE_CLIENTS{aw_open}};
 
   // Select the granted AW
   reg [      CLIENT_W-1:0] aw_client;
@@ -113,7 +113,7 @@ module cw_axm_wr #(
     aw_addr   = {CW_ADDR_W{1'b0}};
     aw_len    = {CW_AXI_LEN_W{1'b0}};
     aw_sub_id = {CW_WR_SUB_ID_W{1'b0}};
-    for (aw_index = 0; aw_index < WRN; aw_index = aw_index + 1) begin
+    for (aw_index = 0; aw_index < WRITE_CLIENTS; aw_index = aw_index + 1) begin
       if (aw_grant[aw_index]) begin
         aw_client = aw_client | aw_index[CLIENT_W-1:0];
         aw_addr   = aw_addr | s_wr_awaddr[aw_index*CW_ADDR_W+:CW_ADDR_W];
@@ -157,7 +157,7 @@ module cw_axm_wr #(
   wire                w_slot_ready;
   wire                w_open = rst_n && w_owned && w_slot_ready;
 
-  assign s_wr_wready = ({{(WRN - 1) {1'b0}}, 1'b1} << w_client) & {WRN{w_open}};
+  assign s_wr_wready = ({{(WRITE_CLIENTS - 1) {1'b0}}, 1'b1} << w_client) & {WRITE_CLIENTS{w_open}};
 
   // Select the owner's W beat
   reg           w_valid;
@@ -166,7 +166,7 @@ module cw_axm_wr #(
   always @* begin
     w_valid = 1'b0;
     w_beat  = {W_W{1'b0}};
-    for (w_index = 0; w_index < WRN; w_index = w_index + 1) begin
+    for (w_index = 0; w_index < WRITE_CLIENTS; w_index = w_index + 1) begin
       if (w_client == w_index[CLIENT_W-1:0]) begin
         w_valid = s_wr_wvalid[w_index];
         w_beat = {
@@ -226,25 +226,25 @@ module cw_axm_wr #(
   assign m_axi_wvalid = w_out_valid && rst_n;
 
   // Steer B by client
-  wire [CLIENT_W-1:0] b_client = m_axi_bid[CW_AXI_ID_W-1:CW_WR_SUB_ID_W];
-  reg  [     WRN-1:0] b_onehot;
+  wire [     CLIENT_W-1:0] b_client = m_axi_bid[CW_AXI_ID_W-1:CW_WR_SUB_ID_W];
+  reg  [WRITE_CLIENTS-1:0] b_onehot;
 
   always @* begin
-    b_onehot = {WRN{1'b0}};
-    for (b_index = 0; b_index < WRN; b_index = b_index + 1) begin
+    b_onehot = {WRITE_CLIENTS{1'b0}};
+    for (b_index = 0; b_index < WRITE_CLIENTS; b_index = b_index + 1) begin
       if (b_client == b_index[CLIENT_W-1:0]) begin
         b_onehot[b_index] = m_axi_bvalid;
       end
     end
   end
 
-  reg [           WRN-1:0] b_valid_reg;
+  reg [ WRITE_CLIENTS-1:0] b_valid_reg;
   reg [CW_WR_SUB_ID_W-1:0] b_id_reg;
   reg [ CW_AXI_RESP_W-1:0] b_resp_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      b_valid_reg <= {WRN{1'b0}};
+      b_valid_reg <= {WRITE_CLIENTS{1'b0}};
       b_id_reg    <= {CW_WR_SUB_ID_W{1'b0}};
       b_resp_reg  <= CW_AXI_RESP_OKAY;
     end else begin
@@ -257,7 +257,7 @@ module cw_axm_wr #(
   end
 
   assign m_axi_bready = rst_n;
-  assign m_wr_bvalid  = b_valid_reg & {WRN{rst_n}};
+  assign m_wr_bvalid  = b_valid_reg & {WRITE_CLIENTS{rst_n}};
   assign m_wr_bid     = b_id_reg;
   assign m_wr_bresp   = b_resp_reg;
 
