@@ -124,16 +124,16 @@ module cw_gtrk (
   localparam [RESV_W-1:0] RESV_MAX = {RESV_W{1'b1}};
 
   // Descriptor layout
-  localparam integer D_CTX_LSB = 0;
-  localparam integer D_CMD_LSB = D_CTX_LSB + CW_CTX_W;
-  localparam integer D_NODE_LSB = D_CMD_LSB + CW_CMD_W;
-  localparam integer D_PEER_LSB = D_NODE_LSB + CW_NODE_W;
-  localparam integer D_ADDR_LSB = D_PEER_LSB + CW_CTX_W;
-  localparam integer D_LEN_LSB = D_ADDR_LSB + CW_ADDR_W;
-  localparam integer D_IRQ_BIT = D_LEN_LSB + CW_LEN_W;
-  localparam integer D_NTF_EN_LSB = D_IRQ_BIT + 1;
-  localparam integer D_BYPASS_BIT = D_NTF_EN_LSB + CW_NTF_EN_W;
-  localparam integer D_W = D_BYPASS_BIT + 1;
+  localparam integer DESC_CTX_LSB = 0;
+  localparam integer DESC_CMD_LSB = DESC_CTX_LSB + CW_CTX_W;
+  localparam integer DESC_NODE_LSB = DESC_CMD_LSB + CW_CMD_W;
+  localparam integer DESC_PEER_LSB = DESC_NODE_LSB + CW_NODE_W;
+  localparam integer DESC_ADDR_LSB = DESC_PEER_LSB + CW_CTX_W;
+  localparam integer DESC_LEN_LSB = DESC_ADDR_LSB + CW_ADDR_W;
+  localparam integer DESC_IRQ_BIT = DESC_LEN_LSB + CW_LEN_W;
+  localparam integer DESC_NTF_EN_LSB = DESC_IRQ_BIT + 1;
+  localparam integer DESC_BYPASS_BIT = DESC_NTF_EN_LSB + CW_NTF_EN_W;
+  localparam integer DESC_W = DESC_BYPASS_BIT + 1;
 
   localparam integer ADDR_HIGH_W = CW_ADDR_W - CW_OFS_W;
 
@@ -219,22 +219,22 @@ module cw_gtrk (
   // Claims read it first, and the end stage reads it in other cycles.
   wire ntf_rd_en;
   wire [CW_TAG_INDEX_W-1:0] ntf_rd_tag;
-  wire [D_W-1:0] desc_wr_data;
-  wire [D_W-1:0] desc;
+  wire [DESC_W-1:0] desc_wr_data;
+  wire [DESC_W-1:0] desc;
 
-  assign desc_wr_data[D_CTX_LSB+:CW_CTX_W] = alloc_ctx;
-  assign desc_wr_data[D_CMD_LSB+:CW_CMD_W] = alloc_cmd;
-  assign desc_wr_data[D_NODE_LSB+:CW_NODE_W] = alloc_node;
-  assign desc_wr_data[D_PEER_LSB+:CW_CTX_W] = alloc_peer_ctx;
-  assign desc_wr_data[D_ADDR_LSB+:CW_ADDR_W] = alloc_addr;
-  assign desc_wr_data[D_LEN_LSB+:CW_LEN_W] = alloc_len;
-  assign desc_wr_data[D_IRQ_BIT] = alloc_irq;
-  assign desc_wr_data[D_NTF_EN_LSB+:CW_NTF_EN_W] = alloc_ntf_en;
-  assign desc_wr_data[D_BYPASS_BIT] = alloc_bypass;
+  assign desc_wr_data[DESC_CTX_LSB+:CW_CTX_W] = alloc_ctx;
+  assign desc_wr_data[DESC_CMD_LSB+:CW_CMD_W] = alloc_cmd;
+  assign desc_wr_data[DESC_NODE_LSB+:CW_NODE_W] = alloc_node;
+  assign desc_wr_data[DESC_PEER_LSB+:CW_CTX_W] = alloc_peer_ctx;
+  assign desc_wr_data[DESC_ADDR_LSB+:CW_ADDR_W] = alloc_addr;
+  assign desc_wr_data[DESC_LEN_LSB+:CW_LEN_W] = alloc_len;
+  assign desc_wr_data[DESC_IRQ_BIT] = alloc_irq;
+  assign desc_wr_data[DESC_NTF_EN_LSB+:CW_NTF_EN_W] = alloc_ntf_en;
+  assign desc_wr_data[DESC_BYPASS_BIT] = alloc_bypass;
 
   cw_ram_1r1w #(
       .DEPTH(CW_NUM_TAGS),
-      .WIDTH(D_W)
+      .WIDTH(DESC_W)
   ) u_desc (
       .clk    (clk),
       .wr_en  (alloc_fire),
@@ -245,8 +245,8 @@ module cw_gtrk (
       .rd_data(desc)
   );
 
-  wire [CW_CTX_W-1:0] desc_ctx = desc[D_CTX_LSB+:CW_CTX_W];
-  wire [CW_ADDR_W-1:0] desc_addr = desc[D_ADDR_LSB+:CW_ADDR_W];
+  wire [CW_CTX_W-1:0] desc_ctx = desc[DESC_CTX_LSB+:CW_CTX_W];
+  wire [CW_ADDR_W-1:0] desc_addr = desc[DESC_ADDR_LSB+:CW_ADDR_W];
 
   // Register the claim
   reg claim_valid_reg;
@@ -400,7 +400,7 @@ module cw_gtrk (
     if (claim_valid_reg) begin
       res_addr_reg <= {addr_high_sum, addr_low_sum[CW_OFS_W-1:0]};
       res_ctx_reg    <= desc_ctx;
-      res_bypass_reg <= desc[D_BYPASS_BIT];
+      res_bypass_reg <= desc[DESC_BYPASS_BIT];
     end
   end
 
@@ -412,18 +412,18 @@ module cw_gtrk (
 
   // Hold a get's completion entry at a chunk claim
   // The claim reads the descriptor anyway, and the final B then need not wait for a read.
-  wire claim_hold = claim_chunk && desc[D_NTF_EN_LSB+CW_NTF_EN_CMP];
+  wire claim_hold = claim_chunk && desc[DESC_NTF_EN_LSB+CW_NTF_EN_CMP];
 
   wire [CW_NE_W-1:0] hold_capture_entry;
   assign hold_capture_entry[CW_NE_DATA_LSB+:CW_WORD_W] = {
     {(CW_WORD_W - CW_ADDR_W) {1'b0}}, desc_addr
   };
   assign hold_capture_entry[CW_NE_AUX_LSB+:CW_AUX_W] = {CW_AUX_W{1'b0}};
-  assign hold_capture_entry[CW_NE_PEER_NODE_LSB+:CW_NODE_W] = desc[D_NODE_LSB+:CW_NODE_W];
-  assign hold_capture_entry[CW_NE_PEER_CTX_LSB+:CW_CTX_W] = desc[D_PEER_LSB+:CW_CTX_W];
-  assign hold_capture_entry[CW_NE_CMD_LSB+:CW_CMD_W] = desc[D_CMD_LSB+:CW_CMD_W];
+  assign hold_capture_entry[CW_NE_PEER_NODE_LSB+:CW_NODE_W] = desc[DESC_NODE_LSB+:CW_NODE_W];
+  assign hold_capture_entry[CW_NE_PEER_CTX_LSB+:CW_CTX_W] = desc[DESC_PEER_LSB+:CW_CTX_W];
+  assign hold_capture_entry[CW_NE_CMD_LSB+:CW_CMD_W] = desc[DESC_CMD_LSB+:CW_CMD_W];
   assign hold_capture_entry[CW_NE_KIND_LSB+:CW_NE_KIND_W] = CW_NE_KIND_CMP;
-  assign hold_capture_entry[CW_NE_LEN_LSB+:CW_LEN_W] = desc[D_LEN_LSB+:CW_LEN_W];
+  assign hold_capture_entry[CW_NE_LEN_LSB+:CW_LEN_W] = desc[DESC_LEN_LSB+:CW_LEN_W];
   assign hold_capture_entry[CW_NE_W-1:CW_NE_BODY_W] = {(CW_NE_W - CW_NE_BODY_W) {1'b0}};
 
   wire hold_hit;
@@ -439,7 +439,7 @@ module cw_gtrk (
       .capture_tag  (claim_tag_reg),
       .capture_gen  (claim_gen_reg),
       .capture_ctx  (desc_ctx),
-      .capture_irq  (desc[D_IRQ_BIT]),
+      .capture_irq  (desc[DESC_IRQ_BIT]),
       .capture_entry(hold_capture_entry),
       .look_tag     (wdone_index),
       .look_gen     (wdone_gen),
@@ -513,13 +513,13 @@ module cw_gtrk (
       .rd_en        (ntf_rd_en),
       .rd_tag       (ntf_rd_tag),
       .desc_ctx     (desc_ctx),
-      .desc_cmd     (desc[D_CMD_LSB+:CW_CMD_W]),
-      .desc_node    (desc[D_NODE_LSB+:CW_NODE_W]),
-      .desc_peer_ctx(desc[D_PEER_LSB+:CW_CTX_W]),
+      .desc_cmd     (desc[DESC_CMD_LSB+:CW_CMD_W]),
+      .desc_node    (desc[DESC_NODE_LSB+:CW_NODE_W]),
+      .desc_peer_ctx(desc[DESC_PEER_LSB+:CW_CTX_W]),
       .desc_addr    (desc_addr),
-      .desc_len     (desc[D_LEN_LSB+:CW_LEN_W]),
-      .desc_irq     (desc[D_IRQ_BIT]),
-      .desc_ntf_en  (desc[D_NTF_EN_LSB+:CW_NTF_EN_W]),
+      .desc_len     (desc[DESC_LEN_LSB+:CW_LEN_W]),
+      .desc_irq     (desc[DESC_IRQ_BIT]),
+      .desc_ntf_en  (desc[DESC_NTF_EN_LSB+:CW_NTF_EN_W]),
       .desc_value   (value_rd_data),
       .direct_stage (claim_valid_reg),
       .direct_valid (direct_end),
