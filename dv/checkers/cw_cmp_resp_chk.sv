@@ -44,8 +44,8 @@ module cw_cmp_resp_chk (
     head_tag,
     stream,
     stream_last,
-    bf_end,
-    bf_phantom,
+    buffered_end,
+    buffered_phantom,
     m_rlk_valid,
     m_rlk_ready,
     m_rlk_page,
@@ -122,8 +122,8 @@ module cw_cmp_resp_chk (
   input logic [CW_TAG_W-1:0] head_tag;
   input logic stream;
   input logic stream_last;
-  input logic bf_end;
-  input logic bf_phantom;
+  input logic buffered_end;
+  input logic buffered_phantom;
 
   input logic m_rlk_valid;
   input logic m_rlk_ready;
@@ -197,7 +197,7 @@ module cw_cmp_resp_chk (
   a_job_room :
   assert property (job_valid |-> job_push_ready);
   a_stream_clean :
-  assert property (stream |-> !bf_phantom && (!bf_end || stream_last));
+  assert property (stream |-> !buffered_phantom && (!buffered_end || stream_last));
 
   // Write only accepted chunks, and report each once
   a_write_claimed :
@@ -426,8 +426,8 @@ bind cw_cmp_resp cw_cmp_resp_chk u_cw_cmp_resp_chk (
     .head_tag       (u_rwrite.head_tag),
     .stream         (u_rwrite.stream),
     .stream_last    (u_rwrite.stream_last),
-    .bf_end         (u_rwrite.bf_end),
-    .bf_phantom     (u_rwrite.bf_phantom),
+    .buffered_end   (u_rwrite.buffered_end),
+    .buffered_phantom(u_rwrite.buffered_phantom),
     .m_rlk_valid    (m_rlk_valid),
     .m_rlk_ready    (m_rlk_ready),
     .m_rlk_page     (m_rlk_page),

@@ -56,7 +56,7 @@ module cw_cmp_rwrite #(
 
   `include "cw_rma_defs.vh"
 
-  localparam integer SEQ_N = 1 << SEQ_W;
+  localparam integer SEQ_COUNT = 1 << SEQ_W;
   localparam integer LANE_W = $clog2(CW_STRB_W);
   localparam integer CHUNK_LSB = $clog2(CW_CHUNK_BYTES);
   localparam integer BEAT_ADDR_W = CW_ADDR_W - LANE_W;
@@ -71,25 +71,25 @@ module cw_cmp_rwrite #(
   localparam integer W_PAYLOAD_W = CW_BEAT_W + CW_STRB_W + 1;
 
   // Job entry layout
-  localparam integer J_OK_BIT = 0;
-  localparam integer J_FORMED_BIT = 1;
-  localparam integer J_DRAIN_BIT = 2;
-  localparam integer J_XLAT_BIT = 3;
-  localparam integer J_SEQ_LSB = 4;
-  localparam integer J_TAG_LSB = J_SEQ_LSB + SEQ_W;
-  localparam integer J_GEN_LSB = J_TAG_LSB + CW_TAG_W;
-  localparam integer J_LEN_LSB = J_GEN_LSB + CW_GEN_W;
-  localparam integer J_BEAT_ADDR_LSB = J_LEN_LSB + CW_LEN_W;
-  localparam integer J_LAST_BEAT_LSB = J_BEAT_ADDR_LSB + BEAT_ADDR_W;
-  localparam integer J_FIRST_LANE_LSB = J_LAST_BEAT_LSB + BEAT_INDEX_W;
-  localparam integer J_LAST_LANE_LSB = J_FIRST_LANE_LSB + LANE_W;
-  localparam integer J_EXPECT_LSB = J_LAST_LANE_LSB + LANE_W;
-  localparam integer JOB_W = J_EXPECT_LSB + PKT_BEATS_W;
+  localparam integer JOB_OK_BIT = 0;
+  localparam integer JOB_FORMED_BIT = 1;
+  localparam integer JOB_DRAIN_BIT = 2;
+  localparam integer JOB_XLAT_BIT = 3;
+  localparam integer JOB_SEQ_LSB = 4;
+  localparam integer JOB_TAG_LSB = JOB_SEQ_LSB + SEQ_W;
+  localparam integer JOB_GEN_LSB = JOB_TAG_LSB + CW_TAG_W;
+  localparam integer JOB_LEN_LSB = JOB_GEN_LSB + CW_GEN_W;
+  localparam integer JOB_BEAT_ADDR_LSB = JOB_LEN_LSB + CW_LEN_W;
+  localparam integer JOB_LAST_BEAT_LSB = JOB_BEAT_ADDR_LSB + BEAT_ADDR_W;
+  localparam integer JOB_FIRST_LANE_LSB = JOB_LAST_BEAT_LSB + BEAT_INDEX_W;
+  localparam integer JOB_LAST_LANE_LSB = JOB_FIRST_LANE_LSB + LANE_W;
+  localparam integer JOB_EXPECT_LSB = JOB_LAST_LANE_LSB + LANE_W;
+  localparam integer JOB_W = JOB_EXPECT_LSB + PKT_BEATS_W;
 
   localparam integer STATE_W = 2;
-  localparam [STATE_W-1:0] W_IDLE = 2'd0;
-  localparam [STATE_W-1:0] W_STREAM = 2'd1;
-  localparam [STATE_W-1:0] W_DRAIN = 2'd2;
+  localparam [STATE_W-1:0] S_IDLE = 2'd0;
+  localparam [STATE_W-1:0] S_STREAM = 2'd1;
+  localparam [STATE_W-1:0] S_DRAIN = 2'd2;
 
   input wire clk;
   input wire rst_n;
@@ -163,9 +163,9 @@ module cw_cmp_rwrite #(
   reg mon_open_reg;
   reg [SEQ_W-1:0] mon_seq_reg;
   reg [SEQ_W-1:0] mon_cur_reg;
-  reg [SEQ_N-1:0] ended_reg;
-  reg [SEQ_N-1:0] cut_reg;
-  reg [PKT_BEATS_W-1:0] count_reg[0:SEQ_N-1];
+  reg [SEQ_COUNT-1:0] ended_reg;
+  reg [SEQ_COUNT-1:0] cut_reg;
+  reg [PKT_BEATS_W-1:0] count_reg[0:SEQ_COUNT-1];
 
   wire mon_end = mon_rsp_tail || mon_rsp_abort;
   wire mon_head = mon_rsp_valid && mon_rsp_head;
@@ -176,8 +176,8 @@ module cw_cmp_rwrite #(
       mon_open_reg <= 1'b0;
       mon_seq_reg <= {SEQ_W{1'b0}};
       mon_cur_reg <= {SEQ_W{1'b0}};
-      ended_reg <= {SEQ_N{1'b0}};
-      cut_reg <= {SEQ_N{1'b0}};
+      ended_reg <= {SEQ_COUNT{1'b0}};
+      cut_reg <= {SEQ_COUNT{1'b0}};
     end else if (mon_head) begin
       // End an open packet at a new head
       if (mon_open_reg) begin
@@ -206,13 +206,13 @@ module cw_cmp_rwrite #(
   end
 
   // Payload beat buffer
-  wire bf_valid;
-  wire bf_pop;
-  wire [BEAT_ENTRY_W-1:0] bf_entry;
+  wire buffered_valid;
+  wire buffered_pop;
+  wire [BEAT_ENTRY_W-1:0] buffered_entry;
 
   // The FIFO level is unused because the lane pops the ingress buffer only while there is room.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [$clog2(BEAT_FIFO_DEPTH+1)-1:0] bf_level;
+  wire [$clog2(BEAT_FIFO_DEPTH+1)-1:0] buffered_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
   cw_fifo #(
@@ -224,18 +224,18 @@ module cw_cmp_rwrite #(
       .s_valid(beat_valid),
       .s_ready(beat_room),
       .s_data ({beat_phantom, beat_end, beat_data}),
-      .m_valid(bf_valid),
-      .m_ready(bf_pop),
-      .m_data (bf_entry),
-      .count  (bf_level)
+      .m_valid(buffered_valid),
+      .m_ready(buffered_pop),
+      .m_data (buffered_entry),
+      .count  (buffered_level)
   );
 
-  wire [CW_BEAT_W-1:0] bf_data = bf_entry[CW_BEAT_W-1:0];
-  wire bf_end = bf_entry[CW_BEAT_W];
+  wire [CW_BEAT_W-1:0] buffered_data = buffered_entry[CW_BEAT_W-1:0];
+  wire buffered_end = buffered_entry[CW_BEAT_W];
 
   // The phantom flag marks the end entry of a cut packet and is kept for the checker.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire bf_phantom = bf_entry[CW_BEAT_W+1];
+  wire buffered_phantom = buffered_entry[CW_BEAT_W+1];
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Size the burst from the claimed address
@@ -259,19 +259,19 @@ module cw_cmp_rwrite #(
 
   wire [JOB_W-1:0] job_in;
 
-  assign job_in[J_OK_BIT] = job_ok;
-  assign job_in[J_FORMED_BIT] = formed;
-  assign job_in[J_DRAIN_BIT] = job_drain;
-  assign job_in[J_XLAT_BIT] = job_xlat;
-  assign job_in[J_SEQ_LSB+:SEQ_W] = job_seq;
-  assign job_in[J_TAG_LSB+:CW_TAG_W] = job_tag;
-  assign job_in[J_GEN_LSB+:CW_GEN_W] = job_gen;
-  assign job_in[J_LEN_LSB+:CW_LEN_W] = job_len;
-  assign job_in[J_BEAT_ADDR_LSB+:BEAT_ADDR_W] = job_addr[CW_ADDR_W-1:LANE_W];
-  assign job_in[J_LAST_BEAT_LSB+:BEAT_INDEX_W] = last_beat;
-  assign job_in[J_FIRST_LANE_LSB+:LANE_W] = job_addr[LANE_W-1:0];
-  assign job_in[J_LAST_LANE_LSB+:LANE_W] = last_lane;
-  assign job_in[J_EXPECT_LSB+:PKT_BEATS_W] = expect_beats;
+  assign job_in[JOB_OK_BIT] = job_ok;
+  assign job_in[JOB_FORMED_BIT] = formed;
+  assign job_in[JOB_DRAIN_BIT] = job_drain;
+  assign job_in[JOB_XLAT_BIT] = job_xlat;
+  assign job_in[JOB_SEQ_LSB+:SEQ_W] = job_seq;
+  assign job_in[JOB_TAG_LSB+:CW_TAG_W] = job_tag;
+  assign job_in[JOB_GEN_LSB+:CW_GEN_W] = job_gen;
+  assign job_in[JOB_LEN_LSB+:CW_LEN_W] = job_len;
+  assign job_in[JOB_BEAT_ADDR_LSB+:BEAT_ADDR_W] = job_addr[CW_ADDR_W-1:LANE_W];
+  assign job_in[JOB_LAST_BEAT_LSB+:BEAT_INDEX_W] = last_beat;
+  assign job_in[JOB_FIRST_LANE_LSB+:LANE_W] = job_addr[LANE_W-1:0];
+  assign job_in[JOB_LAST_LANE_LSB+:LANE_W] = last_lane;
+  assign job_in[JOB_EXPECT_LSB+:PKT_BEATS_W] = expect_beats;
 
   // Queue jobs in packet order
   wire job_head_valid;
@@ -298,19 +298,19 @@ module cw_cmp_rwrite #(
       .count  (job_level)
   );
 
-  wire head_ok = job_head[J_OK_BIT];
-  wire head_formed = job_head[J_FORMED_BIT];
-  wire head_drain = job_head[J_DRAIN_BIT];
-  wire head_xlat = job_head[J_XLAT_BIT];
-  wire [SEQ_W-1:0] head_seq = job_head[J_SEQ_LSB+:SEQ_W];
-  wire [CW_TAG_W-1:0] head_tag = job_head[J_TAG_LSB+:CW_TAG_W];
-  wire [CW_GEN_W-1:0] head_gen = job_head[J_GEN_LSB+:CW_GEN_W];
-  wire [CW_LEN_W-1:0] head_len = job_head[J_LEN_LSB+:CW_LEN_W];
-  wire [BEAT_ADDR_W-1:0] head_beat_addr = job_head[J_BEAT_ADDR_LSB+:BEAT_ADDR_W];
-  wire [BEAT_INDEX_W-1:0] head_last_beat = job_head[J_LAST_BEAT_LSB+:BEAT_INDEX_W];
-  wire [LANE_W-1:0] head_first_lane = job_head[J_FIRST_LANE_LSB+:LANE_W];
-  wire [LANE_W-1:0] head_last_lane = job_head[J_LAST_LANE_LSB+:LANE_W];
-  wire [PKT_BEATS_W-1:0] head_expect = job_head[J_EXPECT_LSB+:PKT_BEATS_W];
+  wire head_ok = job_head[JOB_OK_BIT];
+  wire head_formed = job_head[JOB_FORMED_BIT];
+  wire head_drain = job_head[JOB_DRAIN_BIT];
+  wire head_xlat = job_head[JOB_XLAT_BIT];
+  wire [SEQ_W-1:0] head_seq = job_head[JOB_SEQ_LSB+:SEQ_W];
+  wire [CW_TAG_W-1:0] head_tag = job_head[JOB_TAG_LSB+:CW_TAG_W];
+  wire [CW_GEN_W-1:0] head_gen = job_head[JOB_GEN_LSB+:CW_GEN_W];
+  wire [CW_LEN_W-1:0] head_len = job_head[JOB_LEN_LSB+:CW_LEN_W];
+  wire [BEAT_ADDR_W-1:0] head_beat_addr = job_head[JOB_BEAT_ADDR_LSB+:BEAT_ADDR_W];
+  wire [BEAT_INDEX_W-1:0] head_last_beat = job_head[JOB_LAST_BEAT_LSB+:BEAT_INDEX_W];
+  wire [LANE_W-1:0] head_first_lane = job_head[JOB_FIRST_LANE_LSB+:LANE_W];
+  wire [LANE_W-1:0] head_last_lane = job_head[JOB_LAST_LANE_LSB+:LANE_W];
+  wire [PKT_BEATS_W-1:0] head_expect = job_head[JOB_EXPECT_LSB+:PKT_BEATS_W];
 
   // Find the head job's packet
   wire rec_ended = ended_reg[head_seq];
@@ -342,9 +342,9 @@ module cw_cmp_rwrite #(
   reg aw_valid_reg;
   reg cut_pending_reg;
 
-  wire in_idle = (state_reg == W_IDLE);
-  wire in_stream = (state_reg == W_STREAM);
-  wire in_drain = (state_reg == W_DRAIN);
+  wire in_idle = (state_reg == S_IDLE);
+  wire in_stream = (state_reg == S_STREAM);
+  wire in_drain = (state_reg == S_DRAIN);
   wire decide = in_idle && job_head_valid;
   wire refused_go = decide && !head_ok;
   wire checked = decide && head_ok && rec_ended && (!head_xlat || s_rres_valid);
@@ -370,41 +370,41 @@ module cw_cmp_rwrite #(
   reg [LANE_W-1:0] last_lane_reg;
 
   wire w_in_ready;
-  wire stream = in_stream && bf_valid && w_in_ready;
+  wire stream = in_stream && buffered_valid && w_in_ready;
   wire stream_last = (beats_left_reg == {BEAT_INDEX_W{1'b0}});
-  wire drain = in_drain && bf_valid;
+  wire drain = in_drain && buffered_valid;
 
-  assign bf_pop = stream || drain;
+  assign buffered_pop = stream || drain;
 
   always @(*) begin
     state_next = state_reg;
     case (state_reg)
-      W_IDLE: begin
+      S_IDLE: begin
         if (write_go) begin
-          state_next = W_STREAM;
+          state_next = S_STREAM;
         end else if ((refused_go || cut_go) && head_drain) begin
-          state_next = W_DRAIN;
+          state_next = S_DRAIN;
         end
       end
-      W_STREAM: begin
+      S_STREAM: begin
         if (stream && stream_last) begin
-          state_next = bf_end ? W_IDLE : W_DRAIN;
+          state_next = buffered_end ? S_IDLE : S_DRAIN;
         end
       end
-      W_DRAIN: begin
-        if (drain && bf_end) begin
-          state_next = W_IDLE;
+      S_DRAIN: begin
+        if (drain && buffered_end) begin
+          state_next = S_IDLE;
         end
       end
       default: begin
-        state_next = W_IDLE;
+        state_next = S_IDLE;
       end
     endcase
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg <= W_IDLE;
+      state_reg <= S_IDLE;
     end else begin
       state_reg <= state_next;
     end
@@ -465,7 +465,7 @@ module cw_cmp_rwrite #(
       .rst_n  (rst_n),
       .s_valid(stream),
       .s_ready(w_in_ready),
-      .s_data ({bf_data, strb_first & strb_last, stream_last}),
+      .s_data ({buffered_data, strb_first & strb_last, stream_last}),
       .m_valid(w_out_valid),
       .m_ready(m_rw_wready),
       .m_data (w_out)

@@ -178,25 +178,25 @@ module cw_cmp_slot (
   localparam integer COUNT_W = 5;
 
   // Lay out the retire descriptor
-  localparam integer D_SRC_NODE_LSB = 0;
-  localparam integer D_SRC_CTX_LSB = D_SRC_NODE_LSB + CW_NODE_W;
-  localparam integer D_INC_LSB = D_SRC_CTX_LSB + CW_CTX_W;
-  localparam integer D_CMD_LSB = D_INC_LSB + CW_INC_W;
-  localparam integer D_TAG_LSB = D_CMD_LSB + CW_CMD_W;
-  localparam integer D_GEN_LSB = D_TAG_LSB + CW_TAG_W;
-  localparam integer D_LEN_LSB = D_GEN_LSB + CW_GEN_W;
-  localparam integer D_ADDR_LSB = D_LEN_LSB + CW_LEN_W;
-  localparam integer D_IRQ_BIT = D_ADDR_LSB + CW_ADDR_W;
-  localparam integer D_NTF_PUT_BIT = D_IRQ_BIT + 1;
-  localparam integer D_NTF_EN_LSB = D_NTF_PUT_BIT + 1;
-  localparam integer D_W = D_NTF_EN_LSB + CW_NTF_EN_W;
+  localparam integer DESC_SRC_NODE_LSB = 0;
+  localparam integer DESC_SRC_CTX_LSB = DESC_SRC_NODE_LSB + CW_NODE_W;
+  localparam integer DESC_INC_LSB = DESC_SRC_CTX_LSB + CW_CTX_W;
+  localparam integer DESC_CMD_LSB = DESC_INC_LSB + CW_INC_W;
+  localparam integer DESC_TAG_LSB = DESC_CMD_LSB + CW_CMD_W;
+  localparam integer DESC_GEN_LSB = DESC_TAG_LSB + CW_TAG_W;
+  localparam integer DESC_LEN_LSB = DESC_GEN_LSB + CW_GEN_W;
+  localparam integer DESC_ADDR_LSB = DESC_LEN_LSB + CW_LEN_W;
+  localparam integer DESC_IRQ_BIT = DESC_ADDR_LSB + CW_ADDR_W;
+  localparam integer DESC_NTF_PUT_BIT = DESC_IRQ_BIT + 1;
+  localparam integer DESC_NTF_EN_LSB = DESC_NTF_PUT_BIT + 1;
+  localparam integer DESC_W = DESC_NTF_EN_LSB + CW_NTF_EN_W;
 
   reg  [   SLOT_W-1:0] alloc_ptr_reg;
   reg  [   SLOT_W-1:0] retire_ptr_reg;
   reg  [   USED_W-1:0] used_reg;
 
   // Keep per-slot state in flops
-  reg  [  COUNT_W-1:0] bcount_reg                                 [0:SLOTS-1];
+  reg  [  COUNT_W-1:0] b_count_reg                                [0:SLOTS-1];
   reg  [    SLOTS-1:0] done_reg;
   reg  [ CW_ERR_W-1:0] err_reg                                    [0:SLOTS-1];
   reg  [ CW_CTX_W-1:0] ctx_reg                                    [0:SLOTS-1];
@@ -238,19 +238,19 @@ module cw_cmp_slot (
     if (!rst_n) begin
       done_reg <= {SLOTS{1'b0}};
       for (i = 0; i < SLOTS; i = i + 1) begin
-        bcount_reg[i] <= {COUNT_W{1'b0}};
+        b_count_reg[i] <= {COUNT_W{1'b0}};
         err_reg[i] <= CW_ERR_NONE;
         ctx_reg[i] <= {CW_CTX_W{1'b0}};
       end
     end else begin
       for (i = 0; i < SLOTS; i = i + 1) begin
         if (alloc && (slot_next == i[SLOT_W-1:0])) begin
-          bcount_reg[i] <= {COUNT_W{1'b0}};
+          b_count_reg[i] <= {COUNT_W{1'b0}};
           done_reg[i] <= (alloc_err != CW_ERR_NONE);
           err_reg[i] <= alloc_err;
           ctx_reg[i] <= alloc_ctx;
         end else begin
-          bcount_reg[i] <= bcount_reg[i] +
+          b_count_reg[i] <= b_count_reg[i] +
               {{(COUNT_W - 1) {1'b0}}, issue_valid && (issue_slot == i[SLOT_W-1:0])} -
               {{(COUNT_W - 1) {1'b0}}, b_pop && (b_slot == i[SLOT_W-1:0])};
           if ((close_valid && (close_slot == i[SLOT_W-1:0])) ||
@@ -300,7 +300,7 @@ module cw_cmp_slot (
   reg mw_notify_reg;
 
   wire b_hit = b_pop && (b_slot == retire_ptr_reg);
-  wire [COUNT_W-1:0] oldest_count = bcount_reg[retire_ptr_reg];
+  wire [COUNT_W-1:0] oldest_count = b_count_reg[retire_ptr_reg];
   wire oldest_drained = (oldest_count == {COUNT_W{1'b0}}) ||
       ((oldest_count == {{(COUNT_W - 1) {1'b0}}, 1'b1}) && b_hit);
   wire oldest_ready = (used_reg != {USED_W{1'b0}}) && done_reg[retire_ptr_reg] && oldest_drained;
@@ -395,24 +395,24 @@ module cw_cmp_slot (
   assign retire_slot = retire_ptr_reg;
 
   // Reply descriptor
-  wire [D_W-1:0] desc_in;
-  wire [D_W-1:0] desc_out;
+  wire [DESC_W-1:0] desc_in;
+  wire [DESC_W-1:0] desc_out;
 
-  assign desc_in[D_SRC_NODE_LSB+:CW_NODE_W] = alloc_src_node;
-  assign desc_in[D_SRC_CTX_LSB+:CW_CTX_W] = alloc_src_ctx;
-  assign desc_in[D_INC_LSB+:CW_INC_W] = alloc_inc;
-  assign desc_in[D_CMD_LSB+:CW_CMD_W] = alloc_cmd;
-  assign desc_in[D_TAG_LSB+:CW_TAG_W] = alloc_tag;
-  assign desc_in[D_GEN_LSB+:CW_GEN_W] = alloc_gen;
-  assign desc_in[D_LEN_LSB+:CW_LEN_W] = alloc_len;
-  assign desc_in[D_ADDR_LSB+:CW_ADDR_W] = alloc_addr;
-  assign desc_in[D_IRQ_BIT] = alloc_irq;
-  assign desc_in[D_NTF_PUT_BIT] = alloc_ntf_put;
-  assign desc_in[D_NTF_EN_LSB+:CW_NTF_EN_W] = alloc_ntf_en;
+  assign desc_in[DESC_SRC_NODE_LSB+:CW_NODE_W] = alloc_src_node;
+  assign desc_in[DESC_SRC_CTX_LSB+:CW_CTX_W] = alloc_src_ctx;
+  assign desc_in[DESC_INC_LSB+:CW_INC_W] = alloc_inc;
+  assign desc_in[DESC_CMD_LSB+:CW_CMD_W] = alloc_cmd;
+  assign desc_in[DESC_TAG_LSB+:CW_TAG_W] = alloc_tag;
+  assign desc_in[DESC_GEN_LSB+:CW_GEN_W] = alloc_gen;
+  assign desc_in[DESC_LEN_LSB+:CW_LEN_W] = alloc_len;
+  assign desc_in[DESC_ADDR_LSB+:CW_ADDR_W] = alloc_addr;
+  assign desc_in[DESC_IRQ_BIT] = alloc_irq;
+  assign desc_in[DESC_NTF_PUT_BIT] = alloc_ntf_put;
+  assign desc_in[DESC_NTF_EN_LSB+:CW_NTF_EN_W] = alloc_ntf_en;
 
   cw_ram_1r1w #(
       .DEPTH(SLOTS),
-      .WIDTH(D_W)
+      .WIDTH(DESC_W)
   ) u_desc_ram (
       .clk    (clk),
       .wr_en  (alloc),
@@ -426,17 +426,17 @@ module cw_cmp_slot (
   assign ret_valid = ret_valid_reg;
   assign ret_err = ret_err_reg;
   assign ret_ctx = ret_ctx_reg;
-  assign ret_src_node = desc_out[D_SRC_NODE_LSB+:CW_NODE_W];
-  assign ret_src_ctx = desc_out[D_SRC_CTX_LSB+:CW_CTX_W];
-  assign ret_inc = desc_out[D_INC_LSB+:CW_INC_W];
-  assign ret_cmd = desc_out[D_CMD_LSB+:CW_CMD_W];
-  assign ret_tag = desc_out[D_TAG_LSB+:CW_TAG_W];
-  assign ret_gen = desc_out[D_GEN_LSB+:CW_GEN_W];
-  assign ret_len = desc_out[D_LEN_LSB+:CW_LEN_W];
-  assign ret_addr = desc_out[D_ADDR_LSB+:CW_ADDR_W];
+  assign ret_src_node = desc_out[DESC_SRC_NODE_LSB+:CW_NODE_W];
+  assign ret_src_ctx = desc_out[DESC_SRC_CTX_LSB+:CW_CTX_W];
+  assign ret_inc = desc_out[DESC_INC_LSB+:CW_INC_W];
+  assign ret_cmd = desc_out[DESC_CMD_LSB+:CW_CMD_W];
+  assign ret_tag = desc_out[DESC_TAG_LSB+:CW_TAG_W];
+  assign ret_gen = desc_out[DESC_GEN_LSB+:CW_GEN_W];
+  assign ret_len = desc_out[DESC_LEN_LSB+:CW_LEN_W];
+  assign ret_addr = desc_out[DESC_ADDR_LSB+:CW_ADDR_W];
   assign ret_epoch = ret_epoch_reg;
-  assign ret_irq = desc_out[D_IRQ_BIT];
-  assign ret_ntf_en = desc_out[D_NTF_EN_LSB+:CW_NTF_EN_W];
+  assign ret_irq = desc_out[DESC_IRQ_BIT];
+  assign ret_ntf_en = desc_out[DESC_NTF_EN_LSB+:CW_NTF_EN_W];
 
   // Notification and management values
   wire [CW_WORD_W+CW_AUX_W-1:0] value_out;
@@ -455,7 +455,7 @@ module cw_cmp_slot (
   );
 
   // Build the completer entry
-  wire ntf_put = desc_out[D_NTF_PUT_BIT];
+  wire ntf_put = desc_out[DESC_NTF_PUT_BIT];
   reg [CW_NE_W-1:0] entry;
 
   always @(*) begin
@@ -475,7 +475,7 @@ module cw_cmp_slot (
 
   assign m_ntf_valid = ntf_valid_reg && rst_n;
   assign m_ntf_ctx = ret_ctx_reg;
-  assign m_ntf_irq = desc_out[D_IRQ_BIT];
+  assign m_ntf_irq = desc_out[DESC_IRQ_BIT];
   assign m_ntf_entry = entry;
   assign ntf_load = pick_notify || mw_notify;
   assign ntf_epoch = pick_notify ? epoch_reg[retire_ptr_reg] : ret_epoch_reg;

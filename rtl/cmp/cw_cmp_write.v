@@ -136,7 +136,7 @@ module cw_cmp_write (
 
   localparam integer STATE_W = 3;
   localparam [STATE_W-1:0] S_HEAD = 3'd0;
-  localparam [STATE_W-1:0] S_HDR1 = 3'd1;
+  localparam [STATE_W-1:0] S_SECOND_HEADER = 3'd1;
   localparam [STATE_W-1:0] S_CHUNK = 3'd2;
   localparam [STATE_W-1:0] S_DATA = 3'd3;
   localparam [STATE_W-1:0] S_DRAIN = 3'd4;
@@ -200,7 +200,7 @@ module cw_cmp_write (
 
   // Decode the current state
   wire in_head = (state_reg == S_HEAD);
-  wire in_hdr1 = (state_reg == S_HDR1);
+  wire in_second_header = (state_reg == S_SECOND_HEADER);
   wire in_chunk = (state_reg == S_CHUNK);
   wire in_data = (state_reg == S_DATA);
 
@@ -216,9 +216,10 @@ module cw_cmp_write (
       op_addr[CW_ADDR_W-1:LANE_W];
 
   // Take the second header beat
-  wire value_go = in_hdr1 && no_write_reg && s_req_valid && !s_req_head && !s_req_abort;
+  wire value_go = in_second_header && no_write_reg && s_req_valid && !s_req_head && !s_req_abort;
   wire stray = in_head && s_req_valid && !s_req_head;
-  wire imm_go = in_hdr1 && imm_reg && s_req_valid && !s_req_head && !s_req_abort && can_issue;
+  wire imm_go = in_second_header && imm_reg && s_req_valid && !s_req_head && !s_req_abort &&
+      can_issue;
   wire chunk_go = in_chunk && !chunk_cut && !abandon_reg && chunk_ready && s_req_valid && can_issue;
   wire data_go = in_data && s_req_valid && w_in_ready;
   wire stream = chunk_go || data_go;
@@ -248,11 +249,11 @@ module cw_cmp_write (
           end else if (op_err_final != CW_ERR_NONE) begin
             state_next = S_DRAIN;
           end else begin
-            state_next = S_HDR1;
+            state_next = S_SECOND_HEADER;
           end
         end
       end
-      S_HDR1: begin
+      S_SECOND_HEADER: begin
         if (s_req_valid) begin
           if (s_req_head) begin
             fail  = 1'b1;
@@ -360,7 +361,7 @@ module cw_cmp_write (
       first_reg <= 1'b0;
     end
 
-    if (in_hdr1) begin
+    if (in_second_header) begin
       odd_reg <= 1'b0;
     end else if (stream) begin
       odd_reg <= !odd_reg;
@@ -381,7 +382,8 @@ module cw_cmp_write (
       size_next =
           chunk_size(beats_left_reg - 8'd1, beat_addr_reg[BEAT_INDEX_W-1:0] + 3'd1, !odd_reg);
     end else begin
-      size_next = chunk_size(beats_left_reg, beat_addr_reg[BEAT_INDEX_W-1:0], odd_reg && !in_hdr1);
+      size_next =
+          chunk_size(beats_left_reg, beat_addr_reg[BEAT_INDEX_W-1:0], odd_reg && !in_second_header);
     end
   end
 
