@@ -36,8 +36,8 @@ module cw_ntf_chk #(
     ex_valid,
     ex_ctx,
     ex_state,
-    ex_widx,
-    ex_new_widx,
+    ex_write_index,
+    ex_new_write_index,
     wb_valid,
     wb_ctx,
     wb_state,
@@ -93,8 +93,8 @@ module cw_ntf_chk #(
   input logic ex_valid;
   input logic [CW_CTX_W-1:0] ex_ctx;
   input logic [ST_W-1:0] ex_state;
-  input logic [CW_RING_IDX_W-1:0] ex_widx;
-  input logic [CW_RING_IDX_W-1:0] ex_new_widx;
+  input logic [CW_RING_IDX_W-1:0] ex_write_index;
+  input logic [CW_RING_IDX_W-1:0] ex_new_write_index;
   input logic wb_valid;
   input logic [CW_CTX_W-1:0] wb_ctx;
   input logic [ST_W-1:0] wb_state;
@@ -213,7 +213,7 @@ module cw_ntf_chk #(
 
   // Advance the write index by one per entry written
   a_widx_step :
-  assert property (ex_valid |-> ex_new_widx == ex_widx + {15'd0, entry_push});
+  assert property (ex_valid |-> ex_new_write_index == ex_write_index + {15'd0, entry_push});
 
   // Forwarding: execute sees exactly the last state written for its context
   logic [ST_W-1:0] shadow[CW_NUM_CTX];
@@ -446,8 +446,8 @@ bind cw_ntf cw_ntf_chk #(
     .ex_valid       (u_pipe.ex_valid_reg),
     .ex_ctx         (u_pipe.ex_ctx_reg),
     .ex_state       (u_pipe.cur_state),
-    .ex_widx        (u_pipe.cur_widx),
-    .ex_new_widx    (u_pipe.new_widx),
+    .ex_write_index (u_pipe.cur_write_index),
+    .ex_new_write_index(u_pipe.new_write_index),
     .wb_valid       (u_pipe.wb_valid_reg),
     .wb_ctx         (u_pipe.wb_ctx_reg),
     .wb_state       (u_pipe.wb_state_reg),
@@ -458,7 +458,7 @@ bind cw_ntf cw_ntf_chk #(
     .ex_new_armed   (u_pipe.new_armed),
     .ex_new_dead    (u_pipe.new_dead_state),
     .ex_new_count   (u_pipe.new_count),
-    .ex_new_holdoff (u_pipe.new_mod[CW_REG_DATA_W-1-:CW_IRQ_HOLDOFF_W]),
+    .ex_new_holdoff (u_pipe.new_moderation[CW_REG_DATA_W-1-:CW_IRQ_HOLDOFF_W]),
     .now            (u_pipe.now_reg),
     .scan_wanted    (u_scan.wanted),
     .s_wr_bresp     (s_wr_bresp),

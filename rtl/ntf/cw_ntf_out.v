@@ -45,9 +45,9 @@ module cw_ntf_out (
   localparam integer ENTRY_COUNT_W = $clog2(ENTRY_DEPTH + 1);
   localparam integer MSI_COUNT_W = $clog2(MSI_DEPTH + 1);
   localparam integer SEQ_W = 10;
-  localparam integer ENTRY_Q_W = BASE_W + CW_NE_W;
+  localparam integer ENTRY_QUEUE_W = BASE_W + CW_NE_W;
   localparam integer MSI_ADDR_W = CW_ADDR_W - CW_MSI_ADDR_LSB;
-  localparam integer MSI_Q_W = MSI_ADDR_W + SEQ_W + CW_MSI_DATA_W;
+  localparam integer MSI_QUEUE_W = MSI_ADDR_W + SEQ_W + CW_MSI_DATA_W;
   localparam integer HALF_STRB = CW_STRB_W / 2;
   localparam integer LANE_W = CW_STRB_W / CW_REG_STRB_W;
   localparam integer LANE_SEL_W = $clog2(LANE_W);
@@ -134,14 +134,14 @@ module cw_ntf_out (
   // Entry queue
   wire                     entry_valid;
   wire                     entry_pop;
-  wire [    ENTRY_Q_W-1:0] entry_head;
+  wire [ENTRY_QUEUE_W-1:0] entry_head;
   wire [ENTRY_COUNT_W-1:0] entry_count;
   wire                     entry_store;
 
   // The input ready is unused because pushes are limited by room.
   /* verilator lint_off PINCONNECTEMPTY */
   cw_fifo #(
-      .WIDTH(ENTRY_Q_W),
+      .WIDTH(ENTRY_QUEUE_W),
       .DEPTH(ENTRY_DEPTH)
   ) u_entry_q (
       .clk    (clk),
@@ -159,11 +159,11 @@ module cw_ntf_out (
   // Each MSI waits for the entries pushed up to its own.
   wire                   msi_valid;
   wire                   msi_pop;
-  wire [    MSI_Q_W-1:0] msi_head;
+  wire [MSI_QUEUE_W-1:0] msi_head;
   wire [MSI_COUNT_W-1:0] msi_count;
 
   cw_fifo #(
-      .WIDTH(MSI_Q_W),
+      .WIDTH(MSI_QUEUE_W),
       .DEPTH(MSI_DEPTH)
   ) u_msi_q (
       .clk    (clk),

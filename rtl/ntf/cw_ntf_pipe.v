@@ -47,14 +47,14 @@ module cw_ntf_pipe (
   // Ring state word
   localparam integer ST_BASE_LSB = 0;
   localparam integer ST_SIZE_LSB = ST_BASE_LSB + BASE_W;
-  localparam integer ST_WIDX_LSB = ST_SIZE_LSB + SIZE_W;
-  localparam integer ST_RIDX_LSB = ST_WIDX_LSB + CW_RING_IDX_W;
-  localparam integer ST_OVF_BIT = ST_RIDX_LSB + CW_RING_IDX_W;
-  localparam integer ST_COUNT_LSB = ST_OVF_BIT + 1;
+  localparam integer ST_WRITE_INDEX_LSB = ST_SIZE_LSB + SIZE_W;
+  localparam integer ST_READ_INDEX_LSB = ST_WRITE_INDEX_LSB + CW_RING_IDX_W;
+  localparam integer ST_OVERFLOW_BIT = ST_READ_INDEX_LSB + CW_RING_IDX_W;
+  localparam integer ST_COUNT_LSB = ST_OVERFLOW_BIT + 1;
   localparam integer ST_DEAD_LSB = ST_COUNT_LSB + CW_IRQ_COUNT_W;
   localparam integer ST_ARMED_BIT = ST_DEAD_LSB + DEAD_W;
-  localparam integer ST_MOD_LSB = ST_ARMED_BIT + 1;
-  localparam integer ST_MSI_LSB = ST_MOD_LSB + CW_REG_DATA_W;
+  localparam integer ST_MODERATION_LSB = ST_ARMED_BIT + 1;
+  localparam integer ST_MSI_LSB = ST_MODERATION_LSB + CW_REG_DATA_W;
   localparam integer ST_W = ST_MSI_LSB + CW_MSI_DATA_W;
 
   input wire clk;
@@ -210,24 +210,24 @@ module cw_ntf_pipe (
 
   wire [BASE_W-1:0] cur_base = cur_state[ST_BASE_LSB+:BASE_W];
   wire [SIZE_W-1:0] cur_size = cur_state[ST_SIZE_LSB+:SIZE_W];
-  wire [CW_RING_IDX_W-1:0] cur_widx = cur_state[ST_WIDX_LSB+:CW_RING_IDX_W];
-  wire [CW_RING_IDX_W-1:0] cur_ridx = cur_state[ST_RIDX_LSB+:CW_RING_IDX_W];
-  wire cur_ovf = cur_state[ST_OVF_BIT];
+  wire [CW_RING_IDX_W-1:0] cur_write_index = cur_state[ST_WRITE_INDEX_LSB+:CW_RING_IDX_W];
+  wire [CW_RING_IDX_W-1:0] cur_read_index = cur_state[ST_READ_INDEX_LSB+:CW_RING_IDX_W];
+  wire cur_overflow = cur_state[ST_OVERFLOW_BIT];
   wire [CW_IRQ_COUNT_W-1:0] cur_count = cur_state[ST_COUNT_LSB+:CW_IRQ_COUNT_W];
   wire [DEAD_W-1:0] cur_dead = cur_state[ST_DEAD_LSB+:DEAD_W];
   wire cur_armed = cur_state[ST_ARMED_BIT];
-  wire [CW_REG_DATA_W-1:0] cur_mod = cur_state[ST_MOD_LSB+:CW_REG_DATA_W];
+  wire [CW_REG_DATA_W-1:0] cur_moderation = cur_state[ST_MODERATION_LSB+:CW_REG_DATA_W];
   wire [CW_MSI_DATA_W-1:0] cur_msi = cur_state[ST_MSI_LSB+:CW_MSI_DATA_W];
 
-  wire [CW_IRQ_COUNT_W-1:0] threshold = cur_mod[0+:CW_IRQ_COUNT_W];
-  wire [CW_IRQ_HOLDOFF_W-1:0] holdoff = cur_mod[CW_IRQ_COUNT_W+:CW_IRQ_HOLDOFF_W];
+  wire [CW_IRQ_COUNT_W-1:0] threshold = cur_moderation[0+:CW_IRQ_COUNT_W];
+  wire [CW_IRQ_HOLDOFF_W-1:0] holdoff = cur_moderation[CW_IRQ_COUNT_W+:CW_IRQ_HOLDOFF_W];
 
   // Slot address, phase and fullness
   wire [CW_RING_IDX_W-1:0] size_entries = {{(CW_RING_IDX_W - 1) {1'b0}}, 1'b1} << cur_size;
-  wire [CW_RING_IDX_W-1:0] slot = cur_widx & (size_entries - 1'b1);
-  wire [CW_RING_IDX_W-1:0] used = cur_widx - cur_ridx;
+  wire [CW_RING_IDX_W-1:0] slot = cur_write_index & (size_entries - 1'b1);
+  wire [CW_RING_IDX_W-1:0] used = cur_write_index - cur_read_index;
   wire full = (used == size_entries);
-  wire phase = ((cur_widx & size_entries) == {CW_RING_IDX_W{1'b0}});
+  wire phase = ((cur_write_index & size_entries) == {CW_RING_IDX_W{1'b0}});
   wire [BASE_W-1:0] slot_addr = cur_base + {{(BASE_W - CW_RING_IDX_W) {1'b0}}, slot};
 
   // Interrupt count and holdoff
@@ -253,10 +253,10 @@ module cw_ntf_pipe (
       CW_ROP_RING_BASE_HI:
       reg_view = {{(CW_REG_DATA_W - BASE_HI_W) {1'b0}}, cur_base[BASE_LO_W+:BASE_HI_W]};
       CW_ROP_RING_SIZE: reg_view = {{(CW_REG_DATA_W - SIZE_W) {1'b0}}, cur_size};
-      CW_ROP_RING_WRITE: reg_view = {{(CW_REG_DATA_W - CW_RING_IDX_W) {1'b0}}, cur_widx};
-      CW_ROP_RING_READ: reg_view = {{(CW_REG_DATA_W - CW_RING_IDX_W) {1'b0}}, cur_ridx};
-      CW_ROP_RING_STATUS: reg_view = {{(CW_REG_DATA_W - 2) {1'b0}}, cur_write_err, cur_ovf};
-      CW_ROP_IRQ_MOD: reg_view = cur_mod;
+      CW_ROP_RING_WRITE: reg_view = {{(CW_REG_DATA_W - CW_RING_IDX_W) {1'b0}}, cur_write_index};
+      CW_ROP_RING_READ: reg_view = {{(CW_REG_DATA_W - CW_RING_IDX_W) {1'b0}}, cur_read_index};
+      CW_ROP_RING_STATUS: reg_view = {{(CW_REG_DATA_W - 2) {1'b0}}, cur_write_err, cur_overflow};
+      CW_ROP_IRQ_MOD: reg_view = cur_moderation;
       default: reg_view = cur_msi;
     endcase
   end
@@ -278,13 +278,13 @@ module cw_ntf_pipe (
   // Next state
   reg [BASE_W-1:0] new_base;
   reg [SIZE_W-1:0] new_size;
-  reg [CW_RING_IDX_W-1:0] new_widx;
-  reg [CW_RING_IDX_W-1:0] new_ridx;
-  reg new_ovf;
+  reg [CW_RING_IDX_W-1:0] new_write_index;
+  reg [CW_RING_IDX_W-1:0] new_read_index;
+  reg new_overflow;
   reg [CW_IRQ_COUNT_W-1:0] new_count;
   reg [DEAD_W-1:0] new_dead_state;
   reg new_armed;
-  reg [CW_REG_DATA_W-1:0] new_mod;
+  reg [CW_REG_DATA_W-1:0] new_moderation;
   reg [CW_MSI_DATA_W-1:0] new_msi;
   reg do_entry;
   reg do_drop;
@@ -294,13 +294,13 @@ module cw_ntf_pipe (
   always @* begin
     new_base        = cur_base;
     new_size        = cur_size;
-    new_widx        = cur_widx;
-    new_ridx        = cur_ridx;
-    new_ovf         = cur_ovf;
+    new_write_index = cur_write_index;
+    new_read_index  = cur_read_index;
+    new_overflow    = cur_overflow;
     new_count       = cur_count;
     new_dead_state  = cur_dead;
     new_armed       = cur_armed;
-    new_mod         = cur_mod;
+    new_moderation  = cur_moderation;
     new_msi         = cur_msi;
     do_entry        = 1'b0;
     do_drop         = 1'b0;
@@ -311,10 +311,10 @@ module cw_ntf_pipe (
     if (ex_ntf_reg) begin
       if (full) begin
         do_drop = 1'b1;
-        new_ovf = 1'b1;
+        new_overflow = 1'b1;
       end else begin
         do_entry = 1'b1;
-        new_widx = cur_widx + 1'b1;
+        new_write_index = cur_write_index + 1'b1;
         if (ex_irq_reg) begin
           if (count_hit) begin
             do_msi    = 1'b1;
@@ -360,31 +360,31 @@ module cw_ntf_pipe (
         CW_ROP_RING_BASE_LO: new_base[0+:BASE_LO_W] = merged[CW_REG_DATA_W-1:CW_RING_BASE_LSB];
         CW_ROP_RING_BASE_HI: new_base[BASE_LO_W+:BASE_HI_W] = merged[0+:BASE_HI_W];
         CW_ROP_RING_SIZE: new_size = size_written;
-        CW_ROP_RING_READ: new_ridx = merged[0+:CW_RING_IDX_W];
+        CW_ROP_RING_READ: new_read_index = merged[0+:CW_RING_IDX_W];
         CW_ROP_RING_STATUS: begin
           if (ex_wstrb_reg[0] && ex_wdata_reg[0]) begin
-            new_ovf = 1'b0;
+            new_overflow = 1'b0;
           end
           if (ex_wstrb_reg[0] && ex_wdata_reg[1]) begin
             clear_write_err = 1'b1;
           end
         end
-        CW_ROP_IRQ_MOD: new_mod = merged;
+        CW_ROP_IRQ_MOD: new_moderation = merged;
         CW_ROP_MSI_DATA: new_msi = merged;
-        default: new_ovf = cur_ovf;
+        default: new_overflow = cur_overflow;
       endcase
     end
   end
 
   wire [ST_W-1:0] new_state = {
     new_msi,
-    new_mod,
+    new_moderation,
     new_armed,
     new_dead_state,
     new_count,
-    new_ovf,
-    new_ridx,
-    new_widx,
+    new_overflow,
+    new_read_index,
+    new_write_index,
     new_size,
     new_base
   };
