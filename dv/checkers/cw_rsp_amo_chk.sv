@@ -44,8 +44,8 @@ module cw_rsp_amo_chk (
     entry_live,
     entry_word,
     entry_wait,
-    wq_push,
-    wq_ready,
+    write_queue_push,
+    write_queue_ready,
     pick_load,
     pick_entry,
     in_xlat,
@@ -115,8 +115,8 @@ module cw_rsp_amo_chk (
   input logic [CW_HAZ_ENTRIES-1:0] entry_live;
   input logic [CW_HAZ_ENTRIES*WORD_W-1:0] entry_word;
   input logic [CW_HAZ_ENTRIES-1:0] entry_wait;
-  input logic wq_push;
-  input logic wq_ready;
+  input logic write_queue_push;
+  input logic write_queue_ready;
   input logic pick_load;
   input logic [CW_HAZ_INDEX_W-1:0] pick_entry;
 
@@ -199,8 +199,8 @@ module cw_rsp_amo_chk (
                    m_pkt_data[CW_HDR_TYPE_LSB+:CW_PKT_TYPE_W] == PKT_AMO_RSP ||
                    m_pkt_data[CW_HDR_TYPE_LSB+:CW_PKT_TYPE_W] == PKT_NACK);
   // Keep the write queue from overflowing
-  a_wq_room :
-  assert property (wq_push |-> wq_ready);
+  a_write_queue_room :
+  assert property (write_queue_push |-> write_queue_ready);
 
   // Hold completer AWs that the gate blocks
   a_gate_valid :
@@ -507,8 +507,8 @@ bind cw_rsp_amo cw_rsp_amo_chk u_cw_rsp_amo_chk (
     .entry_live  (entry_live),
     .entry_word  (entry_word),
     .entry_wait  (entry_wait),
-    .wq_push     (wq_push),
-    .wq_ready    (wq_ready),
+    .write_queue_push(write_queue_push),
+    .write_queue_ready(write_queue_ready),
     .pick_load   (pick_load),
     .pick_entry  (pick_entry_reg),
     .in_xlat     (in_xlat_reg),

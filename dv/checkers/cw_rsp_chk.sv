@@ -593,7 +593,7 @@ bind cw_rsp cw_rsp_chk u_cw_rsp_chk (
     .s_res_epoch  (s_res_epoch),
     .m_rel_valid  (m_rel_valid),
     .m_rel_epoch  (m_rel_epoch),
-    .rel_idle     (rel_pend0_reg == 0 && rel_pend1_reg == 0 && !u_get.rel_valid &&
+    .rel_idle     (rel_pending0_reg == 0 && rel_pending1_reg == 0 && !u_get.rel_valid &&
                    u_amo.rel_count == 4'd0),
     .m_ntf_valid  (m_ntf_valid),
     .m_ntf_ready  (m_ntf_ready),

@@ -91,11 +91,11 @@ module cw_rsp (
   localparam integer READER_AMO = 1;
   localparam integer QUEUE_DEPTH = 2;
   localparam integer PKT_W = CW_BEAT_W + 2;
-  localparam integer RD_W = CW_ADDR_W + CW_AXI_LEN_W + CW_RD_TAG_W;
+  localparam integer READ_REQUEST_W = CW_ADDR_W + CW_AXI_LEN_W + CW_RD_TAG_W;
   localparam [CW_RD_TAG_W-1:0] RD_TAG_AMO = 1 << CW_RSP_RD_AMO_BIT;
-  localparam integer REC_W = 1 + 1 + CW_CTX_W + 1 + CW_NE_W;
+  localparam integer RECORD_W = 1 + 1 + CW_CTX_W + 1 + CW_NE_W;
   localparam integer OPEN_W = 7;
-  localparam integer PEND_W = 7;
+  localparam integer PENDING_W = 7;
   // The atomic engine releases at most two translations per epoch and cycle.
   localparam integer RELEASE_COUNT_W = 2;
   localparam integer RELEASE_ADD_W = RELEASE_COUNT_W + 1;
@@ -508,33 +508,33 @@ module cw_rsp (
 
   // Operation ends and records
   wire [SOURCES-1:0] source_end = {amo_pkt_tail, get_pkt_end, nack_second_reg};
-  wire [SOURCES*REC_W-1:0] source_recs;
-  wire [REC_W-1:0] nack_rec = {nack_inb, 1'b0, {CW_CTX_W{1'b0}}, 1'b0, {CW_NE_W{1'b0}}};
+  wire [SOURCES*RECORD_W-1:0] source_records;
+  wire [RECORD_W-1:0] nack_rec = {nack_inb, 1'b0, {CW_CTX_W{1'b0}}, 1'b0, {CW_NE_W{1'b0}}};
 
-  assign source_recs[SOURCE_NACK*REC_W+:REC_W] = nack_rec;
-  assign source_recs[SOURCE_GET*REC_W+:REC_W] = {
+  assign source_records[SOURCE_NACK*RECORD_W+:RECORD_W] = nack_rec;
+  assign source_records[SOURCE_GET*RECORD_W+:RECORD_W] = {
     get_rec_inb, get_rec_ntf, get_rec_ctx, get_rec_irq, get_rec_entry
   };
-  assign source_recs[SOURCE_AMO*REC_W+:REC_W] = {
+  assign source_records[SOURCE_AMO*RECORD_W+:RECORD_W] = {
     amo_rec_inb, amo_rec_ntf, amo_rec_ctx, amo_rec_irq, amo_rec_entry
   };
 
-  wire    [SOURCES-1:0] select = open_reg ? owner_reg : source_grant;
-  wire                  select_end = |(source_end & select);
-  wire                  ends_room;
-  wire                  select_valid = |(source_valid & select) && (open_reg || ends_room);
-  wire                  select_take = select_valid && out_ready;
-  reg     [  REC_W-1:0] select_rec;
-  reg     [  PKT_W-1:0] select_beat;
-  integer               source;
+  wire    [ SOURCES-1:0] select = open_reg ? owner_reg : source_grant;
+  wire                   select_end = |(source_end & select);
+  wire                   ends_room;
+  wire                   select_valid = |(source_valid & select) && (open_reg || ends_room);
+  wire                   select_take = select_valid && out_ready;
+  reg     [RECORD_W-1:0] select_rec;
+  reg     [   PKT_W-1:0] select_beat;
+  integer                source;
 
   always @(*) begin
     select_beat = {PKT_W{1'b0}};
-    select_rec  = {REC_W{1'b0}};
+    select_rec  = {RECORD_W{1'b0}};
     for (source = 0; source < SOURCES; source = source + 1) begin
       if (select[source]) begin
         select_beat = select_beat | source_beats[source*PKT_W+:PKT_W];
-        select_rec  = select_rec | source_recs[source*REC_W+:REC_W];
+        select_rec  = select_rec | source_records[source*RECORD_W+:RECORD_W];
       end
     end
   end
@@ -587,7 +587,7 @@ module cw_rsp (
   /* verilator lint_off UNUSEDSIGNAL */
   wire                             rec_valid;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [                REC_W-1:0] rec_out;
+  wire [             RECORD_W-1:0] rec_out;
   wire                             out_end = out_beat[PKT_W];
   wire                             end_sent;
   wire [$clog2(QUEUE_DEPTH+1)-1:0] rec_count;
@@ -603,7 +603,7 @@ module cw_rsp (
   assign ends_room = ({1'b0, rec_count} + {1'b0, ntf_count}) < ENDS_MAX;
 
   cw_fifo #(
-      .WIDTH(REC_W),
+      .WIDTH(RECORD_W),
       .DEPTH(QUEUE_DEPTH)
   ) u_rec_fifo (
       .clk    (clk),
@@ -627,20 +627,20 @@ module cw_rsp (
   assign m_pkt_abort = 1'b0;
 
   // Queue responder notifications
-  wire rec_inb = rec_out[REC_W-1];
-  wire rec_ntf = rec_out[REC_W-2];
+  wire rec_inb = rec_out[RECORD_W-1];
+  wire rec_ntf = rec_out[RECORD_W-2];
   wire ntf_inb;
   wire ntf_out_valid;
 
   cw_fifo #(
-      .WIDTH(REC_W - 1),
+      .WIDTH(RECORD_W - 1),
       .DEPTH(QUEUE_DEPTH)
   ) u_ntf_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
       .s_valid(end_sent && rec_ntf),
       .s_ready(ntf_push_ready),
-      .s_data ({rec_inb, rec_out[0+:REC_W-2]}),
+      .s_data ({rec_inb, rec_out[0+:RECORD_W-2]}),
       .m_valid(ntf_out_valid),
       .m_ready(m_ntf_ready),
       .m_data ({ntf_inb, m_ntf_ctx, m_ntf_irq, m_ntf_entry}),
@@ -680,8 +680,8 @@ module cw_rsp (
 
   // Merge translation releases
   // Releases are passed one a cycle, and those that wait are counted.
-  reg [PEND_W-1:0] rel_pend0_reg;
-  reg [PEND_W-1:0] rel_pend1_reg;
+  reg [PENDING_W-1:0] rel_pending0_reg;
+  reg [PENDING_W-1:0] rel_pending1_reg;
   reg rel_valid_reg;
   reg rel_epoch_reg;
   wire [RELEASE_ADD_W-1:0] rel_add0 = {1'b0, amo_rel_count[0+:RELEASE_COUNT_W]} +
@@ -690,20 +690,21 @@ module cw_rsp (
   wire [RELEASE_ADD_W-1:0] rel_add1 = {1'b0, amo_rel_count[RELEASE_COUNT_W+:RELEASE_COUNT_W]} +
       {{(RELEASE_ADD_W - 1) {1'b0}}, fail_release && fail_release_epoch} +
       {{(RELEASE_ADD_W - 1) {1'b0}}, get_rel_valid && get_rel_epoch};
-  wire rel_emit = (rel_pend0_reg != {PEND_W{1'b0}}) || (rel_pend1_reg != {PEND_W{1'b0}});
-  wire rel_emit_new = (rel_pend0_reg == {PEND_W{1'b0}});
+  wire rel_emit = (rel_pending0_reg != {PENDING_W{1'b0}}) ||
+      (rel_pending1_reg != {PENDING_W{1'b0}});
+  wire rel_emit_new = (rel_pending0_reg == {PENDING_W{1'b0}});
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rel_pend0_reg <= {PEND_W{1'b0}};
-      rel_pend1_reg <= {PEND_W{1'b0}};
+      rel_pending0_reg <= {PENDING_W{1'b0}};
+      rel_pending1_reg <= {PENDING_W{1'b0}};
       rel_valid_reg <= 1'b0;
       rel_epoch_reg <= 1'b0;
     end else begin
-      rel_pend0_reg <= rel_pend0_reg + {{(PEND_W - RELEASE_ADD_W) {1'b0}}, rel_add0} -
-          {{(PEND_W - 1) {1'b0}}, rel_emit && !rel_emit_new};
-      rel_pend1_reg <= rel_pend1_reg + {{(PEND_W - RELEASE_ADD_W) {1'b0}}, rel_add1} -
-          {{(PEND_W - 1) {1'b0}}, rel_emit && rel_emit_new};
+      rel_pending0_reg <= rel_pending0_reg + {{(PENDING_W - RELEASE_ADD_W) {1'b0}}, rel_add0} -
+          {{(PENDING_W - 1) {1'b0}}, rel_emit && !rel_emit_new};
+      rel_pending1_reg <= rel_pending1_reg + {{(PENDING_W - RELEASE_ADD_W) {1'b0}}, rel_add1} -
+          {{(PENDING_W - 1) {1'b0}}, rel_emit && rel_emit_new};
       rel_valid_reg <= rel_emit;
       rel_epoch_reg <= rel_emit_new;
     end
@@ -731,15 +732,15 @@ module cw_rsp (
   wire [READERS-1:0] reader_grant;
   wire rd_slot_ready;
   wire rd_take = (reader_valid != {READERS{1'b0}}) && rd_slot_ready;
-  wire [RD_W-1:0] get_read = {
+  wire [READ_REQUEST_W-1:0] get_read = {
     get_rd_addr, get_rd_len, {{(CW_RD_TAG_W - CW_LAND_SLOT_W) {1'b0}}, get_rd_slot}
   };
-  wire [RD_W-1:0] amo_read = {
+  wire [READ_REQUEST_W-1:0] amo_read = {
     amo_rd_addr,
     {CW_AXI_LEN_W{1'b0}},
     RD_TAG_AMO | {{(CW_RD_TAG_W - CW_HAZ_INDEX_W) {1'b0}}, amo_rd_entry}
   };
-  wire [RD_W-1:0] rd_out;
+  wire [READ_REQUEST_W-1:0] rd_out;
   wire rd_out_valid;
 
   cw_rr_arb #(
@@ -756,7 +757,7 @@ module cw_rsp (
   assign amo_rd_ready = reader_grant[READER_AMO] && rd_slot_ready;
 
   cw_skid #(
-      .WIDTH(RD_W)
+      .WIDTH(READ_REQUEST_W)
   ) u_rd_skid (
       .clk    (clk),
       .rst_n  (rst_n),

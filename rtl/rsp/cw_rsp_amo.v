@@ -65,7 +65,7 @@ module cw_rsp_amo (
   localparam integer LANES = CW_BEAT_W / CW_WORD_W;
   localparam integer HALF_ADDR_W = CW_ADDR_W - HALF_BIT;
   localparam integer DESC_W = CW_HDR_USED_W;
-  localparam integer WQ_W = CW_HAZ_INDEX_W + HALF_ADDR_W + 1 + CW_WORD_W;
+  localparam integer WRITE_QUEUE_W = CW_HAZ_INDEX_W + HALF_ADDR_W + 1 + CW_WORD_W;
   localparam integer SUB_PAD_W = CW_WR_SUB_ID_W - CW_HAZ_INDEX_W;
   localparam integer NE_RSVD_LSB = CW_NE_LEN_LSB + CW_LEN_W;
   localparam integer NE_RSVD_W = CW_NE_PHASE_BIT - NE_RSVD_LSB;
@@ -437,79 +437,81 @@ module cw_rsp_amo (
     calc_old = calc_cas ? {{HALF_W{1'b0}}, calc_old_half} : calc_word_reg;
   end
 
-  wire [HALF_ADDR_W-1:0] calc_addr = {entry_word[calc_entry_reg*WORD_W+:WORD_W], calc_half};
+  wire [  HALF_ADDR_W-1:0] calc_addr = {entry_word[calc_entry_reg*WORD_W+:WORD_W], calc_half};
 
   // Queue the writes
-  wire                   wq_push = calc_valid_reg && calc_write;
+  wire                     write_queue_push = calc_valid_reg && calc_write;
   // The queue cannot fill because it holds at most one write per entry.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                   wq_ready;
+  wire                     write_queue_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                   wq_valid;
-  wire                   wq_pop;
-  wire [       WQ_W-1:0] wq_data;
+  wire                     write_queue_valid;
+  wire                     write_queue_pop;
+  wire [WRITE_QUEUE_W-1:0] write_queue_data;
 
   /* verilator lint_off PINCONNECTEMPTY */
   cw_fifo #(
-      .WIDTH(WQ_W),
+      .WIDTH(WRITE_QUEUE_W),
       .DEPTH(CW_HAZ_ENTRIES)
   ) u_write_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(wq_push),
-      .s_ready(wq_ready),
+      .s_valid(write_queue_push),
+      .s_ready(write_queue_ready),
       .s_data ({calc_entry_reg, calc_addr, calc_cas, calc_new}),
-      .m_valid(wq_valid),
-      .m_ready(wq_pop),
-      .m_data (wq_data),
+      .m_valid(write_queue_valid),
+      .m_ready(write_queue_pop),
+      .m_data (write_queue_data),
       .count  ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  wire [CW_HAZ_INDEX_W-1:0] wq_entry = wq_data[CW_WORD_W+1+HALF_ADDR_W+:CW_HAZ_INDEX_W];
-  wire [   HALF_ADDR_W-1:0] wq_addr = wq_data[CW_WORD_W+1+:HALF_ADDR_W];
-  wire                      wq_cas = wq_data[CW_WORD_W];
-  wire [     CW_WORD_W-1:0] wq_value = wq_data[0+:CW_WORD_W];
+  wire [CW_HAZ_INDEX_W-1:0] write_queue_entry =
+      write_queue_data[CW_WORD_W+1+HALF_ADDR_W+:CW_HAZ_INDEX_W];
+  wire [HALF_ADDR_W-1:0] write_queue_addr = write_queue_data[CW_WORD_W+1+:HALF_ADDR_W];
+  wire write_queue_cas = write_queue_data[CW_WORD_W];
+  wire [CW_WORD_W-1:0] write_queue_value = write_queue_data[0+:CW_WORD_W];
 
   // Send AW and W
-  reg                       aw_sent_reg;
-  reg                       w_sent_reg;
-  wire                      aw_done = aw_sent_reg || (m_wr_awvalid && m_wr_awready);
-  wire                      w_done = w_sent_reg || (m_wr_wvalid && m_wr_wready);
+  reg aw_sent_reg;
+  reg w_sent_reg;
+  wire aw_done = aw_sent_reg || (m_wr_awvalid && m_wr_awready);
+  wire w_done = w_sent_reg || (m_wr_wvalid && m_wr_wready);
 
-  assign wq_pop = wq_valid && aw_done && w_done;
+  assign write_queue_pop = write_queue_valid && aw_done && w_done;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       aw_sent_reg <= 1'b0;
       w_sent_reg  <= 1'b0;
     end else begin
-      aw_sent_reg <= aw_done && !wq_pop;
-      w_sent_reg  <= w_done && !wq_pop;
+      aw_sent_reg <= aw_done && !write_queue_pop;
+      w_sent_reg  <= w_done && !write_queue_pop;
     end
   end
 
   // Strobe four or eight bytes
-  reg     [CW_STRB_W-1:0] wq_strb;
+  reg     [CW_STRB_W-1:0] write_queue_strb;
   reg                     half_hit;
   reg                     word_hit;
 
   integer                 strobe_index;
   always @* begin
     for (strobe_index = 0; strobe_index < 2 * LANES; strobe_index = strobe_index + 1) begin
-      half_hit = (wq_addr[0+:LANE_W+1] == strobe_index[LANE_W:0]);
-      word_hit = (wq_addr[1+:LANE_W] == strobe_index[LANE_W:1]);
-      wq_strb[strobe_index*HALF_BYTES+:HALF_BYTES] = {HALF_BYTES{wq_cas ? half_hit : word_hit}};
+      half_hit = (write_queue_addr[0+:LANE_W+1] == strobe_index[LANE_W:0]);
+      word_hit = (write_queue_addr[1+:LANE_W] == strobe_index[LANE_W:1]);
+      write_queue_strb[strobe_index*HALF_BYTES+:HALF_BYTES] =
+          {HALF_BYTES{write_queue_cas ? half_hit : word_hit}};
     end
   end
 
-  assign m_wr_awvalid = wq_valid && !aw_sent_reg;
-  assign m_wr_awaddr = {wq_addr[HALF_ADDR_W-1:BEAT_LSB-HALF_BIT], {BEAT_LSB{1'b0}}};
+  assign m_wr_awvalid = write_queue_valid && !aw_sent_reg;
+  assign m_wr_awaddr = {write_queue_addr[HALF_ADDR_W-1:BEAT_LSB-HALF_BIT], {BEAT_LSB{1'b0}}};
   assign m_wr_awlen = {CW_AXI_LEN_W{1'b0}};
-  assign m_wr_awid = {{SUB_PAD_W{1'b0}}, wq_entry};
-  assign m_wr_wvalid = wq_valid && !w_sent_reg;
-  assign m_wr_wdata = {LANES{wq_value}};
-  assign m_wr_wstrb = wq_strb;
+  assign m_wr_awid = {{SUB_PAD_W{1'b0}}, write_queue_entry};
+  assign m_wr_wvalid = write_queue_valid && !w_sent_reg;
+  assign m_wr_wdata = {LANES{write_queue_value}};
+  assign m_wr_wstrb = write_queue_strb;
   assign m_wr_wlast = 1'b1;
 
   // Leave the table

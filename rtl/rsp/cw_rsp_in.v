@@ -43,11 +43,11 @@ module cw_rsp_in (
 
   `include "cw_rma_defs.vh"
 
-  localparam integer LK_WRITE_BIT = 0;
-  localparam integer LK_READ_BIT = 1;
-  localparam integer LK_CTX_LSB = 2;
-  localparam integer LK_PAGE_LSB = LK_CTX_LSB + CW_CTX_W;
-  localparam integer LK_W = LK_PAGE_LSB + CW_PAGE_NUM_W;
+  localparam integer LOOKUP_WRITE_BIT = 0;
+  localparam integer LOOKUP_READ_BIT = 1;
+  localparam integer LOOKUP_CTX_LSB = 2;
+  localparam integer LOOKUP_PAGE_LSB = LOOKUP_CTX_LSB + CW_CTX_W;
+  localparam integer LOOKUP_W = LOOKUP_PAGE_LSB + CW_PAGE_NUM_W;
   localparam integer REG_BYTES_W = $clog2(CW_REG_STRB_W);
   localparam integer WAIT_DATA_W = 2 * CW_WORD_W;
   localparam integer WAIT_W = CW_HDR_USED_W + WAIT_DATA_W + 2 * CW_ERR_W + 4;
@@ -104,46 +104,46 @@ module cw_rsp_in (
   output wire rel_epoch;
 
   // Assemble requests
-  reg                  pend_reg;
-  reg  [CW_BEAT_W-1:0] pend_hdr_reg;
-  reg                  chk_valid_reg;
-  wire                 chk_go;
+  reg                  pending_reg;
+  reg  [CW_BEAT_W-1:0] pending_hdr_reg;
+  reg                  check_valid_reg;
+  wire                 check_go;
 
-  assign s_req_ready = rst_n && (!chk_valid_reg || chk_go);
+  assign s_req_ready = rst_n && (!check_valid_reg || check_go);
 
   // A request is its header beat and the next. A head or abort beat inside an open request
   // ends it as cut, and beats after the second of a longer packet are dropped.
   wire beat = s_req_valid && s_req_ready;
-  wire emit = beat && pend_reg;
+  wire emit = beat && pending_reg;
   wire emit_cut = s_req_head || s_req_abort;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      pend_reg <= 1'b0;
+      pending_reg <= 1'b0;
     end else if (beat) begin
-      pend_reg <= s_req_head && !s_req_tail;
+      pending_reg <= s_req_head && !s_req_tail;
     end
   end
 
   always @(posedge clk) begin
     if (beat && s_req_head) begin
-      pend_hdr_reg <= s_req_data;
+      pending_hdr_reg <= s_req_data;
     end
   end
 
   // Check in error priority order
-  wire [CW_PKT_TYPE_W-1:0] check_type = pend_hdr_reg[CW_HDR_TYPE_LSB+:CW_PKT_TYPE_W];
-  wire [CW_CTX_W-1:0] check_ctx = pend_hdr_reg[CW_HDR_DST_CTX_LSB+:CW_CTX_W];
-  wire [CW_CMD_W-1:0] check_cmd = pend_hdr_reg[CW_HDR_CMD_LSB+:CW_CMD_W];
-  wire [CW_LEN_W-1:0] check_len = pend_hdr_reg[CW_HDR_LEN_LSB+:CW_LEN_W];
-  wire [CW_PAGE_W-1:0] check_src_low = pend_hdr_reg[CW_HDR_SRC_ADDR_LSB+:CW_PAGE_W];
-  wire [CW_HAZ_WORD_LSB-1:0] check_dst_low = pend_hdr_reg[CW_HDR_DST_ADDR_LSB+:CW_HAZ_WORD_LSB];
+  wire [CW_PKT_TYPE_W-1:0] check_type = pending_hdr_reg[CW_HDR_TYPE_LSB+:CW_PKT_TYPE_W];
+  wire [CW_CTX_W-1:0] check_ctx = pending_hdr_reg[CW_HDR_DST_CTX_LSB+:CW_CTX_W];
+  wire [CW_CMD_W-1:0] check_cmd = pending_hdr_reg[CW_HDR_CMD_LSB+:CW_CMD_W];
+  wire [CW_LEN_W-1:0] check_len = pending_hdr_reg[CW_HDR_LEN_LSB+:CW_LEN_W];
+  wire [CW_PAGE_W-1:0] check_src_low = pending_hdr_reg[CW_HDR_SRC_ADDR_LSB+:CW_PAGE_W];
+  wire [CW_HAZ_WORD_LSB-1:0] check_dst_low = pending_hdr_reg[CW_HDR_DST_ADDR_LSB+:CW_HAZ_WORD_LSB];
   wire check_amo = (check_type == CW_PKT_AMO_REQ);
-  wire check_mgmt = pend_hdr_reg[CW_HDR_MGMT_BIT];
+  wire check_mgmt = pending_hdr_reg[CW_HDR_MGMT_BIT];
   wire check_amo_cmd = (check_cmd == CW_CMD_FADD) || (check_cmd == CW_CMD_SWAP) ||
       (check_cmd == CW_CMD_CAS);
   wire check_ctx_off = !ctx_enable[check_ctx] || ctx_teardown[check_ctx];
-  wire check_denied = check_mgmt && !(pend_hdr_reg[CW_HDR_PRIV_BIT] && ctx_priv[check_ctx]);
+  wire check_denied = check_mgmt && !(pending_hdr_reg[CW_HDR_PRIV_BIT] && ctx_priv[check_ctx]);
   wire check_unsupported = check_amo && (check_mgmt || !check_amo_cmd);
 
   // Check one-register management gets
@@ -191,76 +191,78 @@ module cw_rsp_in (
   end
 
   // Decide the lookup
-  wire check_lookup = (check_early == CW_ERR_NONE) && !pend_hdr_reg[CW_HDR_BYPASS_BIT] &&
+  wire check_lookup = (check_early == CW_ERR_NONE) && !pending_hdr_reg[CW_HDR_BYPASS_BIT] &&
       !check_mgmt;
 
-  reg chk_amo_reg;
-  reg chk_mgmt_reg;
-  reg chk_lookup_reg;
-  reg chk_inb_reg;
-  reg [CW_ERR_W-1:0] chk_early_reg;
-  reg [CW_ERR_W-1:0] chk_late_reg;
-  reg [CW_HDR_USED_W-1:0] chk_hdr_reg;
-  reg [WAIT_DATA_W-1:0] chk_data_reg;
+  reg check_amo_reg;
+  reg check_mgmt_reg;
+  reg check_lookup_reg;
+  reg check_inb_reg;
+  reg [CW_ERR_W-1:0] check_early_reg;
+  reg [CW_ERR_W-1:0] check_late_reg;
+  reg [CW_HDR_USED_W-1:0] check_hdr_reg;
+  reg [WAIT_DATA_W-1:0] check_data_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      chk_valid_reg <= 1'b0;
+      check_valid_reg <= 1'b0;
     end else if (emit) begin
-      chk_valid_reg <= 1'b1;
-    end else if (chk_go) begin
-      chk_valid_reg <= 1'b0;
+      check_valid_reg <= 1'b1;
+    end else if (check_go) begin
+      check_valid_reg <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
     if (emit) begin
-      chk_amo_reg    <= check_amo;
-      chk_mgmt_reg   <= check_mgmt;
-      chk_lookup_reg <= check_lookup;
-      chk_inb_reg    <= inb_epoch;
-      chk_early_reg  <= check_early;
-      chk_late_reg   <= check_late;
-      chk_hdr_reg    <= pend_hdr_reg[0+:CW_HDR_USED_W];
-      chk_data_reg   <= s_req_data[0+:WAIT_DATA_W];
+      check_amo_reg    <= check_amo;
+      check_mgmt_reg   <= check_mgmt;
+      check_lookup_reg <= check_lookup;
+      check_inb_reg    <= inb_epoch;
+      check_early_reg  <= check_early;
+      check_late_reg   <= check_late;
+      check_hdr_reg    <= pending_hdr_reg[0+:CW_HDR_USED_W];
+      check_data_reg   <= s_req_data[0+:WAIT_DATA_W];
     end
   end
 
   // Look up source or target
-  wire [CW_PAGE_NUM_W-1:0] chk_src_page = chk_hdr_reg[CW_HDR_SRC_ADDR_LSB+CW_PAGE_W+:CW_PAGE_NUM_W];
-  wire [CW_PAGE_NUM_W-1:0] chk_dst_page = chk_hdr_reg[CW_HDR_DST_ADDR_LSB+CW_PAGE_W+:CW_PAGE_NUM_W];
-  wire [LK_W-1:0] lk_in = {
-    chk_amo_reg ? chk_dst_page : chk_src_page,
-    chk_hdr_reg[CW_HDR_DST_CTX_LSB+:CW_CTX_W],
+  wire [CW_PAGE_NUM_W-1:0] check_src_page =
+      check_hdr_reg[CW_HDR_SRC_ADDR_LSB+CW_PAGE_W+:CW_PAGE_NUM_W];
+  wire [CW_PAGE_NUM_W-1:0] check_dst_page =
+      check_hdr_reg[CW_HDR_DST_ADDR_LSB+CW_PAGE_W+:CW_PAGE_NUM_W];
+  wire [LOOKUP_W-1:0] lookup_in = {
+    check_amo_reg ? check_dst_page : check_src_page,
+    check_hdr_reg[CW_HDR_DST_CTX_LSB+:CW_CTX_W],
     1'b1,
-    chk_amo_reg
+    check_amo_reg
   };
-  wire lk_slot_ready;
-  wire [LK_W-1:0] lk_out;
-  wire lk_out_valid;
+  wire lookup_slot_ready;
+  wire [LOOKUP_W-1:0] lookup_out;
+  wire lookup_out_valid;
   wire wait_push_ready;
-  wire chk_move = chk_valid_reg && wait_push_ready && (!chk_lookup_reg || lk_slot_ready);
+  wire check_move = check_valid_reg && wait_push_ready && (!check_lookup_reg || lookup_slot_ready);
 
-  assign chk_go = chk_move;
+  assign check_go = check_move;
 
   cw_skid #(
-      .WIDTH(LK_W)
+      .WIDTH(LOOKUP_W)
   ) u_lk_skid (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(chk_move && chk_lookup_reg),
-      .s_ready(lk_slot_ready),
-      .s_data (lk_in),
-      .m_valid(lk_out_valid),
+      .s_valid(check_move && check_lookup_reg),
+      .s_ready(lookup_slot_ready),
+      .s_data (lookup_in),
+      .m_valid(lookup_out_valid),
       .m_ready(m_lk_ready),
-      .m_data (lk_out)
+      .m_data (lookup_out)
   );
 
-  assign m_lk_valid = lk_out_valid && rst_n;
-  assign m_lk_page  = lk_out[LK_PAGE_LSB+:CW_PAGE_NUM_W];
-  assign m_lk_ctx   = lk_out[LK_CTX_LSB+:CW_CTX_W];
-  assign m_lk_read  = lk_out[LK_READ_BIT];
-  assign m_lk_write = lk_out[LK_WRITE_BIT];
+  assign m_lk_valid = lookup_out_valid && rst_n;
+  assign m_lk_page  = lookup_out[LOOKUP_PAGE_LSB+:CW_PAGE_NUM_W];
+  assign m_lk_ctx   = lookup_out[LOOKUP_CTX_LSB+:CW_CTX_W];
+  assign m_lk_read  = lookup_out[LOOKUP_READ_BIT];
+  assign m_lk_write = lookup_out[LOOKUP_WRITE_BIT];
 
   // Wait for results in order
   wire                            wait_valid;
@@ -274,17 +276,17 @@ module cw_rsp_in (
   ) u_wait_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .s_valid(chk_move),
+      .s_valid(check_move),
       .s_ready(wait_push_ready),
       .s_data({
-        chk_amo_reg,
-        chk_mgmt_reg,
-        chk_lookup_reg,
-        chk_inb_reg,
-        chk_early_reg,
-        chk_late_reg,
-        chk_data_reg,
-        chk_hdr_reg
+        check_amo_reg,
+        check_mgmt_reg,
+        check_lookup_reg,
+        check_inb_reg,
+        check_early_reg,
+        check_late_reg,
+        check_data_reg,
+        check_hdr_reg
       }),
       .m_valid(wait_valid),
       .m_ready(wait_pop),
