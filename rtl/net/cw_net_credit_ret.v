@@ -27,33 +27,33 @@ module cw_net_credit_ret #(
   output wire m_credit_valid;
   output wire m_credit_vc;
 
-  localparam integer REQ_W = $clog2(REQ_FLITS + 1);
-  localparam integer RSP_W = $clog2(RSP_FLITS + 1);
+  localparam integer REQ_COUNT_W = $clog2(REQ_FLITS + 1);
+  localparam integer RSP_COUNT_W = $clog2(RSP_FLITS + 1);
 
-  reg  [REQ_W-1:0] req_pending_reg;
-  reg  [RSP_W-1:0] rsp_pending_reg;
-  reg  [REQ_W-1:0] req_pending_next;
-  reg  [RSP_W-1:0] rsp_pending_next;
-  reg              credit_valid_reg;
-  reg              credit_vc_reg;
+  reg  [REQ_COUNT_W-1:0] req_pending_reg;
+  reg  [RSP_COUNT_W-1:0] rsp_pending_reg;
+  reg  [REQ_COUNT_W-1:0] req_pending_next;
+  reg  [RSP_COUNT_W-1:0] rsp_pending_next;
+  reg                    credit_valid_reg;
+  reg                    credit_vc_reg;
 
-  wire             req_has;
-  wire             rsp_has;
-  wire             send;
-  wire             send_rsp;
+  wire                   req_has;
+  wire                   rsp_has;
+  wire                   send;
+  wire                   send_rsp;
 
   // Alternate VCs when both owe
-  assign req_has = (req_pending_reg != {REQ_W{1'b0}}) || req_read_free || req_drop_free;
-  assign rsp_has = (rsp_pending_reg != {RSP_W{1'b0}}) || rsp_read_free || rsp_drop_free;
+  assign req_has = (req_pending_reg != {REQ_COUNT_W{1'b0}}) || req_read_free || req_drop_free;
+  assign rsp_has = (rsp_pending_reg != {RSP_COUNT_W{1'b0}}) || rsp_read_free || rsp_drop_free;
   assign send_rsp = rsp_has && (!req_has || (credit_vc_reg == CW_VC_REQ));
   assign send = req_has || rsp_has;
 
   // Queue waiting credits
   always @(*) begin
-    req_pending_next = req_pending_reg + {{(REQ_W - 1) {1'b0}}, req_read_free} +
-        {{(REQ_W - 1) {1'b0}}, req_drop_free};
-    rsp_pending_next = rsp_pending_reg + {{(RSP_W - 1) {1'b0}}, rsp_read_free} +
-        {{(RSP_W - 1) {1'b0}}, rsp_drop_free};
+    req_pending_next = req_pending_reg + {{(REQ_COUNT_W - 1) {1'b0}}, req_read_free} +
+        {{(REQ_COUNT_W - 1) {1'b0}}, req_drop_free};
+    rsp_pending_next = rsp_pending_reg + {{(RSP_COUNT_W - 1) {1'b0}}, rsp_read_free} +
+        {{(RSP_COUNT_W - 1) {1'b0}}, rsp_drop_free};
     if (send && !send_rsp) begin
       req_pending_next = req_pending_next - 1'b1;
     end
@@ -64,8 +64,8 @@ module cw_net_credit_ret #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      req_pending_reg  <= {REQ_W{1'b0}};
-      rsp_pending_reg  <= {RSP_W{1'b0}};
+      req_pending_reg  <= {REQ_COUNT_W{1'b0}};
+      rsp_pending_reg  <= {RSP_COUNT_W{1'b0}};
       credit_valid_reg <= 1'b0;
       credit_vc_reg    <= CW_VC_REQ;
     end else begin
