@@ -39,13 +39,13 @@ module cw_reg_issue (
 
   localparam integer SOURCES = 3;
   localparam integer SRC_AXI = 0;
-  localparam integer SRC_MW = 1;
-  localparam integer SRC_MR = 2;
+  localparam integer SRC_MGMT_WRITE = 1;
+  localparam integer SRC_MGMT_READ = 2;
   localparam integer OWNER_W = 2;
   localparam [OWNER_W-1:0] OWN_AXI_WR = 2'd0;
   localparam [OWNER_W-1:0] OWN_AXI_RD = 2'd1;
-  localparam [OWNER_W-1:0] OWN_MW = 2'd2;
-  localparam [OWNER_W-1:0] OWN_MR = 2'd3;
+  localparam [OWNER_W-1:0] OWN_MGMT_WRITE = 2'd2;
+  localparam [OWNER_W-1:0] OWN_MGMT_READ = 2'd3;
   localparam integer CTX_LSB = 6;
   localparam integer WORD_LSB = $clog2(CW_REG_STRB_W);
   localparam integer WORD_W = CTX_LSB - WORD_LSB;
@@ -105,8 +105,8 @@ module cw_reg_issue (
   wire [       SOURCES-1:0] grant;
 
   assign request[SRC_AXI] = !busy_reg && (axi_wr_req || axi_rd_req);
-  assign request[SRC_MW]  = !busy_reg && mw_req;
-  assign request[SRC_MR]  = !busy_reg && mr_req;
+  assign request[SRC_MGMT_WRITE] = !busy_reg && mw_req;
+  assign request[SRC_MGMT_READ] = !busy_reg && mr_req;
 
   cw_rr_arb #(
       .N(SOURCES)
@@ -123,8 +123,8 @@ module cw_reg_issue (
 
   assign axi_wr_issue = grant[SRC_AXI] && axi_wr_req;
   assign axi_rd_issue = grant[SRC_AXI] && axi_rd_req && !both_ring;
-  assign mw_issue = grant[SRC_MW];
-  assign mr_issue = grant[SRC_MR];
+  assign mw_issue = grant[SRC_MGMT_WRITE];
+  assign mr_issue = grant[SRC_MGMT_READ];
 
   wire wr_ring = (axi_wr_issue && axi_wr_ring) || (mw_issue && mw_ring);
   wire rd_ring = (axi_rd_issue && axi_rd_ring) || (mr_issue && mr_ring);
@@ -138,8 +138,8 @@ module cw_reg_issue (
       (ring_answer && (owner_reg == OWN_AXI_WR));
   assign axi_rd_answer = (axi_rd_issue && !axi_rd_ring) ||
       (ring_answer && (owner_reg == OWN_AXI_RD));
-  assign mw_answer = (mw_issue && !mw_ring) || (ring_answer && (owner_reg == OWN_MW));
-  assign mr_answer = (mr_issue && !mr_ring) || (ring_answer && (owner_reg == OWN_MR));
+  assign mw_answer = (mw_issue && !mw_ring) || (ring_answer && (owner_reg == OWN_MGMT_WRITE));
+  assign mr_answer = (mr_issue && !mr_ring) || (ring_answer && (owner_reg == OWN_MGMT_READ));
 
   // Pick the new owner
   reg [OWNER_W-1:0] owner_next;
@@ -149,9 +149,9 @@ module cw_reg_issue (
     end else if (axi_rd_issue && axi_rd_ring) begin
       owner_next = OWN_AXI_RD;
     end else if (mw_issue) begin
-      owner_next = OWN_MW;
+      owner_next = OWN_MGMT_WRITE;
     end else begin
-      owner_next = OWN_MR;
+      owner_next = OWN_MGMT_READ;
     end
   end
 
