@@ -193,7 +193,7 @@ module cw_tlb (
   reg cmp_read_reg;
   reg cmp_write_reg;
   reg cmp_range_reg;
-  reg [CW_TLB_WAYS-1:0] cmp_vmask_reg;
+  reg [CW_TLB_WAYS-1:0] cmp_valid_mask_reg;
 
   // Compare the ways of the set
   wire [TAG_W-1:0] cmp_tag = cmp_page_reg[CW_TLB_SET_W+:TAG_W];
@@ -205,7 +205,7 @@ module cw_tlb (
   always @* begin
     hit_way = {WAY_SEL_W{1'b0}};
     for (way = CW_TLB_WAYS - 1; way >= 0; way = way - 1) begin
-      hit_vec[way] = cmp_vmask_reg[way] && !cmp_held_reg &&
+      hit_vec[way] = cmp_valid_mask_reg[way] && !cmp_held_reg &&
           (rd_row[way*WAY_W+WAY_TAG_LSB+:TAG_W] == cmp_tag);
       if (hit_vec[way]) begin
         hit_way = way[WAY_SEL_W-1:0];
@@ -323,7 +323,7 @@ module cw_tlb (
       cmp_read_reg   <= 1'b0;
       cmp_write_reg  <= 1'b0;
       cmp_range_reg  <= 1'b0;
-      cmp_vmask_reg  <= {CW_TLB_WAYS{1'b0}};
+      cmp_valid_mask_reg  <= {CW_TLB_WAYS{1'b0}};
     end else if (accept) begin
       cmp_client_reg <= grant_client;
       cmp_slot_reg   <= grant_slot;
@@ -332,7 +332,7 @@ module cw_tlb (
       cmp_read_reg   <= grant_read;
       cmp_write_reg  <= grant_write;
       cmp_range_reg  <= grant_range_fault;
-      cmp_vmask_reg  <= sample_valid;
+      cmp_valid_mask_reg  <= sample_valid;
     end
   end
 

@@ -35,9 +35,9 @@ module cw_tlb_inv (
   localparam integer SWEEP_W = CW_TLB_SET_W + 1;
   localparam integer EPOCHS = 2;
   localparam integer PHASE_W = 2;
-  localparam [PHASE_W-1:0] PH_IDLE = 2'd0;
-  localparam [PHASE_W-1:0] PH_SWEEP = 2'd1;
-  localparam [PHASE_W-1:0] PH_DRAIN = 2'd2;
+  localparam [PHASE_W-1:0] PHASE_IDLE = 2'd0;
+  localparam [PHASE_W-1:0] PHASE_SWEEP = 2'd1;
+  localparam [PHASE_W-1:0] PHASE_DRAIN = 2'd2;
 
   input wire clk;
   input wire rst_n;
@@ -82,7 +82,7 @@ module cw_tlb_inv (
 
   // Decode the command
   // A reserved kind clears everything.
-  wire command = s_inv_valid && (phase_reg == PH_IDLE);
+  wire command = s_inv_valid && (phase_reg == PHASE_IDLE);
   wire kind_page = (s_inv_kind == CW_INV_PAGE);
   wire kind_ctx = (s_inv_kind == CW_INV_CTX);
 
@@ -94,7 +94,7 @@ module cw_tlb_inv (
   wire [CW_TLB_SET_W-1:0] last_set = {CW_TLB_SET_W{1'b1}};
   wire sweep_end = sweep_cleared && (sweep_cleared_set == last_set);
 
-  assign sweep_want = (phase_reg == PH_SWEEP) && !sweep_next_reg[CW_TLB_SET_W];
+  assign sweep_want = (phase_reg == PHASE_SWEEP) && !sweep_next_reg[CW_TLB_SET_W];
   assign sweep_set  = sweep_next_reg[0+:CW_TLB_SET_W];
   assign sweep_ctx  = sweep_ctx_reg;
 
@@ -111,12 +111,12 @@ module cw_tlb_inv (
   end
 
   // Phase, epoch flip and completion
-  wire flip = (command && !kind_ctx) || ((phase_reg == PH_SWEEP) && sweep_end);
-  wire drained = (phase_reg == PH_DRAIN) && (count_reg[old_epoch_reg] == {CHARGE_W{1'b0}});
+  wire flip = (command && !kind_ctx) || ((phase_reg == PHASE_SWEEP) && sweep_end);
+  wire drained = (phase_reg == PHASE_DRAIN) && (count_reg[old_epoch_reg] == {CHARGE_W{1'b0}});
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      phase_reg     <= PH_IDLE;
+      phase_reg     <= PHASE_IDLE;
       epoch_reg     <= 1'b0;
       old_epoch_reg <= 1'b0;
       done_reg      <= 1'b0;
@@ -127,16 +127,16 @@ module cw_tlb_inv (
       end
       if (command) begin
         old_epoch_reg <= epoch_reg;
-        phase_reg     <= kind_ctx ? PH_SWEEP : PH_DRAIN;
-      end else if (phase_reg == PH_SWEEP && sweep_end) begin
-        phase_reg <= PH_DRAIN;
+        phase_reg     <= kind_ctx ? PHASE_SWEEP : PHASE_DRAIN;
+      end else if (phase_reg == PHASE_SWEEP && sweep_end) begin
+        phase_reg <= PHASE_DRAIN;
       end else if (drained) begin
-        phase_reg <= PH_IDLE;
+        phase_reg <= PHASE_IDLE;
       end
     end
   end
 
-  assign inv_busy  = (phase_reg != PH_IDLE);
+  assign inv_busy  = (phase_reg != PHASE_IDLE);
   assign inv_done  = done_reg;
   assign epoch     = epoch_reg;
   assign old_epoch = old_epoch_reg;
