@@ -66,6 +66,12 @@ module cw_cmp_write (
   localparam integer NEEDED_W = CHUNK_COUNT_W + 1;
   localparam integer SIZE_W = NEEDED_W + CHUNK_COUNT_W;
   localparam integer WORD_BYTE_W = $clog2(CW_WORD_W / 8);
+  localparam integer BIT_INDEX_W = 3;
+  localparam [CHUNK_COUNT_W-1:0] CHUNK_BEATS = CW_CHUNK_BEATS[CHUNK_COUNT_W-1:0];
+  localparam [CHUNK_COUNT_W-1:0] CHUNK_COUNT_ONE = 1;
+  localparam [BEATS_W-1:0] BEATS_ONE = 1;
+  localparam [BEAT_INDEX_W-1:0] BEAT_INDEX_ONE = 1;
+  localparam [LANE_W-1:0] LAST_LANE = {LANE_W{1'b1}};
 
   input wire clk;
   input wire rst_n;
@@ -182,7 +188,7 @@ module cw_cmp_write (
     reg [CHUNK_COUNT_W-1:0] room;
     reg [CHUNK_COUNT_W-1:0] beats;
     begin
-      room = 4'd8 - {1'b0, addr_low};
+      room = CHUNK_BEATS - {1'b0, addr_low};
       beats = (beats_left < {{(BEATS_W - CHUNK_COUNT_W) {1'b0}}, room}) ?
           beats_left[CHUNK_COUNT_W-1:0] : room;
       chunk_size = {{1'b0, beats} + {{(NEEDED_W - 1) {1'b0}}, odd == !beats[0]}, beats};
@@ -225,8 +231,8 @@ module cw_cmp_write (
   wire stream = chunk_go || data_go;
 
   wire [CHUNK_COUNT_W-1:0] chunk_count = chunk_go ? chunk_beats : chunk_left_reg;
-  wire chunk_end = (chunk_count == 4'd1);
-  wire payload_end = (beats_left_reg == 8'd1);
+  wire chunk_end = (chunk_count == CHUNK_COUNT_ONE);
+  wire payload_end = (beats_left_reg == BEATS_ONE);
 
   // Pick which beats to take
   reg take;
@@ -353,11 +359,11 @@ module cw_cmp_write (
       beats_left_reg <= op_beats;
       first_reg <= 1'b1;
       head_mask_reg <= {CW_STRB_W{1'b1}} << op_addr[LANE_W-1:0];
-      tail_mask_reg <= {CW_STRB_W{1'b1}} >> (5'd31 - op_last_lane);
+      tail_mask_reg <= {CW_STRB_W{1'b1}} >> (LAST_LANE - op_last_lane);
       imm_shift_reg <= op_addr[WORD_BYTE_W-1:0];
     end else if (stream) begin
       beat_addr_reg <= beat_addr_reg + 1'b1;
-      beats_left_reg <= beats_left_reg - 8'd1;
+      beats_left_reg <= beats_left_reg - BEATS_ONE;
       first_reg <= 1'b0;
     end
 
@@ -368,7 +374,7 @@ module cw_cmp_write (
     end
 
     if (stream) begin
-      chunk_left_reg <= chunk_count - 4'd1;
+      chunk_left_reg <= chunk_count - CHUNK_COUNT_ONE;
     end
   end
 
@@ -379,8 +385,8 @@ module cw_cmp_write (
     if (start) begin
       size_next = chunk_size(op_beats, op_addr[CHUNK_LSB-1:LANE_W], odd_reg);
     end else if (stream) begin
-      size_next =
-          chunk_size(beats_left_reg - 8'd1, beat_addr_reg[BEAT_INDEX_W-1:0] + 3'd1, !odd_reg);
+      size_next = chunk_size(beats_left_reg - BEATS_ONE,
+                             beat_addr_reg[BEAT_INDEX_W-1:0] + BEAT_INDEX_ONE, !odd_reg);
     end else begin
       size_next =
           chunk_size(beats_left_reg, beat_addr_reg[BEAT_INDEX_W-1:0], odd_reg && !in_second_header);
@@ -420,13 +426,13 @@ module cw_cmp_write (
     if (aw_load) begin
       aw_addr_reg <= {beat_addr_reg, {LANE_W{1'b0}}};
       aw_len_reg  <= imm_go ? {CW_AXI_LEN_W{1'b0}} :
-          {{(CW_AXI_LEN_W - CHUNK_COUNT_W) {1'b0}}, chunk_beats - 4'd1};
+          {{(CW_AXI_LEN_W - CHUNK_COUNT_W) {1'b0}}, chunk_beats - CHUNK_COUNT_ONE};
     end
   end
 
   assign issue_valid = aw_load;
   assign issue_slot = slot_reg;
-  assign issue_beats = imm_go ? 4'd1 : chunk_beats;
+  assign issue_beats = imm_go ? CHUNK_COUNT_ONE : chunk_beats;
   assign fail_valid = fail;
   assign fail_slot = slot_reg;
 
@@ -436,7 +442,7 @@ module cw_cmp_write (
 
   // Place the immediate value in every 8-byte word
   wire [CW_WORD_W-1:0] imm_value =
-      s_req_data[CW_HDR1_CMD_DATA_LSB+:CW_WORD_W] << {imm_shift_reg, 3'd0};
+      s_req_data[CW_HDR1_CMD_DATA_LSB+:CW_WORD_W] << {imm_shift_reg, {BIT_INDEX_W{1'b0}}};
 
   // Build the write beat
   wire [CW_STRB_W-1:0] strb_head = first_reg ? head_mask_reg : {CW_STRB_W{1'b1}};
