@@ -16,7 +16,8 @@ UNIT_TB := \
 	$(UNIT_DIR)/cw_req_tb.sv
 
 # Bound checker and any shared checker package
-UNIT_CHECKERS := $(wildcard dv/checkers/*_pkg.sv) $(wildcard dv/checkers/cw_req_chk.sv)
+UNIT_CHECKERS := $(wildcard dv/checkers/*_pkg.sv) $(wildcard dv/checkers/cw_req_chk.sv) \
+	$(wildcard dv/checkers/cw_flit_out_chk.sv)
 
 UNIT_RTL_LISTS := rtl/common/common.f rtl/req/req.f
 UNIT_RTL := $(shell cat $(UNIT_RTL_LISTS) 2>/dev/null)

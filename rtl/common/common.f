@@ -4,3 +4,4 @@ rtl/common/cw_fifo.v
 rtl/common/cw_skid.v
 rtl/common/cw_rr_arb.v
 rtl/common/cw_epoch_count.v
+rtl/common/cw_flit_out.v
