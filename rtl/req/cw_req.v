@@ -235,9 +235,26 @@ module cw_req (
   wire                    head_ntf;
   wire                    tail_ntf;
 
+  // Output stage flit side bits
+  localparam integer SIDE_W = 3;
+  localparam integer SIDE_ABORT = 0;
+  localparam integer SIDE_TAIL = 1;
+  localparam integer SIDE_HEAD = 2;
+  localparam [SIDE_W-1:0] FIRST_SIDE = 1 << SIDE_HEAD;
+
   // Output stage
-  wire                    pkt_valid;
-  wire                    pkt_tail;
+  wire              pkt_valid;
+  wire              pkt_tail;
+  wire [SIDE_W-1:0] pkt_side;
+  wire [SIDE_W-1:0] op_side;
+  wire [SIDE_W-1:0] head_side;
+
+  assign op_side[SIDE_ABORT]   = op_abort;
+  assign op_side[SIDE_TAIL]    = op_tail;
+  assign op_side[SIDE_HEAD]    = 1'b0;
+  assign head_side[SIDE_ABORT] = 1'b0;
+  assign head_side[SIDE_TAIL]  = head_tail;
+  assign head_side[SIDE_HEAD]  = 1'b1;
 
   localparam integer SENT_DEPTH = 8;
   localparam integer SENT_CNT_W = $clog2(SENT_DEPTH + 1);
@@ -416,29 +433,35 @@ module cw_req (
   );
 
   // Rotation and output
-  cw_req_out u_out (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .op_beat    (op_beat),
-      .op_read    (op_read),
-      .op_second  (op_second),
-      .op_tail    (op_tail),
-      .op_abort   (op_abort),
-      .op_rot     (op_rot),
-      .head_push  (head_push),
-      .head_tail  (head_tail),
-      .head_flit  (head_flit),
-      .rd_data    (rob_rd_data),
-      .flit_credit(flit_credit),
-      .pipe_empty (pipe_empty),
-      .m_pkt_valid(pkt_valid),
-      .m_pkt_ready(m_pkt_ready),
-      .m_pkt_data (m_pkt_data),
-      .m_pkt_head (m_pkt_head),
-      .m_pkt_tail (pkt_tail),
-      .m_pkt_abort(m_pkt_abort)
+  cw_flit_out #(
+      .SIDE_W    (SIDE_W),
+      .FIRST_SIDE(FIRST_SIDE)
+  ) u_out (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .op_valid      (op_beat),
+      .op_read       (op_read),
+      .op_second     (op_second),
+      .op_rot        (op_rot),
+      .op_side       (op_side),
+      .op_insert     (1'b0),
+      .op_insert_data({CW_BEAT_W{1'b0}}),
+      .op_blank      (1'b0),
+      .rd_data       (rob_rd_data),
+      .s_flit_valid  (head_push),
+      .s_flit_data   (head_flit),
+      .s_flit_side   (head_side),
+      .flit_credit   (flit_credit),
+      .pipe_empty    (pipe_empty),
+      .m_pkt_valid   (pkt_valid),
+      .m_pkt_ready   (m_pkt_ready),
+      .m_pkt_data    (m_pkt_data),
+      .m_pkt_side    (pkt_side)
   );
 
+  assign pkt_tail    = pkt_side[SIDE_TAIL];
+  assign m_pkt_head  = pkt_side[SIDE_HEAD];
+  assign m_pkt_abort = pkt_side[SIDE_ABORT];
   assign m_pkt_valid = pkt_valid;
   assign m_pkt_tail  = pkt_tail;
 
