@@ -60,17 +60,17 @@ module cw_rsp_get_out (
   localparam integer PKT_BEATS_W = CHUNK_BEAT_W + 1;
   localparam integer ROOM_W = CHUNK_BYTES_W + 1;
   localparam integer FLIT_DEPTH = CW_OUT_FLITS;
-  localparam integer CREDIT_W = $clog2(FLIT_DEPTH + 1);
-  localparam integer WINDOW_W = 2 * CW_BEAT_W - 8;
-  localparam integer FINE_W = 2;
-  localparam integer COARSE_W = CW_BEAT_W + 8 * ((1 << FINE_W) - 1);
-  localparam integer FLIT_W = CW_FLIT_W + 3;
-  localparam integer FLIT_END_BIT = CW_FLIT_W + 2;
-  localparam integer FLIT_HEAD_BIT = CW_FLIT_W + 1;
-  localparam integer FLIT_TAIL_BIT = CW_FLIT_W;
+  localparam integer REC_COUNT_W = $clog2(FLIT_DEPTH + 1);
   localparam integer REC_W = 1 + CW_CTX_W + 1 + CW_NE_W + 1;
   localparam integer NE_RSVD_LSB = CW_NE_LEN_LSB + CW_LEN_W;
   localparam integer NE_RSVD_W = CW_NE_PHASE_BIT - NE_RSVD_LSB;
+
+  // Flit side bits
+  localparam integer SIDE_W = 3;
+  localparam integer SIDE_TAIL = 0;
+  localparam integer SIDE_HEAD = 1;
+  localparam integer SIDE_END = 2;
+  localparam [SIDE_W-1:0] FIRST_SIDE = 1 << SIDE_HEAD;
 
   localparam integer PLAN_STATE_W = 3;
   localparam [PLAN_STATE_W-1:0] PLAN_IDLE = 3'd0;
@@ -550,7 +550,7 @@ module cw_rsp_get_out (
 
   wire rec_ntf = !nack && get_ntf_en_reg[CW_NTF_EN_RSP];
   wire [REC_W-1:0] rec_out;
-  wire [CREDIT_W-1:0] rec_count_unused;
+  wire [REC_COUNT_W-1:0] rec_count_unused;
   // The queue cannot overflow because every record belongs to a packet that holds a flit
   // credit until its tail leaves.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -608,171 +608,43 @@ module cw_rsp_get_out (
     header[CW_HDR_ERR_LSB+:CW_ERR_W] = nack ? CW_ERR_READ : CW_ERR_NONE;
   end
 
-  // Stage one, landing read and word rotation
-  reg                          s1_valid_reg;
-  reg                          s1_read_reg;
-  reg                          s1_header_reg;
-  reg                          s1_blank_reg;
-  reg                          s1_second_reg;
-  reg                          s1_head_reg;
-  reg                          s1_tail_reg;
-  reg                          s1_end_reg;
-  reg [      BEAT_BYTES_W-1:0] s1_rot_reg;
-  reg [         CW_BEAT_W-1:0] s1_header_data_reg;
-  reg [WINDOW_W-CW_BEAT_W-1:0] prev_reg;
+  // Rotation and output
+  wire [SIDE_W-1:0] op_side;
+  wire [SIDE_W-1:0] pkt_side;
+  wire              pipe_empty_unused;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      s1_valid_reg <= 1'b0;
-      s1_read_reg  <= 1'b0;
-    end else begin
-      s1_valid_reg <= op_valid;
-      s1_read_reg  <= read;
-    end
-  end
+  assign op_side[SIDE_TAIL] = op_tail;
+  assign op_side[SIDE_HEAD] = op_header;
+  assign op_side[SIDE_END]  = op_end;
 
-  always @(posedge clk) begin
-    s1_header_reg <= op_header;
-    s1_blank_reg  <= op_blank;
-    s1_second_reg <= op_second;
-    s1_head_reg   <= op_header;
-    s1_tail_reg   <= op_tail;
-    s1_end_reg    <= op_end;
-    s1_rot_reg    <= rot_next;
-    if (op_header) begin
-      s1_header_data_reg <= header;
-    end
-  end
-
-  // Keep the older beat
-  always @(posedge clk) begin
-    if (s1_read_reg) begin
-      prev_reg <= land_rd_data[CW_BEAT_W-1:8];
-    end
-  end
-
-  wire [WINDOW_W-1:0] window = {land_rd_data, prev_reg};
-  reg  [COARSE_W-1:0] coarse;
-
-  always @(*) begin
-    case (s1_rot_reg[BEAT_BYTES_W-1:FINE_W])
-      3'd0: coarse = window[0+:COARSE_W];
-      3'd1: coarse = window[32+:COARSE_W];
-      3'd2: coarse = window[64+:COARSE_W];
-      3'd3: coarse = window[96+:COARSE_W];
-      3'd4: coarse = window[128+:COARSE_W];
-      3'd5: coarse = window[160+:COARSE_W];
-      3'd6: coarse = window[192+:COARSE_W];
-      default: coarse = window[224+:COARSE_W];
-    endcase
-  end
-
-  // Header beats skip the rotation. The second header beat and the pad are zero.
-  wire [COARSE_W-1:0] s1_header_wide = {{(COARSE_W - CW_BEAT_W) {1'b0}}, s1_header_data_reg};
-  wire [COARSE_W-1:0] s1_data =
-      s1_header_reg ? s1_header_wide : s1_blank_reg ? {COARSE_W{1'b0}} : coarse;
-
-  // Stage two, byte rotation
-  reg s2_valid_reg;
-  reg s2_second_reg;
-  reg s2_head_reg;
-  reg s2_tail_reg;
-  reg s2_end_reg;
-  reg [FINE_W-1:0] s2_fine_reg;
-  reg [COARSE_W-1:0] s2_data_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      s2_valid_reg <= 1'b0;
-    end else begin
-      s2_valid_reg <= s1_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    s2_second_reg <= s1_second_reg;
-    s2_head_reg   <= s1_head_reg;
-    s2_tail_reg   <= s1_tail_reg;
-    s2_end_reg    <= s1_end_reg;
-    s2_fine_reg   <= (s1_header_reg || s1_blank_reg) ? {FINE_W{1'b0}} : s1_rot_reg[FINE_W-1:0];
-    s2_data_reg   <= s1_data;
-  end
-
-  reg [CW_BEAT_W-1:0] beat;
-
-  always @(*) begin
-    case (s2_fine_reg)
-      2'd0: beat = s2_data_reg[0+:CW_BEAT_W];
-      2'd1: beat = s2_data_reg[8+:CW_BEAT_W];
-      2'd2: beat = s2_data_reg[16+:CW_BEAT_W];
-      default: beat = s2_data_reg[24+:CW_BEAT_W];
-    endcase
-  end
-
-  // Pair beats into flits
-  reg [CW_BEAT_W-1:0] first_reg;
-  reg                 first_head_reg;
-
-  always @(posedge clk) begin
-    if (s2_valid_reg && !s2_second_reg) begin
-      first_reg      <= beat;
-      first_head_reg <= s2_head_reg;
-    end
-  end
-
-  wire                flit_push = s2_valid_reg && s2_second_reg;
-
-  // Port flit queue
-  wire                flit_valid;
-  wire [  FLIT_W-1:0] flit_out;
-  reg                 half_reg;
-  wire                flit_ready_unused;
-  wire [CREDIT_W-1:0] flit_count_unused;
-  wire                flit_pop = flit_valid && m_pkt_ready && half_reg;
-
-  cw_fifo #(
-      .WIDTH(FLIT_W),
-      .DEPTH(FLIT_DEPTH)
-  ) u_flit_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(flit_push),
-      .s_ready(flit_ready_unused),
-      .s_data ({s2_end_reg, first_head_reg, s2_tail_reg, beat, first_reg}),
-      .m_valid(flit_valid),
-      .m_ready(flit_pop),
-      .m_data (flit_out),
-      .count  (flit_count_unused)
+  cw_flit_out #(
+      .SIDE_W    (SIDE_W),
+      .FIRST_SIDE(FIRST_SIDE)
+  ) u_flit (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .op_valid      (op_valid),
+      .op_read       (read),
+      .op_second     (op_second),
+      .op_rot        (rot_next),
+      .op_side       (op_side),
+      .op_insert     (op_header),
+      .op_insert_data(header),
+      .op_blank      (op_blank),
+      .rd_data       (land_rd_data),
+      .s_flit_valid  (1'b0),
+      .s_flit_data   ({CW_FLIT_W{1'b0}}),
+      .s_flit_side   ({SIDE_W{1'b0}}),
+      .flit_credit   (flit_credit),
+      .pipe_empty    (pipe_empty_unused),
+      .m_pkt_valid   (m_pkt_valid),
+      .m_pkt_ready   (m_pkt_ready),
+      .m_pkt_data    (m_pkt_data),
+      .m_pkt_side    (pkt_side)
   );
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      half_reg <= 1'b0;
-    end else if (flit_valid && m_pkt_ready) begin
-      half_reg <= !half_reg;
-    end
-  end
-
-  // Reserve flit space at issue to avoid a pipeline stall
-  reg  [CREDIT_W-1:0] credit_reg;
-  wire                credit_take = op_valid && !op_second;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      credit_reg <= FLIT_DEPTH[CREDIT_W-1:0];
-    end else if (credit_take && !flit_pop) begin
-      credit_reg <= credit_reg - 1'b1;
-    end else if (flit_pop && !credit_take) begin
-      credit_reg <= credit_reg + 1'b1;
-    end
-  end
-
-  assign flit_credit = (credit_reg != {CREDIT_W{1'b0}});
-
-  assign m_pkt_valid = flit_valid;
-  assign m_pkt_data  = half_reg ? flit_out[CW_BEAT_W+:CW_BEAT_W] : flit_out[0+:CW_BEAT_W];
-  assign m_pkt_head  = !half_reg && flit_out[FLIT_HEAD_BIT];
-  assign m_pkt_tail  = half_reg && flit_out[FLIT_TAIL_BIT];
-  assign m_pkt_end   = half_reg && flit_out[FLIT_END_BIT];
+  assign m_pkt_head = pkt_side[SIDE_HEAD];
+  assign m_pkt_tail = pkt_side[SIDE_TAIL];
+  assign m_pkt_end  = pkt_side[SIDE_END];
 
 endmodule

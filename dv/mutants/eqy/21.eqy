@@ -1,13 +1,15 @@
 # Mutant 21, reset value of the planner's last-packet flag
 
-# Box the FIFO, which is the same on both sides
+# Box the FIFO and the flit output, which are the same on both sides
 [gold]
 read_verilog -Irtl/include -lib rtl/common/cw_fifo.v
+read_verilog -Irtl/include -lib rtl/common/cw_flit_out.v
 read_verilog -Irtl/include gold/rtl/rsp/cw_rsp_get_out.v
 prep -top cw_rsp_get_out
 
 [gate]
 read_verilog -Irtl/include -lib rtl/common/cw_fifo.v
+read_verilog -Irtl/include -lib rtl/common/cw_flit_out.v
 read_verilog -Irtl/include rtl/rsp/cw_rsp_get_out.v
 prep -top cw_rsp_get_out
 
