@@ -5,3 +5,4 @@ rtl/common/cw_skid.v
 rtl/common/cw_rr_arb.v
 rtl/common/cw_epoch_count.v
 rtl/common/cw_flit_out.v
+rtl/common/cw_slot_flags.v

@@ -202,6 +202,7 @@ module cw_req (
   wire                    slot_alloc;
   wire [      SLOT_W-1:0] slot_alloc_id;
   wire [CHUNK_BEAT_W-1:0] slot_alloc_beat;
+  wire                    slot_full;
   wire                    slot_free;
   wire [      SLOT_W-1:0] slot_free_id;
   wire [       SLOTS-1:0] slot_landed;
@@ -328,7 +329,7 @@ module cw_req (
       .slot_alloc      (slot_alloc),
       .slot_alloc_id   (slot_alloc_id),
       .slot_alloc_beat (slot_alloc_beat),
-      .slot_free       (slot_free),
+      .slot_full       (slot_full),
       .rd_last_valid   (s_rd_valid && s_rd_last),
       .rd_last_slot    (s_rd_tag[SLOT_W-1:0])
   );
@@ -348,6 +349,7 @@ module cw_req (
       .slot_alloc     (slot_alloc),
       .slot_alloc_id  (slot_alloc_id),
       .slot_alloc_beat(slot_alloc_beat),
+      .slot_full      (slot_full),
       .slot_free      (slot_free),
       .slot_free_id   (slot_free_id),
       .rd_en          (rob_rd_en),

@@ -26,7 +26,7 @@ module cw_req_rd (
     slot_alloc,
     slot_alloc_id,
     slot_alloc_beat,
-    slot_free,
+    slot_full,
     rd_last_valid,
     rd_last_slot
 );
@@ -73,9 +73,9 @@ module cw_req_rd (
 
   // Reorder slots
   output wire slot_alloc;
-  output wire [SLOT_W-1:0] slot_alloc_id;
+  input wire [SLOT_W-1:0] slot_alloc_id;
   output wire [CHUNK_BEAT_W-1:0] slot_alloc_beat;
-  input wire slot_free;
+  input wire slot_full;
 
   // Last R beat per burst
   input wire rd_last_valid;
@@ -110,8 +110,6 @@ module cw_req_rd (
 
   reg                      first_reg;
   reg  [ PAGE_CHUNK_W-1:0] chunk_reg;
-  reg  [       SLOT_W-1:0] alloc_ptr_reg;
-  reg  [       USED_W-1:0] used_reg;
 
   reg                      ar_valid_reg;
   reg  [    CW_ADDR_W-1:0] ar_addr_reg;
@@ -150,23 +148,21 @@ module cw_req_rd (
   wire [CHUNK_BEAT_W-1:0] end_beat = last_chunk ? head_end_beat[CHUNK_BEAT_W-1:0] : 3'd7;
 
   // Issue into a free slot
-  wire slots_full = (used_reg == SLOTS[USED_W-1:0]) || (walk_used_reg == SLOTS[USED_W-1:0]);
+  wire slots_full = slot_full || (walk_used_reg == SLOTS[USED_W-1:0]);
   wire issue = head_valid && (!head_xlat || have_reg) && !slots_full &&
                (!ar_valid_reg || m_rd_ready);
   assign head_pop = (issue && last_chunk) || fault_pop;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      first_reg     <= 1'b1;
-      chunk_reg     <= 4'd0;
-      alloc_ptr_reg <= {SLOT_W{1'b0}};
-      ar_valid_reg  <= 1'b0;
+      first_reg    <= 1'b1;
+      chunk_reg    <= 4'd0;
+      ar_valid_reg <= 1'b0;
     end else begin
       if (issue) begin
-        first_reg     <= last_chunk;
-        chunk_reg     <= chunk + 4'd1;
-        alloc_ptr_reg <= alloc_ptr_reg + {{(SLOT_W - 1) {1'b0}}, 1'b1};
-        ar_valid_reg  <= 1'b1;
+        first_reg    <= last_chunk;
+        chunk_reg    <= chunk + 4'd1;
+        ar_valid_reg <= 1'b1;
       end else if (m_rd_ready) begin
         ar_valid_reg <= 1'b0;
       end
@@ -177,19 +173,7 @@ module cw_req_rd (
     if (issue) begin
       ar_addr_reg <= {page, chunk, start_beat, {BEAT_BYTES_W{1'b0}}};
       ar_len_reg  <= end_beat - start_beat;
-      ar_slot_reg <= alloc_ptr_reg;
-    end
-  end
-
-  // Count slots in use
-  // Slots are handed out in ring order because the builder frees them in that order.
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      used_reg <= {USED_W{1'b0}};
-    end else if (issue && !slot_free) begin
-      used_reg <= used_reg + {{(USED_W - 1) {1'b0}}, 1'b1};
-    end else if (slot_free && !issue) begin
-      used_reg <= used_reg - {{(USED_W - 1) {1'b0}}, 1'b1};
+      ar_slot_reg <= slot_alloc_id;
     end
   end
 
@@ -259,8 +243,8 @@ module cw_req_rd (
 
   always @(posedge clk) begin
     if (issue) begin
-      rel_flag_reg[alloc_ptr_reg]  <= head_xlat && last_chunk;
-      rel_epoch_reg[alloc_ptr_reg] <= epoch_reg;
+      rel_flag_reg[slot_alloc_id]  <= head_xlat && last_chunk;
+      rel_epoch_reg[slot_alloc_id] <= epoch_reg;
     end
   end
 
@@ -281,7 +265,6 @@ module cw_req_rd (
   assign m_rd_tag        = {{(CW_RD_TAG_W - SLOT_W) {1'b0}}, ar_slot_reg};
 
   assign slot_alloc      = issue;
-  assign slot_alloc_id   = alloc_ptr_reg;
   assign slot_alloc_beat = start_beat;
 
 endmodule

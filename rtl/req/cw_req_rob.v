@@ -11,6 +11,7 @@ module cw_req_rob (
     slot_alloc,
     slot_alloc_id,
     slot_alloc_beat,
+    slot_full,
     slot_free,
     slot_free_id,
     rd_en,
@@ -37,8 +38,9 @@ module cw_req_rob (
   input wire [SLOT_W-1:0] s_rd_slot;
 
   input wire slot_alloc;
-  input wire [SLOT_W-1:0] slot_alloc_id;
+  output wire [SLOT_W-1:0] slot_alloc_id;
   input wire [CHUNK_BEAT_W-1:0] slot_alloc_beat;
+  output wire slot_full;
   input wire slot_free;
   input wire [SLOT_W-1:0] slot_free_id;
 
@@ -49,15 +51,11 @@ module cw_req_rob (
   output wire [SLOTS-1:0] landed;
   output wire [SLOTS-1:0] failed;
 
-  reg                    beat_valid_reg;
-  reg [   CW_BEAT_W-1:0] beat_data_reg;
-  reg                    beat_error_reg;
-  reg                    beat_last_reg;
-  reg [      SLOT_W-1:0] beat_slot_reg;
-
-  reg [CHUNK_BEAT_W-1:0] fill_reg       [0:SLOTS-1];
-  reg [       SLOTS-1:0] landed_reg;
-  reg [       SLOTS-1:0] failed_reg;
+  reg                 beat_valid_reg;
+  reg [CW_BEAT_W-1:0] beat_data_reg;
+  reg                 beat_error_reg;
+  reg                 beat_last_reg;
+  reg [   SLOT_W-1:0] beat_slot_reg;
 
   // Register the returning beat
   always @(posedge clk) begin
@@ -75,8 +73,33 @@ module cw_req_rob (
     beat_slot_reg  <= s_rd_slot;
   end
 
-  // Place beats by slot
-  wire [CHUNK_BEAT_W-1:0] beat_index = fill_reg[beat_slot_reg];
+  // Track slots and place beats by slot
+  wire [CHUNK_BEAT_W-1:0] beat_index;
+  wire [SLOTS*CHUNK_BEAT_W-1:0] fill_unused;
+  wire [SLOTS-1:0] busy_unused;
+
+  cw_slot_flags #(
+      .SLOTS (SLOTS),
+      .FILL_W(CHUNK_BEAT_W)
+  ) u_slots (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .alloc     (slot_alloc),
+      .alloc_beat(slot_alloc_beat),
+      .alloc_id  (slot_alloc_id),
+      .full      (slot_full),
+      .free      (slot_free),
+      .free_id   (slot_free_id),
+      .land_valid(beat_valid_reg),
+      .land_slot (beat_slot_reg),
+      .land_last (beat_last_reg),
+      .land_error(beat_error_reg),
+      .land_beat (beat_index),
+      .fill      (fill_unused),
+      .busy      (busy_unused),
+      .landed    (landed),
+      .failed    (failed)
+  );
 
   cw_ram_1r1w #(
       .DEPTH(SLOTS * CW_CHUNK_BEATS),
@@ -90,49 +113,5 @@ module cw_req_rob (
       .rd_addr(rd_addr),
       .rd_data(rd_data)
   );
-
-  // Track fill position per slot
-  always @(posedge clk) begin : fill_update
-    integer i;
-    if (!rst_n) begin
-      for (i = 0; i < SLOTS; i = i + 1) begin
-        fill_reg[i] <= 3'd0;
-      end
-    end else begin
-      for (i = 0; i < SLOTS; i = i + 1) begin
-        if (slot_alloc && (slot_alloc_id == i[SLOT_W-1:0])) begin
-          fill_reg[i] <= slot_alloc_beat;
-        end else if (beat_valid_reg && (beat_slot_reg == i[SLOT_W-1:0])) begin
-          fill_reg[i] <= fill_reg[i] + 3'd1;
-        end
-      end
-    end
-  end
-
-  // Mark landed and failed bursts
-  always @(posedge clk) begin : flag_update
-    integer i;
-    if (!rst_n) begin
-      landed_reg <= {SLOTS{1'b0}};
-      failed_reg <= {SLOTS{1'b0}};
-    end else begin
-      for (i = 0; i < SLOTS; i = i + 1) begin
-        if (slot_free && (slot_free_id == i[SLOT_W-1:0])) begin
-          landed_reg[i] <= 1'b0;
-          failed_reg[i] <= 1'b0;
-        end else if (beat_valid_reg && (beat_slot_reg == i[SLOT_W-1:0])) begin
-          if (beat_last_reg) begin
-            landed_reg[i] <= 1'b1;
-          end
-          if (beat_error_reg) begin
-            failed_reg[i] <= 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  assign landed = landed_reg;
-  assign failed = failed_reg;
 
 endmodule

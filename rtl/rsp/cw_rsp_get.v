@@ -52,7 +52,6 @@ module cw_rsp_get (
   localparam integer CHUNK_BEAT_W = CHUNK_BYTES_W - BEAT_BYTES_W;
   localparam integer PAGE_BEAT_W = CW_PAGE_W - BEAT_BYTES_W;
   localparam integer PAGE_CHUNK_W = CW_PAGE_W - CHUNK_BYTES_W;
-  localparam integer SLOT_COUNT_W = CW_LAND_SLOT_W + 1;
   localparam integer REQ_DEPTH = 2;
 
   // Get descriptor fields
@@ -214,8 +213,6 @@ module cw_rsp_get (
   reg  [  PAGE_CHUNK_W-1:0] rd_chunk_reg;
   reg  [  CHUNK_BEAT_W-1:0] rd_beat_reg;
   reg  [   PAGE_BEAT_W-1:0] rd_end_reg;
-  reg  [  SLOT_COUNT_W-1:0] used_reg;
-  reg  [CW_LAND_SLOT_W-1:0] alloc_ptr_reg;
   reg                       ar_valid_reg;
   reg  [     CW_ADDR_W-1:0] ar_addr_reg;
   reg  [  CHUNK_BEAT_W-1:0] ar_len_reg;
@@ -239,7 +236,7 @@ module cw_rsp_get (
   wire last_burst = (rd_chunk_reg == rd_end_reg[PAGE_BEAT_W-1:CHUNK_BEAT_W]);
   wire [CHUNK_BEAT_W-1:0] burst_end =
       last_burst ? rd_end_reg[CHUNK_BEAT_W-1:0] : {CHUNK_BEAT_W{1'b1}};
-  wire slots_full = (used_reg == CW_LAND_SLOTS[SLOT_COUNT_W-1:0]);
+  wire slots_full;
 
   // A management get reads one register in place of its burst. Only one register read is
   // outstanding, and a second one waits in the AR register.
@@ -249,9 +246,8 @@ module cw_rsp_get (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rd_busy_reg   <= 1'b0;
-      alloc_ptr_reg <= {CW_LAND_SLOT_W{1'b0}};
-      ar_valid_reg  <= 1'b0;
+      rd_busy_reg  <= 1'b0;
+      ar_valid_reg <= 1'b0;
     end else begin
       if (req_pop) begin
         rd_busy_reg <= 1'b1;
@@ -259,8 +255,7 @@ module cw_rsp_get (
         rd_busy_reg <= 1'b0;
       end
       if (issue) begin
-        alloc_ptr_reg <= alloc_ptr_reg + 1'b1;
-        ar_valid_reg  <= 1'b1;
+        ar_valid_reg <= 1'b1;
       end else if (ar_ready) begin
         ar_valid_reg <= 1'b0;
       end
@@ -285,27 +280,13 @@ module cw_rsp_get (
     if (issue) begin
       ar_addr_reg <= {rd_page_reg, rd_chunk_reg, rd_beat_reg, {BEAT_BYTES_W{1'b0}}};
       ar_len_reg  <= burst_end - rd_beat_reg;
-      ar_slot_reg <= alloc_ptr_reg;
+      ar_slot_reg <= slot_alloc_id;
       ar_mgmt_reg <= rd_mgmt_reg;
       ar_word_reg <= rd_word_reg;
     end
   end
 
-  // Count slots in use
-  // The next slot handed out is the one after the last because the builder frees slots in
-  // ring order.
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      used_reg <= {SLOT_COUNT_W{1'b0}};
-    end else if (issue && !slot_free) begin
-      used_reg <= used_reg + 1'b1;
-    end else if (slot_free && !issue) begin
-      used_reg <= used_reg - 1'b1;
-    end
-  end
-
   assign slot_alloc = issue;
-  assign slot_alloc_id = alloc_ptr_reg;
   assign slot_alloc_beat = rd_beat_reg;
 
   assign m_rd_valid = ar_valid_reg && !ar_mgmt_reg;
@@ -360,11 +341,35 @@ module cw_rsp_get (
   wire land_error = s_rd_valid ? (s_rd_resp != CW_AXI_RESP_OKAY) : mr_err_reg;
 
   // Landing buffer
-  reg [CHUNK_BEAT_W-1:0] fill_reg[0:CW_LAND_SLOTS-1];
-  reg [CW_LAND_SLOTS-1:0] busy_reg;
-  reg [CW_LAND_SLOTS-1:0] landed_reg;
-  reg [CW_LAND_SLOTS-1:0] failed_reg;
+  wire [CW_LAND_SLOTS-1:0] busy;
+  wire [CW_LAND_SLOTS-1:0] landed;
+  wire [CW_LAND_SLOTS-1:0] failed;
   wire [CW_LAND_SLOTS*CHUNK_BEAT_W-1:0] fill;
+  wire [CHUNK_BEAT_W-1:0] land_beat;
+
+  cw_slot_flags #(
+      .SLOTS     (CW_LAND_SLOTS),
+      .FILL_W    (CHUNK_BEAT_W),
+      .TRACK_BUSY(1)
+  ) u_slots (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .alloc     (slot_alloc),
+      .alloc_beat(slot_alloc_beat),
+      .alloc_id  (slot_alloc_id),
+      .full      (slots_full),
+      .free      (slot_free),
+      .free_id   (slot_free_id),
+      .land_valid(land_valid),
+      .land_slot (land_slot),
+      .land_last (land_last),
+      .land_error(land_error),
+      .land_beat (land_beat),
+      .fill      (fill),
+      .busy      (busy),
+      .landed    (landed),
+      .failed    (failed)
+  );
 
   // Land returning beats
   wire land_rd_en;
@@ -377,64 +382,12 @@ module cw_rsp_get (
   ) u_land_ram (
       .clk    (clk),
       .wr_en  (land_valid),
-      .wr_addr({land_slot, fill_reg[land_slot]}),
+      .wr_addr({land_slot, land_beat}),
       .wr_data(land_data),
       .rd_en  (land_rd_en),
       .rd_addr(land_rd_addr),
       .rd_data(land_rd_data)
   );
-
-  // Track slot fill positions
-  always @(posedge clk) begin : fill_update
-    integer slot_index;
-    if (!rst_n) begin
-      for (slot_index = 0; slot_index < CW_LAND_SLOTS; slot_index = slot_index + 1) begin
-        fill_reg[slot_index] <= {CHUNK_BEAT_W{1'b0}};
-      end
-    end else begin
-      for (slot_index = 0; slot_index < CW_LAND_SLOTS; slot_index = slot_index + 1) begin
-        if (slot_alloc && (slot_alloc_id == slot_index[CW_LAND_SLOT_W-1:0])) begin
-          fill_reg[slot_index] <= slot_alloc_beat;
-        end else if (land_valid && (land_slot == slot_index[CW_LAND_SLOT_W-1:0])) begin
-          fill_reg[slot_index] <= fill_reg[slot_index] + 1'b1;
-        end
-      end
-    end
-  end
-
-  genvar fill_slot;
-  generate
-    for (fill_slot = 0; fill_slot < CW_LAND_SLOTS; fill_slot = fill_slot + 1) begin : g_fill
-      assign fill[fill_slot*CHUNK_BEAT_W+:CHUNK_BEAT_W] = fill_reg[fill_slot];
-    end
-  endgenerate
-
-  // Mark slot use, landing and failure
-  always @(posedge clk) begin : flag_update
-    integer slot_index;
-    if (!rst_n) begin
-      busy_reg   <= {CW_LAND_SLOTS{1'b0}};
-      landed_reg <= {CW_LAND_SLOTS{1'b0}};
-      failed_reg <= {CW_LAND_SLOTS{1'b0}};
-    end else begin
-      for (slot_index = 0; slot_index < CW_LAND_SLOTS; slot_index = slot_index + 1) begin
-        if (slot_free && (slot_free_id == slot_index[CW_LAND_SLOT_W-1:0])) begin
-          busy_reg[slot_index]   <= 1'b0;
-          landed_reg[slot_index] <= 1'b0;
-          failed_reg[slot_index] <= 1'b0;
-        end else if (slot_alloc && (slot_alloc_id == slot_index[CW_LAND_SLOT_W-1:0])) begin
-          busy_reg[slot_index] <= 1'b1;
-        end else if (land_valid && (land_slot == slot_index[CW_LAND_SLOT_W-1:0])) begin
-          if (land_last) begin
-            landed_reg[slot_index] <= 1'b1;
-          end
-          if (land_error) begin
-            failed_reg[slot_index] <= 1'b1;
-          end
-        end
-      end
-    end
-  end
 
   // Packet builder
 
@@ -459,10 +412,10 @@ module cw_rsp_get (
       .desc_xlat    (desc[DESC_XLAT_BIT]),
       .desc_xepoch  (desc[DESC_XEPOCH_BIT]),
       .desc_inb     (desc[DESC_INB_BIT]),
-      .busy         (busy_reg),
+      .busy         (busy),
       .fill         (fill),
-      .landed       (landed_reg),
-      .failed       (failed_reg),
+      .landed       (landed),
+      .failed       (failed),
       .slot_free    (slot_free),
       .slot_free_id (slot_free_id),
       .land_rd_en   (land_rd_en),
