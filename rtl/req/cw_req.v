@@ -258,7 +258,7 @@ module cw_req (
   assign head_side[SIDE_HEAD]  = 1'b1;
 
   localparam integer SENT_DEPTH = 8;
-  localparam integer SENT_CNT_W = $clog2(SENT_DEPTH + 1);
+  localparam integer SENT_COUNT_W = $clog2(SENT_DEPTH + 1);
 
   // Decoder
   cw_req_dec u_dec (
@@ -470,15 +470,15 @@ module cw_req (
   // Tags of packets in flight
   // The FIFO cannot fill because at most one packet per flit of its queue, plus the one
   // being built, is in flight.
-  wire                  sent_pop = pkt_valid && m_pkt_ready && pkt_tail;
-  wire                  sent_ready_unused;
-  wire                  sent_valid_unused;
-  wire [SENT_CNT_W-1:0] sent_count;
+  wire                    sent_pop = pkt_valid && m_pkt_ready && pkt_tail;
+  wire                    sent_ready_unused;
+  wire                    sent_valid_unused;
+  wire [SENT_COUNT_W-1:0] sent_count;
 
   cw_fifo #(
       .WIDTH(CW_TAG_W + 1),
       .DEPTH(SENT_DEPTH),
-      .CNT_W(SENT_CNT_W)
+      .CNT_W(SENT_COUNT_W)
   ) u_sent_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -492,7 +492,7 @@ module cw_req (
   );
 
   assign tag_sent_valid = sent_pop;
-  assign sent_empty = (sent_count == {SENT_CNT_W{1'b0}});
+  assign sent_empty = (sent_count == {SENT_COUNT_W{1'b0}});
 
   // Notification requests in command order
   cw_req_ntf u_ntf (

@@ -112,12 +112,15 @@ module cw_req_dec (
   localparam integer WORD_BYTES_W = $clog2(CW_WORD_W / 8);
   localparam integer IMM_REACH_W = CW_CD_IMM_LEN_W + 1;
   localparam integer CHUNK_BYTES_W = $clog2(CW_CHUNK_BYTES);
+  localparam integer REG_BYTES_W = $clog2(CW_REG_STRB_W);
+  localparam integer CAS_BYTES_W = WORD_BYTES_W - 1;
+  localparam integer WORD_BYTES = CW_WORD_W / 8;
 
-  localparam integer LK_DEPTH = 2;
-  localparam integer LK_W = CW_PAGE_NUM_W + CW_CTX_W;
+  localparam integer LOOKUP_DEPTH = 2;
+  localparam integer LOOKUP_W = CW_PAGE_NUM_W + CW_CTX_W;
 
   reg pace_reg;
-  wire lk_fifo_ready;
+  wire lookup_fifo_ready;
 
   wire take = s_cmd_valid && s_cmd_ready;
 
@@ -155,16 +158,20 @@ module cw_req_dec (
   // Check immediate length and word
   wire [IMM_REACH_W-1:0] imm_reach =
       {{(IMM_REACH_W - WORD_BYTES_W) {1'b0}}, imm_dst[WORD_BYTES_W-1:0]} + {1'b0, imm_len};
-  wire imm_bad = (imm_len == {CW_CD_IMM_LEN_W{1'b0}}) || (imm_reach > 5'd8);
+  wire imm_bad = (imm_len == {CW_CD_IMM_LEN_W{1'b0}}) || (imm_reach > WORD_BYTES[IMM_REACH_W-1:0]);
 
   // Check one-word management accesses
   wire mgmt_other = mgmt && !is_imm && !is_get;
   wire mgmt_imm_bad =
-      mgmt && ((imm_len != CW_MGMT_LEN[CW_CD_IMM_LEN_W-1:0]) || (imm_dst[1:0] != 2'd0));
-  wire mgmt_get_bad = mgmt && ((put_len != CW_MGMT_LEN[CW_LEN_W-1:0]) || (put_src[1:0] != 2'd0));
+      mgmt && ((imm_len != CW_MGMT_LEN[CW_CD_IMM_LEN_W-1:0]) ||
+               (imm_dst[REG_BYTES_W-1:0] != {REG_BYTES_W{1'b0}}));
+  wire mgmt_get_bad =
+      mgmt && ((put_len != CW_MGMT_LEN[CW_LEN_W-1:0]) ||
+               (put_src[REG_BYTES_W-1:0] != {REG_BYTES_W{1'b0}}));
 
   // Check atomic target alignment
-  wire amo_bad = (is_word && (amo_target[2:0] != 3'd0)) || (is_cas && (amo_target[1:0] != 2'd0));
+  wire amo_bad = (is_word && (amo_target[WORD_BYTES_W-1:0] != {WORD_BYTES_W{1'b0}})) ||
+      (is_cas && (amo_target[CAS_BYTES_W-1:0] != {CAS_BYTES_W{1'b0}}));
 
   reg [CW_ERR_W-1:0] err_code;
   reg [CW_ADDR_W-1:0] err_addr;
@@ -217,11 +224,14 @@ module cw_req_dec (
   wire [BEAT_BYTES_W-1:0] src_end_byte_unused;
   wire [BEAT_BYTES_W-1:0] dst_end_byte_unused;
 
-  assign {src_end_beat, src_end_byte_unused} = src_reach[CW_PAGE_W-1:0] - 12'd1;
-  assign {dst_end_beat, dst_end_byte_unused} = dst_reach[CW_PAGE_W-1:0] - 12'd1;
+  assign {src_end_beat, src_end_byte_unused} =
+      src_reach[CW_PAGE_W-1:0] - {{(CW_PAGE_W - 1) {1'b0}}, 1'b1};
+  assign {dst_end_beat, dst_end_byte_unused} =
+      dst_reach[CW_PAGE_W-1:0] - {{(CW_PAGE_W - 1) {1'b0}}, 1'b1};
 
   assign m_build_lead = (put_src[BEAT_BYTES_W-1:0] > put_dst[BEAT_BYTES_W-1:0]);
-  assign m_build_rot = put_src[BEAT_BYTES_W-1:0] - put_dst[BEAT_BYTES_W-1:0] - 5'd1;
+  assign m_build_rot = put_src[BEAT_BYTES_W-1:0] - put_dst[BEAT_BYTES_W-1:0] -
+      {{(BEAT_BYTES_W - 1) {1'b0}}, 1'b1};
   assign m_build_src_beats = src_end_beat - put_src[CW_PAGE_W-1:BEAT_BYTES_W];
   assign m_build_dst_beats = dst_end_beat - put_dst[CW_PAGE_W-1:BEAT_BYTES_W];
   assign m_build_bursts =
@@ -237,7 +247,7 @@ module cw_req_dec (
   end
 
   // Gate ready with reset to avoid taking a command in the first reset cycle
-  assign s_cmd_ready   = rst_n && pace_reg && m_build_ready && m_fetch_ready && lk_fifo_ready;
+  assign s_cmd_ready   = rst_n && pace_reg && m_build_ready && m_fetch_ready && lookup_fifo_ready;
 
   // Hand the command on
   assign m_build_valid = take;
@@ -282,29 +292,29 @@ module cw_req_dec (
 
   // Translate checked put sources
   wire xlat = is_put && !failed && !s_cmd_data[CW_CQ_BYPASS_BIT];
-  wire [LK_W-1:0] lk_head;
-  wire [$clog2(LK_DEPTH+1)-1:0] lk_count_unused;
+  wire [LOOKUP_W-1:0] lookup_head;
+  wire [$clog2(LOOKUP_DEPTH+1)-1:0] lookup_count_unused;
 
   assign m_build_xlat = xlat;
   assign m_fetch_xlat = xlat;
 
   cw_fifo #(
-      .WIDTH(LK_W),
-      .DEPTH(LK_DEPTH)
-  ) u_lk_fifo (
+      .WIDTH(LOOKUP_W),
+      .DEPTH(LOOKUP_DEPTH)
+  ) u_lookup_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
       .s_valid(take && xlat),
-      .s_ready(lk_fifo_ready),
+      .s_ready(lookup_fifo_ready),
       .s_data ({put_src[CW_ADDR_W-1:CW_PAGE_W], src_ctx}),
       .m_valid(m_lk_valid),
       .m_ready(m_lk_ready),
-      .m_data (lk_head),
-      .count  (lk_count_unused)
+      .m_data (lookup_head),
+      .count  (lookup_count_unused)
   );
 
-  assign m_lk_page  = lk_head[LK_W-1:CW_CTX_W];
-  assign m_lk_ctx   = lk_head[CW_CTX_W-1:0];
+  assign m_lk_page  = lookup_head[LOOKUP_W-1:CW_CTX_W];
+  assign m_lk_ctx   = lookup_head[CW_CTX_W-1:0];
   assign m_lk_read  = 1'b1;
   assign m_lk_write = 1'b0;
 

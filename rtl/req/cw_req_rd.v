@@ -41,6 +41,7 @@ module cw_req_rd (
   localparam integer SLOTS = CW_REQ_SLOTS;
   localparam integer SLOT_W = $clog2(SLOTS);
   localparam integer USED_W = $clog2(SLOTS + 1);
+  localparam [CHUNK_BEAT_W-1:0] LAST_BEAT = {CHUNK_BEAT_W{1'b1}};
 
   input wire clk;
   input wire rst_n;
@@ -143,9 +144,10 @@ module cw_req_rd (
 
   // Cut puts into 256-byte bursts
   wire [PAGE_CHUNK_W-1:0] chunk = first_reg ? head_src_beat[PAGE_BEAT_W-1:CHUNK_BEAT_W] : chunk_reg;
-  wire [CHUNK_BEAT_W-1:0] start_beat = first_reg ? head_src_beat[CHUNK_BEAT_W-1:0] : 3'd0;
+  wire [CHUNK_BEAT_W-1:0] start_beat =
+      first_reg ? head_src_beat[CHUNK_BEAT_W-1:0] : {CHUNK_BEAT_W{1'b0}};
   wire last_chunk = (chunk == head_end_beat[PAGE_BEAT_W-1:CHUNK_BEAT_W]);
-  wire [CHUNK_BEAT_W-1:0] end_beat = last_chunk ? head_end_beat[CHUNK_BEAT_W-1:0] : 3'd7;
+  wire [CHUNK_BEAT_W-1:0] end_beat = last_chunk ? head_end_beat[CHUNK_BEAT_W-1:0] : LAST_BEAT;
 
   // Issue into a free slot
   wire slots_full = slot_full || (walk_used_reg == SLOTS[USED_W-1:0]);
@@ -156,12 +158,12 @@ module cw_req_rd (
   always @(posedge clk) begin
     if (!rst_n) begin
       first_reg    <= 1'b1;
-      chunk_reg    <= 4'd0;
+      chunk_reg    <= {PAGE_CHUNK_W{1'b0}};
       ar_valid_reg <= 1'b0;
     end else begin
       if (issue) begin
         first_reg    <= last_chunk;
-        chunk_reg    <= chunk + 4'd1;
+        chunk_reg    <= chunk + {{(PAGE_CHUNK_W - 1) {1'b0}}, 1'b1};
         ar_valid_reg <= 1'b1;
       end else if (m_rd_ready) begin
         ar_valid_reg <= 1'b0;

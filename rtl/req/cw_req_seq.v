@@ -187,14 +187,21 @@ module cw_req_seq (
   localparam integer FLAG_MGMT = 3;
 
   localparam integer STATE_W = 2;
-  localparam [STATE_W-1:0] ST_IDLE = 2'd0;
-  localparam [STATE_W-1:0] ST_PAYLOAD = 2'd1;
-  localparam [STATE_W-1:0] ST_LAST = 2'd2;
-  localparam [STATE_W-1:0] ST_DRAIN = 2'd3;
+  localparam [STATE_W-1:0] STATE_IDLE = 2'd0;
+  localparam [STATE_W-1:0] STATE_PAYLOAD = 2'd1;
+  localparam [STATE_W-1:0] STATE_LAST = 2'd2;
+  localparam [STATE_W-1:0] STATE_DRAIN = 2'd3;
 
   // Beat and burst counters
   localparam integer LEFT_W = PAGE_BEAT_W + 1;
   localparam integer SLOTS_LEFT_W = PAGE_CHUNK_W + 1;
+  localparam [LEFT_W-1:0] ONE_BEAT_LEFT = 1;
+  localparam [SLOTS_LEFT_W-1:0] ONE_SLOT_LEFT = 1;
+  localparam [CHUNK_BEAT_W-1:0] LAST_BEAT = {CHUNK_BEAT_W{1'b1}};
+
+  // Atomic lengths, a 64-bit word or a 32-bit compare-and-swap
+  localparam [CW_LEN_W-1:0] ATOMIC_LEN = 8;
+  localparam [CW_LEN_W-1:0] CAS_LEN = 4;
 
   // Notification word padding
   localparam integer ADDR_PAD_W = CW_WORD_W - CW_ADDR_W;
@@ -291,7 +298,7 @@ module cw_req_seq (
   wire is_ntf = (kind == KIND_NTF);
   wire is_move = is_put || is_get;
   reg [CW_PKT_TYPE_W-1:0] pkt_type;
-  wire [CW_LEN_W-1:0] amo_len = (cmd == CW_CMD_CAS) ? 13'd4 : 13'd8;
+  wire [CW_LEN_W-1:0] amo_len = (cmd == CW_CMD_CAS) ? CAS_LEN : ATOMIC_LEN;
   wire [CW_LEN_W-1:0] imm_len = {
     {(CW_LEN_W - CW_CD_IMM_LEN_W) {1'b0}}, data[CW_CD_IMM_LEN_LSB+:CW_CD_IMM_LEN_W]
   };
@@ -353,11 +360,11 @@ module cw_req_seq (
       end
       CW_CMD_FADD, CW_CMD_SWAP: begin
         cmd_dst = data[CW_CD_AMO_ADDR_LSB+:CW_ADDR_W];
-        cmd_len = 13'd8;
+        cmd_len = ATOMIC_LEN;
       end
       CW_CMD_CAS: begin
         cmd_dst = data[CW_CD_AMO_ADDR_LSB+:CW_ADDR_W];
-        cmd_len = 13'd4;
+        cmd_len = CAS_LEN;
       end
       default: begin
         cmd_dst = {CW_ADDR_W{1'b0}};
@@ -422,12 +429,13 @@ module cw_req_seq (
 
   wire slot_landed = landed[slot_reg];
   wire slot_failed = failed[slot_reg];
-  wire need_read = (src_left_reg != 8'd0);
-  wire slot_done = (beat_reg == 3'd7) || (src_left_reg == 8'd1);
-  wire prime_done = (put_src[BEAT_BYTES_W+:CHUNK_BEAT_W] == 3'd7) || (src_beats == 7'd0);
+  wire need_read = (src_left_reg != {LEFT_W{1'b0}});
+  wire slot_done = (beat_reg == LAST_BEAT) || (src_left_reg == ONE_BEAT_LEFT);
+  wire prime_done =
+      (put_src[BEAT_BYTES_W+:CHUNK_BEAT_W] == LAST_BEAT) || (src_beats == {PAGE_BEAT_W{1'b0}});
   wire room = second_reg || flit_credit;
   wire req_en = ntf_en[CW_NTF_EN_REQ];
-  wire last_read = need_read && (src_left_reg == 8'd1);
+  wire last_read = need_read && (src_left_reg == ONE_BEAT_LEFT);
   wire ntf_hold = put_ntf_en_reg && last_read && !ntf_ready;
   wire put_fails = (xlat && xlat_valid && xlat_fault) || (slot_landed && slot_failed);
   wire sends = is_put || (kind == KIND_IMM) || is_get || is_amo || is_ntf;
@@ -467,7 +475,7 @@ module cw_req_seq (
     report_addr     = entry_err_addr;
 
     case (state_reg)
-      ST_IDLE: begin
+      STATE_IDLE: begin
         // Wait for notification room unless the command cannot raise one
         if (cmd_valid && (ntf_ready || ntf_free) && aborted) begin
           // Abort without a packet. A put's bursts are read ahead, so drain
@@ -486,8 +494,8 @@ module cw_req_seq (
             xlat_take       = xlat;
             pop             = 1'b1;
             report          = 1'b1;
-            slots_left_next = {1'b0, bursts} + 5'd1;
-            state_next      = ST_DRAIN;
+            slots_left_next = {1'b0, bursts} + ONE_SLOT_LEFT;
+            state_next      = STATE_DRAIN;
           end
         end else if (cmd_valid && (ntf_ready || ntf_free)) begin
           case (kind)
@@ -507,26 +515,26 @@ module cw_req_seq (
                 report          = 1'b1;
                 report_code     = CW_ERR_READ;
                 report_addr     = put_src;
-                slots_left_next = {1'b0, bursts} + 5'd1;
-                state_next      = ST_DRAIN;
+                slots_left_next = {1'b0, bursts} + ONE_SLOT_LEFT;
+                state_next      = STATE_DRAIN;
               end else if (slot_landed && head_room) begin
                 xlat_take       = xlat;
                 pop             = 1'b1;
                 push            = 1'b1;
                 rot_next        = rot;
-                dst_left_next   = {1'b0, dst_beats} + 8'd1;
+                dst_left_next   = {1'b0, dst_beats} + ONE_BEAT_LEFT;
                 pad_next        = !dst_beats[0];
                 second_next     = 1'b0;
-                state_next      = ST_PAYLOAD;
+                state_next      = STATE_PAYLOAD;
 
                 // Read the first source beat early when the payload leads
                 read            = lead;
                 read_beat       = put_src[BEAT_BYTES_W+:CHUNK_BEAT_W];
-                beat_next       = put_src[BEAT_BYTES_W+:CHUNK_BEAT_W] + {2'd0, lead};
-                src_left_next   = {1'b0, src_beats} + {7'd0, !lead};
+                beat_next       = read_beat + {{(CHUNK_BEAT_W - 1) {1'b0}}, lead};
+                src_left_next   = {1'b0, src_beats} + {{PAGE_BEAT_W{1'b0}}, !lead};
                 free            = lead && prime_done;
                 slot_next       = slot_reg + {{(SLOT_W - 1) {1'b0}}, free};
-                slots_left_next = {1'b0, bursts} + {4'd0, !free};
+                slots_left_next = {1'b0, bursts} + {{PAGE_CHUNK_W{1'b0}}, !free};
               end
             end
             KIND_IMM, KIND_GET, KIND_AMO, KIND_NTF: begin
@@ -551,43 +559,43 @@ module cw_req_seq (
         end
       end
 
-      ST_PAYLOAD: begin
+      STATE_PAYLOAD: begin
         if (need_read && slot_landed && slot_failed && room) begin
           // End the packet with an abort flit where the bad burst starts
           beat       = 1'b1;
           beat_tail  = second_reg;
           beat_abort = second_reg;
           abort_next = 1'b1;
-          state_next = second_reg ? ST_DRAIN : ST_LAST;
+          state_next = second_reg ? STATE_DRAIN : STATE_LAST;
         end else if ((!need_read || slot_landed) && room && !ntf_hold) begin
           // Send the next payload beat
           beat          = 1'b1;
           read          = need_read;
-          beat_tail     = (dst_left_reg == 8'd1) && !pad_reg;
+          beat_tail     = (dst_left_reg == ONE_BEAT_LEFT) && !pad_reg;
           second_next   = !second_reg;
-          dst_left_next = dst_left_reg - 8'd1;
+          dst_left_next = dst_left_reg - ONE_BEAT_LEFT;
           if (need_read) begin
-            beat_next     = beat_reg + 3'd1;
-            src_left_next = src_left_reg - 8'd1;
+            beat_next     = beat_reg + {{(CHUNK_BEAT_W - 1) {1'b0}}, 1'b1};
+            src_left_next = src_left_reg - ONE_BEAT_LEFT;
             if (slot_done) begin
               free            = 1'b1;
               slot_next       = slot_reg + {{(SLOT_W - 1) {1'b0}}, 1'b1};
-              slots_left_next = slots_left_reg - 5'd1;
+              slots_left_next = slots_left_reg - ONE_SLOT_LEFT;
             end
           end
-          if (dst_left_reg == 8'd1) begin
+          if (dst_left_reg == ONE_BEAT_LEFT) begin
             abort_next = 1'b0;
-            state_next = pad_reg ? ST_LAST : ST_IDLE;
+            state_next = pad_reg ? STATE_LAST : STATE_IDLE;
           end
         end
       end
 
-      ST_LAST: begin
+      STATE_LAST: begin
         // Pad or abort the flit
         beat       = 1'b1;
         beat_tail  = 1'b1;
         beat_abort = abort_reg;
-        state_next = abort_reg ? ST_DRAIN : ST_IDLE;
+        state_next = abort_reg ? STATE_DRAIN : STATE_IDLE;
       end
 
       default: begin
@@ -595,9 +603,9 @@ module cw_req_seq (
         if (slot_landed) begin
           free            = 1'b1;
           slot_next       = slot_reg + {{(SLOT_W - 1) {1'b0}}, 1'b1};
-          slots_left_next = slots_left_reg - 5'd1;
-          if (slots_left_reg == 5'd1) begin
-            state_next = ST_IDLE;
+          slots_left_next = slots_left_reg - ONE_SLOT_LEFT;
+          if (slots_left_reg == ONE_SLOT_LEFT) begin
+            state_next = STATE_IDLE;
           end
         end
       end
@@ -606,16 +614,16 @@ module cw_req_seq (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg      <= ST_IDLE;
+      state_reg      <= STATE_IDLE;
       slot_reg       <= {SLOT_W{1'b0}};
-      beat_reg       <= 3'd0;
-      src_left_reg   <= 8'd0;
-      dst_left_reg   <= 8'd0;
-      slots_left_reg <= 5'd0;
+      beat_reg       <= {CHUNK_BEAT_W{1'b0}};
+      src_left_reg   <= {LEFT_W{1'b0}};
+      dst_left_reg   <= {LEFT_W{1'b0}};
+      slots_left_reg <= {SLOTS_LEFT_W{1'b0}};
       second_reg     <= 1'b0;
       pad_reg        <= 1'b0;
       abort_reg      <= 1'b0;
-      rot_reg        <= 5'd0;
+      rot_reg        <= {BEAT_BYTES_W{1'b0}};
     end else begin
       state_reg      <= state_next;
       slot_reg       <= slot_next;
@@ -631,8 +639,8 @@ module cw_req_seq (
   end
 
   // Raise requester and error notifications
-  wire put_ntf_first = push && is_put && lead && (src_beats == 7'd0) && req_en;
-  wire put_ntf_last = (state_reg == ST_PAYLOAD) && beat && read && last_read && put_ntf_en_reg;
+  wire put_ntf_first = push && is_put && lead && (src_beats == {PAGE_BEAT_W{1'b0}}) && req_en;
+  wire put_ntf_last = (state_reg == STATE_PAYLOAD) && beat && read && last_read && put_ntf_en_reg;
   wire tail_ntf = push && !is_put && req_en;
 
   always @(posedge clk) begin
@@ -680,7 +688,7 @@ module cw_req_seq (
 
   assign op_beat      = beat;
   assign op_read      = read;
-  assign op_second    = (state_reg == ST_LAST) || second_reg;
+  assign op_second    = (state_reg == STATE_LAST) || second_reg;
   assign op_tail      = beat_tail;
   assign op_abort     = beat_abort;
   assign op_rot       = rot_reg;
