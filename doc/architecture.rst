@@ -140,7 +140,12 @@ The read engine runs ahead of the packet builder across commands. With 77 cycles
 about 80 beats must be in flight to fill the port, and the 32 slots hold 256. The packet builder
 sends the header once the first burst has landed and then each payload beat as soon as the source
 bytes it needs have landed, rotating them from source to destination alignment. A read error after
-the header has left ends the packet with an abort flit.
+the header has left ends the packet with an abort flit. The rotation, the pairing of beats into
+flits, the port flit queue and the flit space reserved at issue are one common module
+(``cw_flit_out``), which the responder's packet builder instantiates as well. The bits that travel
+beside each flit are a parameter, so the requester's queue carries head, tail and abort and the
+responder's head, tail and end. The reorder slots are handed out and their landed and failed flags kept by
+``cw_slot_flags``, which the responder's landing slots share.
 
 At the destination the request lane parses each header from the ingress monitor when it is written
 into the buffer, so the destination translation can overlap the payload still draining ahead of it.
@@ -596,10 +601,13 @@ Responder get streaming
 The get streamer (``cw_rsp_get``) cuts each get into 256-byte-aligned bursts of at most 8 beats and
 gives every burst a landing slot before its AR is issued, so R data is never stalled. The landing
 buffer holds 16 slots of 8 beats in one 128 x 256 ``cw_ram_1r1w``. Slots are handed out and freed
-in ring order, so ``CW_LAND_SLOTS`` must be a power of two. The read engine runs ahead of the packet
-builder across gets, and up to 16 gets whose reads have started wait in the descriptor queue. The
-builder (``cw_rsp_get_out``) starts a response packet only once every source beat it carries has
-landed, rotates the beats to the origin's alignment, and frees a slot after its last beat is read.
+in ring order, so ``CW_LAND_SLOTS`` must be a power of two. Slot allocation, fill positions and the
+busy, landed and failed flags are kept by ``cw_slot_flags``, the module of the requester's reorder
+slots, with its busy flags turned on. The read engine runs ahead of the packet builder across gets,
+and up to 16 gets whose reads have started wait in the descriptor queue. The builder
+(``cw_rsp_get_out``) starts a response packet only once every source beat it carries has landed,
+rotates the beats to the origin's alignment through ``cw_flit_out``, and frees a slot after its last
+beat is read.
 
 A slot is held from its AR to the read of its last beat, which is about 100 cycles with 77-cycle
 host reads. The builder takes one burst every 10 cycles, and about 10 slots must be in use to keep
