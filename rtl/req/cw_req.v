@@ -202,6 +202,7 @@ module cw_req (
   wire                    slot_alloc;
   wire [      SLOT_W-1:0] slot_alloc_id;
   wire [CHUNK_BEAT_W-1:0] slot_alloc_beat;
+  wire                    slot_full;
   wire                    slot_free;
   wire [      SLOT_W-1:0] slot_free_id;
   wire [       SLOTS-1:0] slot_landed;
@@ -235,12 +236,29 @@ module cw_req (
   wire                    head_ntf;
   wire                    tail_ntf;
 
+  // Output stage flit side bits
+  localparam integer SIDE_W = 3;
+  localparam integer SIDE_ABORT = 0;
+  localparam integer SIDE_TAIL = 1;
+  localparam integer SIDE_HEAD = 2;
+  localparam [SIDE_W-1:0] FIRST_SIDE = 1 << SIDE_HEAD;
+
   // Output stage
-  wire                    pkt_valid;
-  wire                    pkt_tail;
+  wire              pkt_valid;
+  wire              pkt_tail;
+  wire [SIDE_W-1:0] pkt_side;
+  wire [SIDE_W-1:0] op_side;
+  wire [SIDE_W-1:0] head_side;
+
+  assign op_side[SIDE_ABORT]   = op_abort;
+  assign op_side[SIDE_TAIL]    = op_tail;
+  assign op_side[SIDE_HEAD]    = 1'b0;
+  assign head_side[SIDE_ABORT] = 1'b0;
+  assign head_side[SIDE_TAIL]  = head_tail;
+  assign head_side[SIDE_HEAD]  = 1'b1;
 
   localparam integer SENT_DEPTH = 8;
-  localparam integer SENT_CNT_W = $clog2(SENT_DEPTH + 1);
+  localparam integer SENT_COUNT_W = $clog2(SENT_DEPTH + 1);
 
   // Decoder
   cw_req_dec u_dec (
@@ -311,7 +329,7 @@ module cw_req (
       .slot_alloc      (slot_alloc),
       .slot_alloc_id   (slot_alloc_id),
       .slot_alloc_beat (slot_alloc_beat),
-      .slot_free       (slot_free),
+      .slot_full       (slot_full),
       .rd_last_valid   (s_rd_valid && s_rd_last),
       .rd_last_slot    (s_rd_tag[SLOT_W-1:0])
   );
@@ -331,6 +349,7 @@ module cw_req (
       .slot_alloc     (slot_alloc),
       .slot_alloc_id  (slot_alloc_id),
       .slot_alloc_beat(slot_alloc_beat),
+      .slot_full      (slot_full),
       .slot_free      (slot_free),
       .slot_free_id   (slot_free_id),
       .rd_en          (rob_rd_en),
@@ -416,44 +435,50 @@ module cw_req (
   );
 
   // Rotation and output
-  cw_req_out u_out (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .op_beat    (op_beat),
-      .op_read    (op_read),
-      .op_second  (op_second),
-      .op_tail    (op_tail),
-      .op_abort   (op_abort),
-      .op_rot     (op_rot),
-      .head_push  (head_push),
-      .head_tail  (head_tail),
-      .head_flit  (head_flit),
-      .rd_data    (rob_rd_data),
-      .flit_credit(flit_credit),
-      .pipe_empty (pipe_empty),
-      .m_pkt_valid(pkt_valid),
-      .m_pkt_ready(m_pkt_ready),
-      .m_pkt_data (m_pkt_data),
-      .m_pkt_head (m_pkt_head),
-      .m_pkt_tail (pkt_tail),
-      .m_pkt_abort(m_pkt_abort)
+  cw_flit_out #(
+      .SIDE_W    (SIDE_W),
+      .FIRST_SIDE(FIRST_SIDE)
+  ) u_out (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .op_valid      (op_beat),
+      .op_read       (op_read),
+      .op_second     (op_second),
+      .op_rot        (op_rot),
+      .op_side       (op_side),
+      .op_insert     (1'b0),
+      .op_insert_data({CW_BEAT_W{1'b0}}),
+      .op_blank      (1'b0),
+      .rd_data       (rob_rd_data),
+      .s_flit_valid  (head_push),
+      .s_flit_data   (head_flit),
+      .s_flit_side   (head_side),
+      .flit_credit   (flit_credit),
+      .pipe_empty    (pipe_empty),
+      .m_pkt_valid   (pkt_valid),
+      .m_pkt_ready   (m_pkt_ready),
+      .m_pkt_data    (m_pkt_data),
+      .m_pkt_side    (pkt_side)
   );
 
+  assign pkt_tail    = pkt_side[SIDE_TAIL];
+  assign m_pkt_head  = pkt_side[SIDE_HEAD];
+  assign m_pkt_abort = pkt_side[SIDE_ABORT];
   assign m_pkt_valid = pkt_valid;
   assign m_pkt_tail  = pkt_tail;
 
   // Tags of packets in flight
   // The FIFO cannot fill because at most one packet per flit of its queue, plus the one
   // being built, is in flight.
-  wire                  sent_pop = pkt_valid && m_pkt_ready && pkt_tail;
-  wire                  sent_ready_unused;
-  wire                  sent_valid_unused;
-  wire [SENT_CNT_W-1:0] sent_count;
+  wire                    sent_pop = pkt_valid && m_pkt_ready && pkt_tail;
+  wire                    sent_ready_unused;
+  wire                    sent_valid_unused;
+  wire [SENT_COUNT_W-1:0] sent_count;
 
   cw_fifo #(
       .WIDTH(CW_TAG_W + 1),
       .DEPTH(SENT_DEPTH),
-      .CNT_W(SENT_CNT_W)
+      .CNT_W(SENT_COUNT_W)
   ) u_sent_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -467,7 +492,7 @@ module cw_req (
   );
 
   assign tag_sent_valid = sent_pop;
-  assign sent_empty = (sent_count == {SENT_CNT_W{1'b0}});
+  assign sent_empty = (sent_count == {SENT_COUNT_W{1'b0}});
 
   // Notification requests in command order
   cw_req_ntf u_ntf (
