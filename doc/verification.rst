@@ -19,6 +19,19 @@ once each, with coverage counters, and runs every case listed in ``mk/unit.mk``,
 known failure with its reason. Any other failure, a build failure, a crash or a time-out fails the
 target.
 
+``make test`` then runs ``make tb-param-test``, which builds the two-node testbench into
+``build/tb-param`` with ``DB_ID_W`` at 10, ``PARTNER_REQ_FLITS`` at 16 and ``PARTNER_RSP_FLITS`` at
+32, without coverage and at ``-O0``, and runs the tests of ``dv/tests/cases/params.txt``. The
+values are set in ``mk/test.mk`` and reach the top of the testbench as Verilator ``-G`` overrides.
+You can build other values with ``make tb-build TB_BUILD=<folder>
+TB_EXTRA_FLAGS="-GDB_ID_W=<n> ..."``, and a build folder is rebuilt when its flags change. The
+testbench stops at start-up when ``PARTNER_REQ_FLITS`` or ``PARTNER_RSP_FLITS`` is below 16.
+
+A line of ``regression.txt`` or ``params.txt`` holds a test name, a seed and, optionally, plusargs
+for the run, for example ``ntf_basic 1 +NODE0=4095 +NODE1=2730``. The plusargs are shown on the
+report line, and a tag made of their letters and digits keeps the log and coverage file of each run
+apart. A known issue is matched by the test name alone, so it covers every line of that test.
+
 Two-node testbench
 ------------------
 
@@ -32,9 +45,11 @@ Two-node testbench
        and 1 unless a test renumbers them or you give other numbers with ``+NODE0=<n>`` and
        ``+NODE1=<n>``. A packet to a number that neither node has fails the run, except in a test
        that allows it, where the packet is dropped. Per-VC credits toward each node and credit
-       returns from it, random forwarding and credit delay, in order per VC. When a node is
-       reset it ends the packet it was delivering from that node with an abort flit and discards
-       what it was delivering to it.
+       returns from it, random forwarding and credit delay, in order per VC. It counts each
+       node's flits per VC against ``PARTNER_REQ_FLITS`` or ``PARTNER_RSP_FLITS``, less the
+       credits it has returned, and fails a flit beyond that count. When a node is reset it ends
+       the packet it was delivering from that node with an abort flit and discards what it was
+       delivering to it.
    * - Host memory (``cw_tb_mem``)
      - Sparse memory on the AXI4 master port. Configurable read and write latency, out-of-order
        completion across IDs, interleaved R beats, random ready and valid gaps, read and write error
@@ -130,7 +145,8 @@ Tests
      - A payload read error before the header leaves (origin error) and after it (abort flit,
        destination NACK, one outcome).
    * - ``queue_full``
-     - 600 doorbells while the switch withholds credits: AWREADY stays low and nothing is dropped.
+     - 600 doorbells while the switch withholds credits: AWREADY stays low, nothing is dropped and
+       exactly ``PARTNER_REQ_FLITS`` request flits leave before the credits return.
    * - ``reset_node0``, ``reset_node1``
      - Reset of one node while a 4 KB put is half delivered, then traffic again.
    * - ``reset_busy0``, ``reset_busy1``
@@ -423,6 +439,11 @@ Tests
        end once with a ``TIMEOUT`` entry naming the absent node, and each node's ``ERR_NODE`` must
        hold one of the absent numbers it sent to. The contexts then carry 60 random commands with
        ``TIMEOUT`` at 0.
+   * - ``partner_credits``
+     - For each node and VC in turn the switch holds back its credit returns, while 4 KB puts
+       (request VC) or 4 KB gets from the peer (response VC) queue more flits than the partner
+       gives. The flits sent must reach ``PARTNER_REQ_FLITS`` or ``PARTNER_RSP_FLITS`` and still
+       equal it 1,000 cycles later, and the traffic must finish once the credits return.
    * - ``perf_latency``, ``perf_rate``, ``perf_bandwidth``, ``perf_arbiter``, ``perf_get_bandwidth``,
        ``perf_latency_xlat``, ``perf_bandwidth_xlat``, ``perf_ntf_latency``, ``perf_rate_ntf``,
        ``perf_origin_latency``, ``perf_get_put_bandwidth``
@@ -522,8 +543,12 @@ named. The invariants marked "every test" are checked by the scoreboard and the 
      - ``nodes_4095_2730``, ``nodes_0_4095``, ``nodes_absent``
      - Traffic between nodes numbered 4095 and 2730, and 0 and 4095, matches the model, with every
        12-bit node field of the packets and entries checked, and a command to an absent number ends
-       with ``TIMEOUT``. Every other test runs on nodes 0 and 1. The testbench has two nodes, so no
-       test runs traffic among three or more.
+       with ``TIMEOUT``. The tests that build headers or check node fields by hand
+       (``ntf_basic``, ``mgmt_put_get``, ``node_disabled``, ``foreign_request``, ``first_cycle``,
+       ``first_cycle_get``, ``release_registers``, ``release_unsupported``, ``ring_high_top`` and
+       ``walks_full_faults``) take the node numbers of the run and are listed a second time with
+       ``+NODE0=4095 +NODE1=2730``. Every other test runs on nodes 0 and 1. The testbench has two
+       nodes, so no test runs traffic among three or more.
    * - Put, get, immediate put, notification put and the three atomics, each from one 16-byte
        posted store
      - ``put_sizes``, ``imm_put``, ``get_sizes``, ``atomics``, ``ntf_basic``
@@ -626,9 +651,15 @@ named. The invariants marked "every test" are checked by the scoreboard and the 
        checked against the specification's bound. The MSIs owed after failed entry and MSI writes
        are counted from the pins during bursts of entries and across a teardown.
    * - Network port: 64-byte flits, request and response VCs, credits, framing and arbitration
-     - Every test, ``foreign_request``, ``perf_egress_wait``
+     - Every test, ``foreign_request``, ``perf_egress_wait``, ``partner_credits``, ``queue_full``
      - The model parses every egress beat and the switch fails a flit sent without credit. Every
-       credit must be back at the end of each run.
+       credit must be back at the end of each run. With credits withheld, each VC must use exactly
+       the partner's count.
+   * - Parameters ``DB_ID_W``, ``PARTNER_REQ_FLITS`` and ``PARTNER_RSP_FLITS``
+     - The tests of ``dv/tests/cases/params.txt`` in ``make tb-param-test``
+     - The same checks at ``DB_ID_W`` 10, ``PARTNER_REQ_FLITS`` 16 and ``PARTNER_RSP_FLITS`` 32. The
+       doorbell driver checks every ``BID`` and ``RID`` at the full width, and ``queue_full``
+       sends 600 doorbells from one node, so the IDs reach bit 9.
    * - Privileged check for remote management access
      - ``mgmt_put_get``, ``mgmt_put``, ``db_violations``
      - Allowed management puts and gets change and read registers. Unprivileged sources are

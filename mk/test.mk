@@ -16,22 +16,49 @@ TB_VFLAGS := --binary --timing --assert --x-initial unique -j 2 --top-module cw_
 	-Irtl/include -Idv/tb -Idv/tests -CFLAGS -I$(abspath include) -CFLAGS -O1
 TB_UNIT := unit-test tlb-test ntf-test
 
-.PHONY: test tb-test tb-build unit-tests
+# Verilator flags added to a two-node testbench build, such as -G overrides of its parameters
+TB_EXTRA_FLAGS ?=
+
+# Other legal parameter values, built into their own folder and run on their own test list. This
+# build is compiled at -O0, which takes less than half the compile time of -O1 and more than pays
+# for the slower runs of its short list.
+TB_PARAM_BUILD := $(BUILD)/tb-param
+TB_PARAM_FLAGS := -GDB_ID_W=10 -GPARTNER_REQ_FLITS=16 -GPARTNER_RSP_FLITS=32 -CFLAGS -O0
+TB_PARAM_LIST := dv/tests/cases/params.txt
+
+.PHONY: test tb-test tb-build unit-tests tb-param-build tb-param-test FORCE
 
 tb-build: $(TB_BIN)
 
-$(TB_BIN): $(TB_DEPS)
+$(TB_BIN): $(TB_DEPS) $(TB_BUILD)/flags.txt
 	@mkdir -p $(TB_BUILD)
-	@echo "building testbench"
-	$(VERILATOR) $(TB_VFLAGS) --Mdir $(TB_BUILD)/obj -o Vcw_tb_top -f $(RTL_F) \
+	@echo "building testbench$(if $(TB_EXTRA_FLAGS), with $(TB_EXTRA_FLAGS))"
+	$(VERILATOR) $(TB_VFLAGS) $(TB_EXTRA_FLAGS) --Mdir $(TB_BUILD)/obj -o Vcw_tb_top -f $(RTL_F) \
 		$(TB_SOURCES) $(TB_CHECKERS) dv/tb/cw_tb_regs.c > $(TB_BUILD)/build.log 2>&1 || \
 		{ tail -40 $(TB_BUILD)/build.log; exit 1; }
+
+# Rebuild when the added flags change
+$(TB_BUILD)/flags.txt: FORCE
+	@mkdir -p $(TB_BUILD)
+	@echo '$(TB_EXTRA_FLAGS)' | cmp -s - $@ || echo '$(TB_EXTRA_FLAGS)' > $@
+
+FORCE:
+
+tb-param-build:
+	@$(MAKE) --no-print-directory TB_BUILD=$(TB_PARAM_BUILD) "TB_EXTRA_FLAGS=$(TB_PARAM_FLAGS)" \
+		tb-build
+
+# Run the tests of the parameter list, without coverage
+tb-param-test:
+	@bash dv/tests/run_tests.sh $(TB_PARAM_BUILD) "$(MAKE) --no-print-directory tb-param-build" \
+		$(TB_PARAM_LIST)
 
 # Run every testbench from its coverage build, each run leaving its own data file
 test:
 	@rm -rf $(COV_DATA)
 	@mkdir -p $(COV_DATA)
 	@CW_COV_DIR=$(abspath $(COV_DATA)) $(COV_MAKE) tb-test
+	@$(MAKE) --no-print-directory tb-param-test
 
 # Build the two-node testbench while the unit testbenches build and run, because the unit
 # cases and the serial steps of each build leave a core idle

@@ -56,7 +56,8 @@ def expected_files(regression, cases):
         for text in listing:
             words = text.split()
             if words and not words[0].startswith("#"):
-                names.append(f"tb-{words[0]}-{words[1]}.dat")
+                tag = re.sub(r"[^A-Za-z0-9]+", "_", " ".join(words[2:])).strip("_")
+                names.append(f"tb-{words[0]}-{words[1]}{'-' + tag if tag else ''}.dat")
     for group in cases:
         bench, *specs = group.split()
         for spec in specs:

@@ -141,11 +141,13 @@ module cw_tb_db_drv
     aw_wait = 0;
   endfunction
 
-  // Read the doorbell window and check the SLVERR beats
+  // Read the doorbell window and check the SLVERR beats. The ID repeats 0x5a over the whole width,
+  // so a wider ID sets its upper bits as well.
   task automatic read_check(logic [47:0] addr, logic [7:0] len);
+    logic [ID_W-1:0] read_id = ID_W'({(ID_W + 7) / 8{8'h5a}});
     int beats = 0;
     @(posedge clk);
-    arid <= ID_W'(8'h5a);
+    arid <= read_id;
     araddr <= addr;
     arlen <= len;
     arsize <= CW_DB_AWSIZE;
@@ -158,7 +160,8 @@ module cw_tb_db_drv
       if (rvalid && rready) begin
         if (rresp != CW_AXI_RESP_SLVERR) error($sformatf("read beat %0d RRESP %0d", beats, rresp));
         if (rdata != '0) error($sformatf("read beat %0d data not zero", beats));
-        if (rid != ID_W'(8'h5a)) error($sformatf("read beat %0d RID %h", beats, rid));
+        if (rid != read_id)
+          error($sformatf("read beat %0d RID %h, expected %h", beats, rid, read_id));
         if (rlast != (beats == int'(len)))
           error($sformatf("read beat %0d of %0d RLAST %0d", beats, len + 1, rlast));
         beats++;

@@ -71,6 +71,8 @@ module cw_tb_switch
   bit in_discard[INPUTS][2];
   credit_t credit_queue[NODES][$];
   longint credit_hold_end[NODES][2];
+  int credit_owed[NODES][2];
+  bit credit_stop[NODES][2];
 
   int out_credits[NODES][2];
   int out_lock[NODES][2];
@@ -117,6 +119,7 @@ module cw_tb_switch
   function automatic bit credit_shaping();
     for (int vc = 0; vc < 2; vc++)
       if (credit_delay_fixed[vc] > 0 || credit_hold_percent[vc] > 0) return 1;
+    for (int n = 0; n < NODES; n++) if (credit_stop[n][0] || credit_stop[n][1]) return 1;
     return 0;
   endfunction
 
@@ -137,7 +140,8 @@ module cw_tb_switch
       automatic int vc = int'(credit_queue[node][i].vc);
       if (seen[vc]) continue;
       seen[vc] = 1;
-      if (credit_queue[node][i].ready_cycle <= cycle && cycle >= credit_hold_end[node][vc])
+      if (credit_queue[node][i].ready_cycle <= cycle && cycle >= credit_hold_end[node][vc] &&
+          !credit_stop[node][vc])
         return i;
       if (seen[0] && seen[1]) break;
     end
@@ -195,6 +199,7 @@ module cw_tb_switch
         out_lock[node][vc] = -1;
       end
       out_cut[node][vc] = 0;
+      credit_owed[node][vc] = 0;
     end
     credit_queue[node].delete();
     credit_hold_end[node] = '{0, 0};
@@ -263,8 +268,12 @@ module cw_tb_switch
           end
           in_open[s][vc] = 1;
           in_flits[s][vc]++;
-          if (in_flits[s][vc] > partner_depth(vc))
-            error($sformatf("node %0d VC %0d sent a flit without credit", s, vc));
+
+          // Count flits against the credits given, including those still on the way back
+          credit_owed[s][vc]++;
+          if (credit_owed[s][vc] > partner_depth(vc))
+            error($sformatf("node %0d VC %0d sent a flit without credit (%0d owed of %0d)", s, vc,
+                            credit_owed[s][vc], partner_depth(vc)));
           begin
             automatic longint ready_cycle = cycle;
             if (forward_delay_max > 0) ready_cycle += $urandom_range(forward_delay_max);
@@ -399,6 +408,7 @@ module cw_tb_switch
       if (pick >= 0) begin
         automatic credit_t credit = credit_queue[s][pick];
         credit_queue[s].delete(pick);
+        credit_owed[s][int'(credit.vc)]--;
         in_credit_valid[s] <= 1'b1;
         in_credit_vc[s] <= credit.vc;
       end
@@ -437,6 +447,8 @@ module cw_tb_switch
       out_last_vc[d] = 0;
       credit_hold_end[d] = '{0, 0};
       for (int vc = 0; vc < 2; vc++) begin
+        credit_owed[d][vc] = 0;
+        credit_stop[d][vc] = 0;
         out_credits[d][vc] = ingress_depth(vc);
         out_lock[d][vc] = -1;
         out_cut[d][vc] = 0;

@@ -2,13 +2,14 @@
 
 `timescale 1ns / 1ps
 
-module cw_tb_top;
+module cw_tb_top
   import cw_tb_pkg::*;
   import cw_tb_model_pkg::*;
-
-  localparam int DB_ID_W = 8;
-  localparam int PARTNER_REQ_FLITS = 64;
-  localparam int PARTNER_RSP_FLITS = 16;
+#(
+    parameter int DB_ID_W = 8,
+    parameter int PARTNER_REQ_FLITS = 64,
+    parameter int PARTNER_RSP_FLITS = 16
+);
 
   logic clk = 0;
   logic [NODES-1:0] rst_n;
@@ -721,6 +722,7 @@ module cw_tb_top;
   `include "cw_tb_features.svh"
   `include "cw_tb_nodes.svh"
   `include "cw_tb_walks.svh"
+  `include "cw_tb_credits.svh"
 
   initial begin
     model = new();
@@ -738,6 +740,13 @@ module cw_tb_top;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
     $display("test %s seed %0d", test_name, seed);
+
+    // Refuse parameter values outside the specification's ranges
+    if (DB_ID_W < 1 || PARTNER_REQ_FLITS < 16 || PARTNER_RSP_FLITS < 16)
+      $fatal(1, "DB_ID_W %0d, PARTNER_REQ_FLITS %0d, PARTNER_RSP_FLITS %0d out of range", DB_ID_W,
+             PARTNER_REQ_FLITS, PARTNER_RSP_FLITS);
+    $display("DB_ID_W %0d, PARTNER_REQ_FLITS %0d, PARTNER_RSP_FLITS %0d", DB_ID_W,
+             PARTNER_REQ_FLITS, PARTNER_RSP_FLITS);
 
     // Take the node numbers from +NODE0= and +NODE1=, 0 and 1 when not given
     begin

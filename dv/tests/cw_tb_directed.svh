@@ -278,7 +278,7 @@
     reg_expect(1, "CW_REG_CNT_NACK_TX", 3);
     reg_expect(0, "CW_REG_CNT_NACK_RX", 3);
     reg_expect(0, "CW_REG_ERR_INFO", expected_info, 32'h8000_800f);
-    reg_expect(0, "CW_REG_ERR_NODE", 1, 32'hfff);
+    reg_expect(0, "CW_REG_ERR_NODE", model.node_numbers[1], 32'hfff);
 
     // Enable node 1 again and run both ways
     $display("[%0d] node 1 enabled again", cycle);
@@ -438,7 +438,7 @@
     for (int i = 0; i < 3; i++) begin
       header = '0;
       header[CW_HDR_TYPE_LSB+:CW_PKT_TYPE_W] = types[i];
-      header[CW_HDR_DST_NODE_LSB+:CW_NODE_W] = 1;
+      header[CW_HDR_DST_NODE_LSB+:CW_NODE_W] = model.node_numbers[1];
       beats.delete();
       beats.push_back(header);
       for (int b = 1; b < 2 * flits[i]; b++) beats.push_back({8{$urandom}});

@@ -621,8 +621,8 @@
       // A get response for a context that the reset disabled
       header = '0;
       header[CW_HDR_TYPE_LSB+:4] = CW_PKT_GET_RSP;
-      header[CW_HDR_DST_NODE_LSB+:CW_NODE_W] = node;
-      header[CW_HDR_SRC_NODE_LSB+:CW_NODE_W] = 1 - node;
+      header[CW_HDR_DST_NODE_LSB+:CW_NODE_W] = model.node_numbers[node];
+      header[CW_HDR_SRC_NODE_LSB+:CW_NODE_W] = model.node_numbers[1 - node];
       header[CW_HDR_DST_CTX_LSB+:CW_CTX_W] = 3;
       header[CW_HDR_INC_LSB+:CW_INC_W] = 8'h44;
       header[CW_HDR_CMD_LSB+:CW_CMD_W] = CW_CMD_GET;

@@ -168,7 +168,8 @@
       entry = ring_slot(1, 9, first_index);
       if (entry[CW_NE_DATA_LSB+:64] != value || entry[CW_NE_AUX_LSB+:8] != value8 ||
           entry[CW_NE_KIND_LSB+:2] != CW_NE_KIND_CMP || entry[CW_NE_CMD_LSB+:3] != CW_CMD_NTF_PUT ||
-          entry[CW_NE_PEER_NODE_LSB+:CW_NODE_W] != 0 || entry[CW_NE_PEER_CTX_LSB+:CW_CTX_W] != 9 ||
+          entry[CW_NE_PEER_NODE_LSB+:CW_NODE_W] != model.node_numbers[0] ||
+          entry[CW_NE_PEER_CTX_LSB+:CW_CTX_W] != 9 ||
           entry[CW_NE_LEN_LSB+:CW_LEN_W] != 0 || entry[CW_NE_PHASE_BIT] != 1)
         tb_error($sformatf("node 1 ctx 9 entry %0d is %h for value %h and %h", first_index, entry,
                            value, value8));
@@ -602,11 +603,13 @@
     if (value != 32'h7e57_0030) tb_error($sformatf("node 1 ctx 30 MSI_DATA %h after the put", value));
     model.rings[1][30].msi_data = value;
     mgmt_read(0, 1, 3, 3, reg_offset("CW_REG_ID"), local_page, reg_offset("CW_REG_ID_VALUE"));
-    mgmt_read(0, 1, 4, 3, reg_offset("CW_REG_NODE_ID"), local_page + 8, 1, 4, 1, ALL_NTF);
+    mgmt_read(0, 1, 4, 3, reg_offset("CW_REG_NODE_ID"), local_page + 8, model.node_numbers[1], 4, 1,
+              ALL_NTF);
     mgmt_read(0, 1, 3, 3, reg_offset("CW_REG_TIMEOUT"), local_page + 16, 32'h1234);
     wait_done();
     for (int i = 0; i < 3; i++) begin
-      logic [31:0] expected = (i == 0) ? reg_offset("CW_REG_ID_VALUE") : (i == 1) ? 1 : 32'h1234;
+      logic [31:0] expected = (i == 0) ? reg_offset("CW_REG_ID_VALUE") :
+          (i == 1) ? model.node_numbers[1] : 32'h1234;
       value = {g_node[0].u_mem.read_byte(local_page + 8 * i + 3),
                g_node[0].u_mem.read_byte(local_page + 8 * i + 2),
                g_node[0].u_mem.read_byte(local_page + 8 * i + 1),

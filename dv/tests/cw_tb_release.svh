@@ -282,7 +282,7 @@
     // Check that nothing took the unmapped writes
     release_expect(1, 0, reg_offset("CW_REG_STATUS"), 0, CW_AXI_RESP_OKAY, 0);
     release_expect(1, 0, reg_offset("CW_REG_TIMEOUT"), 0, CW_AXI_RESP_OKAY, 0);
-    release_expect(1, 0, reg_offset("CW_REG_NODE_ID"), 0, CW_AXI_RESP_OKAY, 1);
+    release_expect(1, 0, reg_offset("CW_REG_NODE_ID"), 0, CW_AXI_RESP_OKAY, model.node_numbers[1]);
     release_expect(1, 0, reg_offset("CW_REG_TD_STATUS"), 0, CW_AXI_RESP_OKAY, 0);
     release_expect(1, 0, reg_offset("CW_REG_INV_STATUS"), 0, CW_AXI_RESP_OKAY, 0);
     release_expect(1, 0, ctx_offset(ctx, "CW_CTX_CTRL"), 0, CW_AXI_RESP_OKAY, 0);
@@ -291,7 +291,7 @@
     $display("[%0d] global read-write fields", cycle);
     release_round_trip(1, reg_offset("CW_REG_TIMEOUT"), 32'h0000_beef, 32'hffff);
     release_round_trip(1, reg_offset("CW_REG_NODE_ID"), 32'h0000_0abc, 32'hfff);
-    reg_write(1, reg_offset("CW_REG_NODE_ID"), 1);
+    reg_write(1, reg_offset("CW_REG_NODE_ID"), model.node_numbers[1]);
     release_round_trip(1, reg_offset("CW_REG_TT_BASE_LO"), 32'hdead_bee8, 32'hffff_fff8);
     release_round_trip(1, reg_offset("CW_REG_TT_BASE_HI"), 32'h0000_f00d, 32'hffff);
     release_round_trip(1, reg_offset("CW_REG_TT_SIZE"), 32'h0012_3456, 32'hffff_ffff);
@@ -690,8 +690,8 @@
     for (int i = 0; i < 3; i++) begin
       header = '0;
       header[CW_HDR_TYPE_LSB+:CW_PKT_TYPE_W] = types[i];
-      header[CW_HDR_DST_NODE_LSB+:CW_NODE_W] = 1;
-      header[CW_HDR_SRC_NODE_LSB+:CW_NODE_W] = 0;
+      header[CW_HDR_DST_NODE_LSB+:CW_NODE_W] = model.node_numbers[1];
+      header[CW_HDR_SRC_NODE_LSB+:CW_NODE_W] = model.node_numbers[0];
       header[CW_HDR_DST_CTX_LSB+:CW_CTX_W] = 3;
       header[CW_HDR_SRC_CTX_LSB+:CW_CTX_W] = 3;
       header[CW_HDR_INC_LSB+:CW_INC_W] = 8'hee;

@@ -124,20 +124,20 @@
     ring_ntf_batch(0, 1, ctx, 3, read_index, write_index, drops, landed);
     expect_msis(1, ctx, 2, "entries dropped on the full top ring");
     expect_ring_count(1, ctx, 8, 3, 1);
-    check_ring_slots(1, ctx, 0, write_index, landed);
+    check_ring_slots(1, ctx, model.node_numbers[0], write_index, landed);
 
     // Wrap twice, with the read index moved between the passes
     $display("[%0d] 12 more entries wrap the ring twice", cycle);
     consume_ring(1, ctx, write_index);
     read_index = write_index;
     ring_ntf_batch(0, 1, ctx, 6, read_index, write_index, drops, landed);
-    check_ring_slots(1, ctx, 0, write_index, landed);
+    check_ring_slots(1, ctx, model.node_numbers[0], write_index, landed);
     consume_ring(1, ctx, write_index);
     read_index = write_index;
     ring_ntf_batch(0, 1, ctx, 6, read_index, write_index, drops, landed);
     expect_msis(1, ctx, 5, "two wraps of the top ring");
     expect_ring_count(1, ctx, 20, 3, 0);
-    check_ring_slots(1, ctx, 0, write_index, landed);
+    check_ring_slots(1, ctx, model.node_numbers[0], write_index, landed);
 
     // Move the empty ring to the single highest slot, where every entry flips the phase
     consume_ring(1, ctx, write_index);
@@ -150,7 +150,7 @@
       msis++;
       expect_msis(1, ctx, msis, "one-entry top ring");
       expect_ring_count(1, ctx, 21 + round, 4 + round, 1);
-      check_ring_slots(1, ctx, 0, write_index, landed);
+      check_ring_slots(1, ctx, model.node_numbers[0], write_index, landed);
       consume_ring(1, ctx, write_index);
       read_index = write_index;
     end

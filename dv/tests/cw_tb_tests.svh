@@ -295,11 +295,14 @@
       imm_put(0, 1, i % 64, (i * 5) % 64, {$urandom, $urandom}, dst_page(1), 8);
     tick(4000);
     accepted = aw_fire_count[0];
-    $display("[%0d] %0d doorbells accepted, AWREADY low for %0d cycles", cycle, accepted,
-             g_node[0].u_db.aw_stall_cycles);
+    $display("[%0d] %0d doorbells accepted, AWREADY low for %0d cycles, %0d request flits sent",
+             cycle, accepted, g_node[0].u_db.aw_stall_cycles, u_switch.credit_owed[0][CW_VC_REQ]);
     if (g_node[0].u_db.aw_stall_cycles == 0) tb_error("AWREADY never went low");
     if (accepted < 512) tb_error($sformatf("only %0d doorbells accepted before the stall", accepted));
     if (accepted >= total) tb_error("every doorbell accepted while egress was blocked");
+    if (u_switch.credit_owed[0][CW_VC_REQ] != PARTNER_REQ_FLITS)
+      tb_error($sformatf("%0d request flits sent on %0d credits",
+                         u_switch.credit_owed[0][CW_VC_REQ], PARTNER_REQ_FLITS));
     tick(500);
     if (aw_fire_count[0] != accepted) tb_error("doorbells accepted while the queue was full");
     u_switch.hold[0] = 0;
@@ -369,8 +372,8 @@
       // Place an ACK on the ingress for the first cycle, a stale one
       header = '0;
       header[CW_HDR_TYPE_LSB+:4] = CW_PKT_ACK;
-      header[CW_HDR_DST_NODE_LSB+:CW_NODE_W] = node;
-      header[CW_HDR_SRC_NODE_LSB+:CW_NODE_W] = 1 - node;
+      header[CW_HDR_DST_NODE_LSB+:CW_NODE_W] = model.node_numbers[node];
+      header[CW_HDR_SRC_NODE_LSB+:CW_NODE_W] = model.node_numbers[1 - node];
       header[CW_HDR_DST_CTX_LSB+:CW_CTX_W] = 3;
       header[CW_HDR_INC_LSB+:CW_INC_W] = 8'h44;
       header[CW_HDR_CMD_LSB+:CW_CMD_W] = CW_CMD_PUT;

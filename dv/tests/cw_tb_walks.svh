@@ -740,7 +740,8 @@
                {addr_hi[15:0], addr_lo});
       foreach (err_addr[i])
         if (info[31] && info[3:0] == CW_ERR_XLAT_FAULT && info[15] == (n == 1) &&
-            info[11:4] == err_ctx[i] && info[14:12] == err_cmd[i] && peer[11:0] == 1 - n &&
+            info[11:4] == err_ctx[i] && info[14:12] == err_cmd[i] &&
+            peer[11:0] == model.node_numbers[1 - n] &&
             {addr_hi[15:0], addr_lo} == err_addr[i][47:0])
           matched = 1;
       if (!matched)

@@ -203,13 +203,13 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | Scoreboard gaps | The invalidation scoreboard places the completion between the AR of the last `INV_STATUS` read that shows the done bit clear and the RVALID of the first read that shows it set. With the register driver's one read every 4 cycles, that leaves 5 cycles in which an access at an old frame can end and be either legal or late, because the pins cannot tell which. The translation tests count such accesses in their log. The B-before-entry check counts a write with a gap in its strobes over the gap as well. |
 | First-error capture check | `check_counters` accepts `ERR_INFO`, `ERR_NODE` and `ERR_ADDR` when they match any error the node saw, not only the first, and for an origin error either the source or the destination address. A capture that keeps the latest error, or an `ERR_ADDR` that breaks the table of captured addresses in doc/interface.rst, passes. The table gives no captured address for `BAD_ALIGN`. |
 | Tag timeout rounding | The specification gives the timeout in units of 256 cycles from the request's tail but not how late within a unit it may expire. `timeout_units` allows one unit early and two late, and measured expiries up to 261 cycles past `TIMEOUT` x 256 (1,029 cycles at `TIMEOUT` 3), so a programmed timeout of T units can last T + 1. |
-| Features without a top-level check | `INV_CMD` kind 3, a lowered count threshold taking effect at the next entry, a holdoff of 0 cancelling the timer, saturation of the pending count, `MSI_ADDR` sampled at the MSI decision, the intake stop at 508 open writes, a queued command of a context in teardown ending `ABORTED` ahead of its own origin error, remote register accesses against the local AXI4-Lite slave, a doorbell with `WLAST` clear, the same-cycle register rules (counter and `ERR_INFO` clears, capture priority, `CTX_CTRL` at the end of a teardown, done bits) and `PARTNER_REQ_FLITS`, `PARTNER_RSP_FLITS` and `DB_ID_W` at other than their defaults. The reference model treats the completer entry of a management immediate put and the responder entry of a management get as optional, so their loss passes. |
+| Features without a top-level check | `INV_CMD` kind 3, a lowered count threshold taking effect at the next entry, a holdoff of 0 cancelling the timer, saturation of the pending count, `MSI_ADDR` sampled at the MSI decision, the intake stop at 508 open writes, a queued command of a context in teardown ending `ABORTED` ahead of its own origin error, remote register accesses against the local AXI4-Lite slave, a doorbell with `WLAST` clear and the same-cycle register rules (counter and `ERR_INFO` clears, capture priority, `CTX_CTRL` at the end of a teardown, done bits). The reference model treats the completer entry of a management immediate put and the responder entry of a management get as optional, so their loss passes. |
 | Review tests that cannot force their case | `dr3_timeout_walk_in_flight` cannot make a new get take the tag while its chunk's write is reserved, because the tag pool would have to wrap during the walk. An early free would show as an early `TIMEOUT` entry, which the test checks. `dr4_poison_second_fault` cannot choose whether the write error's B comes before the abort flit, and it sets the expected NACK code itself, because the reference model predicts a read error for every poisoned put. The translation counterexamples at the top level are lined up from the pins and cannot force the exact cycle of each event. |
 | Get tracker size | Every per-tag counter is a flop. The timeout age and a copy of each tag's source context are flops too, rather than fields of the tag table RAM, because the age has three writers and the teardown check reads every tag's context at once (doc/architecture.rst, syn/README.md). Synthesized alone the unit has 127,228 cells (`make synth CW_UNIT=gtrk`), most of them these counters and their selection logic. |
 | Layout | Release 1.0 has not passed `make pnr` as a whole. `cw_db`, `cw_cmdq`, `cw_reg`, `cw_ntf`, `cw_axm` and the reduced `cw_gtrk` pass (table above, syn/README.md). `cw_net`, `cw_tlb` and the reduced `cw_req`, `cw_cmp` and `cw_rsp` have not been laid out to the end with the current RTL, because a run takes 45 minutes to over two hours on 2 or 3 cores and detailed routing needs up to 10 GB, so only two or three units can run at once on this machine. A `cw_net` run with 150 ps of port clock latency stopped at clock tree synthesis with hold repair out of buffers (RSZ-0060). Its tree is 330 ps to 394 ps at the slow corner, so `syn/config.mk` gives it 350 ps, and with that value it passed clock tree synthesis and global routing before its run was stopped. The reduced `cw_rsp` is over 40,000 cells (next row). The paths between units are timed only in the synthesis of the full design, before placement. |
 | Port clock latency of a unit run | One latency serves both corners and both directions. A larger latency adds to input hold slack what it takes from output hold slack, because the 0 ps output minimum delay moves with the virtual edge. `cw_net`'s tree is about 231 ps at the fast corner against its 350 ps latency, so its input hold is checked optimistically and its outputs took 626 hold buffers, and the trees of `cw_reg` (219 ps to 253 ps), `cw_ntf` (227 ps to 307 ps) and the reduced `cw_gtrk` (268 ps to 308 ps) against 150 ps make their output hold optimistic. These figures come from the unit runs of `make pnr`. The port paths must be checked again at the top level. |
 | Reduced `cw_rsp` size | At its reduced size (`make synth CW_UNIT=rsp CW_REDUCED=1`) the responder still has 47,455 cells, over the 40,000 of one layout run. Its counts are at 2 to 4 entries already, and the rest is the get output's rotation and a 2-entry atomic FIFO of whole flits, which do not scale with a count. |
-| 4,096 nodes at the top level | The testbench has two nodes, so no test runs traffic among three or more. `nodes_4095_2730` and `nodes_0_4095` renumber the two nodes through `NODE_ID` and run every command with every notification both ways and in loopback, then 120 random commands, and the node fields of every packet and entry, a remote `NODE_ID` and `ERR_NODE` must carry the new numbers. `nodes_absent` sends every command to three numbers that neither node has. The specification gives no rule for such a packet, so the switch model drops it and the test expects `TIMEOUT`. Every other test runs on nodes 0 and 1. `+NODE0=<n>` and `+NODE1=<n>` renumber any test, but tests that build headers or check node fields by hand still expect 0 and 1 (`ntf_basic` and `mgmt_put_get` fail with 4095 and 2730). No regression test sends a packet whose destination node differs from the receiver's `NODE_ID`, for which the specification gives no rule either. The engine takes such a packet as its own (`release_unsupported` with `+NODE0=0 +NODE1=4095`). |
+| 4,096 nodes at the top level | The testbench has two nodes, so no test runs traffic among three or more. `nodes_4095_2730` and `nodes_0_4095` renumber the two nodes through `NODE_ID` and run every command with every notification both ways and in loopback, then 120 random commands, and the node fields of every packet and entry, a remote `NODE_ID` and `ERR_NODE` must carry the new numbers. `nodes_absent` sends every command to three numbers that neither node has. The specification gives no rule for such a packet, so the switch model drops it and the test expects `TIMEOUT`. `+NODE0=<n>` and `+NODE1=<n>` renumber any test. The tests that build headers or check node fields by hand take the numbers of the run, and `make test` runs them a second time with `+NODE0=4095 +NODE1=2730` (doc/verification.rst). Every other test runs on nodes 0 and 1. Apart from the stale replies that `first_cycle` and `first_cycle_get` place on a node's ingress in its first cycle after reset, while its `NODE_ID` still reads 0, no regression test sends a packet whose destination node differs from the receiver's `NODE_ID`, for which the specification gives no rule either. The engine takes such a packet as its own, which was seen when the requests of `release_unsupported` were addressed to node 1 on a node numbered 4095. |
 | Counter saturation | A counter saturates at 0xffffffff only after 2^32 events, which no test reaches, so the line is excluded from coverage with that reason (dv/cover/exclusions.txt). |
 | Ring placement | The reference model finds an entry's ring from the ring registers, and `ring_high_top` and `ring_high_bits` place rings at the top of the 48-bit space and above bit 43. The specification does not say what happens to a ring that runs past 2^48 or to rings that overlap, and no test places either. The top slot of a 32,768-entry ring is not reached, because it takes 32,767 entries, and no test moves a ring or the MSI address while entries are in flight. |
 | Hit under miss with eight walks busy | A miss that finds all eight walks busy may hold the lookups of the other clients until a walk returns. In `walks_full_stall` a ninth miss at the completer request lane holds two puts that hit until 8 and 10 cycles after the first return, which the test allows. A get that hits waits, even with a walk free, behind every put ahead of it in node 0's request VC whose destination misses, and reads its payload only after those walks have returned. `walks_seven_busy` fails on this (a get that hits with seven walks open, seeds 1 and 2), and so does `walks_full_stall` (a get that hits behind the ninth miss at the requester or the completer request lane, read 448 to 653 cycles after the first return against the second return about 100 cycles after it). For the same reason the ninth miss of `walks_full_stall` at the responder reaches the translation unit only after the walks of the puts in front of it have returned, so that round does not test a held responder miss. `release_tlb_walks` shows a hit served with three walks open. The wait is not in the translation unit. The responder takes its requests from the request-VC ingress buffer in arrival order (doc/architecture.rst, Responder), and a put's chunks leave that buffer only once its destination translation has returned, so a get behind such a put reaches the responder only after that walk. The specification states hit under miss for the translation unit and sets no order on the request VC, and a responder fed from the header parse at the buffer's write side would remove the wait. |
@@ -226,7 +226,8 @@ Test command: `make ci`
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the shipped build and the checkers, and on the translation unit with its checker |
 | `make elab` | Yosys (read_slang) elaboration with checks for latches, loops, undriven and multiply driven nets |
-| `make test` | The requester, translation unit and notification engine testbenches and the two-node tests, with assertions on, random initial state, fixed seeds, and the target measurements |
+| `make test` | The requester, translation unit and notification engine testbenches and the two-node tests, with assertions on, random initial state, fixed seeds, and the target measurements, then `make tb-param-test` |
+| `make tb-param-test` | The two-node testbench built in `build/tb-param` with `DB_ID_W` at 10, `PARTNER_REQ_FLITS` at 16 and `PARTNER_RSP_FLITS` at 32, without coverage and at `-O0`, and the tests of `dv/tests/cases/params.txt` |
 | `make coverage` | Merges the coverage data of the last `make test` and reports line and branch coverage per unit and the cover points (doc/verification.rst, section Coverage) |
 | `make formal` | SymbiYosys proofs of the command queue, network credits, AXI read IDs, completer retire, translation epochs, get tracker tags and hazard table, at small sizes (doc/verification.rst) |
 | `make mutants` | The 30 planted faults of `dv/mutants/table.tsv`, each in a copy of the tree against its test |
@@ -269,6 +270,8 @@ stages:
 | `make coverage` | 0.1 |
 | `make formal` | 1.0 |
 | `make mutants`, 30 rows | 17.6 |
+
+`make tb-param-test` and 11 lines of `regression.txt` (the renumbered runs and `partner_credits`) were added to `make test` after that run. On a loaded 8-core machine, with the compiler cache disabled and 2 jobs, `make tb-param-test` took 9.0 minutes (5.4 to build and 3.6 to run its 7 tests, 11.3 CPU minutes in all). The 11 added lines took about 45 seconds run one at a time in the plain build, which has no coverage counters.
 
 The flow uses Verilator 5.052, slang, Yosys with read_slang and its ABC (`yosys-abc`), SymbiYosys
 with bitwuzla for the bounded proofs, eqy, and rumur (Debian package) for the models. ccache (Debian
