@@ -105,12 +105,12 @@ Units
        two 512-entry RAMs.
 
 Common cells are ``cw_ram_1r1w`` and ``cw_ram_1rw`` (RAM wrappers, with ``cw_ram_1r1w_tiled`` for
-the ASAP7 macros), ``cw_fifo`` (flop FIFO), ``cw_skid`` (skid buffer), ``cw_rr_arb`` (round-robin
-arbiter) and ``cw_epoch_count`` (open inbound operations per epoch, in the completer and the
-responder). No ``cw_ram_1rw`` is instantiated. Shared widths, opcodes and layouts are in
-``rtl/include/cw_rma_defs.vh``. Every module and bound checker includes that file in its body and
-declares its ports after the include (non-ANSI port lists), so that port widths and field positions
-use its names.
+the ASAP7 macros), ``cw_fifo`` (flop FIFO), ``cw_ram_fifo`` (RAM FIFO), ``cw_skid`` (skid buffer),
+``cw_rr_arb`` (round-robin arbiter) and ``cw_epoch_count`` (open inbound operations per epoch, in
+the completer and the responder). No ``cw_ram_1rw`` is instantiated. Shared widths, opcodes and
+layouts are in ``rtl/include/cw_rma_defs.vh``. Every module and bound checker includes that file in
+its body and declares its ports after the include (non-ANSI port lists), so that port widths and
+field positions use its names.
 
 Put path
 --------
@@ -201,6 +201,9 @@ RAMs
 
 RAMs are reached only through the wrappers. In simulation a wrapper is a behavioural array. For the
 ASAP7 flow, arrays over 4,096 bits are tiled onto the platform's 1R1W ``fakeregfile`` macros.
+
+The ingress buffers are ``cw_ram_fifo`` instances that read ahead into three output slots without
+waiting on the consumer. Their three flag bits are kept in a separate RAM, which stays in flops.
 
 Two per-tag fields of the get tracker are kept in flops beside the tag descriptor RAM. The timeout
 age (256 x 16, exactly 4,096 bits) is cleared at allocation and when the request tail leaves, and is

@@ -1,6 +1,7 @@
 rtl/common/cw_ram_1r1w.v
 rtl/common/cw_ram_1rw.v
 rtl/common/cw_fifo.v
+rtl/common/cw_ram_fifo.v
 rtl/common/cw_skid.v
 rtl/common/cw_rr_arb.v
 rtl/common/cw_epoch_count.v
