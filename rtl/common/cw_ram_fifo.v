@@ -54,6 +54,8 @@ module cw_ram_fifo #(
   wire             push = s_valid && s_ready;
   wire             write = push && !bypass;
 
+  // Count only the words in the RAM and report each read, as a writer that holds credits for RAM
+  // places needs. The output stage holds up to PREFETCH more entries (one when PREFETCH is 0).
   assign s_ready  = (count_reg != DEPTH[CNT_W-1:0]);
   assign count    = count_reg;
   assign ram_read = read;
