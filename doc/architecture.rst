@@ -61,8 +61,8 @@ Units
        AW order.
    * - Command queue
      - ``cw_cmdq``
-     - 512 commands in one 1R1W RAM and three output slots. A command that finds the queue empty
-       goes straight to the output slots. Counts reserved and stored entries.
+     - 512 commands in a ``cw_ram_fifo`` of one 1R1W RAM and three output slots. A command that
+       finds the queue empty goes straight to the output slots. Counts reserved and stored entries.
    * - Requester
      - ``cw_req``
      - Checks and decodes commands, reads put payload in 256-byte bursts through 32 reorder slots,

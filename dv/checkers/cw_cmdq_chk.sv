@@ -3,8 +3,7 @@
 module cw_cmdq_chk #(
     parameter integer DEPTH = 512,
     parameter integer CQ_W  = 165,
-    parameter integer CNT_W = 10,
-    parameter integer SLOTS = 3
+    parameter integer CNT_W = 10
 ) (
     clk,
     rst_n,
@@ -16,12 +15,7 @@ module cw_cmdq_chk #(
     m_cmd_valid,
     m_cmd_ready,
     m_cmd_data,
-    used_reg,
-    ram_count_reg,
-    ram_read,
-    arrive,
-    slot_valid_reg,
-    shifted_valid
+    used_reg
 );
 
   `include "cw_rma_defs.vh"
@@ -37,11 +31,6 @@ module cw_cmdq_chk #(
   input wire m_cmd_ready;
   input wire [CW_CQ_W-1:0] m_cmd_data;
   input wire [CNT_W-1:0] used_reg;
-  input wire [CNT_W-1:0] ram_count_reg;
-  input wire ram_read;
-  input wire arrive;
-  input wire [SLOTS-1:0] slot_valid_reg;
-  input wire [SLOTS-1:0] shifted_valid;
 
   // Model reserved slots and stored entries
   // The model updates in program order within an edge, so blocking
@@ -83,24 +72,15 @@ module cw_cmdq_chk #(
   end
   /* verilator lint_on BLKSEQ */
 
-  // Bound the occupancy and keep the slots packed
+  // Bound the occupancy
   a_used_max :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(used_reg) <= DEPTH);
-  a_ram_max :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(ram_count_reg) <= DEPTH);
   a_space :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
   ) |-> s_space == (32'(used_reg) < DEPTH));
   a_reserve_space :
   assert property (@(posedge clk) disable iff (!rst_n) s_reserve |-> s_space);
-  a_read_nonempty :
-  assert property (@(posedge clk) disable iff (!rst_n) ram_read |-> ram_count_reg != 0);
-  a_slot_free :
-  assert property (@(posedge clk) disable iff (!rst_n) arrive |-> !(&shifted_valid));
-  a_slot_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (slot_valid_reg & (slot_valid_reg + 1'b1)) == '0);
   a_out_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_cmd_valid && !m_cmd_ready |=> m_cmd_valid && $stable(
@@ -114,23 +94,17 @@ endmodule
 bind cw_cmdq cw_cmdq_chk #(
     .DEPTH(DEPTH),
     .CQ_W (CW_CQ_W),
-    .CNT_W(CNT_W),
-    .SLOTS(SLOTS)
+    .CNT_W(CNT_W)
 ) u_cw_cmdq_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .s_reserve     (s_reserve),
-    .s_release     (s_release),
-    .s_space       (s_space),
-    .s_cmd_valid   (s_cmd_valid),
-    .s_cmd_data    (s_cmd_data),
-    .m_cmd_valid   (m_cmd_valid),
-    .m_cmd_ready   (m_cmd_ready),
-    .m_cmd_data    (m_cmd_data),
-    .used_reg      (used_reg),
-    .ram_count_reg (ram_count_reg),
-    .ram_read      (ram_read),
-    .arrive        (arrive),
-    .slot_valid_reg(slot_valid_reg),
-    .shifted_valid (shifted_valid)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .s_reserve  (s_reserve),
+    .s_release  (s_release),
+    .s_space    (s_space),
+    .s_cmd_valid(s_cmd_valid),
+    .s_cmd_data (s_cmd_data),
+    .m_cmd_valid(m_cmd_valid),
+    .m_cmd_ready(m_cmd_ready),
+    .m_cmd_data (m_cmd_data),
+    .used_reg   (used_reg)
 );

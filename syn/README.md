@@ -87,7 +87,7 @@ Every array over 4,096 bits is a `cw_ram_1r1w` instance. No `cw_ram_1rw` is inst
 
 | Array | Instance | Words x bits | Macros |
 | --- | --- | --- | --- |
-| Command queue | `u_cmdq.u_ram` | 512 x 165 | 12 `fakeregfile_128x64` |
+| Command queue | `u_cmdq.u_fifo.u_ram` | 512 x 165 | 12 `fakeregfile_128x64` |
 | Requester reorder buffer | `u_req.u_rob.u_ram` | 256 x 256 | 8 `fakeregfile_128x64` |
 | Ingress buffer, request VC | `u_net.u_req_buf.u_fifo.u_ram` | 128 x 256 | 4 `fakeregfile_128x64` |
 | Ingress buffer, response VC | `u_net.u_rsp_buf.u_fifo.u_ram` | 32 x 256 | 6 `fakeregfile_32x46` |
