@@ -204,6 +204,9 @@ ASAP7 flow, arrays over 4,096 bits are tiled onto the platform's 1R1W ``fakeregf
 
 The ingress buffers are ``cw_ram_fifo`` instances that read ahead into three output slots without
 waiting on the consumer. Their three flag bits are kept in a separate RAM, which stays in flops.
+The completer's operation and lookup queues are ``cw_ram_fifo`` instances that keep the head in the
+RAM's read register and read the next entry on a pop. A push into an empty queue goes straight to a
+head register.
 
 Two per-tag fields of the get tracker are kept in flops beside the tag descriptor RAM. The timeout
 age (256 x 16, exactly 4,096 bits) is cleared at allocation and when the request tail leaves, and is

@@ -51,11 +51,11 @@ module cw_cmp_parse (
   `include "cw_rma_defs.vh"
 
   localparam integer QUEUE_DEPTH = CW_CMP_QUEUE_DEPTH;
-  localparam integer QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
-  localparam integer QUEUE_COUNT_W = QUEUE_PTR_W + 1;
+  localparam integer QUEUE_COUNT_W = $clog2(QUEUE_DEPTH) + 1;
   localparam integer LANE_W = $clog2(CW_STRB_W);
   localparam integer BEATS_W = CW_LEN_W - LANE_W;
-  localparam integer AVAIL_W = $clog2(CW_INGRESS_REQ_FLITS * (CW_FLIT_W / CW_BEAT_W) + 1);
+  localparam integer FLIT_BEATS = CW_FLIT_W / CW_BEAT_W;
+  localparam integer AVAIL_W = $clog2(CW_INGRESS_REQ_FLITS * FLIT_BEATS + 1);
   localparam integer WORD_BYTES = CW_WORD_W / 8;
   localparam integer WORD_BYTE_W = $clog2(WORD_BYTES);
   localparam integer REG_BYTE_W = $clog2(CW_REG_STRB_W);
@@ -120,8 +120,13 @@ module cw_cmp_parse (
   // Queue state for the checker
   output wire [QUEUE_COUNT_W-1:0] op_count;
 
-  localparam integer SEQ_W = 7;
-  localparam integer SEQ_N = 128;
+  localparam integer SEQUENCE_W = 7;
+  localparam integer SEQUENCES = 1 << SEQUENCE_W;
+
+  // Beat and lane steps
+  localparam [BEATS_W-1:0] ONE_BEAT = {{(BEATS_W - 1) {1'b0}}, 1'b1};
+  localparam [BEATS_W-1:0] HEADER_BEATS = FLIT_BEATS[BEATS_W-1:0];
+  localparam [LANE_W-1:0] ONE_LANE = {{(LANE_W - 1) {1'b0}}, 1'b1};
 
   // Lay out a queue entry
   localparam integer OP_IMM_BIT = 0;
@@ -162,9 +167,9 @@ module cw_cmp_parse (
   reg check_reg;
   reg [BEATS_W-1:0] remaining_reg;
   reg [AVAIL_W-1:0] avail_reg;
-  reg [SEQ_W-1:0] end_seq_reg;
-  reg [SEQ_W-1:0] finish_seq_reg;
-  reg [SEQ_N-1:0] cut_reg;
+  reg [SEQUENCE_W-1:0] end_seq_reg;
+  reg [SEQUENCE_W-1:0] finish_seq_reg;
+  reg [SEQUENCES-1:0] cut_reg;
   reg head_cut_reg;
 
   // Payload beat count and lane span
@@ -173,9 +178,9 @@ module cw_cmp_parse (
   wire [CW_LEN_W:0] span = {{(CW_LEN_W + 1 - LANE_W) {1'b0}}, mon_addr[LANE_W-1:0]} +
       {1'b0, mon_len} + {{(CW_LEN_W + 1 - LANE_W) {1'b0}}, {LANE_W{1'b1}}};
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [BEATS_W-1:0] payload_beats = mon_is_imm ? 8'd1 : span[CW_LEN_W-1:LANE_W];
-  wire [LANE_W-1:0] last_lane = mon_addr[LANE_W-1:0] + mon_len[LANE_W-1:0] - 5'd1;
-  wire [BEATS_W-1:0] packet_beats = 8'd2 + (mon_is_imm ? {BEATS_W{1'b0}} :
+  wire [BEATS_W-1:0] payload_beats = mon_is_imm ? ONE_BEAT : span[CW_LEN_W-1:LANE_W];
+  wire [LANE_W-1:0] last_lane = mon_addr[LANE_W-1:0] + mon_len[LANE_W-1:0] - ONE_LANE;
+  wire [BEATS_W-1:0] packet_beats = HEADER_BEATS + (mon_is_imm ? {BEATS_W{1'b0}} :
       payload_beats + {{(BEATS_W - 1) {1'b0}}, payload_beats[0]});
 
   wire mon_put_head = mon_req_valid && mon_req_head && mon_is_put_type;
@@ -185,13 +190,13 @@ module cw_cmp_parse (
   // End an open put at a new head
   wire end_open = mon_req_valid && mon_req_head && put_open_reg;
   wire end_this = (mon_put_head || mon_put_body) && mon_req_tail;
-  wire end_this_cut = mon_req_abort || mon_req_head || (check_reg && (remaining_reg != 8'd1));
-  wire [SEQ_W-1:0] end_this_seq = end_seq_reg + {{(SEQ_W - 1) {1'b0}}, end_open};
+  wire end_this_cut = mon_req_abort || mon_req_head || (check_reg && (remaining_reg != ONE_BEAT));
+  wire [SEQUENCE_W-1:0] end_this_seq = end_seq_reg + {{(SEQUENCE_W - 1) {1'b0}}, end_open};
 
   // Keep the cut flag of the oldest unfinished packet in a flop, because a wide select on
   // the write engine's ready path misses timing. Both candidates are formed ahead of the
   // finish pulse, and a flag written in the same cycle is forwarded.
-  wire [SEQ_W-1:0] finish_seq_plus = finish_seq_reg + 1'b1;
+  wire [SEQUENCE_W-1:0] finish_seq_plus = finish_seq_reg + 1'b1;
   wire head_cut_stay = (end_this && (end_this_seq == finish_seq_reg)) ? end_this_cut :
       ((end_open && (end_seq_reg == finish_seq_reg)) || head_cut_reg);
   wire head_cut_move = (end_this && (end_this_seq == finish_seq_plus)) ? end_this_cut :
@@ -203,23 +208,24 @@ module cw_cmp_parse (
       check_reg <= 1'b0;
       remaining_reg <= {BEATS_W{1'b0}};
       avail_reg <= {AVAIL_W{1'b0}};
-      end_seq_reg <= {SEQ_W{1'b0}};
-      finish_seq_reg <= {SEQ_W{1'b0}};
-      cut_reg <= {SEQ_N{1'b0}};
+      end_seq_reg <= {SEQUENCE_W{1'b0}};
+      finish_seq_reg <= {SEQUENCE_W{1'b0}};
+      cut_reg <= {SEQUENCES{1'b0}};
       head_cut_reg <= 1'b0;
     end else begin
       if (mon_req_valid && mon_req_head) begin
         put_open_reg <= mon_is_put_type && !mon_req_tail;
         check_reg <= mon_is_put || mon_is_imm;
-        remaining_reg <= packet_beats - 8'd1;
+        remaining_reg <= packet_beats - ONE_BEAT;
       end else if (mon_put_body) begin
         put_open_reg <= !mon_req_tail;
         if (remaining_reg != {BEATS_W{1'b0}}) begin
-          remaining_reg <= remaining_reg - 8'd1;
+          remaining_reg <= remaining_reg - ONE_BEAT;
         end
       end
 
-      avail_reg <= avail_reg + {7'd0, mon_put_beat} - {7'd0, req_pop};
+      avail_reg <= avail_reg + {{(AVAIL_W - 1) {1'b0}}, mon_put_beat} -
+          {{(AVAIL_W - 1) {1'b0}}, req_pop};
 
       if (end_open) begin
         cut_reg[end_seq_reg] <= 1'b1;
@@ -227,8 +233,8 @@ module cw_cmp_parse (
       if (end_this) begin
         cut_reg[end_this_seq] <= end_this_cut;
       end
-      end_seq_reg <= end_seq_reg + {{(SEQ_W - 1) {1'b0}}, end_open} +
-          {{(SEQ_W - 1) {1'b0}}, end_this};
+      end_seq_reg <= end_seq_reg + {{(SEQUENCE_W - 1) {1'b0}}, end_open} +
+          {{(SEQUENCE_W - 1) {1'b0}}, end_this};
 
       if (pkt_finish) begin
         finish_seq_reg <= finish_seq_plus;
@@ -376,68 +382,32 @@ module cw_cmp_parse (
   assign charge_epoch = hdr_epoch_reg;
 
   // Operation queue
-  reg [QUEUE_COUNT_W-1:0] queue_count_reg;
-  reg [QUEUE_PTR_W-1:0] queue_wr_reg;
-  reg [QUEUE_PTR_W-1:0] queue_rd_reg;
-  reg head_valid_reg;
-  reg head_from_ram_reg;
-  reg [OP_W-1:0] head_data_reg;
-  wire [OP_W-1:0] ram_data;
+  // An empty queue fills the head register directly to make a push visible in the next cycle.
+  // The queue never fills, as the completer's checker asserts, so its ready is left open.
+  wire [OP_W-1:0] head;
 
-  wire head_free = !head_valid_reg || op_pop;
-  wire fetch = (queue_count_reg != {QUEUE_COUNT_W{1'b0}}) && head_free;
-  wire bypass = hdr_valid_reg && (queue_count_reg == {QUEUE_COUNT_W{1'b0}}) && head_free;
-  wire store = hdr_valid_reg && !bypass;
-
-  cw_ram_1r1w #(
-      .DEPTH(QUEUE_DEPTH),
-      .WIDTH(OP_W)
-  ) u_queue_ram (
-      .clk    (clk),
-      .wr_en  (store),
-      .wr_addr(queue_wr_reg),
-      .wr_data(push_data),
-      .rd_en  (fetch),
-      .rd_addr(queue_rd_reg),
-      .rd_data(ram_data)
+  /* verilator lint_off PINCONNECTEMPTY */
+  cw_ram_fifo #(
+      .WIDTH   (OP_W),
+      .DEPTH   (QUEUE_DEPTH),
+      .CNT_W   (QUEUE_COUNT_W),
+      .PREFETCH(0),
+      .BYPASS  (1)
+  ) u_op_queue (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .s_valid (hdr_valid_reg),
+      .s_ready (),
+      .s_data  (push_data),
+      .m_valid (op_valid),
+      .m_ready (op_pop),
+      .m_data  (head),
+      .count   (op_count),
+      .ram_read()
   );
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      queue_count_reg <= {QUEUE_COUNT_W{1'b0}};
-      queue_wr_reg <= {QUEUE_PTR_W{1'b0}};
-      queue_rd_reg <= {QUEUE_PTR_W{1'b0}};
-      head_valid_reg <= 1'b0;
-      head_from_ram_reg <= 1'b0;
-    end else begin
-      queue_count_reg <= queue_count_reg + {{(QUEUE_COUNT_W - 1) {1'b0}}, store} -
-          {{(QUEUE_COUNT_W - 1) {1'b0}}, fetch};
-      if (store) begin
-        queue_wr_reg <= queue_wr_reg + {{(QUEUE_PTR_W - 1) {1'b0}}, 1'b1};
-      end
-      if (fetch) begin
-        queue_rd_reg <= queue_rd_reg + {{(QUEUE_PTR_W - 1) {1'b0}}, 1'b1};
-      end
-
-      if (fetch || bypass) begin
-        head_valid_reg <= 1'b1;
-        head_from_ram_reg <= fetch;
-      end else if (op_pop) begin
-        head_valid_reg <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (bypass) begin
-      head_data_reg <= push_data;
-    end
-  end
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Present the queue head
-  wire [OP_W-1:0] head = head_from_ram_reg ? ram_data : head_data_reg;
-
-  assign op_valid = head_valid_reg;
   assign op_imm = head[OP_IMM_BIT];
   assign op_err = head[OP_ERR_LSB+:CW_ERR_W];
   assign op_addr = head[OP_ADDR_LSB+:CW_ADDR_W];
@@ -458,6 +428,5 @@ module cw_cmp_parse (
   assign op_irq = head[OP_IRQ_BIT];
   assign op_epoch = head[OP_EPOCH_BIT];
   assign op_ntf_en = head[OP_NTF_EN_LSB+:CW_NTF_EN_W];
-  assign op_count = queue_count_reg;
 
 endmodule

@@ -91,7 +91,7 @@ Every array over 4,096 bits is a `cw_ram_1r1w` instance. No `cw_ram_1rw` is inst
 | Requester reorder buffer | `u_req.u_rob.u_ram` | 256 x 256 | 8 `fakeregfile_128x64` |
 | Ingress buffer, request VC | `u_net.u_req_buf.u_fifo.u_ram` | 128 x 256 | 4 `fakeregfile_128x64` |
 | Ingress buffer, response VC | `u_net.u_rsp_buf.u_fifo.u_ram` | 32 x 256 | 6 `fakeregfile_32x46` |
-| Completer operation queue | `u_cmp.u_parse.u_queue_ram` | 64 x 143 | 3 `fakeregfile_64x64` |
+| Completer operation queue | `u_cmp.u_parse.u_op_queue.u_ram` | 64 x 143 | 3 `fakeregfile_64x64` |
 | Completer slot descriptors | `u_cmp.u_slot.u_desc_ram` | 64 x 113 | 2 `fakeregfile_64x64` |
 | Completer slot values | `u_cmp.u_slot.u_value_ram` | 64 x 72 | 2 `fakeregfile_64x64` |
 | Tag descriptors | `u_gtrk.u_desc` | 256 x 97 | 4 `fakeregfile_128x64` |
