@@ -74,6 +74,7 @@ module cw_tlb_rbuf #(
   output wire m_res_epoch;
   output wire [COUNT_W-1:0] count;
 
+  // Results leave in order but are filled out of order, so this is not a plain FIFO.
   reg     [   STATE_W-1:0] state_reg                        [0:DEPTH-1];
   reg     [    WALK_W-1:0] walk_reg                         [0:DEPTH-1];
   reg                      epoch_reg                        [0:DEPTH-1];
