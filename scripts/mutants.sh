@@ -169,8 +169,8 @@ trap 'rm -f "$candidates"' EXIT
 perl -e "$operators" candidates "$table" "${files[@]}" >"$candidates"
 echo "$(grep -c '^control' "$candidates" || true) control and $(grep -c '^other' "$candidates" || true) other candidate lines"
 
-control_count=$(((count + 1) / 2))
-other_count=$((count / 2))
+control_count=${MUTANTS_CONTROL:-$(((count + 1) / 2))}
+other_count=$((count - control_count))
 next_id=$(awk -F'\t' '$1 ~ /^[0-9]+$/ && $1 + 0 > max { max = $1 + 0 } END { print max + 1 }' "$table")
 draw=$(
     grep '^control' "$candidates" | shuf -n "$control_count" --random-source=<(random_source "$seed")
