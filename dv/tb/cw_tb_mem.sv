@@ -88,6 +88,9 @@ module cw_tb_mem
   longint unsigned slow_write_lo = 0;
   longint unsigned slow_write_hi = 0;
   int slow_write_latency = 0;
+  bit b_hold = 0;
+  longint unsigned b_hold_lo = 0;
+  longint unsigned b_hold_hi = 0;
   longint unsigned slow_read_lo = 0;
   longint unsigned slow_read_hi = 0;
   int slow_read_latency = 0;
@@ -211,14 +214,19 @@ module cw_tb_mem
     return (high > low) ? int'($urandom_range(high, low)) : low;
   endfunction
 
+  // Hold the B of writes into the hold range, and of later writes of the same ID behind them
+  function automatic bit held(burst_t burst);
+    return b_hold && burst.addr >= b_hold_lo && burst.addr < b_hold_hi;
+  endfunction
+
   // Pick the next response among bursts whose ID has no older entry
-  function automatic int pick(ref burst_t list[$]);
+  function automatic int pick(ref burst_t list[$], input bit writes = 0);
     int candidates[$];
     bit seen[int];
     foreach (list[i]) begin
       if (!seen.exists(int'(list[i].id))) begin
         seen[int'(list[i].id)] = 1;
-        if (list[i].ready_cycle <= cycle) candidates.push_back(i);
+        if (list[i].ready_cycle <= cycle && !(writes && held(list[i]))) candidates.push_back(i);
       end
       if (!out_of_order) break;
     end
@@ -367,7 +375,7 @@ module cw_tb_mem
       // Drive write responses
       if (!bvalid || bready) begin
         bvalid <= 1'b0;
-        index = gap() ? -1 : pick(write_list);
+        index = gap() ? -1 : pick(write_list, 1);
         if (index >= 0) begin
           bvalid <= 1'b1;
           bid <= write_list[index].id;

@@ -296,6 +296,7 @@ package cw_tb_model_pkg;
     int ring_span_last[NODES];
     extra_t extra_open[NODES][$];
     longint unsigned msi_addr[NODES];
+    longint unsigned msi_addr_past[NODES][$];
     int overflow_total[NODES];
     open_write_t open_writes[NODES][$];
     open_write_t aw_snapshots[NODES][$][$];
@@ -2679,6 +2680,10 @@ package cw_tb_model_pkg;
     function bit byte_expected(int node, longint unsigned addr);
       if (expect_mem.exists(key(node, addr)) || amo_words.exists(key(node, addr & ~longint'(7))))
         return 1;
+
+      // MSI words written at an address that software has since moved
+      foreach (msi_addr_past[node][i])
+        if (addr >= msi_addr_past[node][i] && addr < msi_addr_past[node][i] + 4) return 1;
       return msi_addr[node] != 0 && addr >= msi_addr[node] && addr < msi_addr[node] + 4 ||
           in_ring_span(node, addr);
     endfunction
