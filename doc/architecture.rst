@@ -605,20 +605,60 @@ A slot is held from its AR to the read of its last beat, which is about 100 cycl
 host reads. The builder takes one burst every 10 cycles, and about 10 slots must be in use to keep
 the port busy. The other 6 slots cover spread in the read latency.
 
-A response packet of 256 bytes takes 10 beats on the port (a two-beat header flit and four payload
-flits), so a stream of 4 KB gets can deliver at most 25.6 bytes per cycle, 80% of the port. The
-16 slots reach that limit, as the table shows. The interface specification's target of 90% for
-4 KB gets cannot be met with 256-byte response packets, and release 1.0 does not meet it.
+A get response packet holds at most 256 bytes, so it takes 10 beats on the port (a two-beat header
+flit and four payload flits) and a stream of 4 KB gets can deliver at most 25.6 bytes per cycle, 80%
+of the port. The 16 slots reach that limit. Release 1.0 does not meet the interface specification's
+target of 90% for 4 KB gets.
+
+The length is set by the wait of completer replies at the egress arbiters. The completer and the
+responder share the response VC, whose arbiter grants them whole packets in turn, and the VC arbiter
+alternates flits of the two VCs while both have a flit and a credit. An ACK or NACK that reaches the
+arbiter just as a responder packet of F flits is granted therefore waits for F response flits and
+F + 1 request flits, which is 4F + 2 cycles counted as the specification counts the wait. A longer
+packet raises the bandwidth, because its header flit is a smaller share of it, and raises this wait
+by 4 cycles per flit. The longest waits of the requester (2 cycles) and the responder (6 cycles)
+were the same at every length tried.
 
 .. list-table::
    :header-rows: 1
 
-   * - Stream
-     - Measured
-     - Make target (test)
-   * - 24 gets of 4 KB from node 0 served by node 1, 77-cycle host reads, translation bypassed
-     - 25.60 bytes per cycle (80.0% of 32)
-     - ``make test`` (``perf_get_bandwidth``)
+   * - Response packet
+     - Flits
+     - Longest wait of an ACK or NACK, limit 64 cycles
+     - 4 KB get bandwidth, limit 28.8 bytes per cycle (90%)
+   * - 256 bytes, release 1.0
+     - 5
+     - 22 cycles derived, 22 measured (``perf_egress_wait`` seed 3)
+     - 25.6 bytes per cycle (80.0%) derived, 25.60 measured (``perf_get_bandwidth``)
+   * - 512 bytes, trial build
+     - 9
+     - 38 cycles derived, 36 measured (``perf_egress_wait`` seeds 1 to 4) and 38 on seed 11
+     - 28.44 bytes per cycle (88.9%) derived, 28.44 measured (``perf_get_bandwidth``)
+   * - 1 KB, trial build
+     - 17
+     - 70 cycles derived, over 64 measured (``perf_egress_wait`` seed 1, stopped by the network
+       port checker)
+     - 30.12 bytes per cycle (94.1%) derived, 30.12 measured (``perf_get_bandwidth``)
+
+No length meets both limits. A 512-byte packet keeps the wait within 64 cycles, but its header
+still takes one beat in nine, so the stream stays below 90%. A 1 KB packet passes 90%, but a reply
+can then wait 70 cycles. By the same count only lengths of 576 to 896 bytes would meet both, and
+none of them is a power of two, which the cuts and slots of the responder and the block check of the
+response lane assume.
+
+The bandwidth is measured with 24 gets of 4 KB from node 0 served by node 1, 77-cycle host reads and
+translation bypassed. The 16-flit response-VC ingress buffer at the origin does not hold the stream
+below the derived figure at either trial length. At 512 bytes the trial build reaches 28.44 bytes
+per cycle with 16 slots and also with 8 slots, the 4 KB of the release's landing buffer. At 1 KB it
+reaches 30.12 with 16 slots of 1 KB but only 27.77 (86.8%) with 4 slots, so that length would also
+need a larger landing buffer.
+
+The measured waits are the count of the network port checker (the ``EGRESS_WAIT`` line). The pin
+measurement of ``perf_egress_wait``, which adds the path from the ready event, gives 27 cycles at
+256 bytes, 43 at 512 bytes and 72 to 75 at 1 KB, where the test fails. The trial builds set the get
+response length of the responder, the completer's response lane, their checkers and the reference
+model to 512 bytes or 1 KB, and read each packet with one host burst, longer than the 8 beats the
+host interface allows. They are not part of the release.
 
 The responder shares the AXI master's 32 read IDs with the requester and the translation walks.
 There is no fixed split. The responder can hold at most 24 IDs (16 landing slots and one read per

@@ -182,7 +182,7 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | Item | Reason |
 | --- | --- |
 | Get completion entry latency under load | The origin's completer entry of a get comes 4 cycles after its final B (`make test`, `perf_ntf_latency`) when the get's entry is held and no other tracker request is offered to the engine. A get that finds the four held entries taken, or ends while the tracker's queue is not empty, ends through the end stage, which reads the tag's descriptor and queues the entry before the engine takes it. No test measures the latency of that path. |
-| 4 KB get bandwidth | A 256-byte get response packet takes 10 beats on the port (a two-beat header flit and 8 payload beats), so a stream of 4 KB gets carries at most 25.6 bytes per cycle, 80% of the port, below the interface specification's 90%, which it takes from the requirements' figure for puts. The 16 landing slots reach that figure (`make test`, `perf_get_bandwidth`). |
+| 4 KB get bandwidth | A get response packet holds at most 256 bytes and takes 10 beats on the port (a two-beat header flit and 8 payload beats), so a stream of 4 KB gets carries at most 25.6 bytes per cycle, 80% of the port, and the 16 landing slots reach that figure (`make test`, `perf_get_bandwidth` measures 25.60). The interface specification asks for 90%, which it takes from the requirements' figure for puts. The packet is kept at 256 bytes because an ACK or NACK can wait at the egress arbiters behind one whole responder packet, and a 1 KB packet, which would carry 94.1%, raises that wait from 22 to 70 cycles against the limit of 64, while a 512-byte packet keeps it at 38 cycles but carries only 88.9% (doc/architecture.rst, Responder get streaming). |
 | Egress wait without credits | The egress arbiter wait is counted over the cycles in which the packet's VC holds a credit, because a partner that returns no credit holds every source of that VC alike and no arbiter can bound that wait. Counting every cycle, the longest wait is 1,127 cycles with every credit returned 200 cycles late (`make test`, `perf_egress_wait_slow`), far above the specification's 64. |
 | Teardown waits for all inbound work | Inbound operations are counted by epoch, not by context, so a teardown waits for every operation accepted before it, of any context. The wait is bounded, but steady inbound traffic to other contexts delays the teardown. |
 | Holdoff bound | The bound of 32 + A x (W + 4) + 16 x W cycles covers the worst order of queued writes and is far above the lateness measured, at most 251 cycles against a bound of 3,640 in the `backpressure` case of `make ntf-test`. It is stated at the engine's write port. `ntf_holdoff_bound` measures at the AXI pins instead, takes A and W as their largest values over the whole run, and cannot see lateness hidden by the rounding of the deadline to a 256-cycle unit. |
