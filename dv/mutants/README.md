@@ -56,6 +56,9 @@ make mutants-draw MUTANTS_COUNT=4 MUTANTS_UNITS=ntf
 MUTANTS_TB_TEST=tb:random_mixed_errors:1 make mutants-draw MUTANTS_COUNT=2 MUTANTS_UNITS="rsp reg"
 ```
 
+Half of the drawn lines come from control logic, rounded up, unless `MUTANTS_CONTROL` gives their
+number, and `MUTANTS_SEED` (30 by default) seeds the draw.
+
 A two-node test passes only if the testbench exits with 0, prints `PASS <name>` and prints no line
 starting with `FAIL`. A unit test passes only if every case passes.
 
@@ -128,6 +131,7 @@ value.
 | 24, 26 | The faults turn the loops over landing slots in `cw_rsp_get.v` and over hazard entries in `cw_rsp_amo.v` into loops without end. Verilator builds them and the simulation hangs at one time step, and Yosys stops with its unroll limit exhausted (`make elab` fails), so the mutated designs do not build and the rows leave the table. The draw no longer offers loop headers. |
 | 2, 7, 14, 15 | Their lines are gone: `cw_reg_err.v`, `cw_reg.v` and `cw_req_seq.v` were changed for the tracker's errors, tags, and get and atomic requests. Four rows were drawn over the requester and the register file in their place (rows 30 to 33). |
 | 25, 31 | Their lines are gone. The length check of row 25 moved from `cw_rsp.v` to `cw_rsp_in.v` and was rewritten to also refuse a management request of the wrong shape. The write condition of row 31 in `cw_reg_axil.v` became `wr_answer`, because an access is now held until the register file answers it. Two rows were drawn over the responder and the register file in their place (rows 38 and 39, both in the responder), together with four rows over the notification engine (rows 34 to 37). |
+| 1, 10, 18, 33 | Their lines are gone. Literal widths and lengths in `cw_cmp_write.v` (rows 1 and 18), `cw_cmp_parse.v` (row 10) and `cw_req_rd.v` (row 33) were replaced by named constants, so the old text of each fault no longer exists. Four rows were drawn in their place over the completer, the requester and the common library (rows 40 to 43), all outside control logic, so that the table keeps 16 control rows and 14 others. |
 
 The line numbers of rows 1, 3, 6, 10 to 13, 18, 21 to 23, 27 to 30, 32 and 33 were updated when
 the table was realigned, because their files were edited around them. Their old text and new text
@@ -142,3 +146,9 @@ The get tracker and the requester were given size defines for reduced layouts. R
 754. The lines of rows 29 and 32 are still there but were renamed (`clm_tag` became `clm_index`,
 and the constant `5'd0` became `{SLOT_W{1'b0}}`), so their old and new text were rewritten to the
 new names with the same fault (`==` to `!=`, and a reset pointer of 0 to 1).
+
+The shared output, slot flag and RAM FIFO modules moved the lines of rows 4, 5 and 32 into the common library (`cw_ram_fifo.v`, `cw_flit_out.v` and `cw_slot_flags.v`), where the same text now serves every unit that instantiates the module. The naming pass moved rows 6, 11, 12, 20, 28 and 29, and renamed `cur_widx` in the old and new text of row 37 to `cur_write_index`. Their faults are unchanged.
+
+The draw of rows 40 to 43 set `MUTANTS_CONTROL=0` and `MUTANTS_SEED=31`, because the 26 rows left held 16 control rows.
+
+The proof scripts read a parameterized submodule with `read_verilog -lib`, which gives the black box the widths of its default parameters. Where a box port is wider in the instance, only its low bits are compared, so the proofs of rows 11, 13, 16, 21, 36 and 37 may leave the high bits of such ports unchecked. This was found for the record FIFO of row 21 and has not been checked for the other rows.
