@@ -122,6 +122,12 @@ Tests
      - Every doorbell format and rights violation, the management bit on other commands, and the
        reserved command, each answered SLVERR with nothing queued. A put without bypass from a
        context with no table entry ends with ``XLAT_FAULT`` at the origin.
+   * - ``db_wlast_clear``
+     - Every command kind in each presentation order (AW first, together, W three cycles ahead)
+       with ``WLAST`` clear on its only beat, first alone and then each followed at once by a good
+       doorbell of the same kind. Each is answered SLVERR and counted in ``CNT_DB_REJECT``, and
+       nothing is sent, read, written or captured in ``ERR_INFO`` for it. Every good doorbell
+       behind one is accepted, sends its packet and writes its entries.
    * - ``origin_errors``
      - Bad length and page crossing at the origin.
    * - ``nack_errors``, ``nack_write``
@@ -279,8 +285,25 @@ Tests
      - 257 gets of one context to a node held in reset, ``TIMEOUT`` 0. The first 256 hold every
        tag, the last waits for one. The teardown completes, every get ends ``ABORTED`` and the last
        sends no packet.
+   * - ``td_queued_origin_errors``
+     - Commands of one context that would fail at the origin (``BAD_LENGTH``, ``PAGE_CROSS``,
+       ``BAD_ALIGN``, ``XLAT_FAULT`` of a put's source, ``READ`` of its first burst and management
+       commands of the wrong length) and good ones wait in the command queue behind four 4 KB puts
+       and 40 immediate puts of another context, and the puts hold node 0's egress and the 32
+       reorder slots. The context is torn down while they wait. Each command must end with exactly
+       one ``ABORTED`` entry and send nothing, origin failures of a third context queued behind
+       them keep their own codes, and ``CNT_LOCAL_ERR`` and the capture of the first ``ABORTED``
+       command must match. Note that with fewer commands ahead, up to 21 commands counted from the
+       first put kept their length, page and alignment errors. The specification does not say how
+       a command that has passed the queue's head ends when its origin check failed before the
+       teardown, so the test keeps its commands further back.
    * - ``mgmt_put_get``
      - Management immediate puts and gets, allowed and denied, with their register effects.
+   * - ``mgmt_entries``
+     - Management immediate puts with the completer entry and management gets with the responder
+       entry, both ways and from node 0 to itself. The model expects each entry exactly once, with
+       the register offset as its address, and the test counts the entries of each ring from the
+       pins. Refused puts and gets with the same enables write only their error entry.
    * - ``reset_ntf0``, ``reset_ntf1``, ``first_cycle_ntf``
      - Reset of each node alone with notifications, MSIs and a teardown in flight, and a register
        and a doorbell access in the first cycle after reset.
@@ -536,10 +559,10 @@ named. The invariants marked "every test" are checked by the scoreboard and the 
        translation, the notifications and the MSIs that follow from it.
    * - Doorbell slave: one fully strobed 16-byte beat in a 2^43-byte window, SLVERR for anything
        else, source context checked against the page
-     - ``db_violations``, ``first_cycle``
-     - Every burst, size, strobe, alignment and rights violation is answered SLVERR with nothing
-       queued and counted in ``CNT_DB_REJECT``. Reads return ARLEN+1 SLVERR beats of zero. Address
-       bits [47:43] are ignored.
+     - ``db_violations``, ``db_wlast_clear``, ``first_cycle``
+     - Every burst, size, strobe, ``WLAST``, alignment and rights violation is answered SLVERR with
+       nothing queued and counted in ``CNT_DB_REJECT``. Reads return ARLEN+1 SLVERR beats of zero.
+       Address bits [47:43] are ignored.
    * - One shared 512-entry command queue, AWREADY low when full, nothing dropped
      - ``queue_full``
      - 600 doorbells from 64 contexts with egress blocked. At least 512 are accepted, AWREADY then
@@ -630,9 +653,10 @@ named. The invariants marked "every test" are checked by the scoreboard and the 
      - The model parses every egress beat and the switch fails a flit sent without credit. Every
        credit must be back at the end of each run.
    * - Privileged check for remote management access
-     - ``mgmt_put_get``, ``mgmt_put``, ``db_violations``
-     - Allowed management puts and gets change and read registers. Unprivileged sources are
-       refused at the decoder, and unprivileged packets or contexts are NACKed ``MGMT_DENIED``.
+     - ``mgmt_put_get``, ``mgmt_put``, ``mgmt_entries``, ``db_violations``
+     - Allowed management puts and gets change and read registers and write their completer and
+       responder entries when enabled. Unprivileged sources are refused at the decoder, and
+       unprivileged packets or contexts are NACKed ``MGMT_DENIED``.
    * - Fault containment, error notifications and remote NACKs with their codes
      - ``origin_errors``, ``nack_errors``, ``nack_write``, ``read_error_first``,
        ``read_error_late``, ``error_ntf_all``, ``random_errors``, ``random_mixed_errors``,
@@ -641,9 +665,9 @@ named. The invariants marked "every test" are checked by the scoreboard and the 
        complete, and counters and the first-error capture match the model.
    * - Teardown aborts queued commands and drains outstanding gets
      - ``cover_aborts``, ``teardown_remote_gets``, ``teardown_silent``, ``teardown_inbound_drain``,
-       ``r3_1_one_end_per_tag``, ``r3_4_all_tags_busy``
-     - Queued and outstanding commands end ``ABORTED`` once, and the teardown completes with
-       ``TIMEOUT`` 0 and the peer silent.
+       ``r3_1_one_end_per_tag``, ``r3_4_all_tags_busy``, ``td_queued_origin_errors``
+     - Queued and outstanding commands end ``ABORTED`` once, queued commands that would fail at
+       the origin included, and the teardown completes with ``TIMEOUT`` 0 and the peer silent.
    * - Register file
      - ``release_registers``, ``release_register_strobes``, ``reg_reset``, every test
      - The map, responses, field widths, byte strobes, reset values and response times of the

@@ -49,6 +49,7 @@ module cw_tb_db_drv
     logic [255:0] data;
     logic [31:0] strb;
     logic [1:0] resp;
+    bit last;
     db_mode_e mode;
     int lead;
     int gap;
@@ -85,7 +86,8 @@ module cw_tb_db_drv
 
   // Queue one doorbell beat with its expected response
   function automatic void push(logic [47:0] addr, logic [127:0] data, logic [1:0] resp,
-                               db_mode_e mode = DB_TOGETHER, int lead = 0, int gap = 0);
+                               db_mode_e mode = DB_TOGETHER, int lead = 0, int gap = 0,
+                               bit last = 1);
     request_t request;
     request.seq = next_seq++;
     request.id = ID_W'(request.seq);
@@ -96,6 +98,7 @@ module cw_tb_db_drv
     request.data = {128'h0, data};
     request.strb = CW_DB_WSTRB;
     request.resp = resp;
+    request.last = last;
     request.mode = mode;
     request.lead = lead;
     request.gap = gap;
@@ -118,6 +121,7 @@ module cw_tb_db_drv
     request.data = data;
     request.strb = strb;
     request.resp = resp;
+    request.last = 1;
     request.mode = DB_AW_FIRST;
     request.lead = 0;
     request.gap = 0;
@@ -244,7 +248,7 @@ module cw_tb_db_drv
           if (go) begin
             wdata <= w_queue[0].data;
             wstrb <= w_queue[0].strb;
-            wlast <= (w_beat == int'(w_queue[0].len));
+            wlast <= (w_beat == int'(w_queue[0].len)) && w_queue[0].last;
             wvalid <= 1'b1;
             if (!w_presented_cycle.exists(seq)) w_presented_cycle[seq] = cycle;
           end

@@ -523,14 +523,15 @@ package cw_tb_model_pkg;
 
     // Predict the response to one doorbell and register what it starts
     function logic [1:0] doorbell(int node, logic [47:0] addr, logic [7:0] len, logic [2:0] size,
-                                  logic [1:0] burst, logic [31:0] strb, logic [127:0] data);
+                                  logic [1:0] burst, logic [31:0] strb, logic [127:0] data,
+                                  bit wlast = 1);
       command_t command;
       int src_ctx = int'(addr[CW_DB_SRC_CTX_LSB+:CW_CTX_W]);
       int cmd = int'(addr[CW_DB_CMD_LSB+:CW_CMD_W]);
       bit mgmt = addr[CW_DB_MGMT_BIT];
       bit bypass = addr[CW_DB_BYPASS_BIT];
       bit ok;
-      ok = len == 0 && size == CW_DB_AWSIZE && burst != 2'b11 && strb == CW_DB_WSTRB &&
+      ok = len == 0 && size == CW_DB_AWSIZE && burst != 2'b11 && strb == CW_DB_WSTRB && wlast &&
           addr[5:0] == 0;
       ok &= global_enable[node] && ctx_enable[node][src_ctx] && !ctx_teardown[node][src_ctx];
       if ((mgmt || bypass) && !ctx_priv[node][src_ctx]) ok = 0;
@@ -1557,11 +1558,9 @@ package cw_tb_model_pkg;
       if (commands[id].dst_node >= NODES) return;
       if (ntf[CW_NTF_EN_RSP] && (is_get(id) || is_atomic(cmd)) &&
           (outcome == OUT_ACK || outcome == OUT_LOCAL && is_get(id)))
-        add_extra(id, commands[id].dst_node, commands[id].dst_ctx, CW_NE_KIND_RSP,
-                  commands[id].mgmt);
+        add_extra(id, commands[id].dst_node, commands[id].dst_ctx, CW_NE_KIND_RSP, 0);
       if (outcome == OUT_ACK && (cmd == CW_CMD_NTF_PUT || is_put_type(id) && ntf[CW_NTF_EN_CMP]))
-        add_extra(id, commands[id].dst_node, commands[id].dst_ctx, CW_NE_KIND_CMP,
-                  commands[id].mgmt);
+        add_extra(id, commands[id].dst_node, commands[id].dst_ctx, CW_NE_KIND_CMP, 0);
     endfunction
 
     function void drop_extras(int id, bit remote_only);
@@ -2001,13 +2000,15 @@ package cw_tb_model_pkg;
       drop_extras(id, 0);
     endfunction
 
-    // Teardown of a context as software starts and ends it
+    // Teardown of a context as software starts and ends it. A command that fails at the origin
+    // may still be queued, and then ends ABORTED instead.
     function void teardown_begin(int node, int ctx, longint reply_window = 20000);
       ctx_teardown[node][ctx] = 1;
       foreach (commands[id])
         if (commands[id].src_node == node && commands[id].src_ctx == ctx &&
-            !commands[id].packet_seen && !commands[id].ended && !commands[id].uncertain &&
-            !commands[id].abortable) begin
+            !commands[id].packet_seen && !commands[id].uncertain && !commands[id].abortable &&
+            (!commands[id].ended ||
+             commands[id].outcome == OUT_ORIGIN && commands[id].ntf_seen == 0)) begin
           bit listed = 0;
           commands[id].abortable = 1;
           extras_optional(id);

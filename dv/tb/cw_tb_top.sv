@@ -721,6 +721,7 @@ module cw_tb_top;
   `include "cw_tb_features.svh"
   `include "cw_tb_nodes.svh"
   `include "cw_tb_walks.svh"
+  `include "cw_tb_rules_misc.svh"
 
   initial begin
     model = new();

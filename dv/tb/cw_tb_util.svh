@@ -195,17 +195,19 @@
 
   // Queue a doorbell, predicting its response from the model
   function automatic void db_store(int node, logic [47:0] addr, logic [127:0] data,
-                                   db_mode_e mode = DB_TOGETHER, int lead = 0, int gap = 0);
-    db_push(node, db_route(addr), data, mode, lead, gap);
+                                   db_mode_e mode = DB_TOGETHER, int lead = 0, int gap = 0,
+                                   bit wlast = 1);
+    db_push(node, db_route(addr), data, mode, lead, gap, wlast);
   endfunction
 
   // Queue a doorbell with the address as given
   function automatic void db_push(int node, logic [47:0] addr, logic [127:0] data,
-                                  db_mode_e mode = DB_TOGETHER, int lead = 0, int gap = 0);
+                                  db_mode_e mode = DB_TOGETHER, int lead = 0, int gap = 0,
+                                  bit wlast = 1);
     logic [1:0] resp = model.doorbell(node, addr, 0, CW_DB_AWSIZE, CW_AXI_BURST_INCR, CW_DB_WSTRB,
-                                      data);
-    if (node == 0) g_node[0].u_db.push(addr, data, resp, mode, lead, gap);
-    else g_node[1].u_db.push(addr, data, resp, mode, lead, gap);
+                                      data, wlast);
+    if (node == 0) g_node[0].u_db.push(addr, data, resp, mode, lead, gap, wlast);
+    else g_node[1].u_db.push(addr, data, resp, mode, lead, gap, wlast);
   endfunction
 
   function automatic void db_raw(int node, logic [47:0] addr, logic [7:0] len, logic [2:0] size,
