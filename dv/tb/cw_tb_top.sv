@@ -724,6 +724,7 @@ module cw_tb_top
   `include "cw_tb_walks.svh"
   `include "cw_tb_credits.svh"
   `include "cw_tb_rules_ntf.svh"
+  `include "cw_tb_rules_misc.svh"
 
   initial begin
     model = new();
