@@ -38,8 +38,9 @@ Two-node testbench
    * - Host memory (``cw_tb_mem``)
      - Sparse memory on the AXI4 master port. Configurable read and write latency, out-of-order
        completion across IDs, interleaved R beats, random ready and valid gaps, read and write error
-       ranges, a log of every write, and a log of the cycle of every access (AR, AW, last R, B) for
-       the translation scoreboard. It is reset with its node.
+       ranges, B responses held for an address range (and the later writes of the same ID behind
+       them) until the test releases them, a log of every write, and a log of the cycle of every
+       access (AR, AW, last R, B) for the translation scoreboard. It is reset with its node.
    * - Doorbell driver (``cw_tb_db_drv``)
      - 16-byte stores with AW first, AW and W together, or W up to N cycles before AW, and raw
        stores that break the format.
@@ -320,6 +321,53 @@ Tests
      - Requester, responder, completer and get tracker entries with the interrupt bit stream into
        12 contexts of node 1, each with a holdoff of 2 units. Every holdoff MSI is checked against
        the holdoff bound of doc/interface.rst (see the measurements below).
+   * - ``ntf_threshold_lowered``
+     - The count threshold of a context of node 1 lowered while entries are pending. Lowered from 8
+       to 3 with 5 entries pending, neither the ``IRQ_MOD`` write nor a following entry without the
+       interrupt bit may send an MSI, and the next interrupting entry must. Lowered from 8 to 4 with
+       2 pending, the MSI must come at the fourth entry. Entries counted while the threshold is 0
+       count once a threshold of 2 is set, and the count then restarts.
+   * - ``ntf_holdoff_cancel``
+     - A holdoff of 4 units on a context of node 1. It runs out once with two entries pending and
+       sends its MSI. Two more entries start it again, and ``IRQ_MOD`` is set to 0 before the
+       earliest deadline (624 cycles before it with seed 1), after which no MSI may come for 1,500
+       cycles past the deadline. The holdoff set again with the two entries pending must not
+       start, neither then nor at a third entry. A threshold of 4 must then send the MSI at the
+       fourth pending entry, and the next entry starts the timer, whose MSI must come.
+   * - ``ntf_pending_saturate``
+     - 65,536 interrupting entries into one ring of node 1 with moderation off, from notification
+       puts of node 0 and zero-length puts of node 1 that fail with ``BAD_LENGTH``, while software
+       empties the ring after every 8,192. A 16-bit count that wraps then holds 0 and one that
+       saturates holds 0xffff, so a threshold of 0xffff must send the MSI at the next entry. The
+       count must then restart and reach a threshold of 2 at the second entry.
+   * - ``ntf_msi_addr_sampled``
+     - ``MSI_ADDR`` of node 1 moved around count MSIs of one context. Moved while the B of the entry
+       that reached the threshold is held, after the entry's AWVALID, the MSI must go to the old
+       address. Moved between the first pending entry and the one that reaches a threshold of 2,
+       it must go to the new address. Moved after the MSI's W beat while its B is held, the MSI is
+       not written again and the next one must go to the new address. Each MSI's address and data
+       are taken from its W beat.
+   * - ``inv_cmd_kind3``
+     - Six pages of node 1, owned by three contexts and each in a table beat of its own, are walked
+       once cold and not again warm. They are moved to new frames, and ``INV_CMD`` is written with
+       kind 3 and the first page's context in its field and page in ``INV_PAGE``, while a write
+       through the first page's old translation waits 1,500 cycles for its B. ``INV_STATUS`` must
+       read busy, ``STATUS[1]`` set, ``INV_CMD`` zero, and a second command must be answered SLVERR.
+       The done bit must set only after the held write's B and clear with a write of 1 to it. Every
+       page must then take exactly one new walk at the host port and write its new frame.
+   * - ``ntf_open_write_limit``, ``ntf_open_write_limit_cmp``
+     - 640 entries offered to contexts 1 to 8 of node 1 while node 1's host holds the B of every
+       write into the rings. The entry writes open at the pins must reach 508 and never exceed it,
+       no entry may be written while they stay held, the write indices must have moved past every
+       written entry, and every entry must be written once the B responses return.
+       ``ntf_open_write_limit`` takes requester entries of immediate puts and error entries of
+       zero-length puts from node 1's own doorbells, and ``ntf_open_write_limit_cmp`` takes
+       completer entries of notification puts from node 0.
+   * - ``ntf_open_msi_limit``
+     - The same 640 requester and error entries, each interrupting under a threshold of 1, while
+       node 1's host holds the B of its MSI address only. Neither the open entry writes nor the open
+       MSIs may exceed 508, the intake must stop at one of the two limits and stay stopped, and
+       every context must get one MSI per entry after the release.
    * - ``gate_get_stream``
      - Serial fetch-adds from node 0 on words of node 1, idle and while 96 gets of 4 KB land at
        node 1. Both latencies and the stream's bandwidth are printed without a limit.
@@ -599,9 +647,11 @@ named. The invariants marked "every test" are checked by the scoreboard and the 
        must read its payload before the second.
    * - Invalidation completes only when no operation holds the old translation
      - ``xlat_inval_race``, ``tlb_join_stale_walk``, ``tlb_join_returning_walk``,
-       ``tlb_sweep_lookup_ahead``, ``tlb_inval_fill_same_cycle``, ``inv_busy_slverr``
+       ``tlb_sweep_lookup_ahead``, ``tlb_inval_fill_same_cycle``, ``inv_busy_slverr``,
+       ``inv_cmd_kind3``
      - The invalidation scoreboard fails any access to an old frame that starts or ends in or after
-       the RVALID cycle of the first ``INV_STATUS`` read that shows done.
+       the RVALID cycle of the first ``INV_STATUS`` read that shows done. ``inv_cmd_kind3`` checks
+       that kind 3 invalidates every entry whatever its context and page fields say.
    * - Requester and responder notifications written after the event they report (the source
        read for a put, so the buffer can be reused, otherwise the packet's tail)
      - ``ntf_event_order``
@@ -621,10 +671,19 @@ named. The invariants marked "every test" are checked by the scoreboard and the 
    * - Interrupt moderation by count and holdoff timer
      - ``irq_moderation_count``, ``irq_moderation_holdoff``, ``ntf_holdoff_bound``,
        ``ntf_write_error``, ``ntf_msi_retry_burst``, ``ntf_entry_error_burst``,
-       ``ntf_entry_error_burst_count``, ``ntf_msi_owed_teardown``
+       ``ntf_entry_error_burst_count``, ``ntf_msi_owed_teardown``, ``ntf_threshold_lowered``,
+       ``ntf_holdoff_cancel``, ``ntf_pending_saturate``, ``ntf_msi_addr_sampled``
      - Every MSI is predicted by the model and must follow the B of its entry. Holdoff MSIs are
        checked against the specification's bound. The MSIs owed after failed entry and MSI writes
-       are counted from the pins during bursts of entries and across a teardown.
+       are counted from the pins during bursts of entries and across a teardown. The rules that
+       the notification engine settles are tested one by one: a lowered threshold taking effect at
+       the next interrupting entry, a holdoff of 0 cancelling the timer while the entries stay
+       pending, the pending count saturating at 0xffff, and ``MSI_ADDR`` sampled at the decision of
+       a count MSI.
+   * - Notification intake stops while 508 entry writes or 508 MSIs wait for their B
+     - ``ntf_open_write_limit``, ``ntf_open_write_limit_cmp``, ``ntf_open_msi_limit``
+     - The open entry writes and MSIs are counted at node 1's host pins from AW handshake to B
+       while the host holds the B responses, and every entry and MSI must follow once they return.
    * - Network port: 64-byte flits, request and response VCs, credits, framing and arbitration
      - Every test, ``foreign_request``, ``perf_egress_wait``
      - The model parses every egress beat and the switch fails a flit sent without credit. Every

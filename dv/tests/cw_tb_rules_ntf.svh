@@ -499,10 +499,12 @@
     int taken = 0;
     longint start;
     logic [31:0] value;
+    string source = "requester and error";
+    if (completer) source = "completer";
     rules_clear();
     for (int c = 1; c <= contexts; c++) first_index.push_back(model.rings[1][c].write_index);
     $display("[%0d] %0d %s entries for node 1 contexts 1 to %0d, entry B held", cycle, total,
-             completer ? "completer" : "requester and error", contexts);
+             source, contexts);
     rules_hold_b(RING_REGION, RING_REGION + RING_STRIDE * CW_NUM_CTX);
     rules_offer(completer, total, contexts, 0);
     rules_wait_still("entry B held");
@@ -541,24 +543,30 @@
                          rules_issued[0], rules_open[0], total));
   endtask
 
-  // The engine stops taking notifications while 508 entry writes or 508 MSIs wait for their B
+  // The engine stops taking notifications while 508 entry writes wait for their B
   task automatic test_ntf_open_write_limit();
+    mem_timing(4, 10, 4, 12, 0);
+    rules_watch = 1;
+    rules_entry_stop(0, 640, 8);
+  endtask
+
+  // The engine stops taking notifications while 508 MSIs wait for their B. Every entry sends an
+  // MSI under a threshold of 1, and the host holds the B of the MSI address only.
+  task automatic test_ntf_open_msi_limit();
     int total = 640;
     int contexts = 8;
     int msis[$];
+    int issued;
     mem_timing(4, 10, 4, 12, 0);
     rules_watch = 1;
-    rules_entry_stop(0, total, contexts);
-
-    // MSIs with their B held, threshold 1 on every context
-    $display("[%0d] %0d interrupting requester and error entries, threshold 1, MSI B held", cycle,
-             total);
     rules_clear();
     for (int c = 1; c <= contexts; c++) begin
       set_irq_mod(1, c, 1, 0);
       msis.push_back(model.rings[1][c].msi_seen);
     end
     model.msi_slack = 200000;
+    $display("[%0d] %0d interrupting requester and error entries, threshold 1, MSI B held", cycle,
+             total);
     rules_hold_b(model.msi_addr[1] & ~longint'(31), (model.msi_addr[1] & ~longint'(31)) + 32);
     rules_offer(0, total, contexts, 1);
     rules_wait_still("MSI B held");
@@ -568,6 +576,18 @@
     if (rules_open_max[0] > RULES_OPEN_LIMIT || rules_open_max[1] > RULES_OPEN_LIMIT)
       tb_error($sformatf("%0d entry writes and %0d MSIs open at once, limit %0d each",
                          rules_open_max[0], rules_open_max[1], RULES_OPEN_LIMIT));
+    if (rules_open[0] < RULES_OPEN_LIMIT && rules_open[1] < RULES_OPEN_LIMIT)
+      tb_error($sformatf("intake stopped with %0d entry writes and %0d MSIs open, before either limit",
+                         rules_open[0], rules_open[1]));
+
+    // Nothing more is written while the MSIs stay held
+    issued = rules_issued[0] + rules_issued[1];
+    tick(2000);
+    if (rules_issued[0] + rules_issued[1] != issued)
+      tb_error($sformatf("%0d engine writes while the intake was stopped",
+                         rules_issued[0] + rules_issued[1] - issued));
+
+    // Every entry and MSI is written once the B responses come back
     rules_release_b();
     wait_done(100000, 200);
     tick(500);
@@ -577,6 +597,8 @@
       if (model.rings[1][c].msi_seen - msis[c-1] != total / contexts)
         tb_error($sformatf("node 1 ctx %0d: %0d MSIs, expected %0d", c,
                            model.rings[1][c].msi_seen - msis[c-1], total / contexts));
+    $display("[%0d] %0d entries and %0d MSIs written after the release, %0d and %0d open", cycle,
+             rules_issued[0], rules_issued[1], rules_open[0], rules_open[1]);
     if (rules_issued[0] != total || rules_issued[1] != total || rules_open[0] != 0 ||
         rules_open[1] != 0)
       tb_error($sformatf("%0d entries and %0d MSIs written, %0d and %0d open, expected %0d each and none open",
@@ -597,3 +619,4 @@
   `CW_TB_TEST("inv_cmd_kind3", test_inv_cmd_kind3())
   `CW_TB_TEST("ntf_open_write_limit", test_ntf_open_write_limit())
   `CW_TB_TEST("ntf_open_write_limit_cmp", test_ntf_open_write_limit_cmp())
+  `CW_TB_TEST("ntf_open_msi_limit", test_ntf_open_msi_limit())

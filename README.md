@@ -203,7 +203,9 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | Scoreboard gaps | The invalidation scoreboard places the completion between the AR of the last `INV_STATUS` read that shows the done bit clear and the RVALID of the first read that shows it set. With the register driver's one read every 4 cycles, that leaves 5 cycles in which an access at an old frame can end and be either legal or late, because the pins cannot tell which. The translation tests count such accesses in their log. The B-before-entry check counts a write with a gap in its strobes over the gap as well. |
 | First-error capture check | `check_counters` accepts `ERR_INFO`, `ERR_NODE` and `ERR_ADDR` when they match any error the node saw, not only the first, and for an origin error either the source or the destination address. A capture that keeps the latest error, or an `ERR_ADDR` that breaks the table of captured addresses in doc/interface.rst, passes. The table gives no captured address for `BAD_ALIGN`. |
 | Tag timeout rounding | The specification gives the timeout in units of 256 cycles from the request's tail but not how late within a unit it may expire. `timeout_units` allows one unit early and two late, and measured expiries up to 261 cycles past `TIMEOUT` x 256 (1,029 cycles at `TIMEOUT` 3), so a programmed timeout of T units can last T + 1. |
-| Features without a top-level check | `INV_CMD` kind 3, a lowered count threshold taking effect at the next entry, a holdoff of 0 cancelling the timer, saturation of the pending count, `MSI_ADDR` sampled at the MSI decision, the intake stop at 508 open writes, a queued command of a context in teardown ending `ABORTED` ahead of its own origin error, remote register accesses against the local AXI4-Lite slave, a doorbell with `WLAST` clear, the same-cycle register rules (counter and `ERR_INFO` clears, capture priority, `CTX_CTRL` at the end of a teardown, done bits) and `PARTNER_REQ_FLITS`, `PARTNER_RSP_FLITS` and `DB_ID_W` at other than their defaults. The reference model treats the completer entry of a management immediate put and the responder entry of a management get as optional, so their loss passes. |
+| Features without a top-level check | A queued command of a context in teardown ending `ABORTED` ahead of its own origin error, remote register accesses against the local AXI4-Lite slave, a doorbell with `WLAST` clear, the same-cycle register rules (counter and `ERR_INFO` clears, capture priority, `CTX_CTRL` at the end of a teardown, done bits) and `PARTNER_REQ_FLITS`, `PARTNER_RSP_FLITS` and `DB_ID_W` at other than their defaults. The reference model treats the completer entry of a management immediate put and the responder entry of a management get as optional, so their loss passes. |
+| Intake stop at 508 open writes | With the B of every ring write held at node 1's host port, the engine takes and writes 509 entries before it stops (seeds 1 to 4), one more than the 508 at which doc/interface.rst stops the intake (`ntf_open_write_limit`, which fails on this). With the B of the MSIs held instead, it has 509 MSI writes open with seeds 1, 3 and 4 and 508 with seed 2 (`ntf_open_msi_limit`, which fails on this with seed 1). In both cases every entry and MSI is written once the B responses return. When the entries are completer entries of notification puts (`ntf_open_write_limit_cmp`, which fails on this), the completer's bound checker stops the run with `a_op_queue` about 1,300 cycles after the first put, when its operation queue of 64 entries fills. |
+| `MSI_ADDR` of a holdoff MSI | `ntf_msi_addr_sampled` moves `MSI_ADDR` around count MSIs only. A holdoff MSI, or the MSI owed after a failed entry, is decided somewhere between its deadline or error report and its own AWVALID, which the pins do not show, so a move of `MSI_ADDR` in that window could be checked against neither address. |
 | Review tests that cannot force their case | `dr3_timeout_walk_in_flight` cannot make a new get take the tag while its chunk's write is reserved, because the tag pool would have to wrap during the walk. An early free would show as an early `TIMEOUT` entry, which the test checks. `dr4_poison_second_fault` cannot choose whether the write error's B comes before the abort flit, and it sets the expected NACK code itself, because the reference model predicts a read error for every poisoned put. The translation counterexamples at the top level are lined up from the pins and cannot force the exact cycle of each event. |
 | Get tracker size | Every per-tag counter is a flop. The timeout age and a copy of each tag's source context are flops too, rather than fields of the tag table RAM, because the age has three writers and the teardown check reads every tag's context at once (doc/architecture.rst, syn/README.md). Synthesized alone the unit has 127,228 cells (`make synth CW_UNIT=gtrk`), most of them these counters and their selection logic. |
 | Layout | Release 1.0 has not passed `make pnr` as a whole. `cw_db`, `cw_cmdq`, `cw_reg`, `cw_ntf`, `cw_axm` and the reduced `cw_gtrk` pass (table above, syn/README.md). `cw_net`, `cw_tlb` and the reduced `cw_req`, `cw_cmp` and `cw_rsp` have not been laid out to the end with the current RTL, because a run takes 45 minutes to over two hours on 2 or 3 cores and detailed routing needs up to 10 GB, so only two or three units can run at once on this machine. A `cw_net` run with 150 ps of port clock latency stopped at clock tree synthesis with hold repair out of buffers (RSZ-0060). Its tree is 330 ps to 394 ps at the slow corner, so `syn/config.mk` gives it 350 ps, and with that value it passed clock tree synthesis and global routing before its run was stopped. The reduced `cw_rsp` is over 40,000 cells (next row). The paths between units are timed only in the synthesis of the full design, before placement. |
