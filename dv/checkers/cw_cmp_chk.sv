@@ -291,8 +291,10 @@ module cw_cmp_chk (
   end
 
   // Bound the queues and FIFOs
+  // The operation queue may fill, because each queued operation still holds its header flit in
+  // the request ingress buffer. The FIFO checker's refused-push check catches an overflow.
   a_op_queue :
-  assert property (op_count < 7'd64);
+  assert property (32'(op_count) <= QUEUE_DEPTH);
   a_b_fifo :
   assert property (issue_valid |-> b_level < 7'd64);
   a_b_expected :

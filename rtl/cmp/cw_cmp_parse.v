@@ -383,7 +383,9 @@ module cw_cmp_parse (
 
   // Operation queue
   // An empty queue fills the head register directly to make a push visible in the next cycle.
-  // The queue never fills, as the completer's checker asserts, so its ready is left open.
+  // Its ready is left open because an operation leaves the queue only when its header flit is
+  // read from the ingress buffer, so the partner's request credits keep the queue from overflowing.
+  // The queue can fill when the slots are all taken and the host holds its B responses.
   wire [OP_W-1:0] head;
 
   /* verilator lint_off PINCONNECTEMPTY */

@@ -204,7 +204,7 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | First-error capture check | `check_counters` accepts `ERR_INFO`, `ERR_NODE` and `ERR_ADDR` when they match any error the node saw, not only the first, and for an origin error either the source or the destination address. A capture that keeps the latest error, or an `ERR_ADDR` that breaks the table of captured addresses in doc/interface.rst, passes. The table gives no captured address for `BAD_ALIGN`. |
 | Tag timeout rounding | The specification gives the timeout in units of 256 cycles from the request's tail but not how late within a unit it may expire. `timeout_units` allows one unit early and two late, and measured expiries up to 261 cycles past `TIMEOUT` x 256 (1,029 cycles at `TIMEOUT` 3), so a programmed timeout of T units can last T + 1. |
 | Features without a top-level check | Remote register accesses against the local AXI4-Lite slave and the same-cycle register rules (counter and `ERR_INFO` clears, capture priority, `CTX_CTRL` at the end of a teardown, done bits). |
-| Intake stop at 508 open writes | With the B of every ring write held at node 1's host port, the engine takes and writes 509 entries before it stops (seeds 1 to 4), one more than the 508 at which doc/interface.rst stops the intake (`ntf_open_write_limit`, which fails on this). With the B of the MSIs held instead, it has 509 MSI writes open with seeds 1, 3 and 4 and 508 with seed 2 (`ntf_open_msi_limit`, which fails on this with seed 1). In both cases every entry and MSI is written once the B responses return. When the entries are completer entries of notification puts (`ntf_open_write_limit_cmp`, which fails on this), the completer's bound checker stops the run with `a_op_queue` about 1,300 cycles after the first put, when its operation queue of 64 entries fills. |
+| Intake stop at 508 open writes | With the B of every ring write held at node 1's host port, the engine takes and writes 509 entries before it stops (seeds 1 to 4), one more than the 508 at which doc/interface.rst stops the intake (`ntf_open_write_limit`, which fails on this). With the B of the MSIs held instead, it has 509 MSI writes open with seeds 1, 3 and 4 and 508 with seed 2 (`ntf_open_msi_limit`, which fails on this with seed 1). In both cases every entry and MSI is written once the B responses return. With completer entries of notification puts the intake stops at exactly 508 (`ntf_open_write_limit_cmp`). That test first stopped on the completer checker's `a_op_queue`, which asserted that the operation queue of 64 entries never fills. The queue does fill once every slot waits for a notification, but it cannot overflow, because each queued operation still holds its header flit in the request ingress buffer under the partner's credits. The assertion now bounds the count by the queue's depth, and the FIFO checker catches a refused push. The room check counts the entries already queued for the write port but not one in the pipeline's execute stage, which is the likely cause of the 509th entry, and the record of open writes has 512 places, so no record is overwritten. |
 | `MSI_ADDR` of a holdoff MSI | `ntf_msi_addr_sampled` moves `MSI_ADDR` around count MSIs only. A holdoff MSI, or the MSI owed after a failed entry, is decided somewhere between its deadline or error report and its own AWVALID, which the pins do not show, so a move of `MSI_ADDR` in that window could be checked against neither address. |
 | Review tests that cannot force their case | `dr3_timeout_walk_in_flight` cannot make a new get take the tag while its chunk's write is reserved, because the tag pool would have to wrap during the walk. An early free would show as an early `TIMEOUT` entry, which the test checks. `dr4_poison_second_fault` cannot choose whether the write error's B comes before the abort flit, and it sets the expected NACK code itself, because the reference model predicts a read error for every poisoned put. The translation counterexamples at the top level are lined up from the pins and cannot force the exact cycle of each event. |
 | Get tracker size | Every per-tag counter is a flop. The timeout age and a copy of each tag's source context are flops too, rather than fields of the tag table RAM, because the age has three writers and the teardown check reads every tag's context at once (doc/architecture.rst, syn/README.md). Synthesized alone the unit has 127,228 cells (`make synth CW_UNIT=gtrk`), most of them these counters and their selection logic. |
