@@ -101,6 +101,19 @@ all, or when an MSI it expects is 400 cycles late. An MSI that leaves no placeme
 in every placement, fails the test. MSIs of one context are taken in the order they were decided.
 The model does not place a failed entry on a context with a holdoff set and reports it as an error.
 
+The first-error capture is compared with the first error since the last clear, and the pins show
+the cycle of a capture no better. The model places each error after its doorbell, after the NACK
+leaves the destination for an error reported by NACK, and after the W beat of a failed notification
+write. It takes the capture as no later than 16 cycles after the error entry's AWVALID, or after the
+B of a failed notification write, a margin that the specification does not give. An error is ruled
+out when another error since the last clear was certainly captured before it could happen, and
+``ERR_INFO``, ``ERR_NODE`` and ``ERR_ADDR`` must match one of the errors left, with the address
+that the table of captured addresses in doc/interface.rst gives. Errors closer together than the
+margin are all accepted, and so is any error that follows one whose entry a full ring dropped. An
+``ERR_INFO`` clear is taken from the register pins, as taking effect between its handshake and its
+B, so a test that clears the capture by itself keeps the check exact. The table gives no address for
+``BAD_ALIGN``, so that address is not checked.
+
 Tests
 -----
 
@@ -423,6 +436,66 @@ Tests
        end once with a ``TIMEOUT`` entry naming the absent node, and each node's ``ERR_NODE`` must
        hold one of the absent numbers it sent to. The contexts then carry 60 random commands with
        ``TIMEOUT`` at 0.
+   * - ``rules_counter_clear``
+     - ``CNT_DB_REJECT`` holding 3 is cleared at each cycle from 8 before to 8 after the W handshake
+       of a refused doorbell, and ``CNT_ACK_RX`` at each cycle from 10 before to 10 after an ACK's
+       last beat at node 0. Every run must leave 1 or 0, the earliest run 1 and the latest 0, with
+       one change between them.
+   * - ``rules_err_clear``
+     - With a ``BAD_LENGTH`` held in the capture, an ``ERR_INFO`` clear at each cycle from 8
+       before to 12 after the W handshake of a second erroneous doorbell. Every run must leave the
+       second error captured with its fields or all four registers zero, the earliest run the first
+       and the latest the second, with one change.
+   * - ``rules_capture_priority``
+     - Two errors of node 0 from different sources, the second started at each cycle over a window
+       of 29 cycles that puts their pin events (doorbell W handshake, NACK's last ingress beat, the
+       SLVERR B of a failed write) from 14 cycles apart one way to 14 the other: a requester
+       ``BAD_LENGTH`` against a ``CTX_DISABLED`` NACK, a get whose local write fails against the
+       NACK, and the NACK against a failed requester entry write. Every run must capture one of the
+       two whole, the earlier error at both ends of the window, with one change, and the counters
+       and the model's first-error check must hold in every run.
+   * - ``rules_td_end``
+     - A teardown of an idle context of node 1, held until an inbound put with a 200-cycle write B
+       has ended. A ``CTX_CTRL`` write that sets the enable bit, and then a ``TD_STATUS`` write that
+       clears the done bit, at each cycle from 12 before to 12 after the put's ACK leaves node 1.
+       The completion must clear the enable of an earlier write and keep the written incarnation
+       and privileged bit, and the done bit must stay set after an earlier clear. Both sweeps must
+       change at the same pin gap, because the completion wins over the ``CTX_CTRL`` write in its
+       cycle and the done event over the clear.
+   * - ``rules_inv_done``
+     - An invalidation of all entries at node 1, held by a translated immediate put whose write B
+       takes 200 cycles, with an ``INV_STATUS`` write that clears the done bit at each cycle from 12
+       before to 12 after that B. ``INV_STATUS`` is also read back to back from the command on, and
+       no read may show the invalidation idle before that B. The done bit must stay set after an
+       earlier clear, with one change across the window.
+   * - ``rules_done_read``
+     - The teardown and the invalidation of ``rules_td_end`` and ``rules_inv_done`` with a single
+       read of ``TD_STATUS`` or ``INV_STATUS`` at each cycle from 12 before to 12 after the event
+       that holds them. The done bit read once the engine is idle must be set in every run. In these
+       runs a read of ``INV_STATUS`` 3 cycles after the B showed neither busy nor done, and one a
+       cycle later showed done, while ``TD_STATUS`` changed both bits in one step.
+   * - ``rules_mgmt_race``, ``rules_mgmt_race_latency``
+     - A management put or get from node 0 to node 1's ``INV_PAGE_LO`` and to the ``MSI_DATA`` of
+       context 200, with a local write or read of the same register at each cycle from 8 cycles
+       before the request reaches node 1 to 4 cycles after its reply leaves. The final value must be
+       one of the two writes, a local read after the local write must fit the order the final value
+       shows, a remote read must return the old value or the local write, and a local read the old
+       value or the remote write, and each sweep must show both orders.
+       ``rules_mgmt_race_latency`` repeats the sweeps with every local access timed at the pins
+       against the register response times.
+   * - ``first_error_exact``
+     - 34 errors of node 0, one at a time with the engine idle between them: every origin
+       requester error (bad lengths of puts, gets, immediate puts and both management commands,
+       page crossings of either address and both, misaligned atomics, a source translation fault,
+       a read error before the header), NACKs of every destination code the origin can cause
+       (translation faults at the completer and responder, read errors at the responder and by an
+       abort flit, write errors of a put, an atomic and a management put, a management get of an
+       unmapped register, disabled context, unprivileged context, disabled node), a write error and
+       a translation fault at the origin's response lane, a timeout, an immediate put and a
+       notification put aborted by a teardown, and failed entry and MSI writes. Each is raised
+       while the capture holds the one before, which must stay, and again after a clear, when
+       ``ERR_INFO``, ``ERR_NODE`` and ``ERR_ADDR`` must equal the fields and the address that
+       doc/interface.rst gives. The address of a ``BAD_ALIGN`` is not checked.
    * - ``perf_latency``, ``perf_rate``, ``perf_bandwidth``, ``perf_arbiter``, ``perf_get_bandwidth``,
        ``perf_latency_xlat``, ``perf_bandwidth_xlat``, ``perf_ntf_latency``, ``perf_rate_ntf``,
        ``perf_origin_latency``, ``perf_get_put_bandwidth``
@@ -633,22 +706,31 @@ named. The invariants marked "every test" are checked by the scoreboard and the 
      - ``mgmt_put_get``, ``mgmt_put``, ``db_violations``
      - Allowed management puts and gets change and read registers. Unprivileged sources are
        refused at the decoder, and unprivileged packets or contexts are NACKed ``MGMT_DENIED``.
+   * - Remote register accesses and the local AXI4-Lite slave served in turn
+     - ``rules_mgmt_race``, ``rules_mgmt_race_latency``
+     - Management puts and gets against local writes and reads of one register in the same
+       cycles. The final value is one of the two writes and every read fits one order.
    * - Fault containment, error notifications and remote NACKs with their codes
      - ``origin_errors``, ``nack_errors``, ``nack_write``, ``read_error_first``,
        ``read_error_late``, ``error_ntf_all``, ``random_errors``, ``random_mixed_errors``,
-       ``cover_refusals``, ``release_unsupported``
+       ``cover_refusals``, ``release_unsupported``, ``first_error_exact``
      - Each failing command ends with one error entry with the predicted code, the others
-       complete, and counters and the first-error capture match the model.
+       complete, and counters and the first-error capture match the model. ``first_error_exact``
+       checks the capture of each error code the origin can be made to raise, with its address.
    * - Teardown aborts queued commands and drains outstanding gets
      - ``cover_aborts``, ``teardown_remote_gets``, ``teardown_silent``, ``teardown_inbound_drain``,
        ``r3_1_one_end_per_tag``, ``r3_4_all_tags_busy``
      - Queued and outstanding commands end ``ABORTED`` once, and the teardown completes with
        ``TIMEOUT`` 0 and the peer silent.
    * - Register file
-     - ``release_registers``, ``release_register_strobes``, ``reg_reset``, every test
+     - ``release_registers``, ``release_register_strobes``, ``reg_reset``, ``rules_counter_clear``,
+       ``rules_err_clear``, ``rules_capture_priority``, ``rules_td_end``, ``rules_inv_done``,
+       ``rules_done_read``, every test
      - The map, responses, field widths, byte strobes, reset values and response times of the
-       specification. Every run ends by comparing every counter and the first-error capture with
-       the model. Counter saturation is not tested, because a counter would need 2^32 events.
+       specification, and the rules for a clear, a write or a second error that meets an event in
+       the same cycle, swept across the event. Every run ends by comparing every counter and the
+       first-error capture with the model. Counter saturation is not tested, because a counter
+       would need 2^32 events.
    * - No port accepts a transfer in reset
      - ``release_reset_ports``, ``reg_reset``
      - Every READY and valid output of the node in reset is low from its second reset cycle.

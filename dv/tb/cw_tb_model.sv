@@ -17,6 +17,14 @@ package cw_tb_model_pkg;
   // The testbench starts the holdoff time base at the first cycle out of reset. The early check
   // allows the engine's units to start up to 4 cycles either side of it.
   localparam int BASE_SLACK = 4;
+
+  // The first-error check takes an error as captured no later than this many cycles after its
+  // error entry's AWVALID, or after the B of a failed notification write. The specification gives
+  // no such bound.
+  localparam int CAPTURE_SLACK = 16;
+
+  // An ERR_INFO clear takes effect by its B, two cycles after its AW and W handshake
+  localparam int CLEAR_SPAN = 2;
   import cw_tb_xlat_pkg::*;
 
   typedef struct {
@@ -68,6 +76,8 @@ package cw_tb_model_pkg;
     bit abortable;
     bit req_optional;
     logic [31:0] mgmt_value;
+    logic [31:0] mgmt_other;
+    bit mgmt_either;
     longint unsigned src_phys;
     longint unsigned dst_phys;
     longint unsigned dst_alt;
@@ -158,8 +168,10 @@ package cw_tb_model_pkg;
     bit remote;
     int peer;
     longint unsigned addr;
-    longint unsigned alt_addr;
-    int range_len;
+    bit addr_free;
+    int id;
+    longint earliest;
+    longint latest;
   } error_event_t;
 
   typedef struct {
@@ -270,6 +282,7 @@ package cw_tb_model_pkg;
     int uncertain_ids[$];
     counts_t counts[NODES];
     error_event_t error_events[NODES][$];
+    longint capture_cleared_at[NODES];
 
     // Expected destination bytes, keyed by node and address
     candidate_q expect_mem[longint unsigned];
@@ -384,6 +397,7 @@ package cw_tb_model_pkg;
       holdoff_margin[node] = 64'h7fff_ffff_ffff_ffff;
       counts[node] = '{default: 0};
       error_events[node].delete();
+      capture_cleared_at[node] = -1_000_000;
       packet_beats[node][0].delete();
       packet_beats[node][1].delete();
       tag_owner[node].delete();
@@ -394,6 +408,78 @@ package cw_tb_model_pkg;
       counts[node] = '{default: 0};
       error_events[node].delete();
       forget_drops(node);
+    endfunction
+
+    // Record an error the node must capture if it is the first, with the earliest cycle it can
+    // happen. The latest cycle is set once the pins show the error's end.
+    function void note_error(int node, int code, int ctx, int cmd, bit remote, int peer,
+                             longint unsigned addr, int id, longint earliest);
+      error_events[node].push_back('{code, ctx, cmd, remote, peer, addr, 0, id, earliest, -1});
+    endfunction
+
+    // Captured address of an error found by the origin requester. The specification gives none
+    // for BAD_ALIGN, so the caller leaves that address unchecked.
+    function longint unsigned origin_error_addr(int id);
+      case (commands[id].err)
+        CW_ERR_PAGE_CROSS:
+        return ((commands[id].src_addr & 12'hfff) + commands[id].len > 4096) ?
+            commands[id].src_addr : commands[id].dst_addr;
+        CW_ERR_XLAT_FAULT, CW_ERR_READ: return commands[id].src_addr;
+        default: return commands[id].dst_addr;
+      endcase
+    endfunction
+
+    // An ERR_INFO clear seen at the register pins. Errors certainly captured before it are
+    // forgotten. Those that may fall on either side stay, but can no longer rule out a later one.
+    function void capture_clear(int node);
+      capture_cleared_at[node] = cycle;
+      for (int i = error_events[node].size() - 1; i >= 0; i--)
+        if (error_events[node][i].latest >= 0 &&
+            error_events[node][i].latest + CAPTURE_SLACK < cycle)
+          error_events[node].delete(i);
+    endfunction
+
+    function bit after_clear(int node, int i);
+      return error_events[node][i].earliest > capture_cleared_at[node] + CLEAR_SPAN;
+    endfunction
+
+    // Error i cannot be the first when another error of the node, certainly after the last clear,
+    // was certainly captured before i could happen
+    function bit error_preceded(int node, int i);
+      foreach (error_events[node][j])
+        if (j != i && after_clear(node, j) && error_events[node][j].latest >= 0 &&
+            error_events[node][j].latest + CAPTURE_SLACK < error_events[node][i].earliest)
+          return 1;
+      return 0;
+    endfunction
+
+    // The error entry of a command bounds its capture
+    function void error_entry_seen(int node, int id, int code);
+      foreach (error_events[node][i])
+        if (error_events[node][i].id == id && error_events[node][i].code == code &&
+            error_events[node][i].latest < 0)
+          error_events[node][i].latest = write_aw_cycle;
+    endfunction
+
+    // A NACK cannot be captured before it leaves the destination, and the capture takes the
+    // address it echoes
+    function void nack_seen(int id, logic [255:0] header);
+      int node = commands[id].src_node;
+      foreach (error_events[node][i])
+        if (error_events[node][i].id == id && error_events[node][i].remote) begin
+          error_events[node][i].earliest = cycle;
+          error_events[node][i].addr = field(header, CW_HDR_DST_ADDR_LSB, CW_ADDR_W);
+        end
+    endfunction
+
+    // The B of a failed notification write bounds its capture
+    function void ntf_error_seen(int node, longint unsigned lo, longint unsigned hi);
+      foreach (error_events[node][i])
+        if (error_events[node][i].code == CW_ERR_NTF_WRITE && error_events[node][i].latest < 0 &&
+            error_events[node][i].addr >= lo && error_events[node][i].addr < hi) begin
+          error_events[node][i].latest = cycle;
+          return;
+        end
     endfunction
 
     function longint unsigned key(int node, longint unsigned addr);
@@ -429,7 +515,9 @@ package cw_tb_model_pkg;
       longint unsigned remote = commands[id].src_phys + (local_addr - commands[id].dst_addr);
       longint unsigned k = key(commands[id].dst_node, remote);
       if (commands[id].mgmt)
-        return value == commands[id].mgmt_value[(local_addr-commands[id].dst_addr)*8+:8];
+        return value == commands[id].mgmt_value[(local_addr-commands[id].dst_addr)*8+:8] ||
+            commands[id].mgmt_either &&
+            value == commands[id].mgmt_other[(local_addr-commands[id].dst_addr)*8+:8];
       if (!expect_mem.exists(k)) return value == host_byte(commands[id].dst_node, remote);
       foreach (expect_mem[k][i]) if (expect_mem[k][i][7:0] == value) return 1;
       return 0;
@@ -441,6 +529,8 @@ package cw_tb_model_pkg;
       values.delete();
       if (commands[id].mgmt) begin
         values.push_back(commands[id].mgmt_value[(local_addr-commands[id].dst_addr)*8+:8]);
+        if (commands[id].mgmt_either)
+          values.push_back(commands[id].mgmt_other[(local_addr-commands[id].dst_addr)*8+:8]);
         return;
       end
       if (!expect_mem.exists(k)) values.push_back(host_byte(commands[id].dst_node, remote));
@@ -747,8 +837,9 @@ package cw_tb_model_pkg;
       case (command.outcome)
         OUT_ORIGIN: begin
           counts[node].local_err++;
-          error_events[node].push_back('{command.err, src_ctx, cmd, 0, command.dst_number,
-                                          command.src_addr, command.dst_addr, 0});
+          note_error(node, command.err, src_ctx, cmd, 0, command.dst_number,
+                     origin_error_addr(command.id), command.id, cycle);
+          error_events[node][$].addr_free = command.err == CW_ERR_BAD_ALIGN;
           commands[command.id].done = 1;
           commands[command.id].ended = 1;
         end
@@ -756,8 +847,8 @@ package cw_tb_model_pkg;
           counts[node].nack_rx++;
           counts[command.dst_node].nack_tx++;
           if (command.abort) counts[command.dst_node].abort_rx++;
-          error_events[node].push_back('{command.err, src_ctx, cmd, 1, command.dst_number,
-                                          command.dst_addr, command.dst_addr, 0});
+          note_error(node, command.err, src_ctx, cmd, 1, command.dst_number, command.dst_addr,
+                     command.id, cycle);
           request_expect[node].push_back(command.id);
           response_expect[command.dst_node].push_back(command.id);
         end
@@ -769,8 +860,8 @@ package cw_tb_model_pkg;
           counts[node].late_drop_slack += int'(((command.dst_phys + command.len - 1) >> 8) -
                                                 (first_bad >> 8));
           counts[node].local_err++;
-          error_events[node].push_back('{command.err, src_ctx, cmd, 0, command.dst_number,
-                                          command.dst_addr, command.src_addr, command.len});
+          note_error(node, command.err, src_ctx, cmd, 0, command.dst_number, command.dst_addr,
+                     command.id, cycle);
           request_expect[node].push_back(command.id);
           response_expect[command.dst_node].push_back(command.id);
         end
@@ -1172,6 +1263,7 @@ package cw_tb_model_pkg;
         if (commands[id].cmd == CW_CMD_GET)
           check_field(id, "NACK SRC_ADDR", header, CW_HDR_SRC_ADDR_LSB, CW_ADDR_W,
                       commands[id].src_addr);
+        nack_seen(id, header);
         if (packet_beats[node][1].size() != 2)
           error($sformatf("command %0d NACK has %0d beats", id, packet_beats[node][1].size()));
       end else if (type_code == CW_PKT_ACK) begin
@@ -1265,9 +1357,7 @@ package cw_tb_model_pkg;
       if (commands[id].outcome == OUT_NACK) begin
         counts[node].nack_rx--;
         for (int i = error_events[node].size() - 1; i >= 0; i--)
-          if (error_events[node][i].remote && error_events[node][i].code == commands[id].err &&
-              error_events[node][i].ctx == commands[id].src_ctx &&
-              error_events[node][i].addr == commands[id].dst_addr) begin
+          if (error_events[node][i].remote && error_events[node][i].id == id) begin
             error_events[node].delete(i);
             break;
           end
@@ -1320,8 +1410,7 @@ package cw_tb_model_pkg;
       if (commands[id].outcome == OUT_NACK) begin
         counts[node].nack_rx--;
         for (int i = error_events[node].size() - 1; i >= 0; i--)
-          if (error_events[node][i].remote && error_events[node][i].ctx == commands[id].src_ctx &&
-              error_events[node][i].addr == commands[id].dst_addr) begin
+          if (error_events[node][i].remote && error_events[node][i].id == id) begin
             error_events[node].delete(i);
             break;
           end
@@ -1694,7 +1783,10 @@ package cw_tb_model_pkg;
         if (open_writes[node][i].id == int'(id)) begin
           if ((id >> 4) == CW_WR_CLIENT_NTF && cycle - open_writes[node][i].aw_cycle > ntf_b_wait_max[node])
             ntf_b_wait_max[node] = int'(cycle - open_writes[node][i].aw_cycle);
-          if ((id >> 4) == CW_WR_CLIENT_NTF) entry_reported(node, open_writes[node][i].lo);
+          if ((id >> 4) == CW_WR_CLIENT_NTF) begin
+            entry_reported(node, open_writes[node][i].lo);
+            ntf_error_seen(node, open_writes[node][i].lo, open_writes[node][i].hi);
+          end
           open_writes[node].delete(i);
           prune_spans(node);
           return;
@@ -1783,7 +1875,7 @@ package cw_tb_model_pkg;
       counts[node].ntf_err++;
       rings[node][ctx].write_error = 1;
       rings[node][ctx].write_failures++;
-      error_events[node].push_back('{CW_ERR_NTF_WRITE, ctx, cmd, 0, 0, addr, addr, 0});
+      note_error(node, CW_ERR_NTF_WRITE, ctx, cmd, 0, 0, addr, -1, cycle);
       if (verbose) $display("[%0d] trace node %0d ctx %0d write error at %h", cycle, node, ctx, addr);
     endfunction
 
@@ -1904,9 +1996,10 @@ package cw_tb_model_pkg;
         if (is_get(id)) retire_writer(id);
         if (kind == CW_NE_KIND_ERR && aux == CW_ERR_TIMEOUT) begin
           counts[node].local_err++;
-          error_events[node].push_back('{CW_ERR_TIMEOUT, ctx, cmd, 0, peer, commands[id].dst_addr,
-                                          commands[id].src_addr, 0});
+          note_error(node, CW_ERR_TIMEOUT, ctx, cmd, 0, peer, commands[id].dst_addr, id,
+                     commands[id].accept_cycle);
         end
+        if (kind == CW_NE_KIND_ERR) error_entry_seen(node, id, aux);
         if (is_get(id) && kind == CW_NE_KIND_CMP && commands[id].bytes_written < commands[id].len)
           error($sformatf("command %0d completer entry after %0d of %0d bytes written", id,
                           commands[id].bytes_written, commands[id].len));
@@ -1981,16 +2074,12 @@ package cw_tb_model_pkg;
       end
       if (commands[id].outcome != OUT_ORIGIN) counts[node].local_err++;
       for (int i = error_events[node].size() - 1; i >= 0; i--)
-        if (error_events[node][i].ctx == commands[id].src_ctx &&
-            error_events[node][i].cmd == commands[id].cmd &&
-            (error_events[node][i].addr == commands[id].dst_addr ||
-             error_events[node][i].addr == commands[id].src_addr)) begin
+        if (error_events[node][i].id == id) begin
           error_events[node].delete(i);
           break;
         end
-      error_events[node].push_back('{CW_ERR_ABORTED, commands[id].src_ctx, commands[id].cmd, 0,
-                                      commands[id].dst_number, commands[id].dst_addr,
-                                      commands[id].src_addr, 0});
+      note_error(node, CW_ERR_ABORTED, commands[id].src_ctx, commands[id].cmd, 0,
+                 commands[id].dst_number, commands[id].dst_addr, id, commands[id].accept_cycle);
       if (commands[id].writes) retire_writer(id);
       commands[id].writes = 0;
       commands[id].outcome = OUT_ORIGIN;
@@ -2048,10 +2137,10 @@ package cw_tb_model_pkg;
     function void abort_event(int id);
       int node = commands[id].src_node;
       counts[node].local_err++;
-      error_events[node].push_back('{CW_ERR_ABORTED, commands[id].src_ctx, commands[id].cmd, 0,
-                                      commands[id].dst_number,
-                                      commands[id].cmd == CW_CMD_NTF_PUT ? 0 : commands[id].dst_addr,
-                                      commands[id].src_addr, 0});
+      note_error(node, CW_ERR_ABORTED, commands[id].src_ctx, commands[id].cmd, 0,
+                 commands[id].dst_number,
+                 commands[id].cmd == CW_CMD_NTF_PUT ? 0 : commands[id].dst_addr, id,
+                 commands[id].accept_cycle);
     endfunction
 
     // A racing busy tag that the engine ended ABORTED. Its counters are left to the test.
@@ -2086,8 +2175,7 @@ package cw_tb_model_pkg;
       if (commands[id].outcome == OUT_NACK) begin
         counts[node].nack_rx--;
         for (int i = error_events[node].size() - 1; i >= 0; i--)
-          if (error_events[node][i].remote && error_events[node][i].ctx == commands[id].src_ctx &&
-              error_events[node][i].addr == commands[id].dst_addr) begin
+          if (error_events[node][i].remote && error_events[node][i].id == id) begin
             error_events[node].delete(i);
             break;
           end
@@ -2120,10 +2208,8 @@ package cw_tb_model_pkg;
       if (commands[id].outcome != OUT_NACK) begin
         counts[node].nack_rx++;
         counts[dst].nack_tx++;
-        error_events[node].push_back('{CW_ERR_CTX_DISABLED, commands[id].src_ctx,
-                                        commands[id].cmd, 1, commands[id].dst_number,
-                                        commands[id].dst_addr,
-                                        commands[id].dst_addr, 0});
+        note_error(node, CW_ERR_CTX_DISABLED, commands[id].src_ctx, commands[id].cmd, 1,
+                   commands[id].dst_number, commands[id].dst_addr, id, commands[id].accept_cycle);
       end
       if (commands[id].writes) retire_writer(id);
       commands[id].writes = 0;

@@ -132,6 +132,7 @@ package cw_tb_pkg;
       10: return "MGMT_DENIED";
       11: return "NODE_DISABLED";
       12: return "UNSUPPORTED";
+      13: return "NTF_WRITE";
       default: return $sformatf("code%0d", code);
     endcase
   endfunction

@@ -378,6 +378,37 @@ module cw_tb_top;
       end
     end
 
+    // Tell the scoreboard of ERR_INFO clears made at the register pins
+    logic err_aw_taken;
+    logic err_w_taken;
+    logic [15:0] err_aw_addr;
+    logic [31:0] err_w_data;
+    logic [3:0] err_w_strb;
+
+    always @(posedge clk) begin
+      if (!rst_n[n]) begin
+        err_aw_taken = 0;
+        err_w_taken = 0;
+      end else begin
+        if (reg_awvalid && reg_awready) begin
+          err_aw_taken = 1;
+          err_aw_addr = reg_awaddr;
+        end
+        if (reg_wvalid && reg_wready) begin
+          err_w_taken = 1;
+          err_w_data = reg_wdata;
+          err_w_strb = reg_wstrb;
+        end
+        if (err_aw_taken && err_w_taken) begin
+          if (err_w_strb[3] && err_w_data[31] &&
+              (err_aw_addr & 16'hfffc) == 16'(reg_offset("CW_REG_ERR_INFO")))
+            model.capture_clear(n);
+          err_aw_taken = 0;
+          err_w_taken = 0;
+        end
+      end
+    end
+
     // Feed egress beats to the scoreboard
     always @(posedge clk)
       if (rst_n[n] && eg_valid[n])
@@ -721,6 +752,7 @@ module cw_tb_top;
   `include "cw_tb_features.svh"
   `include "cw_tb_nodes.svh"
   `include "cw_tb_walks.svh"
+  `include "cw_tb_rules_reg.svh"
 
   initial begin
     model = new();

@@ -304,6 +304,7 @@
     logic [31:0] addr_hi;
     logic [31:0] reject;
     bit matched = 0;
+    int certain = 0;
     counts_t expected = model.counts[node];
     $display("[%0d] node %0d counters: ack %0d nack_rx %0d local %0d nack_tx %0d reject %0d stale %0d late %0d",
              cycle, node, expected.ack_rx, expected.nack_rx, expected.local_err, expected.nack_tx,
@@ -329,33 +330,42 @@
       tb_error($sformatf("node %0d CNT_DB_REJECT = %0d, expected %0d", node, reject,
                          expected.db_reject));
 
-    // Check the first error against the errors this node saw
+    // Check the first error against every error that no other one certainly preceded. Errors
+    // closer together than the pins can order all stay candidates.
     reg_read(node, reg_offset("CW_REG_ERR_INFO"), info);
     reg_read(node, reg_offset("CW_REG_ERR_NODE"), peer);
     reg_read(node, reg_offset("CW_REG_ERR_ADDR_LO"), addr_lo);
     reg_read(node, reg_offset("CW_REG_ERR_ADDR_HI"), addr_hi);
+    foreach (model.error_events[node][i]) certain += model.after_clear(node, i);
     if (model.error_events[node].size() == 0) begin
       if (info[31]) tb_error($sformatf("node %0d ERR_INFO %h valid with no error", node, info));
     end else if (!info[31]) begin
-      tb_error($sformatf("node %0d ERR_INFO %h not valid after %0d errors", node, info,
-                         model.error_events[node].size()));
+      if (certain > 0)
+        tb_error($sformatf("node %0d ERR_INFO %h not valid after %0d errors", node, info,
+                           certain));
     end else begin
       longint unsigned addr = {addr_hi[15:0], addr_lo};
-      foreach (model.error_events[node][i]) begin
-        error_event_t event_info = model.error_events[node][i];
-        if (info[3:0] == event_info.code && info[11:4] == event_info.ctx &&
-            info[14:12] == event_info.cmd && info[15] == event_info.remote &&
-            peer[11:0] == event_info.peer &&
-            (addr == event_info.addr || addr == event_info.alt_addr ||
-             addr > event_info.addr && addr < event_info.addr + event_info.range_len))
+      error_event_t candidates[$];
+      foreach (model.error_events[node][i])
+        if (!model.error_preceded(node, i)) candidates.push_back(model.error_events[node][i]);
+      foreach (candidates[i])
+        if (info[3:0] == candidates[i].code && info[11:4] == candidates[i].ctx &&
+            info[14:12] == candidates[i].cmd && info[15] == candidates[i].remote &&
+            peer[11:0] == candidates[i].peer && (candidates[i].addr_free || addr == candidates[i].addr))
           matched = 1;
-      end
+      $display("[%0d] node %0d first error %s ctx %0d addr %h, %0d of %0d errors may be first", cycle,
+               node, err_name(int'(info[3:0])), info[11:4], addr, candidates.size(),
+               model.error_events[node].size());
       if (!matched) begin
-        error_event_t first = model.error_events[node][0];
-        tb_error($sformatf(
-                 "node %0d ERR_INFO %h NODE %h ADDR %h matches no error; first expected %s ctx %0d cmd %0d remote %0d peer %0d addr %h",
-                 node, info, peer, addr, err_name(first.code), first.ctx, first.cmd,
-                 first.remote, first.peer, first.addr));
+        tb_error($sformatf("node %0d ERR_INFO %h NODE %h ADDR %h is none of the %0d errors that may be first",
+                           node, info, peer, addr, candidates.size()));
+        foreach (candidates[i])
+          if (i < 8)
+            $display("[%0d]   may be first: %s ctx %0d cmd %0d remote %0d peer %0d addr %h%s, cycles %0d to %0d",
+                     cycle, err_name(candidates[i].code), candidates[i].ctx, candidates[i].cmd,
+                     candidates[i].remote, candidates[i].peer, candidates[i].addr,
+                     candidates[i].addr_free ? " (any)" : "", candidates[i].earliest,
+                     candidates[i].latest);
       end
     end
   endtask

@@ -201,9 +201,11 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | Notification engine size | The engine keeps the context, command and address of every open entry and MSI write in two 512-entry RAMs to report write errors, which adds 8 macros (`make synth`, syn/README.md). |
 | Notification timing of the AXI master output | An entry that finds the write client idle is presented to the AXI master straight from the engine's second stage, so the full check, the master's write arbitration and its output register fall in one cycle. Its slack is in the synthesis figures above. Synthesized alone, `cw_ntf` has +177.3 ps on the port path from `rst_n` to `td_idle` (`make synth CW_UNIT=ntf`), because the unit run gives both ends the 781 ps port delays. |
 | Scoreboard gaps | The invalidation scoreboard places the completion between the AR of the last `INV_STATUS` read that shows the done bit clear and the RVALID of the first read that shows it set. With the register driver's one read every 4 cycles, that leaves 5 cycles in which an access at an old frame can end and be either legal or late, because the pins cannot tell which. The translation tests count such accesses in their log. The B-before-entry check counts a write with a gap in its strobes over the gap as well. |
-| First-error capture check | `check_counters` accepts `ERR_INFO`, `ERR_NODE` and `ERR_ADDR` when they match any error the node saw, not only the first, and for an origin error either the source or the destination address. A capture that keeps the latest error, or an `ERR_ADDR` that breaks the table of captured addresses in doc/interface.rst, passes. The table gives no captured address for `BAD_ALIGN`. |
+| First-error capture check | `check_counters` compares `ERR_INFO`, `ERR_NODE` and `ERR_ADDR` with the first error since the last clear, at the address that the table of captured addresses in doc/interface.rst gives. The pins do not show the cycle of a capture, so the reference model places each error between its doorbell (the NACK leaving the destination for a NACK, the W beat of a failed notification write) and its error entry's AWVALID (the B of a failed notification write), and allows the capture up to 16 cycles after that end, a margin the specification does not give. Errors closer together than that are all accepted, and so is any error that follows one whose entry a full ring dropped. The table gives no captured address for `BAD_ALIGN`, so that address is not checked (in `first_error_exact` it held the atomic's target). `first_error_exact` raises every other code the origin can be made to raise from the pins except `UNSUPPORTED`, which only a packet that a correct origin never sends can cause and whose NACK would need a live tag to be captured, and `READ` found by the origin's response lane, which needs a cut or malformed response. |
 | Tag timeout rounding | The specification gives the timeout in units of 256 cycles from the request's tail but not how late within a unit it may expire. `timeout_units` allows one unit early and two late, and measured expiries up to 261 cycles past `TIMEOUT` x 256 (1,029 cycles at `TIMEOUT` 3), so a programmed timeout of T units can last T + 1. |
-| Features without a top-level check | `INV_CMD` kind 3, a lowered count threshold taking effect at the next entry, a holdoff of 0 cancelling the timer, saturation of the pending count, `MSI_ADDR` sampled at the MSI decision, the intake stop at 508 open writes, a queued command of a context in teardown ending `ABORTED` ahead of its own origin error, remote register accesses against the local AXI4-Lite slave, a doorbell with `WLAST` clear, the same-cycle register rules (counter and `ERR_INFO` clears, capture priority, `CTX_CTRL` at the end of a teardown, done bits) and `PARTNER_REQ_FLITS`, `PARTNER_RSP_FLITS` and `DB_ID_W` at other than their defaults. The reference model treats the completer entry of a management immediate put and the responder entry of a management get as optional, so their loss passes. |
+| Features without a top-level check | `INV_CMD` kind 3, a lowered count threshold taking effect at the next entry, a holdoff of 0 cancelling the timer, saturation of the pending count, `MSI_ADDR` sampled at the MSI decision, the intake stop at 508 open writes, a queued command of a context in teardown ending `ABORTED` ahead of its own origin error, a doorbell with `WLAST` clear and `PARTNER_REQ_FLITS`, `PARTNER_RSP_FLITS` and `DB_ID_W` at other than their defaults. The reference model treats the completer entry of a management immediate put and the responder entry of a management get as optional, so their loss passes. |
+| Same-cycle register rules | The pins show neither the cycle in which an event takes effect in the engine nor that of a register write. `rules_counter_clear`, `rules_err_clear`, `rules_capture_priority`, `rules_td_end` and `rules_inv_done` therefore sweep the write, or the second error, one cycle at a time across the event, and check that every run gives an outcome the specification allows, that the earliest and latest runs give the two outcomes in the right order and that the outcome changes once. An engine that resolved the shared cycle the other way would only move that change by one cycle, so the counter clear, the `ERR_INFO` clear, the capture priority and the `INV_STATUS` done bit are not checked in that one cycle. `rules_td_end` requires its `CTX_CTRL` and `TD_STATUS` sweeps to change at the same pin gap, which assumes that both registers take a write the same number of cycles after its handshake. `rules_done_read` places one status read at each cycle around the same ends, and the done bit must survive it. A read of `INV_STATUS` in one cycle at the end of an invalidation shows neither busy nor done, which the specification neither allows nor forbids. |
+| Register response time under remote access | When a management put or get reaches node 1's register file in the same cycles as a local access to a global register, the local read's R or the local write's B comes 3 cycles after its handshake instead of the 2 that doc/interface.rst (Registers) gives (`rules_mgmt_race_latency`, listed in dv/tests/known_issues.txt). The specification also says that remote and local accesses take turns, and does not say which rule gives way. The order of the accesses is as specified (`rules_mgmt_race`). |
 | Review tests that cannot force their case | `dr3_timeout_walk_in_flight` cannot make a new get take the tag while its chunk's write is reserved, because the tag pool would have to wrap during the walk. An early free would show as an early `TIMEOUT` entry, which the test checks. `dr4_poison_second_fault` cannot choose whether the write error's B comes before the abort flit, and it sets the expected NACK code itself, because the reference model predicts a read error for every poisoned put. The translation counterexamples at the top level are lined up from the pins and cannot force the exact cycle of each event. |
 | Get tracker size | Every per-tag counter is a flop. The timeout age and a copy of each tag's source context are flops too, rather than fields of the tag table RAM, because the age has three writers and the teardown check reads every tag's context at once (doc/architecture.rst, syn/README.md). Synthesized alone the unit has 127,228 cells (`make synth CW_UNIT=gtrk`), most of them these counters and their selection logic. |
 | Layout | Release 1.0 has not passed `make pnr` as a whole. `cw_db`, `cw_cmdq`, `cw_reg`, `cw_ntf`, `cw_axm` and the reduced `cw_gtrk` pass (table above, syn/README.md). `cw_net`, `cw_tlb` and the reduced `cw_req`, `cw_cmp` and `cw_rsp` have not been laid out to the end with the current RTL, because a run takes 45 minutes to over two hours on 2 or 3 cores and detailed routing needs up to 10 GB, so only two or three units can run at once on this machine. A `cw_net` run with 150 ps of port clock latency stopped at clock tree synthesis with hold repair out of buffers (RSZ-0060). Its tree is 330 ps to 394 ps at the slow corner, so `syn/config.mk` gives it 350 ps, and with that value it passed clock tree synthesis and global routing before its run was stopped. The reduced `cw_rsp` is over 40,000 cells (next row). The paths between units are timed only in the synthesis of the full design, before placement. |
