@@ -1030,6 +1030,8 @@ context and the node its destination node. The address is the one at fault:
      - The crossing address, the source address when both cross
    * - ``READ`` at the origin
      - Source address
+   * - ``BAD_ALIGN`` of an atomic at the origin
+     - The atomic's target address
    * - ``UNSUPPORTED`` at the origin
      - Destination address of the command, zero when it has none
    * - Any NACK

@@ -127,8 +127,7 @@ out when another error since the last clear was certainly captured before it cou
 that the table of captured addresses in doc/interface.rst gives. Errors closer together than the
 margin are all accepted, and so is any error that follows one whose entry a full ring dropped. An
 ``ERR_INFO`` clear is taken from the register pins, as taking effect between its handshake and its
-B, so a test that clears the capture by itself keeps the check exact. The table gives no address for
-``BAD_ALIGN``, so that address is not checked.
+B, so a test that clears the capture by itself keeps the check exact.
 
 Tests
 -----
@@ -587,7 +586,7 @@ Tests
        notification put aborted by a teardown, and failed entry and MSI writes. Each is raised
        while the capture holds the one before, which must stay, and again after a clear, when
        ``ERR_INFO``, ``ERR_NODE`` and ``ERR_ADDR`` must equal the fields and the address that
-       doc/interface.rst gives. The address of a ``BAD_ALIGN`` is not checked.
+       doc/interface.rst gives.
    * - ``perf_latency``, ``perf_rate``, ``perf_bandwidth``, ``perf_arbiter``, ``perf_get_bandwidth``,
        ``perf_latency_xlat``, ``perf_bandwidth_xlat``, ``perf_ntf_latency``, ``perf_rate_ntf``,
        ``perf_origin_latency``, ``perf_get_put_bandwidth``

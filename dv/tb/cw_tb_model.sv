@@ -168,7 +168,6 @@ package cw_tb_model_pkg;
     bit remote;
     int peer;
     longint unsigned addr;
-    bit addr_free;
     int id;
     longint earliest;
     longint latest;
@@ -415,11 +414,10 @@ package cw_tb_model_pkg;
     // happen. The latest cycle is set once the pins show the error's end.
     function void note_error(int node, int code, int ctx, int cmd, bit remote, int peer,
                              longint unsigned addr, int id, longint earliest);
-      error_events[node].push_back('{code, ctx, cmd, remote, peer, addr, 0, id, earliest, -1});
+      error_events[node].push_back('{code, ctx, cmd, remote, peer, addr, id, earliest, -1});
     endfunction
 
-    // Captured address of an error found by the origin requester. The specification gives none
-    // for BAD_ALIGN, so the caller leaves that address unchecked.
+    // Captured address of an error found by the origin requester
     function longint unsigned origin_error_addr(int id);
       case (commands[id].err)
         CW_ERR_PAGE_CROSS:
@@ -841,7 +839,6 @@ package cw_tb_model_pkg;
           counts[node].local_err++;
           note_error(node, command.err, src_ctx, cmd, 0, command.dst_number,
                      origin_error_addr(command.id), command.id, cycle);
-          error_events[node][$].addr_free = command.err == CW_ERR_BAD_ALIGN;
           commands[command.id].done = 1;
           commands[command.id].ended = 1;
         end

@@ -353,7 +353,7 @@
       foreach (candidates[i])
         if (info[3:0] == candidates[i].code && info[11:4] == candidates[i].ctx &&
             info[14:12] == candidates[i].cmd && info[15] == candidates[i].remote &&
-            peer[11:0] == candidates[i].peer && (candidates[i].addr_free || addr == candidates[i].addr))
+            peer[11:0] == candidates[i].peer && addr == candidates[i].addr)
           matched = 1;
       $display("[%0d] node %0d first error %s ctx %0d addr %h, %0d of %0d errors may be first", cycle,
                node, err_name(int'(info[3:0])), info[11:4], addr, candidates.size(),
@@ -363,10 +363,9 @@
                            node, info, peer, addr, candidates.size()));
         foreach (candidates[i])
           if (i < 8)
-            $display("[%0d]   may be first: %s ctx %0d cmd %0d remote %0d peer %0d addr %h%s, cycles %0d to %0d",
+            $display("[%0d]   may be first: %s ctx %0d cmd %0d remote %0d peer %0d addr %h, cycles %0d to %0d",
                      cycle, err_name(candidates[i].code), candidates[i].ctx, candidates[i].cmd,
-                     candidates[i].remote, candidates[i].peer, candidates[i].addr,
-                     candidates[i].addr_free ? " (any)" : "", candidates[i].earliest,
+                     candidates[i].remote, candidates[i].peer, candidates[i].addr, candidates[i].earliest,
                      candidates[i].latest);
       end
     end

@@ -19,7 +19,6 @@
     bit remote;
     int peer;
     longint unsigned addr;
-    bit addr_free;
   } rules_capture_t;
 
   // One run of a sweep
@@ -178,7 +177,7 @@
                                           logic [31:0] peer, longint unsigned addr);
     return info[31] && info[30:16] == 0 && info[3:0] == expected.code &&
         info[11:4] == expected.ctx && info[14:12] == expected.cmd && info[15] == expected.remote &&
-        peer == expected.peer && (expected.addr_free || addr == expected.addr);
+        peer == expected.peer && addr == expected.addr;
   endfunction
 
   task automatic rules_expect_capture(int node, rules_capture_t expected, string what);
@@ -189,10 +188,9 @@
     $display("[%0d] %s: ERR_INFO %h ERR_NODE %h ERR_ADDR %h, expected %s", cycle, what, info, peer,
              addr, expected.name);
     if (!rules_is_capture(expected, info, peer, addr))
-      tb_error($sformatf("%s: capture %h/%h/%h, expected %s: code %0d ctx %0d cmd %0d remote %0d node %0d addr %h%s",
+      tb_error($sformatf("%s: capture %h/%h/%h, expected %s: code %0d ctx %0d cmd %0d remote %0d node %0d addr %h",
                          what, info, peer, addr, expected.name, expected.code, expected.ctx,
-                         expected.cmd, expected.remote, expected.peer, expected.addr,
-                         expected.addr_free ? " (not given)" : ""));
+                         expected.cmd, expected.remote, expected.peer, expected.addr));
   endtask
 
   task automatic rules_expect_empty(int node, string what);
@@ -216,7 +214,6 @@
     item.remote = remote;
     item.peer = (code == CW_ERR_NTF_WRITE) ? 0 : model.node_numbers[dst_node];
     item.addr = addr;
-    item.addr_free = 0;
     return item;
   endfunction
 
@@ -1034,13 +1031,11 @@
         atomic(0, 1, ctx, ctx, CW_CMD_FADD, 64'h1, word + 4);
         expected = rules_capture("fetch-add on a 4-byte boundary", CW_ERR_BAD_ALIGN, ctx,
                                  CW_CMD_FADD, 0, word + 4);
-        expected.addr_free = 1;
       end
       12: begin
         cas(0, 1, ctx, ctx, 32'h0, 32'h1, word + 2);
         expected = rules_capture("compare-and-swap on a 2-byte boundary", CW_ERR_BAD_ALIGN, ctx,
                                  CW_CMD_CAS, 0, word + 2);
-        expected.addr_free = 1;
       end
       13: begin
         db_store(0, db_addr(1, ctx, ctx, CW_CMD_PUT, 0), put_data(source, page, 64));

@@ -201,7 +201,7 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | Notification engine size | The engine keeps the context, command and address of every open entry and MSI write in two 512-entry RAMs to report write errors, which adds 8 macros (`make synth`, syn/README.md). |
 | Notification timing of the AXI master output | An entry that finds the write client idle is presented to the AXI master straight from the engine's second stage, so the full check, the master's write arbitration and its output register fall in one cycle. Its slack is in the synthesis figures above. Synthesized alone, `cw_ntf` has +177.3 ps on the port path from `rst_n` to `td_idle` (`make synth CW_UNIT=ntf`), because the unit run gives both ends the 781 ps port delays. |
 | Scoreboard gaps | The invalidation scoreboard places the completion between the AR of the last `INV_STATUS` read that shows the done bit clear and the RVALID of the first read that shows it set. With the register driver's one read every 4 cycles, that leaves 5 cycles in which an access at an old frame can end and be either legal or late, because the pins cannot tell which. The translation tests count such accesses in their log. The B-before-entry check counts a write with a gap in its strobes over the gap as well. |
-| First-error capture check | `check_counters` compares `ERR_INFO`, `ERR_NODE` and `ERR_ADDR` with the first error since the last clear, at the address that the table of captured addresses in doc/interface.rst gives. The pins do not show the cycle of a capture, so the reference model places each error between its doorbell (the NACK leaving the destination for a NACK, the W beat of a failed notification write) and its error entry's AWVALID (the B of a failed notification write), and allows the capture up to 16 cycles after that end, a margin the specification does not give. Errors closer together than that are all accepted, and so is any error that follows one whose entry a full ring dropped. The table gives no captured address for `BAD_ALIGN`, so that address is not checked (in `first_error_exact` it held the atomic's target). `first_error_exact` raises every other code the origin can be made to raise from the pins except `UNSUPPORTED`, which only a packet that a correct origin never sends can cause and whose NACK would need a live tag to be captured, and `READ` found by the origin's response lane, which needs a cut or malformed response. |
+| First-error capture check | `check_counters` compares `ERR_INFO`, `ERR_NODE` and `ERR_ADDR` with the first error since the last clear, at the address that the table of captured addresses in doc/interface.rst gives. The pins do not show the cycle of a capture, so the reference model places each error between its doorbell (the NACK leaving the destination for a NACK, the W beat of a failed notification write) and its error entry's AWVALID (the B of a failed notification write), and allows the capture up to 16 cycles after that end, a margin the specification does not give. Errors closer together than that are all accepted, and so is any error that follows one whose entry a full ring dropped. The table gives the atomic's target as the captured address of `BAD_ALIGN`. `first_error_exact` raises every code the origin can be made to raise from the pins except `UNSUPPORTED`, which only a packet that a correct origin never sends can cause and whose NACK would need a live tag to be captured, and `READ` found by the origin's response lane, which needs a cut or malformed response. |
 | Tag timeout rounding | The specification gives the timeout in units of 256 cycles from the request's tail but not how late within a unit it may expire. `timeout_units` allows one unit early and two late, and measured expiries up to 261 cycles past `TIMEOUT` x 256 (1,029 cycles at `TIMEOUT` 3), so a programmed timeout of T units can last T + 1. |
 | Intake stop at 508 open writes | With the B of every ring write held at node 1's host port, the engine takes and writes 509 entries before it stops (seeds 1 to 4), one more than the 508 at which doc/interface.rst stops the intake (`ntf_open_write_limit`, which fails on this). With the B of the MSIs held instead, it has 509 MSI writes open with seeds 1, 3 and 4 and 508 with seed 2 (`ntf_open_msi_limit`, which fails on this with seed 1). In both cases every entry and MSI is written once the B responses return. With completer entries of notification puts the intake stops at exactly 508 (`ntf_open_write_limit_cmp`). That test first stopped on the completer checker's `a_op_queue`, which asserted that the operation queue of 64 entries never fills. The queue does fill once every slot waits for a notification, but it cannot overflow, because each queued operation still holds its header flit in the request ingress buffer under the partner's credits. The assertion now bounds the count by the queue's depth, and the FIFO checker catches a refused push. The room check counts the entries already queued for the write port but not one in the pipeline's execute stage, which is the likely cause of the 509th entry, and the record of open writes has 512 places, so no record is overwritten. |
 | `MSI_ADDR` of a holdoff MSI | `ntf_msi_addr_sampled` moves `MSI_ADDR` around count MSIs only. A holdoff MSI, or the MSI owed after a failed entry, is decided somewhere between its deadline or error report and its own AWVALID, which the pins do not show, so a move of `MSI_ADDR` in that window could be checked against neither address. |
