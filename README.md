@@ -219,7 +219,7 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | RTL reading | A reading of the RTL for style found hand-built queues, logic written twice, short names and literal widths. The plain RAM queues of `cw_cmdq`, `cw_cmp_queue`, the completer's operation queue and `cw_net_rx_buf` are now built on the common `cw_ram_fifo`, the requester and responder outputs share `cw_flit_out`, and the reorder buffer and landing buffer share `cw_slot_flags`. Two structures stay as they were, each with its reason in a comment: `cw_tlb_rbuf` returns in order but is filled out of order, so it is not a FIFO, and the fast completion of `cw_gtrk_ntf` keeps its own register because the common skid buffer registers its output and would add a cycle to the 4-cycle final-B-to-entry path. `cw_gtrk_ntf` still keeps a context array in step with a FIFO. |
 | `perf_arbiter` traffic depends on the build | `perf_arbiter` draws different random traffic in the coverage build than in a plain build, so its egress figures differ between the two (12 cycles of request starve in the coverage build of `make test` and 18 in the plain build of `make tb-test`, against the specification's 64). Its two `$urandom_range` draws are arguments of one call, whose order of evaluation is not defined. |
 | Bounded proofs | In `make formal` the get tracker proof (4 tags) is bounded at 16 cycles and the hazard table proof (4 entries) at 10 cycles, because pdr did not close them within 5 minutes or closed them only on some builds. The completer retire proof runs at 2 slots. The network and translation proofs are on sub-units (`cw_net_vc_arb`, `cw_net_credit_ret`, `cw_tlb_inv`), not the whole unit. |
-| Mutants | The table holds 30 rows, 16 in control logic. Rows 1, 10, 18 and 33 left it because named constants removed their old text, and rows 40 to 43 were drawn over the completer, the requester and the common library in their place (dv/mutants/README.md). Before the full run, rows 40, 41, 4, 5 and 12 were run alone and killed, row 43 survived `random_traffic` and is killed by `get_sizes`, and row 42 survived and is waived: it changes the reset value of the response lane's open-packet flag, which is read only for a beat before the first head after reset, and the network port keeps no such beat. Rows 11, 13, 16, 21, 36 and 37 are proved equivalent and row 9 is waived. The equivalence proofs cut every register into a port pair and prove the miter with ABC's `dprove`, and the registers that a proof keeps sequential (rows 11 and 21) start from zero on both sides, so that proof covers runs from that common state rather than from any shared state. The proofs read a parameterized submodule as a black box with its default widths, so where a box port is wider in the instance only its low bits are compared. `make mutants-control` shows that three faults of killed rows are refuted by the same scripts. It is outside `make ci`. |
+| Mutants | The table holds 30 rows, 16 in control logic. Rows 1, 10, 18 and 33 left it because named constants removed their old text, and rows 40 to 43 were drawn over the completer, the requester and the common library in their place (dv/mutants/README.md). Before the full run, rows 40, 41, 4, 5 and 12 were run alone and killed, row 43 survived `random_traffic` and is killed by `get_sizes`, and row 42 survived and is waived: it changes the reset value of the response lane's open-packet flag, which is read only for a beat before the first head after reset, and the network port keeps no such beat. Rows 11, 13, 16, 21, 36 and 37 are proved equivalent and row 9 is waived. The equivalence proofs cut every register into a port pair and prove the miter with ABC's `dprove`, and the registers that a proof keeps sequential (rows 11 and 21) start from zero on both sides, so that proof covers runs from that common state rather than from any shared state. The proofs read a parameterized submodule as a black box with its default widths, so where a box port is wider in the instance only its low bits are compared. In the timed `make ci` run, 22 rows are killed (row 43 by its added test), 6 are proved equivalent and rows 9 and 42 are waived. `make mutants-control` shows that three faults of killed rows are refuted by the same scripts. It is outside `make ci`. |
 
 ## Build and test
 
@@ -261,18 +261,18 @@ The PERF figures of `perf_latency`, `perf_rate`, `perf_bandwidth`, `perf_ntf_lat
 (see the known issues).
 
 `bash .ci/run`, which runs `make ci`, was timed on a clean clone with an empty HOME, held to 2
-cores with `taskset -c 6,7`, while layouts ran on the other cores of the machine. It passed in 38.7
+cores with `taskset -c 6,7`, while a layout and other runs used the other cores of the machine. It passed in 55.8
 minutes, against the 60 minutes required on a 2-core machine. The `[ci]` lines of its log give the
 stages:
 
 | Stage | Minutes |
 | --- | --- |
-| `make lint` | 0.2 |
-| `make elab` | 0.2 |
-| `make test`, with the coverage builds | 19.4 |
-| `make coverage` | 0.1 |
-| `make formal` | 1.0 |
-| `make mutants`, 30 rows | 17.6 |
+| `make lint` | 0.4 |
+| `make elab` | 0.3 |
+| `make test`, with the coverage builds, the renumbered runs and `make tb-param-test` | 29.9 |
+| `make coverage` | 0.3 |
+| `make formal` | 1.1 |
+| `make mutants`, 30 rows | 23.8 |
 
 
 The flow uses Verilator 5.052, slang, Yosys with read_slang and its ABC (`yosys-abc`), SymbiYosys
