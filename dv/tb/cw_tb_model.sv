@@ -1350,16 +1350,21 @@ package cw_tb_model_pkg;
       end
     endfunction
 
+    // Take back the NACK of a command that the origin will not receive or count
+    function void forget_nack(int node, int id);
+      counts[node].nack_rx--;
+      for (int i = error_events[node].size() - 1; i >= 0; i--)
+        if (error_events[node][i].remote && error_events[node][i].id == id) begin
+          error_events[node].delete(i);
+          break;
+        end
+    endfunction
+
     // Account for a reply the origin drops because its context changed in flight
     function void reply_dropped(int id);
       int node = commands[id].src_node;
       if (commands[id].outcome == OUT_NACK) begin
-        counts[node].nack_rx--;
-        for (int i = error_events[node].size() - 1; i >= 0; i--)
-          if (error_events[node][i].remote && error_events[node][i].id == id) begin
-            error_events[node].delete(i);
-            break;
-          end
+        forget_nack(node, id);
       end else if (commands[id].outcome == OUT_ACK) begin
         if (is_acked(id)) counts[node].ack_rx--;
       end else begin
@@ -1407,12 +1412,7 @@ package cw_tb_model_pkg;
       int node = commands[id].src_node;
       if (commands[id].outcome == OUT_ACK && is_acked(id)) counts[node].ack_rx--;
       if (commands[id].outcome == OUT_NACK) begin
-        counts[node].nack_rx--;
-        for (int i = error_events[node].size() - 1; i >= 0; i--)
-          if (error_events[node][i].remote && error_events[node][i].id == id) begin
-            error_events[node].delete(i);
-            break;
-          end
+        forget_nack(node, id);
       end
       commands[id].late = replies_late;
       extras_optional(id);
@@ -2172,12 +2172,7 @@ package cw_tb_model_pkg;
       int dst = commands[id].dst_node;
       if (commands[id].outcome == OUT_ACK && is_acked(id)) counts[node].ack_rx--;
       if (commands[id].outcome == OUT_NACK) begin
-        counts[node].nack_rx--;
-        for (int i = error_events[node].size() - 1; i >= 0; i--)
-          if (error_events[node][i].remote && error_events[node][i].id == id) begin
-            error_events[node].delete(i);
-            break;
-          end
+        forget_nack(node, id);
       end
       if (replies == 0) expect_no_reply(id);
       commands[id].late = replies == 1;
