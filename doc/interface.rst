@@ -86,7 +86,8 @@ ports.
    * - ``s_db_awvalid`` / ``s_db_awready``
      - in / out
      - 1
-     - AWREADY is low while the command queue, counting commands still inside the decoder, is full.
+     - AWREADY is low while the 512-entry command queue, which every context shares, is full.
+       Commands still inside the decoder count as queued.
    * - ``s_db_wdata``, ``s_db_wstrb``, ``s_db_wlast``
      - in
      - 256, 32, 1
@@ -651,7 +652,7 @@ translates the destination (write permission, owner equal to the destination con
 responses. After the last B it writes the completer notification, if enabled, and returns one ACK.
 If anything failed it writes no completer notification and returns one NACK with the first error.
 
-The origin holds a tag for every put. An ACK frees the tag. A NACK frees it and writes the error
+The origin has 256 tags and holds one for every put. An ACK frees the tag. A NACK frees it and writes the error
 notification. A put whose ACK or NACK does not arrive before the timeout ends with ``TIMEOUT``, and
 one whose tag is busy when its context is torn down ends with ``ABORTED``. The
 requester notification of a put is written after the last payload beat has been read, so the source
@@ -901,7 +902,8 @@ every destination, both for an atomic target). Otherwise the operation fails wit
 The physical address is the frame number followed by NLA[11:0].
 
 The TLB holds 1,024 entries, 4 ways of 256 sets. A hit answers two cycles after the request. Up to
-eight walks are in flight. A miss costs one 8-byte read of the table.
+eight walks are in flight, and lookups that hit are answered while they run (hit under miss) unless
+a miss waits for a free walk. A miss costs one 8-byte read of the table.
 
 Invalidation: software writes ``INV_PAGE`` and then ``INV_CMD`` (one page, every entry of one
 context, or all). The status bit ``INV_STATUS[1]`` sets when no operation still holds a translation
