@@ -652,9 +652,9 @@ translates the destination (write permission, owner equal to the destination con
 responses. After the last B it writes the completer notification, if enabled, and returns one ACK.
 If anything failed it writes no completer notification and returns one NACK with the first error.
 
-The origin has 256 tags and holds one for every put. An ACK frees the tag. A NACK frees it and writes the error
-notification. A put whose ACK or NACK does not arrive before the timeout ends with ``TIMEOUT``, and
-one whose tag is busy when its context is torn down ends with ``ABORTED``. The
+The origin has 256 tags and holds one for every put. An ACK frees the tag. A NACK frees it and
+writes the error notification. A put whose ACK or NACK does not arrive before the timeout ends with
+``TIMEOUT``, and one whose tag is busy when its context is torn down ends with ``ABORTED``. The
 requester notification of a put is written after the last payload beat has been read, so the source
 buffer may then be reused.
 
