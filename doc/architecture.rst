@@ -104,10 +104,49 @@ Units
        scanner on a reserved slot, MSI after the entry's B, notification write errors recorded in
        two 512-entry RAMs.
 
-Common cells are ``cw_ram_1r1w`` and ``cw_ram_1rw`` (RAM wrappers, with ``cw_ram_1r1w_tiled`` for
+Each unit is one folder of ``rtl/`` with a ``.f`` file list, and its top module instantiates the
+other modules of the folder:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit top
+     - Submodules
+   * - ``cw_db``, ``cw_cmdq``
+     - None
+   * - ``cw_req``
+     - ``cw_req_dec``, ``cw_req_rd``, ``cw_req_rob``, ``cw_req_seq``, ``cw_req_ntf``
+   * - ``cw_net``
+     - ``cw_net_src_fifo`` (three), ``cw_net_src_arb``, ``cw_net_vc_arb``, ``cw_net_rx``,
+       ``cw_net_rx_buf`` (two), ``cw_net_req_demux``, ``cw_net_credit_ret``
+   * - ``cw_cmp``
+     - ``cw_cmp_parse``, ``cw_cmp_queue``, ``cw_cmp_write``, ``cw_cmp_slot``, ``cw_cmp_reply``,
+       ``cw_cmp_release``, ``cw_cmp_resp`` (response lane, with ``cw_cmp_rwrite`` and its own
+       ``cw_cmp_release``)
+   * - ``cw_gtrk``
+     - ``cw_gtrk_pool``, ``cw_gtrk_scan``, ``cw_gtrk_hold``, ``cw_gtrk_ntf``, and ``cw_gtrk_pick``
+       inside the pool and the notification stage
+   * - ``cw_rsp``
+     - ``cw_rsp_in``, ``cw_rsp_get`` (with ``cw_rsp_get_out``), ``cw_rsp_amo`` (with
+       ``cw_rsp_haz``)
+   * - ``cw_axm``
+     - ``cw_axm_rd``, ``cw_axm_wr``
+   * - ``cw_reg``
+     - ``cw_reg_axil``, ``cw_reg_mgmt``, ``cw_reg_issue``, ``cw_reg_td``, ``cw_reg_ctx``,
+       ``cw_reg_err``
+   * - ``cw_tlb``
+     - ``cw_tlb_array``, ``cw_tlb_walk``, ``cw_tlb_inv``, ``cw_tlb_rbuf``
+   * - ``cw_ntf``
+     - ``cw_ntf_arb``, ``cw_ntf_scan``, ``cw_ntf_pipe``, ``cw_ntf_out``
+
+The top, ``cw_rma``, holds one instance of each unit, and its only logic is the masking of the
+completer lanes' AWVALID and AWREADY by the hazard gate (see `Hazard table and write gate`_). Common cells in
+``rtl/common`` are ``cw_ram_1r1w`` and ``cw_ram_1rw`` (RAM wrappers, with ``cw_ram_1r1w_tiled`` for
 the ASAP7 macros), ``cw_fifo`` (flop FIFO), ``cw_ram_fifo`` (RAM FIFO), ``cw_skid`` (skid buffer),
-``cw_rr_arb`` (round-robin arbiter) and ``cw_epoch_count`` (open inbound operations per epoch, in
-the completer and the responder). No ``cw_ram_1rw`` is instantiated. Shared widths, opcodes and
+``cw_rr_arb`` (round-robin arbiter), ``cw_epoch_count`` (open inbound operations per epoch, in the
+completer and the responder), ``cw_flit_out`` (flit packing and the port flit queue, in the
+requester and the responder) and ``cw_slot_flags`` (slot allocation and landed flags, in the
+requester and the responder). No ``cw_ram_1rw`` is instantiated. Shared widths, opcodes and
 layouts are in ``rtl/include/cw_rma_defs.vh``. Every module and bound checker includes that file in
 its body and declares its ports after the include (non-ANSI port lists), so that port widths and
 field positions use its names.
@@ -144,8 +183,8 @@ the header has left ends the packet with an abort flit. The rotation, the pairin
 flits, the port flit queue and the flit space reserved at issue are one common module
 (``cw_flit_out``), which the responder's packet builder instantiates as well. The bits that travel
 beside each flit are a parameter, so the requester's queue carries head, tail and abort and the
-responder's head, tail and end. The reorder slots are handed out and their landed and failed flags kept by
-``cw_slot_flags``, which the responder's landing slots share.
+responder's head, tail and end. The reorder slots are handed out and their landed and failed flags
+kept by ``cw_slot_flags``, which the responder's landing slots share.
 
 At the destination the request lane parses each header from the ingress monitor when it is written
 into the buffer, so the destination translation can overlap the payload still draining ahead of it.
