@@ -819,9 +819,6 @@ named. The invariants marked "every test" are checked by the scoreboard and the 
      - Allowed management puts and gets change and read registers and write their completer and
        responder entries when enabled. Unprivileged sources are refused at the decoder, and
        unprivileged packets or contexts are NACKed ``MGMT_DENIED``.
-     - ``mgmt_put_get``, ``mgmt_put``, ``db_violations``
-     - Allowed management puts and gets change and read registers. Unprivileged sources are
-       refused at the decoder, and unprivileged packets or contexts are NACKed ``MGMT_DENIED``.
    * - Remote register accesses and the local AXI4-Lite slave served in turn
      - ``rules_mgmt_race``, ``rules_mgmt_race_latency``
      - Management puts and gets against local writes and reads of one register in the same
