@@ -7,7 +7,7 @@ transaction-level reference model. The requester, the translation unit and the n
 the hardest units, also have testbenches of their own. Every unit carries a bound checker with
 concurrent assertions, and every simulation runs with assertions on, random initial state
 (``+verilator+rand+reset+2``) and a fixed seed. The tests and the reference model are written from
-doc/interface.rst and the top's ports, never from the RTL.
+the interface specification and the top's ports, never from the RTL.
 
 Running
 -------
@@ -124,10 +124,10 @@ write. It takes the capture as no later than 16 cycles after the error entry's A
 B of a failed notification write, a margin that the specification does not give. An error is ruled
 out when another error since the last clear was certainly captured before it could happen, and
 ``ERR_INFO``, ``ERR_NODE`` and ``ERR_ADDR`` must match one of the errors left, with the address
-that the table of captured addresses in doc/interface.rst gives. Errors closer together than the
-margin are all accepted, and so is any error that follows one whose entry a full ring dropped. An
-``ERR_INFO`` clear is taken from the register pins, as taking effect between its handshake and its
-B, so a test that clears the capture by itself keeps the check exact.
+that the interface specification gives in its table of captured addresses. Errors closer together
+than the margin are all accepted, and so is any error that follows one whose entry a full ring
+dropped. An ``ERR_INFO`` clear is taken from the register pins, as taking effect between its
+handshake and its B, so a test that clears the capture by itself keeps the check exact.
 
 Tests
 -----
@@ -207,7 +207,7 @@ Tests
        ``TIMEOUT`` at the origin.
    * - ``gtrk_put_timeout_during_payload``, ``gtrk_get_nack_after_chunk``,
        ``rsp_amo_put_same_word_race``
-     - The message model's counterexamples (doc/protocol_model.rst).
+     - The message model's counterexamples (see the Protocol models document).
    * - ``dr3_timeout_reserved``
      - A get chunk whose write is in flight when the timeout fires. The tag is not reused before
        the B, and the get ends once with ``TIMEOUT``.
@@ -371,7 +371,7 @@ Tests
    * - ``ntf_holdoff_bound``
      - Requester, responder, completer and get tracker entries with the interrupt bit stream into
        12 contexts of node 1, each with a holdoff of 2 units. Every holdoff MSI is checked against
-       the holdoff bound of doc/interface.rst (see the measurements below).
+       the holdoff bound of the interface specification (see the measurements below).
    * - ``ntf_threshold_lowered``
      - The count threshold of a context of node 1 lowered while entries are pending. Lowered from 8
        to 3 with 5 entries pending, neither the ``IRQ_MOD`` write nor a following entry without the
@@ -586,7 +586,7 @@ Tests
        notification put aborted by a teardown, and failed entry and MSI writes. Each is raised
        while the capture holds the one before, which must stay, and again after a clear, when
        ``ERR_INFO``, ``ERR_NODE`` and ``ERR_ADDR`` must equal the fields and the address that
-       doc/interface.rst gives.
+       the interface specification gives.
    * - ``perf_latency``, ``perf_rate``, ``perf_bandwidth``, ``perf_arbiter``, ``perf_get_bandwidth``,
        ``perf_latency_xlat``, ``perf_bandwidth_xlat``, ``perf_ntf_latency``, ``perf_rate_ntf``,
        ``perf_origin_latency``, ``perf_get_put_bandwidth``
@@ -596,7 +596,7 @@ Measurements
 ------------
 
 Each measurement prints its figure against the specification's limit and fails when it is missed.
-The conditions are those of doc/interface.rst, section Targets and their measurement.
+The conditions are those of the interface specification, section Targets and their measurement.
 
 .. list-table::
    :header-rows: 1
@@ -1260,4 +1260,4 @@ was picked from a fixed list of operators. A build error or a wall-clock time-ou
 failed check, an assertion or the testbench's cycle watchdog is. A two-node run stops as failed once
 it has counted 20 errors, so a broken design ends in simulated cycles rather than by running every
 later phase to its own timeout. The table's columns, the ways a survivor is settled and the rows
-removed are described in ``dv/mutants/README.md``.
+removed are described in the Mutant table notes in ``dv/mutants``.
