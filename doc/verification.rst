@@ -637,7 +637,7 @@ The conditions are those of the interface specification, section Targets and the
        77-cycle host reads and translation bypassed. ``perf_get_put_bandwidth`` runs the same gets
        with 4 KB puts from node 0 to node 1 at the same time and also counts the put payload at
        node 1's ingress. The puts travel opposite to the get data, because both streams on one link
-       could not reach 90% each.
+       could not reach 90% each. Both tests are known failures (``dv/tests/known_issues.txt``).
    * - Holdoff MSI at most 32 + A x (W + 4) + 16 x W cycles after its deadline
      - ``ntf_holdoff_bound``
      - The bound is stated at the notification engine's own write port, which the pins do not
@@ -752,6 +752,11 @@ named. The invariants marked "every test" are checked by the scoreboard and the 
      - ``xlat_basic``, ``xlat_random``, ``xlat_walk_error``, ``release_tlb_capacity``
      - Every access uses the frame the table model predicts, faults end with ``XLAT_FAULT``, and
        each missing page costs exactly one table read.
+   * - Operations of at most 4 KB that never cross a page, so one translation each
+     - ``origin_errors``, ``first_error_exact``, ``put_sizes``, ``get_sizes``
+     - A length above 4,096 ends with ``BAD_LENGTH`` and a range over a page end with
+       ``PAGE_CROSS`` at the origin, with nothing sent. Puts and gets that end at the page end
+       complete.
    * - TLB of 1,024 entries in 4 ways
      - ``release_tlb_capacity``
      - 1,024 pages, four to a set, are all held: the second pass makes no table read.
@@ -764,7 +769,9 @@ named. The invariants marked "every test" are checked by the scoreboard and the 
      - The number of table reads in flight must reach eight and never exceed it. While a walk is
        free, or no miss waits for one, a hit at another client must read its payload before any
        walk returns. Behind a miss that found all eight busy, it may wait for the first return and
-       must read its payload before the second.
+       must read its payload before the second. ``walks_seven_busy`` and ``walks_full_stall`` are
+       known failures, because a get that hits waits in the request VC behind puts whose
+       destination walks are open. ``release_tlb_walks`` passes.
    * - Invalidation completes only when no operation holds the old translation
      - ``xlat_inval_race``, ``tlb_join_stale_walk``, ``tlb_join_returning_walk``,
        ``tlb_sweep_lookup_ahead``, ``tlb_inval_fill_same_cycle``, ``inv_busy_slverr``,
@@ -772,6 +779,11 @@ named. The invariants marked "every test" are checked by the scoreboard and the 
      - The invalidation scoreboard fails any access to an old frame that starts or ends in or after
        the RVALID cycle of the first ``INV_STATUS`` read that shows done. ``inv_cmd_kind3`` checks
        that kind 3 invalidates every entry whatever its context and page fields say.
+   * - Notifications at the requester, the responder and the completer
+     - ``ntf_basic``, ``error_ntf_all``, ``mgmt_entries``
+     - Each kind of entry for each command both ways, written when its enable bit is set and
+       compared with the model, and the error entry of each origin error, NACK code, timeout and
+       ``ABORTED``.
    * - Requester and responder notifications written after the event they report (the source
        read for a put, so the buffer can be reused, otherwise the packet's tail)
      - ``ntf_event_order``
