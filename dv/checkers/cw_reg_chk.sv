@@ -213,20 +213,46 @@ module cw_reg_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       s_reg_rvalid && (s_reg_rresp == CW_AXI_RESP_SLVERR) |-> s_reg_rdata == 32'h0);
 
-  // Local registers answer in two cycles while the slave has the issue stage to itself
+  // Global registers answer exactly two cycles after the access is held
   function automatic bit ring_reg(logic [1:0] region, logic [3:0] word);
     return region == 2'b01 && word >= 4'd1 && word <= 4'd8;
   endfunction
 
-  wire alone = !u_issue.busy_reg && !u_mgmt.wr_req && !u_mgmt.rd_req;
+  // Track the write until its B
+  wire aw_ring = ring_reg(s_reg_awaddr[15:14], s_reg_awaddr[5:2]);
+  logic aw_seen;
+  logic w_seen;
+  logic aw_seen_ring;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_seen <= 1'b0;
+      w_seen  <= 1'b0;
+    end else if (b_hs) begin
+      aw_seen <= 1'b0;
+      w_seen  <= 1'b0;
+    end else begin
+      if (aw_hs) aw_seen <= 1'b1;
+      if (w_hs) w_seen <= 1'b1;
+    end
+    if (aw_hs) aw_seen_ring <= aw_ring;
+  end
+
+  wire wr_held = (aw_hs || aw_seen) && (w_hs || w_seen) && (aw_hs || w_hs);
   wire ar_local = !ring_reg(s_reg_araddr[15:14], s_reg_araddr[5:2]);
-  wire aw_local = !ring_reg(s_reg_awaddr[15:14], s_reg_awaddr[5:2]);
+  wire aw_local = aw_hs ? !aw_ring : !aw_seen_ring;
 
   a_r_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_hs && ar_local ##1 alone |=> s_reg_rvalid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_hs && ar_local |=> !s_reg_rvalid ##1 s_reg_rvalid);
   a_b_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-      aw_hs && w_hs && aw_local ##1 alone |=> s_reg_bvalid);
+      wr_held && aw_local |=> !s_reg_bvalid ##1 s_reg_bvalid);
+
+  // Management accesses take the register bus only in a cycle the slave leaves free
+  a_mgmt_turn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_issue.mw_issue || u_issue.mr_issue |->
+      !u_issue.axi_wr_issue && !u_issue.axi_rd_issue && !(u_issue.mw_issue && u_issue.mr_issue));
 
   // Capture the requester's error first, then the tracker's, then a NACK,
   // then a notification write error

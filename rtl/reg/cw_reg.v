@@ -343,7 +343,10 @@ module cw_reg (
   wire axi_rd_answer;
   wire mw_answer;
   wire mr_answer;
-  wire ring_answer;
+  wire axi_wr_rop;
+  wire axi_rd_rop;
+  wire mw_rop;
+  wire mr_rop;
 
   // Register bus
   wire wr_valid;
@@ -359,10 +362,13 @@ module cw_reg (
   wire rd_error = (rd_sel == SEL_NONE);
 
   // Port answers
-  // A ring answer cannot meet a local access.
-  wire answer_wr_error = wr_error && !ring_answer;
-  wire answer_rd_error = rd_error && !ring_answer;
-  wire [CW_REG_DATA_W-1:0] answer_rd_data = ring_answer ? s_rop_rdata : rd_data;
+  // A ring answer can meet a local access on another port, so each port takes its own.
+  wire axi_wr_error = wr_error && !axi_wr_rop;
+  wire axi_rd_error = rd_error && !axi_rd_rop;
+  wire [CW_REG_DATA_W-1:0] axi_rd_answer_data = axi_rd_rop ? s_rop_rdata : rd_data;
+  wire mw_error = wr_error && !mw_rop;
+  wire mr_error = rd_error && !mr_rop;
+  wire [CW_REG_DATA_W-1:0] mr_answer_data = mr_rop ? s_rop_rdata : rd_data;
 
   // Stored global registers
   reg [CW_REG_DATA_W-1:0] ctrl_reg;
@@ -540,13 +546,13 @@ module cw_reg (
       .wr_strb      (axi_wr_strb),
       .wr_issue     (axi_wr_issue),
       .wr_answer    (axi_wr_answer),
-      .wr_error     (answer_wr_error),
+      .wr_error     (axi_wr_error),
       .rd_req       (axi_rd_req),
       .rd_addr      (axi_rd_addr),
       .rd_issue     (axi_rd_issue),
       .rd_answer    (axi_rd_answer),
-      .rd_data      (answer_rd_data),
-      .rd_error     (answer_rd_error)
+      .rd_data      (axi_rd_answer_data),
+      .rd_error     (axi_rd_error)
   );
 
   // Management ports
@@ -572,13 +578,13 @@ module cw_reg (
       .wr_strb   (mw_strb),
       .wr_issue  (mw_issue),
       .wr_answer (mw_answer),
-      .wr_error  (answer_wr_error),
+      .wr_error  (mw_error),
       .rd_req    (mr_req),
       .rd_addr   (mr_addr),
       .rd_issue  (mr_issue),
       .rd_answer (mr_answer),
-      .rd_data   (answer_rd_data),
-      .rd_error  (answer_rd_error)
+      .rd_data   (mr_answer_data),
+      .rd_error  (mr_error)
   );
 
   // Access issue and ring operations
@@ -602,7 +608,10 @@ module cw_reg (
       .axi_rd_answer(axi_rd_answer),
       .mw_answer    (mw_answer),
       .mr_answer    (mr_answer),
-      .ring_answer  (ring_answer),
+      .axi_wr_rop   (axi_wr_rop),
+      .axi_rd_rop   (axi_rd_rop),
+      .mw_rop       (mw_rop),
+      .mr_rop       (mr_rop),
       .wr_addr      (wr_addr),
       .wr_data      (wr_data),
       .wr_strb      (wr_strb),

@@ -20,7 +20,10 @@ module cw_reg_issue (
     axi_rd_answer,
     mw_answer,
     mr_answer,
-    ring_answer,
+    axi_wr_rop,
+    axi_rd_rop,
+    mw_rop,
+    mr_rop,
     wr_addr,
     wr_data,
     wr_strb,
@@ -73,7 +76,12 @@ module cw_reg_issue (
   output wire axi_rd_answer;
   output wire mw_answer;
   output wire mr_answer;
-  output wire ring_answer;
+
+  // Answers that come from the engine
+  output wire axi_wr_rop;
+  output wire axi_rd_rop;
+  output wire mw_rop;
+  output wire mr_rop;
 
   // Selected write and read accesses
   input wire [CW_REG_ADDR_W-1:0] wr_addr;
@@ -100,13 +108,22 @@ module cw_reg_issue (
   reg  [ CW_REG_DATA_W-1:0] rop_wdata_reg;
   reg  [ CW_REG_STRB_W-1:0] rop_wstrb_reg;
 
-  // Grant a port while no ring operation is open
-  wire [       SOURCES-1:0] request;
-  wire [       SOURCES-1:0] grant;
+  // Issue local accesses to global registers at once
+  // A management access waits for a cycle in which the slave issues nothing, so the two sides
+  // never share the register bus. The slave issues on each channel at most once in three cycles,
+  // so the wait is at most two cycles.
+  wire axi_wr_local = axi_wr_req && !axi_wr_ring;
+  wire axi_rd_local = axi_rd_req && !axi_rd_ring;
+  wire axi_local = axi_wr_local || axi_rd_local;
 
-  assign request[SRC_AXI] = !busy_reg && (axi_wr_req || axi_rd_req);
-  assign request[SRC_MGMT_WRITE] = !busy_reg && mw_req;
-  assign request[SRC_MGMT_READ] = !busy_reg && mr_req;
+  // Arbitrate ring accesses and management accesses
+  wire [SOURCES-1:0] request;
+  wire [SOURCES-1:0] grant;
+
+  assign request[SRC_AXI] = !busy_reg && ((axi_wr_req && axi_wr_ring) ||
+                                          (axi_rd_req && axi_rd_ring));
+  assign request[SRC_MGMT_WRITE] = !axi_local && mw_req && (!busy_reg || !mw_ring);
+  assign request[SRC_MGMT_READ] = !axi_local && mr_req && (!busy_reg || !mr_ring);
 
   cw_rr_arb #(
       .N(SOURCES)
@@ -118,11 +135,11 @@ module cw_reg_issue (
       .grant  (grant)
   );
 
-  // The slave's write and read go together unless both need the engine.
+  // The slave's ring write goes first when both of its accesses need the engine.
   wire both_ring = axi_wr_req && axi_wr_ring && axi_rd_ring;
 
-  assign axi_wr_issue = grant[SRC_AXI] && axi_wr_req;
-  assign axi_rd_issue = grant[SRC_AXI] && axi_rd_req && !both_ring;
+  assign axi_wr_issue = axi_wr_local || (grant[SRC_AXI] && axi_wr_req);
+  assign axi_rd_issue = axi_rd_local || (grant[SRC_AXI] && axi_rd_req && !both_ring);
   assign mw_issue = grant[SRC_MGMT_WRITE];
   assign mr_issue = grant[SRC_MGMT_READ];
 
@@ -133,13 +150,17 @@ module cw_reg_issue (
   assign wr_local = (axi_wr_issue || mw_issue) && !wr_ring;
 
   // Route the engine's answer
-  assign ring_answer = busy_reg && !rop_valid_reg && s_rop_valid;
-  assign axi_wr_answer = (axi_wr_issue && !axi_wr_ring) ||
-      (ring_answer && (owner_reg == OWN_AXI_WR));
-  assign axi_rd_answer = (axi_rd_issue && !axi_rd_ring) ||
-      (ring_answer && (owner_reg == OWN_AXI_RD));
-  assign mw_answer = (mw_issue && !mw_ring) || (ring_answer && (owner_reg == OWN_MGMT_WRITE));
-  assign mr_answer = (mr_issue && !mr_ring) || (ring_answer && (owner_reg == OWN_MGMT_READ));
+  // It can meet a direct answer on another port.
+  wire ring_answer = busy_reg && !rop_valid_reg && s_rop_valid;
+
+  assign axi_wr_rop = ring_answer && (owner_reg == OWN_AXI_WR);
+  assign axi_rd_rop = ring_answer && (owner_reg == OWN_AXI_RD);
+  assign mw_rop = ring_answer && (owner_reg == OWN_MGMT_WRITE);
+  assign mr_rop = ring_answer && (owner_reg == OWN_MGMT_READ);
+  assign axi_wr_answer = axi_wr_local || axi_wr_rop;
+  assign axi_rd_answer = axi_rd_local || axi_rd_rop;
+  assign mw_answer = (mw_issue && !mw_ring) || mw_rop;
+  assign mr_answer = (mr_issue && !mr_ring) || mr_rop;
 
   // Pick the new owner
   reg [OWNER_W-1:0] owner_next;
