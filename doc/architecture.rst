@@ -486,8 +486,16 @@ management get through the responder. Both are 4-byte accesses at destination ad
      - out
      - Pulse: the read data, ``m_mr_err`` when it would have been answered SLVERR.
 
-The register file serves the AXI4-Lite slave and the two management ports round-robin, one access
-at a time, so the ring operations and teardown commands that they start are ordered.
+A local access to a global register is issued in the cycle after its handshake without
+arbitration, so it is answered two cycles after the handshake. The slave's ring accesses and the
+two management ports are arbitrated round-robin, and a management access is issued only in a cycle
+in which the slave issues nothing. The slave issues on each channel at most once in three cycles,
+so a management access waits at most two cycles for it. A management access never shares a cycle
+with a local one, so the writes of the two sides, teardown commands included, are ordered.
+
+Ring operations are started one at a time, in grant order. A global access can be issued while a
+ring operation is open, and the engine's answer can then meet a direct answer on another port, so
+each port takes its own read data and error.
 
 Teardown
 ~~~~~~~~

@@ -1290,7 +1290,10 @@ requires a privileged source context and refuses the management bit on every oth
 destination context, and NACKs with ``MGMT_DENIED`` otherwise. A register access that the register
 file would answer with SLVERR is NACKed with ``WRITE`` (put) or ``READ`` (get). A management get's
 4 bytes are written at the origin like any get response. Remote register accesses and the local
-AXI4-Lite slave take turns, one access at a time.
+AXI4-Lite slave reach the register file one at a time. A local access to a global register is
+never held back by a remote access, so it keeps the response times given in `Registers`_, and a
+remote access that arrives in the same cycle takes effect after it. Accesses to the ring,
+interrupt and MSI registers from either side are served in turn.
 
 At the destination, the management bit on a put or notification put is answered with
 ``UNSUPPORTED``, and a management immediate put or get that is not 4 bytes at a 4-byte aligned

@@ -822,10 +822,11 @@ named. The invariants marked "every test" are checked by the scoreboard and the 
      - ``mgmt_put_get``, ``mgmt_put``, ``db_violations``
      - Allowed management puts and gets change and read registers. Unprivileged sources are
        refused at the decoder, and unprivileged packets or contexts are NACKed ``MGMT_DENIED``.
-   * - Remote register accesses and the local AXI4-Lite slave served in turn
+   * - Remote register accesses against the local AXI4-Lite slave
      - ``rules_mgmt_race``, ``rules_mgmt_race_latency``
      - Management puts and gets against local writes and reads of one register in the same
-       cycles. The final value is one of the two writes and every read fits one order.
+       cycles. The final value is one of the two writes, every read fits one order, and every
+       local access to a global register is answered in 2 cycles.
    * - Fault containment, error notifications and remote NACKs with their codes
      - ``origin_errors``, ``nack_errors``, ``nack_write``, ``read_error_first``,
        ``read_error_late``, ``error_ntf_all``, ``random_errors``, ``random_mixed_errors``,
