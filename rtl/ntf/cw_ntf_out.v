@@ -183,19 +183,23 @@ module cw_ntf_out (
   wire                   msi_ready = msi_valid && !msi_behind[SEQ_W-1];
 
   // Room beyond the execute stage
+  // The operation in execute pushes in this cycle and is counted in the open writes only in
+  // the next, so it takes its place in the open count as it does in the queue count.
   wire [      SEQ_W-1:0] entry_open = entry_seq_reg - entry_done_reg;
   wire [      SEQ_W-1:0] msi_open = msi_seq_reg - msi_done_reg;
   wire [ENTRY_COUNT_W:0] entry_need = {1'b0, entry_count} + {{ENTRY_COUNT_W{1'b0}}, ex_valid};
   wire [  MSI_COUNT_W:0] msi_need = {1'b0, msi_count} + {{MSI_COUNT_W{1'b0}}, ex_valid};
+  wire [      SEQ_W-1:0] entry_open_need = entry_open + {{(SEQ_W - 1) {1'b0}}, ex_valid};
+  wire [      SEQ_W-1:0] msi_open_need = msi_open + {{(SEQ_W - 1) {1'b0}}, ex_valid};
 
   // Keep the last MSI place for the holdoff scanner
   // Notifications stop one place short of a full MSI queue to avoid holding a scanner visit
   // behind a burst of notifications that decide MSIs.
-  wire                   msi_open_ok = (msi_open < OPEN_LIMIT);
+  wire                   msi_open_ok = (msi_open_need < OPEN_LIMIT);
 
   assign room = (entry_need < ENTRY_DEPTH[ENTRY_COUNT_W:0]) &&
-                (msi_need < MSI_DEPTH[MSI_COUNT_W:0] - 1'b1) && (entry_open < OPEN_LIMIT) &&
-                msi_open_ok;
+                (msi_need < MSI_DEPTH[MSI_COUNT_W:0] - 1'b1) &&
+                (entry_open_need < OPEN_LIMIT) && msi_open_ok;
   assign scan_room = (msi_need < MSI_DEPTH[MSI_COUNT_W:0]) && msi_open_ok;
 
   // Pick the write on the client
