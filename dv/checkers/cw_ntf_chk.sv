@@ -113,6 +113,7 @@ module cw_ntf_chk #(
 
   localparam logic [CW_WR_SUB_ID_W-1:0] SUB_ENTRY = CW_NTF_SUB_ENTRY;
   localparam logic [CW_WR_SUB_ID_W-1:0] SUB_MSI = CW_NTF_SUB_MSI;
+  localparam int OPEN_LIMIT = 508;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -236,12 +237,16 @@ module cw_ntf_chk #(
   // MSIs wait for the B of every entry queued up to them
   int entries_queued;
   int entry_bs;
+  int msis_queued;
+  int msi_bs;
   int msi_need[$];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       entries_queued <= 0;
       entry_bs <= 0;
+      msis_queued <= 0;
+      msi_bs <= 0;
       msi_need.delete();
     end else begin
       if (m_wr_awvalid && m_wr_awready && m_wr_awid == SUB_MSI) begin
@@ -254,8 +259,16 @@ module cw_ntf_chk #(
       if (msi_push) msi_need.push_back(entries_queued + int'(entry_push));
       entries_queued <= entries_queued + int'(entry_push);
       entry_bs <= entry_bs + int'(s_wr_bvalid && s_wr_bid == SUB_ENTRY);
+      msis_queued <= msis_queued + int'(msi_push);
+      msi_bs <= msi_bs + int'(s_wr_bvalid && s_wr_bid == SUB_MSI);
     end
   end
+
+  // Open writes, counted from the push to the B
+  a_entry_open_limit :
+  assert property (entries_queued - entry_bs <= OPEN_LIMIT);
+  a_msi_open_limit :
+  assert property (msis_queued - msi_bs <= OPEN_LIMIT);
 
   // Report every failed write once, one cycle after its B
   wire b_failed = s_wr_bvalid && s_wr_bresp != CW_AXI_RESP_OKAY;
