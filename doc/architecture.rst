@@ -375,6 +375,9 @@ for each context in the group that is armed or owed an MSI after a failed entry.
 slot at once. After three cycles without one, its request is urgent and takes the next slot alone,
 without moving the round-robin order of the other requesters. Notifications leave the last place
 of the 8-entry MSI queue free, so a scanner visit is held only while that place is taken.
+Notifications also wait while 508 entry writes or 508 MSIs are open between their push and their B,
+and scanner visits while 508 MSIs are. The open counts include the operation in the execute stage,
+which passed the check one cycle before its push.
 
 Every entry and MSI write keeps its context, address, command and whether an MSI was decided with
 it in one of two 512-entry RAMs, indexed by the low bits of its sequence number. The RAM is read at

@@ -804,6 +804,8 @@ named. The invariants marked "every test" are checked by the scoreboard and the 
      - ``ntf_open_write_limit``, ``ntf_open_write_limit_cmp``, ``ntf_open_msi_limit``
      - The open entry writes and MSIs are counted at node 1's host pins from AW handshake to B
        while the host holds the B responses, and every entry and MSI must follow once they return.
+       The notification checker counts them from their push to their B in every run and asserts
+       that neither count exceeds 508 (``a_entry_open_limit``, ``a_msi_open_limit``).
    * - Network port: 64-byte flits, request and response VCs, credits, framing and arbitration
      - Every test, ``foreign_request``, ``perf_egress_wait``, ``partner_credits``, ``queue_full``
      - The model parses every egress beat and the switch fails a flit sent without credit. Every

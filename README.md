@@ -193,7 +193,7 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | Request-lane gate tracking | The hazard entries keep a count of the request lane's writes in pass order rather than a per-slot snapshot, which is exact because that lane's writes share one AXI ID and their B responses return in order. |
 | Origin-side latency under load | The origin figures above are taken on an idle engine, as the specification states them. The monitor `cw_origin_perf_chk` pairs a response with the next write of its write client, so its figures in busy runs (up to 281 cycles in `xlat_random`, `make test`) are not latencies, and no limit is asserted under load. |
 | Timing of the fast get completion | A get's held entry goes from the response lane's write-done register through the hold lookup and the tag state into the notification arbiter in one cycle. The full design synthesized before placement (`make synth`) has a shortest internal period of 2,003 ps, so that path, like every register-to-register path, has at least 601 ps of slack at the slow corner. The layout of the reduced `cw_gtrk` (`make pnr CW_UNIT=gtrk`) times the tracker's part of it, from the `wdone_tag` input to the `ntf_entry` output, with +12.3 ps at the slow corner under the 781 ps port delays at both ends. That run selects among 16 tags instead of 256, so the shipped tracker's part is deeper, and the whole path across the units has not been timed after placement. |
-| Synthesis and gate-level checks | `make synth` of this release gives 482,186 cells, 71 macros and +293.4 ps of worst setup slack before placement (syn/README.md). The unit figures in syn/README.md, except the `cw_ntf` row, predate this release's changes to the get tracker, the notification engine, the hazard gate and the landing buffer. On that netlist `make gls-reset` passes (17 control outputs known for 64 cycles after reset, and unknown without reset), and `make gls-test` passes `imm_put` with the testbench of the synthesized revision. The RTL changes made after the run leave the netlist as it was or were proved equal (syn/README.md), but neither check has been run again on the current tree. |
+| Synthesis and gate-level checks | `make synth` of this release gives 482,186 cells, 71 macros and +293.4 ps of worst setup slack before placement (syn/README.md). The unit figures in syn/README.md, except the `cw_ntf` row, predate this release's changes to the get tracker, the notification engine, the hazard gate and the landing buffer. On that netlist `make gls-reset` passes (17 control outputs known for 64 cycles after reset, and unknown without reset), and `make gls-test` passes `imm_put` with the testbench of the synthesized revision. The RTL changes made after the run leave the netlist as it was or were proved equal (syn/README.md), except the notification room check that counts the operation in the execute stage, which has not been synthesized. Neither check has been run again on the current tree. |
 | R3-1 test windows | `r3_1_one_end_per_tag` cannot see the internal claim, B, NACK or timeout cycle from the pins. It sweeps the teardown over windows found by a measuring run and checks that each window gives both outcomes. The timeout window assumes the scanner visits tags in order. |
 | Model teardown window | For 20,000 cycles after its reply, an ended command of a torn-down context may still match an `ABORTED` entry, so the model would not catch a second outcome of a put whose ACK was already taken. |
 | Notification write error test | `ntf_msi_retry_burst` sends bursts of entries to a context that owes the MSI of a failed MSI write, and `ntf_entry_error_burst` and `ntf_entry_error_burst_count` fail one entry of a burst, without moderation and with a count threshold. The pins do not show where the engine decides the MSI of a failed entry, so the reference model keeps every placement that the specification and the pins allow, taking an entry's count as at most 32 cycles before its AWVALID. It does not place that MSI on a context with a holdoff set, and no test fails an entry there. The model also owes the repeated MSI of a failed MSI from that MSI's write rather than from its error report, which accepts an entry between the two as the one that sends it. `ntf_msi_retry_burst` checks that order from the pins instead. |
@@ -203,7 +203,6 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | Scoreboard gaps | The invalidation scoreboard places the completion between the AR of the last `INV_STATUS` read that shows the done bit clear and the RVALID of the first read that shows it set. With the register driver's one read every 4 cycles, that leaves 5 cycles in which an access at an old frame can end and be either legal or late, because the pins cannot tell which. The translation tests count such accesses in their log. The B-before-entry check counts a write with a gap in its strobes over the gap as well. |
 | First-error capture check | `check_counters` compares `ERR_INFO`, `ERR_NODE` and `ERR_ADDR` with the first error since the last clear, at the address that the table of captured addresses in doc/interface.rst gives. The pins do not show the cycle of a capture, so the reference model places each error between its doorbell (the NACK leaving the destination for a NACK, the W beat of a failed notification write) and its error entry's AWVALID (the B of a failed notification write), and allows the capture up to 16 cycles after that end, a margin the specification does not give. Errors closer together than that are all accepted, and so is any error that follows one whose entry a full ring dropped. The table gives the atomic's target as the captured address of `BAD_ALIGN`. `first_error_exact` raises every code the origin can be made to raise from the pins except `UNSUPPORTED`, which only a packet that a correct origin never sends can cause and whose NACK would need a live tag to be captured, and `READ` found by the origin's response lane, which needs a cut or malformed response. |
 | Tag timeout rounding | The specification gives the timeout in units of 256 cycles from the request's tail but not how late within a unit it may expire. `timeout_units` allows one unit early and two late, and measured expiries up to 261 cycles past `TIMEOUT` x 256 (1,029 cycles at `TIMEOUT` 3), so a programmed timeout of T units can last T + 1. |
-| Intake stop at 508 open writes | With the B of every ring write held at node 1's host port, the engine takes and writes 509 entries before it stops (seeds 1 to 4), one more than the 508 at which doc/interface.rst stops the intake (`ntf_open_write_limit`, which fails on this). With the B of the MSIs held instead, it has 509 MSI writes open with seeds 1, 3 and 4 and 508 with seed 2 (`ntf_open_msi_limit`, which fails on this with seed 1). In both cases every entry and MSI is written once the B responses return. With completer entries of notification puts the intake stops at exactly 508 (`ntf_open_write_limit_cmp`). That test first stopped on the completer checker's `a_op_queue`, which asserted that the operation queue of 64 entries never fills. The queue does fill once every slot waits for a notification, but it cannot overflow, because each queued operation still holds its header flit in the request ingress buffer under the partner's credits. The assertion now bounds the count by the queue's depth, and the FIFO checker catches a refused push. The room check counts the entries already queued for the write port but not one in the pipeline's execute stage, which is the likely cause of the 509th entry, and the record of open writes has 512 places, so no record is overwritten. |
 | `MSI_ADDR` of a holdoff MSI | `ntf_msi_addr_sampled` moves `MSI_ADDR` around count MSIs only. A holdoff MSI, or the MSI owed after a failed entry, is decided somewhere between its deadline or error report and its own AWVALID, which the pins do not show, so a move of `MSI_ADDR` in that window could be checked against neither address. |
 | Same-cycle register rules | The pins show neither the cycle in which an event takes effect in the engine nor that of a register write. `rules_counter_clear`, `rules_err_clear`, `rules_capture_priority`, `rules_td_end` and `rules_inv_done` therefore sweep the write, or the second error, one cycle at a time across the event, and check that every run gives an outcome the specification allows, that the earliest and latest runs give the two outcomes in the right order and that the outcome changes once. An engine that resolved the shared cycle the other way would only move that change by one cycle, so the counter clear, the `ERR_INFO` clear, the capture priority and the `INV_STATUS` done bit are not checked in that one cycle. `rules_td_end` requires its `CTX_CTRL` and `TD_STATUS` sweeps to change at the same pin gap, which assumes that both registers take a write the same number of cycles after its handshake. `rules_done_read` places one status read at each cycle around the same ends, and the done bit must survive it. A read of `INV_STATUS` in one cycle at the end of an invalidation shows neither busy nor done, which the specification neither allows nor forbids. |
 | Register response time under remote access | When a management put or get reaches node 1's register file in the same cycles as a local access to a global register, the local read's R or the local write's B comes 3 cycles after its handshake instead of the 2 that doc/interface.rst (Registers) gives (`rules_mgmt_race_latency`, listed in dv/tests/known_issues.txt). The specification also says that remote and local accesses take turns, and does not say which rule gives way. The order of the accesses is as specified (`rules_mgmt_race`). |

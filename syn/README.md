@@ -69,6 +69,9 @@ and the timeout age, about 15,900 bits for the 256 tags.
 The `cw_ntf` row was measured again after the engine gained its records of open writes for
 notification write errors (8 more macros). The sums below were measured before that change, with
 14,703 cells and 6 macros in `cw_ntf`, against an earlier full run of 456,728 cells and 63 macros.
+Every `cw_ntf` figure here, and the full run, predates the room check that counts the operation in
+the execute stage against the open-write limit. That check adds two 10-bit increments ahead of the
+compares that feed the notification arbiter and has not been synthesized or laid out.
 
 The units add up to 458,775 cells and 63 macros, 2,047 cells more than that earlier full run. The units
 hold 71,087 flops and the full design 70,354, so the full run removes 733 flops that it finds
