@@ -54,6 +54,13 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 
+# Map the whole engine with ABC's area script
+# The speed script spent about three hours in technology mapping on the 480,000 cells of the
+# whole engine. The units keep the speed script.
+ifeq ($(CW_UNIT),)
+export ABC_AREA = 1
+endif
+
 # Corners
 export CORNER = WC
 export CORNERS = WC BC
