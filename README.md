@@ -109,7 +109,7 @@ the 4 KB get bandwidth, with the same limits as their put-side counterparts.
 
 | Target | Specification's limit | Measured | Make target (test) |
 | --- | --- | --- | --- |
-| Immediate put, doorbell W handshake to first egress beat, AW first and W three cycles before AW | 10 cycles | 7 cycles | `make test` (`perf_latency`) |
+| Immediate put, doorbell W handshake to first egress beat, with AW first, AW and W together, and W three cycles before AW | 10 cycles | 7 cycles | `make test` (`perf_latency`) |
 | Last ingress beat to the data write's AWVALID, TLB hit | 10 cycles | 6 cycles | `make test` (`perf_latency_xlat`) |
 | Last ingress beat to the data write's AWVALID, translation bypassed | 10 cycles | 6 cycles | `make test` (`perf_latency`) |
 | Final B to the notification's AWVALID, completer entry at the destination of a put, immediate put and notification put | 4 cycles | 4 cycles | `make test` (`perf_ntf_latency`) |
@@ -182,17 +182,17 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | Item | Reason |
 | --- | --- |
 | Get completion entry latency under load | The origin's completer entry of a get comes 4 cycles after its final B (`make test`, `perf_ntf_latency`) when the get's entry is held and no other tracker request is offered to the engine. A get that finds the four held entries taken, or ends while the tracker's queue is not empty, ends through the end stage, which reads the tag's descriptor and queues the entry before the engine takes it. No test measures the latency of that path. |
-| 4 KB get bandwidth | A get response packet holds at most 256 bytes and takes 10 beats on the port (a two-beat header flit and 8 payload beats), so a stream of 4 KB gets carries at most 25.6 bytes per cycle, 80% of the port, and the 16 landing slots reach that figure (`make test`, `perf_get_bandwidth` measures 25.60). The interface specification asks for 90%, which it takes from the requirements' figure for puts. The packet is kept at 256 bytes because an ACK or NACK can wait at the egress arbiters behind one whole responder packet, and a 1 KB packet, which would carry 94.1%, raises that wait from 22 to 70 cycles against the limit of 64, while a 512-byte packet keeps it at 38 cycles but carries only 88.9% (doc/architecture.rst, Responder get streaming). |
+| 4 KB get bandwidth | A get response packet holds at most 256 bytes and takes 10 beats on the port (a two-beat header flit and 8 payload beats), so a stream of 4 KB gets carries at most 25.6 bytes per cycle, 80% of the port, and the 16 landing slots reach that figure (`make test`, `perf_get_bandwidth` measures 25.60). The interface specification asks for 90%, which it takes from the requirements' figure for puts. `perf_get_bandwidth` and `perf_get_put_bandwidth` fail on this and are listed in dv/tests/known_issues.txt. The packet is kept at 256 bytes because an ACK or NACK can wait at the egress arbiters behind one whole responder packet, and a 1 KB packet, which would carry 94.1%, raises that wait from 22 to 70 cycles against the limit of 64, while a 512-byte packet keeps it at 38 cycles but carries only 88.9% (doc/architecture.rst, Responder get streaming). |
 | Egress wait without credits | The egress arbiter wait is counted over the cycles in which the packet's VC holds a credit, because a partner that returns no credit holds every source of that VC alike and no arbiter can bound that wait. Counting every cycle, the longest wait is 1,127 cycles with every credit returned 200 cycles late (`make test`, `perf_egress_wait_slow`), far above the specification's 64. |
 | Teardown waits for all inbound work | Inbound operations are counted by epoch, not by context, so a teardown waits for every operation accepted before it, of any context. The wait is bounded, but steady inbound traffic to other contexts delays the teardown. |
 | Holdoff bound | The bound of 32 + A x (W + 4) + 16 x W cycles covers the worst order of queued writes and is far above the lateness measured, at most 251 cycles against a bound of 3,640 in the `backpressure` case of `make ntf-test`. It is stated at the engine's write port. `ntf_holdoff_bound` measures at the AXI pins instead, takes A and W as their largest values over the whole run, and cannot see lateness hidden by the rounding of the deadline to a 256-cycle unit. |
 | Holdoff early check | The pins do not show the cycle in which the engine counts an entry. The reference model takes the count as at most 32 cycles before the entry's AWVALID, and the 256-cycle units as starting within 4 cycles of the end of reset. The specification states neither, so an entry held longer inside the engine would make a legal holdoff MSI fail as early. In the runs of `ntf_holdoff_bound` in `make test` the closest MSI came 7 cycles after its earliest deadline (seed 1). |
 | Count threshold with a holdoff | After a holdoff MSI the model counts towards the threshold only the entries that must belong to the new period. An engine that counted an entry of either period could then send a count MSI that the model reports as early. No test sets both on a context under load. |
-| Holdoff late side | The holdoff bound (892 and 920 cycles in `ntf_holdoff_bound`, `make test`) is longer than the 512-cycle holdoff, so the decision of a holdoff MSI can lie far back and many entries may belong to either period. A model expecting a holdoff one unit shorter still passes `ntf_holdoff_bound` and `irq_moderation_holdoff`, and the loss of a context's last MSI passes when all its entries may belong to the period before. Losing every MSI from cycle 5,000 of `ntf_holdoff_bound` seed 1 fails. |
-| Gate tests against the old gate | `gate_sweep` and `gate_same_word` also pass on the earlier gate, which counted a write as outstanding only from its AW handshake, so they check the exact gate under their traffic but do not reproduce review case R3-2 from the pins. Of the regression, only `random_mixed` seed 2 reached an atomic inserted between a write's check and its AW handshake, where the hazard checker's `a_read_req_drained` caught the old counting. |
+| Holdoff late side | The holdoff bound (892 and 920 cycles in `ntf_holdoff_bound`, `make test`) is longer than the 512-cycle holdoff, so the decision of a holdoff MSI can lie far back and many entries may belong to either period. Run by hand, outside `make test`, a model expecting a holdoff one unit shorter still passes `ntf_holdoff_bound` and `irq_moderation_holdoff`, and the loss of a context's last MSI passes when all its entries may belong to the period before. Losing every MSI from cycle 5,000 of `ntf_holdoff_bound` seed 1 fails. |
+| Gate tests against the old gate | `gate_sweep` and `gate_same_word` also passed when run by hand on the earlier gate, which counted a write as outstanding only from its AW handshake, so they check the exact gate under their traffic but do not reproduce review case R3-2 from the pins. Of the regression, only `random_mixed` seed 2 reached an atomic inserted between a write's check and its AW handshake, where the hazard checker's `a_read_req_drained` caught the old counting. No test forces an atomic's insert into the cycle of a slot's last B, where the earlier gate could hold the atomic forever, and the proofs state safety only (doc/design_review.rst, R3-2). |
 | Request-lane gate tracking | The hazard entries keep a count of the request lane's writes in pass order rather than a per-slot snapshot, which is exact because that lane's writes share one AXI ID and their B responses return in order. |
 | Origin-side latency under load | The origin figures above are taken on an idle engine, as the specification states them. The monitor `cw_origin_perf_chk` pairs a response with the next write of its write client, so its figures in busy runs (up to 281 cycles in `xlat_random`, `make test`) are not latencies, and no limit is asserted under load. |
-| Timing of the fast get completion | A get's held entry goes from the response lane's write-done register through the hold lookup and the tag state into the notification arbiter in one cycle. The full design synthesized before placement (`make synth`) has a shortest internal period of 2,003 ps, so that path, like every register-to-register path, has at least 601 ps of slack at the slow corner. The layout of the reduced `cw_gtrk` (`make pnr CW_UNIT=gtrk`) times the tracker's part of it, from the `wdone_tag` input to the `ntf_entry` output, with +12.3 ps at the slow corner under the 781 ps port delays at both ends. That run selects among 16 tags instead of 256, so the shipped tracker's part is deeper, and the whole path across the units has not been timed after placement. |
+| Timing of the fast get completion | A get's held entry goes from the response lane's write-done register through the hold lookup and the tag state into the notification arbiter in one cycle. The full design synthesized before placement (`make synth`) has a shortest internal period of 2,003 ps, so that path, like every register-to-register path, has at least 601 ps of slack at the slow corner. The layout of the reduced `cw_gtrk` (`make pnr CW_UNIT=gtrk`, on the RTL before the shared context match) times the tracker's part of it, from the `wdone_tag` input to the `ntf_entry` output, with +12.3 ps at the slow corner under the 781 ps port delays at both ends. That run selects among 16 tags instead of 256, so the shipped tracker's part is deeper, and the whole path across the units has not been timed after placement. |
 | Synthesis and gate-level checks | `make synth` of this release gives 482,186 cells, 71 macros and +293.4 ps of worst setup slack before placement (syn/README.md). The unit figures in syn/README.md, except the `cw_ntf` row, predate this release's changes to the get tracker, the notification engine, the hazard gate and the landing buffer. On that netlist `make gls-reset` passes (17 control outputs known for 64 cycles after reset, and unknown without reset), and `make gls-test` passes `imm_put` with the testbench of the synthesized revision. The RTL changes made after the run leave the netlist as it was or were proved equal (syn/README.md), but neither check has been run again on the current tree. |
 | R3-1 test windows | `r3_1_one_end_per_tag` cannot see the internal claim, B, NACK or timeout cycle from the pins. It sweeps the teardown over windows found by a measuring run and checks that each window gives both outcomes. The timeout window assumes the scanner visits tags in order. |
 | Model teardown window | For 20,000 cycles after its reply, an ended command of a torn-down context may still match an `ABORTED` entry, so the model would not catch a second outcome of a put whose ACK was already taken. |
@@ -202,13 +202,13 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | Notification timing of the AXI master output | An entry that finds the write client idle is presented to the AXI master straight from the engine's second stage, so the full check, the master's write arbitration and its output register fall in one cycle. Its slack is in the synthesis figures above. Synthesized alone, `cw_ntf` has +177.3 ps on the port path from `rst_n` to `td_idle` (`make synth CW_UNIT=ntf`), because the unit run gives both ends the 781 ps port delays. |
 | Scoreboard gaps | The invalidation scoreboard places the completion between the AR of the last `INV_STATUS` read that shows the done bit clear and the RVALID of the first read that shows it set. With the register driver's one read every 4 cycles, that leaves 5 cycles in which an access at an old frame can end and be either legal or late, because the pins cannot tell which. The translation tests count such accesses in their log. The B-before-entry check counts a write with a gap in its strobes over the gap as well. |
 | First-error capture check | `check_counters` compares `ERR_INFO`, `ERR_NODE` and `ERR_ADDR` with the first error since the last clear, at the address that the table of captured addresses in doc/interface.rst gives. The pins do not show the cycle of a capture, so the reference model places each error between its doorbell (the NACK leaving the destination for a NACK, the W beat of a failed notification write) and its error entry's AWVALID (the B of a failed notification write), and allows the capture up to 16 cycles after that end, a margin the specification does not give. Errors closer together than that are all accepted, and so is any error that follows one whose entry a full ring dropped. The table gives the atomic's target as the captured address of `BAD_ALIGN`. `first_error_exact` raises every code the origin can be made to raise from the pins except `UNSUPPORTED`, which only a packet that a correct origin never sends can cause and whose NACK would need a live tag to be captured, and `READ` found by the origin's response lane, which needs a cut or malformed response. |
-| Tag timeout rounding | The specification gives the timeout in units of 256 cycles from the request's tail but not how late within a unit it may expire. `timeout_units` allows one unit early and two late, and measured expiries up to 261 cycles past `TIMEOUT` x 256 (1,029 cycles at `TIMEOUT` 3), so a programmed timeout of T units can last T + 1. |
+| Tag timeout rounding | The specification gives the timeout in units of 256 cycles from the request's tail but not how late within a unit it may expire. `timeout_units` (`make test`) allows one unit early and two late, and measured expiries up to 261 cycles past `TIMEOUT` x 256 (1,029 cycles at `TIMEOUT` 3), so a programmed timeout of T units can last T + 1. |
 | Intake stop at 508 open writes | With the B of every ring write held at node 1's host port, the engine takes and writes 509 entries before it stops (seeds 1 to 4), one more than the 508 at which doc/interface.rst stops the intake (`ntf_open_write_limit`, which fails on this). With the B of the MSIs held instead, it has 509 MSI writes open with seeds 1, 3 and 4 and 508 with seed 2 (`ntf_open_msi_limit`, which fails on this with seed 1). In both cases every entry and MSI is written once the B responses return. With completer entries of notification puts the intake stops at exactly 508 (`ntf_open_write_limit_cmp`). That test first stopped on the completer checker's `a_op_queue`, which asserted that the operation queue of 64 entries never fills. The queue does fill once every slot waits for a notification, but it cannot overflow, because each queued operation still holds its header flit in the request ingress buffer under the partner's credits. The assertion now bounds the count by the queue's depth, and the FIFO checker catches a refused push. The room check counts the entries already queued for the write port but not one in the pipeline's execute stage, which is the likely cause of the 509th entry, and the record of open writes has 512 places, so no record is overwritten. |
 | `MSI_ADDR` of a holdoff MSI | `ntf_msi_addr_sampled` moves `MSI_ADDR` around count MSIs only. A holdoff MSI, or the MSI owed after a failed entry, is decided somewhere between its deadline or error report and its own AWVALID, which the pins do not show, so a move of `MSI_ADDR` in that window could be checked against neither address. |
 | Same-cycle register rules | The pins show neither the cycle in which an event takes effect in the engine nor that of a register write. `rules_counter_clear`, `rules_err_clear`, `rules_capture_priority`, `rules_td_end` and `rules_inv_done` therefore sweep the write, or the second error, one cycle at a time across the event, and check that every run gives an outcome the specification allows, that the earliest and latest runs give the two outcomes in the right order and that the outcome changes once. An engine that resolved the shared cycle the other way would only move that change by one cycle, so the counter clear, the `ERR_INFO` clear, the capture priority and the `INV_STATUS` done bit are not checked in that one cycle. `rules_td_end` requires its `CTX_CTRL` and `TD_STATUS` sweeps to change at the same pin gap, which assumes that both registers take a write the same number of cycles after its handshake. `rules_done_read` places one status read at each cycle around the same ends, and the done bit must survive it. A read of `INV_STATUS` in one cycle at the end of an invalidation shows neither busy nor done, which the specification neither allows nor forbids. |
 | Register response time under remote access | When a management put or get reaches node 1's register file in the same cycles as a local access to a global register, the local read's R or the local write's B comes 3 cycles after its handshake instead of the 2 that doc/interface.rst (Registers) gives (`rules_mgmt_race_latency`, listed in dv/tests/known_issues.txt). The specification also says that remote and local accesses take turns, and does not say which rule gives way. The order of the accesses is as specified (`rules_mgmt_race`). |
 | Review tests that cannot force their case | `dr3_timeout_walk_in_flight` cannot make a new get take the tag while its chunk's write is reserved, because the tag pool would have to wrap during the walk. An early free would show as an early `TIMEOUT` entry, which the test checks. `dr4_poison_second_fault` cannot choose whether the write error's B comes before the abort flit, and it sets the expected NACK code itself, because the reference model predicts a read error for every poisoned put. The translation counterexamples at the top level are lined up from the pins and cannot force the exact cycle of each event. |
-| Get tracker size | Every per-tag counter is a flop. The timeout age and a copy of each tag's source context are flops too, rather than fields of the tag table RAM, because the age has three writers and the teardown check reads every tag's context at once (doc/architecture.rst, syn/README.md). Synthesized alone the unit has 127,228 cells (`make synth CW_UNIT=gtrk`), most of them these counters and their selection logic. |
+| Get tracker size | Every per-tag counter is a flop. The timeout age and a copy of each tag's source context are flops too, rather than fields of the tag table RAM, because the age has three writers and the teardown check reads every tag's context at once (doc/architecture.rst, syn/README.md). Synthesized alone, before this release's changes to the tracker, the unit had 127,228 cells (`make synth CW_UNIT=gtrk`), most of them these counters and their selection logic. |
 | Layout | Release 1.0 has not passed `make pnr` as a whole. `cw_db`, `cw_cmdq`, `cw_reg`, `cw_ntf`, `cw_axm` and the reduced `cw_gtrk` pass (table above, syn/README.md). `cw_net`, `cw_tlb` and the reduced `cw_req`, `cw_cmp` and `cw_rsp` have not been laid out to the end with the current RTL, because a run takes 45 minutes to over two hours on 2 or 3 cores and detailed routing needs 9 to 14 GB, so only one or two units can run at once on this machine. A `cw_net` run with 150 ps of port clock latency stopped at clock tree synthesis with hold repair out of buffers (RSZ-0060). Its tree is 330 ps to 394 ps at the slow corner, so `syn/config.mk` gives it 350 ps, and with that value it passed clock tree synthesis and global routing before its run was stopped. A `cw_tlb` run on 3 cores reached the second pass of detailed routing with 1,430 violations left after 209 minutes, and was then killed for lack of memory (13.6 GB peak) while a `cw_net` run and the CI run shared the machine. It can be continued from its global routing with `PNR_RESUME=1`. The reduced `cw_rsp` is over 40,000 cells (next row). The paths between units are timed only in the synthesis of the full design, before placement. Two units changed after their layout: `cw_cmdq` is now built on the common RAM FIFO, and `cw_gtrk` compares each tag's context once for teardown and abort, so the rows of both in the layout table are of the earlier RTL and must be run again. The renaming of identifiers in `cw_reg`, `cw_ntf`, `cw_axm`, `cw_db` and `cw_tlb` left their netlists as they were, which `make same-netlist` showed once the old names were mapped to the new ones. |
 | Port clock latency of a unit run | One latency serves both corners and both directions. A larger latency adds to input hold slack what it takes from output hold slack, because the 0 ps output minimum delay moves with the virtual edge. `cw_net`'s tree is about 231 ps at the fast corner against its 350 ps latency, so its input hold is checked optimistically and its outputs took 626 hold buffers, and the trees of `cw_reg` (219 ps to 253 ps), `cw_ntf` (227 ps to 307 ps) and the reduced `cw_gtrk` (268 ps to 308 ps) against 150 ps make their output hold optimistic. These figures come from the unit runs of `make pnr`. The port paths must be checked again at the top level. |
 | Reduced `cw_rsp` size | At its reduced size (`make synth CW_UNIT=rsp CW_REDUCED=1`) the responder still has 47,455 cells, over the 40,000 of one layout run. Its counts are at 2 to 4 entries already, and the rest is the get output's rotation and a 2-entry atomic FIFO of whole flits, which do not scale with a count. |
@@ -219,7 +219,7 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | RTL reading | A reading of the RTL for style found hand-built queues, logic written twice, short names and literal widths. The plain RAM queues of `cw_cmdq`, `cw_cmp_queue`, the completer's operation queue and `cw_net_rx_buf` are now built on the common `cw_ram_fifo`, the requester and responder outputs share `cw_flit_out`, and the reorder buffer and landing buffer share `cw_slot_flags`. Two structures stay as they were, each with its reason in a comment: `cw_tlb_rbuf` returns in order but is filled out of order, so it is not a FIFO, and the fast completion of `cw_gtrk_ntf` keeps its own register because the common skid buffer registers its output and would add a cycle to the 4-cycle final-B-to-entry path. `cw_gtrk_ntf` still keeps a context array in step with a FIFO. |
 | `perf_arbiter` traffic depends on the build | `perf_arbiter` draws different random traffic in the coverage build than in a plain build, so its egress figures differ between the two (12 cycles of request starve in the coverage build of `make test` and 18 in the plain build of `make tb-test`, against the specification's 64). Its two `$urandom_range` draws are arguments of one call, whose order of evaluation is not defined. |
 | Bounded proofs | In `make formal` the get tracker proof (4 tags) is bounded at 16 cycles and the hazard table proof (4 entries) at 10 cycles, because pdr did not close them within 5 minutes or closed them only on some builds. The completer retire proof runs at 2 slots. The network and translation proofs are on sub-units (`cw_net_vc_arb`, `cw_net_credit_ret`, `cw_tlb_inv`), not the whole unit. |
-| Mutants | The table holds 30 rows, 16 in control logic. Rows 1, 10, 18 and 33 left it because named constants removed their old text, and rows 40 to 43 were drawn over the completer, the requester and the common library in their place (dv/mutants/README.md). Before the full run, rows 40, 41, 4, 5 and 12 were run alone and killed, row 43 survived `random_traffic` and is killed by `get_sizes`, and row 42 survived and is waived: it changes the reset value of the response lane's open-packet flag, which is read only for a beat before the first head after reset, and the network port keeps no such beat. Rows 11, 13, 16, 21, 36 and 37 are proved equivalent and row 9 is waived. The equivalence proofs cut every register into a port pair and prove the miter with ABC's `dprove`, and the registers that a proof keeps sequential (rows 11 and 21) start from zero on both sides, so that proof covers runs from that common state rather than from any shared state. The proofs read a parameterized submodule as a black box with its default widths, so where a box port is wider in the instance only its low bits are compared. In the timed `make ci` run, 22 rows are killed (row 43 by its added test), 6 are proved equivalent and rows 9 and 42 are waived. `make mutants-control` shows that three faults of killed rows are refuted by the same scripts. It is outside `make ci`. |
+| Mutants | The table holds 30 rows, 16 in control logic. Rows 1, 10, 18 and 33 left it because named constants removed their old text, and rows 40 to 43 were drawn over the completer, the requester and the common library in their place (dv/mutants/README.md). Before the full run, rows 40, 41, 4, 5 and 12 were run alone and killed, row 43 survived `random_traffic` and is killed by `get_sizes`, and row 42 survived and is waived, because it changes the reset value of the response lane's open-packet flag, which is read only for a beat before the first head after reset, and the network port keeps no such beat. Rows 11, 13, 16, 21, 36 and 37 are proved equivalent and row 9 is waived. The equivalence proofs cut every register into a port pair and prove the miter with ABC's `dprove`, and the registers that a proof keeps sequential (rows 11 and 21) start from zero on both sides, so that proof covers runs from that common state rather than from any shared state. The proofs read a parameterized submodule as a black box with its default widths, so where a box port is wider in the instance only its low bits are compared. In the timed `make ci` run, 22 rows are killed (row 43 by its added test), 6 are proved equivalent and rows 9 and 42 are waived. `make mutants-control` shows that three faults of killed rows are refuted by the same scripts. It is outside `make ci`. |
 
 ## Build and test
 
