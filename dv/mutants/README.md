@@ -42,7 +42,7 @@ none of these is a kill. A row that no longer builds or whose line is gone must 
 | `old text`, `new text` | Text replaced on that line and its replacement |
 | `test` | `unit-test` for the requester unit testbench, `tlb-test` for the translation unit testbench, `ntf-test` for the notification engine unit testbench, or `tb:<name>:<seed>` for one two-node test |
 | `result` | Outcome of the last full run |
-| `survivor` | How a surviving row is settled, empty for a killed row |
+| `survivor` | How a row that survived its own test is settled, empty for the others |
 
 The first six columns are fixed when the row is drawn, except that `line` follows the line when
 the file is edited around it. The old text and new text of such a row are not changed. A row
@@ -142,8 +142,7 @@ notification engine and the responder's hazard gate were changed, with their old
 unchanged. No row lost its line. The proofs of rows 36 and 37 pass on the changed notification
 pipeline.
 
-The get tracker and the requester were given size defines for reduced layouts. Row 28 moved to line
-754. The lines of rows 29 and 32 are still there but were renamed (`clm_tag` became `clm_index`,
+The get tracker and the requester were given size defines for reduced layouts. The lines of rows 29 and 32 are still there but were renamed (`clm_tag` became `clm_index`,
 and the constant `5'd0` became `{SLOT_W{1'b0}}`), so their old and new text were rewritten to the
 new names with the same fault (`==` to `!=`, and a reset pointer of 0 to 1).
 
