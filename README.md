@@ -244,8 +244,8 @@ Test command: `make ci`
 | `make ci` | `lint`, `elab`, `test`, `coverage`, `formal` and `mutants` |
 
 `make ci` runs its stages in the order of the table and prints a `[ci]` line when each stage
-starts and ends, with its minutes, and at the end the minutes of every stage on one line, so a CI
-log shows where the time goes. The stages share their work where they can:
+starts and ends, with its minutes, and at the end the minutes of every stage on one line, so you can
+see in a CI log where the time goes. The stages share their work where they can:
 
 - `make test` builds the two-node testbench while the three unit testbenches build and run their
   cases, and then runs the two-node tests two at a time.
