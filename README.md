@@ -85,11 +85,11 @@ RTL and is checked at the top level by the two-node tests named with it, which `
 - Per-operation fault containment. Every accepted command ends with exactly one completion or one
   error notification at its origin, and a failure at the destination returns as one NACK per
   operation (`error_ntf_all`).
-- Teardown of a context by register command: doorbells refused, queued commands and busy tags
-  aborted, reserved writes and inbound work drained, then the context disabled
-  (`teardown_remote_gets`). It never waits on a remote node or on `TIMEOUT` (`teardown_silent`).
-- Remote management: management immediate puts and 4-byte gets reach the destination's register
-  file, with the privilege checks at both ends (`mgmt_put_get`).
+- Teardown of a context by register command. The engine refuses the context's doorbells, aborts
+  its queued commands and busy tags, drains its reserved writes and inbound work and then disables
+  it (`teardown_remote_gets`). It never waits on a remote node or on `TIMEOUT` (`teardown_silent`).
+- Remote management, in which management immediate puts and 4-byte gets reach the destination's
+  register file, with the privilege checks at both ends (`mgmt_put_get`).
 - Reset of one node alone in mid-traffic, after which its peer carries on, and the doorbell,
   register and network ports of the reset node take an access in the first cycle after reset
   (`reset_busy0`, `first_cycle`).
