@@ -211,7 +211,7 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | Get tracker size | Every per-tag counter is a flop. The timeout age and a copy of each tag's source context are flops too, rather than fields of the tag table RAM, because the age has three writers and the teardown check reads every tag's context at once (doc/architecture.rst, syn/README.md). Synthesized alone the unit has 127,228 cells (`make synth CW_UNIT=gtrk`), most of them these counters and their selection logic. |
 | Layout | Release 1.0 has not passed `make pnr` as a whole. `cw_db`, `cw_cmdq`, `cw_reg`, `cw_ntf`, `cw_axm` and the reduced `cw_gtrk` pass (table above, syn/README.md). `cw_net`, `cw_tlb` and the reduced `cw_req`, `cw_cmp` and `cw_rsp` have not been laid out to the end with the current RTL, because a run takes 45 minutes to over two hours on 2 or 3 cores and detailed routing needs 9 to 14 GB, so only one or two units can run at once on this machine. A `cw_net` run with 150 ps of port clock latency stopped at clock tree synthesis with hold repair out of buffers (RSZ-0060). Its tree is 330 ps to 394 ps at the slow corner, so `syn/config.mk` gives it 350 ps, and with that value it passed clock tree synthesis and global routing before its run was stopped. A `cw_tlb` run on 3 cores reached the second pass of detailed routing with 1,430 violations left after 209 minutes, and was then killed for lack of memory (13.6 GB peak) while a `cw_net` run and the CI run shared the machine. It can be continued from its global routing with `PNR_RESUME=1`. The reduced `cw_rsp` is over 40,000 cells (next row). The paths between units are timed only in the synthesis of the full design, before placement. Two units changed after their layout: `cw_cmdq` is now built on the common RAM FIFO, and `cw_gtrk` compares each tag's context once for teardown and abort, so the rows of both in the layout table are of the earlier RTL and must be run again. The renaming of identifiers in `cw_reg`, `cw_ntf`, `cw_axm`, `cw_db` and `cw_tlb` left their netlists as they were, which `make same-netlist` showed once the old names were mapped to the new ones. |
 | Port clock latency of a unit run | One latency serves both corners and both directions. A larger latency adds to input hold slack what it takes from output hold slack, because the 0 ps output minimum delay moves with the virtual edge. `cw_net`'s tree is about 231 ps at the fast corner against its 350 ps latency, so its input hold is checked optimistically and its outputs took 626 hold buffers, and the trees of `cw_reg` (219 ps to 253 ps), `cw_ntf` (227 ps to 307 ps) and the reduced `cw_gtrk` (268 ps to 308 ps) against 150 ps make their output hold optimistic. These figures come from the unit runs of `make pnr`. The port paths must be checked again at the top level. |
-| Reduced `cw_rsp` size | At its reduced size (`make synth CW_UNIT=rsp CW_REDUCED=1`) the responder still has 47,455 cells, over the 40,000 of one layout run. Its counts are at 2 to 4 entries already, and the rest is the get output's rotation and a 2-entry atomic FIFO of whole flits, which do not scale with a count. |
+| Reduced `cw_rsp` size | At its reduced size (`make synth CW_UNIT=rsp CW_REDUCED=1`) the responder still has 46,468 cells, over the 40,000 of one layout run. Its counts are at 2 to 4 entries already, and the rest is the get output's rotation and a 2-entry atomic FIFO of whole flits, which do not scale with a count. |
 | 4,096 nodes at the top level | The testbench has two nodes, so no test runs traffic among three or more. `nodes_4095_2730` and `nodes_0_4095` renumber the two nodes through `NODE_ID` and run every command with every notification both ways and in loopback, then 120 random commands, and the node fields of every packet and entry, a remote `NODE_ID` and `ERR_NODE` must carry the new numbers. `nodes_absent` sends every command to three numbers that neither node has. The specification gives no rule for such a packet, so the switch model drops it and the test expects `TIMEOUT`. `+NODE0=<n>` and `+NODE1=<n>` renumber any test. The tests that build headers or check node fields by hand take the numbers of the run, and `make test` runs them a second time with `+NODE0=4095 +NODE1=2730` (doc/verification.rst). Every other test runs on nodes 0 and 1. Apart from the stale replies that `first_cycle` and `first_cycle_get` place on a node's ingress in its first cycle after reset, while its `NODE_ID` still reads 0, no regression test sends a packet whose destination node differs from the receiver's `NODE_ID`, for which the specification gives no rule either. The engine takes such a packet as its own, which was seen when the requests of `release_unsupported` were addressed to node 1 on a node numbered 4095. |
 | Counter saturation | A counter saturates at 0xffffffff only after 2^32 events, which no test reaches, so the line is excluded from coverage with that reason (dv/cover/exclusions.txt). |
 | Ring placement | The reference model finds an entry's ring from the ring registers, and `ring_high_top` and `ring_high_bits` place rings at the top of the 48-bit space and above bit 43. The specification does not say what happens to a ring that runs past 2^48 or to rings that overlap, and no test places either. The top slot of a 32,768-entry ring is not reached, because it takes 32,767 entries, and no test moves a ring or the MSI address while entries are in flight. |

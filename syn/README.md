@@ -125,6 +125,13 @@ than the 40,000 cells that a layout run may hold. A reduced size lowers only the
 entries, such as tags, slots, table entries and queue places. Every port, packet field and AXI ID
 keeps its shipped width, and every array keeps at least two entries.
 
+The defines of `cw_req`, `cw_cmp` and `cw_rsp` are set as low as these rules allow, because the
+layout run time grows with the cell count and most of it is detailed routing (see Run time). Units
+of 22,000 to 30,000 cells took 83 to 138 minutes on 2 or 3 cores of the project's machines, and
+detailed routing needs 9 to 14 GB, so only one or two units can run at once. A count is not set lower where a smaller array would fall under
+4,096 bits and move from macros into flops, which adds more cells than it removes. The reorder
+buffer of `cw_req` therefore keeps 4 slots and the landing buffer of `cw_rsp` keeps 4 slots.
+
 Set `CW_REDUCED=1` to build a unit at its reduced size, for example
 `make synth CW_UNIT=gtrk CW_REDUCED=1`. `config.mk` then adds the unit's list of defines
 (`CW_PNR_DEFINES_gtrk` and so on) to `VERILOG_DEFINES`. The other units have no list and keep their
@@ -138,17 +145,17 @@ it is given on the command line.
 | Unit | Define | Shipped | Reduced | Sets |
 | --- | --- | --- | --- | --- |
 | `cw_gtrk` | `CW_TAG_INDEX_W_SIZE` | 8 | 4 | Tags held, as a power of two (256 and 16) |
-| `cw_cmp` | `CW_CMP_SLOTS_SIZE` | 64 | 4 | Request lane operation slots and B FIFO places |
-| | `CW_CMP_QUEUE_DEPTH_SIZE` | 64 | 32 | Operation queue and destination lookup queue |
+| `cw_cmp` | `CW_CMP_SLOTS_SIZE` | 64 | 2 | Request lane operation slots and B FIFO places |
+| | `CW_CMP_QUEUE_DEPTH_SIZE` | 64 | 2 | Operation queue and destination lookup queue |
 | | `CW_CMPRSP_BEATS_SIZE` | 6 | 2 | Response lane payload beat FIFO |
-| | `CW_CMPRSP_WSLOTS_SIZE` | 16 | 4 | Response lane write slots |
+| | `CW_CMPRSP_WSLOTS_SIZE` | 16 | 2 | Response lane write slots |
 | `cw_rsp` | `CW_LAND_SLOT_W_SIZE` | 4 | 2 | Landing slots, as a power of two (16 and 4) |
 | | `CW_HAZ_INDEX_W_SIZE` | 3 | 1 | Hazard table and atomic entries, as a power of two (8 and 2) |
 | | `CW_RSP_WAIT_DEPTH_SIZE` | 4 | 2 | Requests waiting for translation |
 | | `CW_OUT_FLITS_SIZE` | 4 | 2 | Outgoing flit queue |
-| `cw_req` | `CW_REQ_SLOTS_SIZE` | 32 | 8 | Reorder-buffer slots |
-| | `CW_REQ_CMD_DEPTH_SIZE` | 16 | 4 | Command queue |
-| | `CW_REQ_FETCH_DEPTH_SIZE` | 16 | 4 | Fetch queue and translation result queue |
+| `cw_req` | `CW_REQ_SLOTS_SIZE` | 32 | 4 | Reorder-buffer slots |
+| | `CW_REQ_CMD_DEPTH_SIZE` | 16 | 2 | Command queue |
+| | `CW_REQ_FETCH_DEPTH_SIZE` | 16 | 2 | Fetch queue and translation result queue |
 | | `CW_OUT_FLITS_SIZE` | 4 | 2 | Outgoing flit queue |
 
 The tag field of a packet keeps `CW_TAG_W` (8) bits in a reduced `cw_gtrk`, and the write slot
@@ -159,28 +166,40 @@ end whose tag is above its range, so a faulty peer cannot reach the state of ano
 
 The reduced cell counts come from `make synth CW_UNIT=<unit> CW_REDUCED=1`, with the same
 configuration and constraints as the shipped rows in the units table above. Slack is at the slow
-corner before placement.
+corner before placement. The flow does not synthesize again when only the defines change, so
+remove the unit's folders under `$(BUILD)/syn` (`results`, `logs`, `reports` and `objects`) before
+you measure another size.
 
 | Unit | Cells, shipped | Cells, reduced | Macros, reduced | Worst setup slack (ps) |
 | --- | --- | --- | --- | --- |
-| `cw_gtrk` | 127,228 | 30,027 | none | +116.6 |
-| `cw_cmp` | 66,935 | 39,829 | 4 `fakeregfile_32x46` | +650.1 |
-| `cw_rsp` | 77,716 | 47,455 | 6 `fakeregfile_32x46` | +573.9 |
-| `cw_req` | 60,412 | 31,865 | 4 `fakeregfile_64x64` | +561.5 |
+| `cw_gtrk` | 127,228 | 29,485 | none | +111.1 |
+| `cw_cmp` | 66,935 | 31,404 | none | +696.7 |
+| `cw_rsp` | 77,716 | 46,468 | 6 `fakeregfile_32x46` | +608.1 |
+| `cw_req` | 60,412 | 27,405 | 6 `fakeregfile_32x46` | +452.9 |
+
+With the same RTL, the earlier reduced sizes gave 31,712 cells in `cw_req` (8 slots, 4-place
+queues) and 39,568 in `cw_cmp` (4 operation slots, 32-place queues, 4 write slots).
+
+`cw_gtrk` can also be laid out with 8 tags. With `CW_TAG_INDEX_W_SIZE=3` it has 18,621 cells and
++189.9 ps of slack (`make synth CW_UNIT=gtrk CW_REDUCED=1 CW_PNR_DEFINES_gtrk=-DCW_TAG_INDEX_W_SIZE=3`).
+`config.mk` keeps 16 tags, the size of the `cw_gtrk` layout in the Layout results.
 
 The worst path of the reduced `cw_gtrk` runs from the `wdone_tag` input through the end of a get
-to the `ntf_entry` output, so both port delays of 781 ps apply to it. The shipped `cw_rsp` count was
-measured with the earlier 64 x 256 landing buffer. The reduced
-`cw_rsp` stays over 40,000 cells with every structure kept. Its hazard table, landing slots and
-queues are already at two to four entries, and the rest is datapath that does not scale with a
-count, mainly the get output's rotation and flit building and the atomic request FIFO, which
-holds two whole flits.
+to the `ntf_ctx` output, so both port delays of 781 ps apply to it. The shipped `cw_rsp` count was
+measured with the earlier 64 x 256 landing buffer.
+
+Most of the remaining cells of the reduced `cw_req`, `cw_cmp` and `cw_rsp` are in datapath that
+does not scale with a count. In `cw_req` this is mainly the command decoder and the egress rotation
+and flit building, and in `cw_cmp` the response lane's packet registers and the header parsing. The
+reduced `cw_rsp` stays over 40,000 cells with every structure kept. Its hazard table, landing slots
+and queues are already at two to four entries, and the rest is mainly the get output's rotation and
+flit building and the atomic request FIFO, which holds two whole flits.
 
 An array that stays over 4,096 bits is still built from macros, but the wrapper picks the macro by
 depth, so a shallower array can take a smaller macro than the shipped one. The landing buffer (32 x
-256) and the completer operation queue (32 x 143) are built from `fakeregfile_32x46`, and the
-reorder buffer (64 x 256) from `fakeregfile_64x64`. The get tracker's descriptor and old-value
-arrays fall under 4,096 bits at 16 tags and are kept in flops.
+256) and the reorder buffer (32 x 256) are built from `fakeregfile_32x46`. The completer operation
+queue (2 x 143) and the get tracker's descriptor and old-value arrays at 16 tags fall under 4,096
+bits and are kept in flops.
 
 A reduced unit keeps the width of every datapath, so adders, rotators, address compares and header
 parsing are timed as shipped. Wide selects and compares across all entries shrink with the count,
@@ -189,9 +208,9 @@ and the paths that the reduced run does not time at their shipped depth are thes
 | Unit | Paths not timed at shipped depth |
 | --- | --- |
 | `cw_gtrk` | The teardown check of every tag's context (the shipped worst path, `td_ctx` to `td_tags_clear`), the claim check and the reservation, byte and generation updates, which select among 16 tags instead of 256, the free-tag and end-stage picks, and the reads of the descriptor and old-value macros |
-| `cw_cmp` | Slot allocation, retirement and the B FIFO (4 slots instead of 64), the write slot pick (4 instead of 16), and the operation and lookup queues at 32 places |
+| `cw_cmp` | Slot allocation, retirement and the B FIFO (2 slots instead of 64), the write slot pick (2 instead of 16), and the operation and lookup queues at 2 places, with the operation queue in flops instead of macros |
 | `cw_rsp` | The completer write gate, which compares each AW with 2 hazard entries instead of 8 (the shipped worst path, `cw_awaddr` to `cw_awblock`), the atomic entry picks, and the landing slot picks over 4 slots instead of 16 |
-| `cw_req` | The command queue write and read selects over 4 places instead of 16 (the shipped worst path ends in `u_seq.u_cmd_fifo.data_reg`), and the slot allocation and release walk over 8 slots instead of 32 |
+| `cw_req` | The command queue write and read selects over 2 places instead of 16 (the shipped worst path ends in `u_seq.u_cmd_fifo.data_reg`), and the slot allocation and release walk over 4 slots instead of 32 |
 
 The port delays are the same as for the shipped units, so a path from a port through the reduced
 logic is checked against the same 1,042 ps budget as in the shipped run.
@@ -272,8 +291,8 @@ and 10.2 GB.
 | --- | --- |
 | `cw_net` | Not finished. An earlier run with 350 ps of port latency passed clock tree synthesis, the hold repair after global routing and global routing, and was stopped in detailed routing when its machine was shut down. |
 | `cw_tlb` | Not laid out. An earlier run was stopped in placement to free memory. |
-| `cw_req` | Not finished at its reduced size. Its run was in detailed routing when these notes were written. |
-| `cw_cmp`, `cw_rsp` | Not started at their reduced sizes. The reduced `cw_rsp` has 47,455 cells, over the 40,000 of one run (see Reduced sizes). |
+| `cw_req` | Not finished at its reduced size. A run at the earlier reduced size (8 slots, 4-place queues) was in detailed routing when these notes were written. |
+| `cw_cmp`, `cw_rsp` | Not started at their reduced sizes. The reduced `cw_rsp` has 46,468 cells, over the 40,000 of one run (see Reduced sizes). |
 
 ### Run time
 
