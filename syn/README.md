@@ -162,6 +162,19 @@ The tag field of a packet keeps `CW_TAG_W` (8) bits in a reduced `cw_gtrk`, and 
 number keeps the 4-bit AXI sub-ID in a reduced `cw_cmp`. The get tracker refuses a claim or write
 end whose tag is above its range, so a faulty peer cannot reach the state of another tag.
 
+A reduced unit is built for layout only. The completer's operation queue takes a push without a
+ready, because the 64 request credits of the ingress buffer bound the operations it can hold, and
+the destination lookup queue is as deep as the operation queue. Below 64 places both queues can
+overflow in operation. At 64 places, with the other `cw_cmp` values of the table, the unit has
+44,952 cells (`make synth CW_UNIT=cmp CW_REDUCED=1
+"CW_PNR_DEFINES_cmp=-DCW_CMP_SLOTS_SIZE=2 -DCW_CMPRSP_BEATS_SIZE=2 -DCW_CMPRSP_WSLOTS_SIZE=2"`),
+mostly because the 64 x 44 lookup queue is kept in flops, so the layout uses 2 places. The checkers
+also assume the shipped sizes (for example the 64-slot allocation order in `cw_cmp_chk`), and the
+testbench does not run at the reduced sizes.
+
+Each reduced unit passes `verilator --lint-only -Wall` with its defines from `config.mk`, both
+without `CW_ASAP7_MACROS` and with it and the macro models in `syn/models`.
+
 ### Results
 
 The reduced cell counts come from `make synth CW_UNIT=<unit> CW_REDUCED=1`, with the same
