@@ -168,7 +168,8 @@ the destination lookup queue is as deep as the operation queue. Below 64 places 
 overflow in operation. At 64 places, with the other `cw_cmp` values of the table, the unit has
 44,952 cells (`make synth CW_UNIT=cmp CW_REDUCED=1
 "CW_PNR_DEFINES_cmp=-DCW_CMP_SLOTS_SIZE=2 -DCW_CMPRSP_BEATS_SIZE=2 -DCW_CMPRSP_WSLOTS_SIZE=2"`),
-mostly because the 64 x 44 lookup queue is kept in flops, so the layout uses 2 places. The checkers
+over the 40,000 of one run, mostly because the 64 x 44 lookup queue is kept in flops. The layout
+therefore uses 2 places. The checkers
 also assume the shipped sizes (for example the 64-slot allocation order in `cw_cmp_chk`), and the
 testbench does not run at the reduced sizes.
 
