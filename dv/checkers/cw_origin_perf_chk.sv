@@ -107,10 +107,10 @@ module cw_origin_perf_chk (
 
   final begin
     if (get_samples > 0)
-      $display("PERF %m get_rsp_tail_to_data_awvalid min %0d max %0d cycles over %0d lone responses (limit 10, TLB hit or bypassed)",
+      $display("PERF %m get_rsp_tail_to_data_awvalid min %0d max %0d cycles over %0d lone responses (monitor only, not asserted)",
                get_min, get_max, get_samples);
     if (amo_samples > 0)
-      $display("PERF %m amo_rsp_tail_to_entry_awvalid min %0d max %0d cycles over %0d lone responses (limit 10)",
+      $display("PERF %m amo_rsp_tail_to_entry_awvalid min %0d max %0d cycles over %0d lone responses (monitor only, not asserted)",
                amo_min, amo_max, amo_samples);
   end
 
