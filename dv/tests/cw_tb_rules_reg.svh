@@ -957,6 +957,221 @@
     rules_mgmt_all(1);
   endtask
 
+  // Remote register accesses against local ones where one side or both reach a ring, interrupt or
+  // MSI register, which is answered within 16 cycles instead of 2. The local access is swept from
+  // before the management request reaches node 1 to after its reply leaves, so that its answer
+  // meets the answer of the remote access at every offset. On two registers every value is
+  // predicted exactly, and on one register the values must fit one order.
+  localparam int RULES_RING_READS = 3;
+  localparam int RULES_RING_CTX = 3;
+
+  task automatic rules_ring_run(int kind, int unsigned local_reg, int unsigned remote_reg,
+                                string what, int index, bit measure, int offset, int reg_latency,
+                                output rules_run_t run, output longint arrive,
+                                output longint reply);
+    bit shared = local_reg == remote_reg;
+    logic [31:0] local_old = 32'h0100_0000 | (32'(index) << 4);
+    logic [31:0] remote_old = shared ? local_old : 32'h0200_0000 | (32'(index) << 4);
+    logic [31:0] remote_value = 32'ha000_0000 | (32'(index) << 4);
+    logic [31:0] local_value = 32'hb000_0000 | (32'(index) << 4);
+    logic [31:0] local_read = 'x;
+    logic [31:0] after_write = 'x;
+    logic [31:0] local_final;
+    logic [31:0] remote_final;
+    logic [31:0] remote_read;
+    logic [31:0] entries_before;
+    logic [31:0] entries_after;
+    longint unsigned local_addr = dst_page(0);
+    int unsigned ring_write = ctx_offset(RULES_RING_CTX, "CW_CTX_RING_WRITE");
+    bit remote_get = kind == RULES_MGMT_REMOTE_READ || kind == RULES_RING_READS;
+    bit local_get = kind == RULES_MGMT_LOCAL_READ || kind == RULES_RING_READS;
+    bit either = shared && kind == RULES_MGMT_REMOTE_READ && !measure;
+    string problem = "";
+    longint start;
+    longint local_cycle;
+    int accesses;
+    int ticket;
+
+    // Set both registers and note the requester ring of node 0
+    reg_write(1, local_reg, local_old);
+    if (!shared) reg_write(1, remote_reg, remote_old);
+    reg_read(0, ring_write, entries_before);
+    rules_clear();
+    start = cycle;
+
+    // Send the management access with its requester entry
+    if (remote_get) begin
+      mgmt_read(0, 1, RULES_RING_CTX, RULES_RING_CTX, remote_reg, local_addr, remote_old, 4, 1,
+                REQ_NTF);
+      if (either) begin
+        model.commands[last_command()].mgmt_other = local_value;
+        model.commands[last_command()].mgmt_either = 1;
+      end
+    end else begin
+      mgmt_write_ntf(0, 1, RULES_RING_CTX, RULES_RING_CTX, remote_reg, remote_value, REQ_NTF);
+    end
+    accesses = local_get ? rules_reg_read[1].size() : rules_reg_write[1].size();
+
+    // Make the local access offset cycles after the doorbell
+    if (!measure) begin
+      rules_wait_until(start + offset - reg_latency, what);
+      if (local_get) begin
+        reg_read(1, local_reg, local_read);
+      end else begin
+        ticket = rules_issue(1, 1, local_reg, local_value);
+        rules_wait_reg(1, ticket, after_write);
+        if (kind == RULES_MGMT_WRITES) reg_read(1, local_reg, after_write);
+      end
+    end
+    wait_done(20000, 20);
+
+    // Collect the final values, the get data and the pin events
+    reg_read(1, local_reg, local_final);
+    reg_read(1, remote_reg, remote_final);
+    reg_read(0, ring_write, entries_after);
+    for (int b = 0; b < 4; b++) remote_read[b*8+:8] = g_node[0].u_mem.read_byte(local_addr + b);
+    arrive = rules_first(rules_req_in[1]) - start;
+    reply = rules_first(rules_rsp_out[1]) - start;
+
+    // Check that the management access ended once, without a NACK, and wrote its entry
+    if (rules_rsp_in[0].size() != 1 || rules_nack_in[0].size() != 0)
+      tb_error($sformatf("%s offset %0d: %0d replies and %0d NACKs at node 0, expected one ACK or response",
+                         what, offset, rules_rsp_in[0].size(), rules_nack_in[0].size()));
+    if (16'(entries_after - entries_before) != 1)
+      tb_error($sformatf("%s offset %0d: RING_WRITE of node 0 context %0d went from %0d to %0d, expected one entry",
+                         what, offset, RULES_RING_CTX, entries_before[15:0], entries_after[15:0]));
+    if (remote_get && remote_read != remote_old && !either)
+      problem = $sformatf("remote read %h, expected %h", remote_read, remote_old);
+    if (measure) begin
+      logic [31:0] remote_expected = remote_get ? remote_old : remote_value;
+      logic [31:0] local_expected = shared ? remote_expected : local_old;
+      if (problem != "" || local_final != local_expected || remote_final != remote_expected)
+        tb_error($sformatf("%s without a local access: %s, final values %h and %h, expected %h and %h",
+                           what, problem, local_final, remote_final, local_expected,
+                           remote_expected));
+      return;
+    end
+
+    // Classify the run by the order it shows
+    local_cycle = local_get ? rules_reg_read[1][accesses] : rules_reg_write[1][accesses];
+    run.offset = offset;
+    run.gap = local_cycle - rules_first(rules_req_in[1]);
+    if (!shared) begin
+      logic [31:0] local_expected = local_get ? local_old : local_value;
+      logic [31:0] remote_expected = remote_get ? remote_old : remote_value;
+      if (local_get && local_read != local_old)
+        problem = $sformatf("local read %h, expected %h", local_read, local_old);
+      if (kind == RULES_MGMT_WRITES && after_write != local_value)
+        problem = $sformatf("read after the local write %h, expected %h", after_write,
+                            local_value);
+      if (local_final != local_expected || remote_final != remote_expected)
+        problem = $sformatf("final values %h and %h, expected %h and %h", local_final,
+                            remote_final, local_expected, remote_expected);
+      run.outcome = (problem == "") ? "every value as predicted" : problem;
+    end else begin
+      case (kind)
+        RULES_MGMT_WRITES: begin
+          if (local_final == remote_value) run.outcome = "remote write last";
+          else if (local_final == local_value) run.outcome = "local write last";
+          else run.outcome = $sformatf("final value %h", local_final);
+          if (after_write != local_value && after_write != remote_value ||
+              local_final == local_value && after_write != local_value)
+            problem = $sformatf("read after the local write %h, final %h, fits no order",
+                                after_write, local_final);
+        end
+        RULES_MGMT_REMOTE_READ: begin
+          if (remote_read == local_value) run.outcome = "remote read after the local write";
+          else if (remote_read == local_old) run.outcome = "remote read before the local write";
+          else run.outcome = $sformatf("remote read %h", remote_read);
+          if (local_final != local_value)
+            problem = $sformatf("final value %h, expected the local write %h", local_final,
+                                local_value);
+        end
+        RULES_MGMT_LOCAL_READ: begin
+          if (local_read == local_old) run.outcome = "local read before the remote write";
+          else if (local_read == remote_value) run.outcome = "local read after the remote write";
+          else run.outcome = $sformatf("local read %h", local_read);
+          if (local_final != remote_value)
+            problem = $sformatf("final value %h, expected the remote write %h", local_final,
+                                remote_value);
+        end
+        default: begin
+          if (local_read == local_old && problem == "") run.outcome = "both read the old value";
+          else run.outcome = $sformatf("local read %h, remote read %h", local_read, remote_read);
+          if (local_final != local_old)
+            problem = $sformatf("final value %h, expected the old value %h", local_final,
+                                local_old);
+        end
+      endcase
+    end
+    if (problem != "") tb_error($sformatf("%s offset %0d: %s", what, offset, problem));
+  endtask
+
+  task automatic rules_ring_sweep(int kind, int unsigned local_reg, int unsigned remote_reg,
+                                  string what, inout int index);
+    rules_run_t runs[$];
+    rules_run_t run;
+    longint arrive;
+    longint reply;
+    int reg_latency;
+    int first;
+    bit shared = local_reg == remote_reg;
+    string early[4] = '{"remote write last", "remote read after the local write",
+                        "local read before the remote write", "both read the old value"};
+    string late[4] = '{"local write last", "remote read before the local write",
+                       "local read after the remote write", "both read the old value"};
+    rules_reg_latency(1, reg_latency);
+    rules_ring_run(kind, local_reg, remote_reg, what, index++, 1, 0, reg_latency, run, arrive,
+                   reply);
+    $display("[%0d] %s: request at node 1 %0d cycles and its reply %0d cycles after the doorbell",
+             cycle, what, arrive, reply);
+
+    // Start 16 cycles earlier than for global registers so that a ring answer can meet the request
+    first = int'(arrive) - 24;
+    if (first < reg_latency) first = reg_latency;
+    for (int offset = first; offset <= int'(reply) + 4; offset++) begin
+      longint unused_arrive;
+      longint unused_reply;
+      rules_ring_run(kind, local_reg, remote_reg, what, index++, 0, offset, reg_latency, run,
+                     unused_arrive, unused_reply);
+      runs.push_back(run);
+    end
+    if (shared) rules_sweep_check(what, runs, early[kind], late[kind]);
+    else rules_sweep_check(what, runs, "every value as predicted", "every value as predicted");
+  endtask
+
+  task automatic test_rules_mgmt_ring_race();
+    int unsigned global_reg = reg_offset("CW_REG_INV_PAGE_LO");
+    int unsigned ring_base = ctx_offset(RULES_SPARE_CTX, "CW_CTX_RING_BASE_LO");
+    int unsigned msi_data = ctx_offset(RULES_SPARE_CTX, "CW_CTX_MSI_DATA");
+    int unsigned irq_mod = ctx_offset(RULES_SPARE_CTX + 1, "CW_CTX_IRQ_MOD");
+    string kinds[4] = '{"writes", "remote read and local write", "remote write and local read",
+                        "reads"};
+    int index = 0;
+    mem_timing(10, 10, 4, 4, 0, 0);
+    switch_delays(0, 0);
+    release_reg_watch = 1;
+
+    // Sweep each pairing with every mix of reads and writes
+    for (int kind = 0; kind < 4; kind++) begin
+      rules_ring_sweep(kind, ring_base, global_reg,
+                       {"local RING_BASE_LO, remote INV_PAGE_LO, ", kinds[kind]}, index);
+      rules_ring_sweep(kind, global_reg, msi_data,
+                       {"local INV_PAGE_LO, remote MSI_DATA, ", kinds[kind]}, index);
+      rules_ring_sweep(kind, irq_mod, irq_mod, {"IRQ_MOD, ", kinds[kind]}, index);
+    end
+
+    // Leave the registers as the next test expects them
+    reg_write(1, ring_base, 0);
+    reg_write(1, msi_data, 0);
+    reg_write(1, irq_mod, 0);
+    reg_write(1, global_reg, 0);
+    release_reg_watch = 0;
+    $display("PERF register_read %0d to %0d cycles after AR, write B at most %0d, ring registers %0d and %0d, during the ring races",
+             release_reg_read_min, release_reg_read_max, release_reg_write_max,
+             release_ring_read_max, release_ring_write_max);
+  endtask
+
   // First-error capture, one error at a time with node 0 idle between them. Each error is raised
   // once while the capture holds the one before, which must stay, and once after a clear, when it
   // must be captured with the address the specification's table gives.
@@ -1240,4 +1455,5 @@
   `CW_TB_TEST("rules_done_read", test_rules_done_read())
   `CW_TB_TEST("rules_mgmt_race", test_rules_mgmt_race())
   `CW_TB_TEST("rules_mgmt_race_latency", test_rules_mgmt_race_latency())
+  `CW_TB_TEST("rules_mgmt_ring_race", test_rules_mgmt_ring_race())
   `CW_TB_TEST("first_error_exact", test_first_error_exact())
