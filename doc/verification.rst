@@ -834,10 +834,14 @@ named. The invariants marked "every test" are checked by the scoreboard and the 
        responder entries when enabled. Unprivileged sources are refused at the decoder, and
        unprivileged packets or contexts are NACKed ``MGMT_DENIED``.
    * - Remote register accesses against the local AXI4-Lite slave
-     - ``rules_mgmt_race``, ``rules_mgmt_race_latency``
+     - ``rules_mgmt_race``, ``rules_mgmt_race_latency``, ``rules_mgmt_ring_race``
      - Management puts and gets against local writes and reads of one register in the same
        cycles. The final value is one of the two writes, every read fits one order, and every
-       local access to a global register is answered in 2 cycles.
+       local access to a global register is answered in 2 cycles. ``rules_mgmt_ring_race`` sweeps
+       a local ring register against a remote global register, a local global register against
+       a remote MSI register, and both sides on one ``IRQ_MOD``, with every local answer within
+       its limit and every management access ending with an ACK or response and its requester
+       entry.
    * - Fault containment, error notifications and remote NACKs with their codes
      - ``origin_errors``, ``nack_errors``, ``nack_write``, ``read_error_first``,
        ``read_error_late``, ``error_ntf_all``, ``random_errors``, ``random_mixed_errors``,
