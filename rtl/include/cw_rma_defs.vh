@@ -291,14 +291,19 @@ localparam integer CW_CMP_QUEUE_DEPTH = `CW_CMP_QUEUE_DEPTH_SIZE;
 localparam integer CW_PAGE_NUM_W = 36;
 localparam integer CW_FRAME_W = 36;
 localparam integer CW_TT_SIZE_W = 32;
-// Set index width, set smaller only for proofs
+// Set index width, set smaller only for proofs and layout
 `ifndef CW_TLB_SET_W_SIZE
 `define CW_TLB_SET_W_SIZE 8
 `endif
 localparam integer CW_TLB_SET_W = `CW_TLB_SET_W_SIZE;
 localparam integer CW_TLB_SETS = 1 << CW_TLB_SET_W;
 localparam integer CW_TLB_WAYS = 4;
-localparam integer CW_TLB_WALKS = 8;
+// Table walks, set fewer only for layout. The walk number indexes the walk
+// table, so the count must be a power of two of at least 2.
+`ifndef CW_TLB_WALKS_SIZE
+`define CW_TLB_WALKS_SIZE 8
+`endif
+localparam integer CW_TLB_WALKS = `CW_TLB_WALKS_SIZE;
 localparam integer CW_TLB_CLIENTS = 4;
 localparam integer CW_TLB_CLIENT_REQ = 0;
 localparam integer CW_TLB_CLIENT_RSP = 1;
