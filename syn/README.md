@@ -15,23 +15,29 @@ the platform's register-file macros (`fakeregfile_128x64`, `fakeregfile_64x64` a
 
 ### Full design
 
-`make synth` on the whole engine of release 1.0 gives these figures before placement. The run
-took about three hours on a machine shared with layout runs, most of it in ABC's technology mapping.
+`make synth` on the whole engine of release 1.0 gives these figures before placement. The whole
+engine is mapped with ABC's area script (`ABC_AREA` in `config.mk`), because the speed script that
+the units use spent about three hours in technology mapping on an earlier revision of the design.
+With the area script the mapping took 25 minutes and the whole run 37 minutes on a machine shared
+with layout runs.
 
 | Figure | Value |
 | --- | --- |
-| Cells | 482,186, of which 73,561 flops |
+| Cells | 451,555, of which 73,291 flops |
 | Macros | 71 (58 `fakeregfile_128x64`, 7 `fakeregfile_64x64`, 6 `fakeregfile_32x46`) |
-| Worst setup slack, slow corner | +293.4 ps (11 % of the period), from the `rst_n` input to `u_ntf.u_pipe.ex_known_reg` |
-| Shortest period of the internal paths | 2,003 ps, so every register-to-register path has at least 601 ps of slack |
+| Worst setup slack, slow corner | +258.9 ps (9.9 % of the period), from the `rst_n` input to `u_reg.u_ctx.ctx_teardown[242]` |
+| Shortest period of the internal paths | 2,023 ps, so every register-to-register path has at least 581 ps of slack |
 
-The run was made from the RTL before the reduced-size defines, a pass over the comments and a
-renaming of slot indexes in `cw_cmp_rwrite`. The first two give the same netlist at the shipped
-sizes, except in `cw_gtrk`, where the shipped tag width takes a generate branch that passes the tag
-through unchanged. The renamed `cw_cmp_rwrite` was proved equal to the earlier module with Yosys
-`equiv_simple` and `equiv_induct`. The unit figures and sums below were
-measured before this release's changes to the get tracker, the notification engine, the hazard
-gate and the landing buffer.
+The worst path starts at `rst_n`, which arrives 931 ps into the cycle under the port budget (150 ps
+of latency and 781 ps of input delay). It runs through the notification engine's operation select
+(`u_ntf.op_ctx`), which gates its requests with `rst_n`, into the register block's teardown state.
+Every path that starts at a register has at least 581 ps of slack.
+
+The earlier full run, of the RTL before the shared output and queue modules, the open-write limit
+of the notification engine and the local-first register issue, was mapped with the speed script and
+gave 482,186 cells and +293.4 ps. The unit figures and sums below were measured before this
+release's changes to the get tracker, the notification engine, the hazard gate and the landing
+buffer.
 
 The flow flattens the design, so the run gives no count per unit. The units are measured one at a
 time below.
@@ -81,8 +87,9 @@ in `cw_ntf`. The other 1,314 cells are logic that the full run removes or restru
 boundaries. The top level itself adds only the gating of the completer's AW requests, and the flat
 netlist names no unit for its combinational cells, so that difference cannot be split by unit.
 
-No path is pipelined in this release, because every setup slack of the full run is over 10 % of the
-period.
+No path is pipelined in this release. Every register-to-register path of the full run has at
+least 581 ps (22 %) of setup slack. The worst path, at 9.9 %, starts at the `rst_n` input, and
+the run reports only that one input path, so other input paths under 10 % are not ruled out.
 
 ### Arrays over 4,096 bits
 
