@@ -30,7 +30,7 @@ with layout runs.
 
 The worst path starts at `rst_n`, which arrives 931 ps into the cycle under the port budget (150 ps
 of latency and 781 ps of input delay). It runs through the notification engine's operation select
-(`u_ntf.op_ctx`), which gates its requests with `rst_n`, into the register block's teardown state.
+(`u_ntf.op_ctx`), whose holdoff scanner request is gated with `rst_n`, into the register block's teardown state.
 
 The earlier full run, of the RTL before the shared output and queue modules, the open-write limit
 of the notification engine and the local-first register issue, was mapped with the speed script and
