@@ -1100,35 +1100,35 @@ Two line points are excluded.
      - 16 of 16 (100%)
      - 36 of 36 (100%)
    * - ``cmdq``
+     - 2 of 2 (100%)
      - 8 of 8 (100%)
-     - 26 of 26 (100%)
    * - ``cmp``
-     - 121 of 127 (95.3%)
-     - 224 of 230 (97.4%)
+     - 115 of 121 (95.0%)
+     - 199 of 206 (96.6%)
    * - ``common``
-     - 14 of 14 (100%)
-     - 32 of 32 (100%)
+     - 54 of 54 (100%)
+     - 108 of 108 (100%)
    * - ``db``
      - 11 of 11 (100%)
      - 19 of 20 (95.0%)
    * - ``gtrk``
-     - 57 of 57 (100%)
-     - 179 of 180 (99.4%)
+     - 58 of 58 (100%)
+     - 183 of 184 (99.5%)
    * - ``net``
-     - 38 of 39 (97.4%)
-     - 77 of 80 (96.2%)
+     - 37 of 38 (97.4%)
+     - 71 of 74 (95.9%)
    * - ``ntf``
      - 49 of 49 (100%)
-     - 112 of 114 (98.2%)
+     - 114 of 114 (100%)
    * - ``reg``
      - 120 of 120 (100%), 2 excluded
-     - 100 of 102 (98.0%)
+     - 102 of 104 (98.1%)
    * - ``req``
-     - 101 of 102 (99.0%)
-     - 145 of 146 (99.3%)
+     - 66 of 67 (98.5%)
+     - 115 of 116 (99.1%)
    * - ``rsp``
-     - 170 of 171 (99.4%)
-     - 242 of 242 (100%)
+     - 134 of 135 (99.3%)
+     - 206 of 206 (100%)
    * - ``tlb``
      - 69 of 69 (100%)
      - 106 of 106 (100%)
@@ -1136,8 +1136,8 @@ Two line points are excluded.
      - No points (wiring only)
      - No points
    * - All of ``rtl/``
-     - 774 of 783 (98.9%)
-     - 1,298 of 1,314 (98.8%)
+     - 731 of 740 (98.8%)
+     - 1,267 of 1,282 (98.8%)
 
 The points never reached include the responder's ``PAGE_CROSS`` check, which a correct origin never
 lets a request reach, the saturation of the pending interrupt count at 0xffff and of a tag's timeout
@@ -1146,8 +1146,8 @@ age, and the ``default`` arm of the completer response lane's write state machin
 Coverage counters and cover modules add no state that the design reads. The ``PERF`` lines of
 ``perf_latency``, ``perf_rate``, ``perf_bandwidth``, ``perf_ntf_latency`` and ``perf_latency_xlat``
 are identical in the builds with and without coverage. ``perf_arbiter``, whose traffic is random,
-prints different figures from the two builds (``egress_request_starve`` 18 cycles in the plain build
-and 12 with coverage, against the specification's limit of 64), and each build repeats its own
+has printed different figures from the two builds (``egress_request_starve`` 18 cycles in an earlier
+plain build and 12 with coverage, against the specification's limit of 64), and each build repeats its own
 figure exactly. Its traffic differs between the builds. The ACKs per node are 210 and 190 in the
 plain build and 189 and 211 with coverage, which points at ``random_command($urandom_range(1),
 $urandom_range(1), ...)``. The two draws are arguments of one call, whose order of evaluation is not

@@ -138,7 +138,7 @@ log). The `perf_egress_wait` tests also measure it from the pins, from the event
 packet ready, and fail above 64 cycles.
 
 `make coverage` finds 98.8% of the line points (731 of 740, 2 excluded) and 98.8% of the branch
-points (1,265 of 1,280) of `rtl/` hit by the runs of `make test`, against 90% each, and all 101
+points (1,267 of 1,282) of `rtl/` hit by the runs of `make test`, against 90% each, and all 101
 cover points of the verification plan hit. `make formal` passes 8 SymbiYosys proofs: the command
 queue, the AXI master's read IDs, the network port's egress credits and credit return, the
 completer's in-order retire and the translation unit's epochs are proved in full with pdr, and the
