@@ -1014,14 +1014,12 @@ package cw_tb_model_pkg;
       cmd = commands[id].cmd;
       commands[id].packet_seen = 1;
       commands[id].packet_order = packet_count[node]++;
+
+      // Treat a packet that ends after the teardown start as a busy tag, which may still end
+      // ABORTED. Its tag was taken before the start, and its head may have left long before.
       if (commands[id].abortable) begin
         commands[id].abortable = 0;
-        if (commands[id].ntf_kind == NTF_NONE)
-          foreach (ntf_open[node][i])
-            if (ntf_open[node][i] == id) begin
-              ntf_open[node].delete(i);
-              break;
-            end
+        teardown_busy(id);
       end
       if (verbose)
         $display("[%0d] trace node %0d request type %0h tag %0d gen %0d for command %0d", cycle, node,
@@ -2680,6 +2678,14 @@ package cw_tb_model_pkg;
       if (!response_writes[node][slot].busy)
         error($sformatf("node %0d B for idle response write slot %0d", node, slot));
       response_writes[node][slot].busy = 0;
+    endfunction
+
+    // Commands to one context whose reply has not yet left its node
+    function int replies_owed(int node, int ctx);
+      int total = 0;
+      foreach (response_expect[node][i])
+        if (commands[response_expect[node][i]].dst_ctx == ctx) total++;
+      return total;
     endfunction
 
     // Count what is still owed

@@ -836,6 +836,17 @@
     $display("[%0d] traffic with notifications and interrupts both ways", cycle);
     ntf_traffic(150, 8, 1);
     while (!drivers_idle()) tick(4);
+
+    // Let ctx 6 answer the requests already sent to it. One that arrives after the teardown start
+    // is NACKed, and the model fixed its outcome at the doorbell.
+    for (int wait_cycles = 0; model.replies_owed(node, 6) > 0; wait_cycles += 4) begin
+      if (wait_cycles > 20000) begin
+        tb_error($sformatf("node %0d ctx 6 still owes %0d replies", node,
+                           model.replies_owed(node, 6)));
+        break;
+      end
+      tick(4);
+    end
     u_switch.response_delay_from[1 - node] = 2000;
     get(node, 1 - node, 6, 6, src_page(200), dst_page(node), 256, CMP_NTF);
     tick(100);
