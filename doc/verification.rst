@@ -592,6 +592,61 @@ Tests
        ``perf_origin_latency``, ``perf_get_put_bandwidth``
      - The target measurements below.
 
+Seed soak
+---------
+
+The tests that draw random traffic, resets, teardowns or timeouts were also run on seeds that
+``regression.txt`` does not use, each run started from the ``make tb-build`` binary (no coverage)
+as a regression line would start it, for example ``build/tb/obj/Vcw_tb_top +TEST=random_mixed
++SEED=117 +verilator+seed+117 +verilator+rand+reset+2 +NODE0=17 +NODE1=3000``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tests
+     - Seeds and node numbers
+     - Runs
+     - Result
+   * - ``random_traffic``, ``random_errors``, ``random_mixed``, ``random_mixed_errors``,
+       ``xlat_random``, ``xlat_inval_race``
+     - 101 to 130, each with nodes 0 and 1, 4095 and 2730, and 17 and 3000 (seed 101 with nodes 0
+       and 1 twice)
+     - 546
+     - All passed
+   * - 46 further tests: the reset, teardown, timeout, atomic race, ring, moderation, node number,
+       walk and egress wait tests
+     - 101 (28 of them) and 102 to 121 with nodes 0 and 1, and 102 to 106 also with the two other
+       pairs (not for the two node number tests)
+     - 1,388
+     - 12 failed, all ``reset_ntf0`` or ``reset_ntf1`` (seeds 106, 108, 112, 113, 115 and 117),
+       each again on a second run
+   * - ``reset_ntf0``, ``reset_ntf1`` after the fixes below
+     - 101 to 160, and 101 to 110 also with the two other pairs
+     - 160
+     - All passed
+   * - 11 teardown tests after the fixes
+     - 101 to 115
+     - 165
+     - All passed
+   * - The six random tests of the first row after the fixes
+     - 131 to 200, and every fifth seed of ``random_mixed``, ``random_mixed_errors`` and
+       ``xlat_random`` also with the two other pairs
+     - 504
+     - All passed
+
+Both ``reset_ntf`` failures were testbench faults, and the design did what the Teardown and
+management section specifies. The first traffic phase of the test still had requests for ctx 6 of
+the reset node in the network when the test started the teardown of that context. The destination
+NACKed those that arrived after the ``TD_CMD`` write with ``CTX_DISABLED``, while the model had
+fixed their outcome at the doorbell. The test now waits until ctx 6 has answered every request sent
+to it before it starts the teardown. In the second fault a put of the torn-down context had its
+tag and had sent its header before the ``TD_CMD`` write, and its tail left after it because its
+payload reads were slow. The teardown ended it ``ABORTED`` after the tail, as a busy tag. The model
+took a command whose tail had not yet left for a queued one, which must end without a packet, so it
+expected no ``ABORTED`` entry. The model now treats such a command as a busy tag once its packet
+ends. With these fixes every line of ``regression.txt`` passed except the nine lines of its known
+issues. No design failure was found, so no seed was added to ``regression.txt``.
+
 Measurements
 ------------
 
