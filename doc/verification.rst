@@ -633,6 +633,10 @@ as a regression line would start it, for example ``build/tb/obj/Vcw_tb_top +TEST
        ``xlat_random`` also with the two other pairs
      - 504
      - All passed
+   * - The 46 further tests after the fixes
+     - 122 to 131
+     - 460
+     - All passed
 
 Both ``reset_ntf`` failures were testbench faults, and the design did what the Teardown and
 management section specifies. The first traffic phase of the test still had requests for ctx 6 of
