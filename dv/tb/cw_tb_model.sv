@@ -2191,30 +2191,6 @@ package cw_tb_model_pkg;
       ctx_enable[node][ctx] = 0;
     endfunction
 
-    // A request not yet sent to a context in teardown is refused there
-    function void expect_ctx_disabled(int id);
-      int node = commands[id].src_node;
-      int dst = commands[id].dst_node;
-      if (commands[id].outcome == OUT_ORIGIN) return;
-      if (commands[id].outcome == OUT_ACK && is_acked(id)) counts[node].ack_rx--;
-      if (commands[id].outcome != OUT_NACK) begin
-        counts[node].nack_rx++;
-        counts[dst].nack_tx++;
-        note_error(node, CW_ERR_CTX_DISABLED, commands[id].src_ctx, commands[id].cmd, 1,
-                   commands[id].dst_number, commands[id].dst_addr, id, commands[id].accept_cycle);
-      end
-      if (commands[id].writes) retire_writer(id);
-      commands[id].writes = 0;
-      commands[id].outcome = OUT_NACK;
-      commands[id].err = CW_ERR_CTX_DISABLED;
-      commands[id].abort = 0;
-      commands[id].ntf_kind = NTF_ERR;
-      commands[id].ntf_err = CW_ERR_CTX_DISABLED;
-      drop_extras(id, 1);
-      foreach (ntf_open[node][i]) if (ntf_open[node][i] == id) return;
-      ntf_open[node].push_back(id);
-    endfunction
-
     // Interrupt moderation per context
     int armed[$];
 
