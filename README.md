@@ -197,6 +197,7 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | Synthesis and gate-level checks | `make synth` of this release gives 482,186 cells, 71 macros and +293.4 ps of worst setup slack before placement (syn/README.md). The unit figures in syn/README.md, except the `cw_ntf` row, predate this release's changes to the get tracker, the notification engine, the hazard gate and the landing buffer. On that netlist `make gls-reset` passes (17 control outputs known for 64 cycles after reset, and unknown without reset), and `make gls-test` passes `imm_put` with the testbench of the synthesized revision. The RTL changes made after the run leave the netlist as it was or were proved equal (syn/README.md), but neither check has been run again on the current tree. |
 | R3-1 test windows | `r3_1_one_end_per_tag` cannot see the internal claim, B, NACK or timeout cycle from the pins. It sweeps the teardown over windows found by a measuring run and checks that each window gives both outcomes. The timeout window assumes the scanner visits tags in order. |
 | Model teardown window | For 20,000 cycles after its reply, an ended command of a torn-down context may still match an `ABORTED` entry, so the model would not catch a second outcome of a put whose ACK was already taken. |
+| Model teardown packet rule | The reference model cannot see when the origin takes a tag, so it counts a put as sent only when its tail leaves, and a put whose tail leaves after the teardown starts is taken as holding a tag that may still end `ABORTED` (`reset_ntf0` and `reset_ntf1` reach this with slow payload reads, doc/verification.rst, Seed soak). The model therefore cannot catch a command that had no tag when the teardown started and still sent a packet, which the specification forbids. |
 | Notification write error test | `ntf_msi_retry_burst` sends bursts of entries to a context that owes the MSI of a failed MSI write, and `ntf_entry_error_burst` and `ntf_entry_error_burst_count` fail one entry of a burst, without moderation and with a count threshold. The pins do not show where the engine decides the MSI of a failed entry, so the reference model keeps every placement that the specification and the pins allow, taking an entry's count as at most 32 cycles before its AWVALID. It does not place that MSI on a context with a holdoff set, and no test fails an entry there. The model also owes the repeated MSI of a failed MSI from that MSI's write rather than from its error report, which accepts an entry between the two as the one that sends it. `ntf_msi_retry_burst` checks that order from the pins instead. |
 | MSI owed across a teardown | An MSI owed after a failed MSI write is kept through a teardown of the context, so the first entry after the context is enabled again sends it. `ntf_msi_owed_teardown` checks this with no entry in flight and with the teardown's `ABORTED` entry paying the MSI. No test tears down a context that still owes the MSI of a failed entry, for which the teardown must wait. |
 | Notification engine size | The engine keeps the context, command and address of every open entry and MSI write in two 512-entry RAMs to report write errors, which adds 8 macros (`make synth`, syn/README.md). |
