@@ -145,14 +145,15 @@ completer's in-order retire and the translation unit's epochs are proved in full
 get tracker's tags (16 cycles) and the hazard table (10 cycles) are proved to a bounded depth. Both
 are described in doc/verification.rst.
 
-Synthesis of the full design for ASAP7 (`make synth`) gives 482,186 cells and 71 register-file
-macros with +293.4 ps worst setup slack (11% of the period) at the slow corner before placement, on
-a path from the `rst_n` input to a register of the notification engine, and every array over 4,096
-bits in macros. Each unit is also synthesized alone (`make synth CW_UNIT=<unit>`), and the get
-tracker is the largest at 127,228 cells. The per-unit table and the array audit are in
+Synthesis of the full design for ASAP7 (`make synth`) gives 451,555 cells and 71 register-file
+macros with +258.9 ps worst setup slack (9.9% of the period) at the slow corner before placement,
+on a path from the `rst_n` input, and every register-to-register path has at least 581 ps. Its 71
+macros are exactly those of the array audit in syn/README.md. The whole engine is mapped with ABC's area script, which took
+25 minutes where the speed script took about three hours on an earlier revision. Each unit is also synthesized alone
+(`make synth CW_UNIT=<unit>`). The per-unit table and the array audit are in
 [syn/README.md](syn/README.md). On this netlist `make gls-reset` sees every control output known
-after reset in Icarus, and unknown without reset. `make gls-test` runs `imm_put` on the flattened
-netlist in Verilator and passes.
+after reset in Icarus, and unknown without reset, and `make gls-test` runs `imm_put` on the
+flattened netlist in Verilator and passes.
 
 The layout is run unit by unit from one configuration and constraint file (`make pnr`), because the
 full design is past the 40,000 cells up to which the specification takes a block whole. Six units
@@ -261,18 +262,20 @@ The PERF figures of `perf_latency`, `perf_rate`, `perf_bandwidth`, `perf_ntf_lat
 differ (see the known issues).
 
 `bash .ci/run`, which runs `make ci`, was timed on a clean clone with an empty HOME, held to 2
-cores with `taskset -c 6,7`, while a layout and other runs used the other cores of the machine. It passed in 55.8
-minutes, against the 60 minutes required on a 2-core machine. The `[ci]` lines of its log give the
-stages:
+cores with `taskset -c 6,7`, while layouts used the other cores of the machine. It passed in 36.0
+minutes, against the 60 minutes required on a 2-core machine. The run was made before the last
+changes to the documents and the removal of an unused function of the reference model. Its 200
+two-node runs gave 6 failures, all listed below, and the 7 runs of `make tb-param-test` passed. The
+`[ci]` lines of its log give the stages:
 
 | Stage | Minutes |
 | --- | --- |
-| `make lint` | 0.4 |
-| `make elab` | 0.3 |
-| `make test`, with the coverage builds, the renumbered runs and `make tb-param-test` | 29.9 |
-| `make coverage` | 0.3 |
-| `make formal` | 1.1 |
-| `make mutants`, 30 rows | 23.8 |
+| `make lint` | 0.3 |
+| `make elab` | 0.2 |
+| `make test`, with the coverage builds, the renumbered runs and `make tb-param-test` | 18.9 |
+| `make coverage` | 0.1 |
+| `make formal` | 0.5 |
+| `make mutants`, 30 rows | 15.9 |
 
 
 The flow uses Verilator 5.052, slang, Yosys with read_slang and its ABC (`yosys-abc`), SymbiYosys

@@ -157,7 +157,7 @@ it is given on the command line.
 
 | Unit | Define | Shipped | Reduced | Sets |
 | --- | --- | --- | --- | --- |
-| `cw_gtrk` | `CW_TAG_INDEX_W_SIZE` | 8 | 4 | Tags held, as a power of two (256 and 16) |
+| `cw_gtrk` | `CW_TAG_INDEX_W_SIZE` | 8 | 3 | Tags held, as a power of two (256 and 8) |
 | `cw_cmp` | `CW_CMP_SLOTS_SIZE` | 64 | 2 | Request lane operation slots and B FIFO places |
 | | `CW_CMP_QUEUE_DEPTH_SIZE` | 64 | 2 | Operation queue and destination lookup queue |
 | | `CW_CMPRSP_BEATS_SIZE` | 6 | 2 | Response lane payload beat FIFO |
@@ -208,7 +208,7 @@ you measure another size.
 
 | Unit | Cells, shipped | Cells, reduced | Macros, reduced | Worst setup slack (ps) |
 | --- | --- | --- | --- | --- |
-| `cw_gtrk` | 127,228 | 29,485 | none | +111.1 |
+| `cw_gtrk` | 127,228 | 18,621 | none | +189.9 |
 | `cw_cmp` | 66,935 | 31,404 | none | +696.7 |
 | `cw_rsp` | 77,716 | 46,468 | 6 `fakeregfile_32x46` | +608.1 |
 | `cw_req` | 60,412 | 27,405 | 6 `fakeregfile_32x46` | +452.9 |
@@ -217,9 +217,9 @@ you measure another size.
 With the same RTL, the earlier reduced sizes gave 31,712 cells in `cw_req` (8 slots, 4-place
 queues) and 39,568 in `cw_cmp` (4 operation slots, 32-place queues, 4 write slots).
 
-`cw_gtrk` can also be laid out with 8 tags. With `CW_TAG_INDEX_W_SIZE=3` it has 18,621 cells and
-+189.9 ps of slack (`make synth CW_UNIT=gtrk CW_REDUCED=1 CW_PNR_DEFINES_gtrk=-DCW_TAG_INDEX_W_SIZE=3`).
-`config.mk` keeps 16 tags, the size of the `cw_gtrk` layout in the Layout results.
+`cw_gtrk` is laid out with 8 tags to shorten its run. At 16 tags, the size of its earlier layout,
+it has 29,485 cells and +111.1 ps of slack (`make synth CW_UNIT=gtrk CW_REDUCED=1
+CW_PNR_DEFINES_gtrk=-DCW_TAG_INDEX_W_SIZE=4`).
 
 The worst path of the reduced `cw_gtrk` runs from the `wdone_tag` input through the end of a get
 to the `ntf_ctx` output, so both port delays of 781 ps apply to it. The shipped `cw_rsp` count was
@@ -242,7 +242,7 @@ An array that stays over 4,096 bits is still built from macros, but the wrapper 
 depth, so a shallower array can take a smaller macro than the shipped one. The landing buffer (32 x
 256), the reorder buffer (32 x 256) and the TLB entry array (16 x 312) are built from
 `fakeregfile_32x46`, and the entry array uses half the depth of each macro. The completer operation
-queue (2 x 143) and the get tracker's descriptor and old-value arrays at 16 tags fall under 4,096
+queue (2 x 143) and the get tracker's descriptor and old-value arrays at 8 tags fall under 4,096
 bits and are kept in flops.
 
 A reduced unit keeps the width of every datapath, so adders, rotators, address compares and header
@@ -251,7 +251,7 @@ and the paths that the reduced run does not time at their shipped depth are thes
 
 | Unit | Paths not timed at shipped depth |
 | --- | --- |
-| `cw_gtrk` | The teardown check of every tag's context (the shipped worst path, `td_ctx` to `td_tags_clear`), the claim check and the reservation, byte and generation updates, which select among 16 tags instead of 256, the free-tag and end-stage picks, and the reads of the descriptor and old-value macros |
+| `cw_gtrk` | The teardown check of every tag's context (the shipped worst path, `td_ctx` to `td_tags_clear`), the claim check and the reservation, byte and generation updates, which select among 8 tags instead of 256, the free-tag and end-stage picks, and the reads of the descriptor and old-value macros |
 | `cw_cmp` | Slot allocation, retirement and the B FIFO (2 slots instead of 64), the write slot pick (2 instead of 16), and the operation and lookup queues at 2 places, with the operation queue in flops instead of macros |
 | `cw_rsp` | The completer write gate, which compares each AW with 2 hazard entries instead of 8 (the shipped worst path, `cw_awaddr` to `cw_awblock`), the atomic entry picks, and the landing slot picks over 4 slots instead of 16 |
 | `cw_req` | The command queue write and read selects over 2 places instead of 16 (the shipped worst path ends in `u_seq.u_cmd_fifo.data_reg`), and the slot allocation and release walk over 4 slots instead of 32 |
@@ -262,7 +262,7 @@ logic is checked against the same 1,042 ps budget as in the shipped run.
 
 ## Layout
 
-The full design synthesizes to about 482,000 cells, which is past the 40,000 cells up to which the
+The full design synthesizes to about 452,000 cells, which is past the 40,000 cells up to which the
 specification takes a block whole, so the layout is done unit by unit. Six of the
 units under 40,000 cells keep their full size, and `cw_gtrk`, `cw_req`, `cw_cmp`, `cw_rsp` and
 `cw_tlb` are laid out at the reduced sizes above.
