@@ -419,9 +419,10 @@ longer exist in a flat netlist. The flattened netlist gets the three top-level p
 their synthesized values (`DB_ID_W` 8, `PARTNER_REQ_FLITS` 64, `PARTNER_RSP_FLITS` 16) so that the
 testbench can instantiate it, and a testbench that sets other values will not match the netlist.
 
-Both checks pass on the netlist of the full run above (482,186 cells). `make gls-test` ran
-`imm_put` seed 1 on it with the testbench of the synthesized revision: 135 commands accepted and
-270 packets checked against the reference model, and both memory images match. The Verilator build
-of the flattened netlist took 44 minutes on 2 threads of a loaded machine and 8.8 GB of memory, and
-the test itself 22 seconds. The later changes to the RTL are described under Full design, and the
-testbench has gained tests since, so `make gls-test` has not been run on the current tree.
+Both checks pass on the netlist of the full run above (451,555 cells). `make gls-reset` saw the 17
+control outputs known for 64 cycles after reset and 960 unknown values without reset. `make
+gls-test` ran `imm_put` seed 1 on it: 135 commands accepted and 270 packets checked against the
+reference model, and both memory images match. The Verilator build of the flattened netlist took
+16 minutes on 2 threads of a loaded machine and about 10 GB of memory, and the test itself 17
+seconds. The testbench was that of the synthesized revision, which lacks the later fixes to the
+reference model's teardown rules and the added register test, and neither touches `imm_put`.
