@@ -194,8 +194,7 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | Gate tests against the old gate | `gate_sweep` and `gate_same_word` also passed when run by hand on the earlier gate, which counted a write as outstanding only from its AW handshake, so they check the exact gate under their traffic but do not reproduce review case R3-2 from the pins. Of the regression, only `random_mixed` seed 2 reached an atomic inserted between a write's check and its AW handshake, where the hazard checker's `a_read_req_drained` caught the old counting. No test forces an atomic's insert into the cycle of a slot's last B, where the earlier gate could hold the atomic forever, and the proofs state safety only (doc/design_review.rst, R3-2). |
 | Request-lane gate tracking | The hazard entries keep a count of the request lane's writes in pass order rather than a per-slot snapshot, which is exact because that lane's writes share one AXI ID and their B responses return in order. |
 | Origin-side latency under load | The origin figures above are taken on an idle engine, as the specification states them. The monitor `cw_origin_perf_chk` pairs a response with the next write of its write client, so its figures in busy runs (up to 281 cycles in `xlat_random`, `make test`) are not latencies, and no limit is asserted under load. |
-| Timing of the fast get completion | A get's held entry goes from the response lane's write-done register through the hold lookup and the tag state into the notification arbiter in one cycle. The full design synthesized before placement (`make synth`) has a shortest internal period of 2,003 ps, so that path, like every register-to-register path, has at least 601 ps of slack at the slow corner. The layout of the reduced `cw_gtrk` (`make pnr CW_UNIT=gtrk`, on the RTL before the shared context match) times the tracker's part of it, from the `wdone_tag` input to the `ntf_entry` output, with +12.3 ps at the slow corner under the 781 ps port delays at both ends. That run selects among 16 tags instead of 256, so the shipped tracker's part is deeper, and the whole path across the units has not been timed after placement. |
-| Synthesis and gate-level checks | `make synth` of this release gives 482,186 cells, 71 macros and +293.4 ps of worst setup slack before placement (syn/README.md). The unit figures in syn/README.md, except the `cw_ntf` row, predate this release's changes to the get tracker, the notification engine, the hazard gate and the landing buffer. On that netlist `make gls-reset` passes (17 control outputs known for 64 cycles after reset, and unknown without reset), and `make gls-test` passes `imm_put` with the testbench of the synthesized revision. The RTL changes made after the run leave the netlist as it was or were proved equal (syn/README.md), but neither check has been run again on the current tree. |
+| Timing of the fast get completion | A get's held entry goes from the response lane's write-done register through the hold lookup and the tag state into the notification arbiter in one cycle. The full design synthesized before placement (`make synth`) has a shortest internal period of 2,023 ps, so that path, like every register-to-register path, has at least 581 ps of slack at the slow corner. The layout of the reduced `cw_gtrk` (`make pnr CW_UNIT=gtrk`) times the tracker's part of it, from the `wdone_tag` input to the `ntf_entry` output, with +33.5 ps at the slow corner under the 781 ps port delays at both ends. That run selects among 8 tags instead of 256, so the shipped tracker's part is deeper (an earlier run at 16 tags had +12.3 ps), and the whole path across the units has not been timed after placement. |
 | R3-1 test windows | `r3_1_one_end_per_tag` cannot see the internal claim, B, NACK or timeout cycle from the pins. It sweeps the teardown over windows found by a measuring run and checks that each window gives both outcomes. The timeout window assumes the scanner visits tags in order. |
 | Model teardown window | For 20,000 cycles after its reply, an ended command of a torn-down context may still match an `ABORTED` entry, so the model would not catch a second outcome of a put whose ACK was already taken. |
 | Model teardown packet rule | The reference model cannot see when the origin takes a tag, so it counts a put as sent only when its tail leaves, and a put whose tail leaves after the teardown starts is taken as holding a tag that may still end `ABORTED` (`reset_ntf0` and `reset_ntf1` reach this with slow payload reads, doc/verification.rst, Seed soak). The model therefore cannot catch a command that had no tag when the teardown started and still sent a packet, which the specification forbids. |
