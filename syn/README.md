@@ -296,48 +296,50 @@ command that took a minute or more.
 
 ### Results
 
-The table gives the units that have been laid out to the end with the current RTL and this
-configuration, as printed by `make pnr-summary` (`make pnr CW_UNIT=<unit>`). `cw_gtrk` is at its
-reduced size (`CW_REDUCED=1`, 16 tags), and the others are at full size. The machine was shared
-with other jobs, so the minutes vary between runs of the same unit.
+The first table gives the units laid out to the end with the netlist of the current RTL and this
+configuration, as printed by `make pnr-summary` (`make pnr CW_UNIT=<unit>`). `cw_db` and `cw_axm`
+were laid out before a renaming of identifiers, which `make same-netlist` showed to leave their
+netlists as they were. The reduced units are at the sizes of Reduced sizes (`CW_REDUCED=1`). The
+minutes include the time a run was held before detailed routing so that at most two runs routed at
+once, and the machine was shared with other jobs, so they vary between runs of the same unit.
 
 | Unit | Cells after synthesis | Cells in layout | Port latency (ps) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Routed | Router DRC | Minutes | Cores |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `cw_db` | 4,857 | 6,386 | 150 | 709.4 | 89.8 | 896.8 | 4.2 | yes | 0 | 48.0 | 2 |
-| `cw_cmdq` | 4,327 | 5,997 (12 macros) | 150 | 1,038.9 | 75.5 | 1,353.3 | 16.8 | yes | 0 | 49.5 | 2 |
+| `cw_cmdq` | 4,579 | 5,702 (12 macros) | 150 | 994.7 | 83.6 | 1,318.7 | 11.7 | yes | 0 | 31.5 | 2 |
+| `cw_gtrk`, reduced | 18,621 | 18,079 | 150 | 33.5 | 65.6 | 541.3 | 2.7 | yes | 0 | 62.1 | 2 |
+| `cw_axm` | 8,929 | 11,386 | 150 | 623.6 | 70.8 | 857.7 | 0.2 | yes | 0 | 46.6 | 2 |
+| `cw_tlb`, reduced | 18,958 | 18,972 (7 macros) | 150 | 270.2 | 71.7 | 698.1 | 25.8 | yes | 0 | 116.5 | 2 |
+| `cw_req`, reduced | 27,405 | 32,346 (6 macros) | 150 | 277.9 | 66.3 | 651.1 | 29.8 | yes | 0 | 114.5 | 2 |
+
+These units passed on earlier RTL and have not been laid out again since the change named.
+
+| Unit | Cells after synthesis | Cells in layout | Port latency (ps) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Routed | Router DRC | Minutes | Cores |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `cw_reg` | 22,371 | 22,687 | 150 | 937.7 | 55.9 | 1,290.1 | 14.8 | yes | 0 | 83.3 | 3 |
 | `cw_ntf` | 22,672 | 25,859 (14 macros) | 150 | 71.0 | 94.7 | 585.5 | 26.9 | yes | 0 | 138.4 | 2 |
-| `cw_gtrk`, reduced | 30,027 | 29,804 | 150 | 12.3 | 84.3 | 524.1 | 36.4 | yes | 0 | 92.8 | 3 |
-| `cw_axm` | 8,929 | 11,386 | 150 | 623.6 | 70.8 | 857.7 | 0.2 | yes | 0 | 46.6 | 2 |
 
-The worst setup path of `cw_ntf` and `cw_gtrk` runs from an input straight to an output (`rst_n`
-to `td_idle`, and `wdone_tag` through the end of a get to `ntf_entry`), so it is given both port
-delays of 781 ps and has 1,042 ps for its logic. The worst register path has 568.4 ps of slack in
-`cw_ntf` and 381.5 ps in `cw_gtrk` at the slow corner. The reduced `cw_gtrk` selects among 16 tags
-where the shipped unit selects among 256, so its `wdone_tag` to `ntf_entry` path is shallower than
-the shipped one (see Reduced sizes). The worst hold path at the fast corner ends at an output in
-`cw_db`, `cw_cmdq`, `cw_reg` (`ctx_priv[207]`), `cw_axm` (`m_rd_data[251]`, with 0.2 ps) and `cw_gtrk`
-(`clm_res_addr[30]`), and at a macro of the ring table in `cw_ntf`.
+The `cw_ntf` row is of the RTL before its intake check counted the operation in the execute
+stage, which adds a 10-bit increment ahead of two compares. The `cw_reg` row is of the RTL
+before local accesses to global registers were issued without arbitration.
 
-The register trees at the slow corner are 141 ps to 164 ps in `cw_db`, 159 ps to 220 ps in
-`cw_cmdq`, 219 ps to 253 ps in `cw_reg`, 171 ps to 196 ps in `cw_axm`, 227 ps to 307 ps in `cw_ntf` (the longest branch ends at a
-macro's read clock) and 268 ps to 308 ps in `cw_gtrk`, against the 150 ps of port latency that every
-one of these units uses (see Constraints).
+The worst setup path of `cw_gtrk` runs from the `wdone_tag` input through the end of a get to the
+`ntf_entry` output, so it is given both port delays of 781 ps and has 1,042 ps for its logic. The
+reduced `cw_gtrk` selects among 8 tags where the shipped unit selects among 256, so that path is
+shallower than the shipped one (see Reduced sizes). An earlier run at 16 tags, before the shared
+context match, had +12.3 ps on the same path. The worst setup path of `cw_req` runs from the
+`ctx_teardown` input to the `tag_take` output, and that of `cw_ntf` from `rst_n` to `td_idle`.
+Detailed routing peaked at 4.2 GB in `cw_cmdq`, 6.4 GB in `cw_gtrk`, 6.8 GB in `cw_tlb` and
+9.7 GB in `cw_req`.
 
-The `cw_gtrk` run was stopped by the kernel for lack of memory 3.7 minutes into detailed routing,
-while two other layouts ran, and was continued from its global routing result with `PNR_RESUME=1`
-(see Layout). Its minutes are the sum of the stages in `stages.txt`, without the stopped attempt.
-
-These units have not been laid out to the end with the current RTL, because the runs above took the
-memory and cores of the machine. The detailed routing of `cw_ntf` and `cw_gtrk` peaked at 10.3 GB
-and 10.2 GB.
+These units have not been laid out to the end with the current RTL.
 
 | Unit | State |
 | --- | --- |
-| `cw_net` | Not finished. An earlier run with 350 ps of port latency passed clock tree synthesis, the hold repair after global routing and global routing, and was stopped in detailed routing when its machine was shut down. |
-| `cw_tlb` | Not laid out at its reduced size. A full-size run reached the second pass of detailed routing with 1,430 violations after 209 minutes on 3 cores, and was stopped for lack of memory at 13.6 GB. |
-| `cw_req` | Not finished at its reduced size. A run at the earlier reduced size (8 slots, 4-place queues) was in detailed routing when these notes were written. |
-| `cw_cmp`, `cw_rsp` | Not started at their reduced sizes. The reduced `cw_rsp` has 46,468 cells, over the 40,000 of one run (see Reduced sizes). |
+| `cw_net` | Not finished in three runs. The first, with 150 ps of port latency, stopped at clock tree synthesis (RSZ-0060). The second, with 350 ps, passed clock tree synthesis, the hold repair after global routing and global routing, and was stopped in detailed routing when its machine was shut down. The third, on the RTL of this release, passed the same stages, and its detailed routing was stopped after the first pass (11,568 violations, 12.5 GB on 3 cores) to let the smaller units route. |
+| `cw_reg` | The row above is of the RTL before local accesses to global registers were issued without arbitration. The run on the current RTL was in detailed routing when these notes were written. |
+| `cw_cmp` | Not finished at its reduced size. Its run was in detailed routing when these notes were written. |
+| `cw_rsp` | Not started. The reduced `cw_rsp` has 46,468 cells, over the 40,000 of one run (see Reduced sizes). |
 
 ### Run time
 
