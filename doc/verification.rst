@@ -648,8 +648,8 @@ tag and had sent its header before the ``TD_CMD`` write, and its tail left after
 payload reads were slow. The teardown ended it ``ABORTED`` after the tail, as a busy tag. The model
 took a command whose tail had not yet left for a queued one, which must end without a packet, so it
 expected no ``ABORTED`` entry. The model now treats such a command as a busy tag once its packet
-ends. With these fixes every line of ``regression.txt`` passed except the nine lines of its known
-issues. No design failure was found, so no seed was added to ``regression.txt``.
+ends. With these fixes every line of ``regression.txt`` passed except the nine lines that were then
+known failures, three of which the notification intake and register issue fixes have since cleared. No design failure was found, so no seed was added to ``regression.txt``.
 
 Measurements
 ------------
