@@ -163,7 +163,7 @@ width, and so is `cw_tlb`, because of the run time and memory of its full-size l
 (syn/README.md, Reduced sizes). A unit passes when every net is routed, the router leaves no DRC
 violation and setup and hold slack are positive at the slow (WC) and fast (BC) corners at 384 MHz.
 The figures are printed by `make pnr-summary` after `make pnr CW_UNIT=<unit>`. Of the eleven units,
-six pass with the netlist of the current RTL, `cw_ntf` and `cw_reg` passed before a later change to their RTL,
+seven pass with the netlist of the current RTL, `cw_ntf` and `cw_reg` passed before a later change to their RTL,
 and the rest are listed in the known issues (Layout).
 
 | Unit | Size | Cells in layout | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Routed, DRC | Result |
@@ -177,7 +177,7 @@ and the rest are listed in the known issues (Layout).
 | `cw_net` | full | | | | | | | not finished |
 | `cw_tlb` | reduced, 16 sets, 2 walks | 18,972 and 7 macros | 270.2 | 71.7 | 698.1 | 25.8 | yes, 0 | pass |
 | `cw_req` | reduced, 4 slots | 32,346 and 6 macros | 277.9 | 66.3 | 651.1 | 29.8 | yes, 0 | pass |
-| `cw_cmp` | reduced, 2 slots | | | | | | | not finished |
+| `cw_cmp` | reduced, 2 slots | 36,153 | 546.3 | 62.8 | 804.6 | 28.9 | yes, 0 | pass |
 | `cw_rsp` | reduced | | | | | | | not laid out, 46,468 cells after synthesis |
 
 ## Known issues
@@ -212,7 +212,7 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | Same-cycle register rules | The pins show neither the cycle in which an event takes effect in the engine nor that of a register write. `rules_counter_clear`, `rules_err_clear`, `rules_capture_priority`, `rules_td_end` and `rules_inv_done` therefore sweep the write, or the second error, one cycle at a time across the event, and check that every run gives an outcome the specification allows, that the earliest and latest runs give the two outcomes in the right order and that the outcome changes once. An engine that resolved the shared cycle the other way would only move that change by one cycle, so the counter clear, the `ERR_INFO` clear, the capture priority and the `INV_STATUS` done bit are not checked in that one cycle. `rules_td_end` requires its `CTX_CTRL` and `TD_STATUS` sweeps to change at the same pin gap, which assumes that both registers take a write the same number of cycles after its handshake. `rules_done_read` places one status read at each cycle around the same ends, and the done bit must survive it. A read of `INV_STATUS` in one cycle at the end of an invalidation shows neither busy nor done, which the specification neither allows nor forbids. |
 | Review tests that cannot force their case | `dr3_timeout_walk_in_flight` cannot make a new get take the tag while its chunk's write is reserved, because the tag pool would have to wrap during the walk. An early free would show as an early `TIMEOUT` entry, which the test checks. `dr4_poison_second_fault` cannot choose whether the write error's B comes before the abort flit, and it sets the expected NACK code itself, because the reference model predicts a read error for every poisoned put. The translation counterexamples at the top level are lined up from the pins and cannot force the exact cycle of each event. |
 | Get tracker size | Every per-tag counter is a flop. The timeout age and a copy of each tag's source context are flops too, rather than fields of the tag table RAM, because the age has three writers and the teardown check reads every tag's context at once (doc/architecture.rst, syn/README.md). Synthesized alone, before this release's changes to the tracker, the unit had 127,228 cells (`make synth CW_UNIT=gtrk`), most of them these counters and their selection logic. |
-| Layout | Release 1.0 has not passed `make pnr` as a whole, and the table above gives the state of each unit. `cw_net` (full size) has not been laid out to the end in three runs. The first, with 150 ps of port clock latency, stopped at clock tree synthesis with hold repair out of buffers (RSZ-0060). Its tree is 330 ps to 394 ps at the slow corner, so `syn/config.mk` gives it 350 ps, and the second run passed clock tree synthesis and global routing before its machine was shut down. The third, on the RTL of this release, passed both again, and its detailed routing, which had 11,568 violations after the first pass and held 12.5 GB on 3 cores, was stopped so that four smaller units could route within the machine's 23 GB. The reduced `cw_rsp` is over 40,000 cells (next row) and has not been started. The reduced `cw_cmp` (31,404 cells after synthesis) was still in detailed routing when these figures were taken. `cw_reg` passed before local accesses to global registers were issued without arbitration, and its run on the current RTL was still in detailed routing when these figures were taken. `cw_ntf` passed before its intake check counted the operation in the execute stage, which adds a 10-bit increment ahead of two compares, and has not been run again. `cw_db` and `cw_axm` were laid out on RTL whose netlist `make same-netlist` showed equal to the current one once the renamed identifiers were mapped. The paths between units are timed only in the synthesis of the full design, before placement. |
+| Layout | Release 1.0 has not passed `make pnr` as a whole, and the table above gives the state of each unit. `cw_net` (full size) has not been laid out to the end in three runs. The first, with 150 ps of port clock latency, stopped at clock tree synthesis with hold repair out of buffers (RSZ-0060). Its tree is 330 ps to 394 ps at the slow corner, so `syn/config.mk` gives it 350 ps, and the second run passed clock tree synthesis and global routing before its machine was shut down. The third, on the RTL of this release, passed both again, and its detailed routing, which had 11,568 violations after the first pass and held 12.5 GB on 3 cores, was stopped so that four smaller units could route within the machine's 23 GB. The reduced `cw_rsp` is over 40,000 cells (next row) and has not been started. `cw_reg` passed before local accesses to global registers were issued without arbitration, and its run on the current RTL was still in detailed routing when these figures were taken. `cw_ntf` passed before its intake check counted the operation in the execute stage, which adds a 10-bit increment ahead of two compares, and has not been run again. `cw_db` and `cw_axm` were laid out on RTL whose netlist `make same-netlist` showed equal to the current one once the renamed identifiers were mapped. The paths between units are timed only in the synthesis of the full design, before placement. |
 | Port clock latency of a unit run | One latency serves both corners and both directions. A larger latency adds to input hold slack what it takes from output hold slack, because the 0 ps output minimum delay moves with the virtual edge. `cw_net`'s tree is about 231 ps at the fast corner against its 350 ps latency, so its input hold is checked optimistically and its outputs took 626 hold buffers, and the trees of `cw_reg` (219 ps to 253 ps), `cw_ntf` (227 ps to 307 ps) and the reduced `cw_gtrk` (268 ps to 308 ps) against 150 ps make their output hold optimistic. These figures come from the unit runs of `make pnr`. The port paths must be checked again at the top level. |
 | Reduced `cw_rsp` size | At its reduced size (`make synth CW_UNIT=rsp CW_REDUCED=1`) the responder still has 46,468 cells, over the 40,000 of one layout run. Its counts are at 2 to 4 entries already, and the rest is the get output's rotation and a 2-entry atomic FIFO of whole flits, which do not scale with a count. |
 | 4,096 nodes at the top level | The testbench has two nodes, so no test runs traffic among three or more. `nodes_4095_2730` and `nodes_0_4095` renumber the two nodes through `NODE_ID` and run every command with every notification both ways and in loopback, then 120 random commands, and the node fields of every packet and entry, a remote `NODE_ID` and `ERR_NODE` must carry the new numbers. `nodes_absent` sends every command to three numbers that neither node has. The specification gives no rule for such a packet, so the switch model drops it and the test expects `TIMEOUT`. `+NODE0=<n>` and `+NODE1=<n>` renumber any test. The tests that build headers or check node fields by hand take the numbers of the run, and `make test` runs them a second time with `+NODE0=4095 +NODE1=2730` (doc/verification.rst). Every other test runs on nodes 0 and 1. Apart from the stale replies that `first_cycle` and `first_cycle_get` place on a node's ingress in its first cycle after reset, while its `NODE_ID` still reads 0, no regression test sends a packet whose destination node differs from the receiver's `NODE_ID`, for which the specification gives no rule either. The engine takes such a packet as its own, which was seen when the requests of `release_unsupported` were addressed to node 1 on a node numbered 4095. |

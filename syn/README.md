@@ -311,6 +311,7 @@ once, and the machine was shared with other jobs, so they vary between runs of t
 | `cw_axm` | 8,929 | 11,386 | 150 | 623.6 | 70.8 | 857.7 | 0.2 | yes | 0 | 46.6 | 2 |
 | `cw_tlb`, reduced | 18,958 | 18,972 (7 macros) | 150 | 270.2 | 71.7 | 698.1 | 25.8 | yes | 0 | 116.5 | 2 |
 | `cw_req`, reduced | 27,405 | 32,346 (6 macros) | 150 | 277.9 | 66.3 | 651.1 | 29.8 | yes | 0 | 114.5 | 2 |
+| `cw_cmp`, reduced | 31,404 | 36,153 | 150 | 546.3 | 62.8 | 804.6 | 28.9 | yes | 0 | 156.2 | 2 |
 
 These units passed on earlier RTL and have not been laid out again since the change named.
 
@@ -330,7 +331,7 @@ shallower than the shipped one (see Reduced sizes). An earlier run at 16 tags, b
 context match, had +12.3 ps on the same path. The worst setup path of `cw_req` runs from the
 `ctx_teardown` input to the `tag_take` output, and that of `cw_ntf` from `rst_n` to `td_idle`.
 Detailed routing peaked at 4.2 GB in `cw_cmdq`, 6.4 GB in `cw_gtrk`, 6.8 GB in `cw_tlb` and
-9.7 GB in `cw_req`.
+9.7 GB in `cw_req` and 10.8 GB in `cw_cmp`.
 
 These units have not been laid out to the end with the current RTL.
 
@@ -338,7 +339,6 @@ These units have not been laid out to the end with the current RTL.
 | --- | --- |
 | `cw_net` | Not finished in three runs. The first, with 150 ps of port latency, stopped at clock tree synthesis (RSZ-0060). The second, with 350 ps, passed clock tree synthesis, the hold repair after global routing and global routing, and was stopped in detailed routing when its machine was shut down. The third, on the RTL of this release, passed the same stages, and its detailed routing was stopped after the first pass (11,568 violations, 12.5 GB on 3 cores) to let the smaller units route. |
 | `cw_reg` | The row above is of the RTL before local accesses to global registers were issued without arbitration. The run on the current RTL was in detailed routing when these notes were written. |
-| `cw_cmp` | Not finished at its reduced size. Its run was in detailed routing when these notes were written. |
 | `cw_rsp` | Not started. The reduced `cw_rsp` has 46,468 cells, over the 40,000 of one run (see Reduced sizes). |
 
 ### Run time
