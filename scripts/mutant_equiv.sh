@@ -32,14 +32,17 @@ fi
 
 # Write the Yosys commands of one side. The boxed submodules become ports, so both sides share
 # their outputs and compare their inputs. Enables and resets are unmapped before the registers
-# are cut, because a cut register would otherwise hide a changed reset value.
+# are cut, because a cut register would otherwise hide a changed reset value. A box derived at
+# its instance parameters is named \$paramod..., so it is taken out of the internal cell types.
 side() {
+    local internal="t:\$* t:\$paramod* %d"
     section "$1"
+    echo "write_json $out/$1.json"
     echo "memory_map"
     echo "async2sync"
     echo "dffunmap"
-    echo "select -assert-none t:\$*ff* t:\$*latch* %u t:\$dff %d"
-    echo "expose -evert c:* t:\$* %d"
+    echo "select -assert-none t:\$*ff* t:\$*latch* %u $internal %i t:\$dff %d"
+    echo "expose -evert c:* $internal %d"
     if [ -n "$kept" ]; then
         echo "select -set kept $kept_set"
         echo "select -list @kept"
@@ -77,6 +80,18 @@ if ! TMPDIR=/tmp "$yosys" -q -l "$out/miter.log" "$out/miter.ys" >/dev/null 2>&1
     echo "equiv: FAIL, Yosys could not build the miter: $(grep -m1 ERROR "$out/miter.log")"
     exit 1
 fi
+
+# Refuse a box whose ports are not at the widths of its instance, because the high bits of a
+# wider instance port would go unchecked
+for name in gold gate; do
+    if ! python3 "$(dirname "$0")/box_widths.py" "$out/$name.json" >"$out/$name-boxes.log"; then
+        echo "equiv: FAIL, the $name side boxes a port at another width than its instance:"
+        grep -v ' boxed cells, ' "$out/$name-boxes.log" | head -n 5
+        exit 1
+    fi
+    echo "equiv: $name side, $(tail -n 1 "$out/$name-boxes.log")"
+done
+
 header=$(head -n 1 "$out/miter.aig")
 echo "equiv: miter $header (aig M I L O A), kept registers: $(echo ${kept:-none})"
 

@@ -1,16 +1,20 @@
 # Mutant 21, reset value of the planner's last-packet flag
 
-# Box the FIFO and the flit output, which are the same on both sides
+# Box the FIFO and the flit output, which are the same on both sides. Derive them at the parameters
+# of the instances first, because a box read with -lib keeps its default port
+# widths, and only the low bits of a wider port would be compared.
 [gold]
-read_verilog -Irtl/include -lib rtl/common/cw_fifo.v
-read_verilog -Irtl/include -lib rtl/common/cw_flit_out.v
+read_verilog -Irtl/include rtl/common/cw_fifo.v rtl/common/cw_flit_out.v
 read_verilog -Irtl/include gold/rtl/rsp/cw_rsp_get_out.v
+hierarchy -top cw_rsp_get_out
+blackbox A:top %n
 prep -top cw_rsp_get_out
 
 [gate]
-read_verilog -Irtl/include -lib rtl/common/cw_fifo.v
-read_verilog -Irtl/include -lib rtl/common/cw_flit_out.v
+read_verilog -Irtl/include rtl/common/cw_fifo.v rtl/common/cw_flit_out.v
 read_verilog -Irtl/include rtl/rsp/cw_rsp_get_out.v
+hierarchy -top cw_rsp_get_out
+blackbox A:top %n
 prep -top cw_rsp_get_out
 
 # Keep the planner state, its valid flag, the last-packet flag and the packet

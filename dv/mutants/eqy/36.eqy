@@ -1,14 +1,20 @@
 # Mutant 36, zero extension of the ring size read
 
-# Box the state RAM, which is the same on both sides
+# Box the state RAM, which is the same on both sides. Derive it at the parameters
+# of its instance first, because a box read with -lib keeps its default port
+# widths, and only the low bits of a wider port would be compared.
 [gold]
-read_verilog -Irtl/include -lib rtl/common/cw_ram_1r1w.v
+read_verilog -Irtl/include rtl/common/cw_ram_1r1w.v
 read_verilog -Irtl/include gold/rtl/ntf/cw_ntf_pipe.v
+hierarchy -top cw_ntf_pipe
+blackbox A:top %n
 prep -top cw_ntf_pipe
 
 [gate]
-read_verilog -Irtl/include -lib rtl/common/cw_ram_1r1w.v
+read_verilog -Irtl/include rtl/common/cw_ram_1r1w.v
 read_verilog -Irtl/include rtl/ntf/cw_ntf_pipe.v
+hierarchy -top cw_ntf_pipe
+blackbox A:top %n
 prep -top cw_ntf_pipe
 
 # Prove each bus as one partition
