@@ -222,7 +222,7 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | RTL reading | A reading of the RTL for style found hand-built queues, logic written twice, short names and literal widths. The plain RAM queues of `cw_cmdq`, `cw_cmp_queue`, the completer's operation queue and `cw_net_rx_buf` are now built on the common `cw_ram_fifo`, the requester and responder outputs share `cw_flit_out`, and the reorder buffer and landing buffer share `cw_slot_flags`. Two structures stay as they were, each with its reason in a comment: `cw_tlb_rbuf` returns in order but is filled out of order, so it is not a FIFO, and the fast completion of `cw_gtrk_ntf` keeps its own register because the common skid buffer registers its output and would add a cycle to the 4-cycle final-B-to-entry path. `cw_gtrk_ntf` still keeps a context array in step with a FIFO. |
 | `perf_arbiter` traffic depends on the build | `perf_arbiter` can draw different random traffic in the coverage build than in a plain build, because its two `$urandom_range` draws are arguments of one call, whose order of evaluation is not defined. The coverage build of `make test` gives 12 cycles of request starve, against the specification's 64. A plain build of `make tb-test` once gave 18, and the plain build of the current tree gives 12 for both seeds. |
 | Bounded proofs | In `make formal` the get tracker proof (4 tags) is bounded at 16 cycles and the hazard table proof (4 entries) at 10 cycles, because pdr did not close them within 5 minutes or closed them only on some builds. The completer retire proof runs at 2 slots. The network and translation proofs are on sub-units (`cw_net_vc_arb`, `cw_net_credit_ret`, `cw_tlb_inv`), not the whole unit. |
-| Mutants | The table holds 30 rows, 16 in control logic. Rows 1, 10, 18 and 33 left it because named constants removed their old text, and rows 40 to 43 were drawn over the completer, the requester and the common library in their place (dv/mutants/README.md). Before the full run, rows 40, 41, 4, 5 and 12 were run alone and killed, row 43 survived `random_traffic` and is killed by `get_sizes`, and row 42 survived and is waived, because it changes the reset value of the response lane's open-packet flag, which is read only for a beat before the first head after reset, and the network port keeps no such beat. Rows 11, 13, 16, 21, 36 and 37 are proved equivalent and row 9 is waived. The equivalence proofs cut every register into a port pair and prove the miter with ABC's `dprove`, and the registers that a proof keeps sequential (rows 11 and 21) start from zero on both sides, so that proof covers runs from that common state rather than from any shared state. The proofs read a parameterized submodule as a black box with its default widths, so where a box port is wider in the instance only its low bits are compared. In the timed `make ci` run, 22 rows are killed (row 43 by its added test), 6 are proved equivalent and rows 9 and 42 are waived. `make mutants-control` shows that three faults of killed rows are refuted by the same scripts. It is outside `make ci`. |
+| Mutants | The table holds 30 rows, 16 in control logic. Rows 1, 10, 18 and 33 left it because named constants removed their old text, and rows 40 to 43 were drawn over the completer, the requester and the common library in their place (dv/mutants/README.md). Before the full run, rows 40, 41, 4, 5 and 12 were run alone and killed, row 43 survived `random_traffic` and is killed by `get_sizes`, and row 42 survived and is waived, because it changes the reset value of the response lane's open-packet flag, which is read only for a beat before the first head after reset, and the network port keeps no such beat. Rows 11, 13, 16, 21, 36 and 37 are proved equivalent and row 9 is waived. The equivalence proofs cut every register into a port pair and prove the miter with ABC's `dprove`, and the registers that a proof keeps sequential (rows 11 and 21) start from zero on both sides, so that proof covers runs from that common state rather than from any shared state. The proofs derive every boxed submodule at the parameters of its instance before boxing it, and a box port of another width than its instance fails the row, so every box port is compared in full. In the timed `make ci` run, 22 rows are killed (row 43 by its added test), 6 are proved equivalent and rows 9 and 42 are waived. `make mutants-control` shows that three faults of killed rows are refuted by the same scripts. It is outside `make ci`. |
 
 ## Build and test
 

@@ -72,28 +72,40 @@ A row that survives its test is settled in the `survivor` column in one of three
 | `test <test>` | A further test kills the mutant. The runner runs it after the row's own test. |
 | `waived: <reason>` | Neither a proof nor a test is possible. At most two rows may be waived. |
 
-The proof scripts are run from the mutant copy. They read the mutated file from its own path and
-the unmutated file from `gold/`, where the runner places it, and compare the unit module. Unchanged
-submodules are read with `-lib` as black boxes.
+The proof scripts are run from the mutant copy. They read the mutated file from its own path and the
+unmutated file from `gold/`, where the runner places it, and compare the unit module. Unchanged
+submodules are read in full, derived at the parameters of their instances by `hierarchy -top` and
+then emptied into black boxes by `blackbox A:top %n`. Do not read a box with `-lib`, because such a
+box keeps the port widths of its default parameters, and only the low bits of a wider instance port
+would be compared. The unit itself is elaborated at its default parameters, which are the ones
+`cw_rma` gives it.
 
 The runner proves a script with `scripts/mutant_equiv.sh`, which reads only the `[gold]` and
-`[gate]` sections and the `gold-nomatch` names of the script. It builds both sides in Yosys, turns
-every black box into ports (its outputs become inputs shared by both sides and its inputs are
-compared), unmaps enables and resets into logic and then cuts every register the same way. The
-two sides are joined into a miter, which is written as AIGER and proved by `dprove` of ABC. With
-no register left the proof is a combinational check of every output and every register input,
-from any state the two sides share. A register named in `gold-nomatch` is not cut and stays on
-both sides, starting from zero, and `dprove` searches for an inductive invariant over those
-registers. A proof passes only on `UNSATISFIABLE` or `Networks are equivalent`, and an undecided or
-broken proof fails the row. The work files are placed in `build/mutants/<id>/equiv/`.
+`[gate]` sections and the `gold-nomatch` names of the script. It builds both sides in Yosys and
+checks with `scripts/box_widths.py` that every port of every black box has the width of the signal
+its instance connects, so a box at other widths fails the row. It turns every black box into ports
+(its outputs become inputs shared by both sides and its inputs are compared), unmaps enables and
+resets into logic and then cuts every register the same way. The two sides are joined into a miter,
+which is written as AIGER and proved by `dprove` of ABC. With no register left the proof is a
+combinational check of every output and every register input, from any state the two sides share. A
+register named in `gold-nomatch` is not cut and stays on both sides, starting from zero, and
+`dprove` searches for an inductive invariant over those registers. A proof passes only on
+`UNSATISFIABLE` or `Networks are equivalent`, and an undecided or broken proof fails the row. The
+work files are placed in `build/mutants/<id>/equiv/`.
 
-In a 2-core `make mutants` on a loaded machine the proofs of rows 21, 36 and 37 took 29, 26 and
-26 s. eqy took 1,096, 956 and 681 s on the same scripts in an earlier 2-core `make mutants`, most of it
-spent starting one SymbiYosys run per partition (1,164 partitions for row 21). Set
-`MUTANTS_PROVER=eqy` to run the scripts through eqy instead. The `[match]`, `[partition]` and
-`[strategy]` sections are read by eqy only. Use the `sby` strategy there. The `sat` strategy of the
-installed eqy passes designs whose registers differ (a register loading `d` against one loading
-`!d`), so it proves nothing about sequential logic. Set `TMPDIR=/tmp` if you run a proof by hand.
+In `make mutants MUTANTS_IDS="11 13 16 21 36 37"` with `MUTANTS_JOBS=2` on a loaded machine, rows
+11, 13, 16, 21, 36 and 37 took 22, 17, 17, 24, 37 and 35 s, the copy of the tree included. eqy took
+1,096, 956 and 681 s for rows 21, 36 and 37 in an earlier 2-core `make mutants`, on the earlier
+scripts that read their boxes with `-lib`, most of it spent starting one SymbiYosys run per
+partition (1,164 partitions for row 21).
+
+`MUTANTS_PROVER=eqy` runs the scripts through eqy instead, but the installed eqy cannot run the
+current scripts. It reads its id files back with shell quoting, which drops the backslash from the
+name of a derived box (`$paramod$<hash>\cw_fifo`), and it stops while partitioning with `No matched
+IDs for module`, so the rows fail. The `[match]`, `[partition]` and `[strategy]` sections are read
+by eqy only. Use the `sby` strategy there. The `sat` strategy of the installed eqy passes designs
+whose registers differ (a register loading `d` against one loading `!d`), so it proves nothing about
+sequential logic. Set `TMPDIR=/tmp` if you run a proof by hand.
 
 A fault that only changes a reset value cannot be settled with every register cut, even when the
 value is never seen. Such a row is either waived with its reason, or proved as rows 11 and 21 are,
@@ -150,4 +162,38 @@ The shared output, slot flag and RAM FIFO modules moved the lines of rows 4, 5 a
 
 The draw of rows 40 to 43 set `MUTANTS_CONTROL=0` and `MUTANTS_SEED=31`, because the 26 rows left held 16 control rows.
 
-The proof scripts read a parameterized submodule with `read_verilog -lib`, which gives the black box the widths of its default parameters. Where a box port is wider in the instance, only its low bits are compared, so the proofs of rows 11, 13, 16, 21, 36 and 37 may leave the high bits of such ports unchecked. This was found for the record FIFO of row 21 and has not been checked for the other rows.
+## Box widths
+
+The proof scripts used to read their submodules with `read_verilog -lib`, at the widths of the
+default parameters. The table lists the box ports whose instance has another width. Where the
+instance port was wider, only its low bits were compared, and the high bits of a box output were
+tied to zero on both sides. The arbiter of row 16 and the flit output of row 21 had the widths of
+their instances.
+
+| Row | Unit | Box | Port | Default width | Instance width |
+| --- | --- | --- | --- | --- | --- |
+| 11 | `cw_cmp_write` | `u_w_skid` (`cw_skid`) | `s_data`, `m_data` | 8 | 289 |
+| 13 | `cw_db` | `u_aw_fifo` (`cw_fifo`) | `s_data`, `m_data` | 8 | 54 |
+| 13 | `cw_db` | `u_b_fifo` (`cw_fifo`) | `s_data`, `m_data` | 8 | 10 |
+| 13 | `cw_db` | `u_b_fifo` (`cw_fifo`) | `count` | 3 | 5 |
+| 16 | `cw_axm_wr` | `u_aw_skid` (`cw_skid`) | `s_data`, `m_data` | 8 | 63 |
+| 16 | `cw_axm_wr` | `u_w_skid` (`cw_skid`) | `s_data`, `m_data` | 8 | 289 |
+| 16 | `cw_axm_wr` | `u_order` (`cw_fifo`) | `s_data`, `m_data` | 8 | 3 |
+| 21 | `cw_rsp_get_out` | `u_rec_fifo` (`cw_fifo`) | `s_data`, `m_data` | 8 | 139 |
+| 36, 37 | `cw_ntf_pipe` | `u_state` (`cw_ram_1r1w`) | `wr_addr`, `rd_addr` | 6 | 8 |
+| 36, 37 | `cw_ntf_pipe` | `u_state` (`cw_ram_1r1w`) | `wr_data`, `rd_data` | 32 | 179 |
+
+All six rows pass again with every box at the widths of its instance. For rows 13, 16, 36 and 37
+the elaborated gold and gate netlists are the same, so their miters hold no logic and the widths
+could not change the verdict. Rows 11 and 21 keep registers sequential and are now proved on the
+full ports.
+
+Faults that flip a single high bit of a wide box input were applied by hand to copies of the tree
+and proved with the script of each row: the top bit of `u_w_skid.s_data` (row 11), of
+`u_aw_fifo.s_data` (row 13) and of `u_rec_fifo.s_data` (row 21), bit 286 of `u_w_skid.s_data` (row
+16) and bit 7 of `u_state.rd_addr` (rows 36 and 37). The scripts with `-lib` boxes called every one
+of them equivalent, and the current scripts refute every one.
+
+The two-node testbench builds `cw_rma` with `DB_ID_W=10` (mk/test.mk), while `cw_rma` and the
+proof of row 13 use 8. Run by hand with `hierarchy -top cw_db -chparam DB_ID_W 10`, the proof of
+row 13 passes at that width as well.
