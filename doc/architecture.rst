@@ -646,6 +646,10 @@ taken at the insert. The two lanes are tracked as follows.
      - The 16 slot bits
      - No snapshot bit is set on a slot that still has its write outstanding.
 
+The request lane keeps a count of its outstanding writes instead of a snapshot per slot. The count
+is exact, because that lane's B responses return in pass order and the first B responses after the
+insert therefore answer exactly the writes that passed before it.
+
 A snapshot bit is dropped with its slot's B, so a later write that reuses the slot does not hold the
 atomic. Neither lane is held by a waiting atomic, only by a live word that its write overlaps. Chunk
 1 of a put that covers the word and passed before the insert keeps the atomic waiting after chunk
