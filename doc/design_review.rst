@@ -118,8 +118,9 @@ Architecture review
      - medium
      - Completer writes wait on an overlapping atomic in the hazard table, and atomics wait on an
        overlapping completer write without its B.
-     - ``dr10_amo_put_word`` (atomics, puts and immediate puts on one word from two nodes) and
-       ``rsp_amo_put_same_word_race``. The reference model accepts only results that fit one
+     - ``dr10_amo_put_word`` (atomics, puts and immediate puts from both nodes on 12 words) and
+       ``rsp_amo_put_same_word_race`` (an immediate put and a fetch-add on one word, the second
+       doorbell delayed 0 to 11 cycles). The reference model accepts only results that fit one
        serial order.
    * - DR11
      - With operation slots in a RAM, the final B reaches the notification's AWVALID in 5 cycles.
@@ -233,10 +234,11 @@ requirements and the plan.
        cycle see each other, and an atomic waits while its snapshot bit is set and the slot still
        has a write outstanding.
      - ``gate_same_word`` (atomics, puts, immediate puts and get data on the same words from both
-       nodes with AWREADY mostly low, checked for one serial order per word), ``gate_sweep`` (a
+       nodes with AWREADY mostly low, checked for one serial order per word) and ``gate_sweep`` (a
        two-chunk put or get and a fetch-add on its word, swept across the check and the first
-       chunk's B) and ``gate_get_stream``. These tests also pass on the earlier gate, so they do not
-       force the case from the pins. The hazard checker's ``a_read_req_drained`` and the
+       chunk's B). These tests also pass on the earlier gate, so they do not force the case from
+       the pins. ``gate_get_stream`` only shows that fetch-adds on other words are still answered
+       while 4 KB gets land at their node. The hazard checker's ``a_read_req_drained`` and the
        ``haz_wait_older`` proof (``make formal``, 4 entries, bounded at 10 cycles) check it
        directly, and the checker caught the earlier counting in ``random_mixed`` seed 2. No test
        forces an insert into the cycle of a slot's last B, and the proofs state safety only. An
