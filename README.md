@@ -187,41 +187,41 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | Item | Reason |
 | --- | --- |
 | Get completion entry latency under load | The origin's completer entry of a get comes 4 cycles after its final B (`make test`, `perf_ntf_latency`) when the get's entry is held and no other tracker request is offered to the engine. A get that finds the four held entries taken, or ends while the tracker's queue is not empty, ends through the end stage, which reads the tag's descriptor and queues the entry before the engine takes it. No test measures the latency of that path. |
-| 4 KB get bandwidth | A get response packet holds at most 256 bytes and takes 10 beats on the port (a two-beat header flit and 8 payload beats), so a stream of 4 KB gets carries at most 25.6 bytes per cycle, 80% of the port, and the 16 landing slots reach that figure (`make test`, `perf_get_bandwidth` measures 25.60). The interface specification asks for 90%, which it takes from the requirements' figure for puts. `perf_get_bandwidth` and `perf_get_put_bandwidth` fail on this and are listed in dv/tests/known_issues.txt. The packet is kept at 256 bytes because an ACK or NACK can wait at the egress arbiters behind one whole responder packet, and a 1 KB packet, which would carry 94.1%, raises that wait from 22 to 70 cycles against the limit of 64, while a 512-byte packet keeps it at 38 cycles but carries only 88.9% (doc/architecture.rst, Responder get streaming). |
+| 4 KB get bandwidth | A get response packet holds at most 256 bytes and takes 10 beats on the port, so a stream of 4 KB gets carries at most 80% of the port against the 90% that the interface specification asks. `perf_get_bandwidth` measures 25.60 bytes per cycle and `perf_get_put_bandwidth` 24.86 (77.7%) for its gets (`make test`), and both are listed in dv/tests/known_issues.txt. A longer packet would hold an ACK or NACK longer at the egress arbiters, 70 cycles at 1 KB against the limit of 64, and a 512-byte packet would carry only 88.9% (doc/architecture.rst, Responder get streaming). |
 | Egress wait without credits | The egress arbiter wait is counted over the cycles in which the packet's VC holds a credit, because a partner that returns no credit holds every source of that VC alike and no arbiter can bound that wait. Counting every cycle, the longest wait is 1,127 cycles with every credit returned 200 cycles late (`make test`, `perf_egress_wait_slow`), far above the specification's 64. |
 | Teardown waits for all inbound work | Inbound operations are counted by epoch, not by context, so a teardown waits for every operation accepted before it, of any context. The wait is bounded, but steady inbound traffic to other contexts delays the teardown. |
 | Holdoff bound | The bound of 32 + A x (W + 4) + 16 x W cycles covers the worst order of queued writes and is far above the lateness measured, at most 251 cycles against a bound of 3,640 in the `backpressure` case of `make ntf-test`. It is stated at the engine's write port. `ntf_holdoff_bound` measures at the AXI pins instead, takes A and W as their largest values over the whole run, and cannot see lateness hidden by the rounding of the deadline to a 256-cycle unit. |
 | Holdoff early check | The pins do not show the cycle in which the engine counts an entry. The reference model takes the count as at most 32 cycles before the entry's AWVALID, and the 256-cycle units as starting within 4 cycles of the end of reset. The specification states neither, so an entry held longer inside the engine would make a legal holdoff MSI fail as early. In the runs of `ntf_holdoff_bound` in `make test` the closest MSI came 7 cycles after its earliest deadline (seed 1). |
 | Count threshold with a holdoff | After a holdoff MSI the model counts towards the threshold only the entries that must belong to the new period. An engine that counted an entry of either period could then send a count MSI that the model reports as early. No test sets both on a context under load. |
 | Holdoff late side | The holdoff bound (892 and 920 cycles in `ntf_holdoff_bound`, `make test`) is longer than the 512-cycle holdoff, so the decision of a holdoff MSI can lie far back and many entries may belong to either period. Run by hand, outside `make test`, a model expecting a holdoff one unit shorter still passes `ntf_holdoff_bound` and `irq_moderation_holdoff`, and the loss of a context's last MSI passes when all its entries may belong to the period before. Losing every MSI from cycle 5,000 of `ntf_holdoff_bound` seed 1 fails. |
-| Gate tests against the old gate | `gate_sweep` and `gate_same_word` also passed when run by hand on the earlier gate, which counted a write as outstanding only from its AW handshake, so they check the exact gate under their traffic but do not reproduce review case R3-2 from the pins. Of the regression, only `random_mixed` seed 2 reached an atomic inserted between a write's check and its AW handshake, where the hazard checker's `a_read_req_drained` caught the old counting. No test forces an atomic's insert into the cycle of a slot's last B, where the earlier gate could hold the atomic forever, and the proofs state safety only (doc/design_review.rst, R3-2). |
+| Gate tests against the old gate | `gate_sweep` and `gate_same_word` also passed when run by hand on the earlier gate, which counted a write as outstanding only from its AW handshake, so they do not reproduce review case R3-2 from the pins. Only the hazard checker's `a_read_req_drained` caught the old counting, in `random_mixed` seed 2. No test forces an atomic's insert into the cycle of a slot's last B, where the earlier gate could hold the atomic forever, and the proofs state safety only (doc/design_review.rst, R3-2). |
 | Origin-side latency under load | The origin figures above are taken on an idle engine, as the specification states them. The monitor `cw_origin_perf_chk` pairs a response with the next write of its write client, so its figures in busy runs (up to 281 cycles in `xlat_random`, `make test`) are not latencies, and no limit is asserted under load. |
-| Timing of the fast get completion | A get's held entry goes from the response lane's write-done register through the hold lookup and the tag state into the notification arbiter in one cycle. The full design synthesized before placement (`make synth`) has a shortest internal period of 2,023 ps, so that path, like every register-to-register path, has at least 581 ps of slack at the slow corner. The layout of the reduced `cw_gtrk` (`make pnr CW_UNIT=gtrk`) times the tracker's part of it, from the `wdone_tag` input to the `ntf_entry` output, with +33.5 ps at the slow corner under the 781 ps port delays at both ends. That run selects among 8 tags instead of 256, so the shipped tracker's part is deeper (an earlier run at 16 tags had +12.3 ps), and the whole path across the units has not been timed after placement. |
+| Timing of the fast get completion | A get's held entry goes from the response lane's write-done register through the hold lookup and the tag state into the notification arbiter in one cycle. Before placement the path has at least 581 ps of slack at the slow corner, like every register-to-register path of `make synth`. The layout of the reduced `cw_gtrk` (`make pnr CW_UNIT=gtrk`) times the tracker's part, from the `wdone_tag` input to the `ntf_entry` output, with +33.5 ps at the slow corner under the 781 ps port delays at both ends. That run selects among 8 tags instead of 256 (an earlier run at 16 tags had +12.3 ps), and the whole path across the units has not been timed after placement. |
 | R3-1 test windows | `r3_1_one_end_per_tag` cannot see the internal claim, B, NACK or timeout cycle from the pins. It sweeps the teardown over windows found by a measuring run and checks that each window gives both outcomes. The timeout window assumes the scanner visits tags in order. |
 | Model teardown window | For 20,000 cycles after its reply, an ended command of a torn-down context may still match an `ABORTED` entry, so the model would not catch a second outcome of a put whose ACK was already taken. |
 | Model teardown packet rule | The reference model cannot see when the origin takes a tag, so it counts a put as sent only when its tail leaves, and a put whose tail leaves after the teardown starts is taken as holding a tag that may still end `ABORTED` (`reset_ntf0` and `reset_ntf1` reach this with slow payload reads, doc/verification.rst, Seed soak). The model therefore cannot catch a command that had no tag when the teardown started and still sent a packet, which the specification forbids. |
-| Notification write error test | `ntf_msi_retry_burst` sends bursts of entries to a context that owes the MSI of a failed MSI write, and `ntf_entry_error_burst` and `ntf_entry_error_burst_count` fail one entry of a burst, without moderation and with a count threshold. The pins do not show where the engine decides the MSI of a failed entry, so the reference model keeps every placement that the specification and the pins allow, taking an entry's count as at most 32 cycles before its AWVALID. It does not place that MSI on a context with a holdoff set, and no test fails an entry there. The model also owes the repeated MSI of a failed MSI from that MSI's write rather than from its error report, which accepts an entry between the two as the one that sends it. `ntf_msi_retry_burst` checks that order from the pins instead. |
+| Notification write error test | The pins do not show where the engine decides the MSI of a failed entry. The reference model therefore keeps every placement that the specification and the pins allow, taking an entry's count as at most 32 cycles before its AWVALID, but it does not place that MSI on a context with a holdoff set, and no test fails an entry there. The model also owes the repeated MSI of a failed MSI from that MSI's write rather than from its error report, which accepts an entry between the two as the one that sends it. `ntf_msi_retry_burst` checks that order from the pins instead. |
 | MSI owed across a teardown | An MSI owed after a failed MSI write is kept through a teardown of the context, so the first entry after the context is enabled again sends it. `ntf_msi_owed_teardown` checks this with no entry in flight and with the teardown's `ABORTED` entry paying the MSI. No test tears down a context that still owes the MSI of a failed entry, for which the teardown must wait. |
 | Notification engine size | The engine keeps the context, command and address of every open entry and MSI write in two 512-entry RAMs to report write errors, which adds 8 macros (`make synth`, syn/README.md). |
 | Notification timing of the AXI master output | An entry that finds the write client idle is presented to the AXI master straight from the engine's second stage, so the full check, the master's write arbitration and its output register fall in one cycle. Its slack is in the synthesis figures above. Synthesized alone, `cw_ntf` has +177.3 ps on the port path from `rst_n` to `td_idle` (`make synth CW_UNIT=ntf`), because the unit run gives both ends the 781 ps port delays. |
 | Scoreboard gaps | The invalidation scoreboard places the completion between the AR of the last `INV_STATUS` read that shows the done bit clear and the RVALID of the first read that shows it set. With the register driver's one read every 4 cycles, that leaves 5 cycles in which an access at an old frame can end and be either legal or late, because the pins cannot tell which. The translation tests count such accesses in their log. The B-before-entry check counts a write with a gap in its strobes over the gap as well. |
-| First-error capture check | `check_counters` compares `ERR_INFO`, `ERR_NODE` and `ERR_ADDR` with the first error since the last clear, at the address that the table of captured addresses in doc/interface.rst gives. The pins do not show the cycle of a capture, so the reference model places each error between its doorbell (the NACK leaving the destination for a NACK, the W beat of a failed notification write) and its error entry's AWVALID (the B of a failed notification write), and allows the capture up to 16 cycles after that end, a margin the specification does not give. Errors closer together than that are all accepted, and so is any error that follows one whose entry a full ring dropped. The table gives the atomic's target as the captured address of `BAD_ALIGN`. `first_error_exact` raises every code the origin can be made to raise from the pins except `UNSUPPORTED`, which only a packet that a correct origin never sends can cause and whose NACK would need a live tag to be captured, and `READ` found by the origin's response lane, which needs a cut or malformed response. |
+| First-error capture check | The pins do not show the cycle of a capture. The reference model therefore places each error between its doorbell (for a NACK, the NACK leaving the destination, and for a failed notification write, its W beat) and its error entry's AWVALID (for a failed notification write, its B), and allows the capture up to 16 cycles after that, a margin the specification does not give. When errors come closer together than that, `check_counters` accepts any of them as the first, and it accepts any error that follows one whose entry a full ring dropped. `first_error_exact` raises every code the origin can raise from the pins except `UNSUPPORTED`, which only a packet that a correct origin never sends can cause and whose NACK would need a live tag to be captured, and `READ` found by the origin's response lane, which needs a cut or malformed response. |
 | Tag timeout rounding | The specification gives the timeout in units of 256 cycles from the request's tail but not how late within a unit it may expire. `timeout_units` (`make test`) allows one unit early and two late, and measured expiries up to 261 cycles past `TIMEOUT` x 256 (1,029 cycles at `TIMEOUT` 3), so a programmed timeout of T units can last T + 1. |
 | `MSI_ADDR` of a holdoff MSI | `ntf_msi_addr_sampled` moves `MSI_ADDR` around count MSIs only. A holdoff MSI, or the MSI owed after a failed entry, is decided somewhere between its deadline or error report and its own AWVALID, which the pins do not show, so a move of `MSI_ADDR` in that window could be checked against neither address. |
-| Same-cycle register rules | The pins show neither the cycle in which an event takes effect in the engine nor that of a register write. `rules_counter_clear`, `rules_err_clear`, `rules_capture_priority`, `rules_td_end` and `rules_inv_done` therefore sweep the write, or the second error, one cycle at a time across the event, and check that every run gives an outcome the specification allows, that the earliest and latest runs give the two outcomes in the right order and that the outcome changes once. An engine that resolved the shared cycle the other way would only move that change by one cycle, so the counter clear, the `ERR_INFO` clear, the capture priority and the `INV_STATUS` done bit are not checked in that one cycle. `rules_td_end` requires its `CTX_CTRL` and `TD_STATUS` sweeps to change at the same pin gap, which assumes that both registers take a write the same number of cycles after its handshake. `rules_done_read` places one status read at each cycle around the same ends, and the done bit must survive it. A read of `INV_STATUS` in one cycle at the end of an invalidation shows neither busy nor done, which the specification neither allows nor forbids. |
-| Review tests that cannot force their case | `dr3_timeout_walk_in_flight` cannot make a new get take the tag while its chunk's write is reserved, because the tag pool would have to wrap during the walk. An early free would show as an early `TIMEOUT` entry, which the test checks. `dr4_poison_second_fault` cannot choose whether the write error's B comes before the abort flit, and it sets the expected NACK code itself, because the reference model predicts a read error for every poisoned put. The translation counterexamples at the top level are lined up from the pins and cannot force the exact cycle of each event. |
+| Same-cycle register rules | Because the pins show neither the cycle in which an event takes effect in the engine nor that of a register write, `rules_counter_clear`, `rules_err_clear`, `rules_capture_priority`, `rules_td_end` and `rules_inv_done` sweep the write, or the second error, across the event one cycle at a time (doc/verification.rst). An engine that resolved the shared cycle the other way would only move the change of outcome by one cycle, so the counter clear, the `ERR_INFO` clear, the capture priority and the `INV_STATUS` done bit are not checked in that cycle. `rules_td_end` assumes that `CTX_CTRL` and `TD_STATUS` take a write the same number of cycles after its handshake. A read of `INV_STATUS` in one cycle at the end of an invalidation shows neither busy nor done (`rules_done_read`), which the specification neither allows nor forbids. |
+| Review tests that cannot force their case | `dr3_timeout_walk_in_flight` cannot make a new get take the tag while its chunk's write is reserved, because the tag pool would have to wrap during the walk, and checks instead that the `TIMEOUT` entry follows the reserved write's B. `dr4_poison_second_fault` cannot choose whether the write error's B comes before the abort flit, and it sets the expected NACK code itself, because the reference model predicts a read error for every poisoned put. The translation counterexamples at the top level are lined up from the pins and cannot force the exact cycle of each event. |
 | Get tracker size | Every per-tag counter is a flop. The timeout age and a copy of each tag's source context are flops too, rather than fields of the tag table RAM, because the age has three writers and the teardown check reads every tag's context at once (doc/architecture.rst, syn/README.md). Synthesized alone, before this release's changes to the tracker, the unit had 127,228 cells (`make synth CW_UNIT=gtrk`), most of them these counters and their selection logic. |
 | Layout | Release 1.0 has not passed `make pnr` as a whole, and the table above gives the state of each unit. `cw_net` (full size) has not been laid out to the end in three runs. The first, with 150 ps of port clock latency, stopped at clock tree synthesis with hold repair out of buffers (RSZ-0060). Its tree is 330 ps to 394 ps at the slow corner, so `syn/config.mk` gives it 350 ps, and the second run passed clock tree synthesis and global routing before its machine was shut down. The third, on the RTL of this release, passed both again, and its detailed routing, which had 11,568 violations after the first pass and held 12.5 GB on 3 cores, was stopped so that four smaller units could route within the machine's 23 GB. The reduced `cw_rsp` is over 40,000 cells (next row) and has not been started. `cw_reg` passed before local accesses to global registers were issued without arbitration, and its run on the current RTL was still in detailed routing when these figures were taken. `cw_ntf` passed before its intake check counted the operation in the execute stage, which adds a 10-bit increment ahead of two compares, and has not been run again. `cw_db` and `cw_axm` were laid out on RTL whose netlist `make same-netlist` showed equal to the current one once the renamed identifiers were mapped. The paths between units are timed only in the synthesis of the full design, before placement. |
 | Port clock latency of a unit run | One latency serves both corners and both directions. A larger latency adds to input hold slack what it takes from output hold slack, because the 0 ps output minimum delay moves with the virtual edge. `cw_net`'s tree is about 231 ps at the fast corner against its 350 ps latency, so its input hold is checked optimistically and its outputs took 626 hold buffers, and the trees of `cw_reg` (219 ps to 253 ps), `cw_ntf` (227 ps to 307 ps) and the reduced `cw_gtrk` (268 ps to 308 ps) against 150 ps make their output hold optimistic. These figures come from the unit runs of `make pnr`. The port paths must be checked again at the top level. |
 | Reduced `cw_rsp` size | At its reduced size (`make synth CW_UNIT=rsp CW_REDUCED=1`) the responder still has 46,468 cells, over the 40,000 of one layout run. Its counts are at 2 to 4 entries already, and the rest is the get output's rotation and a 2-entry atomic FIFO of whole flits, which do not scale with a count. |
-| 4,096 nodes at the top level | The testbench has two nodes, so no test runs traffic among three or more. `nodes_4095_2730` and `nodes_0_4095` renumber the two nodes through `NODE_ID` and run every command with every notification both ways and in loopback, then 120 random commands, and the node fields of every packet and entry, a remote `NODE_ID` and `ERR_NODE` must carry the new numbers. `nodes_absent` sends every command to three numbers that neither node has. The specification gives no rule for such a packet, so the switch model drops it and the test expects `TIMEOUT`. `+NODE0=<n>` and `+NODE1=<n>` renumber any test. The tests that build headers or check node fields by hand take the numbers of the run, and `make test` runs them a second time with `+NODE0=4095 +NODE1=2730` (doc/verification.rst). Every other test runs on nodes 0 and 1. Apart from the stale replies that `first_cycle` and `first_cycle_get` place on a node's ingress in its first cycle after reset, while its `NODE_ID` still reads 0, no regression test sends a packet whose destination node differs from the receiver's `NODE_ID`, for which the specification gives no rule either. The engine takes such a packet as its own, which was seen when the requests of `release_unsupported` were addressed to node 1 on a node numbered 4095. |
+| 4,096 nodes at the top level | The testbench has two nodes, so no test runs traffic among three or more. `nodes_4095_2730` and `nodes_0_4095` renumber the two nodes through `NODE_ID`, the tests that build headers or check node fields by hand run a second time with `+NODE0=4095 +NODE1=2730`, and every other test runs on nodes 0 and 1 (doc/verification.rst). The specification gives no rule for a packet to a number that no node has, so the switch model drops it and `nodes_absent` expects `TIMEOUT`. It gives none either for a packet whose destination differs from the receiver's `NODE_ID`. The engine takes such a packet as its own, which was seen when the requests of `release_unsupported` were addressed to node 1 on a node numbered 4095. Apart from the stale replies that `first_cycle` and `first_cycle_get` place on a node's ingress in its first cycle after reset, no regression test sends one. |
 | Counter saturation | A counter saturates at 0xffffffff only after 2^32 events, which no test reaches, so the line is excluded from coverage with that reason (dv/cover/exclusions.txt). |
 | Ring placement | The reference model finds an entry's ring from the ring registers, and `ring_high_top` and `ring_high_bits` place rings at the top of the 48-bit space and above bit 43. The specification does not say what happens to a ring that runs past 2^48 or to rings that overlap, and no test places either. The top slot of a 32,768-entry ring is not reached, because it takes 32,767 entries, and no test moves a ring or the MSI address while entries are in flight. |
-| Hit under miss with eight walks busy | A miss that finds all eight walks busy may hold the lookups of the other clients until a walk returns. In `walks_full_stall` a ninth miss at the completer request lane holds two puts that hit until 8 and 10 cycles after the first return, which the test allows. A get that hits waits, even with a walk free, behind every put ahead of it in node 0's request VC whose destination misses, and reads its payload only after those walks have returned. `walks_seven_busy` fails on this (a get that hits with seven walks open, seeds 1 and 2), and so does `walks_full_stall` (a get that hits behind the ninth miss at the requester or the completer request lane, read 448 to 653 cycles after the first return against the second return about 100 cycles after it). For the same reason the ninth miss of `walks_full_stall` at the responder reaches the translation unit only after the walks of the puts in front of it have returned, so that round does not test a held responder miss. `release_tlb_walks` shows a hit served with three walks open. The wait is not in the translation unit. The responder takes its requests from the request-VC ingress buffer in arrival order (doc/architecture.rst, Responder), and a put's chunks leave that buffer only once its destination translation has returned, so a get behind such a put reaches the responder only after that walk. The specification states hit under miss for the translation unit and sets no order on the request VC, and a responder fed from the header parse at the buffer's write side would remove the wait. |
-| RTL reading | A reading of the RTL for style found hand-built queues, logic written twice, short names and literal widths. The plain RAM queues of `cw_cmdq`, `cw_cmp_queue`, the completer's operation queue and `cw_net_rx_buf` are now built on the common `cw_ram_fifo`, the requester and responder outputs share `cw_flit_out`, and the reorder buffer and landing buffer share `cw_slot_flags`. Two structures stay as they were, each with its reason in a comment: `cw_tlb_rbuf` returns in order but is filled out of order, so it is not a FIFO, and the fast completion of `cw_gtrk_ntf` keeps its own register because the common skid buffer registers its output and would add a cycle to the 4-cycle final-B-to-entry path. `cw_gtrk_ntf` still keeps a context array in step with a FIFO. |
+| Hit under miss with eight walks busy | A miss that finds all eight walks busy may hold the lookups of the other clients until the first walk returns, which the tests allow. A get that hits also waits, even with a walk free, behind every put ahead of it in node 0's request VC whose destination misses. The responder takes its requests from the request-VC ingress buffer in arrival order (doc/architecture.rst, Responder), and a put's chunks leave that buffer only once its destination translation has returned. `walks_seven_busy` fails on this (seeds 1 and 2), and so does `walks_full_stall`, where a get that hits behind the ninth miss reads its payload 448 to 653 cycles after the first return against the second return about 100 cycles after it (`make test`). For the same reason the ninth miss of `walks_full_stall` at the responder reaches the translation unit only after the walks of the puts in front of it, so that round does not test a held responder miss. `release_tlb_walks` shows a hit served with three walks open. The specification states hit under miss for the translation unit and sets no order on the request VC, and a responder fed from the header parse at the buffer's write side would remove the wait. |
+| RTL reading | A reading of the RTL for style found hand-built queues, logic written twice, short names and literal widths. The queues and the shared outputs and slot flags were moved onto the common `cw_ram_fifo`, `cw_flit_out` and `cw_slot_flags`. Two structures stay hand-built, each with its reason in a comment. `cw_tlb_rbuf` returns in order but is filled out of order, and the fast completion of `cw_gtrk_ntf` keeps its own register because the common skid buffer would add a cycle to the 4-cycle final-B-to-entry path. `cw_gtrk_ntf` also still keeps a context array in step with a FIFO. |
 | `perf_arbiter` traffic depends on the build | `perf_arbiter` can draw different random traffic in the coverage build than in a plain build, because its two `$urandom_range` draws are arguments of one call, whose order of evaluation is not defined. The coverage build of `make test` gives 12 cycles of request starve, against the specification's 64. A plain build of `make tb-test` once gave 18, and the plain build of the current tree gives 12 for both seeds. |
 | Bounded proofs | In `make formal` the get tracker proof (4 tags) is bounded at 16 cycles and the hazard table proof (4 entries) at 10 cycles, because pdr did not close them within 5 minutes or closed them only on some builds. The completer retire proof runs at 2 slots. The network and translation proofs are on sub-units (`cw_net_vc_arb`, `cw_net_credit_ret`, `cw_tlb_inv`), not the whole unit. |
-| Mutants | The table holds 30 rows, 16 in control logic. Rows 1, 10, 18 and 33 left it because named constants removed their old text, and rows 40 to 43 were drawn over the completer, the requester and the common library in their place (dv/mutants/README.md). Before the full run, rows 40, 41, 4, 5 and 12 were run alone and killed, row 43 survived `random_traffic` and is killed by `get_sizes`, and row 42 survived and is waived, because it changes the reset value of the response lane's open-packet flag, which is read only for a beat before the first head after reset, and the network port keeps no such beat. Rows 11, 13, 16, 21, 36 and 37 are proved equivalent and row 9 is waived. The equivalence proofs cut every register into a port pair and prove the miter with ABC's `dprove`, and the registers that a proof keeps sequential (rows 11 and 21) start from zero on both sides, so that proof covers runs from that common state rather than from any shared state. The proofs read a parameterized submodule as a black box with its default widths, so where a box port is wider in the instance only its low bits are compared. In the timed `make ci` run, 22 rows are killed (row 43 by its added test), 6 are proved equivalent and rows 9 and 42 are waived. `make mutants-control` shows that three faults of killed rows are refuted by the same scripts. It is outside `make ci`. |
+| Mutants | The table holds 30 rows, 16 in control logic, after the rows whose lines are gone were replaced by later draws (dv/mutants/README.md). In the timed `make ci` run, 22 rows are killed (row 43 by its added test `get_sizes`), 6 are proved equivalent (rows 11, 13, 16, 21, 36 and 37) and rows 9 and 42 are waived. Row 42 changes the reset value of the response lane's open-packet flag, which is read only for a beat before the first head after reset, and the network port keeps no such beat. The equivalence proofs cut every register into a port pair, except that the registers kept sequential in rows 11 and 21 start from zero on both sides, so those proofs cover runs from that state only. A parameterized submodule is read as a black box with its default widths, so where a box port is wider in the instance only its low bits are compared. `make mutants-control`, outside `make ci`, shows that the proof scripts refute three faults of killed rows. |
 
 ## Build and test
 
