@@ -75,8 +75,10 @@ RTL and is checked at the top level by the two-node tests named with it, which `
 - Translation unit (1,024 entries, 4 ways, two-cycle hit, eight walks with hit under miss and
   joins, owner-context and read and write checks, invalidation by page, context or all with epoch
   counting) serving four clients, with walks ahead of payload reads for free read IDs
-  (`xlat_random`). An invalidation completes only after every operation that translated before it
-  has finished its access (`xlat_inval_race`).
+  (`xlat_random`, `release_tlb_capacity`, `release_tlb_walks`). An invalidation completes only
+  after every operation that translated before it has finished its access (`xlat_inval_race`).
+  A get that hits can still wait behind puts whose destination walks are open, so
+  `walks_seven_busy` and `walks_full_stall` fail (see Known issues).
 - Notification engine with one ring of 128-bit entries per context, ring state in a 256-entry RAM
   with forwarding between back-to-back operations, register accesses to ring state through the same
   pipeline, and overflow drop and flag (`ntf_ring_fill_gets`). Interrupt moderation by count and
