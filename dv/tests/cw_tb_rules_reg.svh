@@ -814,166 +814,30 @@
     rules_inv_done_sweep();
   endtask
 
-  // Remote register accesses against the local AXI4-Lite slave on one register of node 1. The
-  // two are served in turn, so the final value is one of the two writes and each read returns a
+  // Remote register accesses against the local AXI4-Lite slave of node 1. The two are served in
+  // turn, so on one register the final value is one of the two writes and each read returns a
   // value that fits one order. The local access is swept from before the management request
-  // reaches node 1 to after its reply leaves, and both orders must be seen.
+  // reaches node 1 to after its reply leaves, and both orders must be seen. The ring races also
+  // pair a ring, interrupt or MSI register, answered within 16 cycles instead of 2, with another
+  // register, where every value is predicted exactly.
   localparam int RULES_MGMT_WRITES = 0;
   localparam int RULES_MGMT_REMOTE_READ = 1;
   localparam int RULES_MGMT_LOCAL_READ = 2;
-
-  task automatic rules_mgmt_run(int kind, int unsigned offset_addr, string what, int index,
-                                bit measure, int offset, int reg_latency, output rules_run_t run,
-                                output longint arrive, output longint reply);
-    logic [31:0] old_value = 32'h0100_0000 | 32'(index);
-    logic [31:0] remote_value = 32'ha000_0000 | 32'(index);
-    logic [31:0] local_value = 32'hb000_0000 | 32'(index);
-    logic [31:0] local_read = 'x;
-    logic [31:0] after_write = 'x;
-    logic [31:0] final_value;
-    logic [31:0] remote_read;
-    longint unsigned local_addr = dst_page(0) + 8 * index;
-    longint start;
-    longint local_cycle;
-    int accesses;
-    int ticket;
-    reg_write(1, offset_addr, old_value);
-    rules_clear();
-    start = cycle;
-    if (kind == RULES_MGMT_REMOTE_READ) begin
-      mgmt_read(0, 1, 3, 3, offset_addr, local_addr, old_value);
-      model.commands[last_command()].mgmt_other = local_value;
-      model.commands[last_command()].mgmt_either = 1;
-    end else begin
-      mgmt_write(0, 1, 3, 3, offset_addr, remote_value);
-    end
-    accesses = (kind == RULES_MGMT_LOCAL_READ) ? rules_reg_read[1].size() :
-        rules_reg_write[1].size();
-
-    // Make the local access offset cycles after the doorbell
-    if (!measure) begin
-      rules_wait_until(start + offset - reg_latency, what);
-      if (kind == RULES_MGMT_LOCAL_READ) begin
-        reg_read(1, offset_addr, local_read);
-      end else begin
-        ticket = rules_issue(1, 1, offset_addr, local_value);
-        rules_wait_reg(1, ticket, after_write);
-        if (kind == RULES_MGMT_WRITES) reg_read(1, offset_addr, after_write);
-      end
-    end
-    wait_done(20000, 20);
-    reg_read(1, offset_addr, final_value);
-    for (int b = 0; b < 4; b++) remote_read[b*8+:8] = g_node[0].u_mem.read_byte(local_addr + b);
-    arrive = rules_first(rules_req_in[1]) - start;
-    reply = rules_first(rules_rsp_out[1]) - start;
-    if (measure) return;
-
-    // Classify the run and check that its values fit one order
-    local_cycle = (kind == RULES_MGMT_LOCAL_READ) ? rules_reg_read[1][accesses] :
-        rules_reg_write[1][accesses];
-    run.offset = offset;
-    run.gap = local_cycle - rules_first(rules_req_in[1]);
-    case (kind)
-      RULES_MGMT_WRITES: begin
-        if (final_value == remote_value) run.outcome = "remote write last";
-        else if (final_value == local_value) run.outcome = "local write last";
-        else run.outcome = $sformatf("final value %h", final_value);
-        if (after_write != local_value && after_write != remote_value ||
-            final_value == local_value && after_write != local_value)
-          tb_error($sformatf("%s offset %0d: read after the local write %h, final %h, fits no order",
-                             what, offset, after_write, final_value));
-      end
-      RULES_MGMT_REMOTE_READ: begin
-        if (remote_read == local_value) run.outcome = "remote read after the local write";
-        else if (remote_read == old_value) run.outcome = "remote read before the local write";
-        else run.outcome = $sformatf("remote read %h", remote_read);
-        if (final_value != local_value)
-          tb_error($sformatf("%s offset %0d: final value %h, expected the local write %h", what,
-                             offset, final_value, local_value));
-      end
-      default: begin
-        if (local_read == old_value) run.outcome = "local read before the remote write";
-        else if (local_read == remote_value) run.outcome = "local read after the remote write";
-        else run.outcome = $sformatf("local read %h", local_read);
-        if (final_value != remote_value)
-          tb_error($sformatf("%s offset %0d: final value %h, expected the remote write %h", what,
-                             offset, final_value, remote_value));
-      end
-    endcase
-  endtask
-
-  task automatic rules_mgmt_sweep(int kind, int unsigned offset_addr, string what);
-    rules_run_t runs[$];
-    rules_run_t run;
-    longint arrive;
-    longint reply;
-    int reg_latency;
-    int index = 0;
-    string early[3] = '{"remote write last", "remote read after the local write",
-                        "local read before the remote write"};
-    string late[3] = '{"local write last", "remote read before the local write",
-                       "local read after the remote write"};
-    rules_reg_latency(1, reg_latency);
-    rules_mgmt_run(kind, offset_addr, what, index++, 1, 0, reg_latency, run, arrive, reply);
-    $display("[%0d] %s: request at node 1 %0d cycles and its reply %0d cycles after the doorbell",
-             cycle, what, arrive, reply);
-    for (int offset = int'(arrive) - 8; offset <= int'(reply) + 4; offset++) begin
-      longint unused_arrive;
-      longint unused_reply;
-      rules_mgmt_run(kind, offset_addr, what, index++, 0, offset, reg_latency, run, unused_arrive,
-                     unused_reply);
-      runs.push_back(run);
-    end
-    rules_sweep_check(what, runs, early[kind], late[kind]);
-  endtask
-
-  task automatic rules_mgmt_all(bit timed);
-    int unsigned global_reg = reg_offset("CW_REG_INV_PAGE_LO");
-    int unsigned per_context = ctx_offset(RULES_SPARE_CTX, "CW_CTX_MSI_DATA");
-    mem_timing(10, 10, 4, 4, 0, 0);
-    switch_delays(0, 0);
-    release_reg_watch = timed;
-    rules_mgmt_sweep(RULES_MGMT_WRITES, global_reg, "INV_PAGE_LO, remote and local writes");
-    rules_mgmt_sweep(RULES_MGMT_REMOTE_READ, global_reg, "INV_PAGE_LO, remote read and local write");
-    rules_mgmt_sweep(RULES_MGMT_LOCAL_READ, global_reg, "INV_PAGE_LO, remote write and local read");
-    rules_mgmt_sweep(RULES_MGMT_WRITES, per_context, "MSI_DATA, remote and local writes");
-    rules_mgmt_sweep(RULES_MGMT_REMOTE_READ, per_context, "MSI_DATA, remote read and local write");
-    rules_mgmt_sweep(RULES_MGMT_LOCAL_READ, per_context, "MSI_DATA, remote write and local read");
-    release_reg_watch = 0;
-    if (timed)
-      $display("PERF register_read %0d to %0d cycles after AR, write B at most %0d, ring registers %0d and %0d, during the races",
-               release_reg_read_min, release_reg_read_max, release_reg_write_max,
-               release_ring_read_max, release_ring_write_max);
-  endtask
-
-  // The order of the accesses alone
-  task automatic test_rules_mgmt_race();
-    rules_mgmt_all(0);
-  endtask
-
-  // The same races with every local access timed at the pins, which must still answer within the
-  // register response times of the specification
-  task automatic test_rules_mgmt_race_latency();
-    rules_mgmt_all(1);
-  endtask
-
-  // Remote register accesses against local ones where one side or both reach a ring, interrupt or
-  // MSI register, which is answered within 16 cycles instead of 2. The local access is swept from
-  // before the management request reaches node 1 to after its reply leaves, so that its answer
-  // meets the answer of the remote access at every offset. On two registers every value is
-  // predicted exactly, and on one register the values must fit one order.
   localparam int RULES_RING_READS = 3;
-  localparam int RULES_RING_CTX = 3;
+  localparam int RULES_RACE_CTX = 3;
 
-  task automatic rules_ring_run(int kind, int unsigned local_reg, int unsigned remote_reg,
-                                string what, int index, bit measure, int offset, int reg_latency,
-                                output rules_run_t run, output longint arrive,
-                                output longint reply);
+  // A ring run also asks for the requester entry at node 0 and checks it with the single ACK or
+  // response. Its run without a local access is checked as well.
+  task automatic rules_race_run(bit ring, int kind, int unsigned local_reg,
+                                int unsigned remote_reg, string what, int index, bit measure,
+                                int offset, int reg_latency, output rules_run_t run,
+                                output longint arrive, output longint reply);
     bit shared = local_reg == remote_reg;
-    logic [31:0] local_old = 32'h0100_0000 | (32'(index) << 4);
-    logic [31:0] remote_old = shared ? local_old : 32'h0200_0000 | (32'(index) << 4);
-    logic [31:0] remote_value = 32'ha000_0000 | (32'(index) << 4);
-    logic [31:0] local_value = 32'hb000_0000 | (32'(index) << 4);
+    logic [31:0] tag = ring ? 32'(index) << 4 : 32'(index);
+    logic [31:0] local_old = 32'h0100_0000 | tag;
+    logic [31:0] remote_old = shared ? local_old : 32'h0200_0000 | tag;
+    logic [31:0] remote_value = 32'ha000_0000 | tag;
+    logic [31:0] local_value = 32'hb000_0000 | tag;
     logic [31:0] local_read = 'x;
     logic [31:0] after_write = 'x;
     logic [31:0] local_final;
@@ -981,11 +845,13 @@
     logic [31:0] remote_read;
     logic [31:0] entries_before;
     logic [31:0] entries_after;
-    longint unsigned local_addr = dst_page(0);
-    int unsigned ring_write = ctx_offset(RULES_RING_CTX, "CW_CTX_RING_WRITE");
+    longint unsigned local_addr = ring ? dst_page(0) : dst_page(0) + 8 * index;
+    int unsigned ring_write = ctx_offset(RULES_RACE_CTX, "CW_CTX_RING_WRITE");
+    int ntf = ring ? REQ_NTF : 0;
     bit remote_get = kind == RULES_MGMT_REMOTE_READ || kind == RULES_RING_READS;
     bit local_get = kind == RULES_MGMT_LOCAL_READ || kind == RULES_RING_READS;
-    bit either = shared && kind == RULES_MGMT_REMOTE_READ && !measure;
+    // The management runs accept either get value even when no local write is made
+    bit either = shared && kind == RULES_MGMT_REMOTE_READ && !(ring && measure);
     string problem = "";
     longint start;
     longint local_cycle;
@@ -995,20 +861,20 @@
     // Set both registers and note the requester ring of node 0
     reg_write(1, local_reg, local_old);
     if (!shared) reg_write(1, remote_reg, remote_old);
-    reg_read(0, ring_write, entries_before);
+    if (ring) reg_read(0, ring_write, entries_before);
     rules_clear();
     start = cycle;
 
-    // Send the management access with its requester entry
+    // Send the management access
     if (remote_get) begin
-      mgmt_read(0, 1, RULES_RING_CTX, RULES_RING_CTX, remote_reg, local_addr, remote_old, 4, 1,
-                REQ_NTF);
+      mgmt_read(0, 1, RULES_RACE_CTX, RULES_RACE_CTX, remote_reg, local_addr, remote_old, 4, 1,
+                ntf);
       if (either) begin
         model.commands[last_command()].mgmt_other = local_value;
         model.commands[last_command()].mgmt_either = 1;
       end
     end else begin
-      mgmt_write_ntf(0, 1, RULES_RING_CTX, RULES_RING_CTX, remote_reg, remote_value, REQ_NTF);
+      mgmt_write_ntf(0, 1, RULES_RACE_CTX, RULES_RACE_CTX, remote_reg, remote_value, ntf);
     end
     accesses = local_get ? rules_reg_read[1].size() : rules_reg_write[1].size();
 
@@ -1027,25 +893,30 @@
 
     // Collect the final values, the get data and the pin events
     reg_read(1, local_reg, local_final);
-    reg_read(1, remote_reg, remote_final);
-    reg_read(0, ring_write, entries_after);
+    if (ring) begin
+      reg_read(1, remote_reg, remote_final);
+      reg_read(0, ring_write, entries_after);
+    end
     for (int b = 0; b < 4; b++) remote_read[b*8+:8] = g_node[0].u_mem.read_byte(local_addr + b);
     arrive = rules_first(rules_req_in[1]) - start;
     reply = rules_first(rules_rsp_out[1]) - start;
 
-    // Check that the management access ended once, without a NACK, and wrote its entry
-    if (rules_rsp_in[0].size() != 1 || rules_nack_in[0].size() != 0)
-      tb_error($sformatf("%s offset %0d: %0d replies and %0d NACKs at node 0, expected one ACK or response",
-                         what, offset, rules_rsp_in[0].size(), rules_nack_in[0].size()));
-    if (16'(entries_after - entries_before) != 1)
-      tb_error($sformatf("%s offset %0d: RING_WRITE of node 0 context %0d went from %0d to %0d, expected one entry",
-                         what, offset, RULES_RING_CTX, entries_before[15:0], entries_after[15:0]));
+    // Check that a ring access ended once, without a NACK, and wrote its entry
+    if (ring) begin
+      if (rules_rsp_in[0].size() != 1 || rules_nack_in[0].size() != 0)
+        tb_error($sformatf("%s offset %0d: %0d replies and %0d NACKs at node 0, expected one ACK or response",
+                           what, offset, rules_rsp_in[0].size(), rules_nack_in[0].size()));
+      if (16'(entries_after - entries_before) != 1)
+        tb_error($sformatf("%s offset %0d: RING_WRITE of node 0 context %0d went from %0d to %0d, expected one entry",
+                           what, offset, RULES_RACE_CTX, entries_before[15:0], entries_after[15:0]));
+    end
     if (remote_get && remote_read != remote_old && !either)
       problem = $sformatf("remote read %h, expected %h", remote_read, remote_old);
     if (measure) begin
       logic [31:0] remote_expected = remote_get ? remote_old : remote_value;
       logic [31:0] local_expected = shared ? remote_expected : local_old;
-      if (problem != "" || local_final != local_expected || remote_final != remote_expected)
+      if (ring && (problem != "" || local_final != local_expected ||
+                   remote_final != remote_expected))
         tb_error($sformatf("%s without a local access: %s, final values %h and %h, expected %h and %h",
                            what, problem, local_final, remote_final, local_expected,
                            remote_expected));
@@ -1107,8 +978,8 @@
     if (problem != "") tb_error($sformatf("%s offset %0d: %s", what, offset, problem));
   endtask
 
-  task automatic rules_ring_sweep(int kind, int unsigned local_reg, int unsigned remote_reg,
-                                  string what, inout int index);
+  task automatic rules_race_sweep(bit ring, int kind, int unsigned local_reg,
+                                  int unsigned remote_reg, string what, inout int index);
     rules_run_t runs[$];
     rules_run_t run;
     longint arrive;
@@ -1121,23 +992,60 @@
     string late[4] = '{"local write last", "remote read before the local write",
                        "local read after the remote write", "both read the old value"};
     rules_reg_latency(1, reg_latency);
-    rules_ring_run(kind, local_reg, remote_reg, what, index++, 1, 0, reg_latency, run, arrive,
-                   reply);
+    rules_race_run(ring, kind, local_reg, remote_reg, what, index++, 1, 0, reg_latency, run,
+                   arrive, reply);
     $display("[%0d] %s: request at node 1 %0d cycles and its reply %0d cycles after the doorbell",
              cycle, what, arrive, reply);
 
-    // Start 16 cycles earlier than for global registers so that a ring answer can meet the request
-    first = int'(arrive) - 24;
-    if (first < reg_latency) first = reg_latency;
+    // Start a ring window 16 cycles earlier, so that a ring answer can meet the request. Only the
+    // ring window is held at the register latency, and an earlier global window stops the test.
+    first = int'(arrive) - (ring ? 24 : 8);
+    if (ring && first < reg_latency) first = reg_latency;
     for (int offset = first; offset <= int'(reply) + 4; offset++) begin
       longint unused_arrive;
       longint unused_reply;
-      rules_ring_run(kind, local_reg, remote_reg, what, index++, 0, offset, reg_latency, run,
-                     unused_arrive, unused_reply);
+      rules_race_run(ring, kind, local_reg, remote_reg, what, index++, 0, offset, reg_latency,
+                     run, unused_arrive, unused_reply);
       runs.push_back(run);
     end
     if (shared) rules_sweep_check(what, runs, early[kind], late[kind]);
     else rules_sweep_check(what, runs, "every value as predicted", "every value as predicted");
+  endtask
+
+  task automatic rules_mgmt_all(bit timed);
+    int unsigned registers[2] = '{reg_offset("CW_REG_INV_PAGE_LO"),
+                                  ctx_offset(RULES_SPARE_CTX, "CW_CTX_MSI_DATA")};
+    string names[2] = '{"INV_PAGE_LO", "MSI_DATA"};
+    string kinds[3] = '{"remote and local writes", "remote read and local write",
+                        "remote write and local read"};
+    int index;
+    mem_timing(10, 10, 4, 4, 0, 0);
+    switch_delays(0, 0);
+    release_reg_watch = timed;
+
+    // Sweep each register with each mix, counting the values from zero every time
+    foreach (registers[r])
+      for (int kind = 0; kind < 3; kind++) begin
+        index = 0;
+        rules_race_sweep(0, kind, registers[r], registers[r], {names[r], ", ", kinds[kind]},
+                         index);
+      end
+    release_reg_watch = 0;
+    if (timed)
+      $display("PERF register_read %0d to %0d cycles after AR, write B at most %0d, ring registers %0d and %0d, during the races",
+               release_reg_read_min, release_reg_read_max, release_reg_write_max,
+               release_ring_read_max, release_ring_write_max);
+  endtask
+
+  // The order of the accesses alone
+  task automatic test_rules_mgmt_race();
+    rules_mgmt_all(0);
+  endtask
+
+  // The same races with every local access timed at the pins, which must still answer within the
+  // register response times of the specification
+  task automatic test_rules_mgmt_race_latency();
+    rules_mgmt_all(1);
   endtask
 
   task automatic test_rules_mgmt_ring_race();
@@ -1154,11 +1062,11 @@
 
     // Sweep each pairing with every mix of reads and writes
     for (int kind = 0; kind < 4; kind++) begin
-      rules_ring_sweep(kind, ring_base, global_reg,
+      rules_race_sweep(1, kind, ring_base, global_reg,
                        {"local RING_BASE_LO, remote INV_PAGE_LO, ", kinds[kind]}, index);
-      rules_ring_sweep(kind, global_reg, msi_data,
+      rules_race_sweep(1, kind, global_reg, msi_data,
                        {"local INV_PAGE_LO, remote MSI_DATA, ", kinds[kind]}, index);
-      rules_ring_sweep(kind, irq_mod, irq_mod, {"IRQ_MOD, ", kinds[kind]}, index);
+      rules_race_sweep(1, kind, irq_mod, irq_mod, {"IRQ_MOD, ", kinds[kind]}, index);
     end
 
     // Leave the registers as the next test expects them
