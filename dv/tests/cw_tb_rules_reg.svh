@@ -998,7 +998,8 @@
              cycle, what, arrive, reply);
 
     // Start a ring window 16 cycles earlier, so that a ring answer can meet the request. Only the
-    // ring window is held at the register latency, and an earlier global window stops the test.
+    // ring window is held at the register latency. A management window that starts before it
+    // still fails in rules_wait_until.
     first = int'(arrive) - (ring ? 24 : 8);
     if (ring && first < reg_latency) first = reg_latency;
     for (int offset = first; offset <= int'(reply) + 4; offset++) begin
