@@ -61,16 +61,7 @@ module cw_ram_fifo #(
   assign ram_read = read;
 
   // Advance a RAM pointer
-  function [PTR_W-1:0] next_ptr;
-    input [PTR_W-1:0] ptr;
-    begin
-      if (ptr == DEPTH[PTR_W-1:0] - 1'b1) begin
-        next_ptr = {PTR_W{1'b0}};
-      end else begin
-        next_ptr = ptr + 1'b1;
-      end
-    end
-  endfunction
+  `include "cw_fifo_ptr.vh"
 
   // Store entries
   cw_ram_1r1w #(
