@@ -85,6 +85,9 @@ package cw_tb_model_pkg;
     bit src_fault;
     bit dst_fault;
     bit td_busy;
+    longint tail_cycle;
+    bit read_seen;
+    longint read_cycle;
   } command_t;
 
   // A ring entry expected besides the origin outcome
@@ -295,6 +298,22 @@ package cw_tb_model_pkg;
 
     // Tags in use at each origin, and the get and atomic bookkeeping
     int tag_owner[NODES][int];
+
+    // Teardowns under way, the B of each TD_CMD write, and the first request packet of the node
+    // that shows a tag taken after that B
+    int td_active[NODES][$];
+    longint td_answered[NODES][CW_NUM_CTX];
+    int td_late_packet[NODES][CW_NUM_CTX];
+    string td_late_reason[NODES][CW_NUM_CTX];
+
+    // Puts whose first payload read has not been seen yet
+    int read_wait[NODES][$];
+
+    // Teardown packet rule statistics
+    int td_answered_total;
+    int td_packets_after;
+    int td_packets_bounded;
+    int td_late_total;
     int ntf_open[NODES][$];
     slot_write_t response_writes[NODES][CW_CMPRSP_WSLOTS];
     bit amo_words[longint unsigned];
@@ -380,6 +399,8 @@ package cw_tb_model_pkg;
         ctx_priv[node][c] = 0;
         ctx_inc[node][c] = 0;
         ctx_teardown[node][c] = 0;
+        td_answered[node][c] = -1;
+        td_late_packet[node][c] = -1;
         rings[node][c] = '{default: 0};
         msi_triggers[node][c].delete();
         msi_trigger_cycles[node][c].delete();
@@ -401,6 +422,8 @@ package cw_tb_model_pkg;
       packet_beats[node][0].delete();
       packet_beats[node][1].delete();
       tag_owner[node].delete();
+      td_active[node].delete();
+      read_wait[node].delete();
       for (int s = 0; s < CW_CMPRSP_WSLOTS; s++) response_writes[node][s] = '{0, 0, 0};
     endfunction
 
@@ -825,6 +848,7 @@ package cw_tb_model_pkg;
       end
       commands.push_back(command);
       accepted_total++;
+      if (cmd == CW_CMD_PUT && command.outcome != OUT_ORIGIN) read_wait[node].push_back(command.id);
       if (command.writes && !is_atomic(cmd) &&
           overlaps(command.dst_phys, command.dst_phys + command.len,
                    source_lo[write_node(command.id)], source_hi[write_node(command.id)]))
@@ -964,10 +988,82 @@ package cw_tb_model_pkg;
       endcase
     endfunction
 
+    // Latest pin event that a request's tag must follow: its doorbell, the first payload read of
+    // a put, and the tail of the previous holder of the tag
+    function longint tag_floor(int node, int id, int tag, output string reason);
+      longint floor = commands[id].accept_cycle;
+      reason = $sformatf("command %0d doorbell at cycle %0d", id, floor);
+      if (commands[id].read_seen && commands[id].read_cycle > floor) begin
+        floor = commands[id].read_cycle;
+        reason = $sformatf("command %0d first payload read at cycle %0d", id, floor);
+      end
+      if (tag_owner[node].exists(tag)) begin
+        int previous = tag_owner[node][tag];
+        if (commands[previous].packet_seen && commands[previous].tail_cycle > floor) begin
+          floor = commands[previous].tail_cycle;
+          reason = $sformatf("command %0d tag %0d freed after the tail of command %0d at cycle %0d",
+                             id, tag, previous, floor);
+        end
+      end
+      return floor;
+    endfunction
+
+    // Tags are taken in packet order, so once one request packet shows a tag taken after a
+    // teardown started, every later packet of the node took its tag after that start too. A
+    // command of the torn-down context that had no tag at the start must send no packet.
+    function void teardown_packet(int node, int id, int tag);
+      string reason;
+      longint floor = tag_floor(node, id, tag, reason);
+      int ctx = commands[id].src_ctx;
+      foreach (td_active[node][i]) begin
+        int c = td_active[node][i];
+        if (td_answered[node][c] >= 0 && floor > td_answered[node][c] &&
+            td_late_packet[node][c] < 0) begin
+          td_late_packet[node][c] = id;
+          td_late_reason[node][c] = reason;
+          td_late_total++;
+        end
+      end
+
+      // Count the packets of torn-down contexts that the rule could refuse
+      if (commands[id].abortable && ctx_teardown[node][ctx] && td_answered[node][ctx] >= 0) begin
+        td_packets_after++;
+        if (floor > commands[id].accept_cycle) td_packets_bounded++;
+      end
+      if (commands[id].abortable && ctx_teardown[node][ctx] && td_late_packet[node][ctx] >= 0)
+        error($sformatf("command %0d of node %0d ctx %0d sent a request packet, but it took its tag after the TD_CMD write's B at cycle %0d (%s)",
+                        id, node, ctx, td_answered[node][ctx], td_late_reason[node][ctx]));
+    endfunction
+
+    // Note the first read that covers the first source byte of each waiting put. A read of another
+    // unit at that address can only move the bound earlier.
+    function void axi_ar(int node, longint unsigned addr, int beats);
+      for (int i = read_wait[node].size() - 1; i >= 0; i--) begin
+        int id = read_wait[node][i];
+        if (commands[id].packet_seen || commands[id].done || commands[id].uncertain) begin
+          read_wait[node].delete(i);
+        end else if (commands[id].src_phys >= addr && commands[id].src_phys < addr + 32 * beats)
+        begin
+          commands[id].read_seen = 1;
+          commands[id].read_cycle = cycle;
+          read_wait[node].delete(i);
+        end
+      end
+    endfunction
+
+    // Record the B of an accepted TD_CMD write, by which its teardown has started
+    function void teardown_answered(int node, int ctx);
+      if (ctx_teardown[node][ctx] && td_answered[node][ctx] < 0) begin
+        td_answered[node][ctx] = cycle;
+        td_answered_total++;
+      end
+    endfunction
+
     // Record the tag of a request and check it was free
     function void take_tag(int node, int id, logic [255:0] header);
       int tag = int'(field(header, CW_HDR_TAG_LSB, CW_TAG_W));
       int gen = int'(field(header, CW_HDR_GEN_LSB, CW_GEN_W));
+      teardown_packet(node, id, tag);
       commands[id].tag = tag;
       commands[id].gen = gen;
       commands[id].tag_seen = 1;
@@ -1013,6 +1109,7 @@ package cw_tb_model_pkg;
       end
       cmd = commands[id].cmd;
       commands[id].packet_seen = 1;
+      commands[id].tail_cycle = cycle;
       commands[id].packet_order = packet_count[node]++;
 
       // Treat a packet that ends after the teardown start as a busy tag, which may still end
@@ -2088,7 +2185,12 @@ package cw_tb_model_pkg;
     // Teardown of a context as software starts and ends it. A command that fails at the origin
     // may still be queued, and then ends ABORTED instead.
     function void teardown_begin(int node, int ctx, longint reply_window = 20000);
+      bit listed = 0;
       ctx_teardown[node][ctx] = 1;
+      td_answered[node][ctx] = -1;
+      td_late_packet[node][ctx] = -1;
+      foreach (td_active[node][i]) if (td_active[node][i] == ctx) listed = 1;
+      if (!listed) td_active[node].push_back(ctx);
       foreach (commands[id])
         if (commands[id].src_node == node && commands[id].src_ctx == ctx &&
             !commands[id].packet_seen && !commands[id].uncertain && !commands[id].abortable &&
@@ -2189,6 +2291,8 @@ package cw_tb_model_pkg;
     function void teardown_end(int node, int ctx);
       ctx_teardown[node][ctx] = 0;
       ctx_enable[node][ctx] = 0;
+      for (int i = td_active[node].size() - 1; i >= 0; i--)
+        if (td_active[node][i] == ctx) td_active[node].delete(i);
     endfunction
 
     // Interrupt moderation per context

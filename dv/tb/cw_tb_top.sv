@@ -379,17 +379,20 @@ module cw_tb_top
       end
     end
 
-    // Tell the scoreboard of ERR_INFO clears made at the register pins
+    // Tell the scoreboard of ERR_INFO clears and TD_CMD writes made at the register pins
     logic err_aw_taken;
     logic err_w_taken;
     logic [15:0] err_aw_addr;
     logic [31:0] err_w_data;
     logic [3:0] err_w_strb;
 
+    int write_ctx[$];
+
     always @(posedge clk) begin
       if (!rst_n[n]) begin
         err_aw_taken = 0;
         err_w_taken = 0;
+        write_ctx.delete();
       end else begin
         if (reg_awvalid && reg_awready) begin
           err_aw_taken = 1;
@@ -404,11 +407,29 @@ module cw_tb_top
           if (err_w_strb[3] && err_w_data[31] &&
               (err_aw_addr & 16'hfffc) == 16'(reg_offset("CW_REG_ERR_INFO")))
             model.capture_clear(n);
+
+          // Queue the context of a TD_CMD write, or -1 for any other write
+          if (err_w_strb != 0 && (err_aw_addr & 16'hfffc) == 16'(reg_offset("CW_REG_TD_CMD")))
+            write_ctx.push_back(err_w_strb[0] ? int'(err_w_data[7:0]) : 0);
+          else
+            write_ctx.push_back(-1);
           err_aw_taken = 0;
           err_w_taken = 0;
         end
+
+        // Report the B of an accepted TD_CMD write
+        if (reg_bvalid && reg_bready && write_ctx.size() > 0) begin
+          if (write_ctx[0] >= 0 && reg_bresp == CW_AXI_RESP_OKAY)
+            model.teardown_answered(n, write_ctx[0]);
+          void'(write_ctx.pop_front());
+        end
       end
     end
+
+    // Feed host read requests to the scoreboard
+    always @(posedge clk)
+      if (rst_n[n] && axi_arvalid && axi_arready)
+        model.axi_ar(n, axi_araddr, int'(axi_arlen) + 1);
 
     // Feed egress beats to the scoreboard
     always @(posedge clk)

@@ -438,6 +438,10 @@
     $display("[%0d] %0d ring entries checked, %0d open writes compared by strobed bytes (%0d with W after the AWVALID), %0d by address range",
              cycle, model.ntf_total, model.spans_checked - model.spans_unresolved,
              model.spans_late_w, model.spans_unresolved);
+    if (model.td_answered_total > 0)
+      $display("[%0d] teardown packet rule: %0d TD_CMD writes answered, %0d request packets of torn-down contexts after the B (%0d bounded by a payload read or a reused tag), %0d teardowns showed a later tag",
+               cycle, model.td_answered_total, model.td_packets_after, model.td_packets_bounded,
+               model.td_late_total);
   endtask
 
   // Gets and atomics
