@@ -637,6 +637,18 @@ as a regression line would start it, for example ``build/tb/obj/Vcw_tb_top +TEST
      - 122 to 131
      - 460
      - All passed
+   * - ``reset_ntf0``, ``reset_ntf1`` and 12 teardown tests (``teardown_remote_gets``,
+       ``teardown_inbound_drain``, ``teardown_silent``, ``teardown_walk_in_flight``,
+       ``teardown_reenable_late``, ``td_queued_origin_errors``, ``cover_aborts``,
+       ``ntf_msi_owed_teardown``, ``r3_1_one_end_per_tag``, ``r3_4_all_tags_busy``,
+       ``dr2_reenable_nack_in_flight``, ``error_ntf_all``) with the teardown packet rule below
+     - 101 to 105
+     - 70
+     - All passed
+   * - ``reset_ntf0``, ``reset_ntf1`` with that rule
+     - 106 to 160, and 101 to 110 also with the two other pairs
+     - 150
+     - All passed
 
 Both ``reset_ntf`` failures were testbench faults, and the design did what the Teardown and
 management section specifies. The first traffic phase of the test still had requests for ctx 6 of
@@ -650,6 +662,26 @@ took a command whose tail had not yet left for a queued one, which must end with
 expected no ``ABORTED`` entry. The model now treats such a command as a busy tag once its packet
 ends. With these fixes every line of ``regression.txt`` passed except the nine lines that were then
 known failures, three of which the notification intake and register issue fixes have since cleared. No design failure was found, so no seed was added to ``regression.txt``.
+
+The model has since been given a tighter teardown packet rule. It takes the B of the ``TD_CMD``
+write as the latest start of the teardown and fails a request packet of the torn-down context whose
+tag was taken after that B. The pins show this when the previous holder of the tag sent its tail
+after the B, when the command is a put whose first payload read was issued after the B, or when an
+earlier request packet of the same node shows either of these or had its doorbell after the B. The
+last two bounds rest on doc/architecture.rst and not on the interface specification (README, known
+issue Model teardown packet rule). A command that had read its payload before the start, or reads
+none, and took its tag after the start still passes as a busy tag unless a packet ahead of it shows
+a later tag. The last two rows of the table were run with this rule, and so was every line of
+``regression.txt`` (194 passed, and the 6 failures are the known issues). In the 240 runs with a
+teardown no request packet of a torn-down context left after the B, so the rule never had to refuse
+one. In 145 of them a later request packet of the node showed a tag taken after the B, after which
+any later packet of the context would have failed. You can see these counts in the line ``teardown
+packet rule`` that each run prints at its end. To show that the rule can fail, a test in a copy of
+the testbench that is not kept fed the model synthetic request packets of a torn-down context after
+the B. The model failed each of four packets, one for a command whose doorbell came after the B, one
+for a put whose first payload read came after it, one for a reused tag whose previous holder sent
+its tail after it and one behind a put of another context that read its payload after it. It passed
+a fifth packet of a busy tag whose read and doorbell came before the teardown.
 
 Measurements
 ------------

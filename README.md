@@ -200,7 +200,7 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | Timing of the fast get completion | A get's held entry goes from the response lane's write-done register through the hold lookup and the tag state into the notification arbiter in one cycle. The full design synthesized before placement (`make synth`) has a shortest internal period of 2,023 ps, so that path, like every register-to-register path, has at least 581 ps of slack at the slow corner. The layout of the reduced `cw_gtrk` (`make pnr CW_UNIT=gtrk`) times the tracker's part of it, from the `wdone_tag` input to the `ntf_entry` output, with +33.5 ps at the slow corner under the 781 ps port delays at both ends. That run selects among 8 tags instead of 256, so the shipped tracker's part is deeper (an earlier run at 16 tags had +12.3 ps), and the whole path across the units has not been timed after placement. |
 | R3-1 test windows | `r3_1_one_end_per_tag` cannot see the internal claim, B, NACK or timeout cycle from the pins. It sweeps the teardown over windows found by a measuring run and checks that each window gives both outcomes. The timeout window assumes the scanner visits tags in order. |
 | Model teardown window | For 20,000 cycles after its reply, an ended command of a torn-down context may still match an `ABORTED` entry, so the model would not catch a second outcome of a put whose ACK was already taken. |
-| Model teardown packet rule | The reference model cannot see when the origin takes a tag, so it counts a put as sent only when its tail leaves, and a put whose tail leaves after the teardown starts is taken as holding a tag that may still end `ABORTED` (`reset_ntf0` and `reset_ntf1` reach this with slow payload reads, doc/verification.rst, Seed soak). The model therefore cannot catch a command that had no tag when the teardown started and still sent a packet, which the specification forbids. |
+| Model teardown packet rule | The pins do not show when the origin takes a tag. The reference model takes a teardown as started by the B of its `TD_CMD` write and reports a request packet of the torn-down context whose tag was taken after that B. A tag was taken after the B when the previous holder of the same tag sent its tail after the B, when the command is a put whose first payload read was issued after the B, or when an earlier request packet of the same node shows either of these or had its doorbell after the B. The first bound follows from doc/interface.rst. The other two rest on doc/architecture.rst (Requester and get tracker), where a command takes its tag as its header enters the requester's in-order output stage and a put's header waits for its first burst to land. The interface specification states neither. A command that read its payload before the start, or reads none, and took its tag after the start still passes as a busy tag when no packet ahead of it shows a later tag, because its packet looks like that of a busy tag whose payload reads were slow (`reset_ntf0` and `reset_ntf1` reach that case, doc/verification.rst, Seed soak). A tag taken between the `TD_CMD` handshake and its B also passes. |
 | Notification write error test | `ntf_msi_retry_burst` sends bursts of entries to a context that owes the MSI of a failed MSI write, and `ntf_entry_error_burst` and `ntf_entry_error_burst_count` fail one entry of a burst, without moderation and with a count threshold. The pins do not show where the engine decides the MSI of a failed entry, so the reference model keeps every placement that the specification and the pins allow, taking an entry's count as at most 32 cycles before its AWVALID. It does not place that MSI on a context with a holdoff set, and no test fails an entry there. The model also owes the repeated MSI of a failed MSI from that MSI's write rather than from its error report, which accepts an entry between the two as the one that sends it. `ntf_msi_retry_burst` checks that order from the pins instead. |
 | MSI owed across a teardown | An MSI owed after a failed MSI write is kept through a teardown of the context, so the first entry after the context is enabled again sends it. `ntf_msi_owed_teardown` checks this with no entry in flight and with the teardown's `ABORTED` entry paying the MSI. No test tears down a context that still owes the MSI of a failed entry, for which the teardown must wait. |
 | Notification engine size | The engine keeps the context, command and address of every open entry and MSI write in two 512-entry RAMs to report write errors, which adds 8 macros (`make synth`, syn/README.md). |
