@@ -464,11 +464,14 @@
   endtask
 
   // 4 KB put bandwidth with 77-cycle host reads
-  task automatic test_perf_bandwidth();
+  // With reordered set, the host model returns the beats of every open read in random
+  // interleave, so the oldest burst of the requester can land last of all.
+  task automatic test_perf_bandwidth(bit reordered = 0);
     int total = 24;
     real bytes_per_cycle;
     longint span;
-    mem_timing(77, 77, 10, 10, 0, 0);
+    string name = reordered ? "put_bandwidth_reordered" : "put_bandwidth";
+    mem_timing(77, 77, 10, 10, 0, reordered);
     clear_events();
     record_events = 1;
     for (int i = 0; i < total; i++) put(0, 1, i % 16, i % 16, src_page(i), dst_page(1), 4096);
@@ -479,11 +482,15 @@
     end else begin
       span = egress_tail_cycles[0][total-1] - egress_head_cycles[0][0] + 1;
       bytes_per_cycle = real'(total) * 4096.0 / real'(span);
-      $display("PERF put_bandwidth %0.2f bytes per cycle, %0.1f%% of 32 (limit 90%%)",
+      $display("PERF %s %0.2f bytes per cycle, %0.1f%% of 32 (limit 90%%)", name,
                bytes_per_cycle, bytes_per_cycle * 100.0 / 32.0);
       if (bytes_per_cycle < 28.8)
         tb_error($sformatf("4 KB put bandwidth %0.2f bytes per cycle below 28.8", bytes_per_cycle));
     end
+
+    // Report the wait for the first burst
+    $display("PERF egress_idle_with_work %0d cycles (not a limit, includes payload fetch)",
+             egress_gap_max[0]);
   endtask
 
   // Egress wait under random backpressure on every channel
@@ -557,6 +564,7 @@
   `CW_TB_TEST("perf_latency", test_perf_latency())
   `CW_TB_TEST("perf_rate", test_perf_rate())
   `CW_TB_TEST("perf_bandwidth", test_perf_bandwidth())
+  `CW_TB_TEST("perf_bandwidth_reordered", test_perf_bandwidth(1))
   `CW_TB_TEST("perf_arbiter", test_perf_arbiter())
   `CW_TB_TEST("same_address_order", test_same_address_order())
   `CW_TB_TEST("stale_nack", test_stale_nack())
