@@ -587,9 +587,9 @@ Tests
        while the capture holds the one before, which must stay, and again after a clear, when
        ``ERR_INFO``, ``ERR_NODE`` and ``ERR_ADDR`` must equal the fields and the address that
        the interface specification gives.
-   * - ``perf_latency``, ``perf_rate``, ``perf_bandwidth``, ``perf_arbiter``, ``perf_get_bandwidth``,
-       ``perf_latency_xlat``, ``perf_bandwidth_xlat``, ``perf_ntf_latency``, ``perf_rate_ntf``,
-       ``perf_origin_latency``, ``perf_get_put_bandwidth``
+   * - ``perf_latency``, ``perf_rate``, ``perf_bandwidth``, ``perf_bandwidth_reordered``,
+       ``perf_arbiter``, ``perf_get_bandwidth``, ``perf_latency_xlat``, ``perf_bandwidth_xlat``,
+       ``perf_ntf_latency``, ``perf_rate_ntf``, ``perf_origin_latency``, ``perf_get_put_bandwidth``
      - The target measurements below.
 
 Seed soak
@@ -687,9 +687,13 @@ The conditions are those of the interface specification, section Targets and the
        enables clear, and with the completer notification set and the far host accepting a write
        beat every cycle.
    * - 4 KB puts at 90% of 32 bytes per cycle
-     - ``perf_bandwidth``, ``perf_bandwidth_xlat``, and the requester testbench's ``throughput_4k``
+     - ``perf_bandwidth``, ``perf_bandwidth_xlat``, ``perf_bandwidth_reordered``, and the requester
+       testbench's ``throughput_4k``
      - Payload bytes per cycle with 77-cycle host reads, translation bypassed, and with translation
-       on and every put on a new page at both ends.
+       on and every put on a new page at both ends. ``perf_bandwidth_reordered`` has the host
+       return the beats of all open reads in random interleave. It and ``perf_bandwidth`` also
+       print the longest idle of node 0's egress while a command waits (``PERF
+       egress_idle_with_work``, not a limit).
    * - 4 KB gets at 90% of 32 bytes per cycle
      - ``perf_get_bandwidth``, ``perf_get_put_bandwidth``
      - Get response payload bytes per cycle at node 0's ingress, 4 KB gets served by node 1 with
@@ -968,8 +972,8 @@ named. The invariants marked "every test" are checked by the scoreboard and the 
      - Measured for a put, an immediate put and a notification put at the destination, and a get
        at its origin.
    * - 4 KB puts at 90% of the port with 77-cycle host reads
-     - ``perf_bandwidth``, ``perf_bandwidth_xlat``
-     - Payload bytes per cycle, translation bypassed and on.
+     - ``perf_bandwidth``, ``perf_bandwidth_xlat``, ``perf_bandwidth_reordered``
+     - Payload bytes per cycle, translation bypassed and on, and with reads returned out of order.
    * - Egress arbiter wait at most 64 cycles under full random backpressure
      - ``perf_egress_wait``, ``perf_egress_wait_slow``, every test
      - The network port's checker asserts the limit in every run, and the egress tests also

@@ -117,6 +117,7 @@ the 4 KB get bandwidth, with the same limits as their put-side counterparts.
 | 10,000 immediate puts from 64 contexts, completer notification set, far host taking a write beat every cycle | 0.5 commands per cycle | 0.527 commands per cycle over 18,980 cycles | `make test` (`perf_rate_ntf`) |
 | 4 KB puts with 77-cycle host reads, translation bypassed | 90% of 32 bytes per cycle | 97.7% (31.26 bytes per cycle) | `make test` (`perf_bandwidth`), also 97.7% in `make unit-test` (`throughput_4k`) |
 | 4 KB puts with 77-cycle host reads, translation on, every put on a new page at both ends, cold TLB | 90% of 32 bytes per cycle | 97.7% (31.26 bytes per cycle) | `make test` (`perf_bandwidth_xlat`) |
+| 4 KB puts with 77-cycle host reads returned in random interleave across read IDs, translation bypassed | 90% of 32 bytes per cycle | 96.3% (30.82 bytes per cycle) | `make test` (`perf_bandwidth_reordered`) |
 | Egress arbiter wait, all three sources of both nodes busy, random credit return delays and holds on both VCs | 64 cycles | 22 cycles by the network port's checker (completer replies, with requests at 2 and responder packets at 6), and 27 cycles from the pins including the path to them. Counting the cycles without a credit as well, 1,127 cycles with a 200-cycle credit return | `make test` (`perf_egress_wait` seeds 1 to 4, `perf_egress_wait_slow` seeds 1 and 2) |
 | Translation hit, lookup handshake to result, warm TLB | 2 cycles | 2 cycles on every checked hit, 1.0 lookups per cycle from four clients | `make tlb-test` (`hit_latency`) |
 | Stream of 4 KB gets with 77-cycle host reads, translation bypassed | 90% of 32 bytes per cycle | 25.60 bytes per cycle (80.0% of 32), not met because a 256-byte response packet takes 10 beats on the port | `make test` (`perf_get_bandwidth`) |
@@ -136,6 +137,15 @@ a credit, as doc/interface.rst defines it. The network port's checker asserts th
 two-node run and prints the largest wait of each source at the end (the `EGRESS_WAIT` line of each
 log). The `perf_egress_wait` tests also measure it from the pins, from the event that makes each
 packet ready, and fail above 64 cycles.
+
+The requester sends packets in command order, and a put's header waits until the whole first
+burst of its payload has landed. When the host returns the beats of all open reads in random
+interleave, that burst can land after most of the reads issued behind it, and the request egress
+stays idle while the later bursts fill the reorder slots. In `perf_bandwidth_reordered` the egress
+is idle for 263 cycles before the first header, against 99 in `perf_bandwidth` with in-order reads
+(the `egress_idle_with_work` line), and the bandwidth from the first header on is 96.3%. The same
+wait is seen in the two-node tests whose host model reorders reads, such as `reset_ntf0` and
+`reset_ntf1`.
 
 `make coverage` finds 98.8% of the line points (731 of 740, 2 excluded) and 98.8% of the branch
 points (1,267 of 1,282) of `rtl/` hit by the runs of `make test`, against 90% each, and all 101
