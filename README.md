@@ -207,6 +207,7 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | Count threshold with a holdoff | After a holdoff MSI the model counts towards the threshold only the entries that must belong to the new period. An engine that counted an entry of either period could then send a count MSI that the model reports as early. No test sets both on a context under load. |
 | Holdoff late side | The holdoff bound (892 and 920 cycles in `ntf_holdoff_bound`, `make test`) is longer than the 512-cycle holdoff, so the decision of a holdoff MSI can lie far back and many entries may belong to either period. Run by hand, outside `make test`, a model expecting a holdoff one unit shorter still passes `ntf_holdoff_bound` and `irq_moderation_holdoff`, and the loss of a context's last MSI passes when all its entries may belong to the period before. Losing every MSI from cycle 5,000 of `ntf_holdoff_bound` seed 1 fails. |
 | Gate tests against the old gate | `gate_sweep` and `gate_same_word` also passed when run by hand on the earlier gate, which counted a write as outstanding only from its AW handshake, so they do not reproduce review case R3-2 from the pins. Only the hazard checker's `a_read_req_drained` caught the old counting, in `random_mixed` seed 2. No test forces an atomic's insert into the cycle of a slot's last B, where the earlier gate could hold the atomic forever, and the proofs state safety only (doc/design_review.rst, R3-2). |
+| Request egress wait behind a late first burst | The requester sends packets in command order and sends a put's header only once the whole first 256-byte burst of its payload has landed. A host that returns the beats of all open reads in random interleave can deliver that burst after most of the up to 32 bursts read ahead behind it, so the request egress stays idle and every command queued behind the put waits, an immediate put included: 263 cycles before the first header in `perf_bandwidth_reordered` (`make test`), against 99 with in-order reads. The 4 KB put bandwidth stays at 96.3%, because the host read channel keeps delivering during the wait. Neither the requirements nor the interface specification limits this wait. Giving the payload reads one AXI ID would return them in issue order, at the cost of the host's freedom to reorder them. |
 | Origin-side latency under load | The origin figures above are taken on an idle engine, as the specification states them. The monitor `cw_origin_perf_chk` pairs a response with the next write of its write client, so its figures in busy runs (up to 281 cycles in `xlat_random`, `make test`) are not latencies, and no limit is asserted under load. |
 | Timing of the fast get completion | A get's held entry goes from the response lane's write-done register through the hold lookup and the tag state into the notification arbiter in one cycle. Before placement the path has at least 581 ps of slack at the slow corner, like every register-to-register path of `make synth`. The layout of the reduced `cw_gtrk` (`make pnr CW_UNIT=gtrk`) times the tracker's part, from the `wdone_tag` input to the `ntf_entry` output, with +33.5 ps at the slow corner under the 781 ps port delays at both ends. That run selects among 8 tags instead of 256 (an earlier run at 16 tags had +12.3 ps), and the whole path across the units has not been timed after placement. |
 | R3-1 test windows | `r3_1_one_end_per_tag` cannot see the internal claim, B, NACK or timeout cycle from the pins. It sweeps the teardown over windows found by a measuring run and checks that each window gives both outcomes. The timeout window assumes the scanner visits tags in order. |
