@@ -1258,3 +1258,309 @@
   `CW_TB_TEST("ntf_entry_error_burst", test_ntf_entry_error_burst())
   `CW_TB_TEST("ntf_entry_error_burst_count", test_ntf_entry_error_burst_count())
   `CW_TB_TEST("ntf_msi_owed_teardown", test_ntf_msi_owed_teardown())
+
+  // Teardown of a context that owes the MSI of a failed entry
+  localparam int TD_OWED_CTX = 9;
+  localparam int TD_OWED_ENTRIES = 8;
+  localparam int TD_OWED_FAILED = 4;
+  localparam int TD_OWED_MSI_SLOW = 60;
+
+  // Allow the teardown 600 cycles from the later of TD_CMD and the B release. The specification
+  // gives no figure, and the slowed MSI B takes most of that.
+  localparam int TD_OWED_BOUND = 600;
+  localparam int TD_OWED_HANG = 20000;
+
+  typedef struct {
+    int offset;
+    longint command;
+    longint failed_b;
+    longint last_b;
+    longint msi_aw;
+    longint msi_b;
+    longint busy_read;
+    longint done_read;
+    string phase;
+    string order;
+  } td_owed_run_t;
+
+  int td_owed_cmd_addr = -1;
+  longint td_owed_cmd[$];
+  longint td_owed_rvalid[$];
+
+  // Record TD_CMD handshakes and read responses of node 1
+  always @(negedge clk) begin
+    if (td_owed_cmd_addr >= 0 && rst_n[1]) begin
+      if (g_node[1].reg_awvalid && g_node[1].reg_awready &&
+          (g_node[1].reg_awaddr & 16'hfffc) == 16'(td_owed_cmd_addr))
+        td_owed_cmd.push_back(cycle);
+      if (g_node[1].reg_rvalid && g_node[1].reg_rready) td_owed_rvalid.push_back(cycle);
+    end
+  end
+
+  // Write TD_CMD without waiting for its response
+  function automatic int td_owed_start(int ctx);
+    $display("[%0d] teardown of node 1 ctx %0d", cycle, ctx);
+    model.teardown_begin(1, ctx);
+    return g_node[1].u_reg.issue(1, reg_offset("CW_REG_TD_CMD"), ctx);
+  endfunction
+
+  function automatic void td_owed_release();
+    $display("[%0d] node 1 ring B responses released", cycle);
+    g_node[1].u_mem.b_hold = 0;
+  endfunction
+
+  // Entries and MSIs of one run at the pins
+  function automatic void td_owed_pins(int ctx, longint from, int first_index,
+                                       longint unsigned slot, ref td_owed_run_t run,
+                                       output int msis);
+    bit seen[longint unsigned];
+    int entries = 0;
+    run.failed_b = -1;
+    run.last_b = -1;
+    run.msi_aw = -1;
+    run.msi_b = -1;
+    msis = 0;
+    foreach (pin_ntf_writes[i]) begin
+      if (pin_ntf_writes[i].aw_cycle < from) continue;
+      if (pin_ntf_writes[i].msi) begin
+        msis++;
+        if (run.msi_aw < 0) begin
+          run.msi_aw = pin_ntf_writes[i].aw_cycle;
+          run.msi_b = pin_ntf_writes[i].b_cycle;
+        end
+        if (pin_ntf_writes[i].failed)
+          tb_error($sformatf("MSI at %0d answered with an error", pin_ntf_writes[i].aw_cycle));
+        continue;
+      end
+      if (pin_ring_ctx(pin_ntf_writes[i].addr) != ctx) continue;
+      entries++;
+      if (seen.exists(pin_ntf_writes[i].addr))
+        tb_error($sformatf("entry slot %h written twice", pin_ntf_writes[i].addr));
+      seen[pin_ntf_writes[i].addr] = 1;
+      if (pin_ntf_writes[i].b_cycle < 0)
+        tb_error($sformatf("entry at %h has no B", pin_ntf_writes[i].addr));
+      if (pin_ntf_writes[i].b_cycle > run.last_b) run.last_b = pin_ntf_writes[i].b_cycle;
+      if (pin_ntf_writes[i].addr == slot) begin
+        run.failed_b = pin_ntf_writes[i].b_cycle;
+        if (!pin_ntf_writes[i].failed) tb_error($sformatf("entry at %h answered OKAY", slot));
+      end else if (pin_ntf_writes[i].failed) begin
+        tb_error($sformatf("entry at %h failed, only %h should", pin_ntf_writes[i].addr, slot));
+      end
+    end
+
+    // Check every slot of the burst once
+    for (int i = 0; i < TD_OWED_ENTRIES; i++)
+      if (!seen.exists(ring_slot_addr(1, ctx, first_index + i)))
+        tb_error($sformatf("entry %0d of the burst never written", first_index + i));
+    if (entries != TD_OWED_ENTRIES)
+      tb_error($sformatf("%0d entries of ctx %0d at the pins, expected %0d", entries, ctx,
+                         TD_OWED_ENTRIES));
+  endfunction
+
+  // Name the window the TD_CMD handshake fell in
+  function automatic string td_owed_phase(td_owed_run_t run);
+    if (run.command < run.failed_b) return "TD_CMD before the failed entry B";
+    if (run.command <= run.msi_aw) return "TD_CMD between the failed entry B and the MSI AWVALID";
+    if (run.command <= run.msi_b) return "TD_CMD while the MSI write was open";
+    return "TD_CMD after the MSI B";
+  endfunction
+
+  // Place the MSI against the TD_STATUS reads. The teardown may end once the MSI is decided, so
+  // its write may come before or after the done bit is seen.
+  function automatic string td_owed_order(td_owed_run_t run);
+    if (run.msi_aw < 0) return "none";
+    if (run.msi_b >= 0 && run.msi_b < run.busy_read) return "MSI answered before the end";
+    if (run.msi_aw < run.busy_read) return "MSI issued before the end";
+    if (run.msi_aw > run.done_read) return "MSI issued after the end";
+    return "MSI issued within the last poll";
+  endfunction
+
+  // One run: a burst with a failed entry, every entry B held, and the teardown started offset
+  // cycles from the release of the B responses
+  task automatic td_owed_run(int offset, int index, int errors_before, ref int phases[string],
+                             ref int orders[string], ref longint longest, output bit hung);
+    int ctx = TD_OWED_CTX;
+    int first_index = model.rings[1][ctx].write_index;
+    int failed_slots[$];
+    int ticket;
+    int entries;
+    int entry_errors;
+    int msis;
+    int msis_after;
+    longint from;
+    longint release_cycle;
+    longint reenable;
+    longint start_limit;
+    longint start;
+    logic [31:0] status;
+    longint unsigned ring_lo = model.rings[1][ctx].base;
+    longint unsigned slot = ring_slot_addr(1, ctx, first_index + TD_OWED_FAILED);
+    td_owed_run_t run;
+    run.offset = offset;
+    hung = 0;
+
+    // Fail one entry and hold the B of every entry of the ring
+    release_capture(1);
+    failed_slots.push_back(first_index + TD_OWED_FAILED);
+    write_error_range(1, slot, slot + CW_NE_BYTES);
+    g_node[1].u_mem.b_hold_lo = ring_lo;
+    g_node[1].u_mem.b_hold_hi = ring_lo + model.ring_bytes(1, ctx);
+    g_node[1].u_mem.b_hold = 1;
+
+    // Send the burst and wait until every entry write is issued
+    from = cycle;
+    for (int i = 0; i < TD_OWED_ENTRIES; i++)
+      imm_ntf(0, 1, ctx, ctx, {$urandom, $urandom}, dst_page(1) + 8 * i, 8, CMP_NTF, 0);
+    start_limit = cycle + 5000;
+    do begin
+      tick(4);
+      pin_entries(ctx, from, entries, entry_errors);
+    end while (entries < TD_OWED_ENTRIES && cycle < start_limit);
+    if (entries < TD_OWED_ENTRIES)
+      tb_error($sformatf("%0d of %0d entry writes issued", entries, TD_OWED_ENTRIES));
+    tick(16);
+
+    // Start the teardown around the release
+    td_owed_cmd.delete();
+    if (offset < 0) begin
+      ticket = td_owed_start(ctx);
+      tick(-offset);
+      release_cycle = cycle;
+      td_owed_release();
+    end else begin
+      release_cycle = cycle;
+      td_owed_release();
+      tick(offset);
+      ticket = td_owed_start(ctx);
+    end
+    while (!g_node[1].u_reg.finished(ticket)) tick(1);
+    void'(g_node[1].u_reg.result(ticket));
+    run.command = td_owed_cmd.size() > 0 ? td_owed_cmd[0] : -1;
+
+    // Poll TD_STATUS back to back
+    run.busy_read = -1;
+    run.done_read = -1;
+    do begin
+      longint issued = cycle;
+      reg_read(1, reg_offset("CW_REG_TD_STATUS"), status);
+      if (status[1]) run.done_read = td_owed_rvalid[$];
+      else if (status[0]) run.busy_read = issued;
+    end while (run.done_read < 0 && cycle < run.command + TD_OWED_HANG);
+    if (run.done_read < 0) begin
+      tb_error($sformatf("teardown of ctx %0d started at offset %0d not done within %0d cycles",
+                         ctx, offset, TD_OWED_HANG));
+      hung = 1;
+      return;
+    end
+
+    // Check the end of the teardown
+    if (status[15:8] != ctx[7:0] || status[0])
+      tb_error($sformatf("TD_STATUS %h at the end of the teardown of ctx %0d", status, ctx));
+    model.teardown_end(1, ctx);
+    reg_read(1, ctx_offset(ctx, "CW_CTX_CTRL"), status);
+    if (status[0] || status[16])
+      tb_error($sformatf("ctx %0d CTX_CTRL %h after its teardown", ctx, status));
+    reg_write(1, reg_offset("CW_REG_TD_STATUS"), TD_DONE);
+    tick(TD_OWED_MSI_SLOW + 40);
+
+    // Compare the writes at the pins with the teardown
+    td_owed_pins(ctx, from, first_index, slot, run, msis);
+    run.phase = td_owed_phase(run);
+    run.order = td_owed_order(run);
+    $display("[%0d] offset %0d: TD_CMD at %0d, failed B %0d, last entry B %0d, MSI AW %0d B %0d, last busy read %0d, done RVALID %0d",
+             cycle, offset, run.command, run.failed_b, run.last_b, run.msi_aw, run.msi_b,
+             run.busy_read, run.done_read);
+    $display("[%0d] offset %0d: %s, %s", cycle, offset, run.phase, run.order);
+    if (run.command < 0) tb_error("no TD_CMD handshake seen");
+    if (run.done_read <= run.last_b)
+      tb_error($sformatf("teardown done at %0d, before the last entry B at %0d", run.done_read,
+                         run.last_b));
+    start = run.command > release_cycle ? run.command : release_cycle;
+    if (run.done_read - start > longest) longest = run.done_read - start;
+    if (run.done_read > start + TD_OWED_BOUND)
+      tb_error($sformatf("teardown done at %0d, more than %0d cycles after TD_CMD %0d and the release %0d",
+                         run.done_read, TD_OWED_BOUND, run.command, release_cycle));
+    if (msis != 1)
+      tb_error($sformatf("%0d MSIs during the teardown, expected the one owed", msis));
+    else if (run.msi_aw <= run.failed_b)
+      tb_error($sformatf("MSI AWVALID at %0d, not after the failed entry B at %0d", run.msi_aw,
+                         run.failed_b));
+    if (phases.exists(run.phase)) phases[run.phase]++;
+    else phases[run.phase] = 1;
+    if (orders.exists(run.order)) orders[run.order]++;
+    else orders[run.order] = 1;
+
+    // Check the error report, kept through the teardown
+    reg_expect(1, "CW_REG_CNT_NTF_ERR", errors_before + index + 1);
+    expect_ring_status(1, ctx, reg_offset("CW_RING_STATUS_WRITE_ERR"));
+    expect_ntf_capture(1, ctx, CW_CMD_IMM_PUT, slot);
+    pop_write_error(1);
+
+    // Enable the context again, after which nothing is owed
+    reenable = cycle;
+    setup_ctx(1, ctx, 1, 1, 8'(8'h90 + index));
+    ring_entries(2, ctx, 0);
+    tick(100);
+    msis_after = 0;
+    foreach (pin_ntf_writes[i])
+      if (pin_ntf_writes[i].msi && pin_ntf_writes[i].aw_cycle >= reenable) msis_after++;
+    if (msis_after != 0)
+      tb_error($sformatf("%0d MSIs after the re-enable, expected none", msis_after));
+    if (model.rings[1][ctx].msi_seen != index + 1)
+      tb_error($sformatf("model saw %0d MSIs of ctx %0d after %0d runs", model.rings[1][ctx].msi_seen,
+                         ctx, index + 1));
+    resync_ring(1, ctx, failed_slots);
+  endtask
+
+  task automatic test_ntf_teardown_failed_entry();
+    int ctx = TD_OWED_CTX;
+    int offsets[$];
+    int phases[string];
+    int orders[string];
+    string windows[$];
+    longint longest = 0;
+    int errors_before;
+    logic [31:0] value;
+    bit hung = 0;
+    longint unsigned msi_line = model.msi_addr[1] & ~48'h1f;
+    mem_timing(4, 10, 8, 8, 0);
+    setup_ring(1, ctx, 6, 0, 0);
+    pin_ntf_watch = 1;
+    td_owed_cmd_addr = int'(reg_offset("CW_REG_TD_CMD"));
+    reg_read(1, reg_offset("CW_REG_CNT_NTF_ERR"), value);
+    errors_before = int'(value);
+
+    // Keep the MSI write open long enough to start teardowns while it waits for its B
+    g_node[1].u_mem.slow_write_lo = msi_line;
+    g_node[1].u_mem.slow_write_hi = msi_line + 32;
+    g_node[1].u_mem.slow_write_latency = TD_OWED_MSI_SLOW;
+
+    // Sweep the teardown across the failed entry B and the MSI write
+    offsets.push_back(-300);
+    for (int offset = -12; offset <= 40; offset++) offsets.push_back(offset);
+    for (int offset = 44; offset <= 112; offset += 4) offsets.push_back(offset);
+    $display("[%0d] node 1 ctx %0d: %0d-entry bursts with entry %0d answered SLVERR, %0d teardown offsets",
+             cycle, ctx, TD_OWED_ENTRIES, TD_OWED_FAILED + 1, offsets.size());
+    foreach (offsets[i]) begin
+      $display("[%0d] run %0d of %0d, teardown offset %0d from the B release", cycle, i + 1,
+               offsets.size(), offsets[i]);
+      td_owed_run(offsets[i], i, errors_before, phases, orders, longest, hung);
+      if (hung) break;
+    end
+    g_node[1].u_mem.slow_write_latency = 0;
+    g_node[1].u_mem.b_hold = 0;
+    td_owed_cmd_addr = -1;
+
+    // Report the windows and orders seen, each window at least once
+    foreach (phases[phase]) $display("[%0d] %0d runs: %s", cycle, phases[phase], phase);
+    foreach (orders[order]) $display("[%0d] %0d runs: %s", cycle, orders[order], order);
+    $display("[%0d] teardown done at most %0d cycles after the later of TD_CMD and the release",
+             cycle, longest);
+    windows = '{"TD_CMD before the failed entry B",
+                "TD_CMD between the failed entry B and the MSI AWVALID",
+                "TD_CMD while the MSI write was open", "TD_CMD after the MSI B"};
+    foreach (windows[i])
+      if (!hung && !phases.exists(windows[i])) tb_error($sformatf("no run with %s", windows[i]));
+  endtask
+
+  `CW_TB_TEST("ntf_teardown_failed_entry", test_ntf_teardown_failed_entry())
