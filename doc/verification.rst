@@ -368,6 +368,21 @@ Tests
        entry after the context is enabled again sends the MSI, the later ones none. When the
        teardown writes an ``ABORTED`` entry to the context, that entry sends the MSI and nothing is
        owed after the re-enable.
+   * - ``ntf_teardown_failed_entry``
+     - A context of node 1 torn down while it owes the MSI of a failed entry. Each of 72 runs sends
+       8 entries to the ring with the fifth answered SLVERR, holds the B of every entry until all 8
+       writes are issued, and writes ``TD_CMD`` at an offset from 300 cycles before to 112 cycles
+       after the release of those B responses. The MSI B is delayed by 60 cycles, and the runs
+       must place ``TD_CMD`` in each window: before the failed entry's B, between that B and the
+       MSI's AWVALID, while the MSI write is open, and after its B. Every teardown must end within
+       600 cycles of the later of ``TD_CMD`` and the release, a bound the specification does not
+       give, and after the last entry B. Exactly one MSI must follow the failed entry's B, and none
+       may follow the re-enable. Each slot must be written once with only the failed one answered
+       SLVERR, and ``CNT_NTF_ERR``, ``RING_STATUS[1]`` and the ``NTF_WRITE`` capture must report
+       it. The log gives the window and the order of the MSI against the ``TD_STATUS`` reads of
+       every run. In seed 1 (``make tb-test``) every teardown ended after the MSI's B, at most
+       101 cycles after the later of ``TD_CMD`` and the release. The seed changes only the entry
+       data, because the memory latencies of the test are fixed.
    * - ``ntf_holdoff_bound``
      - Requester, responder, completer and get tracker entries with the interrupt bit stream into
        12 contexts of node 1, each with a holdoff of 2 units. Every holdoff MSI is checked against
@@ -862,8 +877,9 @@ named. The invariants marked "every test" are checked by the scoreboard and the 
    * - Interrupt moderation by count and holdoff timer
      - ``irq_moderation_count``, ``irq_moderation_holdoff``, ``ntf_holdoff_bound``,
        ``ntf_write_error``, ``ntf_msi_retry_burst``, ``ntf_entry_error_burst``,
-       ``ntf_entry_error_burst_count``, ``ntf_msi_owed_teardown``, ``ntf_threshold_lowered``,
-       ``ntf_holdoff_cancel``, ``ntf_pending_saturate``, ``ntf_msi_addr_sampled``
+       ``ntf_entry_error_burst_count``, ``ntf_msi_owed_teardown``, ``ntf_teardown_failed_entry``,
+       ``ntf_threshold_lowered``, ``ntf_holdoff_cancel``, ``ntf_pending_saturate``,
+       ``ntf_msi_addr_sampled``
      - Every MSI is predicted by the model and must follow the B of its entry. Holdoff MSIs are
        checked against the specification's bound. The MSIs owed after failed entry and MSI writes
        are counted from the pins during bursts of entries and across a teardown. The rules that
@@ -910,9 +926,12 @@ named. The invariants marked "every test" are checked by the scoreboard and the 
        checks the capture of each error code the origin can be made to raise, with its address.
    * - Teardown aborts queued commands and drains outstanding gets
      - ``cover_aborts``, ``teardown_remote_gets``, ``teardown_silent``, ``teardown_inbound_drain``,
-       ``r3_1_one_end_per_tag``, ``r3_4_all_tags_busy``, ``td_queued_origin_errors``
+       ``r3_1_one_end_per_tag``, ``r3_4_all_tags_busy``, ``td_queued_origin_errors``,
+       ``ntf_teardown_failed_entry``
      - Queued and outstanding commands end ``ABORTED`` once, queued commands that would fail at
-       the origin included, and the teardown completes with ``TIMEOUT`` 0 and the peer silent.
+       the origin included, and the teardown completes with ``TIMEOUT`` 0 and the peer silent. A
+       teardown of a context that owes the MSI of a failed entry ends, and that MSI is sent before
+       the context is enabled again.
    * - Register file
      - ``release_registers``, ``release_register_strobes``, ``reg_reset``, ``rules_counter_clear``,
        ``rules_err_clear``, ``rules_capture_priority``, ``rules_td_end``, ``rules_inv_done``,
