@@ -203,7 +203,7 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | Model teardown window | For 20,000 cycles after its reply, an ended command of a torn-down context may still match an `ABORTED` entry, so the model would not catch a second outcome of a put whose ACK was already taken. |
 | Model teardown packet rule | The reference model cannot see when the origin takes a tag, so it counts a put as sent only when its tail leaves, and a put whose tail leaves after the teardown starts is taken as holding a tag that may still end `ABORTED` (`reset_ntf0` and `reset_ntf1` reach this with slow payload reads, doc/verification.rst, Seed soak). The model therefore cannot catch a command that had no tag when the teardown started and still sent a packet, which the specification forbids. |
 | Notification write error test | The pins do not show where the engine decides the MSI of a failed entry. The reference model therefore keeps every placement that the specification and the pins allow, taking an entry's count as at most 32 cycles before its AWVALID, but it does not place that MSI on a context with a holdoff set, and no test fails an entry there. The model also owes the repeated MSI of a failed MSI from that MSI's write rather than from its error report, which accepts an entry between the two as the one that sends it. `ntf_msi_retry_burst` checks that order from the pins instead. |
-| MSI owed across a teardown | An MSI owed after a failed MSI write is kept through a teardown of the context, so the first entry after the context is enabled again sends it. `ntf_msi_owed_teardown` checks this with no entry in flight and with the teardown's `ABORTED` entry paying the MSI. `ntf_teardown_failed_entry` tears down a context that owes the MSI of a failed entry, with `TD_CMD` placed before the failed entry's B, before the MSI's AWVALID, while the MSI write is open and after its B. Every teardown ended, exactly one MSI was sent before the re-enable and none after it. In every run the teardown ended after the MSI's B, so the order that the specification also allows, an MSI decided before the end and written after it, was never reached. The test issues every entry of a burst before the teardown starts, so no request arrives during it, and it never fails the owed MSI itself, which would turn the debt into that of a failed MSI. |
+| MSI owed across a teardown | An MSI owed after a failed MSI write is kept through a teardown of the context, so the first entry after the context is enabled again sends it. `ntf_msi_owed_teardown` checks this with no entry in flight and with the teardown's `ABORTED` entry paying the MSI. `ntf_teardown_failed_entry` tears down a context that owes the MSI of a failed entry, with `TD_CMD` placed before the failed entry's B, before the MSI's AWVALID, while the MSI write is open and after its B. Every teardown ended, exactly one MSI was sent before the re-enable and none after it. In every run the teardown stayed busy until 3 cycles or less before the MSI's B, so the order that the specification also allows, an MSI decided before the end and written after it, was never reached. The test issues every entry of a burst before the teardown starts, so no request arrives during it, and it never fails the owed MSI itself, which would turn the debt into that of a failed MSI. |
 | Notification engine size | The engine keeps the context, command and address of every open entry and MSI write in two 512-entry RAMs to report write errors, which adds 8 macros (`make synth`, syn/README.md). |
 | Notification timing of the AXI master output | An entry that finds the write client idle is presented to the AXI master straight from the engine's second stage, so the full check, the master's write arbitration and its output register fall in one cycle. Its slack is in the synthesis figures above. Synthesized alone, `cw_ntf` has +177.3 ps on the port path from `rst_n` to `td_idle` (`make synth CW_UNIT=ntf`), because the unit run gives both ends the 781 ps port delays. |
 | Scoreboard gaps | The invalidation scoreboard places the completion between the AR of the last `INV_STATUS` read that shows the done bit clear and the RVALID of the first read that shows it set. With the register driver's one read every 4 cycles, that leaves 5 cycles in which an access at an old frame can end and be either legal or late, because the pins cannot tell which. The translation tests count such accesses in their log. The B-before-entry check counts a write with a gap in its strobes over the gap as well. |
