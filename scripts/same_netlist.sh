@@ -102,16 +102,12 @@ if [ "$mode" = text ]; then
     exit 1
 fi
 
-# Cut every register and memory into ports named after it
+# Cut every register and memory into ports named after it, then lower each side to an AIG
 # Registers are cut before any opt_clean, because opt_clean would name a register after an
 # output port it drives, and that choice changes when the hierarchy changes.
 for side in ref new; do
-    tree=$root
     lines=$read_new
-    if [ "$side" = ref ]; then
-        tree=$out/ref
-        lines=$read_ref
-    fi
+    [ "$side" = ref ] && lines=$read_ref
     cat >"$out/$side.ys" <<EOF
 $lines
 proc
@@ -126,12 +122,26 @@ select -clear
 rename -hide w:* t:\$dff %x:+[Q] t:\$dff %d %d
 expose -evert-dff t:\$dff
 expose -evert t:\$mem_v2
+opt -fast
+techmap
+opt -fast
+setundef -undriven -zero
+aigmap
 opt_clean
+delete t:\$scopeinfo
+select -assert-none t:* t:\$_AND_ t:\$_NOT_ %u %d
 write_rtlil $out/${side}_cut.il
 EOF
-    say "elaborating and cutting the $side netlist"
-    run_yosys "$tree" "$out/$side"
 done
+
+# Run both sides at once
+say "elaborating, cutting and lowering both netlists"
+run_yosys "$out/ref" "$out/ref" &
+ref_job=$!
+run_yosys "$root" "$out/new" &
+new_job=$!
+wait $ref_job || exit 2
+wait $new_job || exit 2
 
 # Map moved paths of the reference
 if [ -n "$path_map" ]; then
@@ -172,13 +182,11 @@ design -copy-from gold -as gold gold
 design -copy-from gate -as gate gate
 miter -equiv -flatten gold gate miter
 hierarchy -top miter
-opt -fast
+flatten
+delete t:\$scopeinfo
 techmap
-opt -fast
-setundef -undriven -zero
 aigmap
-opt_clean
-select -assert-none t:\$*ff* t:\$mem*
+select -assert-none t:* t:\$_AND_ t:\$_NOT_ %u %d
 write_aiger -zinit $out/miter.aig
 EOF
 say "building the miter"
