@@ -102,7 +102,7 @@ if [ "$mode" = text ]; then
     exit 1
 fi
 
-# Cut every register and memory into ports named after it, then lower each side to an AIG
+# Cut every register and memory into ports named after it
 # Registers are cut before any opt_clean, because opt_clean would name a register after an
 # output port it drives, and that choice changes when the hierarchy changes.
 for side in ref new; do
@@ -122,26 +122,23 @@ select -clear
 rename -hide w:* t:\$dff %x:+[Q] t:\$dff %d %d
 expose -evert-dff t:\$dff
 expose -evert t:\$mem_v2
-opt -fast
-techmap
-opt -fast
-setundef -undriven -zero
-aigmap
-opt_clean
 delete t:\$scopeinfo
-select -assert-none t:* t:\$_AND_ t:\$_NOT_ %u %d
+opt_clean
 write_rtlil $out/${side}_cut.il
 EOF
 done
 
 # Run both sides at once
-say "elaborating, cutting and lowering both netlists"
-run_yosys "$out/ref" "$out/ref" &
-ref_job=$!
-run_yosys "$root" "$out/new" &
-new_job=$!
-wait $ref_job || exit 2
-wait $new_job || exit 2
+run_pair() {
+    run_yosys "$1" "$out/ref$2" &
+    local ref_job=$!
+    run_yosys "$3" "$out/new$2" &
+    local new_job=$!
+    wait $ref_job || exit 2
+    wait $new_job || exit 2
+}
+say "elaborating and cutting both netlists"
+run_pair "$out/ref" "" "$root"
 
 # Map moved paths of the reference
 if [ -n "$path_map" ]; then
@@ -170,41 +167,35 @@ for list in state ports; do
     fi
 done
 
-# Build the miter of the cut netlists
-cat >"$out/miter.ys" <<EOF
-read_rtlil $out/ref_mapped.il
-rename -top gold
-design -stash gold
-read_rtlil $out/new_mapped.il
-rename -top gate
-design -stash gate
-design -copy-from gold -as gold gold
-design -copy-from gate -as gate gate
-miter -equiv -flatten gold gate miter
-hierarchy -top miter
-flatten
-delete t:\$scopeinfo
+# Lower each side to an AIG with named inputs and outputs
+for side in ref new; do
+    cat >"$out/${side}_aig.ys" <<EOF
+read_rtlil $out/${side}_mapped.il
+setundef -zero
+opt -fast
 techmap
+opt -fast
 aigmap
+opt_clean
 select -assert-none t:* t:\$_AND_ t:\$_NOT_ %u %d
-write_aiger -zinit $out/miter.aig
+write_aiger -symbols $out/$side.aig
 EOF
-say "building the miter"
-run_yosys "$out" "$out/miter"
-header=$(head -n 1 "$out/miter.aig")
-say "miter $header (aig M I L O A)"
+done
+say "lowering both netlists"
+run_pair "$out" "_aig" "$out"
+say "reference $(head -n 1 "$out/ref.aig"), tree $(head -n 1 "$out/new.aig") (aig M I L O A)"
 
-# Prove with ABC
+# Prove with ABC, pairing inputs and outputs by name
 # Only an explicit proof passes. An undecided or failed ABC run fails the check.
-TMPDIR=/tmp nice -n 10 "$abc" -c "read_aiger $out/miter.aig; dprove" >"$out/abc.log" 2>&1
-verdict=$(grep -E '^(UNSATISFIABLE|SATISFIABLE|Networks are |UNDECIDED)' "$out/abc.log" | tail -n 1)
+TMPDIR=/tmp nice -n 10 "$abc" -c "cec -T 1800 $out/ref.aig $out/new.aig" >"$out/abc.log" 2>&1
+verdict=$(grep -E '^Networks are ' "$out/abc.log" | tail -n 1)
 case $verdict in
-UNSATISFIABLE* | "Networks are equivalent"*)
+"Networks are equivalent"*)
     say "PASS: equivalent to $rev, $registers register cells and $memories memories matched by name"
     exit 0
     ;;
-SATISFIABLE* | "Networks are NOT EQUIVALENT"*)
-    say "FAIL: not equivalent to $rev ($verdict), see $out/abc.log"
+"Networks are NOT EQUIVALENT"*)
+    say "FAIL: not equivalent to $rev, see $out/abc.log"
     exit 1
     ;;
 *)
