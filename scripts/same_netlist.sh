@@ -181,8 +181,11 @@ select -assert-none t:* t:\$_AND_ t:\$_NOT_ %u %d
 write_aiger -symbols $out/$side.aig
 EOF
 done
-say "lowering both netlists"
-run_pair "$out" "_aig" "$out"
+# Lower one side at a time, because each can take 2 GB on the full design
+for side in ref new; do
+    say "lowering the $side netlist"
+    run_yosys "$out" "$out/${side}_aig"
+done
 say "reference $(head -n 1 "$out/ref.aig"), tree $(head -n 1 "$out/new.aig") (aig M I L O A)"
 
 # Prove with ABC, pairing inputs and outputs by name

@@ -244,7 +244,8 @@ Test command: `make ci`
 | `make synth` | ASAP7 synthesis of the full design, or of one unit with `CW_UNIT=<unit>` (outside CI) |
 | `make pnr` | ASAP7 layout unit by unit, the four largest and `cw_tlb` at reduced sizes (outside CI) |
 | `make gls-reset`, `make gls-test` | The synthesized netlist leaving reset from unknown state in Icarus, and `imm_put` on the flattened netlist in Verilator (outside CI) |
-| `make same-netlist SAME_NETLIST_REF=<rev>` | Compares the elaborated netlist of the tree with that of a git revision, statement by statement, for changes that must leave the design as it is (outside CI) |
+| `make same-netlist SAME_NETLIST_REF=<rev>` | Proves that the tree elaborates to a netlist equivalent to that of a git revision, with registers and memories matched by name and moved hierarchy paths mapped, for the full design, one unit (`SAME_NETLIST_UNIT`, `SAME_NETLIST_REDUCED`) or the macro build (`SAME_NETLIST_MACROS=1`) (outside CI, see syn/README.md) |
+| `make same-netlist SAME_NETLIST_MODE=text` | Compares the two elaborated netlists statement by statement instead, which also fails on a renamed wire (outside CI) |
 | `make ci` | `lint`, `elab`, `test`, `coverage`, `formal` and `mutants` |
 
 `make ci` runs its stages in the order of the table and prints a `[ci]` line when each stage

@@ -428,3 +428,48 @@ reference model, and both memory images match. The Verilator build of the flatte
 16 minutes on 2 threads of a loaded machine and about 10 GB of memory, and the test itself 17
 seconds. The testbench was that of the synthesized revision, which lacks the later fixes to the
 reference model's teardown rules and the added register test, and neither touches `imm_put`.
+
+## Same-netlist check
+
+A layout can be kept for new RTL when the RTL elaborates to the same logic. `make same-netlist
+SAME_NETLIST_REF=<rev>` checks this against a git revision. Both trees are elaborated by Yosys
+(read_slang) from the sources that their own `config.mk` lists, and each is flattened. Every
+register and every memory is then cut: its outputs become inputs of the netlist and its inputs
+become outputs, all named after the register or memory. Two checks follow, and both must pass.
+
+1. The registers (width and clock edge), the memories (size, width and port parameters) and the
+   ports of the cut netlists must be the same by name.
+2. ABC (`cec`) must prove the two cut netlists equivalent, with inputs and outputs paired by name.
+
+A counterexample, an undecided proof or any failed step fails the check. The script exits with 0
+when the netlists are equivalent, 1 when they differ and 2 when a step could not run. Its files
+are in `build/same_netlist/`, and `abc.log` shows the counterexample of a failed proof.
+
+| Variable | Default | Meaning |
+| --- | --- | --- |
+| `SAME_NETLIST_REF` | `HEAD` | The git revision to compare with |
+| `SAME_NETLIST_UNIT` | none | Elaborate one unit alone, as `CW_UNIT` does (`cmp` gives `cw_cmp`) |
+| `SAME_NETLIST_REDUCED` | 0 | Add the unit's reduced-size defines (`CW_PNR_DEFINES_<unit>`), as `CW_REDUCED=1` does |
+| `SAME_NETLIST_MACROS` | 0 | Read the macro build: `VERILOG_FILES` and `VERILOG_DEFINES` of `config.mk` and the models in `models/` of the macros in `CW_MACROS` |
+| `SAME_NETLIST_MAP` | none | Paths of the revision renamed before matching, as `OLD=NEW` pairs separated by spaces |
+| `SAME_NETLIST_MODE` | `equiv` | `text` compares the elaborated netlists statement by statement instead |
+| `SAME_NETLIST_READ_ARGS` | none | More read_slang options for both trees |
+
+A renamed wire or module needs no map, because only registers, memories and ports are matched. A
+renamed register or memory and a moved instance must be mapped. For example, when a pass-through
+wrapper around the lookup FIFO of `cw_cmp` is removed, its registers move up one level:
+
+```
+make same-netlist SAME_NETLIST_REF=main \
+  SAME_NETLIST_MAP="u_cmp.u_lookup_queue.u_fifo=u_cmp.u_lookup_queue"
+```
+
+The map is printed with the number of names that each pair renamed. A pair that renames nothing,
+or a map that gives two wires one name, fails the check. Apply a map only to what the change
+really moved, because a wrong map makes the check compare other registers and fail.
+
+The check is stricter than equivalence at the ports. A change that merges, splits or re-encodes
+registers fails even when the unit behaves the same, and so does a change of write port order in a
+memory. Unknown values in the RTL are taken as 0 on both sides, so a change from an `x` to a 0 is
+not seen. The text mode also fails on a renamed wire and on any change of a generated name, which
+moves every later name, so it suits only changes that keep every name.
