@@ -74,7 +74,7 @@ say "tree: ${read_new%%$'\n'*}"
 # Run one Yosys script in a tree
 run_yosys() {
     (cd "$1" && TMPDIR=/tmp nice -n 10 "$yosys" -q -l "$2.log" -s "$2.ys" >/dev/null 2>&1) ||
-        fail "Yosys failed in $1: $(grep -m1 ERROR "$2.log")"
+        fail "Yosys failed or was stopped in $1: $(grep -m1 ERROR "$2.log")"
 }
 
 # Compare statement by statement
@@ -172,7 +172,9 @@ for side in ref new; do
     cat >"$out/${side}_aig.ys" <<EOF
 read_rtlil $out/${side}_mapped.il
 setundef -zero
-opt -fast
+opt
+wreduce
+opt_clean
 techmap
 opt -fast
 aigmap
