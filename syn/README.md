@@ -473,3 +473,24 @@ registers fails even when the unit behaves the same, and so does a change of wri
 memory. Unknown values in the RTL are taken as 0 on both sides, so a change from an `x` to a 0 is
 not seen. The text mode also fails on a renamed wire and on any change of a generated name, which
 moves every later name, so it suits only changes that keep every name.
+
+### Results
+
+These runs of `make same-netlist` check the check itself. Each change was made for the run on top
+of this revision and was not kept. The cut netlist of the reduced `cw_cmp` has 207 register cells
+and 17 memories, and that of `cw_cmdq` in the macro build has 22 register cells and 13 memories,
+12 of them in the macro models.
+
+| Change | Options | Result |
+| --- | --- | --- |
+| Removal of the `cw_cmp_queue` wrapper, with `cw_cmp` instantiating `cw_ram_fifo` directly | `SAME_NETLIST_UNIT=cmp SAME_NETLIST_REDUCED=1 SAME_NETLIST_MAP=u_lookup_queue.u_fifo=u_lookup_queue` | pass |
+| The same removal without the map | `SAME_NETLIST_UNIT=cmp SAME_NETLIST_REDUCED=1` | fail, 18 lines of the register and memory lists differ |
+| The same removal, and the reset term of `m_qlk_valid` dropped | as in the first row | fail, ABC gives a counterexample on `m_qlk_valid` |
+| A parser register and a wire of `cw_cmp` renamed | `SAME_NETLIST_UNIT=cmp SAME_NETLIST_REDUCED=1 SAME_NETLIST_MAP=u_parse.put_open_reg=u_parse.put_body_reg` | pass |
+| The reset term of `m_qlk_valid` dropped | `SAME_NETLIST_UNIT=cmp SAME_NETLIST_REDUCED=1 SAME_NETLIST_MODE=text` | fail, 2,300 lines differ |
+| The read row of `cw_ram_1r1w_tiled` taken from the write address | `SAME_NETLIST_UNIT=cmdq SAME_NETLIST_MACROS=1` | fail, counterexample on the read row register |
+| No change | `SAME_NETLIST_UNIT=cmdq SAME_NETLIST_MACROS=1` | pass |
+
+The fault in `cw_ram_1r1w_tiled` passes without `SAME_NETLIST_MACROS=1`, because that build does
+not read the file. The unit runs took 1 to 2.5 minutes on a machine shared with three layout
+runs.
