@@ -65,10 +65,7 @@ read_line() {
 say "reference $rev, top ${unit:+cw_}${unit:-cw_rma}, reduced $reduced, macros $macros, mode $mode"
 read_ref=$(read_line "$out/ref") || fail "cannot read the sources of $rev from its syn/config.mk"
 read_new=$(read_line "$root") || fail "cannot read the sources of the tree from syn/config.mk"
-if [ "$read_ref" != "$read_new" ]; then
-    # The lists may differ when a file is added or removed, so print both
-    say "reference: ${read_ref%%$'\n'*}"
-fi
+say "reference: ${read_ref%%$'\n'*}"
 say "tree: ${read_new%%$'\n'*}"
 
 # Run one Yosys script in a tree
@@ -179,6 +176,7 @@ techmap
 opt -fast
 aigmap
 opt_clean
+setundef -zero
 select -assert-none t:* t:\$_AND_ t:\$_NOT_ %u %d
 write_aiger -symbols $out/$side.aig
 EOF
