@@ -487,7 +487,10 @@ and 17 memories, and that of `cw_cmdq` in the macro build has 22 register cells 
 | The same removal without the map | `SAME_NETLIST_UNIT=cmp SAME_NETLIST_REDUCED=1` | fail, 18 lines of the register and memory lists differ |
 | The same removal, and the reset term of `m_qlk_valid` dropped | as in the first row | fail, ABC gives a counterexample on `m_qlk_valid` |
 | A parser register and a wire of `cw_cmp` renamed | `SAME_NETLIST_UNIT=cmp SAME_NETLIST_REDUCED=1 SAME_NETLIST_MAP=u_parse.put_open_reg=u_parse.put_body_reg` | pass |
+| The same renames without the map | `SAME_NETLIST_UNIT=cmp SAME_NETLIST_REDUCED=1` | fail, the register lists differ in `put_open_reg` |
+| The reset term of `m_qlk_valid` dropped | `SAME_NETLIST_UNIT=cmp SAME_NETLIST_REDUCED=1` | fail, counterexample on `m_qlk_valid` |
 | The reset term of `m_qlk_valid` dropped | `SAME_NETLIST_UNIT=cmp SAME_NETLIST_REDUCED=1 SAME_NETLIST_MODE=text` | fail, 2,300 lines differ |
+| No change | `SAME_NETLIST_UNIT=cmp SAME_NETLIST_REDUCED=1 SAME_NETLIST_MODE=text` | pass, 4,997 statements |
 | The read row of `cw_ram_1r1w_tiled` taken from the write address | `SAME_NETLIST_UNIT=cmdq SAME_NETLIST_MACROS=1` | fail, counterexample on the read row register |
 | No change | `SAME_NETLIST_UNIT=cmdq SAME_NETLIST_MACROS=1` | pass |
 
