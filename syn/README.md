@@ -497,3 +497,11 @@ and 17 memories, and that of `cw_cmdq` in the macro build has 22 register cells 
 The fault in `cw_ram_1r1w_tiled` passes without `SAME_NETLIST_MACROS=1`, because that build does
 not read the file. The unit runs took 1 to 2.5 minutes on a machine shared with three layout
 runs.
+
+The full design has not yet completed a run of the equivalence mode in its present form, so the
+wrapper removal is shown on `cw_cmp` alone. Each side of `cw_rma` cuts to 983 register cells, 122
+memories and 4,262 ports. Four runs on `cw_rma`, three of them on the wrapper removal, were stopped
+by the kernel for lack of memory while Yosys lowered the netlists, at 1.1 GB to 1.6 GB, because
+three layout runs held the rest of the machine. An earlier form of the script, which built the
+miter of both sides in one Yosys process, passed `cw_rma` against itself in 6 minutes with a peak
+of 1.9 GB. The macro build has been checked on `cw_cmdq` only, not on the full design.
