@@ -500,8 +500,8 @@ runs.
 
 The full design has not yet completed a run of the equivalence mode in its present form, so the
 wrapper removal is shown on `cw_cmp` alone. Each side of `cw_rma` cuts to 983 register cells, 122
-memories and 4,262 ports. Four runs on `cw_rma`, three of them on the wrapper removal, were stopped
-by the kernel for lack of memory while Yosys lowered the netlists, at 1.1 GB to 1.6 GB, because
+memories and 4,262 ports. Five runs on `cw_rma`, four of them on the wrapper removal, were stopped
+by the kernel for lack of memory while Yosys lowered the netlists, at 1.1 GB to 1.8 GB, because
 three layout runs held the rest of the machine. An earlier form of the script, which built the
 miter of both sides in one Yosys process, passed `cw_rma` against itself in 6 minutes with a peak
 of 1.9 GB. The macro build has been checked on `cw_cmdq` only, not on the full design.
