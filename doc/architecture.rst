@@ -120,9 +120,8 @@ other modules of the folder:
      - ``cw_net_src_fifo`` (three), ``cw_net_src_arb``, ``cw_net_vc_arb``, ``cw_net_rx``,
        ``cw_net_rx_buf`` (two), ``cw_net_req_demux``, ``cw_net_credit_ret``
    * - ``cw_cmp``
-     - ``cw_cmp_parse``, ``cw_cmp_queue``, ``cw_cmp_write``, ``cw_cmp_slot``, ``cw_cmp_reply``,
-       ``cw_cmp_release``, ``cw_cmp_resp`` (response lane, with ``cw_cmp_rwrite`` and its own
-       ``cw_cmp_release``)
+     - ``cw_cmp_parse``, ``cw_cmp_write``, ``cw_cmp_slot``, ``cw_cmp_reply``, ``cw_cmp_release``,
+       ``cw_cmp_resp`` (response lane, with ``cw_cmp_rwrite`` and its own ``cw_cmp_release``)
    * - ``cw_gtrk``
      - ``cw_gtrk_pool``, ``cw_gtrk_scan``, ``cw_gtrk_hold``, ``cw_gtrk_ntf``, and ``cw_gtrk_pick``
        inside the pool and the notification stage
@@ -146,7 +145,8 @@ the ASAP7 macros), ``cw_fifo`` (flop FIFO), ``cw_ram_fifo`` (RAM FIFO), ``cw_ski
 ``cw_rr_arb`` (round-robin arbiter), ``cw_epoch_count`` (open inbound operations per epoch, in the
 completer and the responder), ``cw_flit_out`` (flit packing and the port flit queue, in the
 requester and the responder) and ``cw_slot_flags`` (slot allocation and landed flags, in the
-requester and the responder). No ``cw_ram_1rw`` is instantiated. Shared widths, opcodes and
+requester and the responder). No ``cw_ram_1rw`` is instantiated. ``cw_fifo`` and ``cw_ram_fifo``
+take their pointer step from ``rtl/include/cw_fifo_ptr.vh``. Shared widths, opcodes and
 layouts are in ``rtl/include/cw_rma_defs.vh``. Every module and bound checker includes that file in
 its body and declares its ports after the include (non-ANSI port lists), so that port widths and
 field positions use its names.

@@ -60,7 +60,7 @@ module cw_cmp_chk (
     m_qrel_valid,
     m_qrel_epoch,
     lookup_push,
-    lookup_full,
+    lookup_ready,
     start_hold,
     rel_pending0,
     rel_pending1,
@@ -168,7 +168,7 @@ module cw_cmp_chk (
   input logic m_qrel_valid;
   input logic m_qrel_epoch;
   input logic lookup_push;
-  input logic lookup_full;
+  input logic lookup_ready;
   input logic start_hold;
   input logic [RELEASE_COUNT_W-1:0] rel_pending0;
   input logic [RELEASE_COUNT_W-1:0] rel_pending1;
@@ -260,7 +260,7 @@ module cw_cmp_chk (
   a_qres_taken_valid :
   assert property (s_qres_ready |-> s_qres_valid);
   a_lookup_room :
-  assert property (lookup_push |-> !lookup_full);
+  assert property (lookup_push |-> lookup_ready);
   a_ntf_hold :
   assert property (m_ntf_valid && !m_ntf_ready |=> m_ntf_valid && $stable(
       m_ntf_ctx
@@ -552,7 +552,7 @@ bind cw_cmp cw_cmp_chk u_cw_cmp_chk (
     .m_qrel_valid (m_qrel_valid),
     .m_qrel_epoch (m_qrel_epoch),
     .lookup_push  (lookup_push),
-    .lookup_full  (lookup_full),
+    .lookup_ready (lookup_ready),
     .start_hold   (start_hold),
     .rel_pending0 (rel_pending0),
     .rel_pending1 (rel_pending1),

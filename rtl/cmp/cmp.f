@@ -1,5 +1,4 @@
 rtl/cmp/cw_cmp_parse.v
-rtl/cmp/cw_cmp_queue.v
 rtl/cmp/cw_cmp_write.v
 rtl/cmp/cw_cmp_slot.v
 rtl/cmp/cw_cmp_reply.v

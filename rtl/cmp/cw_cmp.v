@@ -320,7 +320,7 @@ module cw_cmp (
   wire retire_pick;
   wire [SLOT_W-1:0] retire_slot;
   wire [QUEUE_COUNT_W-1:0] lookup_count;
-  wire lookup_full;
+  wire lookup_ready;
   wire [RELEASE_COUNT_W-1:0] rel_pending0;
   wire [RELEASE_COUNT_W-1:0] rel_pending1;
   wire [INBOUND_COUNT_W-1:0] inb_count0;
@@ -415,20 +415,27 @@ module cw_cmp (
   wire [LOOKUP_W-1:0] lookup_head;
   wire lookup_valid;
 
-  cw_cmp_queue #(
-      .WIDTH(LOOKUP_W),
-      .DEPTH(QUEUE_DEPTH)
+  // An empty queue fills the head register directly to make a push visible in the next cycle.
+  /* verilator lint_off PINCONNECTEMPTY */
+  cw_ram_fifo #(
+      .WIDTH   (LOOKUP_W),
+      .DEPTH   (QUEUE_DEPTH),
+      .CNT_W   (QUEUE_COUNT_W),
+      .PREFETCH(0),
+      .BYPASS  (1)
   ) u_lookup_queue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push      (lookup_push),
-      .push_data ({lookup_page, lookup_ctx}),
-      .full      (lookup_full),
-      .head_valid(lookup_valid),
-      .pop       (m_qlk_valid && m_qlk_ready),
-      .head_data (lookup_head),
-      .count     (lookup_count)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .s_valid (lookup_push),
+      .s_ready (lookup_ready),
+      .s_data  ({lookup_page, lookup_ctx}),
+      .m_valid (lookup_valid),
+      .m_ready (m_qlk_valid && m_qlk_ready),
+      .m_data  (lookup_head),
+      .count   (lookup_count),
+      .ram_read()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   assign m_qlk_valid = lookup_valid && rst_n;
   assign m_qlk_page  = lookup_head[CW_CTX_W+:CW_PAGE_NUM_W];

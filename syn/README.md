@@ -299,7 +299,8 @@ command that took a minute or more.
 The first table gives the units laid out to the end with the netlist of the current RTL and this
 configuration, as printed by `make pnr-summary` (`make pnr CW_UNIT=<unit>`). `cw_db` and `cw_axm`
 were laid out before a renaming of identifiers, which `make same-netlist` showed to leave their
-netlists as they were. The reduced units are at the sizes of Reduced sizes (`CW_REDUCED=1`). The
+netlists as they were. `cw_cmp` was laid out before its lookup queue lost the `cw_cmp_queue`
+wrapper, which changes only the instance path of the queue (README.md, Known issues, Layout). The reduced units are at the sizes of Reduced sizes (`CW_REDUCED=1`). The
 minutes include the time a run was held before detailed routing so that at most two runs routed at
 once, and the machine was shared with other jobs, so they vary between runs of the same unit.
 
