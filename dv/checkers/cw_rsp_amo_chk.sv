@@ -440,6 +440,20 @@ module cw_rsp_amo_chk (
                    m_pkt_data[CW_HDR_DST_ADDR_LSB+:CW_ADDR_W] &&
                    m_rec_entry[CW_NE_KIND_LSB+:CW_NE_KIND_W] == CW_NE_KIND_RSP);
 
+  // Report inserts in the cycle of a completer B
+  int b_cycle_inserts = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && insert && cw_bvalid != '0) begin
+      b_cycle_inserts++;
+      $display("GATE_B_INSERT %m entry %0d: request-lane B %0d (%0d writes outstanding), response-lane B %0d (slot %0d)",
+               insert_entry, cw_bvalid[0], req_pass + (gate_pass[0] ? 1 : 0) - req_b,
+               cw_bvalid[1], cw_bid);
+    end
+  end
+
+  final $display("GATE_B_INSERTS %m %0d", b_cycle_inserts);
+
   // Every translated atomic releases once, after it leaves the table
   int held;
   int released;

@@ -423,6 +423,192 @@
     end
   endtask
 
+  // One run of the last-B sweep. A write of the given kind lands at node 1 with its B held, a
+  // fetch-add follows on the word, and the B is released a given number of cycles after the
+  // fetch-add's header reaches node 1. Returns the cycles from that header to the write's last B
+  // and to the atomic's read, the latter -1 when the run failed.
+  task automatic last_b_run(int kind, int route, int offset, output int b_delay,
+                            output int read_delay);
+    longint unsigned word = amo_block(1);
+    longint unsigned beat = word & ~longint'(31);
+    logic [63:0] start = mem_word(1, word);
+    logic [63:0] operand = 64'h100 + offset;
+    logic [63:0] written;
+    logic [63:0] expected;
+    longint unsigned source;
+    longint unsigned target;
+    int length;
+    int chunks;
+    int client;
+    int id;
+    int wlasts = 0;
+    int b_count = 0;
+    int landed_wrong = 0;
+    longint arrival = -1;
+    longint last_b = -1;
+    longint read = -1;
+    longint begin_cycle;
+    b_delay = -1;
+    read_delay = -1;
+
+    case (kind)
+      0: begin
+        source = src_page(offset) + 8;
+        target = word;
+        length = 40;
+        chunks = 1;
+        client = CW_WR_CLIENT_CMP_REQ;
+      end
+      1: begin
+        source = src_page(40 + offset) + 16;
+        target = word - 120;
+        length = 136;
+        chunks = 2;
+        client = CW_WR_CLIENT_CMP_REQ;
+      end
+      2: begin
+        source = src_page(80 + offset) + 24;
+        target = word;
+        length = 40;
+        chunks = 1;
+        client = CW_WR_CLIENT_CMP_RSP;
+      end
+      default: begin
+        source = src_page(120 + offset) + 8;
+        target = word + 128;
+        length = 40;
+        chunks = 1;
+        client = CW_WR_CLIENT_CMP_REQ;
+      end
+    endcase
+
+    // Hold the B of the write at node 1. Its first AW starts at the beat below the target.
+    g_node[1].u_mem.b_hold_lo = target & ~longint'(31);
+    g_node[1].u_mem.b_hold_hi = target + length;
+    g_node[1].u_mem.b_hold = 1;
+    if (kind == 2) get(1, 0, 1, 1, source, target, length, CMP_NTF);
+    else put(0, 1, 1, 1, source, target, length);
+
+    // Wait until every data beat of the write has been taken at node 1
+    begin_cycle = cycle;
+    while (wlasts < chunks && cycle - begin_cycle < 2000) begin
+      tick(1);
+      if (g_node[1].axi_wvalid && g_node[1].axi_wready && g_node[1].axi_wlast) wlasts++;
+      if (g_node[1].axi_bvalid && g_node[1].axi_bready && g_node[1].axi_bid[6:4] == 3'(client))
+        b_count++;
+    end
+    tick(4);
+    if (wlasts < chunks || b_count > 0) begin
+      tb_error($sformatf("kind %0d offset %0d: %0d of %0d write bursts reached node 1, %0d B responses not held",
+                         kind, offset, wlasts, chunks, b_count));
+      g_node[1].u_mem.b_hold = 0;
+      return;
+    end
+
+    // Send the fetch-add and release the held B a set number of cycles after its header
+    atomic(route, 1, 2, 2, CW_CMD_FADD, operand, word);
+    id = last_command();
+    begin_cycle = cycle;
+    while (!model.commands[id].done && cycle - begin_cycle < 4000) begin
+      tick(1);
+      if (arrival < 0 && in_valid[1] && in_head[1] && in_vc[1] == CW_VC_REQ &&
+          in_data[1][CW_HDR_TYPE_LSB+:CW_PKT_TYPE_W] == CW_PKT_AMO_REQ)
+        arrival = cycle;
+      if (arrival >= 0 && cycle == arrival + offset) g_node[1].u_mem.b_hold = 0;
+      if (g_node[1].axi_bvalid && g_node[1].axi_bready &&
+          g_node[1].axi_bid[6:4] == 3'(client) && ++b_count == chunks)
+        last_b = cycle;
+      if (read < 0 && g_node[1].axi_arvalid && g_node[1].axi_arready &&
+          longint'(g_node[1].axi_araddr) == beat)
+        read = cycle;
+    end
+    g_node[1].u_mem.b_hold = 0;
+    if (!model.commands[id].done) begin
+      tb_error($sformatf("kind %0d route %0d offset %0d: fetch-add not answered %0d cycles after its doorbell (header at %0d, last B at %0d)",
+                         kind, route, offset, cycle - begin_cycle, arrival, last_b));
+      return;
+    end
+    wait_done(5000, 4);
+
+    // Check the order from the values: the write passed before the atomic arrived
+    written = mem_word(0, source + (word - target));
+    expected = (kind == 3) ? start : written;
+    if (model.commands[id].old_value != expected)
+      tb_error($sformatf("kind %0d route %0d offset %0d: fetch-add returned %h, expected %h",
+                         kind, route, offset, model.commands[id].old_value, expected));
+    if (mem_word(1, word) != expected + operand)
+      tb_error($sformatf("kind %0d route %0d offset %0d: word holds %h, expected %h", kind, route,
+                         offset, mem_word(1, word), expected + operand));
+    for (longint unsigned addr = target; addr < target + length; addr++)
+      if ((addr < word || addr >= word + 8) && mem_byte(1, addr) != mem_byte(0, source + addr - target))
+        landed_wrong++;
+    if (landed_wrong > 0)
+      tb_error($sformatf("kind %0d route %0d offset %0d: %0d bytes of the write did not land",
+                         kind, route, offset, landed_wrong));
+    if (arrival < 0 || last_b < 0 || read < 0) begin
+      tb_error($sformatf("kind %0d route %0d offset %0d: header %0d, last B %0d, read %0d not all seen",
+                         kind, route, offset, arrival, last_b, read));
+      return;
+    end
+
+    // An atomic waits for every write that passed by its insert, overlapping or not
+    if (read < last_b)
+      tb_error($sformatf("kind %0d route %0d offset %0d: word read in cycle %0d before the write's last B in cycle %0d",
+                         kind, route, offset, read, last_b));
+    b_delay = int'(last_b - arrival);
+    read_delay = int'(read - arrival);
+    $display("[%0d] offset %2d: header at %0d, last B +%0d, read +%0d, reply +%0d, old %h",
+             cycle, offset, arrival, b_delay, read_delay,
+             model.commands[id].reply_cycle - arrival, model.commands[id].old_value);
+  endtask
+
+  // A write's last B released one cycle later on every run, across the insert of a fetch-add on
+  // the word. The earlier gate held an atomic inserted in the cycle of a slot's last B forever.
+  task automatic test_gate_last_b_sweep();
+    string kind_names[4] = '{"one-chunk put on the word", "two-chunk put, word in the second chunk",
+                             "get data on the word", "one-chunk put beside the word"};
+    int offsets = 24;
+    mem_timing(4, 4, 2, 2, 0);
+    switch_delays(0, 0);
+    g_node[1].u_mem.commit_on_b = 1;
+    $display("[%0d] node 1 memory commits each burst at its B", cycle);
+
+    for (int kind = 0; kind < 4; kind++)
+      for (int route = 0; route < 2; route++) begin
+        int flat = -1;
+        int free_runs = 0;
+        int held_runs = 0;
+        int latest_free_b = -1;
+        $display("[%0d] %s, fetch-add from node %0d, B released 0 to %0d cycles after its header",
+                 cycle, kind_names[kind], route, offsets - 1);
+        for (int offset = 0; offset < offsets; offset++) begin
+          int b_delay;
+          int read_delay;
+          last_b_run(kind, route, offset, b_delay, read_delay);
+          if (read_delay < 0) begin
+            g_node[1].u_mem.commit_on_b = 0;
+            return;
+          end
+          if (offset == 0) flat = read_delay;
+          if (read_delay == flat) begin
+            free_runs++;
+            latest_free_b = b_delay;
+          end else begin
+            held_runs++;
+          end
+        end
+
+        // Require the sweep to cross the insert, seen as reads that stop following the B
+        $display("[%0d] %0d runs read at +%0d without waiting, the latest with its last B at +%0d, and %0d waited for the B",
+                 cycle, free_runs, flat, latest_free_b, held_runs);
+        if (free_runs < 2 || held_runs < 2)
+          tb_error($sformatf("%s from node %0d: %0d runs unheld and %0d held, so the sweep missed the insert",
+                             kind_names[kind], route, free_runs, held_runs));
+      end
+    g_node[1].u_mem.commit_on_b = 0;
+    $display("[%0d] sweep finished at cycle %0d, watchdog at %0d", cycle, cycle, cycle_limit);
+  endtask
+
   // Put payload arriving at each node's request ingress
   bit put_rx_record = 0;
   bit put_rx_open[NODES];
@@ -493,4 +679,5 @@
   `CW_TB_TEST("gate_get_stream", test_gate_get_stream())
   `CW_TB_TEST("gate_same_word", test_gate_same_word())
   `CW_TB_TEST("gate_sweep", test_gate_sweep())
+  `CW_TB_TEST("gate_last_b_sweep", test_gate_last_b_sweep())
   `CW_TB_TEST("perf_get_put_bandwidth", test_perf_get_put_bandwidth())
