@@ -238,10 +238,12 @@ requirements and the plan.
        chunk's B) and ``gate_get_stream``. These tests also pass on the earlier gate, so they do not
        force the case from the pins. The hazard checker's ``a_read_req_drained`` and the
        ``haz_wait_older`` proof (``make formal``, 4 entries, bounded at 10 cycles) check it
-       directly, and the checker caught the earlier counting in ``random_mixed`` seed 2. No test
-       forces an insert into the cycle of a slot's last B, and the proofs state safety only. An
-       atomic that waited forever would leave its command without an outcome, which the
-       end-of-test checks of every two-node test fail.
+       directly, and the checker caught the earlier counting in ``random_mixed`` seed 2.
+       ``gate_last_b_sweep`` forces an insert into the cycle of a write's last B on both lanes,
+       and into the cycle of the first chunk's B of a two-chunk put. It passes, but it also passed
+       on the earlier gate, so the wait without end has not been reproduced from the pins, and the
+       proofs state safety only. An atomic that waited forever would leave its command without an
+       outcome, which the end-of-test checks of every two-node test fail.
    * - R3-3
      - The entry at index 10 of context 3 is answered SLVERR while the write index moves to 11.
        A consumer polling slot 10 by phase never moves on, the ring fills and later entries are

@@ -436,6 +436,26 @@ Tests
        busy as well. Note that ``gate_sweep`` and ``gate_same_word`` also pass on the earlier
        gate, so they check the gate under this stimulus but do not reproduce the
        R3-2 case from the pins.
+   * - ``gate_last_b_sweep``
+     - A write lands at node 1 with its B held, and a fetch-add from node 0 or node 1 follows on a
+       word of node 1. The B is released 0 to 23 cycles after the fetch-add's header reaches node 1,
+       one cycle later on each run, so the write's last B moves across the atomic's insert. Four
+       writes are swept: a one-chunk put on the word, a two-chunk put with the word in its second
+       chunk (both B responses held and released together), get data on the word (response lane)
+       and a one-chunk put beside the word. Node 1's memory commits each burst at its B, and
+       translation is bypassed. Each run must be answered within 4,000 cycles of the fetch-add's
+       doorbell, return the value the write left in the word (the put beside it leaves the word
+       unchanged), leave that value plus the operand, land every other byte of the write, and read
+       the word no earlier than the last B. Each sweep must also contain runs that read the word
+       at a fixed delay after the header and runs whose read follows the B, so the release has
+       crossed the insert. The responder's checker prints a ``GATE_B_INSERT`` line for every insert
+       in the cycle of a completer B, with the writes then outstanding, and a ``GATE_B_INSERTS``
+       count at the end of every two-node log. In this test the insert comes 9 cycles after the
+       header, so each sweep has one run with the insert in the cycle of the last B, and the
+       two-chunk sweeps also one in the cycle of the first chunk's B. Note that the test passes on
+       the earlier gate as well, so it forces the cycle but does not tell the two gates apart. It
+       does not force a check and an insert in one cycle, nor an insert while a write that passed
+       the check waits for AWREADY, and it runs on an idle engine with one write in flight.
    * - ``release_registers``
      - Node 1's register map: ``ID`` at every byte address of its word, ``VERSION``, writes to
        read-only registers answered OKAY with no effect, every unmapped global address and context
@@ -798,7 +818,7 @@ named. The invariants marked "every test" are checked by the scoreboard and the 
    * - Responder: streamed get responses, 64-bit fetch-add and swap, 32-bit compare-and-swap,
        serialized per address by the hazard table
      - ``get_sizes``, ``atomics``, ``cas_race``, ``dr10_amo_put_word``, ``gate_same_word``,
-       ``gate_sweep``
+       ``gate_sweep``, ``gate_last_b_sweep``
      - Get data, old values and final words match the model, and every atomic word fits one
        serial order.
    * - Completer: put and response data written, notification only after every B of its
