@@ -441,11 +441,13 @@ module cw_rsp_amo_chk (
                    m_rec_entry[CW_NE_KIND_LSB+:CW_NE_KIND_W] == CW_NE_KIND_RSP);
 
   // Report inserts in the cycle of a completer B
-  int b_cycle_inserts = 0;
+  int b_cycle_inserts;
 
   always @(posedge clk) begin
-    if (rst_n && insert && cw_bvalid != '0) begin
-      b_cycle_inserts++;
+    if (!rst_n) begin
+      b_cycle_inserts <= 0;
+    end else if (insert && cw_bvalid != '0) begin
+      b_cycle_inserts <= b_cycle_inserts + 1;
       $display("GATE_B_INSERT %m entry %0d: request-lane B %0d (%0d writes outstanding), response-lane B %0d (slot %0d)",
                insert_entry, cw_bvalid[0], req_pass + (gate_pass[0] ? 1 : 0) - req_b,
                cw_bvalid[1], cw_bid);

@@ -563,7 +563,7 @@
   endtask
 
   // A write's last B released one cycle later on every run, across the insert of a fetch-add on
-  // the word. The earlier gate held an atomic inserted in the cycle of a slot's last B forever.
+  // the word. An atomic inserted in the cycle of that B must take it as already answered.
   task automatic test_gate_last_b_sweep();
     string kind_names[4] = '{"one-chunk put on the word", "two-chunk put, word in the second chunk",
                              "get data on the word", "one-chunk put beside the word"};
