@@ -340,6 +340,9 @@ package cw_tb_model_pkg;
     bit keep_spans = 0;
     int packet_count[NODES];
     int msi_total;
+    int msi_by_count[NODES];
+    int msi_by_holdoff[NODES];
+    int msi_by_either[NODES];
     int entry_total[NODES];
     bit mgmt_ok[NODES][int];
     logic [31:0] mgmt_value[NODES][int];
@@ -2322,7 +2325,7 @@ package cw_tb_model_pkg;
       arm(node, ctx);
 
       // Decide by count, in the cycle the trigger is counted
-      if (threshold > 0 && rings[node][ctx].pending >= threshold) begin
+      if (threshold > 0 && rings[node][ctx].pending >= threshold && !count_open(node, ctx)) begin
         rings[node][ctx].msi_due = 1;
         msi_triggers[node][ctx].push_back(addr);
         msi_trigger_cycles[node][ctx].push_back(cycle);
@@ -2362,7 +2365,6 @@ package cw_tb_model_pkg;
       int holdoff = rings[node][ctx].holdoff;
       int count = holds[node][ctx].size();
       longint msi_aw = write_aw_cycle;
-      longint counted;
       longint earliest;
       longint decision;
       longint deadline;
@@ -2378,13 +2380,7 @@ package cw_tb_model_pkg;
       end
 
       // Compare with the earliest deadline, from the first entry that may have started the period
-      counted = holds[node][ctx][0].aw_cycle - NTF_COUNT_LEAD;
-      if (counted < rings[node][ctx].hold_floor) counted = rings[node][ctx].hold_floor;
-      earliest = holdoff_deadline(node, counted, holdoff, -BASE_SLACK);
-      for (int shift = 1 - BASE_SLACK; shift <= BASE_SLACK; shift++) begin
-        longint candidate = holdoff_deadline(node, counted, holdoff, shift);
-        if (candidate < earliest) earliest = candidate;
-      end
+      earliest = earliest_deadline(node, ctx);
       if (msi_aw < earliest)
         error($sformatf("node %0d ctx %0d holdoff MSI %0d cycles before its earliest deadline (first entry AWVALID %0d, holdoff %0d)",
                         node, ctx, earliest - msi_aw, holds[node][ctx][0].aw_cycle, holdoff));
@@ -2428,6 +2424,125 @@ package cw_tb_model_pkg;
                  last_done + 1 - split);
     endfunction
 
+    // Earliest deadline of the running period, from the first entry that may have started it
+    function longint earliest_deadline(int node, int ctx);
+      int holdoff = rings[node][ctx].holdoff;
+      longint counted = holds[node][ctx][0].aw_cycle - NTF_COUNT_LEAD;
+      longint earliest;
+      if (counted < rings[node][ctx].hold_floor) counted = rings[node][ctx].hold_floor;
+      earliest = holdoff_deadline(node, counted, holdoff, -BASE_SLACK);
+      for (int shift = 1 - BASE_SLACK; shift <= BASE_SLACK; shift++) begin
+        longint candidate = holdoff_deadline(node, counted, holdoff, shift);
+        if (candidate < earliest) earliest = candidate;
+      end
+      return earliest;
+    endfunction
+
+    // Entries at the front of the running period that may belong to the period before
+    function int either_count(int node, int ctx);
+      int count = 0;
+      while (count < holds[node][ctx].size() && holds[node][ctx][count].either) count++;
+      return count;
+    endfunction
+
+    // Whether every pending entry of a context with both moderation fields set is followed
+    function bit both_set(int node, int ctx);
+      return rings[node][ctx].threshold > 0 && rings[node][ctx].holdoff > 0 &&
+          holds[node][ctx].size() > 0 &&
+          holds[node][ctx].size() == either_count(node, ctx) + rings[node][ctx].pending;
+    endfunction
+
+    // Leave a count decision to the MSI when the holdoff may have decided first. That is the case
+    // when entries of either period are pending, or the earliest deadline has passed.
+    function bit count_open(int node, int ctx);
+      return both_set(node, ctx) &&
+          (either_count(node, ctx) > 0 || earliest_deadline(node, ctx) <= write_aw_cycle);
+    endfunction
+
+    // Place the decision of an MSI on a context with both fields set. A count decision falls at
+    // the entry that reaches the threshold for some share of the entries of either period, and
+    // needs that entry's B before the MSI. A holdoff decision falls between the earliest deadline
+    // and the MSI, no further back than the holdoff bound, and before the count could reach the
+    // threshold. Every entry between the earliest and the latest placement may belong to either
+    // period.
+    function void both_msi(int node, int ctx, ref open_write_t snapshot[$]);
+      int threshold = rings[node][ctx].threshold;
+      int holdoff = rings[node][ctx].holdoff;
+      int count = holds[node][ctx].size();
+      int either = either_count(node, ctx);
+      longint msi_aw = write_aw_cycle;
+      longint earliest = earliest_deadline(node, ctx);
+      longint decision = msi_aw - holdoff_limit(node);
+      longint floor = msi_aw;
+      bit done[$];
+      int last_done = -1;
+      int first = count;
+      int last = -1;
+      int latest_first = 0;
+      bit by_count = 0;
+      bit by_holdoff = 0;
+      foreach (holds[node][ctx][i]) begin
+        done.push_back(!write_open(node, snapshot, CW_WR_CLIENT_NTF, holds[node][ctx][i].addr,
+                                   holds[node][ctx][i].addr + CW_NE_BYTES));
+        if (done[i]) last_done = i;
+      end
+
+      // Count placements
+      for (int i = threshold - 1; i <= either + threshold - 1 && i < count; i++)
+        if (done[i]) begin
+          if (!by_count && holds[node][ctx][i].aw_cycle - NTF_COUNT_LEAD + 1 < floor)
+            floor = holds[node][ctx][i].aw_cycle - NTF_COUNT_LEAD + 1;
+          if (i < first) first = i;
+          if (i > last) last = i;
+          by_count = 1;
+        end
+
+      // Holdoff placements
+      if (decision < earliest) decision = earliest;
+      if (msi_aw >= earliest && last_done >= 0 &&
+          !(last_done + 1 < count && holds[node][ctx][last_done+1].aw_cycle <= decision)) begin
+        int split = 1;
+        int top = last_done < either + threshold - 2 ? last_done : either + threshold - 2;
+        while (split <= last_done && !(done[split-1] && holds[node][ctx][split].aw_cycle > decision))
+          split++;
+        if (split - 1 <= top) begin
+          if (split - 1 < first) first = split - 1;
+          if (top > last) last = top;
+          if (decision + 1 < floor) floor = decision + 1;
+          by_holdoff = 1;
+        end
+      end
+
+      // Report an MSI that fits no placement
+      if (!by_count && !by_holdoff) begin
+        error($sformatf("node %0d ctx %0d MSI fits neither the count nor the holdoff: %0d entries pending, %0d of either period, threshold %0d, earliest deadline %0d, MSI at %0d, %0d entries with their B",
+                        node, ctx, count, either, threshold, earliest, msi_aw, last_done + 1));
+        restart_count(node, ctx, msi_aw);
+        return;
+      end
+
+      // Measure a certain holdoff MSI against its deadline
+      if (!by_count) begin
+        while (latest_first < count - 1 && holds[node][ctx][latest_first].either) latest_first++;
+        holdoff_lateness[node].push_back(
+            msi_aw - holdoff_deadline(node, holds[node][ctx][latest_first].aw_cycle, holdoff, 0));
+        if (msi_aw - earliest < holdoff_margin[node]) holdoff_margin[node] = msi_aw - earliest;
+      end
+      if (by_count && by_holdoff) msi_by_either[node]++;
+      else if (by_count) msi_by_count[node]++;
+      else msi_by_holdoff[node]++;
+
+      // Keep the entries after the earliest placement
+      for (int i = 0; i <= first; i++) void'(holds[node][ctx].pop_front());
+      foreach (holds[node][ctx][i]) holds[node][ctx][i].either = i + first + 1 <= last;
+      rings[node][ctx].pending = count - last - 1;
+      rings[node][ctx].hold_floor = floor;
+      if (verbose)
+        $display("[%0d] trace node %0d ctx %0d MSI by %s, placed after entry %0d to %0d of %0d",
+                 cycle, node, ctx, by_count && by_holdoff ? "count or holdoff" :
+                 by_count ? "count" : "holdoff", first, last, count);
+    endfunction
+
     function void msi_write(int node, logic [31:0] value, ref open_write_t snapshot[$],
                            input bit failed = 0);
       int ctx = -1;
@@ -2450,8 +2565,12 @@ package cw_tb_model_pkg;
         if (write_open(node, snapshot, CW_WR_CLIENT_NTF, trigger, trigger + CW_NE_BYTES))
           error($sformatf("node %0d ctx %0d MSI issued before the B of its entry", node, ctx));
         rings[node][ctx].msi_due = msi_triggers[node][ctx].size() > 0;
+        msi_by_count[node]++;
+      end else if (both_set(node, ctx)) begin
+        both_msi(node, ctx, snapshot);
       end else begin
         holdoff_msi(node, ctx, snapshot);
+        msi_by_holdoff[node]++;
       end
       rings[node][ctx].msi_seen++;
       rings[node][ctx].irq_retry = failed;
