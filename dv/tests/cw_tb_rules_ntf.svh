@@ -612,6 +612,113 @@
     ntf_rules_entry_stop(1, 640, 8);
   endtask
 
+  // Count threshold and holdoff together on contexts of both nodes under steady traffic
+  task automatic test_ntf_count_holdoff_load();
+    int contexts = 4;
+    int threshold = 4;
+    int holdoff = 2;
+    int rounds = 24;
+    int count_total = 0;
+    int holdoff_total = 0;
+    int either_total = 0;
+    longint limit[NODES];
+    model.msi_slack = 2000;
+    mem_timing(4, 20, 4, 20, 0);
+    switch_delays(2, 2);
+
+    // Set both moderation fields on every context in use
+    for (int n = 0; n < NODES; n++) begin
+      model.holdoff_lateness[n].delete();
+      model.ntf_b_wait_max[n] = 0;
+      model.armed_max[n] = 0;
+      model.holdoff_margin[n] = 64'h7fff_ffff_ffff_ffff;
+      model.msi_by_count[n] = 0;
+      model.msi_by_holdoff[n] = 0;
+      model.msi_by_either[n] = 0;
+      for (int c = 0; c < contexts; c++) set_irq_mod(n, c, threshold, holdoff);
+    end
+    $display("[%0d] ctx 0 to %0d of both nodes with threshold %0d and a holdoff of %0d units",
+             cycle, contexts - 1, threshold, holdoff);
+
+    // Send bursts of interrupting commands both ways, with gaps long enough for the timer
+    for (int round = 0; round < rounds; round++) begin
+      int burst = $urandom_range(8, 48);
+      int gap = $urandom_range(0, 1200);
+      for (int i = 0; i < burst; i++) begin
+        int src = $urandom_range(1);
+        int dst = $urandom_range(1);
+        int ctx = $urandom_range(contexts - 1);
+        bit irq = $urandom_range(7) != 0;
+        int kind = $urandom_range(2);
+        int page = $urandom_range(255);
+        int len = $urandom_range(1, 2048);
+        int ntf = $urandom_range(1, 7);
+        logic [63:0] value = {$urandom, 32'h0};
+
+        // Draw every value first, because the order of draws in one argument list is not defined
+        value[31:0] = $urandom;
+        case (kind)
+          0: put_ntf(src, dst, ctx, ctx, src_page(page), dst_page(dst), len, ntf, irq);
+          1: get(src, dst, ctx, ctx, src_page(page), dst_page(src), (len + 1) / 2, ntf, DB_TOGETHER,
+                 0, 0, irq);
+          default: imm_ntf(src, dst, ctx, ctx, value, dst_page(dst) + 8, 8, ntf, irq);
+        endcase
+        if ($urandom_range(3) == 0) tick($urandom_range(1, 40));
+      end
+      tick(gap);
+      $display("[%0d] round %0d: %0d commands, then %0d idle cycles, %0d count and %0d holdoff MSIs so far",
+               cycle, round, burst, gap, model.msi_by_count[0] + model.msi_by_count[1],
+               model.msi_by_holdoff[0] + model.msi_by_holdoff[1]);
+    end
+    wait_done(400000, 3000);
+
+    // Wait out every running period, then no context may still owe an MSI
+    for (int n = 0; n < NODES; n++) begin
+      while (model.holdoff_due(n) >= cycle) tick(16);
+      if (model.holdoff_due(n) >= 0)
+        tb_error($sformatf("holdoff MSI missing on node %0d, due by cycle %0d", n,
+                           model.holdoff_due(n)));
+      for (int c = 0; c < contexts; c++)
+        if (model.rings[n][c].msi_due)
+          tb_error($sformatf("node %0d ctx %0d count MSI still missing at the end", n, c));
+    end
+
+    // Compare every holdoff MSI with the bound of its node
+    for (int n = 0; n < NODES; n++) begin
+      int worst = -1000000;
+      int over = 0;
+      limit[n] = 32 + longint'(model.armed_max[n]) * (model.ntf_b_wait_max[n] + 4) +
+          16 * longint'(model.ntf_b_wait_max[n]);
+      foreach (model.holdoff_lateness[n][i]) begin
+        if (model.holdoff_lateness[n][i] > worst) worst = int'(model.holdoff_lateness[n][i]);
+        if (model.holdoff_lateness[n][i] > limit[n]) over++;
+      end
+      $display("[%0d] node %0d: %0d count MSIs, %0d holdoff MSIs, %0d of either kind, %0d entries",
+               cycle, n, model.msi_by_count[n], model.msi_by_holdoff[n], model.msi_by_either[n],
+               model.entry_total[n]);
+      $display("[%0d] node %0d: latest holdoff MSI %0d cycles after its deadline (bound %0d = 32 + %0d x (%0d + 4) + 16 x %0d), closest %0d cycles after its earliest deadline",
+               cycle, n, worst, limit[n], model.armed_max[n], model.ntf_b_wait_max[n],
+               model.ntf_b_wait_max[n], model.holdoff_margin[n]);
+      if (over > 0)
+        tb_error($sformatf("node %0d: %0d holdoff MSIs later than %0d cycles after their deadline",
+                           n, over, limit[n]));
+      if (limit[n] > model.msi_slack)
+        tb_error($sformatf("node %0d: holdoff bound %0d is beyond the missing-MSI check", n,
+                           limit[n]));
+      count_total += model.msi_by_count[n];
+      holdoff_total += model.msi_by_holdoff[n];
+      either_total += model.msi_by_either[n];
+    end
+
+    // Require both kinds many times
+    $display("[%0d] %0d count MSIs, %0d holdoff MSIs and %0d of either kind in all", cycle,
+             count_total, holdoff_total, either_total);
+    if (count_total < 40 || holdoff_total < 40)
+      tb_error($sformatf("%0d count and %0d holdoff MSIs, expected at least 40 of each",
+                         count_total, holdoff_total));
+    model.msi_slack = MSI_SLACK;
+  endtask
+
   `CW_TB_TEST("ntf_threshold_lowered", test_ntf_threshold_lowered())
   `CW_TB_TEST("ntf_holdoff_cancel", test_ntf_holdoff_cancel())
   `CW_TB_TEST("ntf_pending_saturate", test_ntf_pending_saturate())
@@ -620,3 +727,4 @@
   `CW_TB_TEST("ntf_open_write_limit", test_ntf_open_write_limit())
   `CW_TB_TEST("ntf_open_write_limit_cmp", test_ntf_open_write_limit_cmp())
   `CW_TB_TEST("ntf_open_msi_limit", test_ntf_open_msi_limit())
+  `CW_TB_TEST("ntf_count_holdoff_load", test_ntf_count_holdoff_load())
