@@ -105,6 +105,16 @@ of reset. The lateness and missing-MSI checks start the period at the last such 
 earlier than every legal deadline or later than the bound from every legal deadline fails, and so
 does an entry that must belong to a later period and never gets its MSI.
 
+On a context with both a count threshold and a holdoff, the pins do not show which of the two
+decided an MSI. The model decides a count MSI at the entry that reaches the threshold only while no
+entry of either period is pending and the earliest deadline is still ahead of that entry's AWVALID.
+Otherwise it waits for the MSI and keeps every placement of the decision. A count decision falls at
+an entry that reaches the threshold for some number of the entries of either period, and that
+entry's B must come before the MSI. A holdoff decision is placed as above, before the count could
+reach the threshold. Every entry between the earliest and the latest placement may then belong to
+either period. An MSI that fits no placement fails the test. Only an MSI that fits no count
+placement is measured against the holdoff bound, because a count MSI has no bound of its own.
+
 The MSI owed after a failed entry write is decided at the next scanner visit or notification of the
 context after the error report, and the pins show that cycle no better. The model keeps every
 placement of the decision that the pins allow. An entry whose AWVALID is no later than two cycles
@@ -372,6 +382,14 @@ Tests
      - Requester, responder, completer and get tracker entries with the interrupt bit stream into
        12 contexts of node 1, each with a holdoff of 2 units. Every holdoff MSI is checked against
        the holdoff bound of the interface specification (see the measurements below).
+   * - ``ntf_count_holdoff_load``
+     - Contexts 0 to 3 of both nodes with a count threshold of 4 and a holdoff of 2 units. 24
+       bursts of 8 to 48 puts, gets and immediate puts with random notification enables, 7 in 8 of
+       them with the interrupt bit, go from either node to either node with up to 1,200 idle
+       cycles between bursts. Every MSI must fit a count or holdoff placement of the model, every holdoff MSI must
+       meet the holdoff bound, and no context may owe an MSI once every period has run out. The
+       test prints the MSIs of each kind per node and fails with fewer than 40 count MSIs or 40
+       holdoff MSIs. MSIs that fit both kinds are counted apart.
    * - ``ntf_threshold_lowered``
      - The count threshold of a context of node 1 lowered while entries are pending. Lowered from 8
        to 3 with 5 entries pending, neither the ``IRQ_MOD`` write nor a following entry without the
@@ -899,9 +917,11 @@ named. The invariants marked "every test" are checked by the scoreboard and the 
      - ``irq_moderation_count``, ``irq_moderation_holdoff``, ``ntf_holdoff_bound``,
        ``ntf_write_error``, ``ntf_msi_retry_burst``, ``ntf_entry_error_burst``,
        ``ntf_entry_error_burst_count``, ``ntf_msi_owed_teardown``, ``ntf_threshold_lowered``,
-       ``ntf_holdoff_cancel``, ``ntf_pending_saturate``, ``ntf_msi_addr_sampled``
+       ``ntf_holdoff_cancel``, ``ntf_pending_saturate``, ``ntf_msi_addr_sampled``,
+       ``ntf_count_holdoff_load``
      - Every MSI is predicted by the model and must follow the B of its entry. Holdoff MSIs are
-       checked against the specification's bound. The MSIs owed after failed entry and MSI writes
+       checked against the specification's bound, also on contexts that have a count threshold as
+       well, under traffic from both nodes. The MSIs owed after failed entry and MSI writes
        are counted from the pins during bursts of entries and across a teardown. The rules that
        the notification engine settles are tested one by one: a lowered threshold taking effect at
        the next interrupting entry, a holdoff of 0 cancelling the timer while the entries stay
