@@ -175,14 +175,14 @@ width, and so is `cw_tlb`, because of the run time and memory of its full-size l
 (syn/README.md, Reduced sizes). A unit passes when every net is routed, the router leaves no DRC
 violation and setup and hold slack are positive at the slow (WC) and fast (BC) corners at 384 MHz.
 The figures are printed by `make pnr-summary` after `make pnr CW_UNIT=<unit>`. Of the eleven units,
-seven pass with the logic of the current RTL, `cw_ntf` and `cw_reg` passed before a later change to their RTL,
+eight pass with the logic of the current RTL, `cw_ntf` passed before a later change to its RTL,
 and the rest are listed in the known issues (Layout).
 
 | Unit | Size | Cells in layout | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Routed, DRC | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `cw_db` | full | 6,386 | 709.4 | 89.8 | 896.8 | 4.2 | yes, 0 | pass, on earlier RTL with the same netlist |
 | `cw_cmdq` | full | 5,702 and 12 macros | 994.7 | 83.6 | 1,318.7 | 11.7 | yes, 0 | pass |
-| `cw_reg` | full | 22,687 | 937.7 | 55.9 | 1,290.1 | 14.8 | yes, 0 | pass, before the local-first register issue |
+| `cw_reg` | full | 23,479 | 804.6 | 70.0 | 1,302.2 | 18.3 | yes, 0 | pass |
 | `cw_ntf` | full | 25,859 and 14 macros | 71.0 | 94.7 | 585.5 | 26.9 | yes, 0 | pass, before the open-write limit fix |
 | `cw_gtrk` | reduced, 8 tags | 18,079 | 33.5 | 65.6 | 541.3 | 2.7 | yes, 0 | pass |
 | `cw_axm` | full | 11,386 | 623.6 | 70.8 | 857.7 | 0.2 | yes, 0 | pass, on earlier RTL with the same netlist |

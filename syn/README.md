@@ -300,7 +300,10 @@ The first table gives the units laid out to the end with the netlist of the curr
 configuration, as printed by `make pnr-summary` (`make pnr CW_UNIT=<unit>`). `cw_db` and `cw_axm`
 were laid out before a renaming of identifiers, which `make same-netlist` showed to leave their
 netlists as they were. `cw_cmp` was laid out before its lookup queue lost the `cw_cmp_queue`
-wrapper, which changes only the instance path of the queue (README.md, Known issues, Layout). The reduced units are at the sizes of Reduced sizes (`CW_REDUCED=1`). The
+wrapper, and `make same-netlist` proves the reduced unit equivalent to that revision with the
+queue's path mapped (see Same-netlist check). The `cw_reg` run was stopped in detailed routing and
+continued from its global routing result (`PNR_RESUME=1`), so its minutes count global and detailed
+routing only, on a machine that ran three layouts and the testbench builds at once. The reduced units are at the sizes of Reduced sizes (`CW_REDUCED=1`). The
 minutes include the time a run was held before detailed routing so that at most two runs routed at
 once, and the machine was shared with other jobs, so they vary between runs of the same unit.
 
@@ -308,6 +311,7 @@ once, and the machine was shared with other jobs, so they vary between runs of t
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `cw_db` | 4,857 | 6,386 | 150 | 709.4 | 89.8 | 896.8 | 4.2 | yes | 0 | 48.0 | 2 |
 | `cw_cmdq` | 4,579 | 5,702 (12 macros) | 150 | 994.7 | 83.6 | 1,318.7 | 11.7 | yes | 0 | 31.5 | 2 |
+| `cw_reg` | 23,474 | 23,479 | 150 | 804.6 | 70.0 | 1,302.2 | 18.3 | yes | 0 | 142.6 | 2 |
 | `cw_gtrk`, reduced | 18,621 | 18,079 | 150 | 33.5 | 65.6 | 541.3 | 2.7 | yes | 0 | 62.1 | 2 |
 | `cw_axm` | 8,929 | 11,386 | 150 | 623.6 | 70.8 | 857.7 | 0.2 | yes | 0 | 46.6 | 2 |
 | `cw_tlb`, reduced | 18,958 | 18,972 (7 macros) | 150 | 270.2 | 71.7 | 698.1 | 25.8 | yes | 0 | 116.5 | 2 |
@@ -318,12 +322,10 @@ These units passed on earlier RTL and have not been laid out again since the cha
 
 | Unit | Cells after synthesis | Cells in layout | Port latency (ps) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Routed | Router DRC | Minutes | Cores |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `cw_reg` | 22,371 | 22,687 | 150 | 937.7 | 55.9 | 1,290.1 | 14.8 | yes | 0 | 83.3 | 3 |
 | `cw_ntf` | 22,672 | 25,859 (14 macros) | 150 | 71.0 | 94.7 | 585.5 | 26.9 | yes | 0 | 138.4 | 2 |
 
 The `cw_ntf` row is of the RTL before its intake check counted the operation in the execute
-stage, which adds a 10-bit increment ahead of two compares. The `cw_reg` row is of the RTL
-before local accesses to global registers were issued without arbitration.
+stage, which adds a 10-bit increment ahead of two compares.
 
 The worst setup path of `cw_gtrk` runs from the `wdone_tag` input through the end of a get to the
 `ntf_entry` output, so it is given both port delays of 781 ps and has 1,042 ps for its logic. The
@@ -331,15 +333,15 @@ reduced `cw_gtrk` selects among 8 tags where the shipped unit selects among 256,
 shallower than the shipped one (see Reduced sizes). An earlier run at 16 tags, before the shared
 context match, had +12.3 ps on the same path. The worst setup path of `cw_req` runs from the
 `ctx_teardown` input to the `tag_take` output, and that of `cw_ntf` from `rst_n` to `td_idle`.
-Detailed routing peaked at 4.2 GB in `cw_cmdq`, 6.4 GB in `cw_gtrk`, 6.8 GB in `cw_tlb` and
-9.7 GB in `cw_req` and 10.8 GB in `cw_cmp`.
+The worst setup path of `cw_reg` runs from the `abort_rx` input to an error counter
+(`u_err.count_reg`). Detailed routing peaked at 4.2 GB in `cw_cmdq`, 6.4 GB in `cw_gtrk`, 6.8 GB
+in `cw_tlb`, 8.3 GB in `cw_reg`, 9.7 GB in `cw_req` and 10.8 GB in `cw_cmp`.
 
 These units have not been laid out to the end with the current RTL.
 
 | Unit | State |
 | --- | --- |
 | `cw_net` | Not finished in three runs. The first, with 150 ps of port latency, stopped at clock tree synthesis (RSZ-0060). The second, with 350 ps, passed clock tree synthesis, the hold repair after global routing and global routing, and was stopped in detailed routing when its machine was shut down. The third, on the RTL of this release, passed the same stages, and its detailed routing was stopped after the first pass (11,568 violations, 12.5 GB on 3 cores) to let the smaller units route. |
-| `cw_reg` | The row above is of the RTL before local accesses to global registers were issued without arbitration. The run on the current RTL was in detailed routing when these notes were written. |
 | `cw_rsp` | Not started. The reduced `cw_rsp` has 46,468 cells, over the 40,000 of one run (see Reduced sizes). |
 
 ### Run time
