@@ -654,6 +654,11 @@ as a regression line would start it, for example ``build/tb/obj/Vcw_tb_top +TEST
      - 201 to 215 with nodes 0 and 1, and 201 to 205 also with nodes 4095 and 2730
      - 620
      - All passed
+   * - ``td_queued_origin_errors``, ``cover_aborts``, ``ntf_msi_owed_teardown``,
+       ``error_ntf_all`` with that rule
+     - 201 to 215 with nodes 0 and 1, and 201 to 205 also with nodes 4095 and 2730
+     - 80
+     - All passed
 
 Both ``reset_ntf`` failures were testbench faults, and the design did what the Teardown and
 management section specifies. The first traffic phase of the test still had requests for ctx 6 of
@@ -688,15 +693,14 @@ for a put whose first payload read came after it, one for a reused tag whose pre
 its tail after it and one behind a put of another context that read its payload after it. It passed
 a fifth packet of a busy tag whose read and doorbell came before the teardown.
 
-The last row of the table was run after the rule was added, and no seed was added to
-``regression.txt`` because none failed. Ten of its tests tear down a context and print the
-``teardown packet rule`` line. Their 200 runs answered 2,440 ``TD_CMD`` writes. Again no request
-packet of a torn-down context left after the B, so the rule refused none. In 33 runs,
-all of ``reset_ntf0`` or ``reset_ntf1``, a later request packet of the node showed a tag taken
-after the B. The other teardown tests never reached that state. These runs therefore show that the
-rule raises no false failure, but they do not exercise a refusal. Note that
-``td_queued_origin_errors``, ``cover_aborts``, ``ntf_msi_owed_teardown`` and ``error_ntf_all`` were
-not part of this row, and that ``regression.txt`` lists no stress test.
+The last two rows of the table were run after the rule was added, and no seed was added to
+``regression.txt`` because none failed. Fourteen of their tests tear down a context and print the
+``teardown packet rule`` line. Their 280 runs answered 2,540 ``TD_CMD`` writes. Again no request
+packet of a torn-down context left after the B, so the rule refused none. In 53 runs, all of
+``reset_ntf0``, ``reset_ntf1`` or ``td_queued_origin_errors``, a later request packet of the node
+showed a tag taken after the B. The other teardown tests never reached that state. These runs
+therefore show that the rule raises no false failure, but they do not exercise a refusal. Note that
+``regression.txt`` lists no stress test.
 
 Measurements
 ------------
