@@ -219,6 +219,20 @@
     else g_node[1].u_db.push_raw(addr, len, size, burst, strb, {128'h0, data}, resp);
   endfunction
 
+  // Draw a 64-bit value, high word first
+  function automatic logic [63:0] random_word();
+    logic [31:0] high = $urandom;
+    logic [31:0] low = $urandom;
+    return {high, low};
+  endfunction
+
+  // Draw a 256-bit beat, low word first
+  function automatic logic [255:0] random_beat();
+    logic [255:0] beat;
+    for (int k = 0; k < 8; k++) beat[k*32+:32] = $urandom;
+    return beat;
+  endfunction
+
   function automatic void put(int src_node, int dst_node, int src_ctx, int dst_ctx,
                               longint unsigned src, longint unsigned dst, int len,
                               db_mode_e mode = DB_TOGETHER, int lead = 0, int gap = 0);
@@ -281,6 +295,21 @@
   function automatic void switch_delays(int forward_max, int credit_max);
     u_switch.forward_delay_max = forward_max;
     u_switch.credit_delay_max = credit_max;
+  endfunction
+
+  // Random memory latencies and gaps
+  function automatic void random_mem_timing();
+    int read_max = 20 + $urandom_range(60);
+    int write_max = 10 + $urandom_range(40);
+    int gap_percent = 10 + $urandom_range(20);
+    mem_timing(4, read_max, 2, write_max, gap_percent);
+  endfunction
+
+  // Random switch delays up to the given limits
+  function automatic void random_switch_delays(int forward_limit, int credit_limit);
+    int forward_max = $urandom_range(forward_limit);
+    int credit_max = $urandom_range(credit_limit);
+    switch_delays(forward_max, credit_max);
   endfunction
 
   // Wait until every doorbell is answered and every packet and reply seen

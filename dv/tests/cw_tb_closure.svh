@@ -96,7 +96,7 @@
   // Entries of one context, each waited for
   task automatic ring_entries(int count, int ctx, bit irq);
     for (int i = 0; i < count; i++) begin
-      imm_ntf(0, 1, ctx, ctx, {$urandom, $urandom}, dst_page(1) + 8 * (i % 32), 8, CMP_NTF, irq);
+      imm_ntf(0, 1, ctx, ctx, random_word(), dst_page(1) + 8 * (i % 32), 8, CMP_NTF, irq);
       wait_done(20000, 20);
     end
   endtask
@@ -221,10 +221,10 @@
         0: put_ntf(1, 0, ctx, ctx, src_page($urandom_range(200)), dst_page(0), 512, REQ_NTF, 1);
         1: get(0, 1, ctx, ctx, src_page($urandom_range(200)), dst_page(0), 256, RSP_NTF,
                DB_TOGETHER, 0, 0, 1);
-        2: imm_ntf(0, 1, ctx, ctx, {$urandom, $urandom}, dst_page(1) + 8, 8, CMP_NTF, 1);
+        2: imm_ntf(0, 1, ctx, ctx, random_word(), dst_page(1) + 8, 8, CMP_NTF, 1);
         3: get(1, 0, ctx, ctx, src_page($urandom_range(200)), dst_page(1), 512, CMP_NTF,
                DB_TOGETHER, 0, 0, 1);
-        4: imm_ntf(1, 0, ctx, 40, {$urandom, $urandom}, dst_page(0), 8, 0, 1);
+        4: imm_ntf(1, 0, ctx, 40, random_word(), dst_page(0), 8, 0, 1);
         default: amo_ntf(1, 0, ctx, ctx, CW_CMD_FADD, 64'(i), amo_word(0), 0, 1);
       endcase
       if (i % 100 == 99) tick($urandom_range(600));
@@ -336,14 +336,14 @@
         case (pick)
           0: atomic(src, 1, 1, 1, CW_CMD_FADD, $urandom_range(1000, 1), words[w], DB_TOGETHER, 0,
                     gap);
-          1: atomic(src, 1, 2, 2, CW_CMD_SWAP, {$urandom, $urandom}, words[w], DB_TOGETHER, 0, gap);
+          1: atomic(src, 1, 2, 2, CW_CMD_SWAP, random_word(), words[w], DB_TOGETHER, 0, gap);
           2: begin
             logic [63:0] now = mem_word(1, words[w]);
             int half = $urandom_range(1);
             cas(src, 1, 3, 3, now[half*32+:32], $urandom, words[w] + 4 * half, DB_TOGETHER, 0, gap);
           end
           3: put(src, 1, 4, 4, src_page(i) + 40, words[w] - 200, 216, DB_TOGETHER, 0, gap);
-          4: imm_put(src, 1, 5, 5, {$urandom, $urandom}, words[w], 8, DB_TOGETHER, 0, gap);
+          4: imm_put(src, 1, 5, 5, random_word(), words[w], 8, DB_TOGETHER, 0, gap);
           5: get(1, src, 6, 6, src_page(64 + i) + 8, words[w] - 100, 116, CMP_NTF, DB_TOGETHER, 0,
                  gap);
           default: get(1, src, 7, 7, src_page(128 + i), words[w], 8, CMP_NTF, DB_TOGETHER, 0, gap);

@@ -65,8 +65,8 @@
     // Issue each pair back to back, letting the previous pairs drain first
     for (int k = 0; k < PAIRS; k++) begin
       tick(64);
-      first[k] = {$urandom, $urandom};
-      second[k] = {$urandom, $urandom};
+      first[k] = random_word();
+      second[k] = random_word();
       check_mem_write(7'd1, BASE + 64 * k, first[k]);
       check_mem_write(7'd2, BASE + 64 * k, second[k]);
       check_mem_write(7'd3, BASE + 64 * k + 32, ~first[k]);
@@ -143,8 +143,8 @@
 
       // Queue value A then value B to each word from context 1
       for (int j = 0; j < WORDS; j++) begin
-        first[j] = {$urandom, $urandom};
-        second[j] = {$urandom, $urandom};
+        first[j] = random_word();
+        second[j] = random_word();
         imm_put(0, 1, 1, 1, first[j], imm_page + 8 * j, 8);
         imm_put(0, 1, 1, 1, second[j], imm_page + 8 * j, 8);
       end
@@ -155,8 +155,8 @@
 
       // Queue the control, two contexts on two nodes to one word each
       for (int j = 0; j < WORDS; j++) begin
-        free_first[j] = {$urandom, $urandom};
-        free_second[j] = {$urandom, $urandom};
+        free_first[j] = random_word();
+        free_second[j] = random_word();
         imm_put(0, 1, 2, 2, free_first[j], free_page + 8 * j, 8);
         imm_put(1, 1, 3, 3, free_second[j], free_page + 8 * j, 8);
       end
@@ -365,7 +365,7 @@
       $display("[%0d] puts to node 1 after reset", cycle);
       put(0, 1, 1, 1, src_page(10 + trial), dst_page(1), 256);
       put(0, 1, 2, 2, src_page(20 + trial), dst_page(1) + 40, 1000);
-      imm_put(0, 1, 3, 3, {$urandom, $urandom}, dst_page(1) + 8, 8);
+      imm_put(0, 1, 3, 3, random_word(), dst_page(1) + 8, 8);
       put(0, 1, 4, 4, src_page(30 + trial), dst_page(1), 4096);
       put(1, 0, 1, 1, src_page(40 + trial), dst_page(0), 512);
       wait_done();
@@ -425,7 +425,11 @@
 
     // Run traffic on the recovered node
     $display("[%0d] traffic after the register resets", cycle);
-    for (int i = 0; i < 30; i++) random_command($urandom_range(1), $urandom_range(1), 16, 1);
+    for (int i = 0; i < 30; i++) begin
+      int src_node = $urandom_range(1);
+      int dst_node = $urandom_range(1);
+      random_command(src_node, dst_node, 16, 1);
+    end
   endtask
 
   // Foreign request-VC packets ahead of puts to node 1
@@ -441,7 +445,7 @@
       header[CW_HDR_DST_NODE_LSB+:CW_NODE_W] = model.node_numbers[1];
       beats.delete();
       beats.push_back(header);
-      for (int b = 1; b < 2 * flits[i]; b++) beats.push_back({8{$urandom}});
+      for (int b = 1; b < 2 * flits[i]; b++) beats.push_back(random_beat());
       $display("[%0d] inject type %0d, %0d flits, to node 1", cycle, types[i], flits[i]);
       u_switch.inject(1, 0, beats, cycle);
 

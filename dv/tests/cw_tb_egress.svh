@@ -326,8 +326,10 @@
   function automatic void arbiter_put(int node, int len);
     int ctx = $urandom_range(15);
     longint unsigned source = src_page(arbiter_put_page[node]++ % ARBITER_PUT_PAGES);
-    put(node, 1 - node, ctx, $urandom_range(15), source + $urandom_range(4096 - len),
-        dst_page(1 - node) + $urandom_range(4096 - len), len);
+    int dst_ctx = $urandom_range(15);
+    int src_offset = $urandom_range(4096 - len);
+    int dst_offset = $urandom_range(4096 - len);
+    put(node, 1 - node, ctx, dst_ctx, source + src_offset, dst_page(1 - node) + dst_offset, len);
     arbiter_note(node);
   endfunction
 
@@ -336,8 +338,13 @@
     int far = 1 - node;
     longint unsigned source = ARBITER_GET_BASE + 4096 * (arbiter_get_page[far]++ %
                                                          ARBITER_GET_PAGES);
-    get(node, far, $urandom_range(15), $urandom_range(15), source + $urandom_range(4096 - len),
-        dst_page(node) + $urandom_range(4096 - len), len, $urandom_range(1) ? CMP_NTF : 0);
+    int src_ctx = $urandom_range(15);
+    int dst_ctx = $urandom_range(15);
+    int remote_offset = $urandom_range(4096 - len);
+    int local_offset = $urandom_range(4096 - len);
+    int ntf = $urandom_range(1) ? CMP_NTF : 0;
+    get(node, far, src_ctx, dst_ctx, source + remote_offset, dst_page(node) + local_offset, len,
+        ntf);
     arbiter_note(node);
   endfunction
 
@@ -349,16 +356,23 @@
     logic [63:0] current = init_word(far, word);
     bit writes = 1;
     if (pick == 0) begin
-      atomic(node, far, $urandom_range(15), $urandom_range(15), CW_CMD_FADD, {$urandom, $urandom},
-             word);
+      int src_ctx = $urandom_range(15);
+      int dst_ctx = $urandom_range(15);
+      logic [63:0] operand = random_word();
+      atomic(node, far, src_ctx, dst_ctx, CW_CMD_FADD, operand, word);
     end else if (pick == 1) begin
-      atomic(node, far, $urandom_range(15), $urandom_range(15), CW_CMD_SWAP, {$urandom, $urandom},
-             word);
+      int src_ctx = $urandom_range(15);
+      int dst_ctx = $urandom_range(15);
+      logic [63:0] operand = random_word();
+      atomic(node, far, src_ctx, dst_ctx, CW_CMD_SWAP, operand, word);
     end else begin
       int half = $urandom_range(1);
+      int src_ctx = $urandom_range(15);
+      int dst_ctx = $urandom_range(15);
+      logic [31:0] swap = $urandom;
       writes = (pick == 2);
-      cas(node, far, $urandom_range(15), $urandom_range(15),
-          writes ? current[half*32+:32] : ~current[half*32+:32], $urandom, word + 4 * half);
+      cas(node, far, src_ctx, dst_ctx, writes ? current[half*32+:32] : ~current[half*32+:32],
+          swap, word + 4 * half);
       word += 4 * half;
     end
     arbiter_amo_writes[arbiter_key(far, word)] = writes;
@@ -381,8 +395,12 @@
       arbiter_put(node, $urandom_range(64, 1));
     end else begin
       int len = $urandom_range(8, 1);
-      imm_put(node, 1 - node, $urandom_range(15), $urandom_range(15), {$urandom, $urandom},
-              dst_page(1 - node) + 8 * $urandom_range(511) + $urandom_range(8 - len), len);
+      int src_ctx = $urandom_range(15);
+      int dst_ctx = $urandom_range(15);
+      logic [63:0] value = random_word();
+      int word_index = $urandom_range(511);
+      int offset = 8 * word_index + $urandom_range(8 - len);
+      imm_put(node, 1 - node, src_ctx, dst_ctx, value, dst_page(1 - node) + offset, len);
       arbiter_note(node);
     end
   endfunction
@@ -456,8 +474,10 @@
 
   // Random credit delays and holds on both VCs, random host latency and backpressure
   task automatic test_perf_egress_wait();
-    mem_timing(4, 20 + $urandom_range(60), 2, 10 + $urandom_range(40), 10 + $urandom_range(20));
-    switch_delays($urandom_range(20), 20 + $urandom_range(40));
+    int forward_max;
+    random_mem_timing();
+    forward_max = $urandom_range(20);
+    switch_delays(forward_max, 20 + $urandom_range(40));
     for (int vc = 0; vc < 2; vc++) begin
       u_switch.credit_hold_percent[vc] = 2 + $urandom_range(3);
       u_switch.credit_hold_max[vc] = 20 + $urandom_range(60);
@@ -471,7 +491,7 @@
 
   // Credits return 200 cycles after each flit leaves the switch
   task automatic test_perf_egress_wait_slow();
-    mem_timing(4, 20 + $urandom_range(60), 2, 10 + $urandom_range(40), 10 + $urandom_range(20));
+    random_mem_timing();
     switch_delays($urandom_range(20), 0);
     u_switch.credit_delay_fixed = '{200, 200};
     $display("[%0d] credits return after 200 cycles on both VCs", cycle);

@@ -48,9 +48,16 @@
         (kind < 80) ? $urandom_range(768, 65) : $urandom_range(4096, 769);
     int lead;
     db_mode_e mode = random_mode(lead);
-    get(src_node, dst_node, $urandom_range(contexts - 1), $urandom_range(contexts - 1),
-        src_page($urandom) + $urandom_range(4096 - len), dst_page(src_node) + $urandom_range(4096 - len),
-        len, $urandom_range(1) ? CMP_NTF : 0, mode, lead, $urandom_range(gap_max), $urandom_range(1));
+    int src_ctx = $urandom_range(contexts - 1);
+    int dst_ctx = $urandom_range(contexts - 1);
+    longint unsigned remote_page = src_page($urandom);
+    int remote_offset = $urandom_range(4096 - len);
+    int local_offset = $urandom_range(4096 - len);
+    int ntf = $urandom_range(1) ? CMP_NTF : 0;
+    int gap = $urandom_range(gap_max);
+    bit irq = $urandom_range(1);
+    get(src_node, dst_node, src_ctx, dst_ctx, remote_page + remote_offset,
+        dst_page(src_node) + local_offset, len, ntf, mode, lead, gap, irq);
   endfunction
 
   // Queue one random atomic on the shared word pool of a node
@@ -60,17 +67,21 @@
     int src_ctx = $urandom_range(contexts - 1);
     int dst_ctx = $urandom_range(contexts - 1);
     if (pick == 0) begin
-      atomic(src_node, dst_node, src_ctx, dst_ctx, CW_CMD_FADD, {$urandom, $urandom}, word,
-             DB_TOGETHER, 0, $urandom_range(gap_max));
+      logic [63:0] operand = random_word();
+      int gap = $urandom_range(gap_max);
+      atomic(src_node, dst_node, src_ctx, dst_ctx, CW_CMD_FADD, operand, word, DB_TOGETHER, 0, gap);
     end else if (pick == 1) begin
-      atomic(src_node, dst_node, src_ctx, dst_ctx, CW_CMD_SWAP, {$urandom, $urandom}, word,
-             DB_TOGETHER, 0, $urandom_range(gap_max));
+      logic [63:0] operand = random_word();
+      int gap = $urandom_range(gap_max);
+      atomic(src_node, dst_node, src_ctx, dst_ctx, CW_CMD_SWAP, operand, word, DB_TOGETHER, 0, gap);
     end else begin
       int half = $urandom_range(1);
       logic [63:0] current = init_word(dst_node, word);
       logic [31:0] compare = $urandom_range(1) ? current[half*32+:32] : $urandom;
-      cas(src_node, dst_node, src_ctx, dst_ctx, compare, $urandom, word + 4 * half, DB_TOGETHER,
-          0, $urandom_range(gap_max));
+      logic [31:0] swap = $urandom;
+      int gap = $urandom_range(gap_max);
+      cas(src_node, dst_node, src_ctx, dst_ctx, compare, swap, word + 4 * half, DB_TOGETHER, 0,
+          gap);
     end
   endfunction
 
@@ -80,10 +91,14 @@
     if (kind < 40) random_command(src_node, dst_node, contexts, gap_max);
     else if (kind < 75) random_get(src_node, dst_node, contexts, gap_max);
     else if (kind < 92) random_atomic(src_node, dst_node, contexts, gap_max);
-    else
-      imm_put(src_node, dst_node, $urandom_range(contexts - 1), $urandom_range(contexts - 1),
-              {$urandom, $urandom}, pool_word($urandom_range(AMO_POOL - 1)), 8, DB_TOGETHER, 0,
-              $urandom_range(gap_max));
+    else begin
+      int src_ctx = $urandom_range(contexts - 1);
+      int dst_ctx = $urandom_range(contexts - 1);
+      logic [63:0] value = random_word();
+      longint unsigned word = pool_word($urandom_range(AMO_POOL - 1));
+      int gap = $urandom_range(gap_max);
+      imm_put(src_node, dst_node, src_ctx, dst_ctx, value, word, 8, DB_TOGETHER, 0, gap);
+    end
   endfunction
 
   // Gets of every size class over source and destination alignments
@@ -131,7 +146,7 @@
       for (int i = 0; i < 8; i++) begin
         word[i] = amo_word(dst);
         start[i] = init_word(dst, word[i]);
-        operand[i] = {$urandom, $urandom};
+        operand[i] = random_word();
       end
 
       // Fetch-add and swap
@@ -208,12 +223,14 @@
   // Puts, gets and atomics together with backpressure everywhere
   task automatic test_random_mixed();
     int commands = 1500;
-    mem_timing(4, 20 + $urandom_range(60), 2, 10 + $urandom_range(40), 10 + $urandom_range(20));
-    switch_delays($urandom_range(40), $urandom_range(60));
+    random_mem_timing();
+    random_switch_delays(40, 60);
     g_node[0].u_db.bready_gap_percent = 20;
     g_node[1].u_db.bready_gap_percent = 20;
     for (int i = 0; i < commands; i++) begin
-      random_any($urandom_range(1), $urandom_range(1), 16, 3);
+      int src_node = $urandom_range(1);
+      int dst_node = $urandom_range(1);
+      random_any(src_node, dst_node, 16, 3);
       if (i % 50 == 49) begin
         $display("[%0d] %0d commands queued", cycle, i + 1);
         tick($urandom_range(400));
@@ -240,8 +257,10 @@
         if (kind < 45) begin
           random_any(src_node, dst_node, 16, 2);
         end else if (kind < 55) begin
-          get(src_node, dst_node, ctx, ctx, src_page(250 + $urandom_range(5)) + $urandom_range(2000),
-              page, $urandom_range(2000, 1));
+          int page_index = 250 + $urandom_range(5);
+          int offset = $urandom_range(2000);
+          int len = $urandom_range(2000, 1);
+          get(src_node, dst_node, ctx, ctx, src_page(page_index) + offset, page, len);
         end else if (kind < 63) begin
           int block = $urandom_range(15);
           write_error_range(src_node, page + 256 * block, page + 256 * block + 256);
@@ -258,11 +277,11 @@
         end else if (kind < 87) begin
           longint unsigned word = amo_block(dst_node);
           read_error_range(dst_node, word, word + 256);
-          atomic(src_node, dst_node, ctx, ctx, CW_CMD_SWAP, {$urandom, $urandom}, word);
+          atomic(src_node, dst_node, ctx, ctx, CW_CMD_SWAP, random_word(), word);
         end else if (kind < 91) begin
           longint unsigned word = amo_block(dst_node);
           write_error_range(dst_node, word, word + 256);
-          atomic(src_node, dst_node, ctx, ctx, CW_CMD_FADD, {$urandom, $urandom}, word);
+          atomic(src_node, dst_node, ctx, ctx, CW_CMD_FADD, random_word(), word);
         end else if (kind < 95) begin
           atomic(src_node, dst_node, ctx, ctx, CW_CMD_FADD, 1, amo_word(dst_node) + 4);
         end else begin
@@ -400,7 +419,11 @@
     clear_counters(0);
     clear_counters(1);
     $display("[%0d] traffic after the reset", cycle);
-    for (int i = 0; i < 40; i++) random_any($urandom_range(1), $urandom_range(1), 16, 1);
+    for (int i = 0; i < 40; i++) begin
+      int src_node = $urandom_range(1);
+      int dst_node = $urandom_range(1);
+      random_any(src_node, dst_node, 16, 1);
+    end
   endtask
 
   // A 4 KB put whose payload leaves over more than the shortest timeout
@@ -468,7 +491,7 @@
       for (int route = 0; route < 2; route++)
         for (int delay = 0; delay < 12; delay++) begin
           longint unsigned word = amo_word(1);
-          logic [63:0] value = {$urandom, $urandom};
+          logic [63:0] value = random_word();
           int adder = route;
           words.push_back(word);
           values.push_back(value);
@@ -551,17 +574,17 @@
         int gap = $urandom_range(3);
         case (pick)
           0, 6: atomic(src, dst, 1, 1, CW_CMD_FADD, $urandom_range(1000, 1), words[w], DB_TOGETHER, 0, gap);
-          1, 7: atomic(src, dst, 2, 2, CW_CMD_SWAP, {$urandom, $urandom}, words[w], DB_TOGETHER, 0, gap);
+          1, 7: atomic(src, dst, 2, 2, CW_CMD_SWAP, random_word(), words[w], DB_TOGETHER, 0, gap);
           2: begin
             logic [63:0] now = mem_word(dst, words[w]);
             int half = $urandom_range(1);
             cas(src, dst, 3, 3, now[half*32+:32], $urandom, words[w] + 4 * half, DB_TOGETHER, 0, gap);
           end
-          3: imm_put(src, dst, 4, 4, {$urandom, $urandom}, words[w], 8, DB_TOGETHER, 0, gap);
+          3: imm_put(src, dst, 4, 4, random_word(), words[w], 8, DB_TOGETHER, 0, gap);
           4: begin
             int offset = $urandom_range(7);
             int len = $urandom_range(8 - offset, 1);
-            imm_put(src, dst, 5, 5, {$urandom, $urandom}, words[w] + offset, len, DB_TOGETHER, 0, gap);
+            imm_put(src, dst, 5, 5, random_word(), words[w] + offset, len, DB_TOGETHER, 0, gap);
           end
           default: put(src, dst, 6, 6, src_page(i), words[w], 8, DB_TOGETHER, 0, gap);
         endcase
@@ -580,9 +603,11 @@
     switch_delays(6, 8);
     $display("[%0d] gets, atomics and puts both ways", cycle);
     for (int i = 0; i < 200; i++) begin
-      if (i % 3 == 0) random_atomic($urandom_range(1), $urandom_range(1), 16, 4);
-      else if (i % 3 == 1) random_get($urandom_range(1), $urandom_range(1), 16, 4);
-      else random_command($urandom_range(1), $urandom_range(1), 16, 4);
+      int src_node = $urandom_range(1);
+      int dst_node = $urandom_range(1);
+      if (i % 3 == 0) random_atomic(src_node, dst_node, 16, 4);
+      else if (i % 3 == 1) random_get(src_node, dst_node, 16, 4);
+      else random_command(src_node, dst_node, 16, 4);
     end
     tick($urandom_range(400, 150));
     $display("[%0d] %0d gets and atomics from node 0 and %0d from node 1 in flight", cycle,
@@ -601,14 +626,22 @@
     for (int n = 0; n < NODES; n++) set_timeout(n, 40);
     for (int n = 0; n < NODES; n++) clear_counters(n);
     $display("[%0d] traffic after reset", cycle);
-    for (int i = 0; i < 120; i++) random_any($urandom_range(1), $urandom_range(1), 16, 2);
+    for (int i = 0; i < 120; i++) begin
+      int src_node = $urandom_range(1);
+      int dst_node = $urandom_range(1);
+      random_any(src_node, dst_node, 16, 2);
+    end
   endtask
 
   // Accesses in the first cycle after each node's reset, then gets and atomics at once
   task automatic test_first_cycle_get();
     logic [255:0] beats[$];
     logic [255:0] header;
-    for (int i = 0; i < 10; i++) random_any($urandom_range(1), $urandom_range(1), 16, 1);
+    for (int i = 0; i < 10; i++) begin
+      int src_node = $urandom_range(1);
+      int dst_node = $urandom_range(1);
+      random_any(src_node, dst_node, 16, 1);
+    end
     wait_done();
     for (int node = 0; node < NODES; node++) begin
       logic [31:0] id_value;
@@ -628,7 +661,7 @@
       header[CW_HDR_CMD_LSB+:CW_CMD_W] = CW_CMD_GET;
       header[CW_HDR_LEN_LSB+:CW_LEN_W] = 32;
       header[CW_HDR_DST_ADDR_LSB+:CW_ADDR_W] = dst_page(node);
-      beats = '{header, 256'h0, {8{$urandom}}, 256'h0};
+      beats = '{header, 256'h0, random_beat(), 256'h0};
       u_switch.inject_in_reset = 1;
       u_switch.inject(node, 1, beats, u_switch.cycle);
       tick(1);
@@ -654,7 +687,11 @@
       wait_done();
     end
     $display("[%0d] traffic after the resets", cycle);
-    for (int i = 0; i < 40; i++) random_any($urandom_range(1), $urandom_range(1), 16, 1);
+    for (int i = 0; i < 40; i++) begin
+      int src_node = $urandom_range(1);
+      int dst_node = $urandom_range(1);
+      random_any(src_node, dst_node, 16, 1);
+    end
   endtask
 
   // 4 KB get bandwidth with 77-cycle host reads at the responder

@@ -18,12 +18,12 @@
     logic [63:0] start = init_word(dst, cas_word);
     put_ntf(src, dst, ctx, ctx + 2, src_page(page), dst_page(dst) + 40, 300 + 200 * irq, ALL_NTF,
             irq);
-    imm_ntf(src, dst, ctx, ctx + 2, {$urandom, $urandom}, dst_page(dst) + 16, 8, ALL_NTF, irq);
+    imm_ntf(src, dst, ctx, ctx + 2, random_word(), dst_page(dst) + 16, 8, ALL_NTF, irq);
     get(src, dst, ctx, ctx + 2, src_page(page + 1), dst_page(src) + 24, 600, ALL_NTF, DB_TOGETHER,
         0, 0, irq);
-    ntf_put(src, dst, ctx, ctx + 2, {$urandom, $urandom}, 8'($urandom), ALL_NTF, irq);
+    random_ntf_put(src, dst, ctx, ctx + 2, ALL_NTF, irq);
     amo_ntf(src, dst, ctx, ctx + 2, CW_CMD_FADD, 64'h11, add_word, ALL_NTF, irq);
-    amo_ntf(src, dst, ctx, ctx + 2, CW_CMD_SWAP, {$urandom, $urandom}, swap_word, ALL_NTF, irq);
+    amo_ntf(src, dst, ctx, ctx + 2, CW_CMD_SWAP, random_word(), swap_word, ALL_NTF, irq);
     db_store(src, db_addr(dst, ctx + 2, ctx, CW_CMD_CAS, 1, 0, irq, ALL_NTF),
              cas_data(start[31:0], 32'h5a5a_0000 | page, cas_word));
   endfunction
@@ -32,7 +32,7 @@
   task automatic nodes_check_peer(int src, int dst, int ctx);
     int first_index = model.rings[dst][ctx].write_index;
     logic [127:0] entry;
-    ntf_put(src, dst, ctx, ctx, {$urandom, $urandom}, 8'($urandom), 0);
+    random_ntf_put(src, dst, ctx, ctx, 0);
     wait_done();
     if (model.rings[dst][ctx].write_index != first_index + 1) begin
       tb_error($sformatf("notification put wrote %0d entries at node %0d ctx %0d",
@@ -76,7 +76,9 @@
     // Mix random commands over both nodes and loopback
     $display("[%0d] 120 random commands between numbers %0d and %0d", cycle, first, second);
     for (int i = 0; i < 120; i++) begin
-      random_any($urandom_range(1), $urandom_range(1), 16, 3);
+      int src_node = $urandom_range(1);
+      int dst_node = $urandom_range(1);
+      random_any(src_node, dst_node, 16, 3);
       if (i % 40 == 39) tick($urandom_range(200));
     end
     wait_done();
@@ -109,14 +111,20 @@
     int src_ctx = $urandom_range(contexts - 1);
     int dst_ctx = $urandom_range(contexts - 1);
     int pick = $urandom_range(2);
-    if (pick == 0)
+    if (pick == 0) begin
       random_atomic(src, dst, contexts, 3);
-    else if (pick == 1)
-      imm_put(src, dst, src_ctx, dst_ctx, {$urandom, $urandom},
-              dst_page(dst) + 8 * $urandom_range(511), 8);
-    else
-      put(src, dst, src_ctx, dst_ctx, src_page($urandom_range(255)) + $urandom_range(3840),
-          dst_page(dst) + $urandom_range(3840), $urandom_range(256, 1));
+    end else if (pick == 1) begin
+      logic [63:0] value = random_word();
+      int word_index = $urandom_range(511);
+      imm_put(src, dst, src_ctx, dst_ctx, value, dst_page(dst) + 8 * word_index, 8);
+    end else begin
+      int page_index = $urandom_range(255);
+      int src_offset = $urandom_range(3840);
+      int dst_offset = $urandom_range(3840);
+      int len = $urandom_range(256, 1);
+      put(src, dst, src_ctx, dst_ctx, src_page(page_index) + src_offset, dst_page(dst) + dst_offset,
+          len);
+    end
   endfunction
 
   // Commands to node numbers that no node has. The specification gives the switch no rule for
@@ -191,7 +199,11 @@
     // longer than the timeout, so it is turned off.
     for (int n = 0; n < NODES; n++) set_timeout(n, 0);
     $display("[%0d] traffic on the same contexts after the timeouts", cycle);
-    for (int i = 0; i < 60; i++) random_any($urandom_range(1), $urandom_range(1), 16, 3);
+    for (int i = 0; i < 60; i++) begin
+      int src_node = $urandom_range(1);
+      int dst_node = $urandom_range(1);
+      random_any(src_node, dst_node, 16, 3);
+    end
   endtask
 
   `CW_TB_TEST("nodes_4095_2730", test_nodes_mixed(4095, 2730))

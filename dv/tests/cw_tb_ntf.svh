@@ -30,6 +30,14 @@
     db_store(src_node, db_addr(dst_node, dst_ctx, src_ctx, CW_CMD_NTF_PUT, 1, 0, irq, ntf), data);
   endfunction
 
+  // Notification put of random values
+  function automatic void random_ntf_put(int src_node, int dst_node, int src_ctx, int dst_ctx,
+                                         int ntf = 0, bit irq = 0);
+    logic [63:0] value = random_word();
+    logic [7:0] value8 = 8'($urandom);
+    ntf_put(src_node, dst_node, src_ctx, dst_ctx, value, value8, ntf, irq);
+  endfunction
+
   function automatic void amo_ntf(int src_node, int dst_node, int src_ctx, int dst_ctx, int cmd,
                                   logic [63:0] operand, longint unsigned target, int ntf,
                                   bit irq = 0);
@@ -140,9 +148,9 @@
         int ctx = 1 + e;
         int ntf = enables[e];
         put_ntf(src, dst, ctx, ctx, src_page(20 * dir + 2 * e), dst_page(dst) + 40, 700, ntf);
-        imm_ntf(src, dst, ctx, ctx, {$urandom, $urandom}, dst_page(dst) + 16, 8, ntf);
+        imm_ntf(src, dst, ctx, ctx, random_word(), dst_page(dst) + 16, 8, ntf);
         get(src, dst, ctx, ctx, src_page(20 * dir + 2 * e + 1), dst_page(src) + 8, 520, ntf);
-        ntf_put(src, dst, ctx, ctx, {$urandom, $urandom}, 8'($urandom), ntf);
+        random_ntf_put(src, dst, ctx, ctx, ntf);
         amo_ntf(src, dst, ctx, ctx, CW_CMD_FADD, 64'h11 + e, amo_word(dst), ntf);
         amo_ntf(src, dst, ctx, ctx, CW_CMD_SWAP, 64'h2200 + e, amo_word(dst), ntf);
         db_store(src, db_addr(dst, ctx, ctx, CW_CMD_CAS, 1, 0, 0, ntf),
@@ -155,7 +163,7 @@
     $display("[%0d] notification puts with enables clear, read back from the ring", cycle);
     for (int i = 0; i < 4; i++) begin
       int first_index = model.rings[1][9].write_index;
-      logic [63:0] value = {$urandom, $urandom};
+      logic [63:0] value = random_word();
       logic [7:0] value8 = 8'($urandom);
       logic [127:0] entry;
       ntf_put(0, 1, 9, 9, value, value8, 0);
@@ -231,7 +239,7 @@
     fork
       begin
         for (int i = 0; i < total; i++)
-          imm_ntf(0, 1, 7, 7, {$urandom, $urandom}, dst_page(1) + 8 * (i % 64), 8, CMP_NTF);
+          imm_ntf(0, 1, 7, 7, random_word(), dst_page(1) + 8 * (i % 64), 8, CMP_NTF);
         while (!drivers_idle()) tick(4);
         wait_done(40000);
         stop = 1;
@@ -321,7 +329,7 @@
         int len = $urandom_range(8, 1);
         lo[k] = line + 8 * k + $urandom_range(8 - len);
         hi[k] = lo[k] + len;
-        imm_ntf(0, 1, k + 1, 2, {$urandom, $urandom}, lo[k], len, 1 << CW_NTF_EN_CMP);
+        imm_ntf(0, 1, k + 1, 2, random_word(), lo[k], len, 1 << CW_NTF_EN_CMP);
       end
 
       // Wait for an entry AWVALID taken while data writes wait for their W
@@ -371,8 +379,8 @@
     $display("[%0d] node 1 ctx 5 raises an MSI every 4 interrupting entries", cycle);
     for (int round = 0; round < 3; round++) begin
       for (int i = 0; i < 4; i++) begin
-        imm_ntf(0, 1, 5, 5, {$urandom, $urandom}, dst_page(1) + 8 * i, 8, CMP_NTF, 1);
-        imm_ntf(0, 1, 5, 5, {$urandom, $urandom}, dst_page(1) + 64 + 8 * i, 8, CMP_NTF, 0);
+        imm_ntf(0, 1, 5, 5, random_word(), dst_page(1) + 8 * i, 8, CMP_NTF, 1);
+        imm_ntf(0, 1, 5, 5, random_word(), dst_page(1) + 64 + 8 * i, 8, CMP_NTF, 0);
         wait_done(20000, 20);
       end
       tick(200);
@@ -395,7 +403,7 @@
     // No MSI without the interrupt bit
     seen_before = model.msi_total;
     for (int i = 0; i < 10; i++)
-      imm_ntf(0, 1, 5, 5, {$urandom, $urandom}, dst_page(1) + 8 * i, 8, CMP_NTF, 0);
+      imm_ntf(0, 1, 5, 5, random_word(), dst_page(1) + 8 * i, 8, CMP_NTF, 0);
     wait_done(20000);
     tick(300);
     if (model.msi_total != seen_before) tb_error("MSI for entries without the interrupt bit");
@@ -410,7 +418,7 @@
     for (int round = 0; round < 3; round++) begin
       start = cycle;
       for (int i = 0; i < 3; i++)
-        imm_ntf(0, 1, 4, 4, {$urandom, $urandom}, dst_page(1) + 8 * i, 8, CMP_NTF, 1);
+        imm_ntf(0, 1, 4, 4, random_word(), dst_page(1) + 8 * i, 8, CMP_NTF, 1);
       wait_done(20000, 20);
       while (model.rings[1][4].msi_seen < round + 1 && cycle - start < 3000) tick(4);
       $display("[%0d] round %0d: MSI %0d cycles after the first doorbell", cycle, round,
@@ -425,7 +433,7 @@
     setup_ring(1, 3, 8, 3, 4);
     $display("[%0d] node 1 ctx 3 with threshold 3 and holdoff 1024 cycles", cycle);
     for (int i = 0; i < 3; i++)
-      imm_ntf(0, 1, 3, 3, {$urandom, $urandom}, dst_page(1) + 8 * i, 8, CMP_NTF, 1);
+      imm_ntf(0, 1, 3, 3, random_word(), dst_page(1) + 8 * i, 8, CMP_NTF, 1);
     wait_done(20000, 300);
     if (model.rings[1][3].msi_seen != 1) tb_error("no MSI at the count threshold");
     imm_ntf(0, 1, 3, 3, 64'h1, dst_page(1), 8, CMP_NTF, 1);
@@ -465,7 +473,7 @@
     put(0, 1, 12, 12, src_page(61), dst_page(1), 4096);
     tick(400);
     for (int i = 0; i < 40; i++)
-      imm_ntf(0, 1, 8, 8, {$urandom, $urandom}, dst_page(1) + 8 * (i % 8), 8, CMP_NTF | REQ_NTF);
+      imm_ntf(0, 1, 8, 8, random_word(), dst_page(1) + 8 * (i % 8), 8, CMP_NTF | REQ_NTF);
     while (!drivers_idle()) tick(1);
     tick(20);
     start_teardown(0, 8);
@@ -740,7 +748,7 @@
       fork
         begin
           if (trial >= 6) get(0, 1, 1, 1, src_page(trial), dst_page(0) + 32, 200, CMP_NTF);
-          else if (trial % 3 == 0) imm_ntf(0, 1, 1, 1, {$urandom, $urandom}, dst_page(1), 8, CMP_NTF);
+          else if (trial % 3 == 0) imm_ntf(0, 1, 1, 1, random_word(), dst_page(1), 8, CMP_NTF);
           else if (trial % 3 == 1) put_ntf(0, 1, 1, 1, src_page(trial), dst_page(1) + 64, 600, CMP_NTF);
           else ntf_put(0, 1, 1, 1, 64'h1234, 8'h56, 0);
           wait_done(20000, 100);
@@ -791,7 +799,7 @@
     clear_events();
     record_events = 1;
     for (int i = 0; i < total; i++)
-      imm_ntf(0, 1, i % 64, i % 64, {$urandom, $urandom}, DST_BASE + 8 * i, 8, CMP_NTF);
+      imm_ntf(0, 1, i % 64, i % 64, random_word(), DST_BASE + 8 * i, 8, CMP_NTF);
     wait_done(400000, 100);
     record_events = 0;
     if (w_fire_cycles[0].size() != total) begin
@@ -816,12 +824,19 @@
       int ctx = $urandom_range(contexts - 1);
       int ntf = $urandom_range(7);
       case ($urandom_range(4))
-        0: put_ntf(src, dst, ctx, ctx, src_page($urandom_range(255)), dst_page(dst),
-                   $urandom_range(1, 4096), ntf, irq);
-        1: imm_ntf(src, dst, ctx, ctx, {$urandom, $urandom}, dst_page(dst) + 8, 8, ntf, irq);
-        2: get(src, dst, ctx, ctx, src_page($urandom_range(255)), dst_page(src),
-               $urandom_range(1, 2048), ntf, DB_TOGETHER, 0, 0, irq);
-        3: ntf_put(src, dst, ctx, ctx, {$urandom, $urandom}, 8'($urandom), ntf, irq);
+        0: begin
+          int page_index = $urandom_range(255);
+          int len = $urandom_range(1, 4096);
+          put_ntf(src, dst, ctx, ctx, src_page(page_index), dst_page(dst), len, ntf, irq);
+        end
+        1: imm_ntf(src, dst, ctx, ctx, random_word(), dst_page(dst) + 8, 8, ntf, irq);
+        2: begin
+          int page_index = $urandom_range(255);
+          int len = $urandom_range(1, 2048);
+          get(src, dst, ctx, ctx, src_page(page_index), dst_page(src), len, ntf, DB_TOGETHER, 0, 0,
+              irq);
+        end
+        3: random_ntf_put(src, dst, ctx, ctx, ntf, irq);
         default: amo_ntf(src, dst, ctx, ctx, CW_CMD_FADD, 64'($urandom), amo_word(dst), ntf, irq);
       endcase
     end
@@ -1035,7 +1050,7 @@
   task automatic ring_burst(int count, int ctx, bit irq);
     longint unsigned page = dst_page(1);
     for (int i = 0; i < count; i++)
-      imm_ntf(0, 1, ctx, ctx, {$urandom, $urandom}, page + 8 * (i % 32), 8, CMP_NTF, irq);
+      imm_ntf(0, 1, ctx, ctx, random_word(), page + 8 * (i % 32), 8, CMP_NTF, irq);
     wait_done(20000, 60);
   endtask
 

@@ -386,7 +386,11 @@
     setup_node(1, 16, 90);
     clear_counters(0);
     $display("[%0d] traffic after the reset", cycle);
-    for (int i = 0; i < 40; i++) random_command($urandom_range(1), $urandom_range(1), 16, 2);
+    for (int i = 0; i < 40; i++) begin
+      int src_node = $urandom_range(1);
+      int dst_node = $urandom_range(1);
+      random_command(src_node, dst_node, 16, 2);
+    end
     wait_done();
     release_reg_watch = 0;
     $display("PERF register_read %0d to %0d cycles after AR, write B at most %0d (both 2 expected)",
@@ -430,9 +434,9 @@
         case ((i + round) % 6)
           0: put_ntf(src_node, dst_node, src_ctx, dst_ctx, src + 8 * i, dst + 3 * i,
                      $urandom_range(4096 - 8 * i, 1), ALL_NTF, irq);
-          1: imm_ntf(src_node, dst_node, src_ctx, dst_ctx, {$urandom, $urandom}, dst + 8 * round,
+          1: imm_ntf(src_node, dst_node, src_ctx, dst_ctx, random_word(), dst + 8 * round,
                      8, ALL_NTF, irq);
-          2: ntf_put(src_node, dst_node, src_ctx, dst_ctx, {$urandom, $urandom}, 8'(i), ALL_NTF,
+          2: ntf_put(src_node, dst_node, src_ctx, dst_ctx, random_word(), 8'(i), ALL_NTF,
                      irq);
           3: get(src_node, dst_node, src_ctx, dst_ctx, src + 5 * i, dst + 7 * i,
                  $urandom_range(2048, 1), ALL_NTF, DB_TOGETHER, 0, 0, irq);
@@ -628,7 +632,9 @@
     mem_timing(4, 40, 2, 30, 20);
     switch_delays(6, 8);
     for (int i = 0; i < 300; i++) begin
-      random_any($urandom_range(1), $urandom_range(1), 16, 3);
+      int src_node = $urandom_range(1);
+      int dst_node = $urandom_range(1);
+      random_any(src_node, dst_node, 16, 3);
     end
     wait_done();
     release_burst_watch = 0;
@@ -646,8 +652,11 @@
       int checked_before = release_reset_checked[node];
       $display("[%0d] traffic both ways, then node %0d reset", cycle, node);
       for (int i = 0; i < 200; i++) begin
-        if ($urandom_range(3) == 0) random_get($urandom_range(1), $urandom_range(1), 16, 4);
-        else random_command($urandom_range(1), $urandom_range(1), 16, 4);
+        bit pick_get = ($urandom_range(3) == 0);
+        int src_node = $urandom_range(1);
+        int dst_node = $urandom_range(1);
+        if (pick_get) random_get(src_node, dst_node, 16, 4);
+        else random_command(src_node, dst_node, 16, 4);
       end
       tick(150 + $urandom_range(150));
       if (drivers_idle()) tb_error("doorbells finished before the reset");
@@ -663,7 +672,11 @@
     end
     release_reset_watch = 0;
     $display("[%0d] traffic after the resets", cycle);
-    for (int i = 0; i < 80; i++) random_command($urandom_range(1), $urandom_range(1), 16, 2);
+    for (int i = 0; i < 80; i++) begin
+      int src_node = $urandom_range(1);
+      int dst_node = $urandom_range(1);
+      random_command(src_node, dst_node, 16, 2);
+    end
   endtask
 
   // Collect the NACKs node 1 sends for injected requests
@@ -705,10 +718,10 @@
       header[CW_HDR_GEN_LSB+:CW_GEN_W] = 5;
       beats.delete();
       beats.push_back(header);
-      beats.push_back({8{$urandom}});
+      beats.push_back(random_beat());
       if (i == 1) begin
-        beats.push_back({8{$urandom}});
-        beats.push_back({8{$urandom}});
+        beats.push_back(random_beat());
+        beats.push_back(random_beat());
       end
       $display("[%0d] inject packet type %0d with command %0d to node 1 ctx 3", cycle, types[i],
                commands[i]);
@@ -801,7 +814,11 @@
 
     // Run traffic through the node afterwards
     $display("[%0d] traffic after the partial writes", cycle);
-    for (int i = 0; i < 40; i++) random_command($urandom_range(1), $urandom_range(1), 16, 2);
+    for (int i = 0; i < 40; i++) begin
+      int src_node = $urandom_range(1);
+      int dst_node = $urandom_range(1);
+      random_command(src_node, dst_node, 16, 2);
+    end
   endtask
 
   `CW_TB_TEST("release_registers", test_release_registers())

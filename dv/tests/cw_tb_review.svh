@@ -135,7 +135,7 @@
     for (int i = 0; i < 300 && reuse_id < 0; i++) begin
       int id;
       u_switch.hold[0] = 1;
-      imm_put(0, 0, ctx, ctx, {$urandom, $urandom}, loop_page + 8 * i, 8);
+      imm_put(0, 0, ctx, ctx, random_word(), loop_page + 8 * i, 8);
       id = last_command();
       wait_sent(id);
       if (model.commands[id].tag_seen && model.commands[id].tag == tag) begin

@@ -39,7 +39,7 @@
   task automatic ring_ntf_batch(int src_node, int node, int ctx, int count, int read_index,
                                 ref int write_index, ref int drops, ref logic [71:0] landed[int]);
     for (int i = 0; i < count; i++) begin
-      logic [63:0] value = {$urandom, $urandom};
+      logic [63:0] value = random_word();
       logic [7:0] value8 = 8'($urandom);
       ntf_put(src_node, node, ctx, ctx, value, value8, 0, 1);
       if (((write_index - read_index) & 16'hffff) < model.ring_size(node, ctx)) begin
@@ -164,8 +164,8 @@
       int src = dir;
       int dst = 1 - dir;
       put_ntf(src, dst, 4, 4, src_page(10 + dir), dst_page(dst) + 24, 600, ALL_NTF, 1);
-      imm_ntf(src, dst, 4, 4, {$urandom, $urandom}, dst_page(dst) + 8, 8, ALL_NTF, 1);
-      ntf_put(src, dst, 4, 4, {$urandom, $urandom}, 8'($urandom), ALL_NTF, 1);
+      imm_ntf(src, dst, 4, 4, random_word(), dst_page(dst) + 8, 8, ALL_NTF, 1);
+      random_ntf_put(src, dst, 4, 4, ALL_NTF, 1);
       get(src, dst, 4, 4, src_page(12 + dir), dst_page(src) + 40, 300, ALL_NTF, DB_TOGETHER, 0,
           0, 1);
       amo_ntf(src, dst, 4, 4, CW_CMD_FADD, 64'h33, amo_word(dst), ALL_NTF, 1);
@@ -211,11 +211,14 @@
         for (int src = 0; src < NODES; src++) begin
           int dst = 1 - src;
           int len = $urandom_range(1024, 1);
-          put_ntf(src, dst, c, c, src_page(page++) + $urandom_range(4096 - len),
-                  dst_page(dst) + $urandom_range(4096 - len), len, ALL_NTF, 1);
-          imm_ntf(src, dst, c, c, {$urandom, $urandom}, dst_page(dst) + 8 * $urandom_range(511), 8,
+          int src_offset = $urandom_range(4096 - len);
+          int dst_offset = $urandom_range(4096 - len);
+          logic [63:0] value = random_word();
+          int word_index = $urandom_range(511);
+          put_ntf(src, dst, c, c, src_page(page++) + src_offset, dst_page(dst) + dst_offset, len,
                   ALL_NTF, 1);
-          ntf_put(src, dst, c, c, {$urandom, $urandom}, 8'($urandom), ALL_NTF, 1);
+          imm_ntf(src, dst, c, c, value, dst_page(dst) + 8 * word_index, 8, ALL_NTF, 1);
+          random_ntf_put(src, dst, c, c, ALL_NTF, 1);
           get(src, dst, c, c, src_page(page++) + 16, dst_page(src) + 32, $urandom_range(512, 1),
               ALL_NTF, DB_TOGETHER, 0, 0, 1);
           amo_ntf(src, dst, c, c, CW_CMD_FADD, 64'h1_0000_0001 * (c + 1), amo_word(dst), ALL_NTF,

@@ -249,7 +249,7 @@
       $display("[%0d] entries %0d to %0d into node 1 ctx %0d, moderation off", cycle, sent,
                sent + batch - 1, ctx);
       for (int i = 0; i < batch / 2; i++) begin
-        ntf_put(0, 1, ctx, ctx, {$urandom, $urandom}, 8'($urandom), 0, 1);
+        random_ntf_put(0, 1, ctx, ctx, 0, 1);
         put_ntf(1, 0, ctx, ctx, src_page(0), DST_BASE, 0, 0, 1);
       end
       wait_done(200000, 20);
@@ -296,7 +296,7 @@
     mark = ntf_rules_msi_addr.size();
     entries = ntf_rules_entries_of(ctx, last_aw);
     ntf_rules_hold_b(model.rings[1][ctx].base, model.rings[1][ctx].base + model.ring_bytes(1, ctx));
-    imm_ntf(0, 1, ctx, ctx, {$urandom, $urandom}, dst_page(1), 8, CMP_NTF, 1);
+    imm_ntf(0, 1, ctx, ctx, random_word(), dst_page(1), 8, CMP_NTF, 1);
     for (int i = 0; i < 5000 && ntf_rules_entries_of(ctx, last_aw) == entries; i++) tick(1);
     if (ntf_rules_entries_of(ctx, last_aw) == entries) tb_error("entry not written");
     tick(20);
@@ -329,7 +329,7 @@
     set_irq_mod(1, ctx, 1, 0);
     mark = ntf_rules_msi_addr.size();
     ntf_rules_hold_b(third & ~longint'(31), (third & ~longint'(31)) + 32);
-    imm_ntf(0, 1, ctx, ctx, {$urandom, $urandom}, dst_page(1), 8, CMP_NTF, 1);
+    imm_ntf(0, 1, ctx, ctx, random_word(), dst_page(1), 8, CMP_NTF, 1);
     for (int i = 0; i < 5000 && ntf_rules_msi_addr.size() == mark; i++) tick(1);
     ntf_rules_msi_register(fourth);
     tick(100);
@@ -371,7 +371,7 @@
                                   input int offset, input string what);
     int walks_before[$];
     foreach (pages[p]) walks_before.push_back(ntf_rules_page_walks(pages[p]));
-    foreach (pages[p]) ximm(0, 1, owners[p], owners[p], {$urandom, $urandom}, pages[p] + offset, 8);
+    foreach (pages[p]) ximm(0, 1, owners[p], owners[p], random_word(), pages[p] + offset, 8);
     wait_done(20000, 20);
     foreach (pages[p]) begin
       int taken = ntf_rules_page_walks(pages[p]) - walks_before[p];
@@ -486,9 +486,9 @@
     for (int i = 0; i < total; i++) begin
       int ctx = 1 + i % contexts;
       if (i % 512 == 0) page = dst_page(0);
-      if (completer) ntf_put(0, 1, ctx, ctx, {$urandom, $urandom}, 8'($urandom), 0, irq);
+      if (completer) random_ntf_put(0, 1, ctx, ctx, 0, irq);
       else if (i % 2)
-        imm_ntf(1, 0, ctx, ctx, {$urandom, $urandom}, page + 8 * (i % 512), 8, REQ_NTF, irq);
+        imm_ntf(1, 0, ctx, ctx, random_word(), page + 8 * (i % 512), 8, REQ_NTF, irq);
       else put_ntf(1, 0, ctx, ctx, src_page(0), page, 0, 0, irq);
     end
   endfunction

@@ -40,8 +40,9 @@
     longint unsigned page = dst_page(dst_node);
     if ($urandom_range(99) < 25) begin
       int len = $urandom_range(8, 1);
-      int offset = 8 * $urandom_range(511) + $urandom_range(8 - len);
-      imm_put(src_node, dst_node, src_ctx, dst_ctx, {$urandom, $urandom}, page + offset, len,
+      int word_index = $urandom_range(511);
+      int offset = 8 * word_index + $urandom_range(8 - len);
+      imm_put(src_node, dst_node, src_ctx, dst_ctx, random_word(), page + offset, len,
               mode, lead, gap);
     end else begin
       int kind = $urandom_range(99);
@@ -88,12 +89,12 @@
       for (int len = 1; len <= 8; len++)
         for (int offset = 0; offset + len <= 8; offset++) begin
           longint unsigned word = page + 8 * count;
-          imm_put(src_node, dst_node, count % 16, (count * 3) % 16, {$urandom, $urandom},
+          imm_put(src_node, dst_node, count % 16, (count * 3) % 16, random_word(),
                   word + offset, len, db_mode_e'(count % 3), count % 3 == 2 ? 3 : 0);
 
           // Overwrite part of the word from the same context, which must land second
           if (count % 4 == 0)
-            imm_put(src_node, dst_node, count % 16, (count * 3) % 16, {$urandom, $urandom},
+            imm_put(src_node, dst_node, count % 16, (count * 3) % 16, random_word(),
                     word + offset, 1);
           count++;
         end
@@ -104,12 +105,14 @@
   task automatic test_random_traffic();
     int commands = 500;
     track_replies = 1;
-    mem_timing(4, 20 + $urandom_range(60), 2, 10 + $urandom_range(40), 10 + $urandom_range(20));
-    switch_delays($urandom_range(40), $urandom_range(60));
+    random_mem_timing();
+    random_switch_delays(40, 60);
     g_node[0].u_db.bready_gap_percent = 20;
     g_node[1].u_db.bready_gap_percent = 20;
     for (int i = 0; i < commands; i++) begin
-      random_command($urandom_range(1), $urandom_range(1), 64, 3);
+      int src_node = $urandom_range(1);
+      int dst_node = $urandom_range(1);
+      random_command(src_node, dst_node, 64, 3);
       if (i % 50 == 49) begin
         $display("[%0d] %0d commands queued", cycle, i + 1);
         tick($urandom_range(400));
@@ -118,8 +121,8 @@
 
     // Write one shared word from both nodes, so either value may land
     for (int i = 0; i < 8; i++) begin
-      imm_put(0, 1, 1, 2, {$urandom, $urandom}, SHARED_BASE + 8 * i, 8);
-      imm_put(1, 1, 3, 2, {$urandom, $urandom}, SHARED_BASE + 8 * i, 8);
+      imm_put(0, 1, 1, 2, random_word(), SHARED_BASE + 8 * i, 8);
+      imm_put(1, 1, 3, 2, random_word(), SHARED_BASE + 8 * i, 8);
     end
   endtask
 
@@ -142,12 +145,16 @@
       end else if (kind < 78) begin
         put(src_node, dst_node, ctx, ctx, src_page(i) + 4000, page, $urandom_range(500, 97));
       end else if (kind < 83) begin
-        imm_put(src_node, dst_node, ctx, ctx, {$urandom, $urandom}, page + 6, $urandom_range(8, 3));
+        logic [63:0] value = random_word();
+        int len = $urandom_range(8, 3);
+        imm_put(src_node, dst_node, ctx, ctx, value, page + 6, len);
       end else if (kind < 89) begin
         put(src_node, dst_node, ctx, 40 + ctx, src_page(i), page, $urandom_range(300, 1));
       end else if (kind < 94) begin
-        put(src_node, dst_node, ctx, ctx, src_page(250 + $urandom_range(5)) + $urandom_range(2000),
-            page, $urandom_range(2000, 1));
+        int page_index = 250 + $urandom_range(5);
+        int offset = $urandom_range(2000);
+        int len = $urandom_range(2000, 1);
+        put(src_node, dst_node, ctx, ctx, src_page(page_index) + offset, page, len);
       end else begin
         int offset = 32 * $urandom_range(60);
         write_error_range(dst_node, page + offset, page + offset + 32);
@@ -292,7 +299,7 @@
     u_switch.hold[0] = 1;
     $display("[%0d] %0d doorbells with node 0 egress blocked", cycle, total);
     for (int i = 0; i < total; i++)
-      imm_put(0, 1, i % 64, (i * 5) % 64, {$urandom, $urandom}, dst_page(1), 8);
+      imm_put(0, 1, i % 64, (i * 5) % 64, random_word(), dst_page(1), 8);
     tick(4000);
     accepted = aw_fire_count[0];
     $display("[%0d] %0d doorbells accepted, AWREADY low for %0d cycles, %0d request flits sent",
@@ -316,7 +323,7 @@
     $display("[%0d] long puts both ways", cycle);
     for (int i = 0; i < 24; i++) begin
       put(i % 2, (i / 2) % 2, i % 8, i % 8, src_page(i), dst_page((i / 2) % 2), 4096);
-      if (i % 4 == 0) imm_put(i % 2, 1 - i % 2, 1, 1, {$urandom, $urandom}, dst_page(1 - i % 2), 8);
+      if (i % 4 == 0) imm_put(i % 2, 1 - i % 2, 1, 1, random_word(), dst_page(1 - i % 2), 8);
     end
     while (!drivers_idle()) tick(1);
     tick(100);
@@ -336,7 +343,11 @@
     for (int n = 0; n < NODES; n++) clear_counters(n);
 
     $display("[%0d] traffic after reset", cycle);
-    for (int i = 0; i < 60; i++) random_command($urandom_range(1), $urandom_range(1), 16, 2);
+    for (int i = 0; i < 60; i++) begin
+      int src_node = $urandom_range(1);
+      int dst_node = $urandom_range(1);
+      random_command(src_node, dst_node, 16, 2);
+    end
   endtask
 
   // Reset one node while doorbells are still arriving on both nodes
@@ -344,7 +355,11 @@
     mem_timing(4, 40, 2, 30, 20);
     switch_delays(6, 8);
     $display("[%0d] random traffic both ways", cycle);
-    for (int i = 0; i < 300; i++) random_command($urandom_range(1), $urandom_range(1), 16, 6);
+    for (int i = 0; i < 300; i++) begin
+      int src_node = $urandom_range(1);
+      int dst_node = $urandom_range(1);
+      random_command(src_node, dst_node, 16, 6);
+    end
     tick(100 + $urandom_range(200));
     if (drivers_idle()) tb_error("doorbells finished before the reset");
     reset_node(node, 5);
@@ -353,14 +368,22 @@
     setup_node(node, 16, 120);
     for (int n = 0; n < NODES; n++) clear_counters(n);
     $display("[%0d] traffic after reset", cycle);
-    for (int i = 0; i < 100; i++) random_command($urandom_range(1), $urandom_range(1), 16, 2);
+    for (int i = 0; i < 100; i++) begin
+      int src_node = $urandom_range(1);
+      int dst_node = $urandom_range(1);
+      random_command(src_node, dst_node, 16, 2);
+    end
   endtask
 
   // An access on every port in the first cycle after reset
   task automatic test_first_cycle();
     logic [255:0] beats[$];
     logic [255:0] header;
-    for (int i = 0; i < 10; i++) random_command($urandom_range(1), $urandom_range(1), 16, 1);
+    for (int i = 0; i < 10; i++) begin
+      int src_node = $urandom_range(1);
+      int dst_node = $urandom_range(1);
+      random_command(src_node, dst_node, 16, 1);
+    end
     wait_done();
     for (int node = 0; node < NODES; node++) begin
       logic [31:0] id_value;
@@ -400,7 +423,11 @@
       setup_node(node, 16, 50 + node);
     end
     $display("[%0d] traffic after the resets", cycle);
-    for (int i = 0; i < 40; i++) random_command($urandom_range(1), $urandom_range(1), 16, 1);
+    for (int i = 0; i < 40; i++) begin
+      int src_node = $urandom_range(1);
+      int dst_node = $urandom_range(1);
+      random_command(src_node, dst_node, 16, 1);
+    end
   endtask
 
   // Idle latencies, doorbell to egress and ingress to host write
@@ -415,7 +442,7 @@
       int far_latency;
       clear_events();
       record_events = 1;
-      if (trial < 6) imm_put(0, 1, 1, 1, {$urandom, $urandom}, dst_page(1) + 8, 8, mode, lead);
+      if (trial < 6) imm_put(0, 1, 1, 1, random_word(), dst_page(1) + 8, 8, mode, lead);
       else put(0, 1, 1, 1, src_page(trial), dst_page(1) + 32, 64, mode, lead);
       wait_done(20000, 100);
       record_events = 0;
@@ -449,7 +476,7 @@
     clear_events();
     record_events = 1;
     for (int i = 0; i < total; i++)
-      imm_put(0, 1, i % 64, i % 64, {$urandom, $urandom}, DST_BASE + 8 * i, 8);
+      imm_put(0, 1, i % 64, i % 64, random_word(), DST_BASE + 8 * i, 8);
     wait_done(400000, 100);
     record_events = 0;
     if (w_fire_cycles[0].size() != total) begin
@@ -501,7 +528,9 @@
       egress_stall_max[n] = 0;
     end
     for (int i = 0; i < 400; i++) begin
-      random_command($urandom_range(1), $urandom_range(1), 16, 1);
+      int src_node = $urandom_range(1);
+      int dst_node = $urandom_range(1);
+      random_command(src_node, dst_node, 16, 1);
       if (i % 100 == 99) tick(200);
     end
     wait_done();

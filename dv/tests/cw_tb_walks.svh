@@ -321,7 +321,7 @@
     longint hit_src[2];
     int open_at;
     int ninth_walk;
-    logic [63:0] order_value = {$urandom, $urandom};
+    logic [63:0] order_value = random_word();
     string client = round == 0 ? "responder" : round == 1 ? "requester" : "completer request lane";
 
     // Stagger the walks so that their returns lie WALK_STAGGER cycles apart

@@ -280,12 +280,14 @@
         end
       end
       for (int len = 1; len <= 8; len++)
-        for (int src = 0; src < NODES; src++)
-          ximm(src, 1 - src, len, 7, {$urandom, $urandom},
-               imm_dst[1 - src] + 64 * round + 8 * len + $urandom_range(8 - len), len);
+        for (int src = 0; src < NODES; src++) begin
+          logic [63:0] value = random_word();
+          int offset = $urandom_range(8 - len);
+          ximm(src, 1 - src, len, 7, value, imm_dst[1 - src] + 64 * round + 8 * len + offset, len);
+        end
       for (int src = 0; src < NODES; src++) begin
         xamo(src, 1 - src, 2, 9, CW_CMD_FADD, 64'h11 + round, amo_page[1 - src] + 8 * src);
-        xamo(src, 1 - src, 3, 9, CW_CMD_SWAP, {$urandom, $urandom}, amo_page[1 - src] + 16 + 8 * src);
+        xamo(src, 1 - src, 3, 9, CW_CMD_SWAP, random_word(), amo_page[1 - src] + 16 + 8 * src);
         xamo(src, 1 - src, 4, 9, CW_CMD_CAS, {$urandom, 32'h0}, amo_page[1 - src] + 32 + 4 * src);
       end
 
@@ -309,8 +311,8 @@
     longint unsigned beyond[NODES];
     longint unsigned old_frames[NODES][$];
     cw_tb_xlat_pkg::access_log_on = 1;
-    mem_timing(4, 20 + $urandom_range(60), 2, 10 + $urandom_range(40), 10 + $urandom_range(20));
-    switch_delays($urandom_range(30), $urandom_range(40));
+    random_mem_timing();
+    random_switch_delays(30, 40);
     g_node[0].u_db.bready_gap_percent = 20;
     g_node[1].u_db.bready_gap_percent = 20;
     for (int n = 0; n < NODES; n++) begin
@@ -379,22 +381,27 @@
           xput(src, dst, ctx, peer_ctx, local_src + src_offset, remote_dst + dst_offset, len);
         end else if (kind < 55) begin
           int imm_len = $urandom_range(8, 1);
-          ximm(src, dst, ctx, peer_ctx, {$urandom, $urandom},
-               remote_dst + 8 * $urandom_range(511) + $urandom_range(8 - imm_len), imm_len);
+          logic [63:0] value = random_word();
+          int word_index = $urandom_range(511);
+          int offset = 8 * word_index + $urandom_range(8 - imm_len);
+          ximm(src, dst, ctx, peer_ctx, value, remote_dst + offset, imm_len);
         end else if (kind < 80) begin
           longint unsigned remote_src = ($urandom_range(19) == 0) ? beyond[dst] :
               src_pool[dst][OWNERS * $urandom_range(POOL / OWNERS - 1) + peer_ctx];
           longint unsigned local_dst = ($urandom_range(19) == 0) ? beyond[src] :
               dst_pool[src][OWNERS * $urandom_range(POOL / OWNERS - 1) + ctx];
           int get_len = $urandom_range(512, 1);
-          xget(src, dst, ctx, peer_ctx, remote_src + $urandom_range(4096 - get_len),
-               get_slice(src, local_dst, get_len), get_len, 0, $urandom_range(1) ? CMP_NTF : 0);
+          int remote_offset = $urandom_range(4096 - get_len);
+          int ntf = $urandom_range(1) ? CMP_NTF : 0;
+          xget(src, dst, ctx, peer_ctx, remote_src + remote_offset,
+               get_slice(src, local_dst, get_len), get_len, 0, ntf);
         end else begin
           int cmd = CW_CMD_FADD + $urandom_range(2);
           int amo_index = ($urandom_range(3) == 0) ? $urandom_range(3) : peer_ctx;
-          longint unsigned target = amo_pool[dst][amo_index] + 8 * $urandom_range(7) +
-              ((cmd == CW_CMD_CAS) ? 4 * $urandom_range(1) : 0);
-          xamo(src, dst, ctx, peer_ctx, cmd, {$urandom, $urandom}, target);
+          int word_index = $urandom_range(7);
+          int half = (cmd == CW_CMD_CAS) ? $urandom_range(1) : 0;
+          longint unsigned target = amo_pool[dst][amo_index] + 8 * word_index + 4 * half;
+          xamo(src, dst, ctx, peer_ctx, cmd, random_word(), target);
         end
         if (i % 40 == 39) begin
           $display("[%0d] %0d commands queued", cycle, i + 1);
@@ -468,10 +475,11 @@
         if (pick == 0)
           xput(src, dst, c, c, src_pool[src][slot] + src_offset, dst_pool[dst][slot] + dst_offset,
                len);
-        else if (pick == 1)
-          ximm(src, dst, c, c, {$urandom, $urandom}, dst_pool[dst][slot] + 8 * $urandom_range(511),
-               8);
-        else
+        else if (pick == 1) begin
+          logic [63:0] value = random_word();
+          int word_index = $urandom_range(511);
+          ximm(src, dst, c, c, value, dst_pool[dst][slot] + 8 * word_index, 8);
+        end else
           xget(src, dst, c, c, src_pool[dst][slot] + src_offset % 3584,
                get_slice(src, dst_pool[src][slot], len % 512 + 1), len % 512 + 1);
         if (i == 30) begin
@@ -509,7 +517,7 @@
   task automatic test_xlat_inval_race();
     cw_tb_xlat_pkg::access_log_on = 1;
     mem_timing(4, 30, 2, 20, 10);
-    switch_delays($urandom_range(10), $urandom_range(10));
+    random_switch_delays(10, 10);
     for (int n = 0; n < NODES; n++) xlat_setup(n);
     race_hit_behind_miss();
     race_random(6);
@@ -564,8 +572,8 @@
       longint unsigned local_page = xlat_page(0, 4, 0, 1);
       slow_walks(1, 20 + trial, 0);
       $display("[%0d] trial %0d: walk latency %0d", cycle, trial, 28 + trial);
-      ximm(0, 1, 4, 4, {$urandom, $urandom}, page + 8, 8);
-      if (trial % 2 == 0) ximm(0, 1, 4, 4, {$urandom, $urandom}, page + 16, 8, 0, DB_TOGETHER, 0, 24);
+      ximm(0, 1, 4, 4, random_word(), page + 8, 8);
+      if (trial % 2 == 0) ximm(0, 1, 4, 4, random_word(), page + 16, 8, 0, DB_TOGETHER, 0, 24);
       else xget(0, 1, 4, 4, page + 512, local_page + 512, 64);
       wait_done(20000, 20);
     end
@@ -594,7 +602,7 @@
     for (int round = 0; round < 3; round++) begin
       $display("[%0d] round %0d: hits on page %h during a context sweep", cycle, round, page);
       for (int i = 0; i < 200; i++)
-        ximm(0, 1, 5, 5, {$urandom, $urandom}, page + 8 * (i % 512), 8);
+        ximm(0, 1, 5, 5, random_word(), page + 8 * (i % 512), 8);
       tick(40 + 20 * round);
       old_frame = remap(1, page, 0);
       xlat_invalidate(1, CW_INV_CTX, 5, 0, done_cycle);
@@ -621,7 +629,7 @@
       int walks_before = walks_seen(1, 0);
       reg_write(1, reg_offset("CW_REG_INV_PAGE_LO"), 32'(page >> 12));
       reg_write(1, reg_offset("CW_REG_INV_PAGE_HI"), 32'(page >> 44));
-      ximm(0, 1, 6, 6, {$urandom, $urandom}, page + 8, 8);
+      ximm(0, 1, 6, 6, random_word(), page + 8, 8);
       while (walks_seen(1, 0) == walks_before) tick(1);
       old_frame = remap(1, page, 0);
       tick(56 + trial);
@@ -634,7 +642,7 @@
 
       // The walk must not have been filled, so this one walks again and uses the new frame
       walks_before = walks_seen(1, 0);
-      ximm(0, 1, 6, 6, {$urandom, $urandom}, page + 16, 8);
+      ximm(0, 1, 6, 6, random_word(), page + 16, 8);
       wait_done(20000, 10);
       if (walks_seen(1, 0) == walks_before)
         tb_error($sformatf("trial %0d: lookup after the invalidation did not walk", trial));
@@ -767,7 +775,7 @@
       int latency;
       clear_events();
       record_events = 1;
-      if (trial < 6) ximm(0, 1, 1, 1, {$urandom, $urandom}, page + 8 * trial, 8);
+      if (trial < 6) ximm(0, 1, 1, 1, random_word(), page + 8 * trial, 8);
       else xput(0, 1, 1, 1, source + 64 * trial, page + 512 + 64 * trial, 64);
       wait_done(20000, 100);
       record_events = 0;
@@ -825,16 +833,21 @@
     int slot = contexts * $urandom_range(pool[0].size() / (3 * contexts) - 1) + c;
     int third = pool[0].size() / 3;
     int pick = $urandom_range(3);
-    if (pick == 0)
+    if (pick == 0) begin
       xput(src, dst, c, c, pool[src][slot] + src_offset, pool[dst][third + slot] + dst_offset, len);
-    else if (pick == 1)
-      ximm(src, dst, c, c, {$urandom, $urandom}, pool[dst][third + slot] + 8 * $urandom_range(511), 8);
-    else if (pick == 2)
+    end else if (pick == 1) begin
+      logic [63:0] value = random_word();
+      int word_index = $urandom_range(511);
+      ximm(src, dst, c, c, value, pool[dst][third + slot] + 8 * word_index, 8);
+    end else if (pick == 2) begin
       xget(src, dst, c, c, pool[dst][slot] + src_offset % 3584,
            get_slice(src, pool[src][third + slot], len % 512 + 1), len % 512 + 1);
-    else
-      xamo(src, dst, c, c, CW_CMD_FADD + $urandom_range(2), {$urandom, $urandom},
-           pool[dst][2 * third + slot] + 8 * $urandom_range(7));
+    end else begin
+      int cmd = CW_CMD_FADD + $urandom_range(2);
+      logic [63:0] operand = random_word();
+      int word_index = $urandom_range(7);
+      xamo(src, dst, c, c, cmd, operand, pool[dst][2 * third + slot] + 8 * word_index);
+    end
   endfunction
 
   // Fresh pages for each context: sources, destinations and atomic words
