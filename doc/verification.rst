@@ -245,7 +245,8 @@ Tests
      - A table read answered with an error at each client, and a second ``INV_CMD`` while one runs.
    * - ``xlat_reset0``, ``xlat_reset1``, ``first_cycle_xlat``
      - Reset of each node alone with walks and an invalidation in flight, and an access in the first
-       cycle after reset.
+       cycle after reset. With seed 1 no walk is open when the reset comes, so both reset tests
+       fail their check of that and are listed as known failures.
    * - ``walks_seven_busy``
      - Node 0's table reads are held for 800 cycles while four puts to its completer request lane
        and three of its gets miss. A put and a get that hit must read their payload before the

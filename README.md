@@ -117,7 +117,7 @@ the 4 KB get bandwidth, with the same limits as their put-side counterparts.
 | 10,000 immediate puts from 64 contexts, completer notification set, far host taking a write beat every cycle | 0.5 commands per cycle | 0.527 commands per cycle over 18,980 cycles | `make test` (`perf_rate_ntf`) |
 | 4 KB puts with 77-cycle host reads, translation bypassed | 90% of 32 bytes per cycle | 97.7% (31.26 bytes per cycle) | `make test` (`perf_bandwidth`), also 97.7% in `make unit-test` (`throughput_4k`) |
 | 4 KB puts with 77-cycle host reads, translation on, every put on a new page at both ends, cold TLB | 90% of 32 bytes per cycle | 97.7% (31.26 bytes per cycle) | `make test` (`perf_bandwidth_xlat`) |
-| Egress arbiter wait, all three sources of both nodes busy, random credit return delays and holds on both VCs | 64 cycles | 22 cycles by the network port's checker (completer replies, with requests at 2 and responder packets at 6), and 27 cycles from the pins including the path to them. Counting the cycles without a credit as well, 1,127 cycles with a 200-cycle credit return | `make test` (`perf_egress_wait` seeds 1 to 4, `perf_egress_wait_slow` seeds 1 and 2) |
+| Egress arbiter wait, all three sources of both nodes busy, random credit return delays and holds on both VCs | 64 cycles | 22 cycles by the network port's checker (completer replies, with requests at 2 and responder packets at 6), and 27 cycles from the pins including the path to them. Counting the cycles without a credit as well, 1,145 cycles with a 200-cycle credit return | `make test` (`perf_egress_wait` seeds 1 to 4, `perf_egress_wait_slow` seeds 1 and 2) |
 | Translation hit, lookup handshake to result, warm TLB | 2 cycles | 2 cycles on every checked hit, 1.0 lookups per cycle from four clients | `make tlb-test` (`hit_latency`) |
 | Stream of 4 KB gets with 77-cycle host reads, translation bypassed | 90% of 32 bytes per cycle | 25.60 bytes per cycle (80.0% of 32), not met because a 256-byte response packet takes 10 beats on the port | `make test` (`perf_get_bandwidth`) |
 | Final B to the origin's completer entry of a get, idle | 4 cycles | 4 cycles | `make test` (`perf_ntf_latency`) |
@@ -125,7 +125,7 @@ the 4 KB get bandwidth, with the same limits as their put-side counterparts.
 | Last ingress beat of a get response to its data write's AWVALID at the origin, idle, TLB hit | 10 cycles | 4 cycles | `make test` (`perf_origin_latency`) |
 | Last ingress beat of an atomic response to the origin's completer entry AWVALID, idle | 10 cycles | 9 cycles | `make test` (`perf_origin_latency`) |
 | Stream of 4 KB gets node 1 to node 0 with a 4 KB put stream node 0 to node 1 | 90% of 32 bytes per cycle each way | Gets 24.86 bytes per cycle (77.7%), not met for the reason above, and puts 31.03 (97.0%) | `make test` (`perf_get_put_bandwidth`) |
-| Holdoff MSI after its deadline, four notification sources saturated | 32 + A x (W + 4) + 16 x W cycles, 892 (seed 1) and 920 (seed 2) in these runs | 94 cycles (seed 1), 111 (seed 2) at the AXI pins | `make test` (`ntf_holdoff_bound`) |
+| Holdoff MSI after its deadline, four notification sources saturated | 32 + A x (W + 4) + 16 x W cycles, 892 in both runs | 117 cycles (seed 1), 77 (seed 2) at the AXI pins | `make test` (`ntf_holdoff_bound`) |
 | Register access, AR handshake to R valid and AW and W to B valid | 2 cycles, and 16 for the ring, interrupt and MSI registers | 2 cycles, and at most 5 for the ring, interrupt and MSI registers, over 299 accesses | `make test` (`release_registers`) |
 | Fetch-add latency, idle and with a 4 KB get stream landing at the same node | none | 66 cycles idle, mean 83.1 and at most 87 under the stream | `make test` (`gate_get_stream`) |
 
@@ -193,7 +193,7 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | Holdoff bound | The bound of 32 + A x (W + 4) + 16 x W cycles covers the worst order of queued writes and is far above the lateness measured, at most 251 cycles against a bound of 3,640 in the `backpressure` case of `make ntf-test`. It is stated at the engine's write port. `ntf_holdoff_bound` measures at the AXI pins instead, takes A and W as their largest values over the whole run, and cannot see lateness hidden by the rounding of the deadline to a 256-cycle unit. |
 | Holdoff early check | The pins do not show the cycle in which the engine counts an entry. The reference model takes the count as at most 32 cycles before the entry's AWVALID, and the 256-cycle units as starting within 4 cycles of the end of reset. The specification states neither, so an entry held longer inside the engine would make a legal holdoff MSI fail as early. In the runs of `ntf_holdoff_bound` in `make test` the closest MSI came 7 cycles after its earliest deadline (seed 1). |
 | Count threshold with a holdoff | After a holdoff MSI the model counts towards the threshold only the entries that must belong to the new period. An engine that counted an entry of either period could then send a count MSI that the model reports as early. No test sets both on a context under load. |
-| Holdoff late side | The holdoff bound (892 and 920 cycles in `ntf_holdoff_bound`, `make test`) is longer than the 512-cycle holdoff, so the decision of a holdoff MSI can lie far back and many entries may belong to either period. Run by hand, outside `make test`, a model expecting a holdoff one unit shorter still passes `ntf_holdoff_bound` and `irq_moderation_holdoff`, and the loss of a context's last MSI passes when all its entries may belong to the period before. Losing every MSI from cycle 5,000 of `ntf_holdoff_bound` seed 1 fails. |
+| Holdoff late side | The holdoff bound (892 cycles in both runs of `ntf_holdoff_bound`, `make test`) is longer than the 512-cycle holdoff, so the decision of a holdoff MSI can lie far back and many entries may belong to either period. Run by hand, outside `make test`, a model expecting a holdoff one unit shorter still passes `ntf_holdoff_bound` and `irq_moderation_holdoff`, and the loss of a context's last MSI passes when all its entries may belong to the period before. Losing every MSI from cycle 5,000 of `ntf_holdoff_bound` seed 1 fails. |
 | Gate tests against the old gate | `gate_sweep` and `gate_same_word` also passed when run by hand on the earlier gate, which counted a write as outstanding only from its AW handshake, so they check the exact gate under their traffic but do not reproduce review case R3-2 from the pins. Of the regression, only `random_mixed` seed 2 reached an atomic inserted between a write's check and its AW handshake, where the hazard checker's `a_read_req_drained` caught the old counting. No test forces an atomic's insert into the cycle of a slot's last B, where the earlier gate could hold the atomic forever, and the proofs state safety only (doc/design_review.rst, R3-2). |
 | Request-lane gate tracking | The hazard entries keep a count of the request lane's writes in pass order rather than a per-slot snapshot, which is exact because that lane's writes share one AXI ID and their B responses return in order. |
 | Origin-side latency under load | The origin figures above are taken on an idle engine, as the specification states them. The monitor `cw_origin_perf_chk` pairs a response with the next write of its write client, so its figures in busy runs (up to 281 cycles in `xlat_random`, `make test`) are not latencies, and no limit is asserted under load. |
@@ -221,6 +221,7 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | Hit under miss with eight walks busy | A miss that finds all eight walks busy may hold the lookups of the other clients until a walk returns. In `walks_full_stall` a ninth miss at the completer request lane holds two puts that hit until 8 and 10 cycles after the first return, which the test allows. A get that hits waits, even with a walk free, behind every put ahead of it in node 0's request VC whose destination misses, and reads its payload only after those walks have returned. `walks_seven_busy` fails on this (a get that hits with seven walks open, seeds 1 and 2), and so does `walks_full_stall` (a get that hits behind the ninth miss at the requester or the completer request lane, read 448 to 653 cycles after the first return against the second return about 100 cycles after it). For the same reason the ninth miss of `walks_full_stall` at the responder reaches the translation unit only after the walks of the puts in front of it have returned, so that round does not test a held responder miss. `release_tlb_walks` shows a hit served with three walks open. The wait is not in the translation unit. The responder takes its requests from the request-VC ingress buffer in arrival order (doc/architecture.rst, Responder), and a put's chunks leave that buffer only once its destination translation has returned, so a get behind such a put reaches the responder only after that walk. The specification states hit under miss for the translation unit and sets no order on the request VC, and a responder fed from the header parse at the buffer's write side would remove the wait. |
 | RTL reading | A reading of the RTL for style found hand-built queues, logic written twice, short names and literal widths. The plain RAM queues of `cw_cmdq`, `cw_cmp_queue`, the completer's operation queue and `cw_net_rx_buf` are now built on the common `cw_ram_fifo`, the requester and responder outputs share `cw_flit_out`, and the reorder buffer and landing buffer share `cw_slot_flags`. Two structures stay as they were, each with its reason in a comment: `cw_tlb_rbuf` returns in order but is filled out of order, so it is not a FIFO, and the fast completion of `cw_gtrk_ntf` keeps its own register because the common skid buffer registers its output and would add a cycle to the 4-cycle final-B-to-entry path. `cw_gtrk_ntf` still keeps a context array in step with a FIFO. |
 | `perf_arbiter` traffic depends on the build | `perf_arbiter` can draw different random traffic in the coverage build than in a plain build, because its two `$urandom_range` draws are arguments of one call, whose order of evaluation is not defined. The coverage build of `make test` gives 12 cycles of request starve, against the specification's 64. A plain build of `make tb-test` once gave 18, and the plain build of the current tree gives 12 for both seeds. |
+| Reset with walks in flight | `xlat_reset0` and `xlat_reset1` reset one node at a random moment, 150 to 300 cycles after they queue translated traffic, and fail if no table read is open at that node. The tests now draw their random values in a fixed order (doc/verification.rst, section Coverage), which changed the traffic of seed 1, and with it no table read is open at either node when the reset comes (cycle 1,582). Both tests therefore fail that check, and the reset of a node with an open walk is not tested in the regression. Placing the reset when a table read is open at the node would restore the case. |
 | Bounded proofs | In `make formal` the get tracker proof (4 tags) is bounded at 16 cycles and the hazard table proof (4 entries) at 10 cycles, because pdr did not close them within 5 minutes or closed them only on some builds. The completer retire proof runs at 2 slots. The network and translation proofs are on sub-units (`cw_net_vc_arb`, `cw_net_credit_ret`, `cw_tlb_inv`), not the whole unit. |
 | Mutants | The table holds 30 rows, 16 in control logic. Rows 1, 10, 18 and 33 left it because named constants removed their old text, and rows 40 to 43 were drawn over the completer, the requester and the common library in their place (dv/mutants/README.md). Before the full run, rows 40, 41, 4, 5 and 12 were run alone and killed, row 43 survived `random_traffic` and is killed by `get_sizes`, and row 42 survived and is waived, because it changes the reset value of the response lane's open-packet flag, which is read only for a beat before the first head after reset, and the network port keeps no such beat. Rows 11, 13, 16, 21, 36 and 37 are proved equivalent and row 9 is waived. The equivalence proofs cut every register into a port pair and prove the miter with ABC's `dprove`, and the registers that a proof keeps sequential (rows 11 and 21) start from zero on both sides, so that proof covers runs from that common state rather than from any shared state. The proofs derive every boxed submodule at the parameters of its instance before boxing it, and a box port of another width than its instance fails the row, so every box port is compared in full. In the timed `make ci` run, 22 rows are killed (row 43 by its added test), 6 are proved equivalent and rows 9 and 42 are waived. `make mutants-control` shows that three faults of killed rows are refuted by the same scripts. It is outside `make ci`. |
 
