@@ -1205,17 +1205,40 @@ age, and the ``default`` arm of the completer response lane's write state machin
 
 Coverage counters and cover modules add no state that the design reads. The ``PERF`` lines of
 ``perf_latency``, ``perf_rate``, ``perf_bandwidth``, ``perf_ntf_latency`` and ``perf_latency_xlat``
-are identical in the builds with and without coverage. ``perf_arbiter``, whose traffic is random,
-has printed different figures from the two builds (``egress_request_starve`` 18 cycles in an earlier
-plain build and 12 with coverage, against the specification's limit of 64), and each build repeats its own
-figure exactly. Its traffic differs between the builds. The ACKs per node are 210 and 190 in the
-plain build and 189 and 211 with coverage, which points at ``random_command($urandom_range(1),
-$urandom_range(1), ...)``. The two draws are arguments of one call, whose order of evaluation is not
-defined, so the generated C++ of the two builds can evaluate them in different orders and swap
-source and destination. Drawing each into a variable first would make the traffic the same in both
-builds. The figures of ``perf_arbiter`` given here come from the coverage build that ``make test``
-runs. The simulation CPU time of the perf tests is the same with and without coverage within the
-noise of the machine, and the cost of coverage is in the builds.
+are identical in the builds with and without coverage. ``perf_arbiter`` draws random traffic, and
+it draws the same traffic in both builds. Its logs from the ``make tb-build`` binary and from the
+coverage build of ``make test`` agree line for line apart from Verilator's closing report. The
+specification's limit of 64 cycles applies to the first two figures:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seed
+     - ``egress_request_starve``
+     - ``egress_reply_wait``
+     - ``egress_idle_with_work``
+     - ACKs at node 0 and node 1
+   * - 1
+     - 20 cycles
+     - 7 cycles
+     - 239 cycles
+     - 199 and 201
+   * - 2
+     - 14 cycles
+     - 6 cycles
+     - 101 cycles
+     - 212 and 188
+
+The simulation CPU time of the perf tests is the same with and without coverage within the noise of
+the machine, and the cost of coverage is in the builds.
+
+The two-node tests make every random draw in a statement of its own, into a named variable, because
+SystemVerilog does not define the order in which the arguments of a call or the operands of an
+expression are evaluated, and two draws in one call could be swapped by another build. Keep to this
+when you add a test. A draw in the condition of ``?:``, ``&&`` or ``||`` and one in the operand it
+selects are ordered by the language and may share an expression. ``random_word``, ``random_beat``,
+``random_mem_timing``, ``random_switch_delays`` and ``random_ntf_put`` make their draws in a fixed
+order for the common cases.
 
 Formal proofs
 -------------
