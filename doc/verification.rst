@@ -245,8 +245,10 @@ Tests
      - A table read answered with an error at each client, and a second ``INV_CMD`` while one runs.
    * - ``xlat_reset0``, ``xlat_reset1``, ``first_cycle_xlat``
      - Reset of each node alone with walks and an invalidation in flight, and an access in the first
-       cycle after reset. With seed 1 no walk is open when the reset comes, so both reset tests
-       fail their check of that and are listed as known failures.
+       cycle after reset. The reset tests wait 150 to 300 cycles after queuing translated traffic,
+       then for the next table read the node issues (at most 4,000 cycles), and reset the node
+       while that read has no data yet. A test fails if no table read is open at the node when the
+       reset comes.
    * - ``walks_seven_busy``
      - Node 0's table reads are held for 800 cycles while four puts to its completer request lane
        and three of its gets miss. A put and a get that hit must read their payload before the

@@ -183,6 +183,31 @@
     return 0;
   endfunction
 
+  // Start cycle of the newest table read still open at a node, or -1
+  function automatic longint newest_open_walk(int node);
+    longint newest = -1;
+    foreach (cw_tb_xlat_pkg::access_log[node][i])
+      if (!cw_tb_xlat_pkg::access_log[node][i].write && cw_tb_xlat_pkg::access_log[node][i].addr >= TT_ADDR &&
+          cw_tb_xlat_pkg::access_log[node][i].addr < TT_ADDR + TT_SPAN &&
+          cw_tb_xlat_pkg::access_log[node][i].finish < 0 &&
+          cw_tb_xlat_pkg::access_log[node][i].start > newest)
+        newest = cw_tb_xlat_pkg::access_log[node][i].start;
+    return newest;
+  endfunction
+
+  // Wait for a table read issued within the last few cycles and still open
+  task automatic wait_new_walk(int node, int age, int limit);
+    int waited = 0;
+    while (newest_open_walk(node) < cycle - age && waited < limit) begin
+      tick(1);
+      waited++;
+    end
+    if (newest_open_walk(node) < cycle - age)
+      tb_error($sformatf("node %0d opened no table read in %0d cycles", node, limit));
+    else
+      $display("[%0d] table read opened at node %0d after %0d cycles", cycle, node, waited);
+  endtask
+
   task automatic wait_walk(int node, int limit = 3000);
     int waited = 0;
     while (walks_seen(node, 1) == 0 && waited < limit) begin
@@ -878,6 +903,10 @@
     $display("[%0d] translated traffic both ways on cold pages", cycle);
     for (int i = 0; i < 120; i++) xlat_random_any(pool, 4);
     tick($urandom_range(300, 150));
+
+    // Take the first new table read at the node. The slow walks hold it open for 150 cycles, well
+    // past the two INV_CMD writes below, so it is still open when the reset comes.
+    wait_new_walk(node, 8, 4000);
     for (int n = 0; n < NODES; n++)
       reg_write(n, reg_offset("CW_REG_INV_CMD"), CW_INV_ALL);
     open_walks = walks_seen(node, 1);

@@ -220,7 +220,6 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | Ring placement | The reference model finds an entry's ring from the ring registers, and `ring_high_top` and `ring_high_bits` place rings at the top of the 48-bit space and above bit 43. The specification does not say what happens to a ring that runs past 2^48 or to rings that overlap, and no test places either. The top slot of a 32,768-entry ring is not reached, because it takes 32,767 entries, and no test moves a ring or the MSI address while entries are in flight. |
 | Hit under miss with eight walks busy | A miss that finds all eight walks busy may hold the lookups of the other clients until a walk returns. In `walks_full_stall` a ninth miss at the completer request lane holds two puts that hit until 8 and 10 cycles after the first return, which the test allows. A get that hits waits, even with a walk free, behind every put ahead of it in node 0's request VC whose destination misses, and reads its payload only after those walks have returned. `walks_seven_busy` fails on this (a get that hits with seven walks open, seeds 1 and 2), and so does `walks_full_stall` (a get that hits behind the ninth miss at the requester or the completer request lane, read 448 to 653 cycles after the first return against the second return about 100 cycles after it). For the same reason the ninth miss of `walks_full_stall` at the responder reaches the translation unit only after the walks of the puts in front of it have returned, so that round does not test a held responder miss. `release_tlb_walks` shows a hit served with three walks open. The wait is not in the translation unit. The responder takes its requests from the request-VC ingress buffer in arrival order (doc/architecture.rst, Responder), and a put's chunks leave that buffer only once its destination translation has returned, so a get behind such a put reaches the responder only after that walk. The specification states hit under miss for the translation unit and sets no order on the request VC, and a responder fed from the header parse at the buffer's write side would remove the wait. |
 | RTL reading | A reading of the RTL for style found hand-built queues, logic written twice, short names and literal widths. The plain RAM queues of `cw_cmdq`, `cw_cmp_queue`, the completer's operation queue and `cw_net_rx_buf` are now built on the common `cw_ram_fifo`, the requester and responder outputs share `cw_flit_out`, and the reorder buffer and landing buffer share `cw_slot_flags`. Two structures stay as they were, each with its reason in a comment: `cw_tlb_rbuf` returns in order but is filled out of order, so it is not a FIFO, and the fast completion of `cw_gtrk_ntf` keeps its own register because the common skid buffer registers its output and would add a cycle to the 4-cycle final-B-to-entry path. `cw_gtrk_ntf` still keeps a context array in step with a FIFO. |
-| Reset with walks in flight | `xlat_reset0` and `xlat_reset1` reset one node at a random moment, 150 to 300 cycles after they queue translated traffic, and fail if no table read is open at that node. The tests now draw their random values in a fixed order (doc/verification.rst, section Coverage), which changed the traffic of seed 1, and with it no table read is open at either node when the reset comes (cycle 1,582). Both tests therefore fail that check, and the reset of a node with an open walk is not tested in the regression. Placing the reset when a table read is open at the node would restore the case. |
 | Bounded proofs | In `make formal` the get tracker proof (4 tags) is bounded at 16 cycles and the hazard table proof (4 entries) at 10 cycles, because pdr did not close them within 5 minutes or closed them only on some builds. The completer retire proof runs at 2 slots. The network and translation proofs are on sub-units (`cw_net_vc_arb`, `cw_net_credit_ret`, `cw_tlb_inv`), not the whole unit. |
 | Mutants | The table holds 30 rows, 16 in control logic. Rows 1, 10, 18 and 33 left it because named constants removed their old text, and rows 40 to 43 were drawn over the completer, the requester and the common library in their place (dv/mutants/README.md). Before the full run, rows 40, 41, 4, 5 and 12 were run alone and killed, row 43 survived `random_traffic` and is killed by `get_sizes`, and row 42 survived and is waived, because it changes the reset value of the response lane's open-packet flag, which is read only for a beat before the first head after reset, and the network port keeps no such beat. Rows 11, 13, 16, 21, 36 and 37 are proved equivalent and row 9 is waived. The equivalence proofs cut every register into a port pair and prove the miter with ABC's `dprove`, and the registers that a proof keeps sequential (rows 11 and 21) start from zero on both sides, so that proof covers runs from that common state rather than from any shared state. The proofs derive every boxed submodule at the parameters of its instance before boxing it, and a box port of another width than its instance fails the row, so every box port is compared in full. In the timed `make ci` run, 22 rows are killed (row 43 by its added test), 6 are proved equivalent and rows 9 and 42 are waived. `make mutants-control` shows that three faults of killed rows are refuted by the same scripts. It is outside `make ci`. |
 
