@@ -120,7 +120,7 @@ the 4 KB get bandwidth, with the same limits as their put-side counterparts.
 | 4 KB puts with 77-cycle host reads, translation bypassed | 90% of 32 bytes per cycle | 97.7% (31.26 bytes per cycle) | `make test` (`perf_bandwidth`), also 97.7% in `make unit-test` (`throughput_4k`) |
 | 4 KB puts with 77-cycle host reads, translation on, every put on a new page at both ends, cold TLB | 90% of 32 bytes per cycle | 97.7% (31.26 bytes per cycle) | `make test` (`perf_bandwidth_xlat`) |
 | 4 KB puts with 77-cycle host reads returned in random interleave across read IDs, translation bypassed | 90% of 32 bytes per cycle | 96.3% (30.82 bytes per cycle) | `make test` (`perf_bandwidth_reordered`) |
-| Egress arbiter wait, all three sources of both nodes busy, random credit return delays and holds on both VCs | 64 cycles | 22 cycles by the network port's checker (completer replies, with requests at 2 and responder packets at 6), and 27 cycles from the pins including the path to them. Counting the cycles without a credit as well, 1,127 cycles with a 200-cycle credit return | `make test` (`perf_egress_wait` seeds 1 to 4, `perf_egress_wait_slow` seeds 1 and 2) |
+| Egress arbiter wait, all three sources of both nodes busy, random credit return delays and holds on both VCs | 64 cycles | 22 cycles by the network port's checker (completer replies, with requests at 2 and responder packets at 6), and 27 cycles from the pins including the path to them. Counting the cycles without a credit as well, 1,145 cycles with a 200-cycle credit return | `make test` (`perf_egress_wait` seeds 1 to 4, `perf_egress_wait_slow` seeds 1 and 2) |
 | Translation hit, lookup handshake to result, warm TLB | 2 cycles | 2 cycles on every checked hit, 1.0 lookups per cycle from four clients | `make tlb-test` (`hit_latency`) |
 | Stream of 4 KB gets with 77-cycle host reads, translation bypassed | 90% of 32 bytes per cycle | 25.60 bytes per cycle (80.0% of 32), not met because a 256-byte response packet takes 10 beats on the port | `make test` (`perf_get_bandwidth`) |
 | Final B to the origin's completer entry of a get, idle | 4 cycles | 4 cycles | `make test` (`perf_ntf_latency`) |
@@ -128,7 +128,7 @@ the 4 KB get bandwidth, with the same limits as their put-side counterparts.
 | Last ingress beat of a get response to its data write's AWVALID at the origin, idle, TLB hit | 10 cycles | 4 cycles | `make test` (`perf_origin_latency`) |
 | Last ingress beat of an atomic response to the origin's completer entry AWVALID, idle | 10 cycles | 9 cycles | `make test` (`perf_origin_latency`) |
 | Stream of 4 KB gets node 1 to node 0 with a 4 KB put stream node 0 to node 1 | 90% of 32 bytes per cycle each way | Gets 24.86 bytes per cycle (77.7%), not met for the reason above, and puts 31.03 (97.0%) | `make test` (`perf_get_put_bandwidth`) |
-| Holdoff MSI after its deadline, four notification sources saturated | 32 + A x (W + 4) + 16 x W cycles, 892 (seed 1) and 920 (seed 2) in these runs | 94 cycles (seed 1), 111 (seed 2) at the AXI pins | `make test` (`ntf_holdoff_bound`) |
+| Holdoff MSI after its deadline, four notification sources saturated | 32 + A x (W + 4) + 16 x W cycles, 892 in both runs | 117 cycles (seed 1), 77 (seed 2) at the AXI pins | `make test` (`ntf_holdoff_bound`) |
 | Register access, AR handshake to R valid and AW and W to B valid | 2 cycles, and 16 for the ring, interrupt and MSI registers | 2 cycles, and at most 5 for the ring, interrupt and MSI registers, over 299 accesses | `make test` (`release_registers`) |
 | Fetch-add latency, idle and with a 4 KB get stream landing at the same node | none | 66 cycles idle, mean 83.1 and at most 87 under the stream | `make test` (`gate_get_stream`) |
 
@@ -205,7 +205,7 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | Holdoff bound | The bound of 32 + A x (W + 4) + 16 x W cycles covers the worst order of queued writes and is far above the lateness measured, at most 251 cycles against a bound of 3,640 in the `backpressure` case of `make ntf-test`. It is stated at the engine's write port. `ntf_holdoff_bound` measures at the AXI pins instead, takes A and W as their largest values over the whole run, and cannot see lateness hidden by the rounding of the deadline to a 256-cycle unit. |
 | Holdoff early check | The pins do not show the cycle in which the engine counts an entry. The reference model takes the count as at most 32 cycles before the entry's AWVALID, and the 256-cycle units as starting within 4 cycles of the end of reset. The specification states neither, so an entry held longer inside the engine would make a legal holdoff MSI fail as early. In the runs of `ntf_holdoff_bound` in `make test` the closest MSI came 7 cycles after its earliest deadline (seed 1). |
 | Count threshold with a holdoff | The pins do not show whether the count or the holdoff decided an MSI on a context that has both. The reference model keeps every placement of the decision that the interface specification allows (doc/verification.rst), so an engine that counted an entry of either period passes, and an MSI that fits both kinds is accepted as either. Such an MSI is not measured against the holdoff bound, because the specification gives a count MSI no bound. Once the earliest deadline has passed, a count MSI that the engine failed to send is seen only when no MSI comes at all. `ntf_count_holdoff_load` has not yet run in `make test`. It was run from `make tb-build TB_EXTRA_FLAGS="-CFLAGS -O0"` on a copy of the tree whose test could also set the model's threshold and holdoff from plusargs. Unchanged, it passed with seeds 1 and 2, and 98 of 253 MSIs (seed 1) and 49 of 271 (seed 2) fit both kinds. With the model expecting a threshold of 5 or 3 or a holdoff of 3 units it failed on misplaced MSIs. With a holdoff of 1 unit it failed only because just 6 MSIs were then certain count MSIs, against the 40 it requires, since every holdoff MSI still came within the bound of the shorter deadline. |
-| Holdoff late side | The holdoff bound (892 and 920 cycles in `ntf_holdoff_bound`, `make test`) is longer than the 512-cycle holdoff, so the decision of a holdoff MSI can lie far back and many entries may belong to either period. Run by hand, outside `make test`, a model expecting a holdoff one unit shorter still passes `ntf_holdoff_bound` and `irq_moderation_holdoff`, and the loss of a context's last MSI passes when all its entries may belong to the period before. Losing every MSI from cycle 5,000 of `ntf_holdoff_bound` seed 1 fails. |
+| Holdoff late side | The holdoff bound (892 cycles in both runs of `ntf_holdoff_bound`, `make test`) is longer than the 512-cycle holdoff, so the decision of a holdoff MSI can lie far back and many entries may belong to either period. Run by hand, outside `make test`, a model expecting a holdoff one unit shorter still passes `ntf_holdoff_bound` and `irq_moderation_holdoff`, and the loss of a context's last MSI passes when all its entries may belong to the period before. Losing every MSI from cycle 5,000 of `ntf_holdoff_bound` seed 1 fails. |
 | Gate tests against the old gate | `gate_last_b_sweep` forces an atomic's insert into the cycle of a write's last B. It holds the B of a write at node 1 and releases it 0 to 23 cycles after the header of a fetch-add on the word, one cycle later on each run, for a one-chunk put, a two-chunk put with the word in its second chunk, get data and a put beside the word, with the fetch-add from either node. In each of the 8 sweeps the responder's checker reports one insert in the cycle of the last B (9 cycles after the header), and the two-chunk sweeps also one in the cycle of the first chunk's B. Every run returned the right old value and final word within the cycle limit. The test also passed, with no assertion failure, when run by hand on a copy of the tree whose responder was taken back to the earlier gate, where `random_mixed` seed 2 fails the hazard assertions (`haz_wait_older` and `a_read_rsp_drained` among them). So the hold-forever of review case R3-2 has not been reproduced, and no test tells the two gates apart from the pins. `gate_sweep` and `gate_same_word` also passed on the earlier gate. The sweep relies on the fixed delay from header to insert of an idle responder with translation bypassed, and it does not force a check and an insert in one cycle, nor an insert while a write that passed the check waits for AWREADY (doc/design_review.rst, R3-2). |
 | Request egress wait behind a late first burst | The requester sends packets in command order and sends a put's header only once the whole first 256-byte burst of its payload has landed. A host that returns the beats of all open reads in random interleave can deliver that burst after most of the up to 32 bursts read ahead behind it, so the request egress stays idle and every command queued behind the put waits, an immediate put included: 263 cycles before the first header in `perf_bandwidth_reordered` (`make test`), against 99 with in-order reads. The 4 KB put bandwidth stays at 96.3%, because the host read channel keeps delivering during the wait. Neither the requirements nor the interface specification limits this wait. Giving the payload reads one AXI ID would return them in issue order, at the cost of the host's freedom to reorder them. |
 | Origin-side latency under load | The origin figures above are taken on an idle engine, as the specification states them. The monitor `cw_origin_perf_chk` pairs a response with the next write of its write client, so its figures in busy runs (up to 281 cycles in `xlat_random`, `make test`) are not latencies, and no limit is asserted under load. |
@@ -232,7 +232,6 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | Ring placement | The reference model finds an entry's ring from the ring registers, and `ring_high_top` and `ring_high_bits` place rings at the top of the 48-bit space and above bit 43. The specification does not say what happens to a ring that runs past 2^48 or to rings that overlap, and no test places either. The top slot of a 32,768-entry ring is not reached, because it takes 32,767 entries, and no test moves a ring or the MSI address while entries are in flight. |
 | Hit under miss with eight walks busy | A miss that finds all eight walks busy may hold the lookups of the other clients until the first walk returns, which the tests allow. A get that hits also waits, even with a walk free, behind every put ahead of it in node 0's request VC whose destination misses. The responder takes its requests from the request-VC ingress buffer in arrival order (doc/architecture.rst, Responder), and a put's chunks leave that buffer only once its destination translation has returned. `walks_seven_busy` fails on this (seeds 1 and 2), and so does `walks_full_stall`, where a get that hits behind the ninth miss reads its payload 448 to 653 cycles after the first return against the second return about 100 cycles after it (`make test`). For the same reason the ninth miss of `walks_full_stall` at the responder reaches the translation unit only after the walks of the puts in front of it, so that round does not test a held responder miss. `release_tlb_walks` shows a hit served with three walks open. The specification states hit under miss for the translation unit and sets no order on the request VC, and a responder fed from the header parse at the buffer's write side would remove the wait. |
 | RTL reading | A reading of the RTL for style found hand-built queues, logic written twice, short names and literal widths. The queues and the shared outputs and slot flags were moved onto the common `cw_ram_fifo`, `cw_flit_out` and `cw_slot_flags`. Two structures stay hand-built, each with its reason in a comment. `cw_tlb_rbuf` returns in order but is filled out of order, and the fast completion of `cw_gtrk_ntf` keeps its own register because the common skid buffer would add a cycle to the 4-cycle final-B-to-entry path. `cw_gtrk_ntf` also still keeps a context array in step with a FIFO. |
-| `perf_arbiter` traffic depends on the build | `perf_arbiter` can draw different random traffic in the coverage build than in a plain build, because its two `$urandom_range` draws are arguments of one call, whose order of evaluation is not defined. The coverage build of `make test` gives 12 cycles of request starve, against the specification's 64. A plain build of `make tb-test` once gave 18, and the plain build of the current tree gives 12 for both seeds. |
 | Bounded proofs | In `make formal` the get tracker proof (4 tags) is bounded at 16 cycles and the hazard table proof (4 entries) at 10 cycles, because pdr did not close them within 5 minutes or closed them only on some builds. The completer retire proof runs at 2 slots. The network and translation proofs are on sub-units (`cw_net_vc_arb`, `cw_net_credit_ret`, `cw_tlb_inv`), not the whole unit. |
 | Mutants | The table holds 30 rows, 16 in control logic, after the rows whose lines are gone were replaced by later draws (dv/mutants/README.md). In the timed `make ci` run, 22 rows are killed (row 43 by its added test `get_sizes`), 6 are proved equivalent (rows 11, 13, 16, 21, 36 and 37) and rows 9 and 42 are waived. Row 42 changes the reset value of the response lane's open-packet flag, which is read only for a beat before the first head after reset, and the network port keeps no such beat. The equivalence proofs cut every register into a port pair, except that the registers kept sequential in rows 11 and 21 start from zero on both sides, so those proofs cover runs from that state only. Every boxed submodule is derived at the parameters of its instance before it is boxed, and a box port of another width than its instance fails the row. `make mutants-control`, outside `make ci`, shows that the proof scripts refute three faults of killed rows. |
 
@@ -273,8 +272,9 @@ see in a CI log where the time goes. The stages share their work where they can:
   (dv/mutants/README.md).
 
 The PERF figures of `perf_latency`, `perf_rate`, `perf_bandwidth`, `perf_ntf_latency` and
-`perf_latency_xlat` are identical with and without the coverage counters. `perf_arbiter` can
-differ (see the known issues).
+`perf_latency_xlat` are identical with and without the coverage counters. `perf_arbiter` draws
+random traffic, and it draws the same traffic in both builds (doc/verification.rst, section
+Coverage).
 
 `bash .ci/run`, which runs `make ci`, was timed on a clean clone with an empty HOME, held to 2
 cores with `taskset -c 6,7`, while layouts used the other cores of the machine. It passed in 36.0
