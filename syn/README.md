@@ -312,43 +312,39 @@ once, and the machine was shared with other jobs, so they vary between runs of t
 | `cw_db` | 4,857 | 6,386 | 150 | 709.4 | 89.8 | 896.8 | 4.2 | yes | 0 | 48.0 | 2 |
 | `cw_cmdq` | 4,579 | 5,702 (12 macros) | 150 | 994.7 | 83.6 | 1,318.7 | 11.7 | yes | 0 | 31.5 | 2 |
 | `cw_reg` | 23,474 | 23,479 | 150 | 804.6 | 70.0 | 1,302.2 | 18.3 | yes | 0 | 142.6 | 2 |
+| `cw_ntf` | 23,440 | 26,955 (14 macros) | 150 | 33.6 | 97.6 | 545.7 | 22.0 | yes | 0 | 167.1 | 2 |
 | `cw_gtrk`, reduced | 18,621 | 18,079 | 150 | 33.5 | 65.6 | 541.3 | 2.7 | yes | 0 | 62.1 | 2 |
 | `cw_axm` | 8,929 | 11,386 | 150 | 623.6 | 70.8 | 857.7 | 0.2 | yes | 0 | 46.6 | 2 |
 | `cw_tlb`, reduced | 18,958 | 18,972 (7 macros) | 150 | 270.2 | 71.7 | 698.1 | 25.8 | yes | 0 | 116.5 | 2 |
 | `cw_req`, reduced | 27,405 | 32,346 (6 macros) | 150 | 277.9 | 66.3 | 651.1 | 29.8 | yes | 0 | 114.5 | 2 |
 | `cw_cmp`, reduced | 31,404 | 36,153 | 150 | 546.3 | 62.8 | 804.6 | 28.9 | yes | 0 | 156.2 | 2 |
 
-These units passed on earlier RTL and have not been laid out again since the change named.
-
-| Unit | Cells after synthesis | Cells in layout | Port latency (ps) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Routed | Router DRC | Minutes | Cores |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `cw_ntf` | 22,672 | 25,859 (14 macros) | 150 | 71.0 | 94.7 | 585.5 | 26.9 | yes | 0 | 138.4 | 2 |
-
-The `cw_ntf` row is of the RTL before its intake check counted the operation in the execute
-stage, which adds a 10-bit increment ahead of two compares.
-
 The worst setup path of `cw_gtrk` runs from the `wdone_tag` input through the end of a get to the
 `ntf_entry` output, so it is given both port delays of 781 ps and has 1,042 ps for its logic. The
 reduced `cw_gtrk` selects among 8 tags where the shipped unit selects among 256, so that path is
 shallower than the shipped one (see Reduced sizes). An earlier run at 16 tags, before the shared
 context match, had +12.3 ps on the same path. The worst setup path of `cw_req` runs from the
-`ctx_teardown` input to the `tag_take` output, and that of `cw_ntf` from `rst_n` to `td_idle`.
+`ctx_teardown` input to the `tag_take` output, and that of `cw_ntf` from `rst_n` to `td_idle`,
+also a path between two ports with both delays. Its worst path between registers has +618.4 ps.
 The worst setup path of `cw_reg` runs from the `abort_rx` input to an error counter
 (`u_err.count_reg`). Detailed routing peaked at 4.2 GB in `cw_cmdq`, 6.4 GB in `cw_gtrk`, 6.8 GB
-in `cw_tlb`, 8.3 GB in `cw_reg`, 9.7 GB in `cw_req` and 10.8 GB in `cw_cmp`.
+in `cw_tlb`, 8.3 GB in `cw_reg`, 9.7 GB in `cw_req`, 10.2 GB in `cw_ntf` and 10.8 GB in `cw_cmp`.
 
 These units have not been laid out to the end with the current RTL.
 
 | Unit | State |
 | --- | --- |
-| `cw_net` | Not finished in three runs. The first, with 150 ps of port latency, stopped at clock tree synthesis (RSZ-0060). The second, with 350 ps, passed clock tree synthesis, the hold repair after global routing and global routing, and was stopped in detailed routing when its machine was shut down. The third, on the RTL of this release, passed the same stages, and its detailed routing was stopped after the first pass (11,568 violations, 12.5 GB on 3 cores) to let the smaller units route. |
-| `cw_rsp` | Not started. The reduced `cw_rsp` has 46,468 cells, over the 40,000 of one run (see Reduced sizes). |
+| `cw_net` | Not finished in three runs. The first, with 150 ps of port latency, stopped at clock tree synthesis (RSZ-0060). The second, with 350 ps, passed clock tree synthesis, the hold repair after global routing and global routing, and was stopped in detailed routing when its machine was shut down. The third, on the RTL of this release, passed the same stages, and its detailed routing was stopped after the first pass (11,568 violations, 12.5 GB on 3 cores) to let the smaller units route. The fourth continued from the global routing result of the third and was stopped in its first pass of detailed routing for the same reason. After global routing the unit has +534.0 ps of setup slack at the slow corner and no hold violation. |
+| `cw_rsp` | Not finished in one run. The reduced unit (46,468 cells after synthesis, see Reduced sizes) passed placement, clock tree synthesis and global routing, with +479.7 ps of setup slack at the slow corner and no hold violation after global routing, and was held before detailed routing until the other runs had freed the memory it needs. Its detailed routing had not finished when these figures were taken. |
 
 ### Run time
 
 Most of a run is pin access and detailed routing. The flow computes pin access twice, before global
 routing and again at the start of detailed routing, and each pass takes about as long as the other.
 The figures are wall-clock minutes from `stages.txt`, `steps.txt` and the router log of each run.
+The `cw_reg` and `cw_ntf` rows are of their runs on the earlier RTL. On the current RTL, with three
+layouts and several testbench builds sharing 6 cores, detailed routing took 140.6 minutes in
+`cw_reg` and 88.3 minutes in `cw_ntf`.
 
 | Unit | Pin access before global routing | Pin access in detailed routing | Detailed routing | Whole run |
 | --- | --- | --- | --- | --- |
