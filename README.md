@@ -224,7 +224,7 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | Same-cycle register rules | Because the pins show neither the cycle in which an event takes effect in the engine nor that of a register write, `rules_counter_clear`, `rules_err_clear`, `rules_capture_priority`, `rules_td_end` and `rules_inv_done` sweep the write, or the second error, across the event one cycle at a time (doc/verification.rst). An engine that resolved the shared cycle the other way would only move the change of outcome by one cycle, so the counter clear, the `ERR_INFO` clear, the capture priority and the `INV_STATUS` done bit are not checked in that cycle. `rules_td_end` assumes that `CTX_CTRL` and `TD_STATUS` take a write the same number of cycles after its handshake. A read of `INV_STATUS` in one cycle at the end of an invalidation shows neither busy nor done (`rules_done_read`), which the specification neither allows nor forbids. |
 | Review tests that cannot force their case | `dr3_timeout_walk_in_flight` cannot make a new get take the tag while its chunk's write is reserved, because the tag pool would have to wrap during the walk, and checks instead that the `TIMEOUT` entry follows the reserved write's B. `dr4_poison_second_fault` cannot choose whether the write error's B comes before the abort flit, and it sets the expected NACK code itself, because the reference model predicts a read error for every poisoned put. The translation counterexamples at the top level are lined up from the pins and cannot force the exact cycle of each event. |
 | Get tracker size | Every per-tag counter is a flop. The timeout age and a copy of each tag's source context are flops too, rather than fields of the tag table RAM, because the age has three writers and the teardown check reads every tag's context at once (doc/architecture.rst, syn/README.md). Synthesized alone, before this release's changes to the tracker, the unit had 127,228 cells (`make synth CW_UNIT=gtrk`), most of them these counters and their selection logic. |
-| Layout | Release 1.0 has not passed `make pnr` as a whole, and the table above gives the state of each unit. `cw_net` (full size) has not been laid out to the end in four runs. The first, with 150 ps of port clock latency, stopped at clock tree synthesis with hold repair out of buffers (RSZ-0060). Its tree is 330 ps to 394 ps at the slow corner, so `syn/config.mk` gives it 350 ps, and the second run passed clock tree synthesis and global routing before its machine was shut down. The third, on the RTL of this release, passed both again with +534.0 ps of setup slack and no hold violation after global routing, and its detailed routing, which had 11,568 violations after the first pass and held 12.5 GB on 3 cores, was stopped so that smaller units could route within the machine's 23 GB. The fourth continued from that global routing result and was stopped in its first pass for the same reason. The reduced `cw_rsp` (46,468 cells, next row) passed placement, clock tree synthesis and global routing in its first run, with +479.7 ps of setup slack at the slow corner and no hold violation, and was held before detailed routing, which for its size needs about 14 GB, until the other runs had finished. It has not been routed. `cw_db` and `cw_axm` were laid out on RTL whose netlist `make same-netlist` showed equal to the current one once the renamed identifiers were mapped. `cw_cmp` was laid out while its lookup queue was still wrapped in `cw_cmp_queue`, and `make same-netlist SAME_NETLIST_UNIT=cmp SAME_NETLIST_REDUCED=1` with the queue's path mapped proves the reduced unit of the current RTL equivalent to that revision. The paths between units are timed only in the synthesis of the full design, before placement. |
+| Layout | Release 1.0 has not passed `make pnr` as a whole, and the table above gives the state of each unit. `cw_net` (full size) has not been laid out to the end in four runs. The first, with 150 ps of port clock latency, stopped at clock tree synthesis with hold repair out of buffers (RSZ-0060). Its tree is 330 ps to 394 ps at the slow corner, so `syn/config.mk` gives it 350 ps, and the second run passed clock tree synthesis and global routing before its machine was shut down. The third, on the RTL of this release, passed both again with +534.0 ps of setup slack and no hold violation after global routing, and its detailed routing, which had 11,568 violations after the first pass and held 12.5 GB on 3 cores, was stopped so that smaller units could route within the machine's 23 GB. The fourth continued from that global routing result and was stopped in its first pass for the same reason. The reduced `cw_rsp` (46,468 cells, next row) passed placement, clock tree synthesis and global routing in its first run, with +479.7 ps of setup slack at the slow corner and no hold violation, and was held before detailed routing until the other runs had freed the memory it needs. Its detailed routing had not finished when these figures were taken. `cw_db` and `cw_axm` were laid out on RTL whose netlist `make same-netlist` showed equal to the current one once the renamed identifiers were mapped. `cw_cmp` was laid out while its lookup queue was still wrapped in `cw_cmp_queue`, and `make same-netlist SAME_NETLIST_UNIT=cmp SAME_NETLIST_REDUCED=1` with the queue's path mapped proves the reduced unit of the current RTL equivalent to that revision. The paths between units are timed only in the synthesis of the full design, before placement. |
 | Port clock latency of a unit run | One latency serves both corners and both directions. A larger latency adds to input hold slack what it takes from output hold slack, because the 0 ps output minimum delay moves with the virtual edge. `cw_net`'s tree is about 231 ps at the fast corner against its 350 ps latency, so its input hold is checked optimistically and its outputs took 626 hold buffers, and the trees of `cw_reg` (219 ps to 253 ps), `cw_ntf` (227 ps to 307 ps) and the reduced `cw_gtrk` (268 ps to 308 ps) against 150 ps make their output hold optimistic. These figures come from the unit runs of `make pnr`. The port paths must be checked again at the top level. |
 | Reduced `cw_rsp` size | At its reduced size (`make synth CW_UNIT=rsp CW_REDUCED=1`) the responder still has 46,468 cells, over the 40,000 of one layout run. Its counts are at 2 to 4 entries already, and the rest is the get output's rotation and a 2-entry atomic FIFO of whole flits, which do not scale with a count. |
 | 4,096 nodes at the top level | The testbench has two nodes, so no test runs traffic among three or more. `nodes_4095_2730` and `nodes_0_4095` renumber the two nodes through `NODE_ID`, the tests that build headers or check node fields by hand run a second time with `+NODE0=4095 +NODE1=2730`, and every other test runs on nodes 0 and 1 (doc/verification.rst). The specification gives no rule for a packet to a number that no node has, so the switch model drops it and `nodes_absent` expects `TIMEOUT`. It gives none either for a packet whose destination differs from the receiver's `NODE_ID`. The engine takes such a packet as its own, which was seen when the requests of `release_unsupported` were addressed to node 1 on a node numbered 4095. Apart from the stale replies that `first_cycle` and `first_cycle_get` place on a node's ingress in its first cycle after reset, no regression test sends one. |
