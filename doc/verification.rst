@@ -1283,14 +1283,14 @@ Two line points are excluded.
      - 115 of 121 (95.0%)
      - 199 of 206 (96.6%)
    * - ``common``
-     - 54 of 54 (100%)
-     - 108 of 108 (100%)
+     - 52 of 52 (100%)
+     - 104 of 104 (100%)
    * - ``db``
      - 11 of 11 (100%)
      - 19 of 20 (95.0%)
    * - ``gtrk``
      - 58 of 58 (100%)
-     - 183 of 184 (99.5%)
+     - 182 of 184 (98.9%)
    * - ``net``
      - 37 of 38 (97.4%)
      - 71 of 74 (95.9%)
@@ -1313,8 +1313,8 @@ Two line points are excluded.
      - No points (wiring only)
      - No points
    * - All of ``rtl/``
-     - 731 of 740 (98.8%)
-     - 1,267 of 1,282 (98.8%)
+     - 729 of 738 (98.8%)
+     - 1,262 of 1,278 (98.7%)
 
 The points never reached include the responder's ``PAGE_CROSS`` check, which a correct origin never
 lets a request reach, the saturation of the pending interrupt count at 0xffff and of a tag's timeout

@@ -149,8 +149,8 @@ is idle for 263 cycles before the first header, against 99 in `perf_bandwidth` w
 wait is seen in the two-node tests whose host model reorders reads, such as `reset_ntf0` and
 `reset_ntf1`.
 
-`make coverage` finds 98.8% of the line points (731 of 740, 2 excluded) and 98.8% of the branch
-points (1,267 of 1,282) of `rtl/` hit by the runs of `make test`, against 90% each, and all 101
+`make coverage` finds 98.8% of the line points (729 of 738, 2 excluded) and 98.7% of the branch
+points (1,262 of 1,278) of `rtl/` hit by the runs of `make test`, against 90% each, and all 101
 cover points of the verification plan hit. `make formal` passes 8 SymbiYosys proofs: the command
 queue, the AXI master's read IDs, the network port's egress credits and credit return, the
 completer's in-order retire and the translation unit's epochs are proved in full with pdr, and the
@@ -204,7 +204,7 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | Teardown waits for all inbound work | Inbound operations are counted by epoch, not by context, so a teardown waits for every operation accepted before it, of any context. The wait is bounded, but steady inbound traffic to other contexts delays the teardown. |
 | Holdoff bound | The bound of 32 + A x (W + 4) + 16 x W cycles covers the worst order of queued writes and is far above the lateness measured, at most 251 cycles against a bound of 3,640 in the `backpressure` case of `make ntf-test`. It is stated at the engine's write port. `ntf_holdoff_bound` measures at the AXI pins instead, takes A and W as their largest values over the whole run, and cannot see lateness hidden by the rounding of the deadline to a 256-cycle unit. |
 | Holdoff early check | The pins do not show the cycle in which the engine counts an entry. The reference model takes the count as at most 32 cycles before the entry's AWVALID, and the 256-cycle units as starting within 4 cycles of the end of reset. The specification states neither, so an entry held longer inside the engine would make a legal holdoff MSI fail as early. In the runs of `ntf_holdoff_bound` in `make test` the closest MSI came 7 cycles after its earliest deadline (seed 1). |
-| Count threshold with a holdoff | The pins do not show whether the count or the holdoff decided an MSI on a context that has both. The reference model keeps every placement of the decision that the interface specification allows (doc/verification.rst), so an engine that counted an entry of either period passes, and an MSI that fits both kinds is accepted as either. Such an MSI is not measured against the holdoff bound, because the specification gives a count MSI no bound. Once the earliest deadline has passed, a count MSI that the engine failed to send is seen only when no MSI comes at all. `ntf_count_holdoff_load` has not yet run in `make test`. It was run from `make tb-build TB_EXTRA_FLAGS="-CFLAGS -O0"` on a copy of the tree whose test could also set the model's threshold and holdoff from plusargs. Unchanged, it passed with seeds 1 and 2, and 98 of 253 MSIs (seed 1) and 49 of 271 (seed 2) fit both kinds. With the model expecting a threshold of 5 or 3 or a holdoff of 3 units it failed on misplaced MSIs. With a holdoff of 1 unit it failed only because just 6 MSIs were then certain count MSIs, against the 40 it requires, since every holdoff MSI still came within the bound of the shorter deadline. |
+| Count threshold with a holdoff | The pins do not show whether the count or the holdoff decided an MSI on a context that has both. The reference model keeps every placement of the decision that the interface specification allows (doc/verification.rst), so an engine that counted an entry of either period passes, and an MSI that fits both kinds is accepted as either. Such an MSI is not measured against the holdoff bound, because the specification gives a count MSI no bound. Once the earliest deadline has passed, a count MSI that the engine failed to send is seen only when no MSI comes at all. `ntf_count_holdoff_load` passes in `make test` (seed 1, 60 count MSIs, 95 holdoff MSIs and 98 of either kind). Run by hand on a copy of the tree whose test could also set the model's threshold and holdoff from plusargs, it also passed with seed 2 (49 of 271 MSIs of either kind). With the model expecting a threshold of 5 or 3 or a holdoff of 3 units it failed on misplaced MSIs. With a holdoff of 1 unit it failed only because just 6 MSIs were then certain count MSIs, against the 40 it requires, since every holdoff MSI still came within the bound of the shorter deadline. |
 | Holdoff late side | The holdoff bound (892 cycles in both runs of `ntf_holdoff_bound`, `make test`) is longer than the 512-cycle holdoff, so the decision of a holdoff MSI can lie far back and many entries may belong to either period. Run by hand, outside `make test`, a model expecting a holdoff one unit shorter still passes `ntf_holdoff_bound` and `irq_moderation_holdoff`, and the loss of a context's last MSI passes when all its entries may belong to the period before. Losing every MSI from cycle 5,000 of `ntf_holdoff_bound` seed 1 fails. |
 | Gate tests against the old gate | `gate_last_b_sweep` forces an atomic's insert into the cycle of a write's last B. It holds the B of a write at node 1 and releases it 0 to 23 cycles after the header of a fetch-add on the word, one cycle later on each run, for a one-chunk put, a two-chunk put with the word in its second chunk, get data and a put beside the word, with the fetch-add from either node. In each of the 8 sweeps the responder's checker reports one insert in the cycle of the last B (9 cycles after the header), and the two-chunk sweeps also one in the cycle of the first chunk's B. Every run returned the right old value and final word within the cycle limit. The test also passed, with no assertion failure, when run by hand on a copy of the tree whose responder was taken back to the earlier gate, where `random_mixed` seed 2 fails the hazard assertions (`haz_wait_older` and `a_read_rsp_drained` among them). So the hold-forever of review case R3-2 has not been reproduced, and no test tells the two gates apart from the pins. `gate_sweep` and `gate_same_word` also passed on the earlier gate. The sweep relies on the fixed delay from header to insert of an idle responder with translation bypassed, and it does not force a check and an insert in one cycle, nor an insert while a write that passed the check waits for AWREADY (doc/design_review.rst, R3-2). |
 | Request egress wait behind a late first burst | The requester sends packets in command order and sends a put's header only once the whole first 256-byte burst of its payload has landed. A host that returns the beats of all open reads in random interleave can deliver that burst after most of the up to 32 bursts read ahead behind it, so the request egress stays idle and every command queued behind the put waits, an immediate put included: 263 cycles before the first header in `perf_bandwidth_reordered` (`make test`), against 99 with in-order reads. The 4 KB put bandwidth stays at 96.3%, because the host read channel keeps delivering during the wait. Neither the requirements nor the interface specification limits this wait. Giving the payload reads one AXI ID would return them in issue order, at the cost of the host's freedom to reorder them. |
