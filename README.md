@@ -277,20 +277,19 @@ random traffic, and it draws the same traffic in both builds (doc/verification.r
 Coverage).
 
 `bash .ci/run`, which runs `make ci`, was timed on a clean clone with an empty HOME, held to 2
-cores with `taskset -c 6,7`, while layouts used the other cores of the machine. It passed in 36.0
-minutes, against the 60 minutes required on a 2-core machine. The run was made before the last
-changes to the documents and the removal of an unused function of the reference model. Its 200
-two-node runs gave 6 failures, all listed below, and the 7 runs of `make tb-param-test` passed. The
-`[ci]` lines of its log give the stages:
+cores with `taskset -c 4,5`, while layouts used the other cores of the 6-core machine. It passed in
+35.8 minutes, against the 60 minutes required on a 2-core machine. The run was made before the last
+changes to the documents. Its 204 two-node runs gave 6 failures, all listed below, and the 7 runs of
+`make tb-param-test` passed. The `[ci]` lines of its log give the stages:
 
 | Stage | Minutes |
 | --- | --- |
-| `make lint` | 0.3 |
+| `make lint` | 0.2 |
 | `make elab` | 0.2 |
-| `make test`, with the coverage builds, the renumbered runs and `make tb-param-test` | 18.9 |
+| `make test`, with the coverage builds, the renumbered runs and `make tb-param-test` | 20.1 |
 | `make coverage` | 0.1 |
 | `make formal` | 0.5 |
-| `make mutants`, 30 rows | 15.9 |
+| `make mutants`, 30 rows | 14.8 |
 
 
 The flow uses Verilator 5.052, slang, Yosys with read_slang and its ABC (`yosys-abc`), SymbiYosys
