@@ -200,7 +200,7 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | --- | --- |
 | Get completion entry latency under load | The origin's completer entry of a get comes 4 cycles after its final B (`make test`, `perf_ntf_latency`) when the get's entry is held and no other tracker request is offered to the engine. A get that finds the four held entries taken, or ends while the tracker's queue is not empty, ends through the end stage, which reads the tag's descriptor and queues the entry before the engine takes it. No test measures the latency of that path. |
 | 4 KB get bandwidth | A get response packet holds at most 256 bytes and takes 10 beats on the port, so a stream of 4 KB gets carries at most 80% of the port against the 90% that the interface specification asks. `perf_get_bandwidth` measures 25.60 bytes per cycle and `perf_get_put_bandwidth` 24.86 (77.7%) for its gets (`make test`), and both are listed in dv/tests/known_issues.txt. A longer packet would hold an ACK or NACK longer at the egress arbiters, 70 cycles at 1 KB against the limit of 64, and a 512-byte packet would carry only 88.9% (doc/architecture.rst, Responder get streaming). |
-| Egress wait without credits | The egress arbiter wait is counted over the cycles in which the packet's VC holds a credit, because a partner that returns no credit holds every source of that VC alike and no arbiter can bound that wait. Counting every cycle, the longest wait is 1,127 cycles with every credit returned 200 cycles late (`make test`, `perf_egress_wait_slow`), far above the specification's 64. |
+| Egress wait without credits | The egress arbiter wait is counted over the cycles in which the packet's VC holds a credit, because a partner that returns no credit holds every source of that VC alike and no arbiter can bound that wait. Counting every cycle, the longest wait is 1,145 cycles with every credit returned 200 cycles late (`make test`, `perf_egress_wait_slow`), far above the specification's 64. |
 | Teardown waits for all inbound work | Inbound operations are counted by epoch, not by context, so a teardown waits for every operation accepted before it, of any context. The wait is bounded, but steady inbound traffic to other contexts delays the teardown. |
 | Holdoff bound | The bound of 32 + A x (W + 4) + 16 x W cycles covers the worst order of queued writes and is far above the lateness measured, at most 251 cycles against a bound of 3,640 in the `backpressure` case of `make ntf-test`. It is stated at the engine's write port. `ntf_holdoff_bound` measures at the AXI pins instead, takes A and W as their largest values over the whole run, and cannot see lateness hidden by the rounding of the deadline to a 256-cycle unit. |
 | Holdoff early check | The pins do not show the cycle in which the engine counts an entry. The reference model takes the count as at most 32 cycles before the entry's AWVALID, and the 256-cycle units as starting within 4 cycles of the end of reset. The specification states neither, so an entry held longer inside the engine would make a legal holdoff MSI fail as early. In the runs of `ntf_holdoff_bound` in `make test` the closest MSI came 7 cycles after its earliest deadline (seed 1). |
