@@ -497,10 +497,11 @@ The fault in `cw_ram_1r1w_tiled` passes without `SAME_NETLIST_MACROS=1`, because
 not read the file. The unit runs took 1 to 2.5 minutes on a machine shared with three layout
 runs.
 
-The full design has not yet completed a run of the equivalence mode in its present form, so the
-wrapper removal is shown on `cw_cmp` alone. Each side of `cw_rma` cuts to 983 register cells, 122
-memories and 4,262 ports. Five runs on `cw_rma`, four of them on the wrapper removal, were stopped
-by the kernel for lack of memory while Yosys lowered the netlists, at 1.1 GB to 1.8 GB, because
-three layout runs held the rest of the machine. An earlier form of the script, which built the
-miter of both sides in one Yosys process, passed `cw_rma` against itself in 6 minutes with a peak
-of 1.9 GB. The macro build has been checked on `cw_cmdq` only, not on the full design.
+The full design passes the equivalence mode against the revision before the FIFO pointer include
+and the wrapper removal, with the queue's path mapped (`make same-netlist SAME_NETLIST_REF=<rev>
+SAME_NETLIST_MAP=u_cmp.u_lookup_queue.u_fifo=u_cmp.u_lookup_queue`). Each side cuts to 983
+register cells, 122 memories and 4,262 ports, and the run took about 3 minutes with one layout
+running beside it. The synthesis and gate-level results of this release were taken on that
+revision. Five earlier runs on `cw_rma` were stopped by the kernel for lack of memory while three
+layouts held the rest of the machine. The macro build has been checked on `cw_cmdq` only, not on
+the full design.
