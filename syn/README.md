@@ -501,7 +501,7 @@ The full design passes the equivalence mode against the revision before the FIFO
 and the wrapper removal, with the queue's path mapped (`make same-netlist SAME_NETLIST_REF=<rev>
 SAME_NETLIST_MAP=u_cmp.u_lookup_queue.u_fifo=u_cmp.u_lookup_queue`). Each side cuts to 983
 register cells, 122 memories and 4,262 ports, and the run took about 3 minutes with one layout
-running beside it. The synthesis and gate-level results of this release were taken on that
+running beside it. The synthesis and gate-level results of this release were taken on the RTL of that
 revision. Five earlier runs on `cw_rma` were stopped by the kernel for lack of memory while three
 layouts held the rest of the machine. The macro build has been checked on `cw_cmdq` only, not on
 the full design.
