@@ -279,6 +279,10 @@ module cw_rsp_amo_chk (
   wire rd_fire = m_rd_valid && m_rd_ready;
   wire aw_fire = m_wr_awvalid && m_wr_awready;
 
+  // Request-lane writes passed, this cycle's included
+  longint req_passed;
+  assign req_passed = req_pass + (gate_pass[0] ? 1 : 0);
+
   always @(posedge clk) begin
     if (!rst_n) begin
       busy <= '0;
@@ -316,10 +320,10 @@ module cw_rsp_amo_chk (
       // Count completer writes from their pass to their B. Request-lane B
       // responses share one ID and return in pass order.
       cycle <= cycle + 1;
-      req_pass <= req_pass + (gate_pass[0] ? 1 : 0);
+      req_pass <= req_passed;
       req_b <= req_b + (cw_bvalid[0] ? 1 : 0);
       if (cw_bvalid[0]) begin
-        a_req_b_owed : assert (req_pass + (gate_pass[0] ? 1 : 0) > req_b);
+        a_req_b_owed : assert (req_passed > req_b);
       end
       if (cw_bvalid[1]) begin
         a_rsp_b_owed : assert (rsp_live[cw_bid]);
@@ -404,7 +408,7 @@ module cw_rsp_amo_chk (
         if (insert && insert_entry == CW_HAZ_INDEX_W'(i)) begin
           busy[i] <= 1'b1;
           read_back[i] <= 1'b0;
-          req_owed[i] <= req_pass + (gate_pass[0] ? 1 : 0);
+          req_owed[i] <= req_passed;
           insert_cycle[i] <= cycle;
         end else if (pick_load && pick_entry == CW_HAZ_INDEX_W'(i)) begin
           busy[i] <= 1'b0;
@@ -449,7 +453,7 @@ module cw_rsp_amo_chk (
     end else if (insert && cw_bvalid != '0) begin
       b_cycle_inserts <= b_cycle_inserts + 1;
       $display("GATE_B_INSERT %m entry %0d: request-lane B %0d (%0d writes outstanding), response-lane B %0d (slot %0d)",
-               insert_entry, cw_bvalid[0], req_pass + (gate_pass[0] ? 1 : 0) - req_b,
+               insert_entry, cw_bvalid[0], req_passed - req_b,
                cw_bvalid[1], cw_bid);
     end
   end
