@@ -195,21 +195,40 @@
   // The test measures at m_axi_awvalid instead, takes A and W over the whole run, and places each
   // deadline from the AWVALID of the latest entry that may have started the period, which comes
   // after the entry was counted.
+  // Clear the holdoff measurements of a node
+  function automatic void holdoff_measure_start(int node);
+    model.holdoff_lateness[node].delete();
+    model.ntf_b_wait_max[node] = 0;
+    model.armed_max[node] = 0;
+    model.holdoff_margin[node] = 64'h7fff_ffff_ffff_ffff;
+  endfunction
+
+  // Return the holdoff bound of a node from its measurements, with its latest holdoff MSI and the
+  // number of MSIs past the bound
+  function automatic longint holdoff_check(int node, output int worst, output int over);
+    longint bound = 32 + longint'(model.armed_max[node]) * (model.ntf_b_wait_max[node] + 4) +
+        16 * longint'(model.ntf_b_wait_max[node]);
+    worst = -1000000;
+    over = 0;
+    foreach (model.holdoff_lateness[node][i]) begin
+      if (model.holdoff_lateness[node][i] > worst) worst = int'(model.holdoff_lateness[node][i]);
+      if (model.holdoff_lateness[node][i] > bound) over++;
+    end
+    return bound;
+  endfunction
+
   task automatic test_ntf_holdoff_bound();
     int contexts = 12;
     int holdoff = 2;
-    int worst = -1000000;
-    int over = 0;
+    int worst;
+    int over;
     int armed;
     int wait_b;
     longint bound;
     mem_timing(4, 20, 4, 20, 0);
     switch_delays(2, 2);
     model.msi_slack = 100000;
-    model.holdoff_lateness[1].delete();
-    model.ntf_b_wait_max[1] = 0;
-    model.armed_max[1] = 0;
-    model.holdoff_margin[1] = 64'h7fff_ffff_ffff_ffff;
+    holdoff_measure_start(1);
     for (int c = 0; c < contexts; c++) set_irq_mod(1, c, 0, holdoff);
     $display("[%0d] node 1 ctx 0 to %0d with a holdoff of %0d units, every source busy", cycle,
              contexts - 1, holdoff);
@@ -239,11 +258,7 @@
     // Compare every holdoff MSI with the bound
     armed = model.armed_max[1];
     wait_b = model.ntf_b_wait_max[1];
-    bound = 32 + longint'(armed) * (wait_b + 4) + 16 * longint'(wait_b);
-    foreach (model.holdoff_lateness[1][i]) begin
-      if (model.holdoff_lateness[1][i] > worst) worst = int'(model.holdoff_lateness[1][i]);
-      if (model.holdoff_lateness[1][i] > bound) over++;
-    end
+    bound = holdoff_check(1, worst, over);
     $display("[%0d] %0d holdoff MSIs, at most %0d contexts armed, write response at most %0d cycles",
              cycle, model.holdoff_lateness[1].size(), armed, wait_b);
     $display("PERF holdoff_lateness %0d cycles after the deadline (bound %0d = 32 + %0d x (%0d + 4) + 16 x %0d)",

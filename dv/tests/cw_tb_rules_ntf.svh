@@ -628,10 +628,7 @@
 
     // Set both moderation fields on every context in use
     for (int n = 0; n < NODES; n++) begin
-      model.holdoff_lateness[n].delete();
-      model.ntf_b_wait_max[n] = 0;
-      model.armed_max[n] = 0;
-      model.holdoff_margin[n] = 64'h7fff_ffff_ffff_ffff;
+      holdoff_measure_start(n);
       model.msi_by_count[n] = 0;
       model.msi_by_holdoff[n] = 0;
       model.msi_by_either[n] = 0;
@@ -653,10 +650,7 @@
         int page = $urandom_range(255);
         int len = $urandom_range(1, 2048);
         int ntf = $urandom_range(1, 7);
-        logic [63:0] value = {$urandom, 32'h0};
-
-        // Draw every value first, because the order of draws in one argument list is not defined
-        value[31:0] = $urandom;
+        logic [63:0] value = random_word();
         case (kind)
           0: put_ntf(src, dst, ctx, ctx, src_page(page), dst_page(dst), len, ntf, irq);
           1: get(src, dst, ctx, ctx, src_page(page), dst_page(src), (len + 1) / 2, ntf, DB_TOGETHER,
@@ -685,14 +679,9 @@
 
     // Compare every holdoff MSI with the bound of its node
     for (int n = 0; n < NODES; n++) begin
-      int worst = -1000000;
-      int over = 0;
-      limit[n] = 32 + longint'(model.armed_max[n]) * (model.ntf_b_wait_max[n] + 4) +
-          16 * longint'(model.ntf_b_wait_max[n]);
-      foreach (model.holdoff_lateness[n][i]) begin
-        if (model.holdoff_lateness[n][i] > worst) worst = int'(model.holdoff_lateness[n][i]);
-        if (model.holdoff_lateness[n][i] > limit[n]) over++;
-      end
+      int worst;
+      int over;
+      limit[n] = holdoff_check(n, worst, over);
       $display("[%0d] node %0d: %0d count MSIs, %0d holdoff MSIs, %0d of either kind, %0d entries",
                cycle, n, model.msi_by_count[n], model.msi_by_holdoff[n], model.msi_by_either[n],
                model.entry_total[n]);
