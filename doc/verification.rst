@@ -393,11 +393,13 @@ Tests
        may follow the re-enable. Each slot must be written once with only the failed one answered
        SLVERR, and ``CNT_NTF_ERR``, ``RING_STATUS[1]`` and the ``NTF_WRITE`` capture must report
        it. The log gives the window and the order of the MSI against the ``TD_STATUS`` reads of
-       every run. In seed 1 (``make tb-test``) every teardown ended at most 101 cycles after the
-       later of ``TD_CMD`` and the release. In the 68 runs with ``TD_CMD`` before the MSI's B, a
-       ``TD_STATUS`` read issued no more than 3 cycles before that B still showed busy, and the
-       done bit was first returned 4 to 9 cycles after it. Seeds 2 and 3, run by hand, gave the
-       same windows and orders.
+       every run. Each finished teardown is checked as in the other teardown tests (``TD_STATUS``,
+       ``STATUS``, ``CTX_CTRL`` and the cleared done bit). In seed 1 (``make tb-test``) every
+       teardown ended at most 115 cycles after the later of ``TD_CMD`` and the release. In the 66
+       runs with ``TD_CMD`` before the MSI's B, a ``TD_STATUS`` read issued no more than 3 cycles
+       before that B still showed busy, and the done bit was first returned 4 to 7 cycles after it.
+       Seeds 2 and 3, run by hand on the test before it shared those end checks, gave the same
+       windows and orders.
    * - ``ntf_holdoff_bound``
      - Requester, responder, completer and get tracker entries with the interrupt bit stream into
        12 contexts of node 1, each with a holdoff of 2 units. Every holdoff MSI is checked against

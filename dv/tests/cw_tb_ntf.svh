@@ -112,6 +112,11 @@
                          timeout));
       return;
     end
+    check_teardown_end(node, ctx, status);
+  endtask
+
+  // Check a finished teardown from its TD_STATUS value, then clear the done bit
+  task automatic check_teardown_end(int node, int ctx, logic [31:0] status);
     if (status[15:8] != ctx[7:0] || status[0])
       tb_error($sformatf("node %0d TD_STATUS %h at the end of the teardown of ctx %0d", node,
                          status, ctx));
@@ -1425,7 +1430,7 @@
     // Send the burst and wait until every entry write is issued
     from = cycle;
     for (int i = 0; i < TD_OWED_ENTRIES; i++)
-      imm_ntf(0, 1, ctx, ctx, {$urandom, $urandom}, dst_page(1) + 8 * i, 8, CMP_NTF, 0);
+      imm_ntf(0, 1, ctx, ctx, random_word(), dst_page(1) + 8 * i, 8, CMP_NTF, 0);
     start_limit = cycle + 5000;
     do begin
       tick(4);
@@ -1469,13 +1474,7 @@
     end
 
     // Check the end of the teardown
-    if (status[15:8] != ctx[7:0] || status[0])
-      tb_error($sformatf("TD_STATUS %h at the end of the teardown of ctx %0d", status, ctx));
-    model.teardown_end(1, ctx);
-    reg_read(1, ctx_offset(ctx, "CW_CTX_CTRL"), status);
-    if (status[0] || status[16])
-      tb_error($sformatf("ctx %0d CTX_CTRL %h after its teardown", ctx, status));
-    reg_write(1, reg_offset("CW_REG_TD_STATUS"), TD_DONE);
+    check_teardown_end(1, ctx, status);
     tick(TD_OWED_MSI_SLOW + 40);
 
     // Compare the writes at the pins with the teardown
