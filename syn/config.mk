@@ -45,7 +45,6 @@ CW_PNR_DEFINES_rsp := -DCW_LAND_SLOT_W_SIZE=2 -DCW_HAZ_INDEX_W_SIZE=1 -DCW_RSP_W
   -DCW_OUT_FLITS_SIZE=2
 CW_PNR_DEFINES_req := -DCW_REQ_SLOTS_SIZE=4 -DCW_REQ_CMD_DEPTH_SIZE=2 -DCW_REQ_FETCH_DEPTH_SIZE=2 \
   -DCW_OUT_FLITS_SIZE=2
-CW_PNR_DEFINES_tlb := -DCW_TLB_SET_W_SIZE=4 -DCW_TLB_WALKS_SIZE=2
 CW_PNR_DEFINES := $(if $(filter 1,$(CW_REDUCED)),$(CW_PNR_DEFINES_$(CW_UNIT)))
 export VERILOG_DEFINES = -DCW_ASAP7_MACROS $(CW_PNR_DEFINES)
 export SDC_FILE = $(CW_ROOT)/syn/constraints.sdc
@@ -73,10 +72,16 @@ CW_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 export ADDITIONAL_LEFS = $(foreach macro,$(CW_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(CW_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+# cw_net's ten macros take a wider halo, so that the router has free tracks to
+# reach their pins and the cells that read them (see syn/README.md, Layout)
+CW_MACRO_HALO_net := 5 5
+export MACRO_PLACE_HALO = $(or $(CW_MACRO_HALO_$(CW_UNIT)),2 2)
 
 # Floorplan and placement
-export CORE_UTILIZATION = 40
+# cw_net is given a larger core for its ingress buffers' macros and the
+# crossbar of flits between them (see syn/README.md, Layout)
+CW_CORE_UTILIZATION_net := 30
+export CORE_UTILIZATION = $(or $(CW_CORE_UTILIZATION_$(CW_UNIT)),40)
 export PLACE_DENSITY = 0.60
 
 # Allow pins on neighbouring tracks, because cw_axm and cw_reg have more than
