@@ -20,9 +20,11 @@ CW_TOP_FILES :=
 endif
 
 # Port clock latency in ps, the register insertion delay of the unit's own
-# clock tree at its clock tree synthesis. cw_net's tree is 330 to 394 ps; the
-# other units keep the 150 ps measured on cw_cmdq until their own tree is known.
-CW_PORT_LATENCY_net := 350
+# clock tree at its clock tree synthesis. cw_net's tree is about 290 ps at the
+# slow corner and 180 ps at the fast one in its wider floorplan, and one value
+# serves both, so it takes 250 ps to leave hold margin on its outputs at the
+# fast corner. The other units keep the 150 ps measured on cw_cmdq.
+CW_PORT_LATENCY_net := 250
 export CW_PORT_LATENCY = $(or $(CW_PORT_LATENCY_$(CW_UNIT)),150)
 
 export DESIGN_NICKNAME = $(DESIGN_NAME)
