@@ -160,7 +160,9 @@ are described in doc/verification.rst.
 Synthesis of the full design for ASAP7 (`make synth`) gives 451,555 cells and 71 register-file
 macros with +258.9 ps worst setup slack (9.9% of the period) at the slow corner before placement,
 on a path from the `rst_n` input, and every register-to-register path has at least 581 ps. Its 71
-macros are exactly those of the array audit in syn/README.md. The whole engine is mapped with ABC's area script, which took
+macros are exactly those of the array audit in syn/README.md. These figures were taken on the RTL
+before `cw_fifo` and `cw_ram_fifo` shared their pointer step through an include file and before
+the `cw_cmp_queue` wrapper was removed. The whole engine is mapped with ABC's area script, which took
 25 minutes where the speed script took about three hours on an earlier revision. Each unit is also synthesized alone
 (`make synth CW_UNIT=<unit>`). The per-unit table and the array audit are in
 [syn/README.md](syn/README.md). On this netlist `make gls-reset` sees every control output known
@@ -175,21 +177,21 @@ width, and so is `cw_tlb`, because of the run time and memory of its full-size l
 (syn/README.md, Reduced sizes). A unit passes when every net is routed, the router leaves no DRC
 violation and setup and hold slack are positive at the slow (WC) and fast (BC) corners at 384 MHz.
 The figures are printed by `make pnr-summary` after `make pnr CW_UNIT=<unit>`. Of the eleven units,
-nine pass with the logic of the current RTL, and `cw_net` and `cw_rsp` are listed in the known
-issues (Layout).
+nine pass, and `cw_net` and `cw_rsp` are listed in the known issues (Layout). `cw_db`, `cw_axm` and
+`cw_cmp` were laid out on an earlier RTL revision and are being run again on the release commit.
 
 | Unit | Size | Cells in layout | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Routed, DRC | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `cw_db` | full | 6,386 | 709.4 | 89.8 | 896.8 | 4.2 | yes, 0 | pass, on earlier RTL with the same netlist |
+| `cw_db` | full | 6,386 | 709.4 | 89.8 | 896.8 | 4.2 | yes, 0 | pass, on earlier RTL |
 | `cw_cmdq` | full | 5,702 and 12 macros | 994.7 | 83.6 | 1,318.7 | 11.7 | yes, 0 | pass |
 | `cw_reg` | full | 23,479 | 804.6 | 70.0 | 1,302.2 | 18.3 | yes, 0 | pass |
 | `cw_ntf` | full | 26,955 and 14 macros | 33.6 | 97.6 | 545.7 | 22.0 | yes, 0 | pass |
 | `cw_gtrk` | reduced, 8 tags | 18,079 | 33.5 | 65.6 | 541.3 | 2.7 | yes, 0 | pass |
-| `cw_axm` | full | 11,386 | 623.6 | 70.8 | 857.7 | 0.2 | yes, 0 | pass, on earlier RTL with the same netlist |
+| `cw_axm` | full | 11,386 | 623.6 | 70.8 | 857.7 | 0.2 | yes, 0 | pass, on earlier RTL |
 | `cw_net` | full | | | | | | | not finished |
 | `cw_tlb` | reduced, 16 sets, 2 walks | 18,972 and 7 macros | 270.2 | 71.7 | 698.1 | 25.8 | yes, 0 | pass |
 | `cw_req` | reduced, 4 slots | 32,346 and 6 macros | 277.9 | 66.3 | 651.1 | 29.8 | yes, 0 | pass |
-| `cw_cmp` | reduced, 2 slots | 36,153 | 546.3 | 62.8 | 804.6 | 28.9 | yes, 0 | pass, on earlier RTL with the same logic |
+| `cw_cmp` | reduced, 2 slots | 36,153 | 546.3 | 62.8 | 804.6 | 28.9 | yes, 0 | pass, on earlier RTL |
 | `cw_rsp` | reduced | | | | | | | not laid out, 46,468 cells after synthesis |
 
 ## Known issues
@@ -224,7 +226,7 @@ Each line is a test not yet written, a target not yet met or measured, or a weak
 | Same-cycle register rules | Because the pins show neither the cycle in which an event takes effect in the engine nor that of a register write, `rules_counter_clear`, `rules_err_clear`, `rules_capture_priority`, `rules_td_end` and `rules_inv_done` sweep the write, or the second error, across the event one cycle at a time (doc/verification.rst). An engine that resolved the shared cycle the other way would only move the change of outcome by one cycle, so the counter clear, the `ERR_INFO` clear, the capture priority and the `INV_STATUS` done bit are not checked in that cycle. `rules_td_end` assumes that `CTX_CTRL` and `TD_STATUS` take a write the same number of cycles after its handshake. A read of `INV_STATUS` in one cycle at the end of an invalidation shows neither busy nor done (`rules_done_read`), which the specification neither allows nor forbids. |
 | Review tests that cannot force their case | `dr3_timeout_walk_in_flight` cannot make a new get take the tag while its chunk's write is reserved, because the tag pool would have to wrap during the walk, and checks instead that the `TIMEOUT` entry follows the reserved write's B. `dr4_poison_second_fault` cannot choose whether the write error's B comes before the abort flit, and it sets the expected NACK code itself, because the reference model predicts a read error for every poisoned put. The translation counterexamples at the top level are lined up from the pins and cannot force the exact cycle of each event. |
 | Get tracker size | Every per-tag counter is a flop. The timeout age and a copy of each tag's source context are flops too, rather than fields of the tag table RAM, because the age has three writers and the teardown check reads every tag's context at once (doc/architecture.rst, syn/README.md). Synthesized alone, before this release's changes to the tracker, the unit had 127,228 cells (`make synth CW_UNIT=gtrk`), most of them these counters and their selection logic. |
-| Layout | Release 1.0 has not passed `make pnr` as a whole, and the table above gives the state of each unit. `cw_net` (full size) has not been laid out to the end in four runs. The first, with 150 ps of port clock latency, stopped at clock tree synthesis with hold repair out of buffers (RSZ-0060). Its tree is 330 ps to 394 ps at the slow corner, so `syn/config.mk` gives it 350 ps, and the second run passed clock tree synthesis and global routing before its machine was shut down. The third, on the RTL of this release, passed both again with +534.0 ps of setup slack and no hold violation after global routing, and its detailed routing, which had 11,568 violations after the first pass and held 12.5 GB on 3 cores, was stopped so that smaller units could route within the machine's 23 GB. The fourth continued from that global routing result and was stopped in its first pass for the same reason. The reduced `cw_rsp` (46,468 cells, next row) passed placement, clock tree synthesis and global routing in its first run, with +479.7 ps of setup slack at the slow corner and no hold violation, and was held before detailed routing until the other runs had freed the memory it needs. Its detailed routing had not finished when these figures were taken. `cw_db` and `cw_axm` were laid out on RTL whose netlist `make same-netlist` showed equal to the current one once the renamed identifiers were mapped. `cw_cmp` was laid out while its lookup queue was still wrapped in `cw_cmp_queue`, and `make same-netlist SAME_NETLIST_UNIT=cmp SAME_NETLIST_REDUCED=1` with the queue's path mapped proves the reduced unit of the current RTL equivalent to that revision. The paths between units are timed only in the synthesis of the full design, before placement. |
+| Layout | Release 1.0 has not passed `make pnr` as a whole, and the table above gives the state of each unit. `cw_net` (full size) has not been laid out to the end in four runs. The first, with 150 ps of port clock latency, stopped at clock tree synthesis with hold repair out of buffers (RSZ-0060). Its tree is 330 ps to 394 ps at the slow corner, so `syn/config.mk` gives it 350 ps, and the second run passed clock tree synthesis and global routing before its machine was shut down. The third, on the RTL of this release, passed both again with +534.0 ps of setup slack and no hold violation after global routing, and its detailed routing, which had 11,568 violations after the first pass and held 12.5 GB on 3 cores, was stopped so that smaller units could route within the machine's 23 GB. The fourth continued from that global routing result and was stopped in its first pass for the same reason. The reduced `cw_rsp` (46,468 cells, next row) passed placement, clock tree synthesis and global routing in its first run, with +479.7 ps of setup slack at the slow corner and no hold violation, and was held before detailed routing until the other runs had freed the memory it needs. Its detailed routing had not finished when these figures were taken. `cw_db` and `cw_axm` were laid out on an earlier RTL revision, before a renaming of identifiers, and `cw_cmp` while its lookup queue was still wrapped in `cw_cmp_queue`. All three are being run again on the release commit. The paths between units are timed only in the synthesis of the full design, before placement. |
 | Port clock latency of a unit run | One latency serves both corners and both directions. A larger latency adds to input hold slack what it takes from output hold slack, because the 0 ps output minimum delay moves with the virtual edge. `cw_net`'s tree is about 231 ps at the fast corner against its 350 ps latency, so its input hold is checked optimistically and its outputs took 626 hold buffers, and the trees of `cw_reg` (219 ps to 253 ps), `cw_ntf` (227 ps to 307 ps) and the reduced `cw_gtrk` (268 ps to 308 ps) against 150 ps make their output hold optimistic. These figures come from the unit runs of `make pnr`. The port paths must be checked again at the top level. |
 | Reduced `cw_rsp` size | At its reduced size (`make synth CW_UNIT=rsp CW_REDUCED=1`) the responder still has 46,468 cells, over the 40,000 of one layout run. Its counts are at 2 to 4 entries already, and the rest is the get output's rotation and a 2-entry atomic FIFO of whole flits, which do not scale with a count. |
 | 4,096 nodes at the top level | The testbench has two nodes, so no test runs traffic among three or more. `nodes_4095_2730` and `nodes_0_4095` renumber the two nodes through `NODE_ID`, the tests that build headers or check node fields by hand run a second time with `+NODE0=4095 +NODE1=2730`, and every other test runs on nodes 0 and 1 (doc/verification.rst). The specification gives no rule for a packet to a number that no node has, so the switch model drops it and `nodes_absent` expects `TIMEOUT`. It gives none either for a packet whose destination differs from the receiver's `NODE_ID`. The engine takes such a packet as its own, which was seen when the requests of `release_unsupported` were addressed to node 1 on a node numbered 4095. Apart from the stale replies that `first_cycle` and `first_cycle_get` place on a node's ingress in its first cycle after reset, no regression test sends one. |
@@ -254,8 +256,6 @@ Test command: `make ci`
 | `make synth` | ASAP7 synthesis of the full design, or of one unit with `CW_UNIT=<unit>` (outside CI) |
 | `make pnr` | ASAP7 layout unit by unit, the four largest and `cw_tlb` at reduced sizes (outside CI) |
 | `make gls-reset`, `make gls-test` | The synthesized netlist leaving reset from unknown state in Icarus, and `imm_put` on the flattened netlist in Verilator (outside CI) |
-| `make same-netlist SAME_NETLIST_REF=<rev>` | Proves that the tree elaborates to a netlist equivalent to that of a git revision, with registers and memories matched by name and moved hierarchy paths mapped, for the full design, one unit (`SAME_NETLIST_UNIT`, `SAME_NETLIST_REDUCED`) or the macro build (`SAME_NETLIST_MACROS=1`) (outside CI, see syn/README.md) |
-| `make same-netlist SAME_NETLIST_MODE=text` | Compares the two elaborated netlists statement by statement instead, which also fails on a renamed wire (outside CI) |
 | `make ci` | `lint`, `elab`, `test`, `coverage`, `formal` and `mutants` |
 
 `make ci` runs its stages in the order of the table and prints a `[ci]` line when each stage

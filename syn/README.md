@@ -15,11 +15,12 @@ the platform's register-file macros (`fakeregfile_128x64`, `fakeregfile_64x64` a
 
 ### Full design
 
-`make synth` on the whole engine of release 1.0 gives these figures before placement. The whole
-engine is mapped with ABC's area script (`ABC_AREA` in `config.mk`), because the speed script that
-the units use spent about three hours in technology mapping on an earlier revision of the design.
-With the area script the mapping took 25 minutes and the whole run 37 minutes on a machine shared
-with layout runs.
+`make synth` on the whole engine gives these figures before placement. They were taken on the RTL
+before `cw_fifo` and `cw_ram_fifo` shared their pointer step through an include file and before the
+`cw_cmp_queue` wrapper was removed. The whole engine is mapped with ABC's area script (`ABC_AREA` in
+`config.mk`), because the speed script that the units use spent about three hours in technology
+mapping on an earlier revision of the design. With the area script the mapping took 25 minutes and
+the whole run 37 minutes on a machine shared with layout runs.
 
 | Figure | Value |
 | --- | --- |
@@ -296,14 +297,13 @@ command that took a minute or more.
 
 ### Results
 
-The first table gives the units laid out to the end with the netlist of the current RTL and this
-configuration, as printed by `make pnr-summary` (`make pnr CW_UNIT=<unit>`). `cw_db` and `cw_axm`
-were laid out before a renaming of identifiers, which `make same-netlist` showed to leave their
-netlists as they were. `cw_cmp` was laid out before its lookup queue lost the `cw_cmp_queue`
-wrapper, and `make same-netlist` proves the reduced unit equivalent to that revision with the
-queue's path mapped (see Same-netlist check). The `cw_reg` run was stopped in detailed routing and
-continued from its global routing result (`PNR_RESUME=1`), so its minutes count global and detailed
-routing only, on a machine that ran three layouts and the testbench builds at once. The reduced units are at the sizes of Reduced sizes (`CW_REDUCED=1`). The
+The first table gives the units laid out to the end with this configuration, as printed by `make
+pnr-summary` (`make pnr CW_UNIT=<unit>`). `cw_db` and `cw_axm` were laid out on an earlier RTL
+revision, before a renaming of identifiers, and `cw_cmp` before its lookup queue lost the
+`cw_cmp_queue` wrapper. These three units are being run again on the release commit. The `cw_reg`
+run was stopped in detailed routing and continued from its global routing result (`PNR_RESUME=1`),
+so its minutes count global and detailed routing only, on a machine that ran three layouts and the
+testbench builds at once. The reduced units are at the sizes of Reduced sizes (`CW_REDUCED=1`). The
 minutes include the time a run was held before detailed routing so that at most two runs routed at
 once, and the machine was shared with other jobs, so they vary between runs of the same unit.
 
@@ -427,81 +427,3 @@ reference model, and both memory images match. The Verilator build of the flatte
 16 minutes on 2 threads of a loaded machine and about 10 GB of memory, and the test itself 17
 seconds. The testbench was that of the synthesized revision, which lacks the later fixes to the
 reference model's teardown rules and the added register test, and neither touches `imm_put`.
-
-## Same-netlist check
-
-A layout can be kept for new RTL when the RTL elaborates to the same logic. `make same-netlist
-SAME_NETLIST_REF=<rev>` checks this against a git revision. Both trees are elaborated by Yosys
-(read_slang) from the sources that their own `config.mk` lists, and each is flattened. Every
-register and every memory is then cut: its outputs become inputs of the netlist and its inputs
-become outputs, all named after the register or memory. Two checks follow, and both must pass.
-
-1. The registers (width and clock edge), the memories (size, width and port parameters) and the
-   ports of the cut netlists must be the same by name.
-2. ABC (`cec`) must prove the two cut netlists equivalent, with inputs and outputs paired by name.
-
-A counterexample, an undecided proof or any failed step fails the check. The script exits with 0
-when the netlists are equivalent, 1 when they differ and 2 when a step could not run. Its files
-are in `build/same_netlist/`, and `abc.log` shows the counterexample of a failed proof.
-
-| Variable | Default | Meaning |
-| --- | --- | --- |
-| `SAME_NETLIST_REF` | `HEAD` | The git revision to compare with |
-| `SAME_NETLIST_UNIT` | none | Elaborate one unit alone, as `CW_UNIT` does (`cmp` gives `cw_cmp`) |
-| `SAME_NETLIST_REDUCED` | 0 | Add the unit's reduced-size defines (`CW_PNR_DEFINES_<unit>`), as `CW_REDUCED=1` does |
-| `SAME_NETLIST_MACROS` | 0 | Read the macro build: `VERILOG_FILES` and `VERILOG_DEFINES` of `config.mk` and the models in `models/` of the macros in `CW_MACROS` |
-| `SAME_NETLIST_MAP` | none | Paths of the revision renamed before matching, as `OLD=NEW` pairs separated by spaces |
-| `SAME_NETLIST_MODE` | `equiv` | `text` compares the elaborated netlists statement by statement instead |
-| `SAME_NETLIST_READ_ARGS` | none | More read_slang options for both trees |
-
-A renamed wire or module needs no map, because only registers, memories and ports are matched. A
-renamed register or memory and a moved instance must be mapped. For example, when a pass-through
-wrapper around the lookup FIFO of `cw_cmp` is removed, its registers move up one level:
-
-```
-make same-netlist SAME_NETLIST_REF=main \
-  SAME_NETLIST_MAP="u_cmp.u_lookup_queue.u_fifo=u_cmp.u_lookup_queue"
-```
-
-The map is printed with the number of names that each pair renamed. A pair that renames nothing,
-or a map that gives two wires one name, fails the check. Apply a map only to what the change
-really moved, because a wrong map makes the check compare other registers and fail.
-
-The check is stricter than equivalence at the ports. A change that merges, splits or re-encodes
-registers fails even when the unit behaves the same, and so does a change of write port order in a
-memory. Unknown values in the RTL are taken as 0 on both sides, so a change from an `x` to a 0 is
-not seen. The text mode also fails on a renamed wire and on any change of a generated name, which
-moves every later name, so it suits only changes that keep every name.
-
-### Results
-
-These runs of `make same-netlist` check the check itself. Each change was made for the run on top
-of this revision and was not kept. The cut netlist of the reduced `cw_cmp` has 207 register cells
-and 17 memories, and that of `cw_cmdq` in the macro build has 22 register cells and 13 memories,
-12 of them in the macro models.
-
-| Change | Options | Result |
-| --- | --- | --- |
-| Removal of the `cw_cmp_queue` wrapper, with `cw_cmp` instantiating `cw_ram_fifo` directly | `SAME_NETLIST_UNIT=cmp SAME_NETLIST_REDUCED=1 SAME_NETLIST_MAP=u_lookup_queue.u_fifo=u_lookup_queue` | pass |
-| The same removal without the map | `SAME_NETLIST_UNIT=cmp SAME_NETLIST_REDUCED=1` | fail, 18 lines of the register and memory lists differ |
-| The same removal, and the reset term of `m_qlk_valid` dropped | as in the first row | fail, ABC gives a counterexample on `m_qlk_valid` |
-| A parser register and a wire of `cw_cmp` renamed | `SAME_NETLIST_UNIT=cmp SAME_NETLIST_REDUCED=1 SAME_NETLIST_MAP=u_parse.put_open_reg=u_parse.put_body_reg` | pass |
-| The same renames without the map | `SAME_NETLIST_UNIT=cmp SAME_NETLIST_REDUCED=1` | fail, the register lists differ in `put_open_reg` |
-| The reset term of `m_qlk_valid` dropped | `SAME_NETLIST_UNIT=cmp SAME_NETLIST_REDUCED=1` | fail, counterexample on `m_qlk_valid` |
-| The reset term of `m_qlk_valid` dropped | `SAME_NETLIST_UNIT=cmp SAME_NETLIST_REDUCED=1 SAME_NETLIST_MODE=text` | fail, 2,300 lines differ |
-| No change | `SAME_NETLIST_UNIT=cmp SAME_NETLIST_REDUCED=1 SAME_NETLIST_MODE=text` | pass, 4,997 statements |
-| The read row of `cw_ram_1r1w_tiled` taken from the write address | `SAME_NETLIST_UNIT=cmdq SAME_NETLIST_MACROS=1` | fail, counterexample on the read row register |
-| No change | `SAME_NETLIST_UNIT=cmdq SAME_NETLIST_MACROS=1` | pass |
-
-The fault in `cw_ram_1r1w_tiled` passes without `SAME_NETLIST_MACROS=1`, because that build does
-not read the file. The unit runs took 1 to 2.5 minutes on a machine shared with three layout
-runs.
-
-The full design passes the equivalence mode against the revision before the FIFO pointer include
-and the wrapper removal, with the queue's path mapped (`make same-netlist SAME_NETLIST_REF=<rev>
-SAME_NETLIST_MAP=u_cmp.u_lookup_queue.u_fifo=u_cmp.u_lookup_queue`). Each side cuts to 983
-register cells, 122 memories and 4,262 ports, and the run took about 3 minutes with one layout
-running beside it. The synthesis and gate-level results of this release were taken on the RTL of that
-revision. Five earlier runs on `cw_rma` were stopped by the kernel for lack of memory while three
-layouts held the rest of the machine. The macro build has been checked on `cw_cmdq` only, not on
-the full design.
