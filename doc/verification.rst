@@ -139,6 +139,13 @@ than the margin are all accepted, and so is any error that follows one whose ent
 dropped. An ``ERR_INFO`` clear is taken from the register pins, as taking effect between its
 handshake and its B, so a test that clears the capture by itself keeps the check exact.
 
+The slot flags checker (``dv/checkers/cw_slot_flags_chk.sv``) is bound to every ``cw_slot_flags``,
+the requester's reorder buffer and the responder's landing buffer, and models the slots from the
+allocate, free and landing handshakes. It asserts that the count of slots in use, ``full``, the
+fill positions, the landed and failed flags and, with ``TRACK_BUSY`` set, the busy flags match the
+model, that slots are handed out and freed in ring order and never while full or twice, and that a
+beat lands only in a slot in use and only up to the last beat of its burst.
+
 Tests
 -----
 
