@@ -1388,7 +1388,8 @@ same name in both forms.
 Proofs run at small sizes. Queue depths and credit counts are parameters of the harness. The
 completer's slot count, the TLB's set count, the hazard table's entry count and the get tracker's
 tag count are set through four defines that you must leave unset in every other build, apart from
-the reduced layout builds of ``syn/config.mk``. The tag define also narrows the tag field, so it is
+the reduced layout builds of ``syn/config.mk``, which set the completer's slot count and the hazard
+table's entry count. The tag define also narrows the tag field, so it is
 only for a proof of the get tracker alone.
 
 .. list-table::

@@ -170,10 +170,10 @@ after reset in Icarus, and unknown without reset, and `make gls-test` runs `imm_
 flattened netlist in Verilator and passes.
 
 The layout is run unit by unit from one configuration and constraint file (`make pnr`), because the
-full design is past the 40,000 cells up to which the specification takes a block whole. Six units
-under 40,000 cells are laid out at full size. The four largest (`cw_gtrk`, `cw_req`, `cw_cmp`
-and `cw_rsp`) are laid out at reduced counts of tags, slots and entries with every datapath at full
-width, and so is `cw_tlb`, because of the run time and memory of its full-size layout
+full design is past the 40,000 cells up to which the specification takes a block whole. The seven
+units under 40,000 cells, `cw_tlb` among them, are laid out at full size. The four largest
+(`cw_gtrk`, `cw_req`, `cw_cmp` and `cw_rsp`) are over it and are laid out at reduced counts of
+tags, slots and entries with every datapath at full width
 (syn/README.md, Reduced sizes). A unit passes when every net is routed, the router leaves no DRC
 violation and setup and hold slack are positive at the slow (WC) and fast (BC) corners at 384 MHz.
 The figures are printed by `make pnr-summary` after `make pnr CW_UNIT=<unit>`. Of the eleven units,
@@ -255,7 +255,7 @@ Test command: `make ci`
 | `make unit-test`, `make tlb-test`, `make ntf-test` | The requester, translation unit or notification engine testbench alone, built without coverage (`make test` runs all three with coverage) |
 | `make mutants-control` | Three faults of killed rows against the proof scripts, which must refute each (outside CI) |
 | `make synth` | ASAP7 synthesis of the full design, or of one unit with `CW_UNIT=<unit>` (outside CI) |
-| `make pnr` | ASAP7 layout unit by unit, the four largest and `cw_tlb` at reduced sizes (outside CI) |
+| `make pnr` | ASAP7 layout unit by unit, the four largest at reduced sizes (outside CI) |
 | `make gls-reset`, `make gls-test` | The synthesized netlist leaving reset from unknown state in Icarus, and `imm_put` on the flattened netlist in Verilator (outside CI) |
 | `make ci` | `lint`, `elab`, `test`, `coverage`, `formal` and `mutants` |
 

@@ -130,28 +130,27 @@ per-entry valid, armed and pseudo-LRU bits are in flops as the architecture stat
 
 ## Reduced sizes
 
-The four largest units are laid out at reduced sizes, because each of them synthesizes to more
-than the 40,000 cells that a layout run may hold. `cw_tlb` is under that limit at 37,275 cells but is
-laid out reduced as well, because of its run time and memory. Its full-size run on 3 cores reached
-the second pass of detailed routing with 1,430 violations left after 209 minutes and needed 13.6 GB,
-more than the machine can give while other units run. A reduced size lowers only the number of stored
-entries, such as tags, slots, table entries and queue places. Every port, packet field and AXI ID
-keeps its shipped width, and every array keeps at least two entries.
+The four largest units, `cw_gtrk`, `cw_req`, `cw_cmp` and `cw_rsp`, are laid out at reduced sizes,
+because each of them synthesizes to more than the 40,000 cells that a layout run may hold. `cw_tlb`
+is under that limit at 37,275 cells and is laid out at its shipped size, like the other six units.
+A reduced size lowers only the number of stored entries, such as tags, slots, table entries and
+queue places. Every port, packet field and AXI ID keeps its shipped width, and every array keeps at
+least two entries.
 
-The defines of `cw_req`, `cw_cmp`, `cw_rsp` and `cw_tlb` are set as low as these rules allow, because the
+The defines of `cw_req`, `cw_cmp` and `cw_rsp` are set as low as these rules allow, because the
 layout run time grows with the cell count and most of it is detailed routing (see Run time). Units
 of 22,000 to 30,000 cells took 83 to 138 minutes on 2 or 3 cores of the project's machines, and
 detailed routing needs 9 to 14 GB, so only one or two units can run at once. A count is not set lower where a smaller array would fall under
 4,096 bits and move from macros into flops, which adds more cells than it removes. The reorder
-buffer of `cw_req` therefore keeps 4 slots, the landing buffer of `cw_rsp` keeps 4 slots and the
-entry array of `cw_tlb` keeps 16 sets (16 x 312 bits). At 8 sets the array would be 2,528 bits.
+buffer of `cw_req` and the landing buffer of `cw_rsp` therefore keep 4 slots each.
 
 Set `CW_REDUCED=1` to build a unit at its reduced size, for example
 `make synth CW_UNIT=gtrk CW_REDUCED=1`. `config.mk` then adds the unit's list of defines
-(`CW_PNR_DEFINES_gtrk` and so on) to `VERILOG_DEFINES`. The other units have no list and keep their
-full size. `pnr_unit.sh` always sets `CW_REDUCED=1`, so `make pnr` lays out each of these five
-units at its reduced size and the rest at full size. Without `CW_REDUCED=1`, `make synth` builds the shipped sizes,
-and lint, elaboration, simulation and the proofs never see the reduced values.
+(`CW_PNR_DEFINES_gtrk` and so on) to `VERILOG_DEFINES`. The other units, `cw_tlb` among them, have
+no list and keep their full size. `pnr_unit.sh` always sets `CW_REDUCED=1`, so `make pnr` lays out
+each of these four units at its reduced size and the rest at full size. Without `CW_REDUCED=1`,
+`make synth` builds the shipped sizes, and lint, elaboration, simulation and the proofs never see
+the reduced values.
 
 Each define sits in `cw_rma_defs.vh` in the form `CW_<name>_SIZE` and keeps its shipped value unless
 it is given on the command line.
@@ -167,8 +166,6 @@ it is given on the command line.
 | | `CW_HAZ_INDEX_W_SIZE` | 3 | 1 | Hazard table and atomic entries, as a power of two (8 and 2) |
 | | `CW_RSP_WAIT_DEPTH_SIZE` | 4 | 2 | Requests waiting for translation |
 | | `CW_OUT_FLITS_SIZE` | 4 | 2 | Outgoing flit queue |
-| `cw_tlb` | `CW_TLB_SET_W_SIZE` | 8 | 4 | Entry array sets, as a power of two (256 and 16) |
-| | `CW_TLB_WALKS_SIZE` | 8 | 2 | Table walks open at once |
 | `cw_req` | `CW_REQ_SLOTS_SIZE` | 32 | 4 | Reorder-buffer slots |
 | | `CW_REQ_CMD_DEPTH_SIZE` | 16 | 2 | Command queue |
 | | `CW_REQ_FETCH_DEPTH_SIZE` | 16 | 2 | Fetch queue and translation result queue |
@@ -178,11 +175,18 @@ The tag field of a packet keeps `CW_TAG_W` (8) bits in a reduced `cw_gtrk`, and 
 number keeps the 4-bit AXI sub-ID in a reduced `cw_cmp`. The get tracker refuses a claim or write
 end whose tag is above its range, so a faulty peer cannot reach the state of another tag.
 
-A reduced `cw_tlb` keeps its four ways, four clients, 8-place return buffers and the full page,
-frame, context and permission fields. Only the split between set index and tag moves, so the
-stored tag grows from 28 to 32 bits. The walk count must be a power of two of at least 2, because
-the walk number indexes the walk table and travels in the low bits of the read tag. With 2 walks a
-third miss holds the compare stage until a walk returns, as a ninth miss does at the shipped size.
+`cw_tlb` has two such defines, which no list in `config.mk` sets. `CW_TLB_SET_W_SIZE` is the
+set index width (8, for 256 sets) and `CW_TLB_WALKS_SIZE` the number of table walks open at once
+(8). `config.mk` passes to the flow only the defines of its lists, so `make synth CW_UNIT=tlb
+CW_TLB_SET_W_SIZE=4` still builds the shipped unit. A smaller `cw_tlb` is built by giving it a list on
+the command line, for example `make synth CW_UNIT=tlb CW_REDUCED=1
+"CW_PNR_DEFINES_tlb=-DCW_TLB_SET_W_SIZE=4 -DCW_TLB_WALKS_SIZE=2"` for 16 sets and 2 walks. It keeps
+its four ways, four clients, 8-place return buffers and the full page, frame, context and permission
+fields. Only the split between set index and tag moves, so the stored tag gains the bits that the
+set index loses, 32 bits instead of 28 at 16 sets. The walk count must be a power of two of at least
+2, because the walk number indexes the walk table and travels in the low bits of the read tag. With
+2 walks a third miss holds the compare stage until a walk returns, as a ninth miss does at the
+shipped size.
 
 A reduced unit is built for layout only. The completer's operation queue takes a push without a
 ready, because the 64 request credits of the ingress buffer bound the operations it can hold, and
@@ -194,7 +198,8 @@ over the 40,000 of one run, mostly because the 64 x 44 lookup queue is kept in f
 therefore uses 2 places. The checkers
 also assume the shipped sizes (for example the 64-slot allocation order in `cw_cmp_chk`), and the
 testbench does not run at the reduced sizes. `cw_tlb_chk` takes the walk count from the
-defines and passes lint with the reduced `cw_tlb`, but it has not been simulated there.
+defines and passes lint with `cw_tlb` at 16 sets and 2 walks, but it has not been simulated at
+those sizes.
 
 Each reduced unit passes `verilator --lint-only -Wall` with its defines from `config.mk`, both
 without `CW_ASAP7_MACROS` and with it and the macro models in `syn/models`.
@@ -215,6 +220,11 @@ you measure another size.
 | `cw_req` | 60,412 | 27,405 | 6 `fakeregfile_32x46` | +452.9 |
 | `cw_tlb` | 37,275 | 18,958 | 7 `fakeregfile_32x46` | +585.8 |
 
+The `cw_tlb` row was measured at 16 sets and 2 walks (`CW_TLB_SET_W_SIZE=4` and
+`CW_TLB_WALKS_SIZE=2`), when `config.mk` still gave `cw_tlb` those defines under `CW_REDUCED=1`.
+`make pnr` no longer uses that size and lays out `cw_tlb` at its shipped size, so the row is only a
+record of that synthesis.
+
 With the same RTL, the earlier reduced sizes gave 31,712 cells in `cw_req` (8 slots, 4-place
 queues) and 39,568 in `cw_cmp` (4 operation slots, 32-place queues, 4 write slots).
 
@@ -233,16 +243,9 @@ reduced `cw_rsp` stays over 40,000 cells with every structure kept. Its hazard t
 and queues are already at two to four entries, and the rest is mainly the get output's rotation and
 flit building and the atomic request FIFO, which holds two whole flits.
 
-The four return buffers of the reduced `cw_tlb` (8 places of 51 bits each, with their pointers)
-account by their RTL widths for about 1,670 of its 2,352 flops. The unit has a shortest internal
-period of 1,178.8 ps. Its worst path runs from the `s_lk_valid[0]` input through the lookup arbitration to the
-`s_lk_ready[1]` output. That logic keeps its shipped size, and the worst path of the shipped unit
-ends at the same output with 94 ps more slack.
-
 An array that stays over 4,096 bits is still built from macros, but the wrapper picks the macro by
 depth, so a shallower array can take a smaller macro than the shipped one. The landing buffer (32 x
-256), the reorder buffer (32 x 256) and the TLB entry array (16 x 312) are built from
-`fakeregfile_32x46`, and the entry array uses half the depth of each macro. The completer operation
+256) and the reorder buffer (32 x 256) are built from `fakeregfile_32x46`. The completer operation
 queue (2 x 143) and the get tracker's descriptor and old-value arrays at 8 tags fall under 4,096
 bits and are kept in flops.
 
@@ -256,7 +259,6 @@ and the paths that the reduced run does not time at their shipped depth are thes
 | `cw_cmp` | Slot allocation, retirement and the B FIFO (2 slots instead of 64), the write slot pick (2 instead of 16), and the operation and lookup queues at 2 places, with the operation queue in flops instead of macros |
 | `cw_rsp` | The completer write gate, which compares each AW with 2 hazard entries instead of 8 (the shipped worst path, `cw_awaddr` to `cw_awblock`), the atomic entry picks, and the landing slot picks over 4 slots instead of 16 |
 | `cw_req` | The command queue write and read selects over 2 places instead of 16 (the shipped worst path ends in `u_seq.u_cmd_fifo.data_reg`), and the slot allocation and release walk over 4 slots instead of 32 |
-| `cw_tlb` | The selects of the valid bits and replacement trees at lookup and fill, and their per-set updates, over 16 sets instead of 256, the read of one row of `fakeregfile_32x46` instead of a choice between two rows of `fakeregfile_128x64`, the join compare and free-walk pick over 2 walks instead of 8, the walk read queue at 2 places, and the return buffers' walk match on 1 bit instead of 3 |
 
 The port delays are the same as for the shipped units, so a path from a port through the reduced
 logic is checked against the same 1,042 ps budget as in the shipped run.
@@ -264,9 +266,9 @@ logic is checked against the same 1,042 ps budget as in the shipped run.
 ## Layout
 
 The full design synthesizes to about 452,000 cells, which is past the 40,000 cells up to which the
-specification takes a block whole, so the layout is done unit by unit. Six of the
-units under 40,000 cells keep their full size, and `cw_gtrk`, `cw_req`, `cw_cmp`, `cw_rsp` and
-`cw_tlb` are laid out at the reduced sizes above.
+specification takes a block whole, so the layout is done unit by unit. The seven units under
+40,000 cells, `cw_tlb` among them, keep their full size, and the four over it, `cw_gtrk`, `cw_req`,
+`cw_cmp` and `cw_rsp`, are laid out at the reduced sizes above.
 
 | Command | Result |
 | --- | --- |
