@@ -218,12 +218,6 @@ you measure another size.
 | `cw_cmp` | 66,935 | 31,404 | none | +696.7 |
 | `cw_rsp` | 77,716 | 46,468 | 6 `fakeregfile_32x46` | +608.1 |
 | `cw_req` | 60,412 | 27,405 | 6 `fakeregfile_32x46` | +452.9 |
-| `cw_tlb` | 37,275 | 18,958 | 7 `fakeregfile_32x46` | +585.8 |
-
-The `cw_tlb` row was measured at 16 sets and 2 walks (`CW_TLB_SET_W_SIZE=4` and
-`CW_TLB_WALKS_SIZE=2`), when `config.mk` still gave `cw_tlb` those defines under `CW_REDUCED=1`.
-`make pnr` no longer uses that size and lays out `cw_tlb` at its shipped size, so the row is only a
-record of that synthesis.
 
 With the same RTL, the earlier reduced sizes gave 31,712 cells in `cw_req` (8 slots, 4-place
 queues) and 39,568 in `cw_cmp` (4 operation slots, 32-place queues, 4 write slots).
