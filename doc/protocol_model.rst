@@ -164,7 +164,9 @@ Get tracker
   reserved or waiting for its B. The error code is that of the first cause.
 * The generation of a tag increments whenever the tag is freed by a failure. A
   tag freed by success keeps its generation, because no response of it is
-  left in the network.
+  left in the network. The RTL steps the generation at every free. The extra
+  step after a success refuses nothing, because no response of that tag is
+  left to refuse.
 * A reset clears all generations to zero. Responses from before the reset are
   refused because their context is disabled or their incarnation differs.
   Software must give a context a new incarnation each time it enables it, and

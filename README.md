@@ -104,9 +104,9 @@ RTL and is checked at the top level by the two-node tests named with it, which `
 ## Measured results
 
 Figures are clock cycles in simulation, measured against the limits of the interface
-specification (doc/interface.rst, section Targets and their measurement). The requirements give the
-idle latencies at the far side and from the doorbell, the command rate, the 4 KB put bandwidth and
-the egress arbiter wait. The interface specification adds the origin side of gets and atomics and
+specification (doc/interface.rst, section Targets and their measurement). The customer
+specification gives the idle latencies at the far side and from the doorbell, the command rate, the
+4 KB put bandwidth and the egress arbiter wait. The interface specification adds the origin side of gets and atomics and
 the 4 KB get bandwidth, with the same limits as their put-side counterparts.
 
 | Target | Specification's limit | Measured | Make target (test) |
@@ -210,7 +210,7 @@ limit of the documents or of coverage, or a weakness of the design.
 | Count threshold with a holdoff | The pins do not show whether the count or the holdoff decided an MSI on a context that has both. The reference model keeps every placement of the decision that the interface specification allows (doc/verification.rst), so an engine that counted an entry of either period passes, and an MSI that fits both kinds is accepted as either. Such an MSI is not measured against the holdoff bound, because the specification gives a count MSI no bound. Once the earliest deadline has passed, a count MSI that the engine failed to send is seen only when no MSI comes at all. `ntf_count_holdoff_load` passes in `make test` (seed 1, 60 count MSIs, 95 holdoff MSIs and 98 of either kind). Run by hand on a copy of the tree whose test could also set the model's threshold and holdoff from plusargs, it also passed with seed 2 (49 of 271 MSIs of either kind). With the model expecting a threshold of 5 or 3 or a holdoff of 3 units it failed on misplaced MSIs. With a holdoff of 1 unit it failed only because just 6 MSIs were then certain count MSIs, against the 40 it requires, since every holdoff MSI still came within the bound of the shorter deadline. |
 | Holdoff late side | The holdoff bound (892 cycles in both runs of `ntf_holdoff_bound`, `make test`) is longer than the 512-cycle holdoff, so the decision of a holdoff MSI can lie far back and many entries may belong to either period. Run by hand, outside `make test`, a model expecting a holdoff one unit shorter still passes `ntf_holdoff_bound` and `irq_moderation_holdoff`, and the loss of a context's last MSI passes when all its entries may belong to the period before. Losing every MSI from cycle 5,000 of `ntf_holdoff_bound` seed 1 fails. |
 | Gate tests against the old gate | `gate_last_b_sweep` forces an atomic's insert into the cycle of a write's last B. It holds the B of a write at node 1 and releases it 0 to 23 cycles after the header of a fetch-add on the word, one cycle later on each run, for a one-chunk put, a two-chunk put with the word in its second chunk, get data and a put beside the word, with the fetch-add from either node. In each of the 8 sweeps the responder's checker reports one insert in the cycle of the last B (9 cycles after the header), and the two-chunk sweeps also one in the cycle of the first chunk's B. Every run returned the right old value and final word within the cycle limit. The test also passed, with no assertion failure, when run by hand on a copy of the tree whose responder was taken back to the earlier gate, where `random_mixed` seed 2 fails the hazard assertions (`haz_wait_older` and `a_read_rsp_drained` among them). So the hold-forever of review case R3-2 has not been reproduced, and no test tells the two gates apart from the pins. `gate_sweep` and `gate_same_word` also passed on the earlier gate. The sweep relies on the fixed delay from header to insert of an idle responder with translation bypassed, and it does not force a check and an insert in one cycle, nor an insert while a write that passed the check waits for AWREADY (doc/design_review.rst, R3-2). |
-| Request egress wait behind a late first burst | The requester sends packets in command order and sends a put's header only once the whole first 256-byte burst of its payload has landed. A host that returns the beats of all open reads in random interleave can deliver that burst after most of the up to 32 bursts read ahead behind it, so the request egress stays idle and every command queued behind the put waits, an immediate put included: 263 cycles before the first header in `perf_bandwidth_reordered` (`make test`), against 99 with in-order reads. The 4 KB put bandwidth stays at 96.3%, because the host read channel keeps delivering during the wait. Neither the requirements nor the interface specification limits this wait. Giving the payload reads one AXI ID would return them in issue order, at the cost of the host's freedom to reorder them. |
+| Request egress wait behind a late first burst | The requester sends packets in command order and sends a put's header only once the whole first 256-byte burst of its payload has landed. A host that returns the beats of all open reads in random interleave can deliver that burst after most of the up to 32 bursts read ahead behind it, so the request egress stays idle and every command queued behind the put waits, an immediate put included: 263 cycles before the first header in `perf_bandwidth_reordered` (`make test`), against 99 with in-order reads. The 4 KB put bandwidth stays at 96.3%, because the host read channel keeps delivering during the wait. Neither the customer specification nor the interface specification limits this wait. Giving the payload reads one AXI ID would return them in issue order, at the cost of the host's freedom to reorder them. |
 | Origin-side latency under load | The origin figures above are taken on an idle engine, as the specification states them. The monitor `cw_origin_perf_chk` pairs a response with the next write of its write client, so its figures in busy runs (up to 281 cycles in `xlat_random`, `make test`) are not latencies, and no limit is asserted under load. |
 | Timing of the fast get completion | A get's held entry goes from the response lane's write-done register through the hold lookup and the tag state into the notification arbiter in one cycle. Before placement the path has at least 581 ps of slack at the slow corner, like every register-to-register path of `make synth`. The layout of the reduced `cw_gtrk` (`make pnr CW_UNIT=gtrk`) times the tracker's part, from the `wdone_tag` input to the `ntf_entry` output, with +33.5 ps at the slow corner under the 781 ps port delays at both ends. That run selects among 8 tags instead of 256 (an earlier run at 16 tags had +12.3 ps), and the whole path across the units has not been timed after placement. |
 | R3-1 test windows | `r3_1_one_end_per_tag` cannot see the internal claim, B, NACK or timeout cycle from the pins. It sweeps the teardown over windows found by a measuring run and checks that each window gives both outcomes. The timeout window assumes the scanner visits tags in order. |
@@ -237,6 +237,7 @@ limit of the documents or of coverage, or a weakness of the design.
 | RTL reading | A reading of the RTL for style found hand-built queues, logic written twice, short names and literal widths. The queues and the shared outputs and slot flags were moved onto the common `cw_ram_fifo`, `cw_flit_out` and `cw_slot_flags`. Two structures stay hand-built, each with its reason in a comment. `cw_tlb_rbuf` returns in order but is filled out of order, and the fast completion of `cw_gtrk_ntf` keeps its own register because the common skid buffer would add a cycle to the 4-cycle final-B-to-entry path. `cw_gtrk_ntf` also still keeps a context array in step with a FIFO. |
 | Bounded proofs | In `make formal` the get tracker proof (4 tags) is bounded at 16 cycles and the hazard table proof (4 entries) at 10 cycles, because pdr did not close them within 5 minutes or closed them only on some builds. The completer retire proof runs at 2 slots. The network and translation proofs are on sub-units (`cw_net_vc_arb`, `cw_net_credit_ret`, `cw_tlb_inv`), not the whole unit. |
 | Mutants | The table holds 30 rows, 16 in control logic, after the rows whose lines are gone were replaced by later draws (dv/mutants/README.md). In the timed `make ci` run, 22 rows are killed (row 43 by its added test `get_sizes`), 6 are proved equivalent (rows 11, 13, 16, 21, 36 and 37) and rows 9 and 42 are waived. Row 9 sets the egress tail bit in reset, while `m_net_valid` is low and no receiver reads it. Row 42 changes the reset value of the response lane's open-packet flag, which is read only for a beat before the first head after reset, and the network port keeps no such beat. The equivalence proofs cut every register into a port pair, except that the registers kept sequential in rows 11 and 21 start from zero on both sides, so those proofs cover runs from that state only. Every boxed submodule is derived at the parameters of its instance before it is boxed, and a box port of another width than its instance fails the row. `make mutants-control`, outside `make ci`, shows that the proof scripts refute three faults of killed rows. |
+| Mutant equivalence prover | The specification names eqy or mcy for the proof of an equivalent mutant. The installed eqy drops the backslash from the name of a derived black box when it reads its id files back and stops with `No matched IDs for module`, so `MUTANTS_PROVER=eqy` fails the six equivalent rows. `make mutants` proves them instead with a Yosys miter and ABC's `dprove` (`scripts/mutant_equiv.sh`, dv/mutants/README.md). |
 
 ## Build and test
 
