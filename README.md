@@ -6,7 +6,8 @@ page. The engine reads the payload from host memory, carries it in 64-byte flits
 credit-controlled network port to another node, writes the data there and reports completion in
 per-context notification rings, or fetches remote memory back for a get or an atomic. The design is
 Verilog-2005 for one 384 MHz clock on ASAP7, with 256 contexts and 4,096 nodes. This is release 1.0,
-and its `VERSION` register reads 0x00000100. Its layout is not complete (see Known issues).
+and its `VERSION` register reads 0x00000100. Every unit passes its layout except `cw_net`, which
+misses hold at the fast corner by 20.3 ps (see Known issues).
 
 ```
                                                                                       ┌────────┐
@@ -157,42 +158,42 @@ completer's in-order retire and the translation unit's epochs are proved in full
 get tracker's tags (16 cycles) and the hazard table (10 cycles) are proved to a bounded depth. Both
 are described in doc/verification.rst.
 
-Synthesis of the full design for ASAP7 (`make synth`) gives 451,555 cells and 71 register-file
-macros with +258.9 ps worst setup slack (9.9% of the period) at the slow corner before placement,
-on a path from the `rst_n` input, and every register-to-register path has at least 581 ps. Its 71
-macros are exactly those of the array audit in syn/README.md. These figures were taken on the RTL
-before `cw_fifo` and `cw_ram_fifo` shared their pointer step through an include file and before
-the `cw_cmp_queue` wrapper was removed. The whole engine is mapped with ABC's area script, which took
-25 minutes where the speed script took about three hours on an earlier revision. Each unit is also synthesized alone
-(`make synth CW_UNIT=<unit>`). The per-unit table and the array audit are in
-[syn/README.md](syn/README.md). On this netlist `make gls-reset` sees every control output known
-after reset in Icarus, and unknown without reset, and `make gls-test` runs `imm_put` on the
-flattened netlist in Verilator and passes.
+Synthesis of the full design for ASAP7 (`make synth`) gives 452,282 cells, of which 73,291 flops,
+and 71 register-file macros, with +364.7 ps worst setup slack (14.0% of the period) at the slow
+corner before placement, on a path from the `rst_n` input, and every register-to-register path has
+at least 665.6 ps. The macros of each array are those of the array audit in syn/README.md. The
+whole engine is mapped with ABC's area script, which took 25 minutes where the speed script took
+about three hours on an earlier revision. Each unit is also synthesized alone (`make synth
+CW_UNIT=<unit>`). The per-unit table and the array audit are in [syn/README.md](syn/README.md).
+On this netlist `make gls-reset` sees every control output known after reset in Icarus, and
+unknown without reset, and `make gls-test` runs `imm_put` on the flattened netlist in Verilator and
+passes. The synthesis, both checks and every layout below were run on the RTL of commit f04fe51,
+which is the RTL of release 1.0.
 
 The layout is run unit by unit from one configuration and constraint file (`make pnr`), because the
 full design is past the 40,000 cells up to which the specification takes a block whole. The seven
 units under 40,000 cells, `cw_tlb` among them, are laid out at full size. The four largest
 (`cw_gtrk`, `cw_req`, `cw_cmp` and `cw_rsp`) are over it and are laid out at reduced counts of
-tags, slots and entries with every datapath at full width
-(syn/README.md, Reduced sizes). A unit passes when every net is routed, the router leaves no DRC
-violation and setup and hold slack are positive at the slow (WC) and fast (BC) corners at 384 MHz.
-The figures are printed by `make pnr-summary` after `make pnr CW_UNIT=<unit>`. Of the eleven units,
-nine pass, and `cw_net` and `cw_rsp` are listed in the known issues (Layout). `cw_db`, `cw_axm` and
-`cw_cmp` were laid out on an earlier RTL revision and are being run again on the release commit.
+tags, slots and entries with every datapath at full width (syn/README.md, Reduced sizes). A unit
+passes when every net is routed, the router leaves no DRC violation and setup and hold slack are
+positive at the slow (WC) and fast (BC) corners at 384 MHz. The figures are printed by `make
+pnr-summary` after `make pnr CW_UNIT=<unit>`. Ten of the eleven units pass. `cw_net` is routed
+with no DRC violation but misses hold at the fast corner on an output, and is listed in the known
+issues (`cw_net` hold at the fast corner).
 
 | Unit | Size | Cells in layout | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Routed, DRC | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `cw_db` | full | 6,386 | 709.4 | 89.8 | 896.8 | 4.2 | yes, 0 | pass, on earlier RTL |
+| `cw_db` | full | 6,386 | 709.4 | 89.8 | 896.8 | 4.2 | yes, 0 | pass |
 | `cw_cmdq` | full | 5,702 and 12 macros | 994.7 | 83.6 | 1,318.7 | 11.7 | yes, 0 | pass |
 | `cw_reg` | full | 23,479 | 804.6 | 70.0 | 1,302.2 | 18.3 | yes, 0 | pass |
 | `cw_ntf` | full | 26,955 and 14 macros | 33.6 | 97.6 | 545.7 | 22.0 | yes, 0 | pass |
 | `cw_gtrk` | reduced, 8 tags | 18,079 | 33.5 | 65.6 | 541.3 | 2.7 | yes, 0 | pass |
-| `cw_axm` | full | 11,386 | 623.6 | 70.8 | 857.7 | 0.2 | yes, 0 | pass, on earlier RTL |
-| `cw_net` | full | | | | | | | not finished |
-| `cw_tlb` | reduced, 16 sets, 2 walks | 18,972 and 7 macros | 270.2 | 71.7 | 698.1 | 25.8 | yes, 0 | pass |
+| `cw_axm` | full | 11,386 | 623.6 | 70.8 | 857.7 | 0.2 | yes, 0 | pass |
+| `cw_net` | full | 36,467 and 10 macros | 677.4 | 104.0 | 832.0 | -20.3 | yes, 0 | fails hold BC (known issue) |
+| `cw_tlb` | full | 38,062 and 10 macros | 310.8 | 99.0 | 708.2 | 30.1 | yes, 0 | pass |
 | `cw_req` | reduced, 4 slots | 32,346 and 6 macros | 277.9 | 66.3 | 651.1 | 29.8 | yes, 0 | pass |
-| `cw_cmp` | reduced, 2 slots | 36,153 | 546.3 | 62.8 | 804.6 | 28.9 | yes, 0 | pass, on earlier RTL |
-| `cw_rsp` | reduced | | | | | | | not laid out, 46,468 cells after synthesis |
+| `cw_cmp` | reduced, 2 slots | 35,516 | 520.4 | 60.8 | 783.9 | 22.8 | yes, 0 | pass |
+| `cw_rsp` | reduced | 49,364 and 6 macros | 490.1 | 56.5 | 794.0 | 4.7 | yes, 0 | pass |
 
 ## Known issues
 
@@ -227,8 +228,8 @@ limit of the documents or of coverage, or a weakness of the design.
 | Same-cycle register rules | Because the pins show neither the cycle in which an event takes effect in the engine nor that of a register write, `rules_counter_clear`, `rules_err_clear`, `rules_capture_priority`, `rules_td_end` and `rules_inv_done` sweep the write, or the second error, across the event one cycle at a time (doc/verification.rst). An engine that resolved the shared cycle the other way would only move the change of outcome by one cycle, so the counter clear, the `ERR_INFO` clear, the capture priority and the `INV_STATUS` done bit are not checked in that cycle. `rules_td_end` assumes that `CTX_CTRL` and `TD_STATUS` take a write the same number of cycles after its handshake. A read of `INV_STATUS` in one cycle at the end of an invalidation shows neither busy nor done (`rules_done_read`), which the specification neither allows nor forbids. |
 | Review tests that cannot force their case | `dr3_timeout_walk_in_flight` cannot make a new get take the tag while its chunk's write is reserved, because the tag pool would have to wrap during the walk, and checks instead that the `TIMEOUT` entry follows the reserved write's B. `dr4_poison_second_fault` cannot choose whether the write error's B comes before the abort flit, and it sets the expected NACK code itself, because the reference model predicts a read error for every poisoned put. The translation counterexamples at the top level are lined up from the pins and cannot force the exact cycle of each event. |
 | Get tracker size | Every per-tag counter is a flop. The timeout age and a copy of each tag's source context are flops too, rather than fields of the tag table RAM, because the age has three writers and the teardown check reads every tag's context at once (doc/architecture.rst, syn/README.md). Synthesized alone, before this release's changes to the tracker, the unit had 127,228 cells (`make synth CW_UNIT=gtrk`), most of them these counters and their selection logic. |
-| Layout | Release 1.0 has not passed `make pnr` as a whole, and the table above gives the state of each unit. `cw_net` (full size) has not been laid out to the end in four runs. The first, with 150 ps of port clock latency, stopped at clock tree synthesis with hold repair out of buffers (RSZ-0060). Its tree is 330 ps to 394 ps at the slow corner, so `syn/config.mk` gives it 350 ps, and the second run passed clock tree synthesis and global routing before its machine was shut down. The third, on the RTL of this release, passed both again with +534.0 ps of setup slack and no hold violation after global routing, and its detailed routing, which had 11,568 violations after the first pass and held 12.5 GB on 3 cores, was stopped so that smaller units could route within the machine's 23 GB. The fourth continued from that global routing result and was stopped in its first pass for the same reason. The reduced `cw_rsp` (46,468 cells, next row) passed placement, clock tree synthesis and global routing in its first run, with +479.7 ps of setup slack at the slow corner and no hold violation, and was held before detailed routing until the other runs had freed the memory it needs. Its detailed routing had not finished when these figures were taken. `cw_db` and `cw_axm` were laid out on an earlier RTL revision, before a renaming of identifiers, and `cw_cmp` while its lookup queue was still wrapped in `cw_cmp_queue`. All three are being run again on the release commit. The paths between units are timed only in the synthesis of the full design, before placement. |
-| Port clock latency of a unit run | One latency serves both corners and both directions. A larger latency adds to input hold slack what it takes from output hold slack, because the 0 ps output minimum delay moves with the virtual edge. `cw_net`'s tree is about 231 ps at the fast corner against its 350 ps latency, so its input hold is checked optimistically and its outputs took 626 hold buffers, and the trees of `cw_reg` (219 ps to 253 ps), `cw_ntf` (227 ps to 307 ps) and the reduced `cw_gtrk` (268 ps to 308 ps) against 150 ps make their output hold optimistic. These figures come from the unit runs of `make pnr`. The port paths must be checked again at the top level. |
+| `cw_net` hold at the fast corner | The full-size `cw_net` is routed with no router DRC violation and meets setup at both corners and hold at the slow one, but misses hold at the fast corner by 20.3 ps (`make pnr CW_UNIT=net`). The worst path runs from the register `u_vc_arb.m_net_data[235]` through one buffer to the `m_net_data[235]` output. The tree reaches that register at 169 ps at the fast corner, while the port is checked against the 250 ps port clock latency that stands for the receiving unit's tree. Hold repair did not see the path, because it works on clock delays estimated before detailed routing, which were later than those of the final layout. A first run with 350 ps missed by 45.4 ps on the `mon_req_data[0]` output. These are two full runs, and a third, with a lower latency or a per-unit hold margin, was not made (syn/README.md, `cw_net`). The port paths between units are timed only in the synthesis of the full design, before placement, and the real margin of these outputs depends on the clock tree of the whole engine, which has not been built. |
+| Port clock latency of a unit run | One latency serves both corners and both directions. A larger latency adds to input hold slack what it takes from output hold slack, because the 0 ps output minimum delay moves with the virtual edge. In the final layouts the latest register of the tree is reached at 322 ps in `cw_net` against its 250 ps latency, and at 212 ps in `cw_reg`, 286 ps in `cw_tlb` and 300 ps in the reduced `cw_rsp` against 150 ps (`report_clock_skew` in `6_finish.rpt` of `make pnr`), so the output hold of those units is checked optimistically at the slow corner. The port paths must be checked again at the top level. |
 | Reduced `cw_rsp` size | At its reduced size (`make synth CW_UNIT=rsp CW_REDUCED=1`) the responder still has 46,468 cells, over the 40,000 of one layout run. Its counts are at 2 to 4 entries already, and the rest is the get output's rotation and a 2-entry atomic FIFO of whole flits, which do not scale with a count. |
 | 4,096 nodes at the top level | The testbench has two nodes, so no test runs traffic among three or more. `nodes_4095_2730` and `nodes_0_4095` renumber the two nodes through `NODE_ID`, the tests that build headers or check node fields by hand run a second time with `+NODE0=4095 +NODE1=2730`, and every other test runs on nodes 0 and 1 (doc/verification.rst). The specification gives no rule for a packet to a number that no node has, so the switch model drops it and `nodes_absent` expects `TIMEOUT`. It gives none either for a packet whose destination differs from the receiver's `NODE_ID`. The engine does not compare a packet's destination node with `NODE_ID` and takes such a packet as its own, which was seen when the requests of `release_unsupported` were addressed to node 1 on a node numbered 4095. Apart from the stale replies that `first_cycle` and `first_cycle_get` place on a node's ingress in its first cycle after reset, no regression test sends one. |
 | Counter saturation | A counter saturates at 0xffffffff only after 2^32 events, which no test reaches, so the line is excluded from coverage with that reason (dv/cover/exclusions.txt). |
@@ -238,6 +239,7 @@ limit of the documents or of coverage, or a weakness of the design.
 | Bounded proofs | In `make formal` the get tracker proof (4 tags) is bounded at 16 cycles and the hazard table proof (4 entries) at 10 cycles, because pdr did not close them within 5 minutes or closed them only on some builds. The completer retire proof runs at 2 slots. The network and translation proofs are on sub-units (`cw_net_vc_arb`, `cw_net_credit_ret`, `cw_tlb_inv`), not the whole unit. |
 | Mutants | The table holds 30 rows, 16 in control logic, after the rows whose lines are gone were replaced by later draws (dv/mutants/README.md). In the timed `make ci` run, 22 rows are killed (row 43 by its added test `get_sizes`), 6 are proved equivalent (rows 11, 13, 16, 21, 36 and 37) and rows 9 and 42 are waived. Row 9 sets the egress tail bit in reset, while `m_net_valid` is low and no receiver reads it. Row 42 changes the reset value of the response lane's open-packet flag, which is read only for a beat before the first head after reset, and the network port keeps no such beat. The equivalence proofs cut every register into a port pair, except that the registers kept sequential in rows 11 and 21 start from zero on both sides, so those proofs cover runs from that state only. Every boxed submodule is derived at the parameters of its instance before it is boxed, and a box port of another width than its instance fails the row. `make mutants-control`, outside `make ci`, shows that the proof scripts refute three faults of killed rows. |
 | Mutant equivalence prover | The specification names eqy or mcy for the proof of an equivalent mutant. The installed eqy drops the backslash from the name of a derived black box when it reads its id files back and stops with `No matched IDs for module`, so `MUTANTS_PROVER=eqy` fails the six equivalent rows. `make mutants` proves them instead with a Yosys miter and ABC's `dprove` (`scripts/mutant_equiv.sh`, dv/mutants/README.md). |
+| CI time | `make ci` took 42.4 minutes on 2 cores of a machine that ran layouts on all its cores, and 35.8 minutes in an earlier run beside layouts on a 6-core machine, against the half hour that the specification aims at. Most of it is `make test` (24.2 minutes) and `make mutants` (17.1 minutes). No run on an idle 2-core machine was timed. |
 
 ## Build and test
 
@@ -279,19 +281,20 @@ random traffic, and it draws the same traffic in both builds (doc/verification.r
 Coverage).
 
 `bash .ci/run`, which runs `make ci`, was timed on a clean clone with an empty HOME, held to 2
-cores with `taskset -c 4,5`, while layouts used the other cores of the 6-core machine. It passed in
-35.8 minutes, against the 60 minutes required on a 2-core machine. The run was made before the last
-changes to the documents. Its 204 two-node runs gave 6 failures, all listed below, and the 7 runs of
-`make tb-param-test` passed. The `[ci]` lines of its log give the stages:
+cores with `taskset`, while layouts ran with eight threads on the same 8-core machine. It passed in
+42.4 minutes, over the half hour that the specification aims at (Known issues, CI time). The run
+was made on the RTL and testbench of the release, before the last changes to the documents. Its
+204 two-node runs gave 6 failures, all listed below, and the 7 runs of `make tb-param-test` passed.
+The `[ci]` lines of its log give the stages:
 
 | Stage | Minutes |
 | --- | --- |
 | `make lint` | 0.2 |
-| `make elab` | 0.2 |
-| `make test`, with the coverage builds, the renumbered runs and `make tb-param-test` | 20.1 |
+| `make elab` | 0.1 |
+| `make test`, with the coverage builds, the renumbered runs and `make tb-param-test` | 24.2 |
 | `make coverage` | 0.1 |
-| `make formal` | 0.5 |
-| `make mutants`, 30 rows | 14.8 |
+| `make formal` | 0.6 |
+| `make mutants`, 30 rows | 17.1 |
 
 
 The flow uses Verilator 5.052, slang, Yosys with read_slang and its ABC (`yosys-abc`), SymbiYosys
