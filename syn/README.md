@@ -359,8 +359,8 @@ In the second run the tree reaches the launching register at 169 ps at the fast 
 register and the output buffer add 61 ps, so the data leaves 20 ps before the 250 ps virtual edge.
 Hold repair did not see the path, because it works on clock delays estimated before detailed
 routing. The latest register of the tree was reached at 437 ps at clock tree synthesis and at
-322 ps in the final layout (`report_clock_skew` in `4_cts_final.rpt` and `6_finish.rpt`), so every
-launch was estimated late and every output looked safe. After clock tree synthesis the repair
+322 ps in the final layout (`report_clock_skew` in `4_cts_final.rpt` and `6_finish.rpt`), so the
+launches were estimated late and the output paths looked safe. After clock tree synthesis the repair
 inserted 4,774 hold buffers, and after global routing it found no violation. A
 latency near the tree's delay at the fast corner would meet output hold but would move the
 problem to the inputs, where an earlier run with 150 ps stopped at clock tree synthesis with
