@@ -1452,9 +1452,9 @@ Targets and their measurement
 -----------------------------
 
 The targets of the doorbell latency, the far-side latencies, the command rate, the 4 KB put
-bandwidth and the egress arbiter wait are the customer specification's figures. The origin-side latencies of
-gets and atomics and the 4 KB get bandwidth are added here with the limits of their put-side
-counterparts. The testbench measures each in clock cycles.
+bandwidth and the egress arbiter wait are the customer specification's figures. The origin-side
+latencies of gets and atomics and the 4 KB get bandwidth are added here with the limits of their
+put-side counterparts. The testbench measures each in clock cycles.
 
 .. list-table::
    :header-rows: 1

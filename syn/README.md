@@ -110,8 +110,8 @@ Every array over 4,096 bits is a `cw_ram_1r1w` instance. No `cw_ram_1rw` is inst
 | Open MSI writes | `u_ntf.u_out.u_msi_info` | 512 x 54 | 4 `fakeregfile_128x64` |
 
 In the netlist of the full run above each of these instances has exactly the macros in the table,
-71 in all (counted by instance path in `1_2_yosys.v`). The earlier full run left no register array over 4,096 bits in flops, and its largest
-array in flops was the get tracker's timeout age (`u_gtrk.u_scan.age_reg`, 256 x 16), at exactly
+71 in all (counted by instance path in `1_2_yosys.v`). The earlier full run left no register array
+over 4,096 bits in flops, and its largest array in flops was the get tracker's timeout age (`u_gtrk.u_scan.age_reg`, 256 x 16), at exactly
 4,096 bits. That was not checked again in the netlist of release 1.0, whose flops carry no names.
 
 The landing buffer grew from 64 x 256 to 128 x 256 after the unit runs, so the `cw_rsp` row of the
@@ -294,11 +294,10 @@ command that took a minute or more.
 Every unit was laid out on the RTL of commit f04fe51, which is the RTL of release 1.0 (no file
 under `rtl/` has changed since), with `config.mk` of commit 0885566, which is that of the release.
 `cw_db`, `cw_cmdq` and `cw_axm` ran with `config.mk` of commit 1c0d48b, which differs from it only
-in the port latency of `cw_net`.
-The figures are printed by `make pnr-summary` from the run of `make pnr CW_UNIT=<unit>`. `cw_db`,
-`cw_cmdq` and `cw_axm` ran on one core each, `cw_gtrk` on two, and `cw_net` and `cw_tlb` on four.
-The other units ran to global routing on two to eight cores, were held there so that one large unit routed
-at a time, and were continued from their global routing result (`PNR_RESUME=1`) on eight cores.
+in the port latency of `cw_net`. The figures are printed by `make pnr-summary` from the run of
+`make pnr CW_UNIT=<unit>`. `cw_db`, `cw_cmdq` and `cw_axm` ran on one core each, `cw_gtrk` on two,
+and `cw_net` and `cw_tlb` on four. The other units ran to global routing on two to eight cores,
+were held there so that one large unit routed at a time, and were continued from their global routing result (`PNR_RESUME=1`) on eight cores.
 The minutes are the sum of the stage times in `stages.txt`, without the time a run was held at the
 start of detailed routing (30.7 minutes in `cw_tlb` and 5.0 in `cw_rsp`). For `cw_db`, `cw_cmdq`,
 `cw_axm` and `cw_gtrk` they are the whole run as `run.txt` gives it. Where the cores column has two
@@ -330,8 +329,7 @@ context match, had +12.3 ps on the same path. The worst setup path of `cw_tlb` r
 row register of its entry array to the `s_lk_ready[2]` output, and its worst path between
 registers has +539.4 ps. That of the reduced `cw_rsp` runs from the `cw_awaddr` input through the
 completer write gate to the `cw_awblock` output, with both port delays. The worst setup path of
-`cw_reg` runs from the `abort_rx` input to an error counter (`u_err.count_reg`).
-That of `cw_ntf` runs from `rst_n` to the `td_idle` output, also a path between two ports with both
+`cw_reg` runs from the `abort_rx` input to an error counter (`u_err.count_reg`). That of `cw_ntf` runs from `rst_n` to the `td_idle` output, also a path between two ports with both
 delays, and its worst path between registers has +618.4 ps. The worst setup paths of `cw_req`
 (from the `ctx_teardown` input to the `tag_take` output) and `cw_cmp` (from the `s_rres_fault` input
 to the `s_rres_ready` output) are port-to-port paths as well.
@@ -360,9 +358,8 @@ register and the output buffer add 61 ps, so the data leaves 20 ps before the 25
 Hold repair did not see the path, because it works on clock delays estimated before detailed
 routing. The latest register of the tree was reached at 437 ps at clock tree synthesis and at
 322 ps in the final layout (`report_clock_skew` in `4_cts_final.rpt` and `6_finish.rpt`), so the
-launches were estimated late and the output paths looked safe. After clock tree synthesis the repair
-inserted 4,774 hold buffers, and after global routing it found no violation. A
-latency near the tree's delay at the fast corner would meet output hold but would move the
+launches were estimated late and the output paths looked safe. After clock tree synthesis the
+repair inserted 4,774 hold buffers, and after global routing it found no violation. A latency near the tree's delay at the fast corner would meet output hold but would move the
 problem to the inputs, where an earlier run with 150 ps stopped at clock tree synthesis with
 RSZ-0060. A third run, with a lower latency or a larger hold margin for this unit, was not made.
 The miss is listed in the README's known issues.
@@ -372,8 +369,9 @@ The miss is listed in the README's known issues.
 Most of a run is detailed routing. The flow computes pin access before global routing, and
 detailed routing reuses those access points (`-no_pin_access`, below). The figures are wall-clock
 minutes from `stages.txt` and the router log of each run, and the memory is the peak of the
-detailed routing stage in its log. The four units that ran first are not in the table, because
-their stage logs were not kept. Their whole runs took the minutes of the table above.
+detailed routing stage in its log. `cw_db`, `cw_cmdq`, `cw_axm` and `cw_gtrk` are not in the
+table, because their stage logs were not kept. Their whole runs took the minutes of the table
+above.
 
 | Unit | Threads in detailed routing | Global routing | Detailed routing | Peak memory of detailed routing (GB) |
 | --- | --- | --- | --- | --- |
