@@ -32,6 +32,7 @@
 #define CW_REG_CNT_OVERFLOW       0x009cu /* notifications dropped on full rings */
 #define CW_REG_CNT_ACK_RX         0x00a0u /* ACKs received for this node's puts */
 #define CW_REG_CNT_NTF_ERR        0x00a4u /* notification entry and MSI writes answered with an error */
+#define CW_REG_CNT_RECV_FULL      0x00a8u /* sends refused for a full receive ring */
 
 /* First error capture, held until ERR_INFO is written with bit 31 set */
 #define CW_REG_ERR_INFO           0x00c0u /* [3:0] code, [11:4] context, [14:12] command, [15] remote, [31] valid */
@@ -52,6 +53,13 @@
 #define CW_CTX_RING_STATUS        0x18u /* RO/W1C [0] overflow, [1] write error */
 #define CW_CTX_IRQ_MOD            0x1cu /* RW  [15:0] count threshold, [31:16] holdoff in 256 cycles */
 #define CW_CTX_MSI_DATA           0x20u /* RW  MSI data */
+#define CW_CTX_RECV_BASE_LO       0x24u /* RW  receive ring base [31:7] */
+#define CW_CTX_RECV_BASE_HI       0x28u /* RW  receive ring base [47:32] */
+#define CW_CTX_RECV_SIZE          0x2cu /* RW  [3:0] log2 of the receive ring size in slots */
+#define CW_CTX_RECV_CTRL          0x30u /* RW  [0] enable */
+#define CW_CTX_RECV_WRITE         0x34u /* RO  [15:0] hardware write index */
+#define CW_CTX_RECV_READ          0x38u /* RW  [15:0] software read index */
+#define CW_CTX_RECV_STATUS        0x3cu /* RO/W1C [0] refused, [1] drained RO, [31:16] slots owed a record RO */
 
 /* Field values */
 #define CW_REG_ID_VALUE           0x43574d41u /* "CWMA" */
@@ -75,5 +83,11 @@
 #define CW_ERR_INFO_VALID         0x80000000u
 #define CW_RING_STATUS_OVERFLOW   0x00000001u
 #define CW_RING_STATUS_WRITE_ERR  0x00000002u
+#define CW_RECV_CTRL_ENABLE       0x00000001u
+#define CW_RECV_STATUS_REFUSED    0x00000001u
+#define CW_RECV_STATUS_DRAINED    0x00000002u
+#define CW_RECV_STATUS_COUNT_SHIFT 16
+#define CW_RECV_SLOT_BYTES        128u
+#define CW_RECV_RECORD_OFFSET     64u
 
 #endif

@@ -10,5 +10,6 @@
 -f rtl/rsp/rsp.f
 -f rtl/axm/axm.f
 -f rtl/tlb/tlb.f
+-f rtl/rcv/rcv.f
 -f rtl/ntf/ntf.f
 rtl/top/cw_rma.v

@@ -8,6 +8,7 @@ module cw_cmdq #(
     s_reserve,
     s_release,
     s_space,
+    s_space_send,
     s_cmd_valid,
     s_cmd_data,
     m_cmd_valid,
@@ -21,9 +22,10 @@ module cw_cmdq #(
   input wire rst_n;
 
   // Slot reservation and push
-  input wire s_reserve;
-  input wire s_release;
+  input wire [2:0] s_reserve;
+  input wire [2:0] s_release;
   output wire s_space;
+  output wire s_space_send;
   input wire s_cmd_valid;
   input wire [CW_CQ_W-1:0] s_cmd_data;
 
@@ -45,6 +47,7 @@ module cw_cmdq #(
   wire             pop = m_cmd_valid && m_cmd_ready;
 
   assign s_space = space_reg;
+  assign s_space_send = 1'b0;
 
   // Store commands
   // A command that finds the queue empty goes straight to the output slots. The reservations
@@ -73,12 +76,7 @@ module cw_cmdq #(
   // Count reservations and entries
   always @* begin
     used_next = used_reg;
-    if (s_reserve) begin
-      used_next = used_next + 1'b1;
-    end
-    if (s_release) begin
-      used_next = used_next - 1'b1;
-    end
+    used_next = used_next + s_reserve - s_release;
     if (pop) begin
       used_next = used_next - 1'b1;
     end

@@ -119,6 +119,16 @@ module cw_cmp (
     m_ntf_ctx,
     m_ntf_irq,
     m_ntf_entry,
+    m_ntf_rec,
+    m_ntf_rec_addr,
+    m_slot_valid,
+    m_slot_ready,
+    m_slot_ctx,
+    s_ans_valid,
+    s_ans_code,
+    s_ans_addr,
+    s_ans_slot,
+    s_ans_phase,
     m_mw_valid,
     m_mw_ready,
     m_mw_addr,
@@ -132,6 +142,18 @@ module cw_cmp (
 );
 
   `include "cw_rma_defs.vh"
+
+  // Receive slots and records (interface placeholder)
+  output wire m_ntf_rec;
+  output wire [CW_ADDR_W-1:0] m_ntf_rec_addr;
+  output wire m_slot_valid;
+  input wire m_slot_ready;
+  output wire [CW_CTX_W-1:0] m_slot_ctx;
+  input wire s_ans_valid;
+  input wire [CW_ERR_W-1:0] s_ans_code;
+  input wire [CW_ADDR_W-1:0] s_ans_addr;
+  input wire [CW_NE_SLOT_W-1:0] s_ans_slot;
+  input wire s_ans_phase;
 
   input wire clk;
   input wire rst_n;
@@ -746,5 +768,10 @@ module cw_cmp (
       .nack_rx_cmd     (nack_rx_cmd),
       .nack_rx_addr    (nack_rx_addr)
   );
+
+  assign m_ntf_rec = 1'b0;
+  assign m_ntf_rec_addr = {CW_ADDR_W{1'b0}};
+  assign m_slot_valid = 1'b0;
+  assign m_slot_ctx = {CW_CTX_W{1'b0}};
 
 endmodule

@@ -39,6 +39,7 @@ module cw_db #(
     ctx_priv,
     ctx_teardown,
     cmdq_space,
+    cmdq_space_send,
     cmdq_reserve,
     cmdq_release,
     m_cmd_valid,
@@ -93,8 +94,9 @@ module cw_db #(
 
   // Command queue reservation and push
   input wire cmdq_space;
-  output wire cmdq_reserve;
-  output wire cmdq_release;
+  input wire cmdq_space_send;
+  output wire [2:0] cmdq_reserve;
+  output wire [2:0] cmdq_release;
   output wire m_cmd_valid;
   output wire [CW_CQ_W-1:0] m_cmd_data;
 
@@ -114,7 +116,7 @@ module cw_db #(
   localparam integer DATA_W = CW_CQ_NTF_EN_LSB;
 
   // Address bits [42:6] map one to one onto the upper queue entry fields.
-  localparam integer FIELD_W = CW_CQ_W - CW_CQ_NTF_EN_LSB;
+  localparam integer FIELD_W = CW_CQ_KIND_LSB - CW_CQ_NTF_EN_LSB;
   localparam integer FIELD_LSB = CW_DB_NTF_EN_LSB;
   localparam integer AW_ENTRY_W = DB_ID_W + CW_AXI_LEN_W + 1 + FIELD_W;
   localparam integer B_ENTRY_W = DB_ID_W + CW_AXI_RESP_W;
@@ -134,7 +136,7 @@ module cw_db #(
                       (s_db_awaddr[CW_DB_RSVD_LSB+:CW_DB_RSVD_W] == {CW_DB_RSVD_W{1'b0}});
   wire aw_mgmt_ok = !s_db_awaddr[CW_DB_MGMT_BIT] || (aw_cmd == CW_CMD_IMM_PUT) ||
                     (aw_cmd == CW_CMD_GET);
-  wire aw_cmd_ok = (aw_cmd != CW_CMD_RSVD) && aw_mgmt_ok;
+  wire aw_cmd_ok = (aw_cmd != CW_CMD_SEND) && aw_mgmt_ok;
 
   reg live_reg;
   wire aw_fifo_ready;
@@ -177,11 +179,10 @@ module cw_db #(
   // Push a teardown marker after queued doorbells
   wire mark_issue = td_mark_valid && live_reg && cmdq_space && !head_valid && !check_valid_reg;
   wire [CW_CQ_W-1:0] mark_entry = {
-    {(CW_CQ_W - CW_CQ_DST_CTX_LSB) {1'b0}},
+    CW_CQ_KIND_MARKER,
+    {(CW_CQ_KIND_LSB - CW_CQ_DST_CTX_LSB) {1'b0}},
     td_mark_ctx,
-    {(CW_CQ_SRC_CTX_LSB - CW_CQ_BYPASS_BIT) {1'b0}},
-    CW_CMD_RSVD,
-    {CW_CQ_CMD_LSB{1'b0}}
+    {CW_CQ_SRC_CTX_LSB{1'b0}}
   };
 
   // Register the outcome
@@ -217,8 +218,8 @@ module cw_db #(
 
   assign s_db_awready = live_reg && cmdq_space && aw_fifo_ready && !td_mark_valid;
   assign s_db_wready = head_valid && (credit_reg != {CREDIT_W{1'b0}});
-  assign cmdq_reserve = aw_hs || mark_issue;
-  assign cmdq_release = refuse_reg;
+  assign cmdq_reserve = {2'b00, aw_hs || mark_issue};
+  assign cmdq_release = {2'b00, refuse_reg};
   assign reject = refuse_reg;
   assign m_cmd_valid = cmd_valid_reg;
   assign m_cmd_data = cmd_data_reg;
@@ -312,7 +313,7 @@ module cw_db #(
     if (mark_issue) begin
       cmd_data_reg <= mark_entry;
     end else if (check_valid_reg) begin
-      cmd_data_reg <= {check_fields_reg, check_data_reg};
+      cmd_data_reg <= {CW_CQ_KIND_CMD, check_fields_reg, check_data_reg};
     end
     if (check_valid_reg) begin
       resp_id_reg   <= check_id_reg;

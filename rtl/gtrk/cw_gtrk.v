@@ -14,6 +14,7 @@ module cw_gtrk (
     alloc_peer_ctx,
     alloc_addr,
     alloc_len,
+    alloc_msg,
     alloc_irq,
     alloc_ntf_en,
     alloc_bypass,
@@ -54,6 +55,8 @@ module cw_gtrk (
 );
 
   `include "cw_rma_defs.vh"
+
+  input wire [CW_WORD_W-1:0] alloc_msg;
 
   input wire clk;
   input wire rst_n;
@@ -812,5 +815,6 @@ module cw_gtrk (
   end
 
   assign td_tags_clear = td_clear_reg && (td_ctx_reg == td_ctx) && !td_alloc_hit;
+
 
 endmodule

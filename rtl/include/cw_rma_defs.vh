@@ -37,7 +37,7 @@ localparam [2:0] CW_CMD_NTF_PUT = 3'd3;
 localparam [2:0] CW_CMD_FADD = 3'd4;
 localparam [2:0] CW_CMD_SWAP = 3'd5;
 localparam [2:0] CW_CMD_CAS = 3'd6;
-localparam [2:0] CW_CMD_RSVD = 3'd7;
+localparam [2:0] CW_CMD_SEND = 3'd7;
 
 // Notification enable bits
 localparam integer CW_NTF_EN_CMP = 0;
@@ -90,7 +90,21 @@ localparam integer CW_CQ_MGMT_BIT = 136;
 localparam integer CW_CQ_SRC_CTX_LSB = 137;
 localparam integer CW_CQ_DST_CTX_LSB = 145;
 localparam integer CW_CQ_DST_NODE_LSB = 153;
-localparam integer CW_CQ_W = 165;
+localparam integer CW_CQ_KIND_LSB = 165;
+localparam integer CW_CQ_KIND_W = 2;
+localparam integer CW_CQ_W = 167;
+
+// Command queue entry kinds. A send takes one command entry and three send-data entries.
+localparam [1:0] CW_CQ_KIND_CMD = 2'd0;
+localparam [1:0] CW_CQ_KIND_SEND_DATA = 2'd1;
+localparam [1:0] CW_CQ_KIND_MARKER = 2'd2;
+localparam integer CW_SEND_ENTRIES = 4;
+
+// Send doorbell, one 64-byte store of two 32-byte beats
+localparam [7:0] CW_DB_SEND_AWLEN = 8'd1;
+localparam [31:0] CW_DB_SEND_WSTRB = 32'hffff_ffff;
+localparam integer CW_SEND_BYTES = 64;
+localparam integer CW_SEND_W = 8 * CW_SEND_BYTES;
 
 // Packet types, bit 3 is the virtual channel
 localparam [3:0] CW_PKT_PUT = 4'h0;
@@ -98,6 +112,7 @@ localparam [3:0] CW_PKT_IMM_PUT = 4'h1;
 localparam [3:0] CW_PKT_NTF_PUT = 4'h2;
 localparam [3:0] CW_PKT_GET_REQ = 4'h3;
 localparam [3:0] CW_PKT_AMO_REQ = 4'h4;
+localparam [3:0] CW_PKT_SEND = 4'h5;
 localparam [3:0] CW_PKT_GET_RSP = 4'h8;
 localparam [3:0] CW_PKT_AMO_RSP = 4'h9;
 localparam [3:0] CW_PKT_NACK = 4'ha;
@@ -143,6 +158,8 @@ localparam integer CW_NE_PEER_CTX_LSB = 84;
 localparam integer CW_NE_CMD_LSB = 92;
 localparam integer CW_NE_KIND_LSB = 95;
 localparam integer CW_NE_LEN_LSB = 97;
+localparam integer CW_NE_SLOT_LSB = 110;
+localparam integer CW_NE_SLOT_W = 16;
 localparam integer CW_NE_PHASE_BIT = 127;
 localparam integer CW_NE_W = 128;
 localparam [1:0] CW_NE_KIND_REQ = 2'd0;
@@ -165,6 +182,8 @@ localparam [3:0] CW_ERR_MGMT_DENIED = 4'ha;
 localparam [3:0] CW_ERR_NODE_DISABLED = 4'hb;
 localparam [3:0] CW_ERR_UNSUPPORTED = 4'hc;
 localparam [3:0] CW_ERR_NTF_WRITE = 4'hd;
+localparam [3:0] CW_ERR_RECV_FULL = 4'he;
+localparam [3:0] CW_ERR_RECV_DISABLED = 4'hf;
 
 // AXI
 localparam integer CW_AXI_ID_W = 7;
@@ -351,6 +370,25 @@ localparam [2:0] CW_ROP_RING_READ = 3'd4;
 localparam [2:0] CW_ROP_RING_STATUS = 3'd5;
 localparam [2:0] CW_ROP_IRQ_MOD = 3'd6;
 localparam [2:0] CW_ROP_MSI_DATA = 3'd7;
+
+// Receive rings: 128-byte slots, message at +0, record at +64
+localparam integer CW_RECV_SLOT_LOG2 = 7;
+localparam integer CW_RECV_REC_OFS = 64;
+localparam integer CW_RECV_BASE_LSB = 7;
+localparam integer CW_RECV_IDX_W = 16;
+localparam integer CW_RECV_LOG_W = 4;
+localparam integer CW_RECV_MAX_LOG = 15;
+localparam integer CW_RECV_COUNT_W = 16;
+
+// Receive-ring register operations, indexed by (per-context offset - 0x24) / 4
+localparam integer CW_RCVOP_INDEX_W = 3;
+localparam [2:0] CW_RCVOP_BASE_LO = 3'd0;
+localparam [2:0] CW_RCVOP_BASE_HI = 3'd1;
+localparam [2:0] CW_RCVOP_SIZE = 3'd2;
+localparam [2:0] CW_RCVOP_CTRL = 3'd3;
+localparam [2:0] CW_RCVOP_WRITE = 3'd4;
+localparam [2:0] CW_RCVOP_READ = 3'd5;
+localparam [2:0] CW_RCVOP_STATUS = 3'd6;
 
 // Register file access
 localparam integer CW_REG_ADDR_W = 16;

@@ -70,7 +70,7 @@ module cw_net_req_demux (
 
   always @(*) begin
     case (packet_type)
-      CW_PKT_PUT, CW_PKT_IMM_PUT, CW_PKT_NTF_PUT: head_route = ROUTE_CMP;
+      CW_PKT_PUT, CW_PKT_IMM_PUT, CW_PKT_NTF_PUT, CW_PKT_SEND: head_route = ROUTE_CMP;
       CW_PKT_GET_REQ, CW_PKT_AMO_REQ: head_route = ROUTE_RSP;
       default: head_route = ROUTE_UNKNOWN;
     endcase

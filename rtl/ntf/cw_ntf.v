@@ -8,6 +8,10 @@ module cw_ntf (
     s_ntf_ctx,
     s_ntf_irq,
     s_ntf_entry,
+    s_cmp_rec,
+    s_cmp_rec_addr,
+    m_recb_valid,
+    m_recb_ctx,
     s_rop_valid,
     s_rop_ready,
     s_rop_write,
@@ -41,6 +45,12 @@ module cw_ntf (
 );
 
   `include "cw_rma_defs.vh"
+
+  // Receive records of the completer source (interface placeholder)
+  input wire s_cmp_rec;
+  input wire [CW_ADDR_W-1:0] s_cmp_rec_addr;
+  output wire m_recb_valid;
+  output wire [CW_CTX_W-1:0] m_recb_ctx;
 
   input wire clk;
   input wire rst_n;
@@ -269,5 +279,8 @@ module cw_ntf (
   assign write_err_ctx = fail_ctx;
   assign write_err_cmd = fail_cmd;
   assign write_err_addr = fail_addr;
+
+  assign m_recb_valid = 1'b0;
+  assign m_recb_ctx = {CW_CTX_W{1'b0}};
 
 endmodule

@@ -70,6 +70,17 @@ module cw_reg (
     m_rop_wstrb,
     s_rop_valid,
     s_rop_rdata,
+    m_rcvop_valid,
+    m_rcvop_ready,
+    m_rcvop_write,
+    m_rcvop_ctx,
+    m_rcvop_index,
+    m_rcvop_wdata,
+    m_rcvop_wstrb,
+    s_rcvop_valid,
+    s_rcvop_rdata,
+    recv_full,
+    td_begin,
     overflow,
     ntf_err_valid,
     ntf_err_ctx,
@@ -101,6 +112,19 @@ module cw_reg (
 );
 
   `include "cw_rma_defs.vh"
+
+  // Receive-ring register operations (interface placeholder)
+  output wire m_rcvop_valid;
+  input wire m_rcvop_ready;
+  output wire m_rcvop_write;
+  output wire [CW_CTX_W-1:0] m_rcvop_ctx;
+  output wire [CW_RCVOP_INDEX_W-1:0] m_rcvop_index;
+  output wire [CW_REG_DATA_W-1:0] m_rcvop_wdata;
+  output wire [CW_REG_STRB_W-1:0] m_rcvop_wstrb;
+  input wire s_rcvop_valid;
+  input wire [CW_REG_DATA_W-1:0] s_rcvop_rdata;
+  input wire recv_full;
+  output wire td_begin;
 
   input wire clk;
   input wire rst_n;
@@ -835,5 +859,13 @@ module cw_reg (
       default:         rd_data = {CW_REG_DATA_W{1'b0}};
     endcase
   end
+
+  assign m_rcvop_valid = 1'b0;
+  assign m_rcvop_write = 1'b0;
+  assign m_rcvop_ctx = {CW_CTX_W{1'b0}};
+  assign m_rcvop_index = {CW_RCVOP_INDEX_W{1'b0}};
+  assign m_rcvop_wdata = {CW_REG_DATA_W{1'b0}};
+  assign m_rcvop_wstrb = {CW_REG_STRB_W{1'b0}};
+  assign td_begin = 1'b0;
 
 endmodule

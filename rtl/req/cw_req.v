@@ -35,6 +35,7 @@ module cw_req (
     tag_peer_ctx,
     tag_addr,
     tag_len,
+    tag_msg,
     tag_irq,
     tag_ntf_en,
     tag_sent_valid,
@@ -69,6 +70,8 @@ module cw_req (
 );
 
   `include "cw_rma_defs.vh"
+
+  output wire [CW_WORD_W-1:0] tag_msg;
 
   input wire clk;
   input wire rst_n;
@@ -513,5 +516,7 @@ module cw_req (
       .m_ntf_entry(m_ntf_entry),
       .marker_done(td_marker_done)
   );
+
+  assign tag_msg = {CW_WORD_W{1'b0}};
 
 endmodule

@@ -142,7 +142,7 @@ module cw_req_dec (
   wire is_word = (cmd == CW_CMD_FADD) || (cmd == CW_CMD_SWAP);
   wire is_cas = (cmd == CW_CMD_CAS);
   wire is_ntf = (cmd == CW_CMD_NTF_PUT);
-  wire is_mark = (cmd == CW_CMD_RSVD);
+  wire is_mark = (s_cmd_data[CW_CQ_KIND_LSB+:CW_CQ_KIND_W] == CW_CQ_KIND_MARKER);
   wire mgmt = s_cmd_data[CW_CQ_MGMT_BIT];
   wire aborted = ctx_teardown[src_ctx];
 

@@ -292,10 +292,11 @@ module cw_rma #(
   wire [               CW_INB_EPOCHS-1:0] cmp_inb_open;
   wire [               CW_INB_EPOCHS-1:0] rsp_inb_open;
 
-  // Doorbell to command queue
+  // Doorbell to command queue, reservations counted in entries
   wire                                    cmdq_space;
-  wire                                    cmdq_reserve;
-  wire                                    cmdq_release;
+  wire                                    cmdq_space_send;
+  wire [                               2:0] cmdq_reserve;
+  wire [                               2:0] cmdq_release;
   wire                                    db_cmd_valid;
   wire [                     CW_CQ_W-1:0] db_cmd_data;
   wire                                    db_reject;
@@ -426,6 +427,7 @@ module cw_rma #(
   wire [                    CW_CTX_W-1:0] tag_peer_ctx;
   wire [                   CW_ADDR_W-1:0] tag_addr;
   wire [                    CW_LEN_W-1:0] tag_len;
+  wire [                   CW_WORD_W-1:0] tag_msg;
   wire                                    tag_irq;
   wire                                    tag_bypass;
   wire [                 CW_NTF_EN_W-1:0] tag_ntf_en;
@@ -451,6 +453,31 @@ module cw_rma #(
   wire [                    CW_GEN_W-1:0] wdone_gen;
   wire [                    CW_LEN_W-1:0] wdone_bytes;
   wire [                    CW_ERR_W-1:0] wdone_err;
+
+  // Receive slots, record writes and receive-ring register operations
+  wire                                    slot_valid;
+  wire                                    slot_ready;
+  wire [                    CW_CTX_W-1:0] slot_ctx;
+  wire                                    ans_valid;
+  wire [                    CW_ERR_W-1:0] ans_code;
+  wire [                   CW_ADDR_W-1:0] ans_addr;
+  wire [                CW_NE_SLOT_W-1:0] ans_slot;
+  wire                                    ans_phase;
+  wire                                    ntf_cmp_rec;
+  wire [                   CW_ADDR_W-1:0] ntf_cmp_rec_addr;
+  wire                                    recb_valid;
+  wire [                    CW_CTX_W-1:0] recb_ctx;
+  wire                                    rcvop_valid;
+  wire                                    rcvop_ready;
+  wire                                    rcvop_write;
+  wire [                    CW_CTX_W-1:0] rcvop_ctx;
+  wire [            CW_RCVOP_INDEX_W-1:0] rcvop_index;
+  wire [               CW_REG_DATA_W-1:0] rcvop_wdata;
+  wire [               CW_REG_STRB_W-1:0] rcvop_wstrb;
+  wire                                    rcvop_done;
+  wire [               CW_REG_DATA_W-1:0] rcvop_rdata;
+  wire                                    td_start;
+  wire                                    recv_full;
 
   // Get tracker notifications
   wire                                    ntf_trk_valid;
@@ -518,6 +545,16 @@ module cw_rma #(
       .m_rop_wstrb    (rop_wstrb),
       .s_rop_valid    (rop_done),
       .s_rop_rdata    (rop_rdata),
+      .m_rcvop_valid  (rcvop_valid),
+      .m_rcvop_ready  (rcvop_ready),
+      .m_rcvop_write  (rcvop_write),
+      .m_rcvop_ctx    (rcvop_ctx),
+      .m_rcvop_index  (rcvop_index),
+      .m_rcvop_wdata  (rcvop_wdata),
+      .m_rcvop_wstrb  (rcvop_wstrb),
+      .s_rcvop_valid  (rcvop_done),
+      .s_rcvop_rdata  (rcvop_rdata),
+      .recv_full      (recv_full),
       .overflow       (ntf_overflow),
       .ntf_err_valid  (ntf_err_valid),
       .ntf_err_ctx    (ntf_err_ctx),
@@ -541,6 +578,7 @@ module cw_rma #(
       .td_mark_ctx    (td_mark_ctx),
       .td_marker_done (td_marker_done),
       .td_ctx         (td_ctx),
+      .td_begin       (td_start),
       .td_tags_clear  (td_tags_clear),
       .inb_epoch      (inb_epoch),
       .cmp_inb_open   (cmp_inb_open),
@@ -613,6 +651,7 @@ module cw_rma #(
       .ctx_priv     (ctx_priv),
       .ctx_teardown (ctx_teardown),
       .cmdq_space   (cmdq_space),
+      .cmdq_space_send(cmdq_space_send),
       .cmdq_reserve (cmdq_reserve),
       .cmdq_release (cmdq_release),
       .td_mark_valid(td_mark_valid),
@@ -630,6 +669,7 @@ module cw_rma #(
       .s_reserve  (cmdq_reserve),
       .s_release  (cmdq_release),
       .s_space    (cmdq_space),
+      .s_space_send(cmdq_space_send),
       .s_cmd_valid(db_cmd_valid),
       .s_cmd_data (db_cmd_data),
       .m_cmd_valid(cq_cmd_valid),
@@ -674,6 +714,7 @@ module cw_rma #(
       .tag_peer_ctx   (tag_peer_ctx),
       .tag_addr       (tag_addr),
       .tag_len        (tag_len),
+      .tag_msg        (tag_msg),
       .tag_irq        (tag_irq),
       .tag_bypass     (tag_bypass),
       .tag_ntf_en     (tag_ntf_en),
@@ -898,6 +939,16 @@ module cw_rma #(
       .m_ntf_ctx       (ntf_ctx[CW_NTF_SRC_CMP*CW_CTX_W+:CW_CTX_W]),
       .m_ntf_irq       (ntf_irq[CW_NTF_SRC_CMP]),
       .m_ntf_entry     (ntf_entry[CW_NTF_SRC_CMP*CW_NE_W+:CW_NE_W]),
+      .m_ntf_rec       (ntf_cmp_rec),
+      .m_ntf_rec_addr  (ntf_cmp_rec_addr),
+      .m_slot_valid    (slot_valid),
+      .m_slot_ready    (slot_ready),
+      .m_slot_ctx      (slot_ctx),
+      .s_ans_valid     (ans_valid),
+      .s_ans_code      (ans_code),
+      .s_ans_addr      (ans_addr),
+      .s_ans_slot      (ans_slot),
+      .s_ans_phase     (ans_phase),
       .m_mw_valid      (mw_valid),
       .m_mw_ready      (mw_ready),
       .m_mw_addr       (mw_addr),
@@ -945,6 +996,7 @@ module cw_rma #(
       .alloc_peer_ctx(tag_peer_ctx),
       .alloc_addr    (tag_addr),
       .alloc_len     (tag_len),
+      .alloc_msg     (tag_msg),
       .alloc_irq     (tag_irq),
       .alloc_ntf_en  (tag_ntf_en),
       .alloc_bypass  (tag_bypass),
@@ -1113,6 +1165,34 @@ module cw_rma #(
       .inv_done   (inv_done)
   );
 
+  // Receive unit
+  cw_rcv u_rcv (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_slot_valid (slot_valid),
+      .s_slot_ready (slot_ready),
+      .s_slot_ctx   (slot_ctx),
+      .m_ans_valid  (ans_valid),
+      .m_ans_code   (ans_code),
+      .m_ans_addr   (ans_addr),
+      .m_ans_slot   (ans_slot),
+      .m_ans_phase  (ans_phase),
+      .s_recb_valid (recb_valid),
+      .s_recb_ctx   (recb_ctx),
+      .s_rcvop_valid(rcvop_valid),
+      .s_rcvop_ready(rcvop_ready),
+      .s_rcvop_write(rcvop_write),
+      .s_rcvop_ctx  (rcvop_ctx),
+      .s_rcvop_index(rcvop_index),
+      .s_rcvop_wdata(rcvop_wdata),
+      .s_rcvop_wstrb(rcvop_wstrb),
+      .m_rcvop_valid(rcvop_done),
+      .m_rcvop_rdata(rcvop_rdata),
+      .td_start     (td_start),
+      .td_ctx       (td_ctx),
+      .recv_full    (recv_full)
+  );
+
   // Notification engine
   cw_ntf u_ntf (
       .clk            (clk),
@@ -1122,6 +1202,10 @@ module cw_rma #(
       .s_ntf_ctx      (ntf_ctx),
       .s_ntf_irq      (ntf_irq),
       .s_ntf_entry    (ntf_entry),
+      .s_cmp_rec      (ntf_cmp_rec),
+      .s_cmp_rec_addr (ntf_cmp_rec_addr),
+      .m_recb_valid   (recb_valid),
+      .m_recb_ctx     (recb_ctx),
       .s_rop_valid    (rop_valid),
       .s_rop_ready    (rop_ready),
       .s_rop_write    (rop_write),

@@ -1,0 +1,1 @@
+rtl/rcv/cw_rcv.v
