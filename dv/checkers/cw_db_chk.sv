@@ -232,13 +232,14 @@ module cw_db_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) td_mark_valid |-> !s_db_awready);
   a_mark_push :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mark_hs |=> m_cmd_valid && (cmd_code == CW_CMD_RSVD) && (cmd_src_ctx == $past(
+      mark_hs |=> m_cmd_valid && (m_cmd_data[CW_CQ_KIND_LSB+:CW_CQ_KIND_W] == CW_CQ_KIND_MARKER) &&
+      (cmd_src_ctx == $past(
       td_mark_ctx
-  )) && (m_cmd_data[CW_CQ_MGMT_BIT:0] == {3'b000, CW_CMD_RSVD, {CW_CQ_CMD_LSB{1'b0}}}) &&
-      (m_cmd_data[CW_CQ_W-1:CW_CQ_DST_CTX_LSB] == '0));
-  a_code7_marker :
+  )) && (m_cmd_data[CW_CQ_MGMT_BIT:0] == '0) &&
+      (m_cmd_data[CW_CQ_KIND_LSB-1:CW_CQ_DST_CTX_LSB] == '0));
+  a_marker_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_cmd_valid && (cmd_code == CW_CMD_RSVD) |-> $past(
+      m_cmd_valid && (m_cmd_data[CW_CQ_KIND_LSB+:CW_CQ_KIND_W] == CW_CQ_KIND_MARKER) |-> $past(
       mark_hs
   ));
 

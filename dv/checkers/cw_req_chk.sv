@@ -355,7 +355,7 @@ module cw_req_chk (
       markers_taken <= 0;
       markers_done  <= 0;
     end else begin
-      if (s_cmd_valid && s_cmd_ready && s_cmd_data[CW_CQ_CMD_LSB+:CW_CMD_W] == CW_CMD_RSVD)
+      if (s_cmd_valid && s_cmd_ready && s_cmd_data[CW_CQ_KIND_LSB+:CW_CQ_KIND_W] == CW_CQ_KIND_MARKER)
         markers_taken <= markers_taken + 1;
       if (td_marker_done) markers_done <= markers_done + 1;
     end

@@ -778,6 +778,10 @@ module cw_tb_top
   `include "cw_tb_rules_ntf.svh"
   `include "cw_tb_rules_misc.svh"
   `include "cw_tb_rules_reg.svh"
+  `include "cw_tb_send.svh"
+  `include "cw_tb_send_review.svh"
+  `include "cw_tb_send_perf.svh"
+  `include "cw_tb_send_faults.svh"
 
   initial begin
     model = new();

@@ -619,7 +619,7 @@ module cw_req_tb;
     command_t c;
     c.kind = KIND_MARK;
     c.entry = '0;
-    c.entry[CW_CQ_CMD_LSB+:3] = CW_CMD_RSVD;
+    c.entry[CW_CQ_KIND_LSB+:CW_CQ_KIND_W] = CW_CQ_KIND_MARKER;
     c.entry[CW_CQ_SRC_CTX_LSB+:8] = ctx;
     c.source = '0;
     c.physical = '0;

@@ -1,0 +1,1 @@
+// Send error, teardown and reset tests
