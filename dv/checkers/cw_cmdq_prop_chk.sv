@@ -9,6 +9,7 @@ module cw_cmdq_prop_chk #(
     s_reserve,
     s_release,
     s_space,
+    s_space_send,
     s_cmd_valid,
     s_cmd_data,
     m_cmd_valid,
@@ -20,6 +21,8 @@ module cw_cmdq_prop_chk #(
 
   localparam integer PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam integer WAIT_W = 3;
+  localparam integer SEND_ROOM = CW_SEND_ENTRIES - 1;
+  localparam [CNT_W:0] SEND_LIMIT = DEPTH[CNT_W:0] - SEND_ROOM[CNT_W:0];
 
   // Compare only the low bits in the proof. Every bit takes the same path through the queue,
   // and the proof harness numbers its pushes in these bits.
@@ -31,9 +34,10 @@ module cw_cmdq_prop_chk #(
 
   input wire clk;
   input wire rst_n;
-  input wire s_reserve;
-  input wire s_release;
+  input wire [2:0] s_reserve;
+  input wire [2:0] s_release;
   input wire s_space;
+  input wire s_space_send;
   input wire s_cmd_valid;
   input wire [CW_CQ_W-1:0] s_cmd_data;
   input wire m_cmd_valid;
@@ -92,8 +96,8 @@ module cw_cmdq_prop_chk #(
       end
       model_count_reg <= model_count_reg + {{(CNT_W - 1) {1'b0}}, s_cmd_valid} -
           {{(CNT_W - 1) {1'b0}}, pop};
-      model_reserved_reg <= model_reserved_reg + {{(CNT_W - 1) {1'b0}}, s_reserve} -
-          {{(CNT_W - 1) {1'b0}}, s_release} - {{(CNT_W - 1) {1'b0}}, s_cmd_valid};
+      model_reserved_reg <= model_reserved_reg + {{(CNT_W - 3) {1'b0}}, s_reserve} -
+          {{(CNT_W - 3) {1'b0}}, s_release} - {{(CNT_W - 1) {1'b0}}, s_cmd_valid};
       if (!model_empty && !m_cmd_valid && (wait_reg != {WAIT_W{1'b1}})) begin
         wait_reg <= wait_reg + 1'b1;
       end else begin
@@ -118,6 +122,11 @@ module cw_cmdq_prop_chk #(
   cmdq_space_open :
   assert property (@(posedge clk) !rst_n || !settled_reg || s_space ||
                    (model_used >= DEPTH[CNT_W:0]));
+  cmdq_space_send_full :
+  assert property (@(posedge clk) !rst_n || !s_space_send || (model_used <= SEND_LIMIT));
+  cmdq_space_send_open :
+  assert property (@(posedge clk) !rst_n || !settled_reg || s_space_send ||
+                   (model_used > SEND_LIMIT));
 `else
   // Check pops against the model
   cmdq_pop_nonempty :
@@ -134,6 +143,11 @@ module cw_cmdq_prop_chk #(
   cmdq_space_open :
   assert property (@(posedge clk) disable iff (!rst_n)
       settled_reg && model_used < DEPTH[CNT_W:0] |-> s_space);
+  cmdq_space_send_full :
+  assert property (@(posedge clk) disable iff (!rst_n) s_space_send |-> model_used <= SEND_LIMIT);
+  cmdq_space_send_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      settled_reg && model_used <= SEND_LIMIT |-> s_space_send);
 `endif
 
 endmodule
@@ -142,14 +156,15 @@ bind cw_cmdq cw_cmdq_prop_chk #(
     .DEPTH(DEPTH),
     .CNT_W(CNT_W)
 ) u_cw_cmdq_prop_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .s_reserve  (s_reserve),
-    .s_release  (s_release),
-    .s_space    (s_space),
-    .s_cmd_valid(s_cmd_valid),
-    .s_cmd_data (s_cmd_data),
-    .m_cmd_valid(m_cmd_valid),
-    .m_cmd_ready(m_cmd_ready),
-    .m_cmd_data (m_cmd_data)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .s_reserve   (s_reserve),
+    .s_release   (s_release),
+    .s_space     (s_space),
+    .s_space_send(s_space_send),
+    .s_cmd_valid (s_cmd_valid),
+    .s_cmd_data  (s_cmd_data),
+    .m_cmd_valid (m_cmd_valid),
+    .m_cmd_ready (m_cmd_ready),
+    .m_cmd_data  (m_cmd_data)
 );

@@ -17,29 +17,31 @@ module cw_cmdq_fv (
 
   input wire clk;
   input wire rst_n;
-  input wire s_reserve;
-  input wire s_release;
+  input wire [2:0] s_reserve;
+  input wire [2:0] s_release;
   input wire s_cmd_valid;
   input wire [CW_CQ_W-1:0] s_cmd_data;
   input wire m_cmd_ready;
 
   wire s_space;
+  wire s_space_send;
   wire m_cmd_valid;
   wire [CW_CQ_W-1:0] m_cmd_data;
 
   cw_cmdq #(
       .DEPTH(DEPTH)
   ) u_cmdq (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .s_reserve  (s_reserve),
-      .s_release  (s_release),
-      .s_space    (s_space),
-      .s_cmd_valid(s_cmd_valid),
-      .s_cmd_data (s_cmd_data),
-      .m_cmd_valid(m_cmd_valid),
-      .m_cmd_ready(m_cmd_ready),
-      .m_cmd_data (m_cmd_data)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .s_reserve   (s_reserve),
+      .s_release   (s_release),
+      .s_space     (s_space),
+      .s_space_send(s_space_send),
+      .s_cmd_valid (s_cmd_valid),
+      .s_cmd_data  (s_cmd_data),
+      .m_cmd_valid (m_cmd_valid),
+      .m_cmd_ready (m_cmd_ready),
+      .m_cmd_data  (m_cmd_data)
   );
 
   // Start in reset
@@ -64,19 +66,22 @@ module cw_cmdq_fv (
       reserved_reg <= 4'd0;
       seq_reg      <= {SEQ_W{1'b0}};
     end else begin
-      reserved_reg <= reserved_reg + {3'd0, s_reserve} - {3'd0, s_release} - {3'd0, s_cmd_valid};
+      reserved_reg <= reserved_reg + {1'b0, s_reserve} - {1'b0, s_release} - {3'd0, s_cmd_valid};
       if (s_cmd_valid) begin
         seq_reg <= seq_reg + 1'b1;
       end
     end
   end
 
-  // Reserve only with space, push and release only what was reserved
+  // Reserve one entry with space or three with send space, push and release only what was
+  // reserved
   always @* begin
     if (rst_n) begin
-      assume (!s_reserve || s_space);
+      assume ((s_reserve == 3'd0) || (s_reserve == 3'd1) || (s_reserve == 3'd3));
+      assume ((s_reserve != 3'd1) || s_space);
+      assume ((s_reserve != 3'd3) || s_space_send);
       assume (!s_cmd_valid || (reserved_reg != 4'd0));
-      assume (!s_release || (reserved_reg > {3'd0, s_cmd_valid}));
+      assume ({1'b0, s_release} + {3'd0, s_cmd_valid} <= reserved_reg);
     end
   end
 

@@ -35,6 +35,8 @@ module cw_cmdq #(
   output wire [CW_CQ_W-1:0] m_cmd_data;
 
   localparam integer CNT_W = $clog2(DEPTH + 1);
+  localparam integer SEND_ROOM = CW_SEND_ENTRIES - 1;
+  localparam [CNT_W-1:0] SEND_LIMIT = DEPTH[CNT_W-1:0] - SEND_ROOM[CNT_W-1:0];
 
   // Three output slots let a RAM read issue every cycle without looking at m_cmd_ready.
   localparam integer SLOTS = 3;
@@ -43,11 +45,12 @@ module cw_cmdq #(
   reg  [CNT_W-1:0] used_reg;
   reg  [CNT_W-1:0] used_next;
   reg              space_reg;
+  reg              space_send_reg;
 
   wire             pop = m_cmd_valid && m_cmd_ready;
 
   assign s_space = space_reg;
-  assign s_space_send = 1'b0;
+  assign s_space_send = space_send_reg;
 
   // Store commands
   // A command that finds the queue empty goes straight to the output slots. The reservations
@@ -76,7 +79,7 @@ module cw_cmdq #(
   // Count reservations and entries
   always @* begin
     used_next = used_reg;
-    used_next = used_next + s_reserve - s_release;
+    used_next = used_next + {{(CNT_W - 3) {1'b0}}, s_reserve} - {{(CNT_W - 3) {1'b0}}, s_release};
     if (pop) begin
       used_next = used_next - 1'b1;
     end
@@ -84,11 +87,13 @@ module cw_cmdq #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      used_reg  <= {CNT_W{1'b0}};
-      space_reg <= 1'b0;
+      used_reg       <= {CNT_W{1'b0}};
+      space_reg      <= 1'b0;
+      space_send_reg <= 1'b0;
     end else begin
-      used_reg  <= used_next;
-      space_reg <= (used_next < DEPTH[CNT_W-1:0]);
+      used_reg       <= used_next;
+      space_reg      <= (used_next < DEPTH[CNT_W-1:0]);
+      space_send_reg <= (used_next <= SEND_LIMIT);
     end
   end
 

@@ -114,6 +114,8 @@ module cw_db #(
   localparam integer B_COUNT_W = $clog2(B_DEPTH + 1);
   localparam integer CREDIT_W = $clog2(B_DEPTH + 1);
   localparam integer DATA_W = CW_CQ_NTF_EN_LSB;
+  localparam integer REST_W = CW_SEND_W - DATA_W;
+  localparam integer REST_LEFT_W = 2;
 
   // Address bits [42:6] map one to one onto the upper queue entry fields.
   localparam integer FIELD_W = CW_CQ_KIND_LSB - CW_CQ_NTF_EN_LSB;
@@ -123,28 +125,42 @@ module cw_db #(
 
   // Field group positions
   localparam integer SRC_CTX_LSB = CW_DB_SRC_CTX_LSB - FIELD_LSB;
+  localparam integer CMD_LSB = CW_DB_CMD_LSB - FIELD_LSB;
   localparam integer MGMT_BIT = CW_DB_MGMT_BIT - FIELD_LSB;
   localparam integer BYPASS_BIT = CW_DB_BYPASS_BIT - FIELD_LSB;
 
   localparam [CW_AXI_BURST_W-1:0] BURST_RSVD = 2'b11;
+  localparam [CW_AXI_SIZE_W-1:0] SEND_AWSIZE = 3'd5;
+
+  // Entries reserved at AW and for the rest of a send
+  localparam integer REST_ENTRIES = CW_SEND_ENTRIES - 1;
+  localparam [2:0] RESERVE_ONE = 3'd1;
+  localparam [2:0] RESERVE_REST = REST_ENTRIES[2:0];
+  localparam [2:0] RESERVE_SEND = CW_SEND_ENTRIES[2:0];
 
   // Check the address at AW
   wire [CW_CMD_W-1:0] aw_cmd = s_db_awaddr[CW_DB_CMD_LSB+:CW_CMD_W];
-  wire aw_format_ok = (s_db_awlen == {CW_AXI_LEN_W{1'b0}}) &&
+  wire aw_send = (aw_cmd == CW_CMD_SEND);
+  wire aw_rsvd_ok = (s_db_awaddr[CW_DB_RSVD_LSB+:CW_DB_RSVD_W] == {CW_DB_RSVD_W{1'b0}});
+  wire aw_single_ok = (s_db_awlen == {CW_AXI_LEN_W{1'b0}}) &&
                       (s_db_awsize == CW_DB_AWSIZE) &&
-                      (s_db_awburst != BURST_RSVD) &&
-                      (s_db_awaddr[CW_DB_RSVD_LSB+:CW_DB_RSVD_W] == {CW_DB_RSVD_W{1'b0}});
+                      (s_db_awburst != BURST_RSVD);
   wire aw_mgmt_ok = !s_db_awaddr[CW_DB_MGMT_BIT] || (aw_cmd == CW_CMD_IMM_PUT) ||
                     (aw_cmd == CW_CMD_GET);
-  wire aw_cmd_ok = (aw_cmd != CW_CMD_SEND) && aw_mgmt_ok;
+
+  // Take a send only as one plain 64-byte burst
+  wire aw_send_ok = (s_db_awlen == CW_DB_SEND_AWLEN) &&
+                    (s_db_awsize == SEND_AWSIZE) &&
+                    (s_db_awburst == CW_AXI_BURST_INCR) &&
+                    !s_db_awaddr[CW_DB_MGMT_BIT] &&
+                    !s_db_awaddr[CW_DB_BYPASS_BIT];
+  wire aw_ok = aw_rsvd_ok && (aw_send ? aw_send_ok : (aw_single_ok && aw_mgmt_ok));
 
   reg live_reg;
   wire aw_fifo_ready;
   wire [AW_COUNT_W-1:0] aw_count;
   wire aw_hs = s_db_awvalid && s_db_awready;
-  wire [AW_ENTRY_W-1:0] aw_entry = {
-    s_db_awid, s_db_awlen, aw_format_ok && aw_cmd_ok, s_db_awaddr[FIELD_LSB+:FIELD_W]
-  };
+  wire [AW_ENTRY_W-1:0] aw_entry = {s_db_awid, s_db_awlen, aw_ok, s_db_awaddr[FIELD_LSB+:FIELD_W]};
 
   // Addresses waiting for their data beats
   wire head_valid;
@@ -153,6 +169,12 @@ module cw_db #(
   wire [CW_AXI_LEN_W-1:0] head_len = head_entry[FIELD_W+1+:CW_AXI_LEN_W];
   wire head_ok = head_entry[FIELD_W];
   wire [FIELD_W-1:0] head_fields = head_entry[FIELD_W-1:0];
+  wire head_send = head_valid && head_ok && (head_fields[CMD_LSB+:CW_CMD_W] == CW_CMD_SEND);
+
+  // Reserve the rest of a send before its first beat
+  reg rest_reserved_reg;
+  wire rest_take = head_send && !rest_reserved_reg && cmdq_space_send;
+  wire rest_ready = !head_send || rest_reserved_reg || cmdq_space_send;
 
   // Beat position and response credits
   reg [CW_AXI_LEN_W-1:0] beat_reg;
@@ -162,22 +184,41 @@ module cw_db #(
   wire w_hs = s_db_wvalid && s_db_wready;
   wire w_last = (beat_reg == head_len);
   wire burst_done = w_hs && w_last;
-  wire w_beat_ok = (s_db_wstrb == CW_DB_WSTRB) && s_db_wlast;
+
+  // Hold the first beat of a send
+  reg [CW_BEAT_W-1:0] first_data_reg;
+  reg first_ok_reg;
+  wire w_beat_ok = s_db_wlast && (head_send ? (s_db_wstrb == CW_DB_SEND_WSTRB) && first_ok_reg :
+      (s_db_wstrb == CW_DB_WSTRB));
 
   // Check the context flags
   reg check_valid_reg;
   reg [DB_ID_W-1:0] check_id_reg;
   reg check_ok_reg;
+  reg check_send_reg;
   reg [FIELD_W-1:0] check_fields_reg;
-  reg [DATA_W-1:0] check_data_reg;
+  reg [CW_BEAT_W-1:0] check_data_reg;
 
   wire [CW_CTX_W-1:0] check_src = check_fields_reg[SRC_CTX_LSB+:CW_CTX_W];
   wire check_rights = check_fields_reg[MGMT_BIT] || check_fields_reg[BYPASS_BIT];
   wire check_accept = check_ok_reg && global_enable && ctx_enable[check_src] &&
                       !ctx_teardown[check_src] && (!check_rights || ctx_priv[check_src]);
+  wire [DATA_W-1:0] check_entry_data = check_send_reg ? first_data_reg[DATA_W-1:0] :
+      check_data_reg[DATA_W-1:0];
+
+  // Write the send data entries right behind entry 0
+  reg [REST_W-1:0] rest_data_reg;
+  reg [REST_LEFT_W-1:0] rest_left_reg;
+  wire rest_issue = (rest_left_reg != {REST_LEFT_W{1'b0}});
+
+  // The last beat of a burst waits until its queue write cannot fall among a send's entries. A
+  // send's last beat blocks the next one for three cycles, which still allows a send in four.
+  wire write_busy = (check_valid_reg && check_send_reg) ||
+                    (rest_left_reg > {{(REST_LEFT_W - 1) {1'b0}}, 1'b1});
 
   // Push a teardown marker after queued doorbells
-  wire mark_issue = td_mark_valid && live_reg && cmdq_space && !head_valid && !check_valid_reg;
+  wire mark_issue = td_mark_valid && live_reg && cmdq_space && !head_valid && !check_valid_reg &&
+      !rest_issue;
   wire [CW_CQ_W-1:0] mark_entry = {
     CW_CQ_KIND_MARKER,
     {(CW_CQ_KIND_LSB - CW_CQ_DST_CTX_LSB) {1'b0}},
@@ -188,7 +229,7 @@ module cw_db #(
   // Register the outcome
   reg cmd_valid_reg;
   reg [CW_CQ_W-1:0] cmd_data_reg;
-  reg refuse_reg;
+  reg [2:0] release_reg;
   reg resp_valid_reg;
   reg [DB_ID_W-1:0] resp_id_reg;
   reg [CW_AXI_RESP_W-1:0] resp_code_reg;
@@ -209,18 +250,21 @@ module cw_db #(
   wire ar_hs = s_db_arvalid && s_db_arready;
   wire r_hs = s_db_rvalid && s_db_rready;
 
-  // The window base, upper data lanes and AR attributes are not decoded, and the FIFO
-  // counts are not needed. The bound checker watches b_fifo_ready.
+  // The window base and AR attributes are not decoded, and the FIFO counts are not needed.
+  // The bound checker watches b_fifo_ready.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, s_db_awaddr[CW_ADDR_W-1:CW_DB_WINDOW_W], s_db_wdata[CW_BEAT_W-1:DATA_W],
-                     s_db_araddr, s_db_arsize, s_db_arburst, b_fifo_ready, aw_count, b_count};
+  wire unused_ok = &{1'b0, s_db_awaddr[CW_ADDR_W-1:CW_DB_WINDOW_W], s_db_araddr, s_db_arsize,
+                     s_db_arburst, b_fifo_ready, aw_count, b_count};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign s_db_awready = live_reg && cmdq_space && aw_fifo_ready && !td_mark_valid;
-  assign s_db_wready = head_valid && (credit_reg != {CREDIT_W{1'b0}});
-  assign cmdq_reserve = {2'b00, aw_hs || mark_issue};
-  assign cmdq_release = {2'b00, refuse_reg};
-  assign reject = refuse_reg;
+  // A cycle that reserves the rest of a send takes no AW, so that one cycle never reserves more
+  // than the queue's registered space flags promise.
+  assign s_db_awready = live_reg && cmdq_space && aw_fifo_ready && !td_mark_valid && !rest_take;
+  assign s_db_wready = head_valid && (credit_reg != {CREDIT_W{1'b0}}) && rest_ready &&
+      (!w_last || !write_busy);
+  assign cmdq_reserve = rest_take ? RESERVE_REST : ((aw_hs || mark_issue) ? RESERVE_ONE : 3'd0);
+  assign cmdq_release = release_reg;
+  assign reject = (release_reg != 3'd0);
   assign m_cmd_valid = cmd_valid_reg;
   assign m_cmd_data = cmd_data_reg;
   assign s_db_bid = b_entry[B_ENTRY_W-1:2];
@@ -278,23 +322,53 @@ module cw_db #(
   // Advance the write pipeline
   always @(posedge clk) begin
     if (!rst_n) begin
-      live_reg        <= 1'b0;
-      beat_reg        <= {CW_AXI_LEN_W{1'b0}};
-      credit_reg      <= B_DEPTH[CREDIT_W-1:0];
-      check_valid_reg <= 1'b0;
-      cmd_valid_reg   <= 1'b0;
-      refuse_reg      <= 1'b0;
-      resp_valid_reg  <= 1'b0;
+      live_reg          <= 1'b0;
+      beat_reg          <= {CW_AXI_LEN_W{1'b0}};
+      credit_reg        <= B_DEPTH[CREDIT_W-1:0];
+      check_valid_reg   <= 1'b0;
+      cmd_valid_reg     <= 1'b0;
+      release_reg       <= 3'd0;
+      resp_valid_reg    <= 1'b0;
+      rest_reserved_reg <= 1'b0;
+      rest_left_reg     <= {REST_LEFT_W{1'b0}};
     end else begin
       live_reg        <= 1'b1;
       credit_reg      <= credit_next;
       check_valid_reg <= burst_done;
-      cmd_valid_reg   <= (check_valid_reg && check_accept) || mark_issue;
-      refuse_reg      <= check_valid_reg && !check_accept;
+      cmd_valid_reg   <= (check_valid_reg && check_accept) || mark_issue || rest_issue;
       resp_valid_reg  <= check_valid_reg;
       if (w_hs) begin
         beat_reg <= w_last ? {CW_AXI_LEN_W{1'b0}} : beat_reg + 1'b1;
       end
+
+      // Return every entry a refused doorbell reserved
+      if (check_valid_reg && !check_accept) begin
+        release_reg <= check_send_reg ? RESERVE_SEND : RESERVE_ONE;
+      end else begin
+        release_reg <= 3'd0;
+      end
+
+      // Track the reservation of the head send
+      if (burst_done) begin
+        rest_reserved_reg <= 1'b0;
+      end else if (rest_take) begin
+        rest_reserved_reg <= 1'b1;
+      end
+
+      // Count the send data entries still to write
+      if (check_valid_reg && check_accept && check_send_reg) begin
+        rest_left_reg <= RESERVE_REST[REST_LEFT_W-1:0];
+      end else if (rest_issue) begin
+        rest_left_reg <= rest_left_reg - 1'b1;
+      end
+    end
+  end
+
+  // Capture the first beat
+  always @(posedge clk) begin
+    if (w_hs && !w_last) begin
+      first_data_reg <= s_db_wdata;
+      first_ok_reg   <= (s_db_wstrb == CW_DB_SEND_WSTRB) && !s_db_wlast;
     end
   end
 
@@ -303,21 +377,35 @@ module cw_db #(
     if (burst_done) begin
       check_id_reg     <= head_id;
       check_ok_reg     <= head_ok && w_beat_ok;
+      check_send_reg   <= head_send;
       check_fields_reg <= head_fields;
-      check_data_reg   <= s_db_wdata[DATA_W-1:0];
+      check_data_reg   <= s_db_wdata;
     end
   end
 
-  // Build the entry and response
+  // Build the entries and response
   always @(posedge clk) begin
     if (mark_issue) begin
       cmd_data_reg <= mark_entry;
+    end else if (rest_issue) begin
+      cmd_data_reg <= {
+        CW_CQ_KIND_SEND_DATA, cmd_data_reg[CW_CQ_KIND_LSB-1:DATA_W], rest_data_reg[DATA_W-1:0]
+      };
     end else if (check_valid_reg) begin
-      cmd_data_reg <= {CW_CQ_KIND_CMD, check_fields_reg, check_data_reg};
+      cmd_data_reg <= {CW_CQ_KIND_CMD, check_fields_reg, check_entry_data};
     end
     if (check_valid_reg) begin
       resp_id_reg   <= check_id_reg;
       resp_code_reg <= check_accept ? CW_AXI_RESP_OKAY : CW_AXI_RESP_SLVERR;
+    end
+  end
+
+  // Keep message bytes [63:16] of a send
+  always @(posedge clk) begin
+    if (check_valid_reg && check_send_reg) begin
+      rest_data_reg <= {check_data_reg, first_data_reg[CW_BEAT_W-1:DATA_W]};
+    end else if (rest_issue) begin
+      rest_data_reg <= rest_data_reg >> DATA_W;
     end
   end
 
