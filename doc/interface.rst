@@ -3,7 +3,8 @@ Conwy-RMA interface specification
 
 Conwy-RMA is a remote-memory-access engine for 256 user contexts and 4,096 nodes. A user process
 starts a put, get, immediate put, notification put or remote atomic with one 16-byte posted store
-into a doorbell page. The engine queues the command, reads the payload from host memory, carries it
+into a doorbell page, or sends a 64-byte message into another context's receive ring with one
+64-byte store. The engine queues the command, reads the payload from host memory, carries it
 in 64-byte flits through its network port to another node and writes the data and the notifications
 there. Its architecture follows "A resource optimized remote-memory-access architecture for
 low-latency communication" (Nüssle, Scherer, Brüning), Section 2, with the host interface replaced
@@ -19,10 +20,10 @@ reset, ``rst_n``.
 Release
 -------
 
-This specification describes release 1.0, whose ``VERSION`` register reads 0x00000100. The release
-carries every command of this specification between nodes: put, immediate put, notification put,
-get and the three atomics, with translation, notifications, interrupt moderation, teardown and
-remote management.
+This specification describes release 1.0 and the send and receive engine added to it. The
+``VERSION`` register reads 0x00000100. The engine carries every command of this specification
+between nodes: put, immediate put, notification put, get, the three atomics and send, with
+translation, notifications, receive rings, interrupt moderation, teardown and remote management.
 
 Ports
 -----
@@ -86,16 +87,18 @@ ports.
    * - ``s_db_awvalid`` / ``s_db_awready``
      - in / out
      - 1
-     - AWREADY is low while the 512-entry command queue, which every context shares, is full.
-       Commands still inside the decoder count as queued.
+     - AWREADY is low while no entry of the 512-entry command queue, which every context shares,
+       is free. A command takes one entry and a send four. Commands still inside the decoder count
+       as queued.
    * - ``s_db_wdata``, ``s_db_wstrb``, ``s_db_wlast``
      - in
      - 256, 32, 1
-     - Write data. The command data is ``WDATA[127:0]``.
+     - Write data. The command data is ``WDATA[127:0]``, and a send's message is both beats.
    * - ``s_db_wvalid`` / ``s_db_wready``
      - in / out
      - 1
-     - WREADY stays low until the beat's AW has been accepted.
+     - WREADY stays low until the beat's AW has been accepted. For a send it also stays low
+       until the queue has the send's other three entries free.
    * - ``s_db_bid``, ``s_db_bresp``
      - out
      - ``DB_ID_W``, 2
@@ -286,8 +289,8 @@ Link rules:
 Doorbells
 ---------
 
-A doorbell is a 16-byte posted store. The address carries routing and rights and the data carries
-the operands. Supervisory software maps each user a page whose upper bits fix the source context,
+A doorbell is a 16-byte posted store, or a 64-byte store for a send. The address carries routing
+and rights and the data carries the operands. Supervisory software maps each user a page whose upper bits fix the source context,
 destination node and context and the privileged bits, so a user can only issue what its pages allow.
 
 Address layout
@@ -346,7 +349,7 @@ Commands
    * - 6
      - Compare-and-swap, 32-bit
    * - 7
-     - Reserved
+     - Send (a 64-byte store, see `Send and receive`_)
 
 Acceptance checks
 ~~~~~~~~~~~~~~~~~
@@ -354,14 +357,19 @@ Acceptance checks
 The decoder answers SLVERR and queues nothing when any of these holds. Otherwise it answers OKAY
 and the command enters the queue. Each refusal increments ``CNT_DB_REJECT``.
 
-* ``AWLEN`` is not 0, ``AWSIZE`` is not 4 (16 bytes), or ``AWBURST`` is 3.
-* ``WSTRB`` is not exactly ``0x0000ffff``, or ``WLAST`` is clear.
+* A command 0 to 6 with ``AWLEN`` not 0, ``AWSIZE`` not 4 (16 bytes), or ``AWBURST`` 3.
+* A command 0 to 6 whose ``WSTRB`` is not exactly ``0x0000ffff``, or whose ``WLAST`` is clear.
+* A send (command 7) with ``AWLEN`` not 1, ``AWSIZE`` not 5 (32 bytes) or ``AWBURST`` not INCR,
+  a ``WSTRB`` other than ``0xffffffff`` on either beat, ``WLAST`` set on the first beat or clear on
+  the second.
 * Address bits [5:0] are not zero.
 * The global enable (``CTRL[0]``) is clear.
 * The source context is not enabled, or it is in teardown.
 * Management or translation bypass is set and the source context is not privileged.
 * Management is set and the command is neither an immediate put nor a get.
-* The command is 7.
+* Management or translation bypass is set on a send.
+
+The decoder takes every W beat of a burst, whatever its shape, before it answers B.
 
 Command data
 ~~~~~~~~~~~~
@@ -413,6 +421,9 @@ Bits not listed are ignored.
    * -
      - [111:64]
      - Target address, 4-byte aligned.
+   * - Send
+     - Both beats
+     - The 64-byte message. Byte *i* is ``WDATA[8(i mod 32)+7:8(i mod 32)]`` of beat i / 32.
 
 The requester checks the operands before it sends anything. A failure ends the command with an
 error at the origin (see `Errors`_).
@@ -461,6 +472,10 @@ Bit 3 of the type is the VC.
      - Atomic request
      - request
      - 1
+   * - 5
+     - Send
+     - request
+     - 2
    * - 8
      - Get response
      - response
@@ -530,7 +545,7 @@ command is the destination.
    * - [74:62]
      - Length
      - Put: bytes of payload. Get request: bytes requested. Get response: bytes in this packet.
-       Immediate put: 1 to 8. ACK and NACK: echo.
+       Immediate put: 1 to 8. Send: 64. ACK and NACK: echo.
    * - [122:75]
      - Destination address
      - Where the bytes are written. In a get request, the origin's local address (the responder
@@ -737,7 +752,7 @@ write at ring base + 16 x (write index mod size).
 
 The fields of an entry depend on its kind and command. The peer is the node and context at the
 other end of the operation, and the length is that of the command (8 for fetch-add and swap, 4 for
-compare-and-swap, 0 for a notification put).
+compare-and-swap, 0 for a notification put, 64 for a send).
 
 .. list-table:: Entry contents
    :header-rows: 1
@@ -752,7 +767,7 @@ compare-and-swap, 0 for a notification put).
      - Put: after the last payload beat has been read. Other commands: after the packet's tail has
        left.
      - Put: source address. Get: local destination address. Immediate put: destination address.
-       Notification put: the 64-bit value. Atomic: target address.
+       Notification put: the 64-bit value. Atomic: target address. Send: message bytes [7:0].
      - Notification put: the 8-bit value. Otherwise 0.
    * - Responder
      - Request's destination context, remote node
@@ -775,7 +790,7 @@ compare-and-swap, 0 for a notification put).
      - Source context, origin
      - When the failure is known, after every reserved write of the tag has its B.
      - The command's destination address (put and immediate put destination, get local
-       destination, atomic target). Zero for a notification put.
+       destination, atomic target). Zero for a notification put. Message bytes [7:0] for a send.
      - Error code
 
 Addresses in entries are the command's addresses as written in the doorbell, network logical or,
@@ -868,6 +883,157 @@ Because software polls the ring by phase, a failed entry would stop a polling co
 slot. When the MSI handler finds ``RING_STATUS[1]`` set, clear it, then read ``RING_WRITE`` and
 treat every slot from your read index up to that write index as written. Skip slots whose phase is
 not the expected one, and move ``RING_READ`` to the write index.
+
+Send and receive
+----------------
+
+A send carries a 64-byte message from a user process to a context at another node. The sender
+writes the message with one 64-byte store into its doorbell page, with command 7 in the address.
+The destination engine places the message in the next free slot of the destination context's
+receive ring, which the receiver's supervisory software has set up in host memory, and then writes
+a receive record into the same slot. The receiver polls its ring by the record's phase bit, as it
+polls a notification ring. A send needs no host read at the origin and no translation at either
+end.
+
+Send at the origin
+~~~~~~~~~~~~~~~~~~
+
+An accepted send takes four consecutive queue entries: the first holds the routing fields and
+message bytes [15:0], and the other three hold bytes [63:16]. The decoder writes the four entries in
+consecutive cycles, and no other entry comes between them. The requester takes a tag for the send,
+as for a put, and sends a SEND packet on the request VC: a header flit and one payload flit. The
+header leaves as soon as the first entry has been decoded. Sends leave in queue order with the
+other commands.
+
+The SEND header carries type 5, the destination and source nodes and contexts, the source
+context's incarnation, the interrupt bit and notification enables of the doorbell, command 7,
+length 64, the tag and its generation. Both addresses, the offset, the error code and the
+management, privileged and bypass bits are zero, and so is the header's second beat. The payload
+flit carries message bytes [31:0] in its first beat and [63:32] in its second, byte *i* in lane
+*i* mod 32.
+
+The tag is held until the ACK, a NACK, the timeout or a teardown, and the send then ends with
+exactly one of the following at the origin:
+
+.. list-table::
+   :header-rows: 1
+
+   * - End
+     - At the origin
+   * - ACK
+     - Nothing more. The tag is freed.
+   * - NACK
+     - One error entry with the NACK's code.
+   * - Timeout
+     - One error entry with ``TIMEOUT``. A later ACK or NACK is dropped and counted in
+       ``CNT_LATE_DROP``.
+   * - Teardown of the source context
+     - One error entry with ``ABORTED``, for a send still queued, waiting for a tag, or holding a
+       busy tag. A queued send sends nothing.
+
+The requester notification of a send, if enabled, is written after the packet's tail has left. Its
+data field, and that of a send's error entry, is message bytes [7:0], which software can use to
+find the send to repeat. Both entries have command 7, length 64 and the destination node and
+context as peer. ``ERR_ADDR`` captures zero for a send. The responder and completer notification
+enables of a send are ignored.
+
+Receive rings
+~~~~~~~~~~~~~
+
+A context's receive ring holds 2^n slots of 128 bytes (n from 0 to 15, ``RECV_SIZE``) at a
+physical, 128-byte aligned base (``RECV_BASE``). Slot *k* starts at base + 128 *k*. Its bytes
+[63:0] hold the message and bytes [79:64] hold the receive record. Bytes [127:80] are never
+written.
+
+The engine keeps a 16-bit write index (``RECV_WRITE``) and software a 16-bit read index
+(``RECV_READ``), both modulo 2^16. A send is given slot write index mod 2^n, and the write index
+then advances. The ring is full when write index - read index (mod 2^16) equals 2^n. Software
+returns slots by writing ``RECV_READ``.
+
+The record is 128 bits in the layout of a notification entry:
+
+.. list-table:: Receive record
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Contents
+   * - [63:0]
+     - Data
+     - Message bytes [7:0]. Zero in an error record.
+   * - [71:64]
+     - Auxiliary
+     - Zero, or the error code of an error record (``READ`` or ``WRITE``).
+   * - [83:72]
+     - Peer node
+     - The sending node.
+   * - [91:84]
+     - Peer context
+     - The sending context.
+   * - [94:92]
+     - Command
+     - 7.
+   * - [96:95]
+     - Kind
+     - 2 (completer) for a delivered message, 3 (error) for a failed one.
+   * - [109:97]
+     - Length
+     - 64.
+   * - [125:110]
+     - Slot
+     - The slot index, write index mod 2^n at allocation.
+   * - [126]
+     - Reserved
+     - Zero.
+   * - [127]
+     - Phase
+     - The inverse of bit n of the write index at allocation, so 1 during the first pass.
+
+Every slot that is given to a send gets exactly one record, so software never finds a hole that it
+cannot see past. A record of kind error means that the slot's message bytes are not valid. The
+record is written after the message's B, with one 16-byte write.
+
+To set up a ring, write ``RECV_BASE_LO``, ``RECV_BASE_HI`` and ``RECV_SIZE`` while the ring is
+disabled, set ``RECV_READ`` to ``RECV_WRITE`` (the write index is kept when a ring is disabled),
+and then set ``RECV_CTRL[0]``. Writes of the base and size are ignored while the ring is enabled or
+while a slot is still owed its record. To move or free a ring, clear ``RECV_CTRL[0]``, wait until
+``RECV_STATUS[1]`` (drained) reads 1, and only then reuse the memory or write the new base and
+size. A send that was given a slot before the ring was disabled still writes its message and
+record there, and drained stays 0 until that record's B.
+
+Send at the destination
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The completer's request lane parses the SEND header as it is written into the ingress buffer and
+checks it in the order of `Errors`_: global enable (``NODE_DISABLED``), destination context enabled
+and not in teardown (``CTX_DISABLED``), then the management bit (``UNSUPPORTED``). The header's
+length and addresses are ignored. A send that passes asks the receive unit for a slot of the
+destination context. The receive unit refuses it with ``RECV_DISABLED`` when the ring is not
+enabled, and with ``RECV_FULL`` when the ring is full, which also sets the context's refused flag
+(``RECV_STATUS[0]``) and increments ``CNT_RECV_FULL``. A refused send writes nothing and is answered
+by one NACK with its code.
+
+An accepted send writes its message with one 2-beat burst at the slot's address, physical and not
+translated, through the same atomic hazard gate as every completer write. When the write's B and
+those of every older operation of the request lane have returned, the lane writes the record at
+slot address + 64 and answers with ACK. The record is written whatever the completer notification
+enable says.
+
+A send that was given its slot and then fails still writes a record, of kind error, and is answered
+by one NACK with the same code: ``READ`` when its packet was cut (an abort beat, or a head beat
+inside the packet, for example after the sender's reset), and ``WRITE`` when the message write was
+answered with an error. The first failure wins in the order node, context, management, slot, data.
+
+A record is written by the notification engine but outside the notification ring. It is never
+dropped and does not move ``RING_WRITE``. It counts towards the destination context's interrupt
+when the doorbell's interrupt bit was set, and its MSI follows the record's B, as for an entry. A
+record write answered with an error is a notification write error (see `Notification write
+errors`_) with command 7 and the record's address. The slot still counts as returned for drained.
+When the MSI handler finds ``RING_STATUS[1]`` set, treat every slot up to ``RECV_WRITE`` whose
+record does not show the expected phase as failed, as for a notification ring.
+
+A send is charged to the inbound epoch like a put, so a teardown waits for it, and the teardown's
+end also waits for the record's B.
 
 Translation
 -----------
@@ -1005,8 +1171,16 @@ context's ring at the origin and no completer notification anywhere.
    * - 13
      - ``NTF_WRITE``
      - Notification engine
-     - Never in a notification. A notification entry or MSI write answered with an error, captured
-       in ``ERR_INFO`` only (see `Notification write errors`_).
+     - Never in a notification. A notification entry, receive record or MSI write answered with an
+       error, captured in ``ERR_INFO`` only (see `Notification write errors`_).
+   * - 14
+     - ``RECV_FULL``
+     - Destination receive unit
+     - NACK. The destination context's receive ring is full.
+   * - 15
+     - ``RECV_DISABLED``
+     - Destination receive unit
+     - NACK. The destination context's receive ring is not enabled.
 
 A destination sends exactly one ACK or NACK for every request packet it parses, after the last B of
 the operation, carrying the first error. A NACK or response is dropped at the origin, and
@@ -1044,6 +1218,8 @@ context and the node its destination node. The address is the one at fault:
      - The command's destination address (put destination, get local destination, atomic target)
    * - ``ABORTED``
      - The command's destination address (as for ``TIMEOUT``), zero for a notification put
+   * - Any error of a send
+     - Zero
 
 When several sources report in one cycle, the requester's error is captured first, then the get
 tracker's, then a NACK, then a notification write error. A counter that two sources increment in
@@ -1051,8 +1227,9 @@ one cycle counts both events.
 
 A destination checks a request in this order and reports the first failure: global enable
 (``NODE_DISABLED``), destination context (``CTX_DISABLED``), management or an unsupported type
-(``MGMT_DENIED`` or ``UNSUPPORTED``), translation (``XLAT_FAULT``), length and page (``BAD_LENGTH``,
-``PAGE_CROSS``), then the data writes (``READ`` for a cut or poisoned packet, ``WRITE``).
+(``MGMT_DENIED`` or ``UNSUPPORTED``), translation (``XLAT_FAULT``) or, for a send, the receive slot
+(``RECV_DISABLED``, ``RECV_FULL``), length and page (``BAD_LENGTH``, ``PAGE_CROSS``), then the data
+writes (``READ`` for a cut or poisoned packet, ``WRITE``).
 
 Registers
 ---------
@@ -1061,7 +1238,8 @@ All registers are 32 bits at word addresses. Address bits [1:0] are ignored, and
 select the bytes written. Reset clears every stored register to zero. A read answers two cycles
 after the AR handshake, and B comes two cycles after both AW and W are held, except for the
 per-context ring, interrupt and MSI registers (offsets +0x04 to +0x20), which are kept by the
-notification engine and answer within 16 cycles.
+notification engine, and the receive-ring registers (offsets +0x24 to +0x3c), which are kept by
+the receive unit. Both answer within 16 cycles.
 
 * Counters saturate at 0xffffffff. A write with any strobe set clears a counter. An event in the
   same cycle as the clear leaves the counter at 1.
@@ -1077,7 +1255,10 @@ notification engine and answer within 16 cycles.
   cycle a teardown completes does not set the enable bit that the completion clears.
 * The done bits of ``INV_STATUS`` and ``TD_STATUS`` stay set when a done event meets a write that
   clears them. ``TD_STATUS[15:8]`` keeps the last context after the teardown ends.
-* Per-context offsets +0x24 to +0x3c are not mapped.
+* A ``RECV_SIZE`` value above 15 is stored as 15. Writes of ``RECV_WRITE`` are ignored, and
+  ``RECV_STATUS[0]`` clears when a write has bit 0 set under its strobe. Writes of
+  ``RECV_BASE_LO``, ``RECV_BASE_HI`` and ``RECV_SIZE`` are answered OKAY and ignored while
+  ``RECV_CTRL[0]`` is set or a slot of the ring is owed its record.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -1185,7 +1366,11 @@ Global registers
    * - 0x00a4
      - ``CNT_NTF_ERR``
      - RW
-     - Notification entry and MSI writes answered with an error.
+     - Notification entry, receive record and MSI writes answered with an error.
+   * - 0x00a8
+     - ``CNT_RECV_FULL``
+     - RW
+     - Sends refused because the receive ring was full.
    * - 0x00c0
      - ``ERR_INFO``
      - RO, W1C
@@ -1244,6 +1429,31 @@ Context *c* has 64 bytes at 0x4000 + 0x40 x *c*.
      - ``MSI_DATA``
      - RW
      - MSI data of the context.
+   * - +0x24, +0x28
+     - ``RECV_BASE_LO``, ``RECV_BASE_HI``
+     - RW
+     - Receive ring base, bits [31:7] and [47:32].
+   * - +0x2c
+     - ``RECV_SIZE``
+     - RW
+     - [3:0] log2 of the receive ring size in slots, 0 to 15.
+   * - +0x30
+     - ``RECV_CTRL``
+     - RW
+     - [0] enable.
+   * - +0x34
+     - ``RECV_WRITE``
+     - RO
+     - [15:0] hardware write index.
+   * - +0x38
+     - ``RECV_READ``
+     - RW
+     - [15:0] software read index.
+   * - +0x3c
+     - ``RECV_STATUS``
+     - RO, W1C
+     - [0] refused for a full ring (write 1 to clear), [1] drained, [31:16] slots given to sends
+       whose record has not had its B.
 
 Software sets a new incarnation each time it enables a context. Every request packet carries the
 source context's incarnation, and replies from before a teardown or a reset are then dropped.
@@ -1253,7 +1463,7 @@ Teardown and management
 
 Writing ``TD_CMD`` starts the teardown of one context. From then on the decoder refuses the
 context's doorbells, the completer and responder NACK new inbound requests for it with
-``CTX_DISABLED``, and the requester turns each of its queued commands into an ``ABORTED`` error
+``CTX_DISABLED``, the receive unit clears the context's ring enable, and the requester turns each of its queued commands into an ``ABORTED`` error
 notification as it reaches the head of the queue, ahead of every other origin check. A command of
 the context that has passed the head but has no tag yet when the teardown starts also ends
 ``ABORTED`` when it reaches tag allocation, and sends no packet.
@@ -1282,6 +1492,11 @@ waits for the inbound operations of other contexts accepted before it. While a t
 ring of the context still takes its ``ABORTED`` entries and the notifications of operations that end.
 One teardown runs at a time, and a command written while one is busy is answered SLVERR.
 
+A send to the context that was given its slot before the teardown started still writes its message
+and record, and the teardown waits for the record's B. A send that asks for a slot after the
+enable was cleared is refused with ``RECV_DISABLED``. The ring's write index and base are kept, so
+software that enables the context and its ring again sets ``RECV_READ`` first.
+
 A management immediate put or a management get reaches the destination's register file instead of
 memory, at the register offset given by the destination address (immediate put) or the source
 address (get), bits [15:0]. Both move exactly 4 bytes at a 4-byte aligned register address,
@@ -1307,7 +1522,8 @@ Reset
 -----
 
 ``rst_n`` clears every piece of control state: the command queue, tags, TLB valid bits, epochs,
-operation slots, ring write indices, registers and credit counters. RAM contents are not cleared and
+operation slots, ring write indices, every receive ring's enable, indices, count and refused flag,
+registers and credit counters. RAM contents are not cleared and
 are never used before they are written. From the first clock edge with ``rst_n`` low until reset
 ends, every READY output is low, no credit is returned and no valid is driven. After reset the
 egress counters start at the partner's depth, and the ingress drops beats until the next head beat.
@@ -1326,6 +1542,8 @@ A reset of one node loses that node's work in flight. Its peers see the followin
 * Operations of the peer whose replies the reset node will never send end with ``TIMEOUT``.
 * Replies to the reset node's old commands arrive with an old incarnation or for a disabled context,
   and are dropped and counted.
+* A send that the reset node was sending and that was given its slot gets an error record
+  (``READ``) in that slot, so the peer's ring never keeps a slot without a record.
 
 Ordering
 --------
@@ -1372,6 +1590,33 @@ Where requests meet on one address or resource, the outcome is as follows.
        `Teardown and management`_.
    * - W before AW at the doorbell
      - WREADY stays low until the AW is accepted. The beat then passes the same checks.
+   * - Sends to one destination context
+     - Slots are given, and records written, in the order the sends arrive at the destination.
+       Sends from one source context to one node arrive in queue order.
+   * - Put, immediate put or notification put followed by a send from one source context to one
+       node
+     - The send's record is written after every B of the earlier operation. Its message write
+       may be issued before the earlier put's last B.
+   * - Sends to different nodes
+     - Not ordered.
+   * - Write of ``RECV_READ`` or ``RECV_CTRL`` in the cycle a slot is given
+     - Register operations and slot requests pass through one pipeline, one per cycle. Each takes
+       effect at one point in that order, and neither is lost.
+   * - Base or size write against sends in flight
+     - Ignored while the ring is enabled or a slot is owed its record, so a send never writes
+       outside the ring that gave it its slot.
+   * - Teardown of the receiving context against sends
+     - A send given its slot before the start completes with its record and ACK. Later sends are
+       refused with ``CTX_DISABLED`` at the header check, or with ``RECV_DISABLED``.
+   * - Teardown of the sending context against its sends
+     - Queued sends end ``ABORTED`` and send nothing. A send holding a tag ends ``ABORTED`` at the
+       origin, and its message may still be delivered and recorded at the destination.
+   * - Reset of the sending node against a send in flight
+     - The switch cuts the packet with an abort beat. A send given its slot writes an error record
+       (``READ``) and its NACK is dropped at the reset node.
+   * - Reset of the receiving node against sends to it
+     - Its rings are disabled by the reset. The sender's sends end with ``TIMEOUT``, or with a NACK
+       once the node is running again.
 
 Protocol rules
 --------------
@@ -1503,6 +1748,23 @@ put-side counterparts. The testbench measures each in clock cycles.
        alone, and again with a 4 KB put stream from node 0 to node 1 at the same time, so that the
        get data and the put data cross the link in opposite directions and each must stay at or
        above the limit.
+   * - Send, last doorbell W handshake to the first egress beat
+     - 10 cycles
+     - Idle engine, credits available, with AW before W, AW and W together, and W first. From the
+       handshake of the second W beat to the cycle ``m_net_valid`` is first high.
+   * - Last ingress beat of a send to its message write's AWVALID
+     - 10 cycles
+     - Idle destination, ring enabled and not full. From the cycle of the last beat of the SEND
+       packet at ``s_net`` to the cycle ``m_axi_awvalid`` is high for the message write.
+   * - Final B of a send's message write to its record's AWVALID
+     - 4 cycles
+     - Idle destination. From the cycle of the message write's B to the cycle ``m_axi_awvalid`` is
+       high for the record.
+   * - One send every four cycles
+     - 0.25 sends per cycle
+     - 10,000 sends from 64 source contexts at node 0 to 64 destination contexts at node 1, port
+       unthrottled, rings never full. Accepted send doorbells per cycle from the first to the last
+       acceptance.
    * - Egress arbiter wait
      - 64 cycles
      - Full random backpressure on credits and memory. The longest time a packet's head is ready at
