@@ -773,3 +773,50 @@ The walk reads use read client ``CW_RD_CLIENT_TLB`` with one-beat reads of 32 by
 the 8 bytes at ``TT_BASE + 8P`` within the beat. Invalidation comes from the register file as a
 command pulse (``inv_valid``, ``inv_kind``, ``inv_ctx``, ``inv_page``) and is answered by
 ``inv_busy`` and a ``inv_done`` pulse.
+
+Receive slots and records
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The completer's request lane asks the receive unit (``cw_rcv``) for a slot of a send's destination
+context. The receive unit answers every request, in request order, with no ready, so the lane
+bounds the requests it has outstanding by the answers it can hold.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal (receive side)
+     - Dir
+     - Meaning
+   * - ``slot_valid`` / ``slot_ready``, ``slot_ctx``
+     - in / out
+     - A slot request for context ``slot_ctx``.
+   * - ``ans_valid``, ``ans_code``, ``ans_addr``, ``ans_slot``, ``ans_phase``
+     - out
+     - The answer: ``CW_ERR_NONE`` with the slot's physical address, slot index and record phase,
+       or ``CW_ERR_RECV_DISABLED`` or ``CW_ERR_RECV_FULL``.
+   * - ``recb_valid``, ``recb_ctx``
+     - in
+     - Pulse from the notification engine: a record of context ``recb_ctx`` has had its B.
+   * - ``rcvop_valid`` / ``rcvop_ready``, ``rcvop_write``, ``rcvop_ctx``, ``rcvop_index``,
+       ``rcvop_wdata``, ``rcvop_wstrb``
+     - in / out
+     - A register access from the register file to receive-ring register ``rcvop_index``
+       (``CW_RCVOP_*``, per-context offset 0x24 + 4 x index).
+   * - ``rcvop_done``, ``rcvop_rdata``
+     - out
+     - Pulse: the access has taken effect, with the read data.
+   * - ``td_start``, ``td_ctx``
+     - in
+     - Pulse from the register file in the first cycle in which ``td_ctx`` names a teardown that
+       has just started. The ring's enable is cleared.
+   * - ``recv_full``
+     - out
+     - Pulse: a send was refused for a full ring (``CNT_RECV_FULL``).
+
+The completer hands a send's record to the notification engine on its notification stream
+(``CW_NTF_SRC_CMP``) with ``ntf_cmp_rec`` set and the record's address in ``ntf_cmp_rec_addr``.
+The entry carries its own phase bit. The queue between the decoder and the command queue counts
+entries: ``cmdq_reserve`` and ``cmdq_release`` are counts of 0 to 4 entries a cycle,
+``cmdq_space`` says that one entry is free and ``cmdq_space_send`` that three are. The requester
+passes message bytes [7:0] of a send to the get tracker with the tag (``tag_msg``), for the error
+entry.

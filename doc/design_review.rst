@@ -268,3 +268,71 @@ requirements and the plan.
        sends no packet.
      - ``r3_4_all_tags_busy`` (the context's gets hold all 256 tags at a node held in reset,
        ``TIMEOUT`` 0, and one more get waits for a tag).
+
+Review of send and receive
+--------------------------
+
+The send and receive plan was reviewed before design work by one reviewer with only the
+requirements and the plan. Five serious faults and one minor one were shown, and each is fixed in
+the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - Context 9 is torn down while context 5 sends. The teardown marker travels as command 7 in
+       the queue, so the requester takes the marker and the three entries behind it as a send, or
+       a send as a marker. Doorbells answered OKAY get no outcome, a bogus packet leaves, the
+       teardown never ends, or message bytes are decoded as commands.
+     - high
+     - Every queue entry carries a 2-bit kind (command, send data, marker), and a command code is
+       decoded only in an entry of kind command.
+     - ``send_s1_marker`` (a teardown while other contexts stream sends whose message bytes look
+       like command entries and markers). The queue and requester checkers check the entry kinds.
+   * - S2
+     - The receive entry went to the receiver's notification ring. That ring is full, the entry is
+       dropped, the completer still sends ACK, and the message is lost to the receiver.
+     - high
+     - The record is written in the slot itself, through the notification engine but outside the
+       notification ring, so it is never dropped. It still counts towards the interrupt.
+     - ``send_s2_ntf_full`` (sends to a context whose notification ring is full, every message
+       found by polling the receive ring).
+   * - S3
+     - A one-slot ring gives slot 0 to a send whose packet is then cut by the sender's reset. No
+       entry is written, the ring stays full and every later send is refused with ``RECV_FULL``.
+     - high
+     - Every slot given to a send gets exactly one record. A cut or failed message writes an error
+       record (``READ`` or ``WRITE``) in its slot.
+     - ``send_s3_cut`` (the sender's reset cuts a send on a one-slot ring, then traffic goes on,
+       and a message write answered with an error).
+   * - S4
+     - Software disables a ring, moves its base and frees the old memory while a send given a slot
+       at the old base waits behind a long put. The send then writes 64 bytes of memory that now
+       belongs to someone else.
+     - high
+     - Each ring counts the slots whose record has not had its B. Base and size writes are ignored
+       while the ring is enabled or the count is above zero, and ``RECV_STATUS[1]`` tells software
+       when the ring has drained.
+     - ``send_s4_move`` (a ring disabled and moved while sends are held behind a put whose
+       destination walk is open). The receive unit's checker checks the count and that base and
+       size hold while it is above zero.
+   * - S5
+     - The occupancy counts a send once. 128 sends fill the 512 entries while the occupancy reads
+       128, AWREADY stays high and a doorbell is written into a full queue.
+     - high
+     - The occupancy counts entries, four for a send, with the decoder's reserved entries.
+       AWREADY is low while no entry is free, and a send accepted with fewer than four entries
+       free holds WREADY low until they are.
+     - ``send_s5_queue`` (the queue filled with sends while the requester waits for tags, then
+       16-byte doorbells and sends). The queue checker bounds the occupancy.
+   * - S6
+     - The far-side latency row of the send budget summed 9 cycles but stated 8.
+     - low
+     - The budget is given as a timeline from the last ingress beat, about 7 cycles.
+     - ``send_far_latency``
