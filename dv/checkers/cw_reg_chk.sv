@@ -40,6 +40,16 @@ module cw_reg_chk (
     m_rop_wdata,
     m_rop_wstrb,
     s_rop_valid,
+    m_rcvop_valid,
+    m_rcvop_ready,
+    m_rcvop_write,
+    m_rcvop_ctx,
+    m_rcvop_index,
+    m_rcvop_wdata,
+    m_rcvop_wstrb,
+    s_rcvop_valid,
+    recv_full,
+    td_begin,
     s_mw_valid,
     s_mw_ready,
     s_mw_addr,
@@ -106,6 +116,16 @@ module cw_reg_chk (
   input wire [CW_REG_DATA_W-1:0] m_rop_wdata;
   input wire [CW_REG_STRB_W-1:0] m_rop_wstrb;
   input wire s_rop_valid;
+  input wire m_rcvop_valid;
+  input wire m_rcvop_ready;
+  input wire m_rcvop_write;
+  input wire [CW_CTX_W-1:0] m_rcvop_ctx;
+  input wire [CW_RCVOP_INDEX_W-1:0] m_rcvop_index;
+  input wire [CW_REG_DATA_W-1:0] m_rcvop_wdata;
+  input wire [CW_REG_STRB_W-1:0] m_rcvop_wstrb;
+  input wire s_rcvop_valid;
+  input wire recv_full;
+  input wire td_begin;
   input wire s_mw_valid;
   input wire s_mw_ready;
   input wire [CW_REG_ADDR_W-1:0] s_mw_addr;
@@ -214,8 +234,9 @@ module cw_reg_chk (
       s_reg_rvalid && (s_reg_rresp == CW_AXI_RESP_SLVERR) |-> s_reg_rdata == 32'h0);
 
   // Global registers answer exactly two cycles after the access is held
+  // Context words 1 to 8 go to the notification engine and 9 to 15 to the receive unit.
   function automatic bit ring_reg(logic [1:0] region, logic [3:0] word);
-    return region == 2'b01 && word >= 4'd1 && word <= 4'd8;
+    return region == 2'b01 && word >= 4'd1;
   endfunction
 
   // Track the write until its B
@@ -281,6 +302,7 @@ module cw_reg_chk (
   localparam int LocalErr = 1;
   localparam int NackTx = 2;
   localparam int NtfErr = 9;
+  localparam int RecvFull = 10;
 
   logic [31:0] local_err_count;
   logic [31:0] nack_tx_count;
@@ -298,6 +320,23 @@ module cw_reg_chk (
       ntf_err_count
   ) + 32'($past(
       ntf_err_valid
+  )));
+
+  logic [31:0] recv_full_count;
+  assign recv_full_count = u_err.count_value[RecvFull*32+:32];
+
+  a_recv_full_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !u_err.count_clear[RecvFull] && recv_full_count < 32'hffff_fff0 |=>
+      recv_full_count == $past(
+      recv_full_count
+  ) + 32'($past(
+      recv_full
+  )));
+  a_recv_full_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_err.count_clear[RecvFull] |=> recv_full_count == 32'($past(
+      recv_full
   )));
 
   a_local_err_count :
@@ -357,6 +396,50 @@ module cw_reg_chk (
   assert property (@(posedge clk) disable iff (!rst_n) m_rop_valid |-> rop_open == 0);
   a_rop_answer :
   assert property (@(posedge clk) disable iff (!rst_n) s_rop_valid |-> rop_open == 1);
+
+  // One engine operation at a time across both engines
+  int unsigned rcvop_open;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rcvop_open <= 0;
+    end else begin
+      rcvop_open <= rcvop_open + ((m_rcvop_valid && m_rcvop_ready) ? 1 : 0) -
+          (s_rcvop_valid ? 1 : 0);
+    end
+  end
+
+  a_rcvop_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_rcvop_valid && !m_rcvop_ready |=> m_rcvop_valid && $stable(
+      {m_rcvop_write, m_rcvop_ctx, m_rcvop_index, m_rcvop_wdata, m_rcvop_wstrb}
+  ));
+  a_rcvop_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_rcvop_valid |-> rcvop_open == 0 && rop_open == 0 && !m_rop_valid);
+  a_rcvop_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) s_rcvop_valid |-> rcvop_open == 1);
+  a_rcvop_index :
+  assert property (@(posedge clk) disable iff (!rst_n) m_rcvop_valid |-> m_rcvop_index <= 3'd6);
+  a_rop_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) m_rop_valid |-> rcvop_open == 0);
+
+  // Receive registers answer within 16 cycles of the held access
+  int unsigned engine_wait;
+  always @(posedge clk) begin
+    if (!rst_n || !u_issue.busy_reg || !u_issue.rop_rcv_reg) engine_wait <= 0;
+    else engine_wait <= engine_wait + 1;
+  end
+  a_engine_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) engine_wait < 16);
+
+  // Signal each teardown start once, as td_ctx shows its context
+  a_td_begin_start :
+  assert property (@(posedge clk) disable iff (!rst_n) td_begin == $past(
+      u_td.start
+  ));
+  a_td_begin_ctx :
+  assert property (@(posedge clk) disable iff (!rst_n) td_begin |-> td_ctx == u_td.ctx_reg &&
+      ctx_teardown[td_ctx]);
 
   // Management handshakes and one answer per access
   int unsigned mw_open;
@@ -438,7 +521,7 @@ module cw_reg_chk (
   assert property (@(posedge clk) !rst_n && $past(
       !rst_n
   ) |-> !s_reg_awready && !s_reg_wready && !s_reg_arready && !s_reg_bvalid && !s_reg_rvalid &&
-      !s_mw_ready && !s_mr_ready && !m_rop_valid && !td_mark_valid);
+      !s_mw_ready && !s_mr_ready && !m_rop_valid && !m_rcvop_valid && !td_begin && !td_mark_valid);
 
 endmodule
 
@@ -482,6 +565,16 @@ bind cw_reg cw_reg_chk u_cw_reg_chk (
     .m_rop_wdata   (m_rop_wdata),
     .m_rop_wstrb   (m_rop_wstrb),
     .s_rop_valid   (s_rop_valid),
+    .m_rcvop_valid (m_rcvop_valid),
+    .m_rcvop_ready (m_rcvop_ready),
+    .m_rcvop_write (m_rcvop_write),
+    .m_rcvop_ctx   (m_rcvop_ctx),
+    .m_rcvop_index (m_rcvop_index),
+    .m_rcvop_wdata (m_rcvop_wdata),
+    .m_rcvop_wstrb (m_rcvop_wstrb),
+    .s_rcvop_valid (s_rcvop_valid),
+    .recv_full     (recv_full),
+    .td_begin      (td_begin),
     .s_mw_valid    (s_mw_valid),
     .s_mw_ready    (s_mw_ready),
     .s_mw_addr     (s_mw_addr),

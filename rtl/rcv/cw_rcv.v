@@ -29,6 +29,26 @@ module cw_rcv (
 
   `include "cw_rma_defs.vh"
 
+  localparam integer BASE_W = CW_ADDR_W - CW_RECV_BASE_LSB;
+  localparam integer BASE_LO_W = CW_REG_DATA_W - CW_RECV_BASE_LSB;
+  localparam integer BASE_HI_W = BASE_W - BASE_LO_W;
+  localparam integer RECB_DEPTH = 4;
+
+  // Ring state word
+  localparam integer ST_BASE_LSB = 0;
+  localparam integer ST_SIZE_LSB = ST_BASE_LSB + BASE_W;
+  localparam integer ST_ENABLE_BIT = ST_SIZE_LSB + CW_RECV_LOG_W;
+  localparam integer ST_WRITE_INDEX_LSB = ST_ENABLE_BIT + 1;
+  localparam integer ST_READ_INDEX_LSB = ST_WRITE_INDEX_LSB + CW_RECV_IDX_W;
+  localparam integer ST_COUNT_LSB = ST_READ_INDEX_LSB + CW_RECV_IDX_W;
+  localparam integer ST_REFUSED_BIT = ST_COUNT_LSB + CW_RECV_COUNT_W;
+  localparam integer ST_W = ST_REFUSED_BIT + 1;
+
+  // RECV_STATUS fields
+  localparam integer STATUS_REFUSED_BIT = 0;
+  localparam integer STATUS_DRAINED_BIT = 1;
+  localparam integer STATUS_COUNT_LSB = 16;
+
   input wire clk;
   input wire rst_n;
 
@@ -62,16 +82,360 @@ module cw_rcv (
   input wire [CW_CTX_W-1:0] td_ctx;
   output wire recv_full;
 
-  // Interface placeholder until the ring table is in
-  assign s_slot_ready = 1'b0;
-  assign m_ans_valid = 1'b0;
-  assign m_ans_code = CW_ERR_NONE;
-  assign m_ans_addr = {CW_ADDR_W{1'b0}};
-  assign m_ans_slot = {CW_NE_SLOT_W{1'b0}};
-  assign m_ans_phase = 1'b0;
-  assign s_rcvop_ready = 1'b0;
-  assign m_rcvop_valid = 1'b0;
-  assign m_rcvop_rdata = {CW_REG_DATA_W{1'b0}};
-  assign recv_full = 1'b0;
+  // Queue record B reports
+  // A report has no ready, so it waits here while a teardown start takes the pipeline.
+  // Teardown starts are at least three cycles apart, so the queue drains whenever the
+  // reports leave a gap.
+  wire recb_ready;
+  wire [$clog2(RECB_DEPTH+1)-1:0] recb_level;
+  wire recb_valid;
+  wire [CW_CTX_W-1:0] recb_ctx;
+  wire recb_pop;
+
+  cw_fifo #(
+      .WIDTH(CW_CTX_W),
+      .DEPTH(RECB_DEPTH)
+  ) u_recb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(s_recb_valid),
+      .s_ready(recb_ready),
+      .s_data (s_recb_ctx),
+      .m_valid(recb_valid),
+      .m_ready(recb_pop),
+      .m_data (recb_ctx),
+      .count  (recb_level)
+  );
+
+  // Pick one operation a cycle
+  // Teardown starts and record reports cannot wait at their source, so they go first.
+  wire pick_td = rst_n && td_start;
+  wire pick_recb = rst_n && !td_start && recb_valid;
+  wire reg_turn = rst_n && !td_start && !recb_valid;
+  wire pick_reg = reg_turn && s_rcvop_valid;
+  wire pick_slot = reg_turn && !s_rcvop_valid && s_slot_valid;
+
+  assign recb_pop = pick_recb;
+  assign s_rcvop_ready = reg_turn;
+  assign s_slot_ready = reg_turn && !s_rcvop_valid;
+
+  wire op_valid = pick_td || pick_recb || pick_reg || pick_slot;
+  wire [CW_CTX_W-1:0] op_ctx = pick_td ? td_ctx :
+                               pick_recb ? recb_ctx :
+                               pick_reg ? s_rcvop_ctx : s_slot_ctx;
+
+  // Execute stage registers
+  reg ex_valid_reg;
+  reg ex_td_reg;
+  reg ex_recb_reg;
+  reg ex_reg_reg;
+  reg ex_slot_reg;
+  reg [CW_CTX_W-1:0] ex_ctx_reg;
+  reg ex_write_reg;
+  reg [CW_RCVOP_INDEX_W-1:0] ex_index_reg;
+  reg [CW_REG_DATA_W-1:0] ex_wdata_reg;
+  reg [CW_REG_STRB_W-1:0] ex_wstrb_reg;
+  reg ex_known_reg;
+  reg ex_fwd_wb_reg;
+  reg ex_fwd_last_reg;
+
+  // Write-back stage registers
+  reg wb_valid_reg;
+  reg [CW_CTX_W-1:0] wb_ctx_reg;
+  reg [ST_W-1:0] wb_state_reg;
+  reg wb_reg_reg;
+  reg [CW_REG_DATA_W-1:0] wb_rdata_reg;
+  reg wb_slot_reg;
+  reg [CW_ERR_W-1:0] wb_code_reg;
+  reg [BASE_W-1:0] wb_base_reg;
+  reg [CW_RECV_IDX_W-1:0] wb_slot_index_reg;
+  reg wb_phase_reg;
+  reg wb_full_reg;
+
+  // Answer stage registers
+  reg ans_valid_reg;
+  reg [CW_ERR_W-1:0] ans_code_reg;
+  reg [BASE_W-1:0] ans_addr_reg;
+  reg [CW_RECV_IDX_W-1:0] ans_slot_reg;
+  reg ans_phase_reg;
+
+  // Last written word
+  reg [ST_W-1:0] last_state_reg;
+
+  // Contexts written since reset
+  reg [CW_NUM_CTX-1:0] known_reg;
+
+  // Ring state RAM
+  wire [ST_W-1:0] ram_rd_data;
+
+  cw_ram_1r1w #(
+      .DEPTH(CW_NUM_CTX),
+      .WIDTH(ST_W)
+  ) u_state (
+      .clk    (clk),
+      .wr_en  (wb_valid_reg),
+      .wr_addr(wb_ctx_reg),
+      .wr_data(wb_state_reg),
+      .rd_en  (op_valid),
+      .rd_addr(op_ctx),
+      .rd_data(ram_rd_data)
+  );
+
+  // Read stage, pick the forwarding source
+  // The operation in execute writes back next cycle, and the one in write-back writes the
+  // RAM in this cycle, too late for this read.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ex_valid_reg <= 1'b0;
+    end else begin
+      ex_valid_reg <= op_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (op_valid) begin
+      ex_td_reg       <= pick_td;
+      ex_recb_reg     <= pick_recb;
+      ex_reg_reg      <= pick_reg;
+      ex_slot_reg     <= pick_slot;
+      ex_ctx_reg      <= op_ctx;
+      ex_write_reg    <= s_rcvop_write;
+      ex_index_reg    <= s_rcvop_index;
+      ex_wdata_reg    <= s_rcvop_wdata;
+      ex_wstrb_reg    <= s_rcvop_wstrb;
+      ex_known_reg    <= known_reg[op_ctx];
+      ex_fwd_wb_reg   <= ex_valid_reg && (ex_ctx_reg == op_ctx);
+      ex_fwd_last_reg <= wb_valid_reg && (wb_ctx_reg == op_ctx);
+    end
+  end
+
+  // Execute stage: current state
+  wire [ST_W-1:0] ram_state = ex_known_reg ? ram_rd_data : {ST_W{1'b0}};
+  wire [ST_W-1:0] cur_state = ex_fwd_wb_reg ? wb_state_reg :
+                              ex_fwd_last_reg ? last_state_reg : ram_state;
+
+  wire [BASE_W-1:0] cur_base = cur_state[ST_BASE_LSB+:BASE_W];
+  wire [CW_RECV_LOG_W-1:0] cur_size = cur_state[ST_SIZE_LSB+:CW_RECV_LOG_W];
+  wire cur_enable = cur_state[ST_ENABLE_BIT];
+  wire [CW_RECV_IDX_W-1:0] cur_write_index = cur_state[ST_WRITE_INDEX_LSB+:CW_RECV_IDX_W];
+  wire [CW_RECV_IDX_W-1:0] cur_read_index = cur_state[ST_READ_INDEX_LSB+:CW_RECV_IDX_W];
+  wire [CW_RECV_COUNT_W-1:0] cur_count = cur_state[ST_COUNT_LSB+:CW_RECV_COUNT_W];
+  wire cur_refused = cur_state[ST_REFUSED_BIT];
+
+  // Slot, phase and fullness
+  // The full test and the slot index stay in this stage, and the address add waits for
+  // write-back, to keep the forwarding path short.
+  wire [CW_RECV_IDX_W-1:0] size_slots = {{(CW_RECV_IDX_W - 1) {1'b0}}, 1'b1} << cur_size;
+  wire [CW_RECV_IDX_W-1:0] slot_mask = size_slots - 1'b1;
+  wire [CW_RECV_IDX_W-1:0] slot_index = cur_write_index & slot_mask;
+  wire [CW_RECV_IDX_W-1:0] used = cur_write_index - cur_read_index;
+  wire full = (used == size_slots);
+  wire phase = ((cur_write_index & size_slots) == {CW_RECV_IDX_W{1'b0}});
+  wire drained = (cur_count == {CW_RECV_COUNT_W{1'b0}});
+  wire locked = cur_enable || !drained;
+
+  wire refuse_disabled = !cur_enable;
+  wire refuse_full = cur_enable && full;
+  wire accept = !refuse_disabled && !refuse_full;
+
+  // Addressed field view
+  reg [CW_REG_DATA_W-1:0] reg_view;
+
+  always @* begin
+    reg_view = {CW_REG_DATA_W{1'b0}};
+    case (ex_index_reg)
+      CW_RCVOP_BASE_LO: reg_view = {cur_base[0+:BASE_LO_W], {CW_RECV_BASE_LSB{1'b0}}};
+      CW_RCVOP_BASE_HI: reg_view[0+:BASE_HI_W] = cur_base[BASE_LO_W+:BASE_HI_W];
+      CW_RCVOP_SIZE: reg_view[0+:CW_RECV_LOG_W] = cur_size;
+      CW_RCVOP_CTRL: reg_view[0] = cur_enable;
+      CW_RCVOP_WRITE: reg_view[0+:CW_RECV_IDX_W] = cur_write_index;
+      CW_RCVOP_READ: reg_view[0+:CW_RECV_IDX_W] = cur_read_index;
+      CW_RCVOP_STATUS: begin
+        reg_view[STATUS_REFUSED_BIT] = cur_refused;
+        reg_view[STATUS_DRAINED_BIT] = drained;
+        reg_view[STATUS_COUNT_LSB+:CW_RECV_COUNT_W] = cur_count;
+      end
+      default: reg_view = {CW_REG_DATA_W{1'b0}};
+    endcase
+  end
+
+  // Merge the written bytes
+  reg [CW_REG_DATA_W-1:0] byte_mask;
+  integer byte_index;
+
+  always @* begin
+    for (byte_index = 0; byte_index < CW_REG_STRB_W; byte_index = byte_index + 1) begin
+      byte_mask[byte_index*8+:8] = {8{ex_wstrb_reg[byte_index]}};
+    end
+  end
+
+  wire [CW_REG_DATA_W-1:0] merged = (reg_view & ~byte_mask) | (ex_wdata_reg & byte_mask);
+
+  // Clamp the size at the largest ring
+  wire size_high = (merged[CW_REG_DATA_W-1:CW_RECV_LOG_W] != {(CW_REG_DATA_W - CW_RECV_LOG_W) {1'b0}});
+  wire [CW_RECV_LOG_W-1:0] size_written =
+      size_high ? CW_RECV_MAX_LOG[CW_RECV_LOG_W-1:0] : merged[0+:CW_RECV_LOG_W];
+
+  // Next state
+  reg [BASE_W-1:0] new_base;
+  reg [CW_RECV_LOG_W-1:0] new_size;
+  reg new_enable;
+  reg [CW_RECV_IDX_W-1:0] new_write_index;
+  reg [CW_RECV_IDX_W-1:0] new_read_index;
+  reg [CW_RECV_COUNT_W-1:0] new_count;
+  reg new_refused;
+
+  always @* begin
+    new_base        = cur_base;
+    new_size        = cur_size;
+    new_enable      = cur_enable;
+    new_write_index = cur_write_index;
+    new_read_index  = cur_read_index;
+    new_count       = cur_count;
+    new_refused     = cur_refused;
+
+    // Allocate a slot or refuse
+    if (ex_slot_reg) begin
+      if (accept) begin
+        new_write_index = cur_write_index + 1'b1;
+        new_count       = cur_count + 1'b1;
+      end
+      if (refuse_full) begin
+        new_refused = 1'b1;
+      end
+    end
+
+    // Return a slot's record
+    if (ex_recb_reg) begin
+      new_count = cur_count - 1'b1;
+    end
+
+    // Stop the ring at teardown
+    if (ex_td_reg) begin
+      new_enable = 1'b0;
+    end
+
+    // Register write
+    // Base and size stay put while the ring may still be written.
+    if (ex_reg_reg && ex_write_reg) begin
+      case (ex_index_reg)
+        CW_RCVOP_BASE_LO: begin
+          if (!locked) begin
+            new_base[0+:BASE_LO_W] = merged[CW_REG_DATA_W-1:CW_RECV_BASE_LSB];
+          end
+        end
+        CW_RCVOP_BASE_HI: begin
+          if (!locked) begin
+            new_base[BASE_LO_W+:BASE_HI_W] = merged[0+:BASE_HI_W];
+          end
+        end
+        CW_RCVOP_SIZE: begin
+          if (!locked) begin
+            new_size = size_written;
+          end
+        end
+        CW_RCVOP_CTRL: new_enable = merged[0];
+        CW_RCVOP_READ: new_read_index = merged[0+:CW_RECV_IDX_W];
+        CW_RCVOP_STATUS: begin
+          if (ex_wstrb_reg[0] && ex_wdata_reg[STATUS_REFUSED_BIT]) begin
+            new_refused = 1'b0;
+          end
+        end
+        default: new_refused = cur_refused;
+      endcase
+    end
+  end
+
+  wire [ST_W-1:0] new_state = {
+    new_refused, new_count, new_read_index, new_write_index, new_enable, new_size, new_base
+  };
+
+  // Answer code
+  reg [CW_ERR_W-1:0] code;
+
+  always @* begin
+    if (refuse_disabled) begin
+      code = CW_ERR_RECV_DISABLED;
+    end else if (refuse_full) begin
+      code = CW_ERR_RECV_FULL;
+    end else begin
+      code = CW_ERR_NONE;
+    end
+  end
+
+  // Write-back stage
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wb_valid_reg <= 1'b0;
+      wb_reg_reg   <= 1'b0;
+      wb_slot_reg  <= 1'b0;
+      wb_full_reg  <= 1'b0;
+    end else begin
+      wb_valid_reg <= ex_valid_reg;
+      wb_reg_reg   <= ex_valid_reg && ex_reg_reg;
+      wb_slot_reg  <= ex_valid_reg && ex_slot_reg;
+      wb_full_reg  <= ex_valid_reg && ex_slot_reg && refuse_full;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ex_valid_reg) begin
+      wb_ctx_reg        <= ex_ctx_reg;
+      wb_state_reg      <= new_state;
+      wb_rdata_reg      <= ex_write_reg ? {CW_REG_DATA_W{1'b0}} : reg_view;
+      wb_code_reg       <= code;
+      wb_base_reg       <= accept ? cur_base : {BASE_W{1'b0}};
+      wb_slot_index_reg <= accept ? slot_index : {CW_RECV_IDX_W{1'b0}};
+      wb_phase_reg      <= accept && phase;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wb_valid_reg) begin
+      last_state_reg <= wb_state_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      known_reg <= {CW_NUM_CTX{1'b0}};
+    end else if (wb_valid_reg) begin
+      known_reg[wb_ctx_reg] <= 1'b1;
+    end
+  end
+
+  // Answer stage, add the slot offset
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ans_valid_reg <= 1'b0;
+    end else begin
+      ans_valid_reg <= wb_slot_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wb_slot_reg) begin
+      ans_code_reg  <= wb_code_reg;
+      ans_addr_reg  <= wb_base_reg + {{(BASE_W - CW_RECV_IDX_W) {1'b0}}, wb_slot_index_reg};
+      ans_slot_reg  <= wb_slot_index_reg;
+      ans_phase_reg <= wb_phase_reg;
+    end
+  end
+
+  assign m_ans_valid = ans_valid_reg && rst_n;
+  assign m_ans_code = ans_code_reg;
+  assign m_ans_addr = {ans_addr_reg, {CW_RECV_BASE_LSB{1'b0}}};
+  assign m_ans_slot = ans_slot_reg;
+  assign m_ans_phase = ans_phase_reg;
+
+  assign m_rcvop_valid = wb_reg_reg && rst_n;
+  assign m_rcvop_rdata = wb_rdata_reg;
+
+  assign recv_full = wb_full_reg && rst_n;
+
+  // Reports are never refused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_queue = &{1'b0, recb_ready, recb_level};
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -113,19 +113,6 @@ module cw_reg (
 
   `include "cw_rma_defs.vh"
 
-  // Receive-ring register operations (interface placeholder)
-  output wire m_rcvop_valid;
-  input wire m_rcvop_ready;
-  output wire m_rcvop_write;
-  output wire [CW_CTX_W-1:0] m_rcvop_ctx;
-  output wire [CW_RCVOP_INDEX_W-1:0] m_rcvop_index;
-  output wire [CW_REG_DATA_W-1:0] m_rcvop_wdata;
-  output wire [CW_REG_STRB_W-1:0] m_rcvop_wstrb;
-  input wire s_rcvop_valid;
-  input wire [CW_REG_DATA_W-1:0] s_rcvop_rdata;
-  input wire recv_full;
-  output wire td_begin;
-
   input wire clk;
   input wire rst_n;
 
@@ -211,6 +198,18 @@ module cw_reg (
   input wire [CW_CMD_W-1:0] ntf_err_cmd;
   input wire [CW_ADDR_W-1:0] ntf_err_addr;
 
+  // Receive-ring register operations and events
+  output wire m_rcvop_valid;
+  input wire m_rcvop_ready;
+  output wire m_rcvop_write;
+  output wire [CW_CTX_W-1:0] m_rcvop_ctx;
+  output wire [CW_RCVOP_INDEX_W-1:0] m_rcvop_index;
+  output wire [CW_REG_DATA_W-1:0] m_rcvop_wdata;
+  output wire [CW_REG_STRB_W-1:0] m_rcvop_wstrb;
+  input wire s_rcvop_valid;
+  input wire [CW_REG_DATA_W-1:0] s_rcvop_rdata;
+  input wire recv_full;
+
   // Management access
   input wire s_mw_valid;
   output wire s_mw_ready;
@@ -237,6 +236,7 @@ module cw_reg (
   input wire [CW_INB_EPOCHS-1:0] cmp_inb_open;
   input wire [CW_INB_EPOCHS-1:0] rsp_inb_open;
   input wire td_ntf_idle;
+  output wire td_begin;
 
   // Register offsets
   localparam [CW_REG_ADDR_W-1:0] REG_ID = 16'h0000;
@@ -257,7 +257,7 @@ module cw_reg (
   localparam [CW_REG_ADDR_W-1:0] REG_MSI_ADDR_LO = 16'h0050;
   localparam [CW_REG_ADDR_W-1:0] REG_MSI_ADDR_HI = 16'h0054;
   localparam [CW_REG_ADDR_W-1:0] REG_CNT_FIRST = 16'h0080;
-  localparam [CW_REG_ADDR_W-1:0] REG_CNT_LAST = 16'h00a4;
+  localparam [CW_REG_ADDR_W-1:0] REG_CNT_LAST = 16'h00a8;
   localparam [CW_REG_ADDR_W-1:0] REG_ERR_INFO = 16'h00c0;
   localparam [CW_REG_ADDR_W-1:0] REG_ERR_NODE = 16'h00c4;
   localparam [CW_REG_ADDR_W-1:0] REG_ERR_ADDR_LO = 16'h00c8;
@@ -267,6 +267,7 @@ module cw_reg (
   localparam [CTX_INDEX_LSB-1:0] CTX_CTRL = 6'h00;
   localparam [CTX_INDEX_LSB-1:0] CTX_RING_FIRST = 6'h04;
   localparam [CTX_INDEX_LSB-1:0] CTX_RING_LAST = 6'h20;
+  localparam [CTX_INDEX_LSB-1:0] CTX_RECV_FIRST = 6'h24;
   localparam integer CNT_INDEX_LSB = 2;
   localparam integer CNT_INDEX_W = 4;
   localparam integer CTRL_ENABLE_BIT = 0;
@@ -303,7 +304,7 @@ module cw_reg (
 
   // Counter order
   // A counter's index is its word offset from CNT_DB_REJECT.
-  localparam integer COUNTERS = 10;
+  localparam integer COUNTERS = 11;
   localparam integer CNT_DB_REJECT = 0;
   localparam integer CNT_LOCAL_ERR = 1;
   localparam integer CNT_NACK_TX = 2;
@@ -314,6 +315,7 @@ module cw_reg (
   localparam integer CNT_OVERFLOW = 7;
   localparam integer CNT_ACK_RX = 8;
   localparam integer CNT_NTF_ERR = 9;
+  localparam integer CNT_RECV_FULL = 10;
   localparam integer COUNT_ADD_W = 2;
 
   // Register selects
@@ -343,6 +345,7 @@ module cw_reg (
   localparam [SEL_W-1:0] SEL_TD_STATUS = 5'd22;
   localparam [SEL_W-1:0] SEL_CTX_RING = 5'd23;
   localparam [SEL_W-1:0] SEL_VERSION = 5'd24;
+  localparam [SEL_W-1:0] SEL_CTX_RECV = 5'd25;
 
   // Pending port accesses
   wire axi_wr_req;
@@ -371,6 +374,7 @@ module cw_reg (
   wire axi_rd_rop;
   wire mw_rop;
   wire mr_rop;
+  wire rop_rcv;
 
   // Register bus
   wire wr_valid;
@@ -387,12 +391,13 @@ module cw_reg (
 
   // Port answers
   // A ring answer can meet a local access on another port, so each port takes its own.
+  wire [CW_REG_DATA_W-1:0] engine_rdata = rop_rcv ? s_rcvop_rdata : s_rop_rdata;
   wire axi_wr_error = wr_error && !axi_wr_rop;
   wire axi_rd_error = rd_error && !axi_rd_rop;
-  wire [CW_REG_DATA_W-1:0] axi_rd_answer_data = axi_rd_rop ? s_rop_rdata : rd_data;
+  wire [CW_REG_DATA_W-1:0] axi_rd_answer_data = axi_rd_rop ? engine_rdata : rd_data;
   wire mw_error = wr_error && !mw_rop;
   wire mr_error = rd_error && !mr_rop;
-  wire [CW_REG_DATA_W-1:0] mr_answer_data = mr_rop ? s_rop_rdata : rd_data;
+  wire [CW_REG_DATA_W-1:0] mr_answer_data = mr_rop ? engine_rdata : rd_data;
 
   // Stored global registers
   reg [CW_REG_DATA_W-1:0] ctrl_reg;
@@ -487,6 +492,8 @@ module cw_reg (
           decode = SEL_CTX_CTRL;
         end else if (word[0+:CTX_INDEX_LSB] <= CTX_RING_LAST) begin
           decode = SEL_CTX_RING;
+        end else begin
+          decode = SEL_CTX_RECV;
         end
       end else if ((word >= REG_CNT_FIRST) && (word <= REG_CNT_LAST)) begin
         decode = SEL_COUNTER;
@@ -527,6 +534,17 @@ module cw_reg (
       ring = (region == REG_CTX_BASE[REGION_LSB+:REGION_W]) &&
           (word >= CTX_RING_FIRST[WORD_LSB+:CTX_WORD_W]) &&
           (word <= CTX_RING_LAST[WORD_LSB+:CTX_WORD_W]);
+    end
+  endfunction
+
+  // Test for a receive-ring register
+  // The receive registers run to the end of the context's block, so there is no upper bound.
+  function recv;
+    input [REGION_W-1:0] region;
+    input [CTX_WORD_W-1:0] word;
+    begin
+      recv = (region == REG_CTX_BASE[REGION_LSB+:REGION_W]) &&
+          (word >= CTX_RECV_FIRST[WORD_LSB+:CTX_WORD_W]);
     end
   endfunction
 
@@ -611,18 +629,32 @@ module cw_reg (
       .rd_error  (mr_error)
   );
 
+  // Classify engine accesses
+  wire axi_wr_ring = ring(axi_wr_addr[REGION_LSB+:REGION_W], axi_wr_addr[WORD_LSB+:CTX_WORD_W]);
+  wire axi_rd_ring = ring(axi_rd_addr[REGION_LSB+:REGION_W], axi_rd_addr[WORD_LSB+:CTX_WORD_W]);
+  wire mw_ring = ring(mw_addr[REGION_LSB+:REGION_W], mw_addr[WORD_LSB+:CTX_WORD_W]);
+  wire mr_ring = ring(mr_addr[REGION_LSB+:REGION_W], mr_addr[WORD_LSB+:CTX_WORD_W]);
+  wire axi_wr_rcv = recv(axi_wr_addr[REGION_LSB+:REGION_W], axi_wr_addr[WORD_LSB+:CTX_WORD_W]);
+  wire axi_rd_rcv = recv(axi_rd_addr[REGION_LSB+:REGION_W], axi_rd_addr[WORD_LSB+:CTX_WORD_W]);
+  wire mw_rcv = recv(mw_addr[REGION_LSB+:REGION_W], mw_addr[WORD_LSB+:CTX_WORD_W]);
+  wire mr_rcv = recv(mr_addr[REGION_LSB+:REGION_W], mr_addr[WORD_LSB+:CTX_WORD_W]);
+
   // Access issue and ring operations
   cw_reg_issue u_issue (
       .clk          (clk),
       .rst_n        (rst_n),
       .axi_wr_req   (axi_wr_req),
-      .axi_wr_ring  (ring(axi_wr_addr[REGION_LSB+:REGION_W], axi_wr_addr[WORD_LSB+:CTX_WORD_W])),
+      .axi_wr_ring  (axi_wr_ring || axi_wr_rcv),
       .axi_rd_req   (axi_rd_req),
-      .axi_rd_ring  (ring(axi_rd_addr[REGION_LSB+:REGION_W], axi_rd_addr[WORD_LSB+:CTX_WORD_W])),
+      .axi_rd_ring  (axi_rd_ring || axi_rd_rcv),
       .mw_req       (mw_req),
-      .mw_ring      (ring(mw_addr[REGION_LSB+:REGION_W], mw_addr[WORD_LSB+:CTX_WORD_W])),
+      .mw_ring      (mw_ring || mw_rcv),
       .mr_req       (mr_req),
-      .mr_ring      (ring(mr_addr[REGION_LSB+:REGION_W], mr_addr[WORD_LSB+:CTX_WORD_W])),
+      .mr_ring      (mr_ring || mr_rcv),
+      .axi_wr_rcv   (axi_wr_rcv),
+      .axi_rd_rcv   (axi_rd_rcv),
+      .mw_rcv       (mw_rcv),
+      .mr_rcv       (mr_rcv),
       .axi_wr_issue (axi_wr_issue),
       .axi_rd_issue (axi_rd_issue),
       .mw_issue     (mw_issue),
@@ -636,6 +668,7 @@ module cw_reg (
       .axi_rd_rop   (axi_rd_rop),
       .mw_rop       (mw_rop),
       .mr_rop       (mr_rop),
+      .rop_rcv      (rop_rcv),
       .wr_addr      (wr_addr),
       .wr_data      (wr_data),
       .wr_strb      (wr_strb),
@@ -647,7 +680,15 @@ module cw_reg (
       .m_rop_index  (m_rop_index),
       .m_rop_wdata  (m_rop_wdata),
       .m_rop_wstrb  (m_rop_wstrb),
-      .s_rop_valid  (s_rop_valid)
+      .s_rop_valid  (s_rop_valid),
+      .m_rcvop_valid(m_rcvop_valid),
+      .m_rcvop_ready(m_rcvop_ready),
+      .m_rcvop_write(m_rcvop_write),
+      .m_rcvop_ctx  (m_rcvop_ctx),
+      .m_rcvop_index(m_rcvop_index),
+      .m_rcvop_wdata(m_rcvop_wdata),
+      .m_rcvop_wstrb(m_rcvop_wstrb),
+      .s_rcvop_valid(s_rcvop_valid)
   );
 
   // Write the global registers
@@ -749,6 +790,7 @@ module cw_reg (
   assign count_add[CNT_OVERFLOW*COUNT_ADD_W+:COUNT_ADD_W] = {1'b0, overflow};
   assign count_add[CNT_ACK_RX*COUNT_ADD_W+:COUNT_ADD_W] = {1'b0, ack_rx};
   assign count_add[CNT_NTF_ERR*COUNT_ADD_W+:COUNT_ADD_W] = {1'b0, ntf_err_valid};
+  assign count_add[CNT_RECV_FULL*COUNT_ADD_W+:COUNT_ADD_W] = {1'b0, recv_full};
 
   // Decode counter clears
   integer n;
@@ -860,12 +902,18 @@ module cw_reg (
     endcase
   end
 
-  assign m_rcvop_valid = 1'b0;
-  assign m_rcvop_write = 1'b0;
-  assign m_rcvop_ctx = {CW_CTX_W{1'b0}};
-  assign m_rcvop_index = {CW_RCVOP_INDEX_W{1'b0}};
-  assign m_rcvop_wdata = {CW_REG_DATA_W{1'b0}};
-  assign m_rcvop_wstrb = {CW_REG_STRB_W{1'b0}};
-  assign td_begin = 1'b0;
+  // Signal the teardown start to the receive unit
+  // The pulse waits a cycle for td_ctx to show the new context.
+  reg td_begin_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      td_begin_reg <= 1'b0;
+    end else begin
+      td_begin_reg <= td_start;
+    end
+  end
+
+  assign td_begin = td_begin_reg;
 
 endmodule
