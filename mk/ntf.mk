@@ -30,7 +30,17 @@ NTF_CASES ?= \
 	failed_writes:21 \
 	write_error:18 \
 	write_error:19 \
-	write_error_busy:20
+	write_error_busy:20 \
+	rec_latency:22 \
+	rec_mix:23 \
+	rec_full:24 \
+	rec_error:25 \
+	rec_irq:26 \
+	rec_irq:27 \
+	rec_random:28 \
+	rec_random:29 \
+	rec_busy:30 \
+	rec_busy:31
 
 NTF_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal \
 	--output-groups 0 --output-split 20000 --output-split-cfuncs 20000 \

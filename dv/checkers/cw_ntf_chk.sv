@@ -11,6 +11,10 @@ module cw_ntf_chk #(
     s_ntf_ctx,
     s_ntf_irq,
     s_ntf_entry,
+    s_cmp_rec,
+    s_cmp_rec_addr,
+    m_recb_valid,
+    m_recb_ctx,
     s_rop_valid,
     s_rop_ready,
     s_rop_write,
@@ -52,7 +56,12 @@ module cw_ntf_chk #(
     now,
     scan_wanted,
     s_wr_bresp,
-    write_err_valid
+    write_err_valid,
+    ex_rec,
+    entry_rec,
+    entry_ctx,
+    entry_addr,
+    entry_data
 );
 
   `include "cw_rma_defs.vh"
@@ -65,6 +74,10 @@ module cw_ntf_chk #(
   input logic [CW_NTF_SRCS*CW_CTX_W-1:0] s_ntf_ctx;
   input logic [CW_NTF_SRCS-1:0] s_ntf_irq;
   input logic [CW_NTF_SRCS*CW_NE_W-1:0] s_ntf_entry;
+  input logic s_cmp_rec;
+  input logic [CW_ADDR_W-1:0] s_cmp_rec_addr;
+  input logic m_recb_valid;
+  input logic [CW_CTX_W-1:0] m_recb_ctx;
 
   input logic s_rop_valid;
   input logic s_rop_ready;
@@ -110,6 +123,11 @@ module cw_ntf_chk #(
   input logic [CW_NUM_CTX-1:0] scan_wanted;
   input logic [CW_AXI_RESP_W-1:0] s_wr_bresp;
   input logic write_err_valid;
+  input logic ex_rec;
+  input logic entry_rec;
+  input logic [CW_CTX_W-1:0] entry_ctx;
+  input logic [CW_ADDR_W-CW_RING_BASE_LSB-1:0] entry_addr;
+  input logic [CW_NE_W-1:0] entry_data;
 
   localparam logic [CW_WR_SUB_ID_W-1:0] SUB_ENTRY = CW_NTF_SUB_ENTRY;
   localparam logic [CW_WR_SUB_ID_W-1:0] SUB_MSI = CW_NTF_SUB_MSI;
@@ -132,8 +150,21 @@ module cw_ntf_chk #(
     a_ntf_ready_valid :
     assert property (s_ntf_ready[s] |-> s_ntf_valid[s]);
     a_ntf_phase_clear :
-    assert property (s_ntf_valid[s] |-> !s_ntf_entry[s*128+127]);
+    assert property (s_ntf_valid[s] && !(s == CW_NTF_SRC_CMP && s_cmp_rec) |->
+                     !s_ntf_entry[s*128+127]);
   end
+
+  // Hold a record's qualifiers with its request
+  wire cmp_valid = s_ntf_valid[CW_NTF_SRC_CMP];
+  wire cmp_taken = cmp_valid && s_ntf_ready[CW_NTF_SRC_CMP];
+  a_rec_hold :
+  assert property (cmp_valid && !s_ntf_ready[CW_NTF_SRC_CMP] |=> $stable(
+      s_cmp_rec
+  ) && $stable(
+      s_cmp_rec_addr
+  ));
+  a_rec_addr_aligned :
+  assert property (cmp_valid && s_cmp_rec |-> s_cmp_rec_addr[CW_RING_BASE_LSB-1:0] == '0);
 
   // Hold register operations until taken
   a_rop_hold :
@@ -212,9 +243,27 @@ module cw_ntf_chk #(
   a_msi_room :
   assert property (msi_push |-> msi_room);
 
-  // Advance the write index by one per entry written
+  // Advance the write index by one per ring entry written
   a_widx_step :
-  assert property (ex_valid |-> ex_new_write_index == ex_write_index + {15'd0, entry_push});
+  assert property (ex_valid |-> ex_new_write_index == ex_write_index + {
+      15'd0, entry_push && !ex_rec
+  });
+
+  // Records leave the ring alone, are never dropped and are written as taken
+  a_rec_widx :
+  assert property (ex_valid && ex_rec |-> ex_new_write_index == ex_write_index);
+  a_rec_kept :
+  assert property (ex_valid && ex_rec |-> entry_push && entry_rec);
+  a_rec_taken :
+  assert property (ex_valid && ex_rec |-> $past(cmp_taken && s_cmp_rec));
+  a_rec_as_given :
+  assert property (ex_valid && ex_rec |-> entry_addr == $past(
+      s_cmp_rec_addr[CW_ADDR_W-1:CW_RING_BASE_LSB]
+  ) && entry_data == $past(
+      s_ntf_entry[CW_NTF_SRC_CMP*128+:128]
+  ) && entry_ctx == $past(
+      s_ntf_ctx[CW_NTF_SRC_CMP*8+:8]
+  ));
 
   // Forwarding: execute sees exactly the last state written for its context
   logic [ST_W-1:0] shadow[CW_NUM_CTX];
@@ -263,6 +312,97 @@ module cw_ntf_chk #(
       msi_bs <= msi_bs + int'(s_wr_bvalid && s_wr_bid == SUB_MSI);
     end
   end
+
+  // Follow records from their push to their B report
+  typedef struct {
+    bit rec;
+    logic [CW_CTX_W-1:0] ctx;
+    logic [CW_ADDR_W-CW_RING_BASE_LSB-1:0] addr;
+    logic [CW_NE_W-1:0] data;
+  } pushed_t;
+  pushed_t aw_order[$];
+  pushed_t w_order[$];
+  pushed_t b_order[$];
+  int recs_pushed;
+  int rec_bs;
+  int msi_rec_need[$];
+  logic recb_due;
+  logic [CW_CTX_W-1:0] recb_due_ctx;
+  logic msi_rec_head_valid;
+  int msi_rec_head;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_order.delete();
+      w_order.delete();
+      b_order.delete();
+      msi_rec_need.delete();
+      recs_pushed <= 0;
+      rec_bs <= 0;
+      recb_due <= 1'b0;
+    end else begin
+      recb_due <= 1'b0;
+
+      // Queue each push first, because an entry meeting an idle client is presented in the
+      // cycle of its push.
+      if (entry_push) begin
+        pushed_t p;
+        p = '{rec: entry_rec, ctx: entry_ctx, addr: entry_addr, data: entry_data};
+        aw_order.push_back(p);
+        w_order.push_back(p);
+        b_order.push_back(p);
+      end
+
+      // Check the record at the AXI port
+      if (m_wr_awvalid && m_wr_awready && m_wr_awid == SUB_ENTRY && aw_order.size() > 0) begin
+        pushed_t p;
+        p = aw_order.pop_front();
+        if (p.rec) begin
+          a_rec_aw_addr :
+          assert (m_wr_awaddr == {p.addr, {CW_RING_BASE_LSB{1'b0}}})
+          else $error("record written at %h, taken for %h0", m_wr_awaddr, p.addr);
+        end
+      end
+      if (m_wr_wvalid && m_wr_wready && m_wr_awid == SUB_ENTRY && w_order.size() > 0) begin
+        pushed_t p;
+        p = w_order.pop_front();
+        if (p.rec) begin
+          a_rec_w_data :
+          assert ((p.addr[0] ? m_wr_wdata[255:128] : m_wr_wdata[127:0]) == p.data &&
+                  m_wr_wstrb == (p.addr[0] ? 32'hffff_0000 : 32'h0000_ffff))
+          else $error("record data or strobes differ from the request");
+        end
+      end
+
+      // Owe one report per record B
+      if (s_wr_bvalid && s_wr_bid == SUB_ENTRY && b_order.size() > 0) begin
+        pushed_t p;
+        p = b_order.pop_front();
+        recb_due <= p.rec;
+        recb_due_ctx <= p.ctx;
+        rec_bs <= rec_bs + int'(p.rec);
+      end
+
+      // MSIs wait for every record pushed up to them
+      if (m_wr_awvalid && m_wr_awready && m_wr_awid == SUB_MSI && msi_rec_need.size() > 0)
+        void'(msi_rec_need.pop_front());
+      if (msi_push) msi_rec_need.push_back(recs_pushed + int'(entry_push && entry_rec));
+      recs_pushed <= recs_pushed + int'(entry_push && entry_rec);
+    end
+  end
+
+  always_comb begin
+    msi_rec_head_valid = msi_rec_need.size() > 0;
+    msi_rec_head = msi_rec_head_valid ? msi_rec_need[0] : 0;
+  end
+
+  a_recb_report :
+  assert property (recb_due |-> m_recb_valid && m_recb_ctx == recb_due_ctx);
+  a_recb_owed :
+  assert property (m_recb_valid |-> recb_due);
+  a_rec_msi_after_b :
+  assert property (m_wr_awvalid && m_wr_awready && m_wr_awid == SUB_MSI && msi_rec_head_valid |->
+                   rec_bs >= msi_rec_head);
 
   // Open writes, counted from the push to the B
   a_entry_open_limit :
@@ -434,6 +574,10 @@ bind cw_ntf cw_ntf_chk #(
     .s_ntf_ctx      (s_ntf_ctx),
     .s_ntf_irq      (s_ntf_irq),
     .s_ntf_entry    (s_ntf_entry),
+    .s_cmp_rec      (s_cmp_rec),
+    .s_cmp_rec_addr (s_cmp_rec_addr),
+    .m_recb_valid   (m_recb_valid),
+    .m_recb_ctx     (m_recb_ctx),
     .s_rop_valid    (s_rop_valid),
     .s_rop_ready    (s_rop_ready),
     .s_rop_write    (s_rop_write),
@@ -475,5 +619,10 @@ bind cw_ntf cw_ntf_chk #(
     .now            (u_pipe.now_reg),
     .scan_wanted    (u_scan.wanted),
     .s_wr_bresp     (s_wr_bresp),
-    .write_err_valid(write_err_valid)
+    .write_err_valid(write_err_valid),
+    .ex_rec         (u_pipe.ex_rec_reg),
+    .entry_rec      (u_pipe.entry_rec),
+    .entry_ctx      (u_pipe.entry_ctx),
+    .entry_addr     (u_pipe.entry_addr),
+    .entry_data     (u_pipe.entry_data)
 );

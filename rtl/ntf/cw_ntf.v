@@ -46,12 +46,6 @@ module cw_ntf (
 
   `include "cw_rma_defs.vh"
 
-  // Receive records of the completer source (interface placeholder)
-  input wire s_cmp_rec;
-  input wire [CW_ADDR_W-1:0] s_cmp_rec_addr;
-  output wire m_recb_valid;
-  output wire [CW_CTX_W-1:0] m_recb_ctx;
-
   input wire clk;
   input wire rst_n;
   input wire [CW_NTF_SRCS-1:0] s_ntf_valid;
@@ -59,6 +53,10 @@ module cw_ntf (
   input wire [CW_NTF_SRCS*CW_CTX_W-1:0] s_ntf_ctx;
   input wire [CW_NTF_SRCS-1:0] s_ntf_irq;
   input wire [CW_NTF_SRCS*CW_NE_W-1:0] s_ntf_entry;
+  input wire s_cmp_rec;
+  input wire [CW_ADDR_W-1:0] s_cmp_rec_addr;
+  output wire m_recb_valid;
+  output wire [CW_CTX_W-1:0] m_recb_ctx;
   input wire s_rop_valid;
   output wire s_rop_ready;
   input wire s_rop_write;
@@ -107,6 +105,8 @@ module cw_ntf (
   wire [      CW_CTX_W-1:0] op_ctx;
   wire                      op_irq;
   wire [       CW_NE_W-1:0] op_entry;
+  wire                      op_rec;
+  wire [     CW_ADDR_W-1:0] op_rec_addr;
   wire                      op_write;
   wire [CW_ROP_INDEX_W-1:0] op_index;
   wire [ CW_REG_DATA_W-1:0] op_wdata;
@@ -115,40 +115,44 @@ module cw_ntf (
 
   // Operation arbiter
   cw_ntf_arb u_arb (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .s_ntf_valid (s_ntf_valid),
-      .s_ntf_ready (s_ntf_ready),
-      .s_ntf_ctx   (s_ntf_ctx),
-      .s_ntf_irq   (s_ntf_irq),
-      .s_ntf_entry (s_ntf_entry),
-      .s_rop_valid (s_rop_valid),
-      .s_rop_ready (s_rop_ready),
-      .s_rop_write (s_rop_write),
-      .s_rop_ctx   (s_rop_ctx),
-      .s_rop_index (s_rop_index),
-      .s_rop_wdata (s_rop_wdata),
-      .s_rop_wstrb (s_rop_wstrb),
-      .scan_valid  (scan_valid),
-      .scan_urgent (scan_urgent),
-      .scan_ctx    (scan_ctx),
-      .scan_grant  (scan_grant),
-      .others_valid(others_valid),
-      .room        (room),
-      .scan_room   (scan_room),
-      .op_valid    (op_valid),
-      .op_ntf      (op_ntf),
-      .op_rop      (op_rop),
-      .op_scan     (op_scan),
-      .op_ctx      (op_ctx),
-      .op_irq      (op_irq),
-      .op_entry    (op_entry),
-      .op_write    (op_write),
-      .op_index    (op_index),
-      .op_wdata    (op_wdata),
-      .op_wstrb    (op_wstrb),
-      .td_ctx      (td_ctx),
-      .td_match    (op_td_match)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_ntf_valid   (s_ntf_valid),
+      .s_ntf_ready   (s_ntf_ready),
+      .s_ntf_ctx     (s_ntf_ctx),
+      .s_ntf_irq     (s_ntf_irq),
+      .s_ntf_entry   (s_ntf_entry),
+      .s_cmp_rec     (s_cmp_rec),
+      .s_cmp_rec_addr(s_cmp_rec_addr),
+      .s_rop_valid   (s_rop_valid),
+      .s_rop_ready   (s_rop_ready),
+      .s_rop_write   (s_rop_write),
+      .s_rop_ctx     (s_rop_ctx),
+      .s_rop_index   (s_rop_index),
+      .s_rop_wdata   (s_rop_wdata),
+      .s_rop_wstrb   (s_rop_wstrb),
+      .scan_valid    (scan_valid),
+      .scan_urgent   (scan_urgent),
+      .scan_ctx      (scan_ctx),
+      .scan_grant    (scan_grant),
+      .others_valid  (others_valid),
+      .room          (room),
+      .scan_room     (scan_room),
+      .op_valid      (op_valid),
+      .op_ntf        (op_ntf),
+      .op_rop        (op_rop),
+      .op_scan       (op_scan),
+      .op_ctx        (op_ctx),
+      .op_irq        (op_irq),
+      .op_entry      (op_entry),
+      .op_rec        (op_rec),
+      .op_rec_addr   (op_rec_addr),
+      .op_write      (op_write),
+      .op_index      (op_index),
+      .op_wdata      (op_wdata),
+      .op_wstrb      (op_wstrb),
+      .td_ctx        (td_ctx),
+      .td_match      (op_td_match)
   );
 
   wire                  wb_valid;
@@ -178,6 +182,7 @@ module cw_ntf (
   wire [     CW_CTX_W-1:0] entry_ctx;
   wire [       BASE_W-1:0] entry_addr;
   wire [      CW_NE_W-1:0] entry_data;
+  wire                     entry_rec;
   wire                     msi_push;
   wire [     CW_CTX_W-1:0] msi_ctx;
   wire [CW_MSI_DATA_W-1:0] msi_data;
@@ -198,6 +203,8 @@ module cw_ntf (
       .op_ctx     (op_ctx),
       .op_irq     (op_irq),
       .op_entry   (op_entry),
+      .op_rec     (op_rec),
+      .op_rec_addr(op_rec_addr),
       .op_write   (op_write),
       .op_index   (op_index),
       .op_wdata   (op_wdata),
@@ -211,6 +218,7 @@ module cw_ntf (
       .entry_ctx  (entry_ctx),
       .entry_addr (entry_addr),
       .entry_data (entry_data),
+      .entry_rec  (entry_rec),
       .msi_push   (msi_push),
       .msi_ctx    (msi_ctx),
       .msi_data   (msi_data),
@@ -237,6 +245,7 @@ module cw_ntf (
       .entry_ctx   (entry_ctx),
       .entry_addr  (entry_addr),
       .entry_data  (entry_data),
+      .entry_rec   (entry_rec),
       .msi_push    (msi_push),
       .msi_ctx     (msi_ctx),
       .msi_data    (msi_data),
@@ -247,6 +256,8 @@ module cw_ntf (
       .fail_ctx    (fail_ctx),
       .fail_cmd    (fail_cmd),
       .fail_addr   (fail_addr),
+      .recb_valid  (m_recb_valid),
+      .recb_ctx    (m_recb_ctx),
       .td_ctx      (td_ctx),
       .td_idle     (write_td_idle),
       .m_wr_awvalid(m_wr_awvalid),
@@ -268,19 +279,17 @@ module cw_ntf (
   wire ex_td_match = ex_valid && (ex_ctx == td_ctx);
   wire wb_td_match = wb_valid && (wb_ctx == td_ctx);
 
-  // A failure report still on its way and an owed MSI keep the context busy.
+  // A failure or record report still on its way and an owed MSI keep the context busy.
   wire fail_td_match = fail_valid && (fail_ctx == td_ctx);
+  wire recb_td_match = m_recb_valid && (m_recb_ctx == td_ctx);
 
   assign td_idle = !op_td_match && !ex_td_match && !wb_td_match && write_td_idle &&
-                   !fail_td_match && !force_msi[td_ctx];
+                   !fail_td_match && !recb_td_match && !force_msi[td_ctx];
 
   // Report failed writes
   assign write_err_valid = fail_valid;
   assign write_err_ctx = fail_ctx;
   assign write_err_cmd = fail_cmd;
   assign write_err_addr = fail_addr;
-
-  assign m_recb_valid = 1'b0;
-  assign m_recb_ctx = {CW_CTX_W{1'b0}};
 
 endmodule

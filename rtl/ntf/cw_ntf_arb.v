@@ -8,6 +8,8 @@ module cw_ntf_arb (
     s_ntf_ctx,
     s_ntf_irq,
     s_ntf_entry,
+    s_cmp_rec,
+    s_cmp_rec_addr,
     s_rop_valid,
     s_rop_ready,
     s_rop_write,
@@ -29,6 +31,8 @@ module cw_ntf_arb (
     op_ctx,
     op_irq,
     op_entry,
+    op_rec,
+    op_rec_addr,
     op_write,
     op_index,
     op_wdata,
@@ -52,6 +56,8 @@ module cw_ntf_arb (
   input wire [CW_NTF_SRCS*CW_CTX_W-1:0] s_ntf_ctx;
   input wire [CW_NTF_SRCS-1:0] s_ntf_irq;
   input wire [CW_NTF_SRCS*CW_NE_W-1:0] s_ntf_entry;
+  input wire s_cmp_rec;
+  input wire [CW_ADDR_W-1:0] s_cmp_rec_addr;
 
   // Register operations
   input wire s_rop_valid;
@@ -81,6 +87,8 @@ module cw_ntf_arb (
   output reg [CW_CTX_W-1:0] op_ctx;
   output reg op_irq;
   output reg [CW_NE_W-1:0] op_entry;
+  output wire op_rec;
+  output wire [CW_ADDR_W-1:0] op_rec_addr;
   output wire op_write;
   output wire [CW_ROP_INDEX_W-1:0] op_index;
   output wire [CW_REG_DATA_W-1:0] op_wdata;
@@ -144,6 +152,10 @@ module cw_ntf_arb (
       op_ctx = op_ctx | scan_ctx;
     end
   end
+
+  // Mark a receive record
+  assign op_rec = grant[CW_NTF_SRC_CMP] && s_cmp_rec;
+  assign op_rec_addr = s_cmp_rec_addr;
 
   assign op_write = s_rop_write;
   assign op_index = s_rop_index;

@@ -10,6 +10,7 @@ module cw_ntf_out (
     entry_ctx,
     entry_addr,
     entry_data,
+    entry_rec,
     msi_push,
     msi_ctx,
     msi_data,
@@ -20,6 +21,8 @@ module cw_ntf_out (
     fail_ctx,
     fail_cmd,
     fail_addr,
+    recb_valid,
+    recb_ctx,
     td_ctx,
     td_idle,
     m_wr_awvalid,
@@ -53,7 +56,7 @@ module cw_ntf_out (
   localparam integer LANE_SEL_W = $clog2(LANE_W);
   localparam integer OPEN_DEPTH = 1 << (SEQ_W - 1);
   localparam integer OPEN_W = SEQ_W - 1;
-  localparam integer ENTRY_INFO_W = CW_CTX_W + BASE_W + CW_CMD_W + 1;
+  localparam integer ENTRY_INFO_W = CW_CTX_W + BASE_W + CW_CMD_W + 2;
   localparam integer MSI_INFO_W = CW_CTX_W + MSI_ADDR_W;
   // Writes pushed and not yet answered stay below half the sequence space, so the sign of a
   // difference orders two sequence numbers.
@@ -72,6 +75,7 @@ module cw_ntf_out (
   input wire [CW_CTX_W-1:0] entry_ctx;
   input wire [BASE_W-1:0] entry_addr;
   input wire [CW_NE_W-1:0] entry_data;
+  input wire entry_rec;
   input wire msi_push;
   input wire [CW_CTX_W-1:0] msi_ctx;
   input wire [CW_MSI_DATA_W-1:0] msi_data;
@@ -84,6 +88,10 @@ module cw_ntf_out (
   output wire [CW_CTX_W-1:0] fail_ctx;
   output wire [CW_CMD_W-1:0] fail_cmd;
   output wire [CW_ADDR_W-1:0] fail_addr;
+
+  // Answered receive records
+  output wire recb_valid;
+  output wire [CW_CTX_W-1:0] recb_ctx;
 
   // Teardown view of the writes
   input wire [CW_CTX_W-1:0] td_ctx;
@@ -325,7 +333,7 @@ module cw_ntf_out (
       .clk    (clk),
       .wr_en  (entry_push),
       .wr_addr(entry_seq_reg[OPEN_W-1:0]),
-      .wr_data({entry_ctx, entry_addr, entry_data[CW_NE_CMD_LSB+:CW_CMD_W], msi_push}),
+      .wr_data({entry_ctx, entry_addr, entry_data[CW_NE_CMD_LSB+:CW_CMD_W], entry_rec, msi_push}),
       .rd_en  (b_entry),
       .rd_addr(entry_done_reg[OPEN_W-1:0]),
       .rd_data(entry_info)
@@ -345,22 +353,26 @@ module cw_ntf_out (
   );
 
   // Report a failed write
+  reg done_entry_reg;
   reg fail_entry_reg;
   reg fail_msi_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      done_entry_reg <= 1'b0;
       fail_entry_reg <= 1'b0;
       fail_msi_reg   <= 1'b0;
     end else begin
+      done_entry_reg <= b_entry;
       fail_entry_reg <= b_entry && (s_wr_bresp != CW_AXI_RESP_OKAY);
       fail_msi_reg   <= b_msi && (s_wr_bresp != CW_AXI_RESP_OKAY);
     end
   end
 
   wire [CW_CTX_W-1:0] entry_info_ctx = entry_info[ENTRY_INFO_W-1-:CW_CTX_W];
-  wire [BASE_W-1:0] entry_info_addr = entry_info[CW_CMD_W+1+:BASE_W];
-  wire [CW_CMD_W-1:0] entry_info_cmd = entry_info[1+:CW_CMD_W];
+  wire [BASE_W-1:0] entry_info_addr = entry_info[CW_CMD_W+2+:BASE_W];
+  wire [CW_CMD_W-1:0] entry_info_cmd = entry_info[2+:CW_CMD_W];
+  wire entry_info_rec = entry_info[1];
   wire entry_info_msi = entry_info[0];
   wire [CW_CTX_W-1:0] msi_info_ctx = msi_info[MSI_INFO_W-1-:CW_CTX_W];
   wire [MSI_ADDR_W-1:0] msi_info_addr = msi_info[0+:MSI_ADDR_W];
@@ -372,6 +384,10 @@ module cw_ntf_out (
   assign fail_cmd = fail_msi_reg ? {CW_CMD_W{1'b0}} : entry_info_cmd;
   assign fail_addr = fail_msi_reg ? {msi_info_addr, {CW_MSI_ADDR_LSB{1'b0}}} :
                                     {entry_info_addr, {CW_RING_BASE_LSB{1'b0}}};
+
+  // Report every record B
+  assign recb_valid = done_entry_reg && entry_info_rec;
+  assign recb_ctx = entry_info_ctx;
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_bits = &{1'b0, msi_addr[0+:CW_MSI_ADDR_LSB]};

@@ -10,6 +10,8 @@ module cw_ntf_pipe (
     op_ctx,
     op_irq,
     op_entry,
+    op_rec,
+    op_rec_addr,
     op_write,
     op_index,
     op_wdata,
@@ -23,6 +25,7 @@ module cw_ntf_pipe (
     entry_ctx,
     entry_addr,
     entry_data,
+    entry_rec,
     msi_push,
     msi_ctx,
     msi_data,
@@ -68,6 +71,8 @@ module cw_ntf_pipe (
   input wire [CW_CTX_W-1:0] op_ctx;
   input wire op_irq;
   input wire [CW_NE_W-1:0] op_entry;
+  input wire op_rec;
+  input wire [CW_ADDR_W-1:0] op_rec_addr;
   input wire op_write;
   input wire [CW_ROP_INDEX_W-1:0] op_index;
   input wire [CW_REG_DATA_W-1:0] op_wdata;
@@ -85,6 +90,7 @@ module cw_ntf_pipe (
   output wire [CW_CTX_W-1:0] entry_ctx;
   output wire [BASE_W-1:0] entry_addr;
   output wire [CW_NE_W-1:0] entry_data;
+  output wire entry_rec;
   output wire msi_push;
   output wire [CW_CTX_W-1:0] msi_ctx;
   output wire [CW_MSI_DATA_W-1:0] msi_data;
@@ -125,6 +131,9 @@ module cw_ntf_pipe (
   reg [CW_CTX_W-1:0] ex_ctx_reg;
   reg ex_irq_reg;
   reg [CW_NE_PHASE_BIT-1:0] ex_entry_reg;
+  reg ex_phase_reg;
+  reg ex_rec_reg;
+  reg [BASE_W-1:0] ex_rec_addr_reg;
   reg ex_write_reg;
   reg [CW_ROP_INDEX_W-1:0] ex_index_reg;
   reg [CW_REG_DATA_W-1:0] ex_wdata_reg;
@@ -182,6 +191,9 @@ module cw_ntf_pipe (
       ex_ctx_reg      <= op_ctx;
       ex_irq_reg      <= op_irq;
       ex_entry_reg    <= op_entry[CW_NE_PHASE_BIT-1:0];
+      ex_phase_reg    <= op_entry[CW_NE_PHASE_BIT];
+      ex_rec_reg      <= op_rec;
+      ex_rec_addr_reg <= op_rec_addr[CW_ADDR_W-1:CW_RING_BASE_LSB];
       ex_write_reg    <= op_write;
       ex_index_reg    <= op_index;
       ex_wdata_reg    <= op_wdata;
@@ -308,13 +320,17 @@ module cw_ntf_pipe (
     clear_write_err = 1'b0;
 
     // Write or drop the entry, then count it
+    // A receive record goes to its slot in the receive ring, so the notification ring's
+    // fullness and write index do not apply to it.
     if (ex_ntf_reg) begin
-      if (full) begin
+      if (full && !ex_rec_reg) begin
         do_drop = 1'b1;
         new_overflow = 1'b1;
       end else begin
         do_entry = 1'b1;
-        new_write_index = cur_write_index + 1'b1;
+        if (!ex_rec_reg) begin
+          new_write_index = cur_write_index + 1'b1;
+        end
         if (ex_irq_reg) begin
           if (count_hit) begin
             do_msi    = 1'b1;
@@ -394,15 +410,16 @@ module cw_ntf_pipe (
 
   assign entry_push = ex_valid_reg && do_entry;
   assign entry_ctx  = ex_ctx_reg;
-  assign entry_addr = slot_addr;
-  assign entry_data = {phase, ex_entry_reg};
+  assign entry_addr = ex_rec_reg ? ex_rec_addr_reg : slot_addr;
+  assign entry_data = {ex_rec_reg ? ex_phase_reg : phase, ex_entry_reg};
+  assign entry_rec  = ex_rec_reg;
   assign msi_push   = ex_valid_reg && do_msi;
   assign msi_ctx    = ex_ctx_reg;
   assign msi_data   = cur_msi;
 
-  // The phase bit of a request arrives clear and is replaced here.
+  // The 16-byte offset of a record address is zero.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_phase = op_entry[CW_NE_PHASE_BIT];
+  wire unused_rec_addr = &{1'b0, op_rec_addr[0+:CW_RING_BASE_LSB]};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Write-back stage

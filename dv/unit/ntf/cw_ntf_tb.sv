@@ -21,6 +21,10 @@ module cw_ntf_tb;
   logic [SRCS*CW_CTX_W-1:0] s_ntf_ctx;
   logic [SRCS-1:0] s_ntf_irq;
   logic [SRCS*CW_NE_W-1:0] s_ntf_entry;
+  logic s_cmp_rec;
+  logic [CW_ADDR_W-1:0] s_cmp_rec_addr;
+  logic m_recb_valid;
+  logic [CW_CTX_W-1:0] m_recb_ctx;
   logic s_rop_valid;
   logic s_rop_ready;
   logic s_rop_write;
@@ -60,6 +64,10 @@ module cw_ntf_tb;
       .s_ntf_ctx      (s_ntf_ctx),
       .s_ntf_irq      (s_ntf_irq),
       .s_ntf_entry    (s_ntf_entry),
+      .s_cmp_rec      (s_cmp_rec),
+      .s_cmp_rec_addr (s_cmp_rec_addr),
+      .m_recb_valid   (m_recb_valid),
+      .m_recb_ctx     (m_recb_ctx),
       .s_rop_valid    (s_rop_valid),
       .s_rop_ready    (s_rop_ready),
       .s_rop_write    (s_rop_write),
@@ -118,6 +126,7 @@ module cw_ntf_tb;
   int b_error_rate = 5;  // percent of B answered SLVERR
   bit b_fail_plan[$];  // outcomes of the next B, 1 for SLVERR, ahead of the random rate
   bit check_bound = 1'b0;
+  int rec_rate = 0;  // percent of completer requests that are receive records
 
   function automatic void fail(input string msg);
     errors++;
@@ -153,6 +162,7 @@ module cw_ntf_tb;
     logic [CW_NE_W-1:0] data;
     int ctx;
     bit with_msi;
+    bit rec;
   } entry_exp_t;
 
   typedef struct {
@@ -175,6 +185,10 @@ module cw_ntf_tb;
   longint accepted = 0;
   longint last_accept[CW_NUM_CTX];
   int open_writes[CW_NUM_CTX];
+  int recb_pending[CW_NUM_CTX];
+  longint records_expected = 0;
+  longint records_written = 0;
+  longint recb_reports = 0;
 
   function automatic void ring_clear();
     for (int c = 0; c < CW_NUM_CTX; c++) begin
@@ -196,6 +210,7 @@ module cw_ntf_tb;
       };
       last_accept[c] = -100;
       open_writes[c] = 0;
+      recb_pending[c] = 0;
     end
   endfunction
 
@@ -256,7 +271,10 @@ module cw_ntf_tb;
   endfunction
 
   // Apply one notification in acceptance order
-  function automatic void model_ntf(input int c, input bit irq, input logic [127:0] entry);
+  // A receive record is written as given at its own address. It leaves the ring's write index
+  // alone, is never dropped, and otherwise counts as an entry of the context.
+  function automatic void model_ntf(input int c, input bit irq, input logic [127:0] entry,
+                                    input bit rec, input logic [CW_ADDR_W-1:0] rec_addr);
     logic [15:0] used;
     logic [15:0] slot;
     entry_exp_t e;
@@ -271,7 +289,7 @@ module cw_ntf_tb;
       scan_pending_entry = 0;
     end
     used = ring[c].widx - ring[c].ridx;
-    if (used == (17'd1 << ring[c].size)) begin
+    if (!rec && used == (17'd1 << ring[c].size)) begin
       ring[c].ovf = 1;
       drops_expected++;
       if (ring[c].force_msi) begin
@@ -286,10 +304,17 @@ module cw_ntf_tb;
     e.data[127] = !ring[c].widx[ring[c].size];
     e.ctx = c;
     e.with_msi = 0;
+    e.rec = rec;
+    if (rec) begin
+      e.addr = rec_addr;
+      e.data = entry;
+      records_expected++;
+    end else begin
+      ring[c].widx++;
+    end
     scan_pending_entry = 1;
     entries_expected++;
     open_writes[c]++;
-    ring[c].widx++;
     threshold = ring[c].mod[15:0];
     holdoff   = ring[c].mod[31:16];
     if (irq) begin
@@ -425,6 +450,20 @@ module cw_ntf_tb;
     return e;
   endfunction
 
+  // Records come with their phase, and sit at byte 64 of a 128-byte slot
+  function automatic logic [127:0] random_record();
+    logic [127:0] e;
+    e = {$urandom, $urandom, $urandom, $urandom};
+    e[CW_NE_CMD_LSB+:CW_CMD_W] = CW_CMD_SEND;
+    return e;
+  endfunction
+
+  function automatic logic [CW_ADDR_W-1:0] random_slot();
+    logic [CW_ADDR_W-1:0] a;
+    a = {16'($urandom), $urandom};
+    return {a[CW_ADDR_W-1:CW_RECV_SLOT_LOG2], 7'(CW_RECV_REC_OFS)};
+  endfunction
+
   // Register operation driver
   typedef struct {
     bit write;
@@ -432,24 +471,35 @@ module cw_ntf_tb;
     int index;
     logic [31:0] wdata;
     logic [3:0] wstrb;
+    longint hand;
   } rop_t;
   rop_t rop_q[$];
+
+  // Read values worked out by hand in a directed case, -1 where the model alone decides
+  longint hand_driven[$];
+  longint hand_exp[$];
 
   typedef struct {
     int ctx;
     bit irq;
     logic [127:0] entry;
+    bit rec;
+    logic [CW_ADDR_W-1:0] rec_addr;
   } req_t;
   req_t directed_q[SRCS][$];
   int rop_wait = 0;
   longint rop_valid_since = 0;
 
   task automatic rop_write(input int c, input int index, input logic [31:0] data);
-    rop_q.push_back('{write: 1, ctx: c, index: index, wdata: data, wstrb: 4'hf});
+    rop_q.push_back('{write: 1, ctx: c, index: index, wdata: data, wstrb: 4'hf, hand: -1});
   endtask
 
   task automatic rop_read(input int c, input int index);
-    rop_q.push_back('{write: 0, ctx: c, index: index, wdata: '0, wstrb: 4'h0});
+    rop_q.push_back('{write: 0, ctx: c, index: index, wdata: '0, wstrb: 4'h0, hand: -1});
+  endtask
+
+  task automatic expect_read(input int c, input int index, input logic [31:0] value);
+    rop_q.push_back('{write: 0, ctx: c, index: index, wdata: '0, wstrb: 4'h0, hand: value});
   endtask
 
   // AXI write slave
@@ -469,7 +519,16 @@ module cw_ntf_tb;
     bit with_msi;
     logic [CW_ADDR_W-1:0] addr;
     logic [CW_CMD_W-1:0] cmd;
+    bit rec;
   } b_t;
+
+  // Record B reports owed to the receive unit
+  typedef struct {
+    int ctx;
+    longint first;
+    longint last;
+  } recb_t;
+  recb_t recb_exp[$];
   aw_t aw_q[$];
   w_t  w_q [$];
   b_t  b_q [$];
@@ -478,9 +537,11 @@ module cw_ntf_tb;
   function automatic void check_write(input aw_t aw, input w_t w);
     int ctx;
     bit with_msi;
+    bit rec;
     logic [CW_CMD_W-1:0] cmd;
     ctx = -1;
     with_msi = 0;
+    rec = 0;
     cmd = '0;
     if (aw.id == CW_NTF_SUB_ENTRY) begin
       entry_exp_t e;
@@ -506,8 +567,10 @@ module cw_ntf_tb;
              ));
       end
       entries_written++;
+      if (e.rec) records_written++;
       ctx = e.ctx;
       with_msi = e.with_msi;
+      rec = e.rec;
       cmd = e.data[CW_NE_CMD_LSB+:CW_CMD_W];
     end else if (aw.id == CW_NTF_SUB_MSI) begin
       msi_exp_t m;
@@ -543,7 +606,32 @@ module cw_ntf_tb;
       fail($sformatf("write with sub-ID %0d", aw.id));
     end
     b_q.push_back('{due: cycle + $urandom_range(b_lat_max, b_lat_min), id: aw.id, ctx: ctx,
-                  with_msi: with_msi, addr: aw.addr, cmd: cmd});
+                  with_msi: with_msi, addr: aw.addr, cmd: cmd, rec: rec});
+  endfunction
+
+  // Match record B reports in B order
+  // The report follows the B by one cycle, seen here two cycles after the B was driven. Two
+  // more cycles are allowed before a missing report is called.
+  function automatic void check_recb();
+    if (m_recb_valid) begin
+      if (recb_exp.size() == 0) begin
+        fail($sformatf("record B report for context %0d without a record B", m_recb_ctx));
+      end else begin
+        recb_t r;
+        r = recb_exp.pop_front();
+        if (m_recb_ctx != r.ctx) begin
+          fail($sformatf("record B report for context %0d, expected %0d", m_recb_ctx, r.ctx));
+        end
+        if (cycle < r.first) fail("record B report ahead of its B");
+        recb_pending[r.ctx]--;
+        recb_reports++;
+      end
+    end
+    if (recb_exp.size() > 0 && cycle > recb_exp[0].last) begin
+      fail($sformatf("record B of context %0d not reported", recb_exp[0].ctx));
+      recb_pending[recb_exp[0].ctx]--;
+      void'(recb_exp.pop_front());
+    end
   endfunction
 
   // Per-cycle stimulus and checking
@@ -565,6 +653,7 @@ module cw_ntf_tb;
 
     // Failed writes reported two cycles after their B was driven
     if (apply_failures() == 0 && write_err_valid) fail("write error report without a failed B");
+    check_recb();
 
     // Operations accepted in this cycle, at most one
     granted = 0;
@@ -573,7 +662,8 @@ module cw_ntf_tb;
         int c;
         c = s_ntf_ctx[s*CW_CTX_W+:CW_CTX_W];
         granted++;
-        model_ntf(c, s_ntf_irq[s], s_ntf_entry[s*CW_NE_W+:CW_NE_W]);
+        model_ntf(c, s_ntf_irq[s], s_ntf_entry[s*CW_NE_W+:CW_NE_W],
+                  s == CW_NTF_SRC_CMP && s_cmp_rec, s_cmp_rec_addr);
         last_accept[c] = cycle;
         accepted++;
       end
@@ -582,6 +672,7 @@ module cw_ntf_tb;
       granted++;
       model_rop(s_rop_ctx, s_rop_write, s_rop_index, s_rop_wdata, s_rop_wstrb);
       rop_accept_cycle.push_back(rop_valid_since);
+      hand_exp.push_back(hand_driven.pop_front());
       if (s_rop_index == CW_ROP_RING_STATUS && !s_rop_write && test_name == "failed_writes")
         $display(
             "[%0d] RING_STATUS of context %0d read as %h",
@@ -611,10 +702,15 @@ module cw_ntf_tb;
       end else begin
         logic [31:0] want;
         longint at;
+        longint hand;
         want = rop_exp.pop_front();
         at   = rop_accept_cycle.pop_front();
+        hand = hand_exp.pop_front();
         if (m_rop_rdata !== want) begin
           fail($sformatf("register answer %h, expected %h", m_rop_rdata, want));
+        end
+        if (hand >= 0 && m_rop_rdata !== hand[31:0]) begin
+          fail($sformatf("register answer %h, worked out as %h", m_rop_rdata, hand[31:0]));
         end
         if (cycle - at > ROP_ANSWER_LIMIT) fail("register answer later than 16 cycles after valid");
         rop_wait--;
@@ -642,6 +738,10 @@ module cw_ntf_tb;
         s_wr_bresp <= CW_AXI_RESP_OKAY;
       end
       if (b.ctx >= 0) open_writes[b.ctx]--;
+      if (b.rec) begin
+        recb_exp.push_back('{ctx: b.ctx, first: cycle + 2, last: cycle + 4});
+        recb_pending[b.ctx]++;
+      end
     end
 
     // AW and W handshakes
@@ -671,6 +771,9 @@ module cw_ntf_tb;
       if (open_writes[td_ctx] != 0) begin
         fail($sformatf("td_idle with %0d writes of context %0d open", open_writes[td_ctx], td_ctx));
       end
+      if (recb_pending[td_ctx] != 0) begin
+        fail($sformatf("td_idle with a record B of context %0d not reported", td_ctx));
+      end
     end
     if (td_random && ctx_list.size() > 0 && $urandom_range(99) < 3) td_ctx <= pick_ctx();
 
@@ -684,11 +787,21 @@ module cw_ntf_tb;
           s_ntf_ctx[s*CW_CTX_W+:CW_CTX_W] <= r.ctx;
           s_ntf_irq[s] <= r.irq;
           s_ntf_entry[s*CW_NE_W+:CW_NE_W] <= r.entry;
+          if (s == CW_NTF_SRC_CMP) begin
+            s_cmp_rec <= r.rec;
+            s_cmp_rec_addr <= r.rec ? r.rec_addr : random_slot();
+          end
         end else if (sources_on && $urandom_range(99) < ntf_rate) begin
+          bit rec;
+          rec = (s == CW_NTF_SRC_CMP) && ($urandom_range(99) < rec_rate);
           s_ntf_valid[s] <= 1'b1;
           s_ntf_ctx[s*CW_CTX_W+:CW_CTX_W] <= pick_ctx();
           s_ntf_irq[s] <= ($urandom_range(99) < irq_rate);
-          s_ntf_entry[s*CW_NE_W+:CW_NE_W] <= random_entry();
+          s_ntf_entry[s*CW_NE_W+:CW_NE_W] <= rec ? random_record() : random_entry();
+          if (s == CW_NTF_SRC_CMP) begin
+            s_cmp_rec <= rec;
+            s_cmp_rec_addr <= random_slot();
+          end
         end else begin
           s_ntf_valid[s] <= 1'b0;
         end
@@ -703,14 +816,14 @@ module cw_ntf_tb;
       index = $urandom_range(7);
       if (read_follow || $urandom_range(1) == 0) begin
         rop_q.push_back('{write: 1, ctx: c, index: CW_ROP_RING_READ,
-                        wdata: ring[c].widx - $urandom_range(1), wstrb: 4'hf});
+                        wdata: ring[c].widx - $urandom_range(1), wstrb: 4'hf, hand: -1});
       end else if ($urandom_range(1) == 0) begin
         rop_read(c, index);
       end else if (index == CW_ROP_IRQ_MOD && !random_mod_writes) begin
         rop_read(c, index);
       end else begin
         rop_q.push_back('{write: 1, ctx: c, index: index, wdata: $urandom,
-                        wstrb: 4'($urandom_range(15))});
+                        wstrb: 4'($urandom_range(15)), hand: -1});
       end
     end
     if (!s_rop_valid || s_rop_ready) begin
@@ -719,6 +832,7 @@ module cw_ntf_tb;
         r = rop_q.pop_front();
         s_rop_valid <= 1'b1;
         rop_valid_since = cycle + 1;
+        hand_driven.push_back(r.hand);
         s_rop_write <= r.write;
         s_rop_ctx   <= r.ctx;
         s_rop_index <= r.index;
@@ -749,6 +863,8 @@ module cw_ntf_tb;
     s_ntf_ctx    = '0;
     s_ntf_irq    = '0;
     s_ntf_entry  = '0;
+    s_cmp_rec    = 1'b0;
+    s_cmp_rec_addr = '0;
     s_rop_valid  = 1'b0;
     s_rop_write  = 1'b0;
     s_rop_ctx    = '0;
@@ -788,7 +904,8 @@ module cw_ntf_tb;
     waited = 0;
     while ((rop_q.size() > 0 || rop_wait > 0 || s_ntf_valid != 0 || s_rop_valid ||
             entry_exp.size() > 0 || msi_exp.size() > 0 || b_q.size() > 0 || aw_q.size() > 0 ||
-            fail_q.size() > 0 || armed_any() || forced_any()) && waited < limit) begin
+            fail_q.size() > 0 || recb_exp.size() > 0 || armed_any() || forced_any()) &&
+           waited < limit) begin
       @(posedge clk);
       waited++;
     end
@@ -833,6 +950,8 @@ module cw_ntf_tb;
     msi_exp.delete();
     rop_exp.delete();
     rop_accept_cycle.delete();
+    hand_driven.delete();
+    hand_exp.delete();
     aw_q.delete();
     w_q.delete();
     b_q.delete();
@@ -841,6 +960,7 @@ module cw_ntf_tb;
     rop_wait = 0;
     scan_pending_ctx = -1;
     fail_q.delete();
+    recb_exp.delete();
     ring_clear();
     wait_cycles(5);
     // Drops still in the pipeline at reset are lost with it
@@ -861,7 +981,7 @@ module cw_ntf_tb;
       awvalid_first = -1;
       latency_valid_cycle = -1;
       latency_probe = 1;
-      directed_q[CW_NTF_SRC_CMP].push_back('{ctx: 7, irq: 0, entry: random_entry()});
+      directed_q[CW_NTF_SRC_CMP].push_back('{ctx: 7, irq: 0, entry: random_entry(), rec: 0, rec_addr: '0});
       wait_cycles(30);
       $display("request valid to m_wr_awvalid: %0d cycles", awvalid_first - latency_valid_cycle);
       if (awvalid_first < 0 || awvalid_first - latency_valid_cycle != 1) begin
@@ -908,7 +1028,7 @@ module cw_ntf_tb;
     longint msis_before;
     msis_before = msis_written;
     b_fail_plan = plan;
-    directed_q[CW_NTF_SRC_CMP].push_back('{ctx: 5, irq: irq, entry: random_entry()});
+    directed_q[CW_NTF_SRC_CMP].push_back('{ctx: 5, irq: irq, entry: random_entry(), rec: 0, rec_addr: '0});
     wait_cycles(5);
     drain(2000);
     wait_cycles(20);
@@ -942,6 +1062,184 @@ module cw_ntf_tb;
     if (write_errors != 4) fail($sformatf("%0d write errors, expected 4", write_errors));
   endtask
 
+  // Receive records
+  task automatic send_entry(input int c, input bit irq);
+    directed_q[CW_NTF_SRC_CMP].push_back('{ctx: c, irq: irq, entry: random_entry(), rec: 0,
+                                         rec_addr: '0});
+  endtask
+
+  task automatic send_record(input int c, input bit irq);
+    directed_q[CW_NTF_SRC_CMP].push_back('{ctx: c, irq: irq, entry: random_record(), rec: 1,
+                                         rec_addr: random_slot()});
+  endtask
+
+  task automatic expect_count(input string what, input longint seen, input longint want);
+    $display("[%0d] %s: %0d, expected %0d", cycle, what, seen, want);
+    if (seen != want) fail($sformatf("%s: %0d, expected %0d", what, seen, want));
+  endtask
+
+  task automatic settle();
+    wait_cycles(5);
+    drain(3000);
+    wait_cycles(20);
+  endtask
+
+  task automatic test_rec_latency();
+    ctx_list = '{8'd7};
+    setup_ring(7, 48'h1000, 4, 32'h0, 32'h1234);
+    drain(500);
+    wait_cycles(10);
+    for (int n = 0; n < 8; n++) begin
+      awvalid_first = -1;
+      latency_valid_cycle = -1;
+      latency_probe = 1;
+      send_record(7, 0);
+      wait_cycles(30);
+      $display("record request valid to m_wr_awvalid: %0d cycles",
+               awvalid_first - latency_valid_cycle);
+      if (awvalid_first < 0 || awvalid_first - latency_valid_cycle != 1) begin
+        fail($sformatf(
+             "record AWVALID %0d cycles after the request, limit 1",
+             awvalid_first - latency_valid_cycle
+             ));
+      end
+      latency_probe = 0;
+    end
+    expect_count("records written", records_written, 8);
+    expect_count("record B reports", recb_reports, 8);
+  endtask
+
+  // Records and entries interleaved on one four-entry ring, threshold 3
+  task automatic test_rec_mix();
+    b_error_rate = 0;
+    ctx_list = '{8'd9};
+    setup_ring(9, 48'h0003_0000_4000, 2, 32'h0000_0003, 32'h9999);
+    drain(500);
+    for (int n = 0; n < 5; n++) begin
+      send_entry(9, 1);
+      send_record(9, 1);
+    end
+    settle();
+
+    // Count by hand: four entries fit, the fifth is dropped and not counted,
+    // so nine writes are counted and make three MSIs.
+    expect_count("entries and records written", entries_written, 9);
+    expect_count("records written", records_written, 5);
+    expect_count("record B reports", recb_reports, 5);
+    expect_count("entries dropped", drops_seen, 1);
+    expect_count("MSIs", msis_written, 3);
+    expect_read(9, CW_ROP_RING_WRITE, 32'd4);
+    expect_read(9, CW_ROP_RING_STATUS, 32'd1);
+    drain(500);
+
+    // Free the ring and mix again from the new read index
+    rop_write(9, CW_ROP_RING_READ, 32'd4);
+    rop_write(9, CW_ROP_RING_STATUS, 32'd1);
+    for (int n = 0; n < 3; n++) begin
+      send_record(9, 1);
+      send_record(9, 0);
+      send_entry(9, 0);
+    end
+    settle();
+    expect_count("entries and records written", entries_written, 18);
+    expect_count("records written", records_written, 11);
+    expect_count("MSIs", msis_written, 4);
+    expect_read(9, CW_ROP_RING_WRITE, 32'd7);
+    expect_read(9, CW_ROP_RING_STATUS, 32'd0);
+    drain(500);
+  endtask
+
+  // Records to a full one-entry ring are all written
+  task automatic test_rec_full();
+    b_error_rate = 0;
+    ctx_list = '{8'd3};
+    setup_ring(3, 48'h0000_0008_0000, 0, 32'h0, 32'h3333);
+    drain(500);
+    send_entry(3, 0);
+    for (int n = 0; n < 4; n++) begin
+      send_record(3, 0);
+      send_record(3, 0);
+      send_entry(3, 0);
+    end
+    settle();
+    expect_count("entries and records written", entries_written, 9);
+    expect_count("records written", records_written, 8);
+    expect_count("record B reports", recb_reports, 8);
+    expect_count("entries dropped", drops_seen, 4);
+    expect_read(3, CW_ROP_RING_WRITE, 32'd1);
+    expect_read(3, CW_ROP_RING_STATUS, 32'd1);
+    drain(500);
+  endtask
+
+  // Send one record with the given B outcomes and count the MSIs it leads to
+  task automatic failed_record(input string what, input bit irq, input bit plan[$],
+                               input int msis_expected);
+    longint msis_before;
+    msis_before = msis_written;
+    b_fail_plan = plan;
+    send_record(5, irq);
+    settle();
+    expect_count({what, ", MSIs"}, msis_written - msis_before, msis_expected);
+    if (b_fail_plan.size() != 0)
+      fail($sformatf("%s: %0d planned B left", what, b_fail_plan.size()));
+  endtask
+
+  // Failed record writes on a ring without moderation
+  task automatic test_rec_error();
+    b_error_rate = 0;
+    ctx_list = '{8'd5};
+    setup_ring(5, 48'h2000, 4, 32'h0, 32'h5555);
+    drain(500);
+    failed_record("record without interrupt, answered OKAY", 0, '{0}, 0);
+    failed_record("record without interrupt, failed", 0, '{1, 0}, 1);
+    expect_read(5, CW_ROP_RING_STATUS, 32'd2);
+    failed_record("record with interrupt, failed, MSI failed", 1, '{1, 1}, 1);
+    failed_record("next record, MSI answered OKAY", 0, '{0, 0}, 1);
+    failed_record("next record, nothing owed", 0, '{0}, 0);
+    expect_count("write errors", write_errors, 3);
+    expect_count("record B reports", recb_reports, 5);
+    expect_read(5, CW_ROP_RING_WRITE, 32'd0);
+    rop_write(5, CW_ROP_RING_STATUS, 32'h2);
+    expect_read(5, CW_ROP_RING_STATUS, 32'd0);
+    drain(500);
+  endtask
+
+  // Count and holdoff moderation fed by records, threshold 4, holdoff 2 units
+  task automatic test_rec_irq();
+    longint start;
+    b_error_rate = 0;
+    ctx_list = '{8'd4};
+    setup_ring(4, 48'h0000_0100_0000, 3, 32'h0002_0004, 32'h4444);
+    drain(500);
+
+    for (int n = 0; n < 3; n++) send_record(4, 1);
+    start = cycle;
+    wait_cycles(5);
+    drain(3000);
+    expect_count("holdoff MSIs after three records", holdoff_msis, 1);
+    $display("[%0d] holdoff MSI decided by %0d cycles after the first record", cycle,
+             cycle - start);
+
+    for (int n = 0; n < 4; n++) send_record(4, 1);
+    settle();
+    expect_count("MSIs after four more records", msis_written, 2);
+
+    send_record(4, 0);
+    send_record(4, 0);
+    settle();
+    expect_count("MSIs after two records without interrupt", msis_written, 2);
+
+    send_entry(4, 1);
+    send_record(4, 1);
+    send_entry(4, 1);
+    send_record(4, 1);
+    settle();
+    expect_count("MSIs after two entries and two records", msis_written, 3);
+    expect_count("holdoff MSIs", holdoff_msis, 1);
+    expect_read(4, CW_ROP_RING_WRITE, 32'd2);
+    drain(500);
+  endtask
+
   task automatic test_random(input int cycles);
     setup_pool(ctx_pool, 4, thr_max, hold_max);
     sources_on = 1;
@@ -970,6 +1268,45 @@ module cw_ntf_tb;
         test_rate();
       end
       "failed_writes": test_failed_writes();
+      "rec_latency": begin
+        b_error_rate = 0;
+        test_rec_latency();
+      end
+      "rec_mix": test_rec_mix();
+      "rec_full": test_rec_full();
+      "rec_error": test_rec_error();
+      "rec_irq": test_rec_irq();
+      "rec_random": begin
+        // Records from the completer source among entries, with failed writes
+        rec_rate = 50;
+        b_error_rate = 10;
+        ctx_pool = 6;
+        ntf_rate = 20;
+        irq_rate = 60;
+        rop_period = 4;
+        read_follow = 0;
+        aw_ready_rate = 80;
+        w_ready_rate = 80;
+        test_random(20000);
+        if (records_written == 0) fail("no record was written");
+      end
+      "rec_busy": begin
+        // Records while every source stays busy on small rings that overflow
+        rec_rate = 70;
+        b_error_rate = 5;
+        ctx_pool = 8;
+        split_pool = 1;
+        size_min = 0;
+        thr_max = 3;
+        ntf_rate = 100;
+        irq_rate = 40;
+        rop_period = 6;
+        aw_ready_rate = 50;
+        w_ready_rate = 60;
+        b_lat_max = 60;
+        test_random(20000);
+        if (drops_seen == 0) fail("no entry was dropped");
+      end
       "write_error": begin
         // Many failed writes over every moderation setting
         b_error_rate = 30;
@@ -1109,6 +1446,11 @@ module cw_ntf_tb;
              msis_written, holdoff_msis, drops_seen, accepted);
     $display("write errors %0d, MSIs after a failed entry by scanner %0d", write_errors,
              forced_msis);
+    $display("records %0d of %0d, record B reports %0d", records_written, records_expected,
+             recb_reports);
+    if (records_written != records_expected || recb_reports != records_written) begin
+      fail("records not all written and reported");
+    end
     if (errors == 0) $display("PASS %s seed %0d", test_name, seed);
     else $display("FAIL %s seed %0d: %0d errors", test_name, seed, errors);
     $finish;

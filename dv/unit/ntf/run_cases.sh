@@ -26,7 +26,7 @@ for spec in "$@"; do
         echo "fail, log $log"
         grep -E "ERROR|Assertion|%Error|watchdog" "$log" | head -5 | sed 's/^/    /'
     fi
-    grep -E "per cycle|cycles$|^entries|^write errors|^holdoff MSIs" "$log" | sort -u | sed 's/^/    /'
+    grep -E "per cycle|cycles$|^entries|^records|^write errors|^holdoff MSIs" "$log" | sort -u | sed 's/^/    /'
 done
 
 echo "$passed passed, $failed failed"
