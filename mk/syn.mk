@@ -34,7 +34,7 @@ synth-summary:
 # Lay out unit by unit, smallest first, because the whole design is past 40,000 cells
 PNR_DIR := $(BUILD)/pnr
 PNR_NPROC ?= 2
-PNR_UNITS := cmdq db axm ntf reg net tlb gtrk req cmp rsp
+PNR_UNITS := cmdq db rcv axm ntf reg net tlb gtrk req cmp rsp
 PNR_SELECTED := $(if $(CW_UNIT),$(CW_UNIT),$(PNR_UNITS))
 
 pnr: flow-home

@@ -4,7 +4,7 @@ CW_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 # Select the whole design or one unit (CW_UNIT=req gives cw_req)
 CW_UNIT ?=
-CW_UNITS := db cmdq reg req net cmp axm gtrk rsp tlb ntf
+CW_UNITS := db cmdq reg req net cmp axm gtrk rsp tlb ntf rcv
 
 ifeq ($(CW_UNIT),)
 export DESIGN_NAME = cw_rma
