@@ -85,7 +85,24 @@ module cw_cmp_chk (
     ret_epoch,
     inb_open,
     inb_count0,
-    inb_count1
+    inb_count1,
+    m_ntf_rec,
+    m_ntf_rec_addr,
+    m_slot_valid,
+    m_slot_ready,
+    m_slot_ctx,
+    s_ans_valid,
+    s_ans_code,
+    s_ans_addr,
+    s_ans_slot,
+    s_ans_phase,
+    op_slot,
+    op_dst_ctx,
+    op_src_node,
+    op_src_ctx,
+    start_rec,
+    pick_record,
+    ans_open
 );
 
   `include "cw_rma_defs.vh"
@@ -198,9 +215,30 @@ module cw_cmp_chk (
   input logic [INBOUND_COUNT_W-1:0] inb_count0;
   input logic [INBOUND_COUNT_W-1:0] inb_count1;
 
+  input logic m_ntf_rec;
+  input logic [CW_ADDR_W-1:0] m_ntf_rec_addr;
+  input logic m_slot_valid;
+  input logic m_slot_ready;
+  input logic [CW_CTX_W-1:0] m_slot_ctx;
+  input logic s_ans_valid;
+  input logic [CW_ERR_W-1:0] s_ans_code;
+  input logic [CW_ADDR_W-1:0] s_ans_addr;
+  input logic [CW_NE_SLOT_W-1:0] s_ans_slot;
+  input logic s_ans_phase;
+  input logic op_slot;
+  input logic [CW_CTX_W-1:0] op_dst_ctx;
+  input logic [CW_NODE_W-1:0] op_src_node;
+  input logic [CW_CTX_W-1:0] op_src_ctx;
+  input logic start_rec;
+  input logic pick_record;
+  input logic [2:0] ans_open;
+
   localparam logic [CW_PKT_TYPE_W-1:0] PKT_PUT = CW_PKT_PUT;
   localparam logic [CW_PKT_TYPE_W-1:0] PKT_IMM_PUT = CW_PKT_IMM_PUT;
   localparam logic [CW_PKT_TYPE_W-1:0] PKT_NTF_PUT = CW_PKT_NTF_PUT;
+  localparam logic [CW_PKT_TYPE_W-1:0] PKT_SEND = CW_PKT_SEND;
+  localparam int ANS_DEPTH = 4;
+  localparam longint ANS_TIMEOUT = 1024;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -270,7 +308,7 @@ module cw_cmp_chk (
       m_ntf_entry
   ));
   a_ntf_kind :
-  assert property (m_ntf_valid |-> m_ntf_entry[CW_NE_KIND_LSB+:CW_NE_KIND_W] == CW_NE_KIND_CMP &&
+  assert property (m_ntf_valid && !m_ntf_rec |-> m_ntf_entry[CW_NE_KIND_LSB+:CW_NE_KIND_W] == CW_NE_KIND_CMP &&
                    m_ntf_entry[CW_NE_W-1:CW_NE_BODY_W] == '0);
   a_mw_hold :
   assert property (m_mw_valid && !m_mw_ready |=> m_mw_valid && $stable(
@@ -320,7 +358,8 @@ module cw_cmp_chk (
   int inbound[2];
 
   wire [CW_PKT_TYPE_W-1:0] mon_type = mon_req_type;
-  wire mon_put = (mon_type == PKT_PUT) || (mon_type == PKT_IMM_PUT) || (mon_type == PKT_NTF_PUT);
+  wire mon_put = (mon_type == PKT_PUT) || (mon_type == PKT_IMM_PUT) || (mon_type == PKT_NTF_PUT) ||
+      (mon_type == PKT_SEND);
   wire mon_counted = mon_req_valid && (mon_req_head ? mon_put : put_open);
   wire req_pop = s_req_valid && s_req_ready;
 
@@ -486,6 +525,225 @@ module cw_cmp_chk (
     end
   end
 
+  // Follow slot requests, answers and records
+  typedef struct packed {
+    logic [CW_ERR_W-1:0] code;
+    logic [CW_ADDR_W-1:0] addr;
+    logic [CW_NE_SLOT_W-1:0] index;
+    logic phase;
+  } answer_t;
+
+  typedef struct packed {
+    logic [SLOT_W-1:0] op_slot;
+    logic [CW_ADDR_W-1:0] addr;
+    logic [CW_NE_SLOT_W-1:0] index;
+    logic phase;
+    logic [CW_CTX_W-1:0] ctx;
+    logic [CW_NODE_W-1:0] peer_node;
+    logic [CW_CTX_W-1:0] peer_ctx;
+  } record_t;
+
+  logic [CW_CTX_W-1:0] request_ctx[$];
+  longint request_time[$];
+  answer_t answers[$];
+  record_t allocated[$];
+  longint cycle;
+  logic [SLOTS-1:0] rec_slot;
+  logic [SLOTS-1:0] refused_slot;
+  int rec_writes[SLOTS];
+  logic record_owed;
+  // The operation slot of the expected record is checked at the pick, not at the handover.
+  /* verilator lint_off UNUSEDSIGNAL */
+  record_t record_expect;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [CW_ERR_W-1:0] record_err;
+  logic [CW_ERR_W-1:0] first_err[SLOTS];
+
+  typedef struct packed {
+    logic record;
+    logic [CW_ERR_W-1:0] err;
+  } reply_t;
+
+  reply_t reply_expect[$];
+  reply_t reply_front;
+  logic [CW_ERR_W-1:0] pick_code;
+
+  wire slot_take = m_slot_valid && m_slot_ready;
+  wire record_take = m_ntf_valid && m_ntf_ready && m_ntf_rec;
+  wire retire_b_error = s_wr_bvalid && s_wr_bresp != CW_AXI_RESP_OKAY && b_slot == retire_slot;
+
+  answer_t answer_front;
+  record_t allocated_front;
+  logic [CW_CTX_W-1:0] request_front;
+  longint request_age;
+
+  always_comb begin
+    answer_front = (answers.size() != 0) ? answers[0] : '0;
+    allocated_front = (allocated.size() != 0) ? allocated[0] : '0;
+    request_front = (request_ctx.size() != 0) ? request_ctx[0] : '0;
+    request_age = (request_time.size() != 0) ? cycle - request_time[0] : 0;
+    reply_front = (reply_expect.size() != 0) ? reply_expect[0] : '0;
+    pick_code = (first_err[retire_slot] != CW_ERR_NONE) ? first_err[retire_slot] :
+        (retire_b_error ? CW_ERR_WRITE : CW_ERR_NONE);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      request_ctx.delete();
+      request_time.delete();
+      answers.delete();
+      allocated.delete();
+      cycle <= 0;
+      rec_slot <= '0;
+      refused_slot <= '0;
+      for (int i = 0; i < SLOTS; i++) rec_writes[i] <= 0;
+      for (int i = 0; i < SLOTS; i++) first_err[i] <= CW_ERR_NONE;
+      reply_expect.delete();
+      record_owed <= 1'b0;
+    end else begin
+      cycle <= cycle + 1;
+
+      // Match requests and answers in order
+      if (slot_take) begin
+        request_ctx.push_back(m_slot_ctx);
+        request_time.push_back(cycle);
+      end
+      if (s_ans_valid && request_time.size() != 0) begin
+        void'(request_time.pop_front());
+        answers.push_back('{s_ans_code, s_ans_addr, s_ans_slot, s_ans_phase});
+      end
+
+      // Merge each answer into its own send at the slot allocation
+      if (op_pop && op_slot && answers.size() != 0 && request_ctx.size() != 0) begin
+        void'(answers.pop_front());
+        void'(request_ctx.pop_front());
+        if (answer_front.code == CW_ERR_NONE) begin
+          allocated.push_back('{slot_next, answer_front.addr, answer_front.index,
+                              answer_front.phase, op_dst_ctx, op_src_node, op_src_ctx});
+        end
+      end
+      for (int i = 0; i < SLOTS; i++) begin
+        if (op_pop && slot_next == SLOT_W'(i)) begin
+          rec_slot[i] <= start_rec;
+          refused_slot[i] <= op_slot && !start_rec;
+          rec_writes[i] <= 0;
+          first_err[i] <= CW_ERR_NONE;
+        end else begin
+          if (issue_valid && issue_slot == SLOT_W'(i)) rec_writes[i] <= rec_writes[i] + 1;
+          if (first_err[i] == CW_ERR_NONE) begin
+            if ((fail_valid && fail_slot == SLOT_W'(i)) ||
+                (close_valid && close_cut && close_slot == SLOT_W'(i))) begin
+              first_err[i] <= CW_ERR_READ;
+            end else if (s_wr_bvalid && s_wr_bresp != CW_AXI_RESP_OKAY &&
+                         b_slot == SLOT_W'(i)) begin
+              first_err[i] <= CW_ERR_WRITE;
+            end
+          end
+        end
+      end
+
+      // Expect the reply of every retired slot in retire order
+      if (retire_pick) begin
+        reply_expect.push_back('{rec_slot[retire_slot], pick_code});
+      end
+      if (m_pkt_valid && m_pkt_ready && m_pkt_head && reply_expect.size() != 0) begin
+        void'(reply_expect.pop_front());
+      end
+
+      // Hand over each record once, in allocation order
+      if (pick_record) begin
+        void'(allocated.pop_front());
+        record_expect <= allocated_front;
+        record_err <= pick_code;
+      end
+      if (pick_record) begin
+        record_owed <= 1'b1;
+      end else if (record_take) begin
+        record_owed <= 1'b0;
+      end
+    end
+  end
+
+  // Answer every slot request exactly once
+  a_slot_ctx_hold :
+  assert property (m_slot_valid && !m_slot_ready |=> m_slot_valid && $stable(m_slot_ctx));
+  a_answer_owed :
+  assert property (s_ans_valid |-> request_time.size() != 0);
+  a_answer_late :
+  assert property (request_age < ANS_TIMEOUT);
+  a_answer_room :
+  assert property (request_time.size() + answers.size() <= ANS_DEPTH);
+  a_answer_open :
+  assert property (int'(ans_open) == request_time.size() + answers.size());
+
+  // Take each answer for the send that asked for it
+  a_answer_ready :
+  assert property (op_pop && op_slot |-> answers.size() != 0 && request_front == op_dst_ctx);
+  a_answer_merge :
+  assert property (op_pop && op_slot |-> start_rec == (answer_front.code == CW_ERR_NONE) &&
+                   (start_rec || op_err == answer_front.code));
+  a_answer_unasked :
+  assert property (op_pop && !op_slot |-> !start_rec);
+
+  // Write nothing for a refused send and one burst of both message beats for an accepted one
+  a_refused_no_write :
+  assert property (issue_valid |-> !refused_slot[issue_slot]);
+  a_message_shape :
+  assert property (issue_valid && rec_slot[issue_slot] |-> issue_beats == 4'd2 &&
+                   rec_writes[issue_slot] == 0);
+
+  // Request a record for exactly the allocated slots, after the message B
+  a_record_exact :
+  assert property (retire_pick |-> pick_record == rec_slot[retire_slot]);
+  a_record_order :
+  assert property (pick_record |-> allocated.size() != 0 && allocated_front.op_slot == retire_slot);
+  a_record_after_b :
+  assert property (pick_record && !failed[retire_slot] && !retire_b_error |->
+                   rec_writes[retire_slot] == 1 &&
+                   outstanding[retire_slot] == (s_wr_bvalid && b_slot == retire_slot ? 1 : 0));
+  a_record_once :
+  assert property (record_take |-> record_owed);
+  a_record_only :
+  assert property (m_ntf_valid && m_ntf_rec |-> record_owed);
+
+  // Lay out the record for its slot
+  a_record_addr :
+  assert property (m_ntf_valid && m_ntf_rec |->
+                   m_ntf_rec_addr == {record_expect.addr[CW_ADDR_W-1:7], 7'h40} &&
+                   m_ntf_ctx == record_expect.ctx);
+  a_record_fields :
+  assert property (m_ntf_valid && m_ntf_rec |->
+                   m_ntf_entry[CW_NE_SLOT_LSB+:CW_NE_SLOT_W] == record_expect.index &&
+                   m_ntf_entry[CW_NE_PHASE_BIT] == record_expect.phase &&
+                   m_ntf_entry[CW_NE_PEER_NODE_LSB+:CW_NODE_W] == record_expect.peer_node &&
+                   m_ntf_entry[CW_NE_PEER_CTX_LSB+:CW_CTX_W] == record_expect.peer_ctx &&
+                   m_ntf_entry[CW_NE_CMD_LSB+:CW_CMD_W] == CW_CMD_SEND &&
+                   m_ntf_entry[CW_NE_LEN_LSB+:CW_LEN_W] == 13'd64 &&
+                   m_ntf_entry[126] == 1'b0);
+  a_record_kind :
+  assert property (m_ntf_valid && m_ntf_rec |->
+                   (record_err == CW_ERR_NONE) ?
+                   (m_ntf_entry[CW_NE_KIND_LSB+:CW_NE_KIND_W] == CW_NE_KIND_CMP &&
+                    m_ntf_entry[CW_NE_AUX_LSB+:CW_AUX_W] == '0) :
+                   (m_ntf_entry[CW_NE_KIND_LSB+:CW_NE_KIND_W] == CW_NE_KIND_ERR &&
+                    m_ntf_entry[CW_NE_AUX_LSB+:CW_AUX_W] == CW_AUX_W'(record_err) &&
+                    m_ntf_entry[CW_NE_DATA_LSB+:CW_WORD_W] == '0));
+  a_record_hold :
+  assert property (m_ntf_valid && !m_ntf_ready |=> m_ntf_valid && $stable(
+      m_ntf_rec
+  ) && $stable(
+      m_ntf_rec_addr
+  ));
+
+  // Reply once to every allocated send, with its record's code
+  a_record_reply :
+  assert property (m_pkt_valid && m_pkt_ready && m_pkt_head && reply_front.record |->
+                   m_pkt_data[CW_HDR_TYPE_LSB+:CW_PKT_TYPE_W] ==
+                   ((reply_front.err == CW_ERR_NONE) ? CW_PKT_ACK : CW_PKT_NACK) &&
+                   m_pkt_data[CW_HDR_ERR_LSB+:CW_ERR_W] == reply_front.err);
+  a_reply_known :
+  assert property (m_pkt_valid && m_pkt_ready && m_pkt_head |-> reply_expect.size() != 0);
+
   // Stream no head or abort beat into a burst
   a_burst_clean :
   assert property (w_take |-> req_pop && !s_req_head && !s_req_abort);
@@ -493,89 +751,106 @@ module cw_cmp_chk (
 endmodule
 
 bind cw_cmp cw_cmp_chk u_cw_cmp_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .mon_req_valid(mon_req_valid),
-    .mon_req_type (mon_req_data[3:0]),
-    .mon_req_head (mon_req_head),
-    .mon_req_tail (mon_req_tail),
-    .s_req_valid  (s_req_valid),
-    .s_req_ready  (s_req_ready),
-    .s_req_head   (s_req_head),
-    .s_req_abort  (s_req_abort),
-    .s_rsp_ready  (s_rsp_ready),
-    .m_wr_awvalid (m_wr_awvalid),
-    .m_wr_awready (m_wr_awready),
-    .m_wr_awaddr  (m_wr_awaddr),
-    .m_wr_awlen   (m_wr_awlen),
-    .m_wr_awid    (m_wr_awid),
-    .m_wr_wvalid  (m_wr_wvalid),
-    .m_wr_wready  (m_wr_wready),
-    .m_wr_wdata   (m_wr_wdata),
-    .m_wr_wstrb   (m_wr_wstrb),
-    .m_wr_wlast   (m_wr_wlast),
-    .s_wr_bvalid  (s_wr_bvalid),
-    .s_wr_bresp   (s_wr_bresp),
-    .m_pkt_valid  (m_pkt_valid),
-    .m_pkt_ready  (m_pkt_ready),
-    .m_pkt_data   (m_pkt_data),
-    .m_pkt_head   (m_pkt_head),
-    .m_pkt_tail   (m_pkt_tail),
-    .m_pkt_abort  (m_pkt_abort),
-    .op_count     (op_count),
-    .op_pop       (op_pop),
-    .op_err       (start_err),
-    .slot_next    (slot_next),
-    .issue_valid  (issue_valid),
-    .issue_slot   (issue_slot),
-    .issue_beats  (issue_beats),
-    .b_slot       (b_slot),
-    .b_queued     (b_queued),
-    .b_level      (b_level),
-    .retire_pick  (retire_pick),
-    .retire_slot  (retire_slot),
-    .fail_valid   (fail_valid),
-    .fail_slot    (fail_slot),
-    .close_valid  (pkt_finish),
-    .close_slot   (finish_slot),
-    .close_cut    (pkt_cut),
-    .w_take       (u_write.stream),
-    .m_qlk_valid  (m_qlk_valid),
-    .m_qlk_ready  (m_qlk_ready),
-    .m_qlk_page   (m_qlk_page),
-    .m_qlk_ctx    (m_qlk_ctx),
-    .m_qlk_read   (m_qlk_read),
-    .m_qlk_write  (m_qlk_write),
-    .s_qres_valid (s_qres_valid),
-    .s_qres_ready (s_qres_ready),
-    .s_qres_epoch (s_qres_epoch),
-    .m_qrel_valid (m_qrel_valid),
-    .m_qrel_epoch (m_qrel_epoch),
-    .lookup_push  (lookup_push),
-    .lookup_ready (lookup_ready),
-    .start_hold   (start_hold),
-    .rel_pending0 (rel_pending0),
-    .rel_pending1 (rel_pending1),
-    .m_ntf_valid  (m_ntf_valid),
-    .m_ntf_ready  (m_ntf_ready),
-    .m_ntf_ctx    (m_ntf_ctx),
-    .m_ntf_irq    (m_ntf_irq),
-    .m_ntf_entry  (m_ntf_entry),
-    .ntf_load     (ntf_load),
-    .pick_notify  (u_slot.pick_notify),
-    .m_mw_valid   (m_mw_valid),
-    .m_mw_ready   (m_mw_ready),
-    .m_mw_addr    (m_mw_addr),
-    .m_mw_data    (m_mw_data),
-    .m_mw_strb    (m_mw_strb),
-    .s_mw_done    (s_mw_done),
-    .mw_busy      (u_slot.mw_busy_reg),
-    .charge_valid (charge_valid),
-    .charge_epoch (charge_epoch),
-    .ntf_epoch    (ntf_epoch),
-    .reply_epoch  (reply_epoch),
-    .ret_epoch    (ret_epoch),
-    .inb_open     (inb_open),
-    .inb_count0   (inb_count0),
-    .inb_count1   (inb_count1)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .mon_req_valid (mon_req_valid),
+    .mon_req_type  (mon_req_data[3:0]),
+    .mon_req_head  (mon_req_head),
+    .mon_req_tail  (mon_req_tail),
+    .s_req_valid   (s_req_valid),
+    .s_req_ready   (s_req_ready),
+    .s_req_head    (s_req_head),
+    .s_req_abort   (s_req_abort),
+    .s_rsp_ready   (s_rsp_ready),
+    .m_wr_awvalid  (m_wr_awvalid),
+    .m_wr_awready  (m_wr_awready),
+    .m_wr_awaddr   (m_wr_awaddr),
+    .m_wr_awlen    (m_wr_awlen),
+    .m_wr_awid     (m_wr_awid),
+    .m_wr_wvalid   (m_wr_wvalid),
+    .m_wr_wready   (m_wr_wready),
+    .m_wr_wdata    (m_wr_wdata),
+    .m_wr_wstrb    (m_wr_wstrb),
+    .m_wr_wlast    (m_wr_wlast),
+    .s_wr_bvalid   (s_wr_bvalid),
+    .s_wr_bresp    (s_wr_bresp),
+    .m_pkt_valid   (m_pkt_valid),
+    .m_pkt_ready   (m_pkt_ready),
+    .m_pkt_data    (m_pkt_data),
+    .m_pkt_head    (m_pkt_head),
+    .m_pkt_tail    (m_pkt_tail),
+    .m_pkt_abort   (m_pkt_abort),
+    .op_count      (op_count),
+    .op_pop        (op_pop),
+    .op_err        (start_err),
+    .slot_next     (slot_next),
+    .issue_valid   (issue_valid),
+    .issue_slot    (issue_slot),
+    .issue_beats   (issue_beats),
+    .b_slot        (b_slot),
+    .b_queued      (b_queued),
+    .b_level       (b_level),
+    .retire_pick   (retire_pick),
+    .retire_slot   (retire_slot),
+    .fail_valid    (fail_valid),
+    .fail_slot     (fail_slot),
+    .close_valid   (pkt_finish),
+    .close_slot    (finish_slot),
+    .close_cut     (pkt_cut),
+    .w_take        (u_write.stream),
+    .m_qlk_valid   (m_qlk_valid),
+    .m_qlk_ready   (m_qlk_ready),
+    .m_qlk_page    (m_qlk_page),
+    .m_qlk_ctx     (m_qlk_ctx),
+    .m_qlk_read    (m_qlk_read),
+    .m_qlk_write   (m_qlk_write),
+    .s_qres_valid  (s_qres_valid),
+    .s_qres_ready  (s_qres_ready),
+    .s_qres_epoch  (s_qres_epoch),
+    .m_qrel_valid  (m_qrel_valid),
+    .m_qrel_epoch  (m_qrel_epoch),
+    .lookup_push   (lookup_push),
+    .lookup_ready  (lookup_ready),
+    .start_hold    (start_hold),
+    .rel_pending0  (rel_pending0),
+    .rel_pending1  (rel_pending1),
+    .m_ntf_valid   (m_ntf_valid),
+    .m_ntf_ready   (m_ntf_ready),
+    .m_ntf_ctx     (m_ntf_ctx),
+    .m_ntf_irq     (m_ntf_irq),
+    .m_ntf_entry   (m_ntf_entry),
+    .ntf_load      (ntf_load),
+    .pick_notify   (u_slot.pick_notify),
+    .m_mw_valid    (m_mw_valid),
+    .m_mw_ready    (m_mw_ready),
+    .m_mw_addr     (m_mw_addr),
+    .m_mw_data     (m_mw_data),
+    .m_mw_strb     (m_mw_strb),
+    .s_mw_done     (s_mw_done),
+    .mw_busy       (u_slot.mw_busy_reg),
+    .charge_valid  (charge_valid),
+    .charge_epoch  (charge_epoch),
+    .ntf_epoch     (ntf_epoch),
+    .reply_epoch   (reply_epoch),
+    .ret_epoch     (ret_epoch),
+    .inb_open      (inb_open),
+    .inb_count0    (inb_count0),
+    .inb_count1    (inb_count1),
+    .m_ntf_rec     (m_ntf_rec),
+    .m_ntf_rec_addr(m_ntf_rec_addr),
+    .m_slot_valid  (m_slot_valid),
+    .m_slot_ready  (m_slot_ready),
+    .m_slot_ctx    (m_slot_ctx),
+    .s_ans_valid   (s_ans_valid),
+    .s_ans_code    (s_ans_code),
+    .s_ans_addr    (s_ans_addr),
+    .s_ans_slot    (s_ans_slot),
+    .s_ans_phase   (s_ans_phase),
+    .op_slot       (op_slot),
+    .op_dst_ctx    (op_dst_ctx),
+    .op_src_node   (op_src_node),
+    .op_src_ctx    (op_src_ctx),
+    .start_rec     (start_rec),
+    .pick_record   (u_slot.pick_record),
+    .ans_open      (ans_open)
 );

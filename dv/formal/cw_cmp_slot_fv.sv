@@ -22,6 +22,9 @@ module cw_cmp_slot_fv (
     alloc_epoch,
     alloc_xlat,
     alloc_xlat_epoch,
+    alloc_rec,
+    alloc_rec_slot,
+    alloc_rec_phase,
     value_valid,
     value_slot,
     value_data,
@@ -68,6 +71,9 @@ module cw_cmp_slot_fv (
   input wire alloc_epoch;
   input wire alloc_xlat;
   input wire alloc_xlat_epoch;
+  input wire alloc_rec;
+  input wire [CW_NE_SLOT_W-1:0] alloc_rec_slot;
+  input wire alloc_rec_phase;
   input wire value_valid;
   input wire [SLOT_W-1:0] value_slot;
   input wire [CW_WORD_W+CW_AUX_W-1:0] value_data;
@@ -113,6 +119,8 @@ module cw_cmp_slot_fv (
   wire [CW_CTX_W-1:0] m_ntf_ctx;
   wire m_ntf_irq;
   wire [CW_NE_W-1:0] m_ntf_entry;
+  wire m_ntf_rec;
+  wire [CW_ADDR_W-1:0] m_ntf_rec_addr;
   wire ntf_load;
   wire ntf_epoch;
   wire m_mw_valid;
@@ -146,6 +154,9 @@ module cw_cmp_slot_fv (
       .alloc_epoch(alloc_epoch),
       .alloc_xlat(alloc_xlat),
       .alloc_xlat_epoch(alloc_xlat_epoch),
+      .alloc_rec(alloc_rec),
+      .alloc_rec_slot(alloc_rec_slot),
+      .alloc_rec_phase(alloc_rec_phase),
       .value_valid(value_valid),
       .value_slot(value_slot),
       .value_data(value_data),
@@ -185,6 +196,8 @@ module cw_cmp_slot_fv (
       .m_ntf_ctx(m_ntf_ctx),
       .m_ntf_irq(m_ntf_irq),
       .m_ntf_entry(m_ntf_entry),
+      .m_ntf_rec(m_ntf_rec),
+      .m_ntf_rec_addr(m_ntf_rec_addr),
       .ntf_load(ntf_load),
       .ntf_epoch(ntf_epoch),
       .m_mw_valid(m_mw_valid),

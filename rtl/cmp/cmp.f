@@ -1,4 +1,5 @@
 rtl/cmp/cw_cmp_parse.v
+rtl/cmp/cw_cmp_recv.v
 rtl/cmp/cw_cmp_write.v
 rtl/cmp/cw_cmp_slot.v
 rtl/cmp/cw_cmp_reply.v

@@ -143,7 +143,7 @@ module cw_cmp (
 
   `include "cw_rma_defs.vh"
 
-  // Receive slots and records (interface placeholder)
+  // Receive slots and records
   output wire m_ntf_rec;
   output wire [CW_ADDR_W-1:0] m_ntf_rec_addr;
   output wire m_slot_valid;
@@ -326,6 +326,7 @@ module cw_cmp (
   localparam integer CHUNK_COUNT_W = $clog2(CW_CHUNK_BEATS) + 1;
   localparam integer RELEASE_COUNT_W = 8;
   localparam integer INBOUND_COUNT_W = 8;
+  localparam integer ANS_OPEN_W = 3;
 
   // The B ID needs no check because write IDs carry one sub-ID.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -347,6 +348,8 @@ module cw_cmp (
   wire [RELEASE_COUNT_W-1:0] rel_pending1;
   wire [INBOUND_COUNT_W-1:0] inb_count0;
   wire [INBOUND_COUNT_W-1:0] inb_count1;
+  wire [QUEUE_COUNT_W-1:0] slot_count;
+  wire [ANS_OPEN_W-1:0] ans_open;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Parse headers and queue operations
@@ -357,6 +360,8 @@ module cw_cmp (
   wire lookup_push;
   wire [CW_PAGE_NUM_W-1:0] lookup_page;
   wire [CW_CTX_W-1:0] lookup_ctx;
+  wire slot_push;
+  wire [CW_CTX_W-1:0] slot_ctx;
   wire charge_valid;
   wire charge_epoch;
   wire op_valid;
@@ -375,6 +380,7 @@ module cw_cmp (
   wire [CW_TAG_W-1:0] op_tag;
   wire [CW_GEN_W-1:0] op_gen;
   wire op_xlat;
+  wire op_slot;
   wire op_notify;
   wire op_ntf_put;
   wire op_mgmt;
@@ -403,6 +409,8 @@ module cw_cmp (
       .lookup_push  (lookup_push),
       .lookup_page  (lookup_page),
       .lookup_ctx   (lookup_ctx),
+      .slot_push    (slot_push),
+      .slot_ctx     (slot_ctx),
       .charge_valid (charge_valid),
       .charge_epoch (charge_epoch),
       .op_valid     (op_valid),
@@ -421,6 +429,7 @@ module cw_cmp (
       .op_tag       (op_tag),
       .op_gen       (op_gen),
       .op_xlat      (op_xlat),
+      .op_slot      (op_slot),
       .op_notify    (op_notify),
       .op_ntf_put   (op_ntf_put),
       .op_mgmt      (op_mgmt),
@@ -465,6 +474,37 @@ module cw_cmp (
   assign m_qlk_read  = 1'b0;
   assign m_qlk_write = 1'b1;
 
+  // Ask the receive unit for slots
+  wire ans_valid;
+  wire ans_ready;
+  wire [CW_ERR_W-1:0] ans_code;
+  wire [CW_ADDR_W-1:0] ans_addr;
+  wire [CW_NE_SLOT_W-1:0] ans_slot;
+  wire ans_phase;
+
+  cw_cmp_recv u_recv (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .req_push    (slot_push),
+      .req_ctx     (slot_ctx),
+      .m_slot_valid(m_slot_valid),
+      .m_slot_ready(m_slot_ready),
+      .m_slot_ctx  (m_slot_ctx),
+      .s_ans_valid (s_ans_valid),
+      .s_ans_code  (s_ans_code),
+      .s_ans_addr  (s_ans_addr),
+      .s_ans_slot  (s_ans_slot),
+      .s_ans_phase (s_ans_phase),
+      .ans_valid   (ans_valid),
+      .ans_ready   (ans_ready),
+      .ans_code    (ans_code),
+      .ans_addr    (ans_addr),
+      .ans_slot    (ans_slot),
+      .ans_phase   (ans_phase),
+      .req_count   (slot_count),
+      .ans_open    (ans_open)
+  );
+
   // Write chunks
   wire slot_free;
   wire [SLOT_W-1:0] slot_next;
@@ -476,6 +516,7 @@ module cw_cmp (
   wire [SLOT_W-1:0] finish_slot;
   wire write_error;
   wire [CW_ERR_W-1:0] start_err;
+  wire start_rec;
   wire start_hold;
   wire start_drop;
   wire value_valid;
@@ -498,12 +539,18 @@ module cw_cmp (
       .op_beats        (op_beats),
       .op_last_lane    (op_last_lane),
       .op_xlat         (op_xlat),
+      .op_slot         (op_slot),
       .op_no_write     (op_ntf_put || op_mgmt),
       .s_qres_valid    (s_qres_valid),
       .s_qres_ready    (s_qres_ready),
       .s_qres_frame    (s_qres_frame),
       .s_qres_fault    (s_qres_fault),
+      .ans_valid       (ans_valid),
+      .ans_ready       (ans_ready),
+      .ans_code        (ans_code),
+      .ans_addr        (ans_addr),
       .start_err       (start_err),
+      .start_rec       (start_rec),
       .start_hold      (start_hold),
       .start_drop      (start_drop),
       .value_valid     (value_valid),
@@ -572,7 +619,7 @@ module cw_cmp (
       .alloc_tag       (op_tag),
       .alloc_gen       (op_gen),
       .alloc_len       (op_len),
-      .alloc_addr      (op_addr),
+      .alloc_addr      (start_rec ? ans_addr : op_addr),
       .alloc_notify    (op_notify),
       .alloc_ntf_put   (op_ntf_put),
       .alloc_mgmt      (op_mgmt),
@@ -581,6 +628,9 @@ module cw_cmp (
       .alloc_epoch     (op_epoch),
       .alloc_xlat      (start_hold),
       .alloc_xlat_epoch(s_qres_epoch),
+      .alloc_rec       (start_rec),
+      .alloc_rec_slot  (ans_slot),
+      .alloc_rec_phase (ans_phase),
       .value_valid     (value_valid),
       .value_slot      (finish_slot),
       .value_data      (value_data),
@@ -620,6 +670,8 @@ module cw_cmp (
       .m_ntf_ctx       (m_ntf_ctx),
       .m_ntf_irq       (m_ntf_irq),
       .m_ntf_entry     (m_ntf_entry),
+      .m_ntf_rec       (m_ntf_rec),
+      .m_ntf_rec_addr  (m_ntf_rec_addr),
       .ntf_load        (ntf_load),
       .ntf_epoch       (ntf_epoch),
       .m_mw_valid      (m_mw_valid),
@@ -768,10 +820,5 @@ module cw_cmp (
       .nack_rx_cmd     (nack_rx_cmd),
       .nack_rx_addr    (nack_rx_addr)
   );
-
-  assign m_ntf_rec = 1'b0;
-  assign m_ntf_rec_addr = {CW_ADDR_W{1'b0}};
-  assign m_slot_valid = 1'b0;
-  assign m_slot_ctx = {CW_CTX_W{1'b0}};
 
 endmodule

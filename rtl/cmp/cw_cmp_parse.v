@@ -21,6 +21,8 @@ module cw_cmp_parse (
     lookup_push,
     lookup_page,
     lookup_ctx,
+    slot_push,
+    slot_ctx,
     charge_valid,
     charge_epoch,
     op_valid,
@@ -39,6 +41,7 @@ module cw_cmp_parse (
     op_tag,
     op_gen,
     op_xlat,
+    op_slot,
     op_notify,
     op_ntf_put,
     op_mgmt,
@@ -89,6 +92,10 @@ module cw_cmp_parse (
   output wire [CW_PAGE_NUM_W-1:0] lookup_page;
   output wire [CW_CTX_W-1:0] lookup_ctx;
 
+  // Receive slot requests in header order
+  output wire slot_push;
+  output wire [CW_CTX_W-1:0] slot_ctx;
+
   // Inbound count charge
   output wire charge_valid;
   output wire charge_epoch;
@@ -110,6 +117,7 @@ module cw_cmp_parse (
   output wire [CW_TAG_W-1:0] op_tag;
   output wire [CW_GEN_W-1:0] op_gen;
   output wire op_xlat;
+  output wire op_slot;
   output wire op_notify;
   output wire op_ntf_put;
   output wire op_mgmt;
@@ -127,6 +135,10 @@ module cw_cmp_parse (
   localparam [BEATS_W-1:0] ONE_BEAT = {{(BEATS_W - 1) {1'b0}}, 1'b1};
   localparam [BEATS_W-1:0] HEADER_BEATS = FLIT_BEATS[BEATS_W-1:0];
   localparam [LANE_W-1:0] ONE_LANE = {{(LANE_W - 1) {1'b0}}, 1'b1};
+  localparam integer SEND_BEAT_COUNT = CW_SEND_BYTES / CW_STRB_W;
+  localparam [BEATS_W-1:0] SEND_BEATS = SEND_BEAT_COUNT[BEATS_W-1:0];
+  localparam [LANE_W-1:0] LAST_LANE = {LANE_W{1'b1}};
+  localparam [CW_LEN_W-1:0] SEND_LEN = CW_SEND_BYTES[CW_LEN_W-1:0];
 
   // Lay out a queue entry
   localparam integer OP_IMM_BIT = 0;
@@ -143,7 +155,8 @@ module cw_cmp_parse (
   localparam integer OP_TAG_LSB = OP_CMD_LSB + CW_CMD_W;
   localparam integer OP_GEN_LSB = OP_TAG_LSB + CW_TAG_W;
   localparam integer OP_XLAT_BIT = OP_GEN_LSB + CW_GEN_W;
-  localparam integer OP_NOTIFY_BIT = OP_XLAT_BIT + 1;
+  localparam integer OP_SLOT_BIT = OP_XLAT_BIT + 1;
+  localparam integer OP_NOTIFY_BIT = OP_SLOT_BIT + 1;
   localparam integer OP_NTF_PUT_BIT = OP_NOTIFY_BIT + 1;
   localparam integer OP_MGMT_BIT = OP_NTF_PUT_BIT + 1;
   localparam integer OP_IRQ_BIT = OP_MGMT_BIT + 1;
@@ -158,7 +171,8 @@ module cw_cmp_parse (
   wire mon_is_put = (mon_type == CW_PKT_PUT);
   wire mon_is_imm = (mon_type == CW_PKT_IMM_PUT);
   wire mon_is_ntf = (mon_type == CW_PKT_NTF_PUT);
-  wire mon_is_put_type = mon_is_put || mon_is_imm || mon_is_ntf;
+  wire mon_is_send = (mon_type == CW_PKT_SEND);
+  wire mon_is_put_type = mon_is_put || mon_is_imm || mon_is_ntf || mon_is_send;
   wire mon_mgmt = mon_req_data[CW_HDR_MGMT_BIT];
   wire mon_bypass = mon_req_data[CW_HDR_BYPASS_BIT];
 
@@ -178,8 +192,11 @@ module cw_cmp_parse (
   wire [CW_LEN_W:0] span = {{(CW_LEN_W + 1 - LANE_W) {1'b0}}, mon_addr[LANE_W-1:0]} +
       {1'b0, mon_len} + {{(CW_LEN_W + 1 - LANE_W) {1'b0}}, {LANE_W{1'b1}}};
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [BEATS_W-1:0] payload_beats = mon_is_imm ? ONE_BEAT : span[CW_LEN_W-1:LANE_W];
-  wire [LANE_W-1:0] last_lane = mon_addr[LANE_W-1:0] + mon_len[LANE_W-1:0] - ONE_LANE;
+  // A send always carries one full flit, whatever its length and address fields hold.
+  wire [BEATS_W-1:0] payload_beats = mon_is_imm ? ONE_BEAT :
+      (mon_is_send ? SEND_BEATS : span[CW_LEN_W-1:LANE_W]);
+  wire [LANE_W-1:0] last_lane = mon_is_send ? LAST_LANE :
+      (mon_addr[LANE_W-1:0] + mon_len[LANE_W-1:0] - ONE_LANE);
   wire [BEATS_W-1:0] packet_beats = HEADER_BEATS + (mon_is_imm ? {BEATS_W{1'b0}} :
       payload_beats + {{(BEATS_W - 1) {1'b0}}, payload_beats[0]});
 
@@ -215,7 +232,7 @@ module cw_cmp_parse (
     end else begin
       if (mon_req_valid && mon_req_head) begin
         put_open_reg <= mon_is_put_type && !mon_req_tail;
-        check_reg <= mon_is_put || mon_is_imm;
+        check_reg <= mon_is_put || mon_is_imm || mon_is_send;
         remaining_reg <= packet_beats - ONE_BEAT;
       end else if (mon_put_body) begin
         put_open_reg <= !mon_req_tail;
@@ -260,6 +277,7 @@ module cw_cmp_parse (
   reg hdr_valid_reg;
   reg hdr_imm_reg;
   reg hdr_ntf_reg;
+  reg hdr_send_reg;
   reg hdr_mgmt_reg;
   reg hdr_xlat_reg;
   reg hdr_priv_reg;
@@ -301,19 +319,21 @@ module cw_cmp_parse (
     if (mon_put_head) begin
       hdr_imm_reg <= mon_is_imm;
       hdr_ntf_reg <= (mon_type == CW_PKT_NTF_PUT);
+      hdr_send_reg <= mon_is_send;
       hdr_mgmt_reg <= mon_req_data[CW_HDR_MGMT_BIT];
       hdr_xlat_reg <= mon_xlat;
       hdr_priv_reg <= mon_req_data[CW_HDR_PRIV_BIT];
       hdr_irq_reg <= mon_req_data[CW_HDR_IRQ_BIT];
-      hdr_notify_reg <= mon_is_ntf || mon_req_data[CW_HDR_NTF_EN_LSB+CW_NTF_EN_CMP];
+      hdr_notify_reg <= mon_is_ntf ||
+          (!mon_is_send && mon_req_data[CW_HDR_NTF_EN_LSB+CW_NTF_EN_CMP]);
       hdr_mgmt_len_reg <= (mon_len != CW_MGMT_LEN[CW_LEN_W-1:0]) ||
           (mon_addr[REG_BYTE_W-1:0] != {REG_BYTE_W{1'b0}});
       hdr_epoch_reg <= inb_epoch;
       hdr_ntf_en_reg <= mon_req_data[CW_HDR_NTF_EN_LSB+:CW_NTF_EN_W];
       hdr_bad_len_reg <= mon_is_imm ? imm_bad_len : put_bad_len;
       hdr_page_cross_reg <= !mon_is_imm && (page_end > CW_MAX_LEN[CW_PAGE_W:0]);
-      hdr_addr_reg <= mon_addr;
-      hdr_len_reg <= mon_len;
+      hdr_addr_reg <= mon_is_send ? {CW_ADDR_W{1'b0}} : mon_addr;
+      hdr_len_reg <= mon_is_send ? SEND_LEN : mon_len;
       hdr_beats_reg <= payload_beats;
       hdr_lane_reg <= last_lane;
       hdr_src_node_reg <= mon_req_data[CW_HDR_SRC_NODE_LSB+:CW_NODE_W];
@@ -344,7 +364,7 @@ module cw_cmp_parse (
       hdr_err = CW_ERR_UNSUPPORTED;
     end else if (mgmt_imm && !mgmt_allowed) begin
       hdr_err = CW_ERR_MGMT_DENIED;
-    end else if (hdr_ntf_reg) begin
+    end else if (hdr_ntf_reg || hdr_send_reg) begin
       hdr_err = CW_ERR_NONE;
     end else if (hdr_bad_len_reg || (mgmt_imm && hdr_mgmt_len_reg)) begin
       hdr_err = CW_ERR_BAD_LENGTH;
@@ -354,6 +374,12 @@ module cw_cmp_parse (
       hdr_err = CW_ERR_NONE;
     end
   end
+
+  // Ask for a receive slot once a send passes its checks
+  wire hdr_slot = hdr_send_reg && (hdr_err == CW_ERR_NONE);
+
+  assign slot_push = hdr_valid_reg && hdr_slot;
+  assign slot_ctx  = hdr_dst_ctx_reg;
 
   wire [OP_W-1:0] push_data;
 
@@ -371,6 +397,7 @@ module cw_cmp_parse (
   assign push_data[OP_TAG_LSB+:CW_TAG_W] = hdr_tag_reg;
   assign push_data[OP_GEN_LSB+:CW_GEN_W] = hdr_gen_reg;
   assign push_data[OP_XLAT_BIT] = hdr_xlat_reg;
+  assign push_data[OP_SLOT_BIT] = hdr_slot;
   assign push_data[OP_NOTIFY_BIT] = hdr_notify_reg;
   assign push_data[OP_NTF_PUT_BIT] = hdr_ntf_reg;
   assign push_data[OP_MGMT_BIT] = hdr_mgmt_reg;
@@ -424,6 +451,7 @@ module cw_cmp_parse (
   assign op_tag = head[OP_TAG_LSB+:CW_TAG_W];
   assign op_gen = head[OP_GEN_LSB+:CW_GEN_W];
   assign op_xlat = head[OP_XLAT_BIT];
+  assign op_slot = head[OP_SLOT_BIT];
   assign op_notify = head[OP_NOTIFY_BIT];
   assign op_ntf_put = head[OP_NTF_PUT_BIT];
   assign op_mgmt = head[OP_MGMT_BIT];

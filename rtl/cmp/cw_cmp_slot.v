@@ -24,6 +24,9 @@ module cw_cmp_slot (
     alloc_epoch,
     alloc_xlat,
     alloc_xlat_epoch,
+    alloc_rec,
+    alloc_rec_slot,
+    alloc_rec_phase,
     value_valid,
     value_slot,
     value_data,
@@ -63,6 +66,8 @@ module cw_cmp_slot (
     m_ntf_ctx,
     m_ntf_irq,
     m_ntf_entry,
+    m_ntf_rec,
+    m_ntf_rec_addr,
     ntf_load,
     ntf_epoch,
     m_mw_valid,
@@ -110,6 +115,9 @@ module cw_cmp_slot (
   input wire alloc_epoch;
   input wire alloc_xlat;
   input wire alloc_xlat_epoch;
+  input wire alloc_rec;
+  input wire [CW_NE_SLOT_W-1:0] alloc_rec_slot;
+  input wire alloc_rec_phase;
 
   // Second header beat
   input wire value_valid;
@@ -159,6 +167,8 @@ module cw_cmp_slot (
   output wire [CW_CTX_W-1:0] m_ntf_ctx;
   output wire m_ntf_irq;
   output wire [CW_NE_W-1:0] m_ntf_entry;
+  output wire m_ntf_rec;
+  output wire [CW_ADDR_W-1:0] m_ntf_rec_addr;
   output wire ntf_load;
   output wire ntf_epoch;
 
@@ -189,7 +199,9 @@ module cw_cmp_slot (
   localparam integer DESC_IRQ_BIT = DESC_ADDR_LSB + CW_ADDR_W;
   localparam integer DESC_NTF_PUT_BIT = DESC_IRQ_BIT + 1;
   localparam integer DESC_NTF_EN_LSB = DESC_NTF_PUT_BIT + 1;
-  localparam integer DESC_W = DESC_NTF_EN_LSB + CW_NTF_EN_W;
+  localparam integer DESC_REC_SLOT_LSB = DESC_NTF_EN_LSB + CW_NTF_EN_W;
+  localparam integer DESC_REC_PHASE_BIT = DESC_REC_SLOT_LSB + CW_NE_SLOT_W;
+  localparam integer DESC_W = DESC_REC_PHASE_BIT + 1;
 
   reg  [   SLOT_W-1:0] alloc_ptr_reg;
   reg  [   SLOT_W-1:0] retire_ptr_reg;
@@ -205,6 +217,7 @@ module cw_cmp_slot (
   reg  [    SLOTS-1:0] epoch_reg;
   reg  [    SLOTS-1:0] xlat_reg;
   reg  [    SLOTS-1:0] xlat_epoch_reg;
+  reg  [    SLOTS-1:0] rec_reg;
 
   // Slot numbers in AW order
   wire                 b_fifo_valid;
@@ -278,12 +291,14 @@ module cw_cmp_slot (
       epoch_reg <= {SLOTS{1'b0}};
       xlat_reg <= {SLOTS{1'b0}};
       xlat_epoch_reg <= {SLOTS{1'b0}};
+      rec_reg <= {SLOTS{1'b0}};
     end else if (alloc) begin
       notify_reg[slot_next] <= alloc_notify;
       mgmt_reg[slot_next] <= alloc_mgmt;
       epoch_reg[slot_next] <= alloc_epoch;
       xlat_reg[slot_next] <= alloc_xlat;
       xlat_epoch_reg[slot_next] <= alloc_xlat_epoch;
+      rec_reg[slot_next] <= alloc_rec;
     end
   end
 
@@ -294,6 +309,7 @@ module cw_cmp_slot (
   reg [CW_ERR_W-1:0] ret_err_reg;
   reg [CW_CTX_W-1:0] ret_ctx_reg;
   reg ret_epoch_reg;
+  reg ret_rec_reg;
   reg ntf_valid_reg;
   reg mw_valid_reg;
   reg mw_busy_reg;
@@ -314,6 +330,9 @@ module cw_cmp_slot (
   wire pick_ok = (pick_err == CW_ERR_NONE);
   wire pick_mgmt = pick && pick_ok && mgmt_reg[retire_ptr_reg];
   wire pick_notify = pick && pick_ok && !mgmt_reg[retire_ptr_reg] && notify_reg[retire_ptr_reg];
+
+  // Write a record for every allocated receive slot, failed or not
+  wire pick_record = pick && rec_reg[retire_ptr_reg];
 
   // Write management register, then reply
   wire mw_take = mw_valid_reg && m_mw_ready;
@@ -349,7 +368,7 @@ module cw_cmp_slot (
   always @(posedge clk) begin
     if (!rst_n) begin
       ntf_valid_reg <= 1'b0;
-    end else if (pick_notify || mw_notify) begin
+    end else if (pick_notify || pick_record || mw_notify) begin
       ntf_valid_reg <= 1'b1;
     end else if (m_ntf_ready) begin
       ntf_valid_reg <= 1'b0;
@@ -389,6 +408,15 @@ module cw_cmp_slot (
     end
   end
 
+  // Mark a retired send that writes its record
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ret_rec_reg <= 1'b0;
+    end else if (pick) begin
+      ret_rec_reg <= rec_reg[retire_ptr_reg];
+    end
+  end
+
   assign slot_free   = (used_reg != SLOTS[USED_W-1:0]);
   assign slot_next   = alloc_ptr_reg;
   assign retire_pick = pick;
@@ -409,6 +437,8 @@ module cw_cmp_slot (
   assign desc_in[DESC_IRQ_BIT] = alloc_irq;
   assign desc_in[DESC_NTF_PUT_BIT] = alloc_ntf_put;
   assign desc_in[DESC_NTF_EN_LSB+:CW_NTF_EN_W] = alloc_ntf_en;
+  assign desc_in[DESC_REC_SLOT_LSB+:CW_NE_SLOT_W] = alloc_rec_slot;
+  assign desc_in[DESC_REC_PHASE_BIT] = alloc_rec_phase;
 
   cw_ram_1r1w #(
       .DEPTH(SLOTS),
@@ -433,7 +463,12 @@ module cw_cmp_slot (
   assign ret_tag = desc_out[DESC_TAG_LSB+:CW_TAG_W];
   assign ret_gen = desc_out[DESC_GEN_LSB+:CW_GEN_W];
   assign ret_len = desc_out[DESC_LEN_LSB+:CW_LEN_W];
-  assign ret_addr = desc_out[DESC_ADDR_LSB+:CW_ADDR_W];
+
+  // Keep the receiver's slot address out of the reply
+  wire [CW_ADDR_W-1:0] desc_addr = desc_out[DESC_ADDR_LSB+:CW_ADDR_W];
+
+  assign ret_addr = ret_rec_reg ? {CW_ADDR_W{1'b0}} : desc_addr;
+
   assign ret_epoch = ret_epoch_reg;
   assign ret_irq = desc_out[DESC_IRQ_BIT];
   assign ret_ntf_en = desc_out[DESC_NTF_EN_LSB+:CW_NTF_EN_W];
@@ -454,13 +489,24 @@ module cw_cmp_slot (
       .rd_data(value_out)
   );
 
-  // Build the completer entry
+  // Build the completer entry or receive record
+  // An error record carries no message data because the message is not trusted.
   wire ntf_put = desc_out[DESC_NTF_PUT_BIT];
+  wire rec_ok = (ret_err_reg == CW_ERR_NONE);
   reg [CW_NE_W-1:0] entry;
 
   always @(*) begin
     entry = {CW_NE_W{1'b0}};
-    if (ntf_put) begin
+    if (ret_rec_reg) begin
+      if (rec_ok) begin
+        entry[CW_NE_DATA_LSB+:CW_WORD_W] = value_out[CW_WORD_W-1:0];
+      end else begin
+        entry[CW_NE_AUX_LSB+:CW_ERR_W] = ret_err_reg;
+      end
+      entry[CW_NE_LEN_LSB+:CW_LEN_W] = CW_SEND_BYTES[CW_LEN_W-1:0];
+      entry[CW_NE_SLOT_LSB+:CW_NE_SLOT_W] = desc_out[DESC_REC_SLOT_LSB+:CW_NE_SLOT_W];
+      entry[CW_NE_PHASE_BIT] = desc_out[DESC_REC_PHASE_BIT];
+    end else if (ntf_put) begin
       entry[CW_NE_DATA_LSB+:CW_WORD_W] = value_out[CW_WORD_W-1:0];
       entry[CW_NE_AUX_LSB+:CW_AUX_W]   = value_out[CW_WORD_W+:CW_AUX_W];
     end else begin
@@ -469,16 +515,21 @@ module cw_cmp_slot (
     end
     entry[CW_NE_PEER_NODE_LSB+:CW_NODE_W] = ret_src_node;
     entry[CW_NE_PEER_CTX_LSB+:CW_CTX_W] = ret_src_ctx;
-    entry[CW_NE_CMD_LSB+:CW_CMD_W] = ret_cmd;
-    entry[CW_NE_KIND_LSB+:CW_NE_KIND_W] = CW_NE_KIND_CMP;
+    entry[CW_NE_CMD_LSB+:CW_CMD_W] = ret_rec_reg ? CW_CMD_SEND : ret_cmd;
+    entry[CW_NE_KIND_LSB+:CW_NE_KIND_W] = (ret_rec_reg && !rec_ok) ? CW_NE_KIND_ERR :
+        CW_NE_KIND_CMP;
   end
 
   assign m_ntf_valid = ntf_valid_reg && rst_n;
   assign m_ntf_ctx = ret_ctx_reg;
   assign m_ntf_irq = desc_out[DESC_IRQ_BIT];
   assign m_ntf_entry = entry;
-  assign ntf_load = pick_notify || mw_notify;
-  assign ntf_epoch = pick_notify ? epoch_reg[retire_ptr_reg] : ret_epoch_reg;
+  assign m_ntf_rec = ret_rec_reg;
+  assign m_ntf_rec_addr = {
+    desc_addr[CW_ADDR_W-1:CW_RECV_SLOT_LOG2], CW_RECV_REC_OFS[CW_RECV_SLOT_LOG2-1:0]
+  };
+  assign ntf_load = pick_notify || pick_record || mw_notify;
+  assign ntf_epoch = (pick_notify || pick_record) ? epoch_reg[retire_ptr_reg] : ret_epoch_reg;
 
   assign m_mw_valid = mw_valid_reg && rst_n;
   assign m_mw_addr = {ret_addr[CW_REG_ADDR_W-1:REG_BYTE_W], {REG_BYTE_W{1'b0}}};

@@ -17,12 +17,18 @@ module cw_cmp_write (
     op_beats,
     op_last_lane,
     op_xlat,
+    op_slot,
     op_no_write,
     s_qres_valid,
     s_qres_ready,
     s_qres_frame,
     s_qres_fault,
+    ans_valid,
+    ans_ready,
+    ans_code,
+    ans_addr,
     start_err,
+    start_rec,
     start_hold,
     start_drop,
     value_valid,
@@ -93,6 +99,7 @@ module cw_cmp_write (
   input wire [BEATS_W-1:0] op_beats;
   input wire [LANE_W-1:0] op_last_lane;
   input wire op_xlat;
+  input wire op_slot;
   input wire op_no_write;
 
   // Translation results in header order
@@ -101,8 +108,15 @@ module cw_cmp_write (
   input wire [CW_FRAME_W-1:0] s_qres_frame;
   input wire s_qres_fault;
 
-  // Operation start (fault merged into the error)
+  // Receive slot answers in header order
+  input wire ans_valid;
+  output wire ans_ready;
+  input wire [CW_ERR_W-1:0] ans_code;
+  input wire [CW_ADDR_W-1:0] ans_addr;
+
+  // Operation start (fault and refusal merged into the error)
   output wire [CW_ERR_W-1:0] start_err;
+  output wire start_rec;
   output wire start_hold;
   output wire start_drop;
 
@@ -156,6 +170,7 @@ module cw_cmp_write (
   reg [SLOT_W-1:0] slot_reg;
   reg imm_reg;
   reg no_write_reg;
+  reg rec_reg;
   reg [BEAT_ADDR_W-1:0] beat_addr_reg;
   reg [BEATS_W-1:0] beats_left_reg;
   reg [CHUNK_COUNT_W-1:0] chunk_left_reg;
@@ -211,15 +226,22 @@ module cw_cmp_write (
   wire in_data = (state_reg == S_DATA);
 
   wire start = in_head && s_req_valid && s_req_head && op_valid && slot_free &&
-      (!op_xlat || s_qres_valid);
+      (!op_xlat || s_qres_valid) && (!op_slot || ans_valid);
 
   // Rank a translation fault after the node, context and management checks
+  // A send asks for its slot only after passing those checks, so a refusal needs no ranking.
   wire late_err = (op_err == CW_ERR_NONE) || (op_err == CW_ERR_BAD_LENGTH) ||
       (op_err == CW_ERR_PAGE_CROSS);
   wire fault = op_xlat && s_qres_fault && late_err;
-  wire [CW_ERR_W-1:0] op_err_final = fault ? CW_ERR_XLAT_FAULT : op_err;
+  wire refused = op_slot && (ans_code != CW_ERR_NONE);
+  wire [CW_ERR_W-1:0] op_err_final = fault ? CW_ERR_XLAT_FAULT : (refused ? ans_code : op_err);
   wire [BEAT_ADDR_W-1:0] op_beat_addr = op_xlat ? {s_qres_frame, op_addr[CW_PAGE_W-1:LANE_W]} :
-      op_addr[CW_ADDR_W-1:LANE_W];
+      (op_slot ? ans_addr[CW_ADDR_W-1:LANE_W] : op_addr[CW_ADDR_W-1:LANE_W]);
+
+  // Slot addresses are beat aligned.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_ans = &{1'b0, ans_addr[LANE_W-1:0]};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Take the second header beat
   wire value_go = in_second_header && no_write_reg && s_req_valid && !s_req_head && !s_req_abort;
@@ -335,11 +357,17 @@ module cw_cmp_write (
   assign s_req_ready = take && rst_n;
   assign op_pop = start;
   assign s_qres_ready = start && op_xlat;
+  assign ans_ready = start && op_slot;
   assign start_err = op_err_final;
+  assign start_rec = op_slot && !refused;
   assign start_hold = op_xlat && (op_err_final == CW_ERR_NONE);
   assign start_drop = start && op_xlat && (op_err_final != CW_ERR_NONE);
-  assign value_valid = value_go;
-  assign value_data = s_req_data[CW_HDR1_CMD_DATA_LSB+:CW_WORD_W+CW_AUX_W];
+  // Keep the first message word of a send for its record
+  wire message_go = rec_reg && chunk_go && first_reg;
+
+  assign value_valid = value_go || message_go;
+  assign value_data = message_go ? {{CW_AUX_W{1'b0}}, s_req_data[CW_WORD_W-1:0]} :
+      s_req_data[CW_HDR1_CMD_DATA_LSB+:CW_WORD_W+CW_AUX_W];
 
   // Track the current operation
   always @(posedge clk) begin
@@ -355,6 +383,7 @@ module cw_cmp_write (
       slot_reg <= slot_next;
       imm_reg <= op_imm && !op_no_write;
       no_write_reg <= op_no_write;
+      rec_reg <= start_rec;
       beat_addr_reg <= op_beat_addr;
       beats_left_reg <= op_beats;
       first_reg <= 1'b1;
