@@ -15,6 +15,9 @@ UNIT_TB := \
 	$(UNIT_DIR)/cw_req_ntf_sink.sv \
 	$(UNIT_DIR)/cw_req_tb.sv
 
+# Included by the testbench
+UNIT_INCLUDES := $(UNIT_DIR)/cw_req_send_cases.svh
+
 # Bound checker and any shared checker package
 UNIT_CHECKERS := $(wildcard dv/checkers/*_pkg.sv) $(wildcard dv/checkers/cw_req_chk.sv) \
 	$(wildcard dv/checkers/cw_flit_out_chk.sv)
@@ -46,6 +49,11 @@ UNIT_CASES ?= \
 	notify:30 \
 	manage:31 \
 	teardown:32 \
+	send_alone:33 \
+	send_rate:34 \
+	send_mixed:35 \
+	send_teardown:36 \
+	send_tag_teardown:37 \
 	random_long:1 \
 	random_long:2 \
 	random_long:3 \
@@ -58,13 +66,13 @@ UNIT_CASES ?= \
 UNIT_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal \
 	--output-groups 0 --output-split 20000 --output-split-cfuncs 20000 \
 	--x-assign unique --x-initial unique \
-	--timescale 1ns/1ps --top-module cw_req_tb +incdir+rtl/include
+	--timescale 1ns/1ps --top-module cw_req_tb +incdir+rtl/include +incdir+$(UNIT_DIR)
 
 .PHONY: unit-build unit-test
 
 unit-build: $(UNIT_BIN)
 
-$(UNIT_BIN): $(UNIT_TB) $(UNIT_CHECKERS) $(UNIT_RTL) $(UNIT_RTL_LISTS) mk/unit.mk
+$(UNIT_BIN): $(UNIT_TB) $(UNIT_INCLUDES) $(UNIT_CHECKERS) $(UNIT_RTL) $(UNIT_RTL_LISTS) mk/unit.mk
 	@mkdir -p $(UNIT_BUILD)
 	@echo "building requester unit testbench"
 	$(VERILATOR) $(UNIT_VFLAGS) --Mdir $(UNIT_BUILD)/obj -o Vcw_req_tb \

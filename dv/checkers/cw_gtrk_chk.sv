@@ -11,6 +11,7 @@ module cw_gtrk_chk (
     alloc_cmd,
     alloc_ntf_en,
     alloc_bypass,
+    alloc_msg,
     sent_valid,
     sent_tag,
     sent_before,
@@ -30,6 +31,8 @@ module cw_gtrk_chk (
     ntf_entry,
     err_valid,
     err_code,
+    err_cmd,
+    err_addr,
     tag_busy,
     claim_valid,
     claim_kind,
@@ -60,6 +63,7 @@ module cw_gtrk_chk (
     out_room,
     out_tag,
     out_ctx,
+    out_entry,
     td_ctx,
     td_tags_clear
 );
@@ -79,6 +83,7 @@ module cw_gtrk_chk (
   input logic [CW_CMD_W-1:0] alloc_cmd;
   input logic [CW_NTF_EN_W-1:0] alloc_ntf_en;
   input logic alloc_bypass;
+  input logic [CW_WORD_W-1:0] alloc_msg;
   input logic sent_valid;
   input logic [CW_TAG_W-1:0] sent_tag;
   input logic sent_before;
@@ -102,6 +107,8 @@ module cw_gtrk_chk (
 
   input logic err_valid;
   input logic [CW_ERR_W-1:0] err_code;
+  input logic [CW_CMD_W-1:0] err_cmd;
+  input logic [CW_ADDR_W-1:0] err_addr;
 
   input logic [CW_NUM_TAGS-1:0] tag_busy;
 
@@ -134,6 +141,10 @@ module cw_gtrk_chk (
   input logic out_room;
   input logic [CW_TAG_W-1:0] out_tag;
   input logic [CW_CTX_W-1:0] out_ctx;
+  // The peer fields of the entry are checked at the top level only
+  /* verilator lint_off UNUSEDSIGNAL */
+  input logic [CW_NE_W-1:0] out_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   input logic [CW_CTX_W-1:0] td_ctx;
   input logic td_tags_clear;
@@ -268,6 +279,28 @@ module cw_gtrk_chk (
       a_fast_get : assert (shadow_get_ntf[fast_tag]);
     end
   end
+
+  // A send notifies only its failure, with its message word as data
+  logic shadow_send[Tags];
+  logic [CW_WORD_W-1:0] shadow_msg[Tags];
+
+  always @(posedge clk) begin
+    if (alloc_take) begin
+      shadow_send[alloc_tag] <= (alloc_cmd == CW_CMD_SEND);
+      shadow_msg[alloc_tag]  <= alloc_msg;
+    end
+    if (rst_n && out_push && shadow_send[out_tag]) begin
+      a_send_entry :
+      assert (out_entry[CW_NE_KIND_LSB+:CW_NE_KIND_W] == CW_NE_KIND_ERR &&
+              out_entry[CW_NE_DATA_LSB+:CW_WORD_W] == shadow_msg[out_tag] &&
+              out_entry[CW_NE_CMD_LSB+:CW_CMD_W] == CW_CMD_SEND &&
+              out_entry[CW_NE_LEN_LSB+:CW_LEN_W] == CW_LEN_W'(CW_SEND_BYTES) &&
+              out_entry[CW_NE_AUX_LSB+:CW_AUX_W] != '0);
+    end
+  end
+
+  a_send_err_addr :
+  assert property (err_valid && err_cmd == CW_CMD_SEND |-> err_addr == '0);
 
   // Shadow tag state from the ports
   int allocs;
@@ -405,6 +438,7 @@ bind cw_gtrk cw_gtrk_chk u_cw_gtrk_chk (
     .alloc_cmd    (alloc_cmd),
     .alloc_ntf_en (alloc_ntf_en),
     .alloc_bypass (alloc_bypass),
+    .alloc_msg    (alloc_msg),
     .sent_valid   (sent_valid),
     .sent_tag     (sent_tag),
     .sent_before  (sent_reg[sent_tag]),
@@ -424,6 +458,8 @@ bind cw_gtrk cw_gtrk_chk u_cw_gtrk_chk (
     .ntf_entry    (ntf_entry),
     .err_valid    (err_valid),
     .err_code     (err_code),
+    .err_cmd      (err_cmd),
+    .err_addr     (err_addr),
     .tag_busy     (tag_busy),
     .claim_valid  (claim_valid_reg),
     .claim_kind   (claim_kind_reg),
@@ -454,6 +490,7 @@ bind cw_gtrk cw_gtrk_chk u_cw_gtrk_chk (
     .out_room     (u_ntf.out_ready),
     .out_tag      (u_ntf.free_tag),
     .out_ctx      (u_ntf.desc_ctx),
+    .out_entry    (u_ntf.entry),
     .td_ctx       (td_ctx),
     .td_tags_clear(td_tags_clear)
 );

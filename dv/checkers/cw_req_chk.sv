@@ -49,7 +49,17 @@ module cw_req_chk (
     m_ntf_entry,
     td_marker_done,
     tag_ctx,
-    ctx_teardown
+    ctx_teardown,
+    tag_cmd,
+    tag_msg,
+    err_valid,
+    err_code,
+    err_cmd,
+    err_addr,
+    dec_build_valid,
+    dec_build_kind,
+    dec_fetch_valid,
+    dec_lookup_push
 );
 
   `include "cw_rma_defs.vh"
@@ -115,6 +125,16 @@ module cw_req_chk (
   input logic td_marker_done;
   input logic [CW_CTX_W-1:0] tag_ctx;
   input logic [CW_NUM_CTX-1:0] ctx_teardown;
+  input logic [CW_CMD_W-1:0] tag_cmd;
+  input logic [CW_WORD_W-1:0] tag_msg;
+  input logic err_valid;
+  input logic [CW_ERR_W-1:0] err_code;
+  input logic [CW_CMD_W-1:0] err_cmd;
+  input logic [CW_ADDR_W-1:0] err_addr;
+  input logic dec_build_valid;
+  input logic [3:0] dec_build_kind;
+  input logic dec_fetch_valid;
+  input logic dec_lookup_push;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -135,9 +155,41 @@ module cw_req_chk (
       {m_pkt_data, m_pkt_head, m_pkt_tail, m_pkt_abort}
   ));
 
-  // Take at most one command every two cycles
+  // Split the queue entry
+  wire [CW_CQ_KIND_W-1:0] cmd_kind = s_cmd_data[CW_CQ_KIND_LSB+:CW_CQ_KIND_W];
+  wire cmd_taken = s_cmd_valid && s_cmd_ready;
+  wire send_taken = cmd_taken && cmd_kind == CW_CQ_KIND_CMD &&
+      s_cmd_data[CW_CQ_CMD_LSB+:CW_CMD_W] == CW_CMD_SEND;
+  wire send_data_taken = cmd_taken && cmd_kind == CW_CQ_KIND_SEND_DATA;
+
+  // Take at most one command every two cycles, except the entries of a send
   cmd_pace :
-  assert property (s_cmd_valid && s_cmd_ready |=> !s_cmd_ready);
+  assert property (cmd_taken && !send_taken && !send_data_taken |=> !s_cmd_ready);
+
+  // Follow the data entries of each send
+  logic [1:0] data_owed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) data_owed <= '0;
+    else if (send_taken) data_owed <= 2'd3;
+    else if (send_data_taken) data_owed <= data_owed - 2'd1;
+  end
+
+  send_data_in_send :
+  assert property (send_data_taken |-> data_owed != '0);
+
+  send_data_complete :
+  assert property (cmd_taken && !send_data_taken |-> data_owed == '0);
+
+  // A send data entry is never decoded as a command or a marker
+  localparam logic [3:0] BuildSendData = 4'd8;
+
+  send_data_not_command :
+  assert property (send_data_taken |-> !dec_fetch_valid && !dec_lookup_push &&
+                   (!dec_build_valid || dec_build_kind == BuildSendData));
+
+  send_data_kind_only :
+  assert property (dec_build_valid && dec_build_kind == BuildSendData |-> send_data_taken);
 
   // Keep the ready low through reset
   cmd_ready_in_reset :
@@ -371,56 +423,147 @@ module cw_req_chk (
   td_no_packet :
   assert property (tag_take |-> !ctx_teardown[tag_ctx]);
 
+  // A send is a header and one payload flit, without an abort
+  logic in_send;
+  logic [1:0] send_beat;
+  wire send_head = beat_taken && m_pkt_head &&
+      m_pkt_data[CW_HDR_TYPE_LSB+:CW_PKT_TYPE_W] == CW_PKT_SEND;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_send   <= 1'b0;
+      send_beat <= '0;
+    end else if (beat_taken) begin
+      if (send_head) begin
+        in_send   <= 1'b1;
+        send_beat <= 2'd1;
+      end else if (in_send) begin
+        in_send   <= !m_pkt_tail;
+        send_beat <= send_beat + 2'd1;
+      end
+    end
+  end
+
+  send_header_fields :
+  assert property (send_head |->
+      m_pkt_data[CW_HDR_CMD_LSB+:CW_CMD_W] == CW_CMD_SEND &&
+      m_pkt_data[CW_HDR_LEN_LSB+:CW_LEN_W] == CW_LEN_W'(CW_SEND_BYTES) &&
+      m_pkt_data[CW_HDR_DST_ADDR_LSB+:CW_ADDR_W] == '0 &&
+      m_pkt_data[CW_HDR_SRC_ADDR_LSB+:CW_ADDR_W] == '0 &&
+      m_pkt_data[CW_HDR_OFS_LSB+:CW_OFS_W] == '0 && m_pkt_data[CW_HDR_ERR_LSB+:CW_ERR_W] == '0 &&
+      !m_pkt_data[CW_HDR_MGMT_BIT] && !m_pkt_data[CW_HDR_PRIV_BIT] &&
+      !m_pkt_data[CW_HDR_BYPASS_BIT]);
+
+  send_header_beat1_zero :
+  assert property (beat_taken && in_send && send_beat == 2'd1 |-> m_pkt_data == '0);
+
+  send_two_flits :
+  assert property (beat_taken && in_send |->
+      !m_pkt_abort && !m_pkt_head && (m_pkt_tail == (send_beat == 2'd3)));
+
+  // Commands other than a send carry no message word to the tracker
+  tag_msg_send_only :
+  assert property (tag_take && tag_cmd != CW_CMD_SEND |-> tag_msg == '0);
+
+  // Each send ends once, with its packet or one ABORTED entry
+  longint unsigned sends_taken;
+  longint unsigned send_outcomes;
+  longint unsigned commands_taken;
+  longint unsigned outcomes;
+  longint unsigned sends_at_marker[$];
+  wire send_aborted = err_valid && err_cmd == CW_CMD_SEND;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sends_taken    <= 0;
+      send_outcomes  <= 0;
+      commands_taken <= 0;
+      outcomes       <= 0;
+      sends_at_marker.delete();
+    end else begin
+      sends_taken <= sends_taken + (send_taken ? 1 : 0);
+      send_outcomes <= send_outcomes + (send_head ? 1 : 0) + (send_aborted ? 1 : 0);
+      commands_taken <= commands_taken + ((cmd_taken && !send_data_taken) ? 1 : 0);
+      outcomes <= outcomes + (tag_take ? 1 : 0) + (err_valid ? 1 : 0) + (td_marker_done ? 1 : 0);
+      if (cmd_taken && cmd_kind == CW_CQ_KIND_MARKER) sends_at_marker.push_back(sends_taken);
+      if (td_marker_done && sends_at_marker.size() > 0) void'(sends_at_marker.pop_front());
+    end
+  end
+
+  send_one_outcome :
+  assert property (send_outcomes <= sends_taken);
+
+  command_one_outcome :
+  assert property (outcomes <= commands_taken);
+
+  send_ended_before_marker :
+  assert property (td_marker_done && sends_at_marker.size() > 0 |->
+      send_outcomes >= sends_at_marker[0]);
+
+  send_error_fields :
+  assert property (err_valid && err_cmd == CW_CMD_SEND |->
+      err_code == CW_ERR_ABORTED && err_addr == '0);
+
 endmodule
 
 bind cw_req cw_req_chk u_cw_req_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .s_cmd_valid   (s_cmd_valid),
-    .s_cmd_ready   (s_cmd_ready),
-    .s_cmd_data    (s_cmd_data),
-    .m_rd_valid    (m_rd_valid),
-    .m_rd_ready    (m_rd_ready),
-    .m_rd_addr     (m_rd_addr),
-    .m_rd_len      (m_rd_len),
-    .m_rd_tag      (m_rd_tag),
-    .s_rd_valid    (s_rd_valid),
-    .s_rd_tag      (s_rd_tag),
-    .m_pkt_valid   (m_pkt_valid),
-    .m_pkt_ready   (m_pkt_ready),
-    .m_pkt_data    (m_pkt_data),
-    .m_pkt_head    (m_pkt_head),
-    .m_pkt_tail    (m_pkt_tail),
-    .m_pkt_abort   (m_pkt_abort),
-    .tag_avail     (tag_avail),
-    .tag_id        (tag_id),
-    .tag_gen       (tag_gen),
-    .tag_take      (tag_take),
-    .tag_sent_valid(tag_sent_valid),
-    .tag_sent_tag  (tag_sent_tag),
-    .slot_alloc    (slot_alloc),
-    .slot_alloc_id (slot_alloc_id),
-    .slot_free     (slot_free),
-    .slot_free_id  (slot_free_id),
-    .m_lk_valid    (m_lk_valid),
-    .m_lk_ready    (m_lk_ready),
-    .m_lk_page     (m_lk_page),
-    .m_lk_ctx      (m_lk_ctx),
-    .m_lk_read     (m_lk_read),
-    .m_lk_write    (m_lk_write),
-    .s_res_valid   (s_res_valid),
-    .s_res_ready   (s_res_ready),
-    .s_res_frame   (s_res_frame),
-    .s_res_fault   (s_res_fault),
-    .s_res_epoch   (s_res_epoch),
-    .m_rel_valid   (m_rel_valid),
-    .m_rel_epoch   (m_rel_epoch),
-    .m_ntf_valid   (m_ntf_valid),
-    .m_ntf_ready   (m_ntf_ready),
-    .m_ntf_ctx     (m_ntf_ctx),
-    .m_ntf_irq     (m_ntf_irq),
-    .m_ntf_entry   (m_ntf_entry),
-    .td_marker_done(td_marker_done),
-    .tag_ctx       (tag_ctx),
-    .ctx_teardown  (ctx_teardown)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .s_cmd_valid    (s_cmd_valid),
+    .s_cmd_ready    (s_cmd_ready),
+    .s_cmd_data     (s_cmd_data),
+    .m_rd_valid     (m_rd_valid),
+    .m_rd_ready     (m_rd_ready),
+    .m_rd_addr      (m_rd_addr),
+    .m_rd_len       (m_rd_len),
+    .m_rd_tag       (m_rd_tag),
+    .s_rd_valid     (s_rd_valid),
+    .s_rd_tag       (s_rd_tag),
+    .m_pkt_valid    (m_pkt_valid),
+    .m_pkt_ready    (m_pkt_ready),
+    .m_pkt_data     (m_pkt_data),
+    .m_pkt_head     (m_pkt_head),
+    .m_pkt_tail     (m_pkt_tail),
+    .m_pkt_abort    (m_pkt_abort),
+    .tag_avail      (tag_avail),
+    .tag_id         (tag_id),
+    .tag_gen        (tag_gen),
+    .tag_take       (tag_take),
+    .tag_sent_valid (tag_sent_valid),
+    .tag_sent_tag   (tag_sent_tag),
+    .slot_alloc     (slot_alloc),
+    .slot_alloc_id  (slot_alloc_id),
+    .slot_free      (slot_free),
+    .slot_free_id   (slot_free_id),
+    .m_lk_valid     (m_lk_valid),
+    .m_lk_ready     (m_lk_ready),
+    .m_lk_page      (m_lk_page),
+    .m_lk_ctx       (m_lk_ctx),
+    .m_lk_read      (m_lk_read),
+    .m_lk_write     (m_lk_write),
+    .s_res_valid    (s_res_valid),
+    .s_res_ready    (s_res_ready),
+    .s_res_frame    (s_res_frame),
+    .s_res_fault    (s_res_fault),
+    .s_res_epoch    (s_res_epoch),
+    .m_rel_valid    (m_rel_valid),
+    .m_rel_epoch    (m_rel_epoch),
+    .m_ntf_valid    (m_ntf_valid),
+    .m_ntf_ready    (m_ntf_ready),
+    .m_ntf_ctx      (m_ntf_ctx),
+    .m_ntf_irq      (m_ntf_irq),
+    .m_ntf_entry    (m_ntf_entry),
+    .td_marker_done (td_marker_done),
+    .tag_ctx        (tag_ctx),
+    .ctx_teardown   (ctx_teardown),
+    .tag_cmd        (tag_cmd),
+    .tag_msg        (tag_msg),
+    .err_valid      (err_valid),
+    .err_code       (err_code),
+    .err_cmd        (err_cmd),
+    .err_addr       (err_addr),
+    .dec_build_valid(u_dec.m_build_valid),
+    .dec_build_kind (u_dec.m_build_kind),
+    .dec_fetch_valid(u_dec.m_fetch_valid),
+    .dec_lookup_push(u_dec.u_lookup_fifo.s_valid)
 );

@@ -56,8 +56,6 @@ module cw_gtrk (
 
   `include "cw_rma_defs.vh"
 
-  input wire [CW_WORD_W-1:0] alloc_msg;
-
   input wire clk;
   input wire rst_n;
   input wire [CW_TMO_W-1:0] timeout;
@@ -73,6 +71,7 @@ module cw_gtrk (
   input wire [CW_CTX_W-1:0] alloc_peer_ctx;
   input wire [CW_ADDR_W-1:0] alloc_addr;
   input wire [CW_LEN_W-1:0] alloc_len;
+  input wire [CW_WORD_W-1:0] alloc_msg;
   input wire alloc_irq;
   input wire [CW_NTF_EN_W-1:0] alloc_ntf_en;
   input wire alloc_bypass;
@@ -126,6 +125,10 @@ module cw_gtrk (
   localparam integer RESV_W = 5;
   localparam [RESV_W-1:0] RESV_MAX = {RESV_W{1'b1}};
 
+  // A send keeps its message word in the address field, which it does not use, and in a
+  // short field above, so the descriptor still fits two macro columns.
+  localparam integer MSG_HIGH_W = CW_WORD_W - CW_ADDR_W;
+
   // Descriptor layout
   localparam integer DESC_CTX_LSB = 0;
   localparam integer DESC_CMD_LSB = DESC_CTX_LSB + CW_CTX_W;
@@ -136,7 +139,8 @@ module cw_gtrk (
   localparam integer DESC_IRQ_BIT = DESC_LEN_LSB + CW_LEN_W;
   localparam integer DESC_NTF_EN_LSB = DESC_IRQ_BIT + 1;
   localparam integer DESC_BYPASS_BIT = DESC_NTF_EN_LSB + CW_NTF_EN_W;
-  localparam integer DESC_W = DESC_BYPASS_BIT + 1;
+  localparam integer DESC_MSG_HIGH_LSB = DESC_BYPASS_BIT + 1;
+  localparam integer DESC_W = DESC_MSG_HIGH_LSB + MSG_HIGH_W;
 
   localparam integer ADDR_HIGH_W = CW_ADDR_W - CW_OFS_W;
 
@@ -173,6 +177,7 @@ module cw_gtrk (
   wire alloc_get = (alloc_cmd == CW_CMD_GET);
   wire alloc_amo = (alloc_cmd == CW_CMD_FADD) || (alloc_cmd == CW_CMD_SWAP) ||
       (alloc_cmd == CW_CMD_CAS);
+  wire alloc_send = (alloc_cmd == CW_CMD_SEND);
 
   wire free_valid;
   wire [CW_TAG_INDEX_W-1:0] free_tag;
@@ -229,11 +234,12 @@ module cw_gtrk (
   assign desc_wr_data[DESC_CMD_LSB+:CW_CMD_W] = alloc_cmd;
   assign desc_wr_data[DESC_NODE_LSB+:CW_NODE_W] = alloc_node;
   assign desc_wr_data[DESC_PEER_LSB+:CW_CTX_W] = alloc_peer_ctx;
-  assign desc_wr_data[DESC_ADDR_LSB+:CW_ADDR_W] = alloc_addr;
+  assign desc_wr_data[DESC_ADDR_LSB+:CW_ADDR_W] = alloc_send ? alloc_msg[0+:CW_ADDR_W] : alloc_addr;
   assign desc_wr_data[DESC_LEN_LSB+:CW_LEN_W] = alloc_len;
   assign desc_wr_data[DESC_IRQ_BIT] = alloc_irq;
   assign desc_wr_data[DESC_NTF_EN_LSB+:CW_NTF_EN_W] = alloc_ntf_en;
   assign desc_wr_data[DESC_BYPASS_BIT] = alloc_bypass;
+  assign desc_wr_data[DESC_MSG_HIGH_LSB+:MSG_HIGH_W] = alloc_msg[CW_ADDR_W+:MSG_HIGH_W];
 
   cw_ram_1r1w #(
       .DEPTH(CW_NUM_TAGS),
@@ -520,6 +526,7 @@ module cw_gtrk (
       .desc_node    (desc[DESC_NODE_LSB+:CW_NODE_W]),
       .desc_peer_ctx(desc[DESC_PEER_LSB+:CW_CTX_W]),
       .desc_addr    (desc_addr),
+      .desc_msg_high(desc[DESC_MSG_HIGH_LSB+:MSG_HIGH_W]),
       .desc_len     (desc[DESC_LEN_LSB+:CW_LEN_W]),
       .desc_irq     (desc[DESC_IRQ_BIT]),
       .desc_ntf_en  (desc[DESC_NTF_EN_LSB+:CW_NTF_EN_W]),

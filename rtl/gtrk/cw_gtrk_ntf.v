@@ -20,6 +20,7 @@ module cw_gtrk_ntf (
     desc_node,
     desc_peer_ctx,
     desc_addr,
+    desc_msg_high,
     desc_len,
     desc_irq,
     desc_ntf_en,
@@ -60,6 +61,7 @@ module cw_gtrk_ntf (
   localparam integer OUT_W = CW_CTX_W + 1 + CW_NE_W;
   localparam integer NE_RSVD_LSB = CW_NE_LEN_LSB + CW_LEN_W;
   localparam integer NE_RSVD_W = CW_NE_PHASE_BIT - NE_RSVD_LSB;
+  localparam integer MSG_HIGH_W = CW_WORD_W - CW_ADDR_W;
 
   input wire clk;
   input wire rst_n;
@@ -86,6 +88,7 @@ module cw_gtrk_ntf (
   input wire [CW_NODE_W-1:0] desc_node;
   input wire [CW_CTX_W-1:0] desc_peer_ctx;
   input wire [CW_ADDR_W-1:0] desc_addr;
+  input wire [MSG_HIGH_W-1:0] desc_msg_high;
   input wire [CW_LEN_W-1:0] desc_len;
   input wire desc_irq;
   input wire [CW_NTF_EN_W-1:0] desc_ntf_en;
@@ -218,8 +221,10 @@ module cw_gtrk_ntf (
   wire end_amo = direct_valid ? direct_notify : build_amo_reg;
   wire [CW_WORD_W-1:0] end_value = direct_valid ? direct_value : desc_value;
   wire notify = end_failed || end_amo || (end_get && desc_ntf_en[CW_NTF_EN_CMP]);
-  wire [CW_WORD_W-1:0] entry_data = (end_amo && !end_failed) ? end_value :
-      {{(CW_WORD_W - CW_ADDR_W) {1'b0}}, desc_addr};
+  // Give a send's message word in place of the address
+  wire desc_send = (desc_cmd == CW_CMD_SEND);
+  wire [MSG_HIGH_W-1:0] entry_high = desc_send ? desc_msg_high : {MSG_HIGH_W{1'b0}};
+  wire [CW_WORD_W-1:0] entry_data = (end_amo && !end_failed) ? end_value : {entry_high, desc_addr};
   wire [CW_AUX_W-1:0] entry_aux = end_failed ?
       {{(CW_AUX_W - CW_ERR_W) {1'b0}}, build_err_reg} : {CW_AUX_W{1'b0}};
   wire [CW_NE_KIND_W-1:0] entry_kind = end_failed ? CW_NE_KIND_ERR : CW_NE_KIND_CMP;
@@ -366,7 +371,7 @@ module cw_gtrk_ntf (
         err_ctx_reg  <= desc_ctx;
         err_node_reg <= desc_node;
         err_cmd_reg  <= desc_cmd;
-        err_addr_reg <= desc_addr;
+        err_addr_reg <= desc_send ? {CW_ADDR_W{1'b0}} : desc_addr;
       end
     end
   end

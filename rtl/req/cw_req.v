@@ -71,8 +71,6 @@ module cw_req (
 
   `include "cw_rma_defs.vh"
 
-  output wire [CW_WORD_W-1:0] tag_msg;
-
   input wire clk;
   input wire rst_n;
 
@@ -117,6 +115,7 @@ module cw_req (
   output wire [CW_CTX_W-1:0] tag_peer_ctx;
   output wire [CW_ADDR_W-1:0] tag_addr;
   output wire [CW_LEN_W-1:0] tag_len;
+  output wire [CW_WORD_W-1:0] tag_msg;
   output wire tag_irq;
   output wire [CW_NTF_EN_W-1:0] tag_ntf_en;
   output wire tag_sent_valid;
@@ -157,7 +156,7 @@ module cw_req (
   input wire [CW_NUM_CTX-1:0] ctx_teardown;
   output wire td_marker_done;
 
-  localparam integer KIND_W = 3;
+  localparam integer KIND_W = 4;
   localparam integer FLAGS_W = 4;
   localparam integer BEAT_BYTES_W = $clog2(CW_STRB_W);
   localparam integer PAGE_BEAT_W = CW_PAGE_W - BEAT_BYTES_W;
@@ -222,6 +221,7 @@ module cw_req (
   wire                    op_abort;
   wire [BEAT_BYTES_W-1:0] op_rot;
   wire                    head_push;
+  wire                    head_first;
   wire                    head_tail;
   wire [   CW_FLIT_W-1:0] head_flit;
   wire                    flit_credit;
@@ -258,7 +258,7 @@ module cw_req (
   assign op_side[SIDE_HEAD]    = 1'b0;
   assign head_side[SIDE_ABORT] = 1'b0;
   assign head_side[SIDE_TAIL]  = head_tail;
-  assign head_side[SIDE_HEAD]  = 1'b1;
+  assign head_side[SIDE_HEAD]  = head_first;
 
   localparam integer SENT_DEPTH = 8;
   localparam integer SENT_COUNT_W = $clog2(SENT_DEPTH + 1);
@@ -402,6 +402,7 @@ module cw_req (
       .op_abort         (op_abort),
       .op_rot           (op_rot),
       .head_push        (head_push),
+      .head_first       (head_first),
       .head_tail        (head_tail),
       .head_flit        (head_flit),
       .flit_credit      (flit_credit),
@@ -425,6 +426,7 @@ module cw_req (
       .tag_peer_ctx     (tag_peer_ctx),
       .tag_addr         (tag_addr),
       .tag_len          (tag_len),
+      .tag_msg          (tag_msg),
       .tag_irq          (tag_irq),
       .tag_ntf_en       (tag_ntf_en),
       .tag_bypass       (tag_bypass),
@@ -516,7 +518,5 @@ module cw_req (
       .m_ntf_entry(m_ntf_entry),
       .marker_done(td_marker_done)
   );
-
-  assign tag_msg = {CW_WORD_W{1'b0}};
 
 endmodule

@@ -43,7 +43,7 @@ module cw_req_dec (
 
   `include "cw_rma_defs.vh"
 
-  localparam integer KIND_W = 3;
+  localparam integer KIND_W = 4;
   localparam integer FLAGS_W = 4;
   localparam integer BEAT_BYTES_W = $clog2(CW_STRB_W);
   localparam integer PAGE_BEAT_W = CW_PAGE_W - BEAT_BYTES_W;
@@ -99,13 +99,15 @@ module cw_req_dec (
   output wire m_lk_write;
 
   // Builder command kinds
-  localparam [KIND_W-1:0] KIND_ERR = 3'd0;
-  localparam [KIND_W-1:0] KIND_IMM = 3'd1;
-  localparam [KIND_W-1:0] KIND_PUT = 3'd2;
-  localparam [KIND_W-1:0] KIND_GET = 3'd3;
-  localparam [KIND_W-1:0] KIND_AMO = 3'd4;
-  localparam [KIND_W-1:0] KIND_NTF = 3'd5;
-  localparam [KIND_W-1:0] KIND_MARK = 3'd6;
+  localparam [KIND_W-1:0] KIND_ERR = 4'd0;
+  localparam [KIND_W-1:0] KIND_IMM = 4'd1;
+  localparam [KIND_W-1:0] KIND_PUT = 4'd2;
+  localparam [KIND_W-1:0] KIND_GET = 4'd3;
+  localparam [KIND_W-1:0] KIND_AMO = 4'd4;
+  localparam [KIND_W-1:0] KIND_NTF = 4'd5;
+  localparam [KIND_W-1:0] KIND_MARK = 4'd6;
+  localparam [KIND_W-1:0] KIND_SEND = 4'd7;
+  localparam [KIND_W-1:0] KIND_SEND_DATA = 4'd8;
 
   // Reach and offset widths
   localparam integer REACH_W = CW_LEN_W + 1;
@@ -120,6 +122,7 @@ module cw_req_dec (
   localparam integer LOOKUP_W = CW_PAGE_NUM_W + CW_CTX_W;
 
   reg pace_reg;
+  reg send_open_reg;
   wire lookup_fifo_ready;
 
   wire take = s_cmd_valid && s_cmd_ready;
@@ -128,6 +131,7 @@ module cw_req_dec (
   wire [CW_CD_W-1:0] data = s_cmd_data[CW_CQ_DATA_LSB+:CW_CD_W];
   wire [CW_CMD_W-1:0] cmd = s_cmd_data[CW_CQ_CMD_LSB+:CW_CMD_W];
   wire [CW_CTX_W-1:0] src_ctx = s_cmd_data[CW_CQ_SRC_CTX_LSB+:CW_CTX_W];
+  wire [CW_CQ_KIND_W-1:0] entry_kind = s_cmd_data[CW_CQ_KIND_LSB+:CW_CQ_KIND_W];
 
   wire [CW_ADDR_W-1:0] put_src = data[CW_CD_SRC_ADDR_LSB+:CW_ADDR_W];
   wire [CW_ADDR_W-1:0] put_dst = data[CW_CD_DST_ADDR_LSB+:CW_ADDR_W];
@@ -136,13 +140,17 @@ module cw_req_dec (
   wire [CW_CD_IMM_LEN_W-1:0] imm_len = data[CW_CD_IMM_LEN_LSB+:CW_CD_IMM_LEN_W];
   wire [CW_ADDR_W-1:0] amo_target = data[CW_CD_AMO_ADDR_LSB+:CW_ADDR_W];
 
-  wire is_put = (cmd == CW_CMD_PUT);
-  wire is_get = (cmd == CW_CMD_GET);
-  wire is_imm = (cmd == CW_CMD_IMM_PUT);
-  wire is_word = (cmd == CW_CMD_FADD) || (cmd == CW_CMD_SWAP);
-  wire is_cas = (cmd == CW_CMD_CAS);
-  wire is_ntf = (cmd == CW_CMD_NTF_PUT);
-  wire is_mark = (s_cmd_data[CW_CQ_KIND_LSB+:CW_CQ_KIND_W] == CW_CQ_KIND_MARKER);
+  // Decode the command only in a command entry
+  wire is_cmd = (entry_kind == CW_CQ_KIND_CMD);
+  wire is_put = is_cmd && (cmd == CW_CMD_PUT);
+  wire is_get = is_cmd && (cmd == CW_CMD_GET);
+  wire is_imm = is_cmd && (cmd == CW_CMD_IMM_PUT);
+  wire is_word = is_cmd && ((cmd == CW_CMD_FADD) || (cmd == CW_CMD_SWAP));
+  wire is_cas = is_cmd && (cmd == CW_CMD_CAS);
+  wire is_ntf = is_cmd && (cmd == CW_CMD_NTF_PUT);
+  wire is_send = is_cmd && (cmd == CW_CMD_SEND);
+  wire is_mark = (entry_kind == CW_CQ_KIND_MARKER);
+  wire is_send_data = (entry_kind == CW_CQ_KIND_SEND_DATA);
   wire mgmt = s_cmd_data[CW_CQ_MGMT_BIT];
   wire aborted = ctx_teardown[src_ctx];
 
@@ -178,13 +186,15 @@ module cw_req_dec (
   reg [KIND_W-1:0] build_kind;
 
   // Select the command destination
-  wire [CW_ADDR_W-1:0] cmd_dst = (is_put || is_get) ? put_dst : (is_ntf ? {CW_ADDR_W{1'b0}} : imm_dst);
+  wire [CW_ADDR_W-1:0] cmd_dst =
+      (is_put || is_get) ? put_dst : ((is_ntf || is_send) ? {CW_ADDR_W{1'b0}} : imm_dst);
 
   always @(*) begin
     err_code = CW_ERR_NONE;
     err_addr = {CW_ADDR_W{1'b0}};
-    // Pass a marker even when its context is in teardown
-    if (is_mark) begin
+    // Pass a marker even when its context is in teardown, and the data of a send whose
+    // command entry passed
+    if (is_mark || is_send_data) begin
       err_code = CW_ERR_NONE;
     end else if (aborted) begin
       err_code = CW_ERR_ABORTED;
@@ -238,11 +248,22 @@ module cw_req_dec (
       src_end_beat[PAGE_BEAT_W-1:CHUNK_BEAT_W] - put_src[CW_PAGE_W-1:CHUNK_BYTES_W];
 
   // Pace the queue at one command per two cycles
+  // The four entries of a send are taken on consecutive cycles, and the entry after a send
+  // right after its last one, so that sends keep up with the port.
   always @(posedge clk) begin
     if (!rst_n) begin
       pace_reg <= 1'b0;
     end else begin
-      pace_reg <= !take;
+      pace_reg <= !take || is_send || is_send_data;
+    end
+  end
+
+  // Drop the data entries of a send whose command entry failed
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      send_open_reg <= 1'b0;
+    end else if (take && !is_send_data) begin
+      send_open_reg <= is_send && !failed;
     end
   end
 
@@ -250,10 +271,14 @@ module cw_req_dec (
   assign s_cmd_ready   = rst_n && pace_reg && m_build_ready && m_fetch_ready && lookup_fifo_ready;
 
   // Hand the command on
-  assign m_build_valid = take;
+  assign m_build_valid = take && (!is_send_data || send_open_reg);
   always @(*) begin
     if (failed) begin
       build_kind = KIND_ERR;
+    end else if (is_send_data) begin
+      build_kind = KIND_SEND_DATA;
+    end else if (is_send) begin
+      build_kind = KIND_SEND;
     end else if (is_put) begin
       build_kind = KIND_PUT;
     end else if (is_get) begin
@@ -274,11 +299,12 @@ module cw_req_dec (
   assign m_build_dst_ctx = s_cmd_data[CW_CQ_DST_CTX_LSB+:CW_CTX_W];
   assign m_build_src_ctx = src_ctx;
   assign m_build_inc = ctx_incarnation[src_ctx*CW_INC_W+:CW_INC_W];
+  // Clear the management, privilege and bypass flags of a send
   assign m_build_flags = {
-    s_cmd_data[CW_CQ_MGMT_BIT],
-    ctx_priv[src_ctx],
+    s_cmd_data[CW_CQ_MGMT_BIT] && !is_send,
+    ctx_priv[src_ctx] && !is_send,
     s_cmd_data[CW_CQ_IRQ_BIT],
-    s_cmd_data[CW_CQ_BYPASS_BIT]
+    s_cmd_data[CW_CQ_BYPASS_BIT] && !is_send
   };
   assign m_build_ntf_en = s_cmd_data[CW_CQ_NTF_EN_LSB+:CW_NTF_EN_W];
   assign m_build_cmd = cmd;

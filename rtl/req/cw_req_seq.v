@@ -39,6 +39,7 @@ module cw_req_seq (
     op_abort,
     op_rot,
     head_push,
+    head_first,
     head_tail,
     head_flit,
     flit_credit,
@@ -62,6 +63,7 @@ module cw_req_seq (
     tag_peer_ctx,
     tag_addr,
     tag_len,
+    tag_msg,
     tag_irq,
     tag_ntf_en,
     tag_bypass,
@@ -76,7 +78,7 @@ module cw_req_seq (
 
   `include "cw_rma_defs.vh"
 
-  localparam integer KIND_W = 3;
+  localparam integer KIND_W = 4;
   localparam integer FLAGS_W = 4;
   localparam integer BEAT_BYTES_W = $clog2(CW_STRB_W);
   localparam integer PAGE_BEAT_W = CW_PAGE_W - BEAT_BYTES_W;
@@ -133,6 +135,7 @@ module cw_req_seq (
   output wire op_abort;
   output wire [BEAT_BYTES_W-1:0] op_rot;
   output wire head_push;
+  output wire head_first;
   output wire head_tail;
   output wire [CW_FLIT_W-1:0] head_flit;
   input wire flit_credit;
@@ -160,6 +163,7 @@ module cw_req_seq (
   output wire [CW_CTX_W-1:0] tag_peer_ctx;
   output wire [CW_ADDR_W-1:0] tag_addr;
   output wire [CW_LEN_W-1:0] tag_len;
+  output wire [CW_WORD_W-1:0] tag_msg;
   output wire tag_irq;
   output wire [CW_NTF_EN_W-1:0] tag_ntf_en;
   output wire tag_bypass;
@@ -173,12 +177,14 @@ module cw_req_seq (
 
   input wire [CW_NUM_CTX-1:0] ctx_teardown;
 
-  localparam [KIND_W-1:0] KIND_IMM = 3'd1;
-  localparam [KIND_W-1:0] KIND_PUT = 3'd2;
-  localparam [KIND_W-1:0] KIND_GET = 3'd3;
-  localparam [KIND_W-1:0] KIND_AMO = 3'd4;
-  localparam [KIND_W-1:0] KIND_NTF = 3'd5;
-  localparam [KIND_W-1:0] KIND_MARK = 3'd6;
+  localparam [KIND_W-1:0] KIND_IMM = 4'd1;
+  localparam [KIND_W-1:0] KIND_PUT = 4'd2;
+  localparam [KIND_W-1:0] KIND_GET = 4'd3;
+  localparam [KIND_W-1:0] KIND_AMO = 4'd4;
+  localparam [KIND_W-1:0] KIND_NTF = 4'd5;
+  localparam [KIND_W-1:0] KIND_MARK = 4'd6;
+  localparam [KIND_W-1:0] KIND_SEND = 4'd7;
+  localparam [KIND_W-1:0] KIND_SEND_DATA = 4'd8;
 
   // Decoder header flag bits
   localparam integer FLAG_BYPASS = 0;
@@ -186,11 +192,19 @@ module cw_req_seq (
   localparam integer FLAG_PRIV = 2;
   localparam integer FLAG_MGMT = 3;
 
-  localparam integer STATE_W = 2;
-  localparam [STATE_W-1:0] STATE_IDLE = 2'd0;
-  localparam [STATE_W-1:0] STATE_PAYLOAD = 2'd1;
-  localparam [STATE_W-1:0] STATE_LAST = 2'd2;
-  localparam [STATE_W-1:0] STATE_DRAIN = 2'd3;
+  localparam integer STATE_W = 3;
+  localparam [STATE_W-1:0] STATE_IDLE = 3'd0;
+  localparam [STATE_W-1:0] STATE_PAYLOAD = 3'd1;
+  localparam [STATE_W-1:0] STATE_LAST = 3'd2;
+  localparam [STATE_W-1:0] STATE_DRAIN = 3'd3;
+  localparam [STATE_W-1:0] STATE_SEND = 3'd4;
+  localparam [STATE_W-1:0] STATE_SKIP = 3'd5;
+
+  // Send data entries after the command entry
+  localparam integer PART_W = 2;
+  localparam [PART_W-1:0] FIRST_PART = 2'd1;
+  localparam [PART_W-1:0] LAST_PART = 2'd3;
+  localparam integer HELD_W = CW_CD_W * (CW_SEND_ENTRIES - 1);
 
   // Beat and burst counters
   localparam integer LEFT_W = PAGE_BEAT_W + 1;
@@ -202,6 +216,7 @@ module cw_req_seq (
   // Atomic lengths, a 64-bit word or a 32-bit compare-and-swap
   localparam [CW_LEN_W-1:0] ATOMIC_LEN = 8;
   localparam [CW_LEN_W-1:0] CAS_LEN = 4;
+  localparam [CW_LEN_W-1:0] SEND_LEN = CW_SEND_BYTES[CW_LEN_W-1:0];
 
   // Notification word padding
   localparam integer ADDR_PAD_W = CW_WORD_W - CW_ADDR_W;
@@ -296,6 +311,7 @@ module cw_req_seq (
   wire is_get = (kind == KIND_GET);
   wire is_amo = (kind == KIND_AMO);
   wire is_ntf = (kind == KIND_NTF);
+  wire is_send = (kind == KIND_SEND);
   wire is_move = is_put || is_get;
   reg [CW_PKT_TYPE_W-1:0] pkt_type;
   wire [CW_LEN_W-1:0] amo_len = (cmd == CW_CMD_CAS) ? CAS_LEN : ATOMIC_LEN;
@@ -304,19 +320,20 @@ module cw_req_seq (
   };
   wire [CW_LEN_W-1:0] hdr_len =
       is_move ? data[CW_CD_LEN_LSB+:CW_LEN_W] :
-      (is_amo ? amo_len : (is_ntf ? {CW_LEN_W{1'b0}} : imm_len));
+      (is_amo ? amo_len : (is_ntf ? {CW_LEN_W{1'b0}} : (is_send ? SEND_LEN : imm_len)));
   wire [CW_ADDR_W-1:0] hdr_dst =
       is_move ? data[CW_CD_DST_ADDR_LSB+:CW_ADDR_W] :
-      (is_ntf ? {CW_ADDR_W{1'b0}} : data[CW_CD_IMM_ADDR_LSB+:CW_ADDR_W]);
+      ((is_ntf || is_send) ? {CW_ADDR_W{1'b0}} : data[CW_CD_IMM_ADDR_LSB+:CW_ADDR_W]);
   wire [CW_ADDR_W-1:0] hdr_src = is_move ? put_src : {CW_ADDR_W{1'b0}};
 
   always @(*) begin
     case (kind)
-      KIND_PUT: pkt_type = CW_PKT_PUT;
-      KIND_GET: pkt_type = CW_PKT_GET_REQ;
-      KIND_AMO: pkt_type = CW_PKT_AMO_REQ;
-      KIND_NTF: pkt_type = CW_PKT_NTF_PUT;
-      default:  pkt_type = CW_PKT_IMM_PUT;
+      KIND_PUT:  pkt_type = CW_PKT_PUT;
+      KIND_GET:  pkt_type = CW_PKT_GET_REQ;
+      KIND_AMO:  pkt_type = CW_PKT_AMO_REQ;
+      KIND_NTF:  pkt_type = CW_PKT_NTF_PUT;
+      KIND_SEND: pkt_type = CW_PKT_SEND;
+      default:   pkt_type = CW_PKT_IMM_PUT;
     endcase
   end
 
@@ -342,11 +359,16 @@ module cw_req_seq (
   assign header[CW_HDR_GEN_LSB+:CW_GEN_W] = tag_gen;
   assign header[CW_BEAT_W-1:CW_HDR_OFS_LSB] = {(CW_BEAT_W - CW_HDR_OFS_LSB) {1'b0}};
 
-  assign head_flit = {{(CW_FLIT_W - CW_BEAT_W - CW_CD_W) {1'b0}}, data, header};
+  // Build the send payload from the held entries and the last one
+  reg [HELD_W-1:0] held_reg;
+  wire [CW_CD_W-1:0] header_data = is_send ? {CW_CD_W{1'b0}} : data;
+  wire [CW_FLIT_W-1:0] header_flit = {
+    {(CW_FLIT_W - CW_BEAT_W - CW_CD_W) {1'b0}}, header_data, header
+  };
 
   // Doorbell destination and length
   reg [CW_ADDR_W-1:0] cmd_dst;
-  reg [ CW_LEN_W-1:0] cmd_len;
+  reg [CW_LEN_W-1:0] cmd_len;
 
   always @(*) begin
     case (cmd)
@@ -366,6 +388,10 @@ module cw_req_seq (
         cmd_dst = data[CW_CD_AMO_ADDR_LSB+:CW_ADDR_W];
         cmd_len = CAS_LEN;
       end
+      CW_CMD_SEND: begin
+        cmd_dst = {CW_ADDR_W{1'b0}};
+        cmd_len = SEND_LEN;
+      end
       default: begin
         cmd_dst = {CW_ADDR_W{1'b0}};
         cmd_len = {CW_LEN_W{1'b0}};
@@ -375,9 +401,12 @@ module cw_req_seq (
 
   // Fill notification entry fields
   wire is_ntf_put = (cmd == CW_CMD_NTF_PUT);
+  wire is_send_cmd = (cmd == CW_CMD_SEND);
+  wire [CW_WORD_W-1:0] message_word = data[0+:CW_WORD_W];
   wire [CW_WORD_W-1:0] req_data =
       is_put ? {{ADDR_PAD_W{1'b0}}, put_src} :
-      (is_ntf_put ? data[CW_CD_NTF_VALUE_LSB+:CW_WORD_W] : {{ADDR_PAD_W{1'b0}}, hdr_dst});
+      (is_ntf_put ? data[CW_CD_NTF_VALUE_LSB+:CW_WORD_W] :
+       (is_send_cmd ? message_word : {{ADDR_PAD_W{1'b0}}, hdr_dst}));
   wire [CW_AUX_W-1:0] req_aux =
       is_ntf_put ? data[CW_CD_NTF_VALUE8_LSB+:CW_AUX_W] : {CW_AUX_W{1'b0}};
   wire [CW_NE_BODY_W-1:0] req_entry = {
@@ -395,6 +424,7 @@ module cw_req_seq (
   reg pad_reg;
   reg abort_reg;
   reg [BEAT_BYTES_W-1:0] rot_reg;
+  reg [PART_W-1:0] part_reg;
 
   reg [STATE_W-1:0] state_next;
   reg [SLOT_W-1:0] slot_next;
@@ -406,6 +436,7 @@ module cw_req_seq (
   reg pad_next;
   reg abort_next;
   reg [BEAT_BYTES_W-1:0] rot_next;
+  reg [PART_W-1:0] part_next;
 
   reg pop;
   reg mark;
@@ -417,6 +448,8 @@ module cw_req_seq (
   reg beat_tail;
   reg beat_abort;
   reg push;
+  reg body_push;
+  reg hold;
   reg report;
   reg [CW_ERR_W-1:0] report_code;
   reg [CW_ADDR_W-1:0] report_addr;
@@ -438,7 +471,9 @@ module cw_req_seq (
   wire last_read = need_read && (src_left_reg == ONE_BEAT_LEFT);
   wire ntf_hold = put_ntf_en_reg && last_read && !ntf_ready;
   wire put_fails = (xlat && xlat_valid && xlat_fault) || (slot_landed && slot_failed);
-  wire sends = is_put || (kind == KIND_IMM) || is_get || is_amo || is_ntf;
+  wire sends = is_put || (kind == KIND_IMM) || is_get || is_amo || is_ntf || is_send;
+  wire data_valid = cmd_valid && (kind == KIND_SEND_DATA);
+  wire last_part = (part_reg == LAST_PART);
 
   // A command that passed the decoder before its context's teardown started
   // ends here instead of taking a tag, so the teardown never waits on a peer.
@@ -460,6 +495,7 @@ module cw_req_seq (
     pad_next        = pad_reg;
     abort_next      = abort_reg;
     rot_next        = rot_reg;
+    part_next       = part_reg;
     pop             = 1'b0;
     mark            = 1'b0;
     xlat_take       = 1'b0;
@@ -470,6 +506,8 @@ module cw_req_seq (
     beat_tail       = 1'b0;
     beat_abort      = 1'b0;
     push            = 1'b0;
+    body_push       = 1'b0;
+    hold            = 1'b0;
     report          = 1'b0;
     report_code     = entry_err_code;
     report_addr     = entry_err_addr;
@@ -483,7 +521,12 @@ module cw_req_seq (
           // and none were read.
           report_code = CW_ERR_ABORTED;
           report_addr = cmd_dst;
-          if (!is_put) begin
+          if (is_send) begin
+            pop        = 1'b1;
+            report     = 1'b1;
+            part_next  = FIRST_PART;
+            state_next = STATE_SKIP;
+          end else if (!is_put) begin
             pop    = 1'b1;
             report = 1'b1;
           end else if (xlat && xlat_valid && xlat_fault) begin
@@ -543,6 +586,16 @@ module cw_req_seq (
                 push = 1'b1;
               end
             end
+            KIND_SEND: begin
+              // Send the header and keep the first message bytes
+              if (head_room) begin
+                pop        = 1'b1;
+                push       = 1'b1;
+                hold       = 1'b1;
+                part_next  = FIRST_PART;
+                state_next = STATE_SEND;
+              end
+            end
             KIND_MARK: begin
               // Pass the marker once every packet ahead has sent its tail
               if (sent_empty) begin
@@ -598,6 +651,30 @@ module cw_req_seq (
         state_next = abort_reg ? STATE_DRAIN : STATE_IDLE;
       end
 
+      STATE_SEND: begin
+        // Keep the middle data entries and send the payload flit with the last
+        if (data_valid && !last_part) begin
+          pop       = 1'b1;
+          hold      = 1'b1;
+          part_next = part_reg + 1'b1;
+        end else if (data_valid && flit_credit) begin
+          pop        = 1'b1;
+          body_push  = 1'b1;
+          state_next = STATE_IDLE;
+        end
+      end
+
+      STATE_SKIP: begin
+        // Drop the data entries of an aborted send
+        if (data_valid) begin
+          pop       = 1'b1;
+          part_next = part_reg + 1'b1;
+          if (last_part) begin
+            state_next = STATE_IDLE;
+          end
+        end
+      end
+
       default: begin
         // Free the rest of a failed put as its bursts land
         if (slot_landed) begin
@@ -624,6 +701,7 @@ module cw_req_seq (
       pad_reg        <= 1'b0;
       abort_reg      <= 1'b0;
       rot_reg        <= {BEAT_BYTES_W{1'b0}};
+      part_reg       <= {PART_W{1'b0}};
     end else begin
       state_reg      <= state_next;
       slot_reg       <= slot_next;
@@ -635,8 +713,18 @@ module cw_req_seq (
       pad_reg        <= pad_next;
       abort_reg      <= abort_next;
       rot_reg        <= rot_next;
+      part_reg       <= part_next;
     end
   end
+
+  // Shift in the message entries, the oldest ends lowest
+  always @(posedge clk) begin
+    if (hold) begin
+      held_reg <= {data, held_reg[HELD_W-1:CW_CD_W]};
+    end
+  end
+
+  assign head_flit = body_push ? {data, held_reg} : header_flit;
 
   // Raise requester and error notifications
   wire put_ntf_first = push && is_put && lead && (src_beats == {PAGE_BEAT_W{1'b0}}) && req_en;
@@ -661,6 +749,7 @@ module cw_req_seq (
     end
   end
 
+  wire [CW_WORD_W-1:0] err_data = is_send_cmd ? message_word : {{ADDR_PAD_W{1'b0}}, cmd_dst};
   wire [CW_NE_BODY_W-1:0] err_entry = {
     cmd_len,
     CW_NE_KIND_ERR,
@@ -668,7 +757,7 @@ module cw_req_seq (
     dst_ctx,
     dst_node,
     {{(CW_AUX_W - CW_ERR_W) {1'b0}}, report_code},
-    {{ADDR_PAD_W{1'b0}}, cmd_dst}
+    err_data
   };
 
   assign ntf_valid    = report || put_ntf_first || put_ntf_last || tail_ntf || mark;
@@ -692,8 +781,9 @@ module cw_req_seq (
   assign op_tail      = beat_tail;
   assign op_abort     = beat_abort;
   assign op_rot       = rot_reg;
-  assign head_push    = push;
-  assign head_tail    = !is_put;
+  assign head_push    = push || body_push;
+  assign head_first   = !body_push;
+  assign head_tail    = body_push || !(is_put || is_send);
 
   // Take the tag at the header
   assign tag_take     = push;
@@ -703,6 +793,7 @@ module cw_req_seq (
   assign tag_peer_ctx = dst_ctx;
   assign tag_addr     = hdr_dst;
   assign tag_len      = hdr_len;
+  assign tag_msg      = is_send ? message_word : {CW_WORD_W{1'b0}};
   assign tag_irq      = flags[FLAG_IRQ];
   assign tag_ntf_en   = ntf_en;
   assign tag_bypass   = flags[FLAG_BYPASS];

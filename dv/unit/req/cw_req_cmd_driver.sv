@@ -9,12 +9,12 @@ module cw_req_cmd_driver
 
     output logic         cmd_valid,
     input  wire          cmd_ready,
-    output logic [164:0] cmd_data
+    output logic [166:0] cmd_data
 );
 
   int             gap_percent = 0;
 
-  logic   [164:0] pending[$];
+  logic   [166:0] pending[$];
   longint         cycle = 0;
   longint         accepted = 0;
   longint         first_accept_cycle = -1;
@@ -22,7 +22,7 @@ module cw_req_cmd_driver
   bit             reset_ready_seen = 0;
   int             reset_edges = 0;
 
-  task automatic push(input logic [164:0] entry);
+  task automatic push(input logic [166:0] entry);
     pending.push_back(entry);
   endtask
 
@@ -46,7 +46,7 @@ module cw_req_cmd_driver
 
     if (!rst_n) begin
       cmd_valid <= 1'b0;
-      cmd_data  <= 165'({6{$urandom}});
+      cmd_data  <= 167'({6{$urandom}});
     end else begin
       bit next_valid;
       next_valid = cmd_valid;
@@ -64,7 +64,7 @@ module cw_req_cmd_driver
       if (!next_valid && pending.size() > 0 && !chance(gap_percent)) next_valid = 1;
       cmd_valid <= next_valid;
       if (next_valid) cmd_data <= pending[0];
-      else if (!cmd_valid || cmd_ready) cmd_data <= 165'({6{$urandom}});
+      else if (!cmd_valid || cmd_ready) cmd_data <= 167'({6{$urandom}});
     end
   end
 

@@ -16,6 +16,7 @@ module cw_req_tag_model
     input  wire  [ 7:0] tag_peer_ctx,
     input  wire  [47:0] tag_addr,
     input  wire  [12:0] tag_len,
+    input  wire  [63:0] tag_msg,
     input  wire         tag_irq,
     input  wire  [ 2:0] tag_ntf_en,
     input  wire         tag_sent_valid,
@@ -89,6 +90,7 @@ module cw_req_tag_model
         t.peer_ctx   = tag_peer_ctx;
         t.address    = tag_addr;
         t.length     = tag_len;
+        t.message    = tag_msg;
         t.irq        = tag_irq;
         t.ntf_en     = tag_ntf_en;
         takes.push_back(t);

@@ -34,13 +34,15 @@ module cw_req_tb;
     KIND_GET,
     KIND_AMO,
     KIND_NTF,
-    KIND_MARK
+    KIND_MARK,
+    KIND_SEND
   } kind_t;
 
   typedef struct {
     kind_t        kind;
     bit           immediate;
-    logic [164:0] entry;
+    logic [166:0] entry;
+    logic [511:0] message;
     logic [47:0]  source;
     logic [47:0]  physical;
     logic [47:0]  destination;
@@ -79,7 +81,7 @@ module cw_req_tb;
   // Design under test
   wire s_cmd_valid;
   wire s_cmd_ready;
-  wire [164:0] s_cmd_data;
+  wire [166:0] s_cmd_data;
   wire m_rd_valid;
   wire m_rd_ready;
   wire [47:0] m_rd_addr;
@@ -112,6 +114,7 @@ module cw_req_tb;
   wire [7:0] tag_peer_ctx;
   wire [47:0] tag_addr;
   wire [12:0] tag_len;
+  wire [63:0] tag_msg;
   wire tag_irq;
   wire [2:0] tag_ntf_en;
   wire tag_sent_valid;
@@ -173,6 +176,7 @@ module cw_req_tb;
       .tag_peer_ctx   (tag_peer_ctx),
       .tag_addr       (tag_addr),
       .tag_len        (tag_len),
+      .tag_msg        (tag_msg),
       .tag_irq        (tag_irq),
       .tag_ntf_en     (tag_ntf_en),
       .tag_sent_valid (tag_sent_valid),
@@ -282,6 +286,7 @@ module cw_req_tb;
       .tag_peer_ctx  (tag_peer_ctx),
       .tag_addr      (tag_addr),
       .tag_len       (tag_len),
+      .tag_msg       (tag_msg),
       .tag_irq       (tag_irq),
       .tag_ntf_en    (tag_ntf_en),
       .tag_sent_valid(tag_sent_valid),
@@ -320,6 +325,7 @@ module cw_req_tb;
   int fault_percent = 0;
   longint gets_sent = 0;
   longint atomics_sent = 0;
+  longint sends_sent = 0;
 
   // Return the number of payload beats of a put
   function automatic int payload_beats(input logic [47:0] destination, input int length);
@@ -341,6 +347,10 @@ module cw_req_tb;
     end
     if (c.kind == KIND_NTF) begin
       c.beats = 2;
+      return;
+    end
+    if (c.kind == KIND_SEND) begin
+      c.beats = 4;
       return;
     end
     if (c.entry[CW_CQ_MGMT_BIT] && c.kind != KIND_IMM && c.kind != KIND_GET) begin
@@ -424,7 +434,10 @@ module cw_req_tb;
     e[CW_NE_CMD_LSB+:3] = command;
     e[CW_NE_KIND_LSB+:2] = kind;
     e[CW_NE_LEN_LSB+:13] = (c.kind == KIND_IMM) ? 13'(c.length[3:0]) : 13'(c.length);
-    if (kind == CW_NE_KIND_ERR) begin
+    if (c.kind == KIND_SEND) begin
+      e[CW_NE_DATA_LSB+:64] = c.message[63:0];
+      if (kind == CW_NE_KIND_ERR) e[CW_NE_AUX_LSB+:8] = 8'(code);
+    end else if (kind == CW_NE_KIND_ERR) begin
       e[CW_NE_DATA_LSB+:64] = 64'(c.destination);
       e[CW_NE_AUX_LSB+:8]   = 8'(code);
     end else if (c.kind == KIND_NTF) begin
@@ -468,13 +481,14 @@ module cw_req_tb;
   endfunction
 
   // Fill the routing fields of a command queue entry
-  function automatic logic [164:0] random_entry(input logic [2:0] command);
-    logic [164:0] entry;
+  function automatic logic [166:0] random_entry(input logic [2:0] command);
+    logic [166:0] entry;
     logic [7:0] source_ctx;
     bit is_immediate;
     is_immediate = (command == CW_CMD_IMM_PUT);
-    entry = 165'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+    entry = 167'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
     source_ctx = (ctx_pool > 0) ? 8'($urandom % ctx_pool) : 8'($urandom);
+    entry[CW_CQ_KIND_LSB+:CW_CQ_KIND_W] = CW_CQ_KIND_CMD;
     entry[CW_CQ_CMD_LSB+:3] = command;
     entry[CW_CQ_SRC_CTX_LSB+:8] = source_ctx;
     entry[CW_CQ_BYPASS_BIT] = 1'b1;
@@ -705,7 +719,8 @@ module cw_req_tb;
   // in a share of the cases a get or atomic
   task automatic random_command(input int immediate_percent, input int origin_error_percent,
                                 input int read_error_percent);
-    if (chance(get_atomic_percent)) random_get_atomic(origin_error_percent);
+    if (chance(send_percent)) send_message();
+    else if (chance(get_atomic_percent)) random_get_atomic(origin_error_percent);
     else if (chance(get_atomic_percent / 3)) notification_put();
     else if (chance(immediate_percent)) begin
       int length;
@@ -767,6 +782,7 @@ module cw_req_tb;
       KIND_IMM: return CW_PKT_IMM_PUT;
       KIND_GET: return CW_PKT_GET_REQ;
       KIND_NTF: return CW_PKT_NTF_PUT;
+      KIND_SEND: return CW_PKT_SEND;
       default:  return CW_PKT_AMO_REQ;
     endcase
   endfunction
@@ -775,8 +791,10 @@ module cw_req_tb;
   function automatic void check_header(input logic [255:0] beat, input int index);
     command_t c;
     logic [7:0] source_ctx;
+    bit is_send;
     c = commands[index];
     source_ctx = c.entry[CW_CQ_SRC_CTX_LSB+:8];
+    is_send = (c.kind == KIND_SEND);
     check_field("TYPE", 64'(beat[CW_HDR_TYPE_LSB+:4]), 64'(packet_type(index)), index);
     check_field("DST_NODE", 64'(beat[CW_HDR_DST_NODE_LSB+:12]),
                 64'(c.entry[CW_CQ_DST_NODE_LSB+:12]), index);
@@ -785,10 +803,12 @@ module cw_req_tb;
                 index);
     check_field("SRC_CTX", 64'(beat[CW_HDR_SRC_CTX_LSB+:8]), 64'(source_ctx), index);
     check_field("INC", 64'(beat[CW_HDR_INC_LSB+:8]), 64'(ctx_incarnation[source_ctx*8+:8]), index);
-    check_field("MGMT", 64'(beat[CW_HDR_MGMT_BIT]), 64'(c.entry[CW_CQ_MGMT_BIT]), index);
-    check_field("PRIV", 64'(beat[CW_HDR_PRIV_BIT]), 64'(ctx_priv[source_ctx]), index);
+    check_field("MGMT", 64'(beat[CW_HDR_MGMT_BIT]), 64'(c.entry[CW_CQ_MGMT_BIT] && !is_send),
+                index);
+    check_field("PRIV", 64'(beat[CW_HDR_PRIV_BIT]), 64'(ctx_priv[source_ctx] && !is_send), index);
     check_field("IRQ", 64'(beat[CW_HDR_IRQ_BIT]), 64'(c.entry[CW_CQ_IRQ_BIT]), index);
-    check_field("BYPASS", 64'(beat[CW_HDR_BYPASS_BIT]), 64'(c.entry[CW_CQ_BYPASS_BIT]), index);
+    check_field("BYPASS", 64'(beat[CW_HDR_BYPASS_BIT]), 64'(c.entry[CW_CQ_BYPASS_BIT] && !is_send),
+                index);
     check_field("NTF_EN", 64'(beat[CW_HDR_NTF_EN_LSB+:3]), 64'(c.entry[CW_CQ_NTF_EN_LSB+:3]),
                 index);
     check_field("CMD", 64'(beat[CW_HDR_CMD_LSB+:3]), 64'(c.entry[CW_CQ_CMD_LSB+:3]), index);
@@ -820,6 +840,7 @@ module cw_req_tb;
     check_field("take addr", 64'(t.address), 64'(c.destination), index);
     check_field("take len", 64'(t.length), 64'(c.length), index);
     check_field("take irq", 64'(t.irq), 64'(c.entry[CW_CQ_IRQ_BIT]), index);
+    check_field("take msg", t.message, (c.kind == KIND_SEND) ? c.message[63:0] : 64'(0), index);
     check_field("take ntf_en", 64'(t.ntf_en), 64'(c.entry[CW_CQ_NTF_EN_LSB+:3]), index);
   endfunction
 
@@ -830,6 +851,10 @@ module cw_req_tb;
     if (beat[CW_HDR_TYPE_LSB+:4] != packet_type(index)) return 0;
     if (c.kind == KIND_MARK) return 0;
     if (c.kind == KIND_NTF) return 1;
+    if (c.kind == KIND_SEND)
+      return beat[CW_HDR_DST_NODE_LSB+:12] == c.entry[CW_CQ_DST_NODE_LSB+:12] &&
+          beat[CW_HDR_DST_CTX_LSB+:8] == c.entry[CW_CQ_DST_CTX_LSB+:8] &&
+          beat[CW_HDR_SRC_CTX_LSB+:8] == c.entry[CW_CQ_SRC_CTX_LSB+:8];
     if (c.kind == KIND_IMM || c.kind == KIND_AMO)
       return beat[CW_HDR_DST_ADDR_LSB+:48] == c.destination;
     return beat[CW_HDR_SRC_ADDR_LSB+:48] == c.source;
@@ -905,6 +930,10 @@ module cw_req_tb;
     command_t c;
     c = commands[current];
     if (abort) return;
+    if (c.kind == KIND_SEND) begin
+      check_send_flit(first, second, flit);
+      return;
+    end
     if (flit == 0) begin
       if (second[127:0] !== c.entry[127:0])
         report_error($sformatf(
@@ -962,6 +991,7 @@ module cw_req_tb;
                          ));
           if (c.kind == KIND_GET) gets_sent++;
           if (c.kind == KIND_AMO) atomics_sent++;
+          if (c.kind == KIND_SEND && !m_pkt_abort) sends_sent++;
           if (m_pkt_abort) begin
             aborts_seen++;
             if (c.expected != EXPECT_EITHER)
@@ -1288,8 +1318,8 @@ module cw_req_tb;
         "packets %0d, origin errors %0d, aborted packets %0d, peak reads outstanding %0d, leading read beats outside the source %0d",
         packets_done, errors_reported, aborts_seen, read_model.peak_outstanding, extra_read_beats);
     $display(
-        "gets %0d, atomics %0d, tags taken %0d, tags sent %0d, cycles without a tag offered %0d",
-        gets_sent, atomics_sent, tag_model.taken, tag_model.sent_count, tag_model.wait_cycles);
+        "gets %0d, atomics %0d, sends %0d, tags taken %0d, tags sent %0d, cycles without a tag offered %0d",
+        gets_sent, atomics_sent, sends_sent, tag_model.taken, tag_model.sent_count, tag_model.wait_cycles);
     if (error_count == 0) begin
       $display("PASS %s", test_name);
       $finish;
@@ -1642,6 +1672,8 @@ module cw_req_tb;
     ctx_pool = 0;
   endtask
 
+  `include "cw_req_send_cases.svh"
+
   // Test sequence
   initial begin
     void'($value$plusargs("test=%s", test_name));
@@ -1679,6 +1711,11 @@ module cw_req_tb;
       "notify": case_notify();
       "manage": case_manage();
       "teardown": case_teardown();
+      "send_alone": case_send_alone();
+      "send_rate": case_send_rate();
+      "send_mixed": case_send_mixed();
+      "send_teardown": case_send_teardown();
+      "send_tag_teardown": case_send_tag_teardown();
       default: report_error($sformatf("unknown test %s", test_name));
     endcase
 

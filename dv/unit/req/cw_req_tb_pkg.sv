@@ -16,6 +16,7 @@ package cw_req_tb_pkg;
     logic [7:0]  peer_ctx;
     logic [47:0] address;
     logic [12:0] length;
+    logic [63:0] message;
     logic        irq;
     logic [2:0]  ntf_en;
   } take_t;
