@@ -48,7 +48,10 @@ module cw_tb_db_drv
     logic [1:0] burst;
     logic [255:0] data;
     logic [31:0] strb;
+    logic [255:0] data_next;
+    logic [31:0] strb_next;
     logic [1:0] resp;
+    bit first_last;
     bit last;
     db_mode_e mode;
     int lead;
@@ -97,7 +100,10 @@ module cw_tb_db_drv
     request.burst = CW_AXI_BURST_INCR;
     request.data = {128'h0, data};
     request.strb = CW_DB_WSTRB;
+    request.data_next = request.data;
+    request.strb_next = request.strb;
     request.resp = resp;
+    request.first_last = 0;
     request.last = last;
     request.mode = mode;
     request.lead = lead;
@@ -120,11 +126,44 @@ module cw_tb_db_drv
     request.burst = burst;
     request.data = data;
     request.strb = strb;
+    request.data_next = data;
+    request.strb_next = strb;
     request.resp = resp;
+    request.first_last = 0;
     request.last = 1;
     request.mode = DB_AW_FIRST;
     request.lead = 0;
     request.gap = 0;
+    aw_queue.push_back(request);
+    w_queue.push_back(request);
+    b_queue.push_back('{request.id, resp, request.seq});
+  endfunction
+
+  // Queue a doorbell of up to two distinct beats. Beat 0 carries the first data, strobes and
+  // WLAST, every later beat the second ones, and WLAST of the second set goes on the final beat
+  // only.
+  function automatic void push_beats(logic [47:0] addr, logic [7:0] len, logic [2:0] size,
+                                     logic [1:0] burst, logic [31:0] strb0, logic [31:0] strb1,
+                                     bit last0, bit last1, logic [255:0] data0,
+                                     logic [255:0] data1, logic [1:0] resp,
+                                     db_mode_e mode = DB_TOGETHER, int lead = 0, int gap = 0);
+    request_t request;
+    request.seq = next_seq++;
+    request.id = ID_W'(request.seq);
+    request.addr = addr;
+    request.len = len;
+    request.size = size;
+    request.burst = burst;
+    request.data = data0;
+    request.strb = strb0;
+    request.data_next = data1;
+    request.strb_next = strb1;
+    request.resp = resp;
+    request.first_last = last0;
+    request.last = last1;
+    request.mode = mode;
+    request.lead = lead;
+    request.gap = gap;
     aw_queue.push_back(request);
     w_queue.push_back(request);
     b_queue.push_back('{request.id, resp, request.seq});
@@ -249,9 +288,10 @@ module cw_tb_db_drv
             default: go = 1;
           endcase
           if (go) begin
-            wdata <= w_queue[0].data;
-            wstrb <= w_queue[0].strb;
-            wlast <= (w_beat == int'(w_queue[0].len)) && w_queue[0].last;
+            wdata <= (w_beat == 0) ? w_queue[0].data : w_queue[0].data_next;
+            wstrb <= (w_beat == 0) ? w_queue[0].strb : w_queue[0].strb_next;
+            if (w_beat == int'(w_queue[0].len)) wlast <= w_queue[0].last;
+            else wlast <= (w_beat == 0) && w_queue[0].first_last;
             wvalid <= 1'b1;
             if (!w_presented_cycle.exists(seq)) w_presented_cycle[seq] = cycle;
           end

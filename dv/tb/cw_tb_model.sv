@@ -7,6 +7,22 @@ package cw_tb_model_pkg;
   localparam longint unsigned RING_REGION = 48'h0600_0000_0000;
   localparam longint unsigned RING_STRIDE = 48'h0010_0000;
   localparam longint unsigned MSI_BASE = 48'h0700_0000_0000;
+
+  // Default receive ring placement, room for 2^15 slots of 128 bytes per context
+  localparam longint unsigned RECV_REGION = 48'h0680_0000_0000;
+  localparam longint unsigned RECV_STRIDE = 48'h0040_0000;
+
+  // Slot request outcomes, as a mask of the ones still possible
+  localparam int RECV_GRANT = 1;
+  localparam int RECV_FULL_REFUSAL = 2;
+  localparam int RECV_OFF_REFUSAL = 4;
+
+  // Progress of a send at its destination ring
+  localparam int RECV_NONE = 0;
+  localparam int RECV_WAIT = 1;
+  localparam int RECV_DENIED = 2;
+  localparam int RECV_ALLOC = 3;
+  localparam int RECV_REFUSED = 4;
   localparam int MSI_SLACK = 400;
 
   // The engine counts an entry a few cycles before its AWVALID, and more while the write waits for
@@ -88,7 +104,33 @@ package cw_tb_model_pkg;
     longint tail_cycle;
     bit read_seen;
     longint read_cycle;
+    logic [511:0] msg;
+    bit arrived;
+    int recv_state;
+    int recv_codes;
+    int slot_index;
+    bit phase;
+    int record_err;
+    bit record_loose;
+    bit record_seen;
   } command_t;
+
+  // Receive ring of one context, as software set it and sends moved it
+  typedef struct {
+    bit configured;
+    bit enable;
+    bit enable_newest;
+    int enable_busy;
+    longint unsigned base;
+    int log_size;
+    int write_index;
+    int read_index;
+    int read_newest;
+    int read_busy;
+    int count;
+    bit refused;
+    int full_total;
+  } recv_t;
 
   // A ring entry expected besides the origin outcome
   typedef struct {
@@ -367,6 +409,18 @@ package cw_tb_model_pkg;
     longint holdoff_margin[NODES];
     int msi_slack = MSI_SLACK;
 
+    // Receive rings, sends waiting for their slot answer, records owed and their B
+    recv_t recv[NODES][CW_NUM_CTX];
+    int recv_queue[NODES][CW_NUM_CTX][$];
+    int recv_owed[NODES][$];
+    int recv_unchecked[NODES][$];
+    int recv_record_open[longint unsigned];
+    longint unsigned recv_span_lo[NODES][$];
+    longint unsigned recv_span_bytes[NODES][$];
+    int recv_full_total[NODES];
+    int records_total;
+    int sends_total;
+
     // Statistics
     int accepted_total;
     int packets_total;
@@ -409,7 +463,14 @@ package cw_tb_model_pkg;
         msi_trigger_cycles[node][c].delete();
         holds[node][c].delete();
         readings[node][c].delete();
+        recv[node][c] = '{default: 0};
+        recv_queue[node][c].delete();
       end
+      recv_owed[node].delete();
+      recv_unchecked[node].delete();
+      recv_span_lo[node].delete();
+      recv_span_bytes[node].delete();
+      recv_full_total[node] = 0;
       unsettled = unsettled.find(item) with (item / CW_NUM_CTX != node);
       msi_addr[node] = 0;
       overflow_total[node] = 0;
@@ -527,7 +588,18 @@ package cw_tb_model_pkg;
 
     // Commands the destination answers with ACK
     function bit is_acked(int id);
-      return is_put_type(id) || commands[id].cmd == CW_CMD_NTF_PUT;
+      return is_put_type(id) || commands[id].cmd == CW_CMD_NTF_PUT || is_send(id);
+    endfunction
+
+    function bit is_send(int id);
+      return commands[id].cmd == CW_CMD_SEND;
+    endfunction
+
+    // Data field of the error entry at the origin
+    function logic [63:0] error_data(int id);
+      if (commands[id].cmd == CW_CMD_NTF_PUT) return 0;
+      if (is_send(id)) return commands[id].msg[63:0];
+      return commands[id].dst_addr;
     endfunction
 
     // Node whose memory the command writes
@@ -566,6 +638,7 @@ package cw_tb_model_pkg;
     function byte unsigned command_byte(int id, longint unsigned addr);
       longint unsigned offset = addr - commands[id].dst_addr;
       if (commands[id].cmd == CW_CMD_IMM_PUT) return commands[id].data[offset*8+:8];
+      if (is_send(id)) return commands[id].msg[offset*8+:8];
       return host_byte(commands[id].src_node, commands[id].src_phys + offset);
     endfunction
 
@@ -934,6 +1007,7 @@ package cw_tb_model_pkg;
           found = match;
           if (found && is_get(id)) commands[id].bytes_written += run_end - lane;
         end
+        if (!found && recv_claim(node, line_addr, lane, run_end, data)) continue;
         if (!found)
           error($sformatf("node %0d write %h bytes %0d..%0d matches no command (data %h)", node,
                           line_addr, lane, run_end - 1, data));
@@ -987,6 +1061,7 @@ package cw_tb_model_pkg;
         CW_CMD_IMM_PUT: return CW_PKT_IMM_PUT;
         CW_CMD_NTF_PUT: return CW_PKT_NTF_PUT;
         CW_CMD_GET: return CW_PKT_GET_REQ;
+        CW_CMD_SEND: return CW_PKT_SEND;
         default: return CW_PKT_AMO_REQ;
       endcase
     endfunction
@@ -1057,6 +1132,7 @@ package cw_tb_model_pkg;
     // Record the B of an accepted TD_CMD write, by which its teardown has started
     function void teardown_answered(int node, int ctx);
       if (ctx_teardown[node][ctx] && td_answered[node][ctx] < 0) begin
+        recv_ctrl_end(node, ctx);
         td_answered[node][ctx] = cycle;
         td_answered_total++;
       end
@@ -1148,7 +1224,8 @@ package cw_tb_model_pkg;
       if (cmd == CW_CMD_PUT || cmd == CW_CMD_GET)
         check_field(id, "SRC_ADDR", header, CW_HDR_SRC_ADDR_LSB, CW_ADDR_W,
                     commands[id].src_addr);
-      if (is_atomic(cmd)) check_field(id, "SRC_ADDR", header, CW_HDR_SRC_ADDR_LSB, CW_ADDR_W, 0);
+      if (is_atomic(cmd) || cmd == CW_CMD_SEND)
+        check_field(id, "SRC_ADDR", header, CW_HDR_SRC_ADDR_LSB, CW_ADDR_W, 0);
       check_field(id, "TAG", header, CW_HDR_TAG_LSB, CW_TAG_W, commands[id].tag);
       check_field(id, "GEN", header, CW_HDR_GEN_LSB, CW_GEN_W, commands[id].gen);
       check_field(id, "OFS", header, CW_HDR_OFS_LSB, CW_OFS_W, 0);
@@ -1159,6 +1236,15 @@ package cw_tb_model_pkg;
         int first = int'(commands[id].dst_addr & 31);
         int payload = (first + commands[id].len + 31) / 32;
         beats = 2 + payload + (payload % 2);
+      end else if (cmd == CW_CMD_SEND) begin
+        beats = 4;
+        if (packet_beats[node][0].size() > 1 && packet_beats[node][0][1] != '0)
+          error($sformatf("send %0d header beat 1 not zero: %h", id, packet_beats[node][0][1]));
+        for (int k = 2; k < packet_beats[node][0].size() && k < 4; k++)
+          if (packet_beats[node][0][k] != commands[id].msg[(k-2)*256+:256])
+            error($sformatf("send %0d payload beat %0d is %h, expected %h", id, k - 2,
+                            packet_beats[node][0][k], commands[id].msg[(k-2)*256+:256]));
+        if (!abort) payload_bytes[node] += CW_SEND_BYTES;
       end else begin
         beats = 2;
         if (cmd == CW_CMD_IMM_PUT && packet_beats[node][0].size() > 1 &&
@@ -1337,7 +1423,7 @@ package cw_tb_model_pkg;
       // Check the reply type against the prediction
       case (commands[id].cmd)
         CW_CMD_GET: expected_type = type_code == CW_PKT_GET_RSP || type_code == CW_PKT_NACK;
-        CW_CMD_PUT, CW_CMD_IMM_PUT, CW_CMD_NTF_PUT: expected_type = type_code == CW_PKT_ACK ||
+        CW_CMD_PUT, CW_CMD_IMM_PUT, CW_CMD_NTF_PUT, CW_CMD_SEND: expected_type = type_code == CW_PKT_ACK ||
             type_code == CW_PKT_NACK;
         default: expected_type = type_code == CW_PKT_AMO_RSP || type_code == CW_PKT_NACK;
       endcase
@@ -1346,6 +1432,8 @@ package cw_tb_model_pkg;
                         commands[id].cmd, type_code));
         return;
       end
+      if (type_code == CW_PKT_NACK && is_send(id))
+        recv_nack(id, int'(field(header, CW_HDR_ERR_LSB, CW_ERR_W)));
       if (type_code == CW_PKT_NACK) begin
         if (commands[id].outcome != OUT_NACK)
           error($sformatf("command %0d answered NACK %s, expected %s", id,
@@ -1368,6 +1456,8 @@ package cw_tb_model_pkg;
           error($sformatf("command %0d answered ACK, expected NACK %s", id,
                           err_name(commands[id].err)));
         check_field(id, "reply ERR", header, CW_HDR_ERR_LSB, CW_ERR_W, 0);
+        if (is_send(id) && commands[id].recv_state != RECV_ALLOC)
+          error($sformatf("send %0d answered ACK without a slot", id));
         if (commands[id].cmd != CW_CMD_NTF_PUT) begin
           check_field(id, "ACK LEN", header, CW_HDR_LEN_LSB, CW_LEN_W, commands[id].len);
           check_field(id, "ACK DST_ADDR", header, CW_HDR_DST_ADDR_LSB, CW_ADDR_W,
@@ -1423,7 +1513,7 @@ package cw_tb_model_pkg;
       commands[id].reply_cycle = cycle;
       if (commands[id].late && type_code != CW_PKT_GET_RSP) counts[origin].late_drop++;
       if (commands[id].stale && type_code != CW_PKT_GET_RSP) counts[origin].stale_drop++;
-      if (is_put_type(id) && commands[id].writes) begin
+      if ((is_put_type(id) || is_send(id)) && commands[id].writes) begin
         apply_writes(id, commands[id].outcome == OUT_ACK);
         retire_writer(id);
       end
@@ -1434,6 +1524,8 @@ package cw_tb_model_pkg;
     // A reply for a command whose fate a reset made unknown
     function void uncertain_reply(int id, int node, int type_code, bit abort);
       if (type_code == CW_PKT_ACK) commands[id].ack_seen = 1;
+      if (type_code == CW_PKT_NACK && is_send(id))
+        recv_nack(id, int'(field(packet_beats[node][1][0], CW_HDR_ERR_LSB, CW_ERR_W)));
       if (type_code == CW_PKT_AMO_RSP && packet_beats[node][1].size() == 2) begin
         commands[id].old_value = packet_beats[node][1][1][63:0];
         commands[id].old_seen = 1;
@@ -1575,6 +1667,11 @@ package cw_tb_model_pkg;
       for (int i = armed.size() - 1; i >= 0; i--) if (armed[i] / CW_NUM_CTX == node) armed.delete(i);
       foreach (commands[id])
         if (commands[id].src_node == node && !commands[id].ended) commands[id].lost = 1;
+
+      // A send cut by its origin's reset after its slot was allocated leaves an error record
+      for (int n = 0; n < NODES; n++)
+        foreach (recv_owed[n][i])
+          if (commands[recv_owed[n][i]].src_node == node) commands[recv_owed[n][i]].record_loose = 1;
       reset_node_state(node);
       if (uncertain_ids.size() > already)
         $display("[%0d] node %0d reset: %0d commands in flight may or may not complete", cycle, node,
@@ -1601,6 +1698,7 @@ package cw_tb_model_pkg;
         end
         apply_writes(id, 0);
       end
+      if (is_send(id) && commands[id].recv_state == RECV_ALLOC) apply_writes(id, 0);
 
       // Chunks of a get already counted as written may be lost
       if (is_get(id) && commands[id].next_offset > 0)
@@ -1772,6 +1870,7 @@ package cw_tb_model_pkg;
       case (kind)
         CW_NE_KIND_REQ: begin
           if (cmd == CW_CMD_PUT) data = commands[id].src_addr;
+          if (cmd == CW_CMD_SEND) data = commands[id].msg[63:0];
           if (cmd == CW_CMD_NTF_PUT) begin
             data = commands[id].data[CW_CD_NTF_VALUE_LSB+:64];
             aux = int'(commands[id].data[CW_CD_NTF_VALUE8_LSB+:8]);
@@ -1788,7 +1887,7 @@ package cw_tb_model_pkg;
         end
         default: begin
           aux = commands[id].ntf_err;
-          if (cmd == CW_CMD_NTF_PUT) data = 0;
+          data = error_data(id);
         end
       endcase
     endfunction
@@ -1881,6 +1980,7 @@ package cw_tb_model_pkg;
           if ((id >> 4) == CW_WR_CLIENT_NTF) begin
             entry_reported(node, open_writes[node][i].lo);
             ntf_error_seen(node, open_writes[node][i].lo, open_writes[node][i].hi);
+            recv_record_b(node, open_writes[node][i].lo);
           end
           open_writes[node].delete(i);
           prune_spans(node);
@@ -1960,6 +2060,10 @@ package cw_tb_model_pkg;
       if (bytes != CW_NE_BYTES || lane % CW_NE_BYTES != 0 || strb != 32'hffff << lane) begin
         error($sformatf("node %0d engine write at %h with strobes %h is neither entry nor MSI",
                         node, line_addr, strb));
+        return;
+      end
+      if (in_recv_span(node, addr)) begin
+        recv_record(node, addr, data[lane*8+:CW_NE_W], snapshot, failed);
         return;
       end
       ring_entry(node, addr, data[lane*8+:CW_NE_W], snapshot, failed);
@@ -2058,7 +2162,7 @@ package cw_tb_model_pkg;
               commands[c].dst_number == peer && commands[c].dst_ctx == peer_ctx &&
               commands[c].len == len;
           if (fits && kind == CW_NE_KIND_ERR) begin
-            fits = (commands[c].cmd == CW_CMD_NTF_PUT ? data == 0 : data == commands[c].dst_addr) &&
+            fits = data == error_data(c) &&
                 (commands[c].uncertain || commands[c].ntf_kind == NTF_ERR && aux == commands[c].ntf_err ||
                  (commands[c].abortable || commands[c].td_busy) && aux == CW_ERR_ABORTED);
           end else if (fits) begin
@@ -2189,6 +2293,7 @@ package cw_tb_model_pkg;
     // may still be queued, and then ends ABORTED instead.
     function void teardown_begin(int node, int ctx, longint reply_window = 20000);
       bit listed = 0;
+      if (!ctx_teardown[node][ctx]) recv_ctrl_begin(node, ctx, 0);
       ctx_teardown[node][ctx] = 1;
       td_answered[node][ctx] = -1;
       td_late_packet[node][ctx] = -1;
@@ -2672,6 +2777,7 @@ package cw_tb_model_pkg;
       int ctx;
       if (unsettled.size() == 0) return;
       ctx = ring_owner(node, addr);
+      if (ctx < 0 && recv_record_open.exists(key(node, addr))) ctx = recv_record_open[key(node, addr)];
       if (ctx < 0) return;
       foreach (readings[node][ctx][i]) begin
         ntf_reading item = readings[node][ctx][i];
@@ -2858,6 +2964,427 @@ package cw_tb_model_pkg;
         end
     endfunction
 
+    // Predict the response to a doorbell of up to two distinct beats and register a send
+    function logic [1:0] send_doorbell(int node, logic [47:0] addr, logic [7:0] len,
+                                       logic [2:0] size, logic [1:0] burst, logic [31:0] strb0,
+                                       logic [31:0] strb1, bit last0, bit last1,
+                                       logic [511:0] msg);
+      command_t command;
+      int src_ctx = int'(addr[CW_DB_SRC_CTX_LSB+:CW_CTX_W]);
+      int cmd = int'(addr[CW_DB_CMD_LSB+:CW_CMD_W]);
+      bit ok;
+
+      // Take single beats through the release 1.0 rules
+      if (len == 0) return doorbell(node, addr, len, size, burst, strb0, msg[127:0], last1);
+
+      // Check the send shape and the origin rules
+      ok = cmd == CW_CMD_SEND && len == CW_DB_SEND_AWLEN && size == CW_AXI_SIZE_32B &&
+          burst == CW_AXI_BURST_INCR && addr[5:0] == 0 && strb0 == CW_DB_SEND_WSTRB &&
+          strb1 == CW_DB_SEND_WSTRB && !last0 && last1;
+      ok &= global_enable[node] && ctx_enable[node][src_ctx] && !ctx_teardown[node][src_ctx];
+      ok &= !addr[CW_DB_MGMT_BIT] && !addr[CW_DB_BYPASS_BIT];
+      if (!ok) begin
+        counts[node].db_reject++;
+        return CW_AXI_RESP_SLVERR;
+      end
+
+      // Decode the send
+      command = '{outcome: OUT_ACK, ntf_kind: NTF_NONE, default: 0};
+      command.id = commands.size();
+      command.src_node = node;
+      command.dst_number = int'(addr[CW_DB_DST_NODE_LSB+:CW_NODE_W]);
+      command.dst_node = node_index(command.dst_number);
+      command.cmd = CW_CMD_SEND;
+      command.irq = addr[CW_DB_IRQ_BIT];
+      command.ntf = int'(addr[CW_DB_NTF_EN_LSB+:CW_NTF_EN_W]);
+      command.src_ctx = src_ctx;
+      command.dst_ctx = int'(addr[CW_DB_DST_CTX_LSB+:CW_CTX_W]);
+      command.inc = ctx_inc[node][src_ctx];
+      command.data = msg[127:0];
+      command.msg = msg;
+      command.len = CW_SEND_BYTES;
+      command.accept_cycle = cycle;
+      if (command.dst_node >= NODES && !absent_allowed)
+        error($sformatf("test sent to missing node %0d", command.dst_number));
+
+      // Predict the destination checks ahead of the slot request
+      if (command.dst_node < NODES) begin
+        int d = command.dst_node;
+        if (!global_enable[d]) begin
+          command.outcome = OUT_NACK;
+          command.err = CW_ERR_NODE_DISABLED;
+        end else if (!ctx_enable[d][command.dst_ctx] || ctx_teardown[d][command.dst_ctx]) begin
+          command.outcome = OUT_NACK;
+          command.err = CW_ERR_CTX_DISABLED;
+        end
+      end
+      if (command.outcome == OUT_NACK) begin
+        command.ntf_kind = NTF_ERR;
+        command.ntf_err = command.err;
+      end
+
+      // Register expected traffic and counts
+      commands.push_back(command);
+      accepted_total++;
+      sends_total++;
+      request_expect[node].push_back(command.id);
+      if (command.dst_node < NODES) response_expect[command.dst_node].push_back(command.id);
+      if (command.outcome == OUT_NACK) begin
+        counts[node].nack_rx++;
+        counts[command.dst_node].nack_tx++;
+        note_error(node, command.err, src_ctx, CW_CMD_SEND, 1, command.dst_number, 0, command.id,
+                   cycle);
+        ntf_open[node].push_back(command.id);
+      end else begin
+        counts[node].ack_rx++;
+      end
+      expect_extras(command.id);
+      return CW_AXI_RESP_OKAY;
+    endfunction
+
+    // Receive ring mirror
+    function int recv_size(int node, int ctx);
+      return 1 << recv[node][ctx].log_size;
+    endfunction
+
+    function longint unsigned recv_slot(int node, int ctx, int index);
+      return (recv[node][ctx].base +
+              (longint'(index & (recv_size(node, ctx) - 1)) << CW_RECV_SLOT_LOG2)) &
+          48'hffff_ffff_ffff;
+    endfunction
+
+    function void note_recv_span(int node, longint unsigned lo, longint unsigned bytes);
+      foreach (recv_span_lo[node][i])
+        if (recv_span_lo[node][i] == lo && recv_span_bytes[node][i] >= bytes) return;
+      recv_span_lo[node].push_back(lo);
+      recv_span_bytes[node].push_back(bytes);
+    endfunction
+
+    // Receive regions: the default placement and every span a ring has covered
+    function bit in_recv_span(int node, longint unsigned addr);
+      if (addr >= RECV_REGION && addr < RECV_REGION + RECV_STRIDE * CW_NUM_CTX) return 1;
+      foreach (recv_span_lo[node][i])
+        if (ring_offset(recv_span_lo[node][i], addr) < recv_span_bytes[node][i]) return 1;
+      return 0;
+    endfunction
+
+    // Base and size writes take effect only on a disabled ring with no record owed
+    function void recv_field_write(int node, int ctx, int index, logic [31:0] value);
+      recv[node][ctx].configured = 1;
+      if (recv[node][ctx].enable || recv[node][ctx].enable_busy > 0 || recv[node][ctx].count > 0)
+        return;
+      case (index)
+        CW_RCVOP_BASE_LO:
+        recv[node][ctx].base = {recv[node][ctx].base[47:32], value[31:7], 7'h0};
+        CW_RCVOP_BASE_HI: recv[node][ctx].base = {value[15:0], recv[node][ctx].base[31:0]};
+        default: recv[node][ctx].log_size = int'(value[3:0]);
+      endcase
+      note_recv_span(node, recv[node][ctx].base,
+                     longint'(1) << (CW_RECV_SLOT_LOG2 + recv[node][ctx].log_size));
+    endfunction
+
+    // A RECV_CTRL or RECV_READ write takes effect at some point before its B
+    function void recv_ctrl_begin(int node, int ctx, bit enable);
+      recv[node][ctx].enable_newest = enable;
+      recv[node][ctx].enable_busy++;
+    endfunction
+
+    function void recv_ctrl_end(int node, int ctx);
+      if (--recv[node][ctx].enable_busy <= 0) begin
+        recv[node][ctx].enable_busy = 0;
+        recv[node][ctx].enable = recv[node][ctx].enable_newest;
+      end
+    endfunction
+
+    function void recv_read_begin(int node, int ctx, int value);
+      recv[node][ctx].read_newest = value & 16'hffff;
+      recv[node][ctx].read_busy++;
+    endfunction
+
+    function void recv_read_end(int node, int ctx);
+      if (--recv[node][ctx].read_busy <= 0) begin
+        recv[node][ctx].read_busy = 0;
+        recv[node][ctx].read_index = recv[node][ctx].read_newest;
+      end
+    endfunction
+
+    // Outcomes a slot request may have, with between least and most grants still unresolved
+    // ahead of it, for every register value that may be in force
+    function int recv_outcomes(int node, int ctx, int least, int most);
+      int mask = 0;
+      bit enables[$];
+      int reads[$];
+      enables.push_back(recv[node][ctx].enable);
+      if (recv[node][ctx].enable_busy > 0) enables.push_back(recv[node][ctx].enable_newest);
+      reads.push_back(recv[node][ctx].read_index);
+      if (recv[node][ctx].read_busy > 0) reads.push_back(recv[node][ctx].read_newest);
+      foreach (enables[e]) begin
+        if (!enables[e]) begin
+          mask |= RECV_OFF_REFUSAL;
+          continue;
+        end
+        foreach (reads[r])
+          for (int ahead = least; ahead <= most; ahead++) begin
+            int used = (recv[node][ctx].write_index + ahead - reads[r]) & 16'hffff;
+            mask |= (used == recv_size(node, ctx)) ? RECV_FULL_REFUSAL : RECV_GRANT;
+          end
+      end
+      return mask;
+    endfunction
+
+    // A SEND header at the ingress of its destination asks for a slot
+    function void send_arrival(int node, logic [255:0] header);
+      int origin = node_index(int'(field(header, CW_HDR_SRC_NODE_LSB, CW_NODE_W)));
+      int src_ctx = int'(field(header, CW_HDR_SRC_CTX_LSB, CW_CTX_W));
+      int tag = int'(field(header, CW_HDR_TAG_LSB, CW_TAG_W));
+      int gen = int'(field(header, CW_HDR_GEN_LSB, CW_GEN_W));
+      int id = -1;
+      int ctx;
+      int least = 0;
+      int most = 0;
+      for (int c = commands.size() - 1; c >= 0 && id < 0; c--)
+        if (commands[c].cmd == CW_CMD_SEND && commands[c].dst_node == node &&
+            commands[c].src_node == origin && commands[c].src_ctx == src_ctx &&
+            commands[c].tag_seen && commands[c].tag == tag && commands[c].gen == gen &&
+            !commands[c].arrived)
+          id = c;
+      if (id < 0) begin
+        error($sformatf("node %0d SEND from node %0d ctx %0d tag %0d gen %0d matches no send",
+                        node, origin, src_ctx, tag, gen));
+        return;
+      end
+      commands[id].arrived = 1;
+      if (commands[id].outcome != OUT_ACK || commands[id].uncertain) return;
+
+      // Queue the request behind the unresolved ones of its ring
+      ctx = commands[id].dst_ctx;
+      foreach (recv_queue[node][ctx][i]) begin
+        int mask = commands[recv_queue[node][ctx][i]].recv_codes;
+        if (mask & RECV_GRANT) most++;
+        if (mask == RECV_GRANT) least++;
+      end
+      commands[id].recv_codes = recv_outcomes(node, ctx, least, most);
+      commands[id].recv_state = RECV_WAIT;
+      recv_queue[node][ctx].push_back(id);
+      recv_settle(node, ctx);
+    endfunction
+
+    // Decide the queued requests whose outcome is certain, oldest first
+    function void recv_settle(int node, int ctx);
+      while (recv_queue[node][ctx].size() > 0) begin
+        int id = recv_queue[node][ctx][0];
+        int mask = commands[id].recv_codes;
+        if (mask != RECV_GRANT && mask != RECV_FULL_REFUSAL && mask != RECV_OFF_REFUSAL) break;
+        void'(recv_queue[node][ctx].pop_front());
+        if (mask == RECV_GRANT) recv_grant(id);
+        else recv_refuse(id, mask == RECV_FULL_REFUSAL ? CW_ERR_RECV_FULL : CW_ERR_RECV_DISABLED);
+      end
+    endfunction
+
+    // Allocate the next slot to a send
+    function void recv_grant(int id);
+      int node = commands[id].dst_node;
+      int ctx = commands[id].dst_ctx;
+      int index = recv[node][ctx].write_index;
+      commands[id].recv_state = RECV_ALLOC;
+      commands[id].slot_index = index & (recv_size(node, ctx) - 1);
+      commands[id].phase = !index[recv[node][ctx].log_size];
+      commands[id].dst_phys = recv_slot(node, ctx, index);
+      commands[id].writes = 1;
+      recv[node][ctx].write_index = (index + 1) & 16'hffff;
+      recv[node][ctx].count++;
+      active_writers[node].push_back(id);
+      recv_owed[node].push_back(id);
+      recv_unchecked[node].push_back(id);
+      if (verbose)
+        $display("[%0d] trace send %0d slot %0d of node %0d ctx %0d at %h phase %0d", cycle, id,
+                 commands[id].slot_index, node, ctx, commands[id].dst_phys, commands[id].phase);
+
+      // A failed message write ends with an error record and a WRITE NACK
+      if (overlaps(commands[id].dst_phys, commands[id].dst_phys + CW_SEND_BYTES,
+                   write_error_lo[node], write_error_hi[node])) begin
+        commands[id].record_err = CW_ERR_WRITE;
+        send_nack(id, CW_ERR_WRITE);
+      end
+    endfunction
+
+    function void recv_refuse(int id, int code);
+      int node = commands[id].dst_node;
+      int ctx = commands[id].dst_ctx;
+      commands[id].recv_state = RECV_REFUSED;
+      if (code == CW_ERR_RECV_FULL) begin
+        recv[node][ctx].refused = 1;
+        recv[node][ctx].full_total++;
+        recv_full_total[node]++;
+      end
+      send_nack(id, code);
+    endfunction
+
+    // Turn the expected ACK of a send into a NACK with its error entry at the origin
+    function void send_nack(int id, int code);
+      int node = commands[id].src_node;
+      bit listed = 0;
+      counts[node].ack_rx--;
+      counts[node].nack_rx++;
+      counts[commands[id].dst_node].nack_tx++;
+      commands[id].outcome = OUT_NACK;
+      commands[id].err = code;
+      commands[id].ntf_kind = NTF_ERR;
+      commands[id].ntf_err = code;
+      note_error(node, code, commands[id].src_ctx, CW_CMD_SEND, 1, commands[id].dst_number, 0, id,
+                 cycle);
+      if (rings[node][commands[id].src_ctx].configured && ring_full(node, commands[id].src_ctx))
+        commands[id].droppable = 1;
+      foreach (ntf_open[node][i]) if (ntf_open[node][i] == id) listed = 1;
+      if (!listed) ntf_open[node].push_back(id);
+    endfunction
+
+    // A message write that no decided send explains belongs to an unresolved one. Slots are
+    // written in allocation order, so every unresolved request ahead of it was refused.
+    function bit recv_claim(int node, longint unsigned line_addr, int lane, int run_end,
+                            logic [255:0] data);
+      for (int ctx = 0; ctx < CW_NUM_CTX; ctx++)
+        foreach (recv_queue[node][ctx][i]) begin
+          int id = recv_queue[node][ctx][i];
+          longint unsigned slot = recv_slot(node, ctx, recv[node][ctx].write_index);
+          bit match = (commands[id].recv_codes & RECV_GRANT) != 0 && line_addr + lane >= slot &&
+              line_addr + run_end <= slot + CW_SEND_BYTES;
+          for (int b = lane; b < run_end && match; b++)
+            if (data[b*8+:8] != commands[id].msg[(line_addr+b-slot)*8+:8]) match = 0;
+          if (!match) continue;
+          for (int k = 0; k < i; k++) begin
+            int refused = recv_queue[node][ctx][0];
+            void'(recv_queue[node][ctx].pop_front());
+            commands[refused].recv_state = RECV_DENIED;
+            commands[refused].recv_codes &= ~RECV_GRANT;
+          end
+          void'(recv_queue[node][ctx].pop_front());
+          recv_grant(id);
+          recv_settle(node, ctx);
+          return 1;
+        end
+      return 0;
+    endfunction
+
+    // The NACK of a send whose slot answer was not certain settles it
+    function void recv_nack(int id, int code);
+      int node = commands[id].dst_node;
+      int ctx = commands[id].dst_ctx;
+      int mask = code == CW_ERR_RECV_FULL ? RECV_FULL_REFUSAL :
+          code == CW_ERR_RECV_DISABLED ? RECV_OFF_REFUSAL : 0;
+      if (commands[id].recv_state != RECV_WAIT && commands[id].recv_state != RECV_DENIED) return;
+      if ((commands[id].recv_codes & mask) == 0) begin
+        error($sformatf("send %0d NACK %s, the ring allowed %0h", id, err_name(code),
+                        commands[id].recv_codes));
+        return;
+      end
+      foreach (recv_queue[node][ctx][i])
+        if (recv_queue[node][ctx][i] == id) begin
+          recv_queue[node][ctx].delete(i);
+          break;
+        end
+      recv_refuse(id, code);
+      recv_settle(node, ctx);
+    endfunction
+
+    // Record a send must leave in its slot
+    function logic [127:0] record_value(int id);
+      logic [127:0] record = '0;
+      record[CW_NE_DATA_LSB+:64] = commands[id].record_err ? 64'h0 : commands[id].msg[63:0];
+      record[CW_NE_AUX_LSB+:CW_AUX_W] = CW_AUX_W'(commands[id].record_err);
+      record[CW_NE_PEER_NODE_LSB+:CW_NODE_W] = CW_NODE_W'(node_numbers[commands[id].src_node]);
+      record[CW_NE_PEER_CTX_LSB+:CW_CTX_W] = CW_CTX_W'(commands[id].src_ctx);
+      record[CW_NE_CMD_LSB+:CW_CMD_W] = CW_CMD_SEND;
+      record[CW_NE_KIND_LSB+:CW_NE_KIND_W] = commands[id].record_err ? CW_NE_KIND_ERR :
+          CW_NE_KIND_CMP;
+      record[CW_NE_LEN_LSB+:CW_LEN_W] = CW_LEN_W'(CW_SEND_BYTES);
+      record[CW_NE_SLOT_LSB+:CW_NE_SLOT_W] = CW_NE_SLOT_W'(commands[id].slot_index);
+      record[CW_NE_PHASE_BIT] = commands[id].phase;
+      return record;
+    endfunction
+
+    // A send cut by its origin's reset may leave a READ error record instead
+    function bit record_fits(int id, logic [127:0] entry);
+      logic [127:0] cut = record_value(id);
+      if (entry == cut) return 1;
+      cut[CW_NE_DATA_LSB+:64] = 0;
+      cut[CW_NE_AUX_LSB+:CW_AUX_W] = CW_AUX_W'(CW_ERR_READ);
+      cut[CW_NE_KIND_LSB+:CW_NE_KIND_W] = CW_NE_KIND_ERR;
+      return commands[id].record_loose && entry == cut;
+    endfunction
+
+    // One record write in a receive ring
+    function void recv_record(int node, longint unsigned addr, logic [127:0] entry,
+                              ref open_write_t snapshot[$], input bit failed = 0);
+      int index = -1;
+      int id;
+      int ctx;
+      bit irq;
+      string text;
+      foreach (recv_owed[node][i])
+        if (commands[recv_owed[node][i]].dst_phys + CW_RECV_REC_OFS == addr) begin
+          index = i;
+          break;
+        end
+      if (index < 0) begin
+        error($sformatf("node %0d record %h at %h matches no allocated slot", node, entry, addr));
+        return;
+      end
+      id = recv_owed[node][index];
+      ctx = commands[id].dst_ctx;
+      records_total++;
+
+      text = $sformatf("send %0d record at %h (node %0d ctx %0d slot %0d)", id, addr, node, ctx,
+                       commands[id].slot_index);
+      if (verbose) $display("[%0d] trace %s: %h", cycle, text, entry);
+      if (!record_fits(id, entry))
+        error($sformatf("%s is %h, expected %h", text, entry, record_value(id)));
+
+      // Records of one ring follow allocation order
+      for (int i = 0; i < index; i++)
+        if (commands[recv_owed[node][i]].dst_ctx == ctx && !commands[recv_owed[node][i]].uncertain)
+          error($sformatf("%s written before the record of send %0d in slot %0d", text,
+                          recv_owed[node][i], commands[recv_owed[node][i]].slot_index));
+
+      // The message and every older put from the same origin must have their B
+      if (write_open(node, snapshot, CW_WR_CLIENT_CMP_REQ, commands[id].dst_phys,
+                     commands[id].dst_phys + CW_SEND_BYTES))
+        error($sformatf("%s issued before the B of its message", text));
+      foreach (active_writers[node][i]) begin
+        int older = active_writers[node][i];
+        if (older != id && is_put_type(older) && commands[older].packet_seen &&
+            commands[older].src_node == commands[id].src_node &&
+            commands[older].packet_order < commands[id].packet_order &&
+            write_open(node, snapshot, CW_WR_CLIENT_CMP_REQ, commands[older].dst_phys,
+                       commands[older].dst_phys + commands[older].len))
+          error($sformatf("%s issued before the B of older put %0d", text, older));
+      end
+      recv_owed[node].delete(index);
+      commands[id].record_seen = 1;
+      recv_record_open[key(node, addr)] = ctx;
+
+      // Count the record towards the interrupt as an entry
+      irq = commands[id].irq;
+      if (failed) ntf_write_failed(node, ctx, CW_CMD_SEND, addr);
+      if (failed && readings[node][ctx].size() == 0) open_readings(node, ctx);
+      if (readings[node][ctx].size() > 0) begin
+        if (irq) rings[node][ctx].irq_entries++;
+        reading_entry(node, ctx, addr, irq, failed);
+        return;
+      end
+      if (irq) irq_entry(node, ctx, addr);
+      if (rings[node][ctx].irq_retry && msi_triggers[node][ctx].size() == 0)
+        force_msi(node, ctx, addr);
+    endfunction
+
+    // The B of a record lowers the count of its ring
+    function void recv_record_b(int node, longint unsigned addr);
+      longint unsigned k = key(node, addr);
+      if (!recv_record_open.exists(k)) return;
+      if (recv[node][recv_record_open[k]].count > 0) recv[node][recv_record_open[k]].count--;
+      recv_record_open.delete(k);
+    endfunction
+
     // Forget drops already counted when software clears CNT_OVERFLOW
     function void forget_drops(int node);
       for (int i = ntf_open[node].size() - 1; i >= 0; i--)
@@ -2898,6 +3425,7 @@ package cw_tb_model_pkg;
                 commands[ntf_open[n][i]].ntf_kind == NTF_NONE))
             total++;
         foreach (extra_open[n][i]) if (!extra_open[n][i].optional && !extra_open[n][i].droppable) total++;
+        foreach (recv_owed[n][i]) if (!commands[recv_owed[n][i]].uncertain) total++;
       end
       return total;
     endfunction
@@ -2922,6 +3450,11 @@ package cw_tb_model_pkg;
           if (i < 5 && !extra_open[n][i].optional && !extra_open[n][i].droppable)
             error($sformatf("command %0d: no %s entry at node %0d ctx %0d", extra_open[n][i].id,
                             kind_name(extra_open[n][i].kind), n, extra_open[n][i].ctx));
+        foreach (recv_owed[n][i])
+          if (i < 5 && !commands[recv_owed[n][i]].uncertain)
+            error($sformatf("send %0d: no record in slot %0d of node %0d ctx %0d", recv_owed[n][i],
+                            commands[recv_owed[n][i]].slot_index, n,
+                            commands[recv_owed[n][i]].dst_ctx));
       end
     endfunction
 
@@ -2969,7 +3502,7 @@ package cw_tb_model_pkg;
       foreach (msi_addr_past[node][i])
         if (addr >= msi_addr_past[node][i] && addr < msi_addr_past[node][i] + 4) return 1;
       return msi_addr[node] != 0 && addr >= msi_addr[node] && addr < msi_addr[node] + 4 ||
-          in_ring_span(node, addr);
+          in_ring_span(node, addr) || in_recv_span(node, addr);
     endfunction
 
     function void expected_addresses(int node, ref longint unsigned addrs[$]);

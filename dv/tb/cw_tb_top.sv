@@ -436,6 +436,12 @@ module cw_tb_top
       if (rst_n[n] && eg_valid[n])
         model.egress_beat(n, eg_vc[n], eg_data[n], eg_head[n], eg_tail[n], eg_abort[n]);
 
+    // Feed send headers at the ingress to the scoreboard
+    always @(posedge clk)
+      if (rst_n[n] && in_valid[n] && in_head[n] && in_vc[n] == CW_VC_REQ &&
+          in_data[n][CW_HDR_TYPE_LSB+:4] == CW_PKT_SEND)
+        model.send_arrival(n, in_data[n]);
+
     // Track response lane writes until their B
     always @(posedge clk) begin
       if (rst_n[n] && axi_awvalid && axi_awready && axi_awid[6:4] == 3'(CW_WR_CLIENT_CMP_RSP))

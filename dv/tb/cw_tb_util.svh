@@ -522,3 +522,145 @@
     reset_all();
     for (int n = 0; n < NODES; n++) setup_node(n, contexts);
   endtask
+
+  // Sends and receive rings
+
+  // Queue a send doorbell, one 64-byte store of two beats
+  function automatic void send(int src_node, int dst_node, int src_ctx, int dst_ctx,
+                               logic [511:0] msg, bit irq = 0, bit req_ntf = 0,
+                               db_mode_e mode = DB_TOGETHER, int lead = 0, int gap = 0);
+    logic [47:0] addr = db_route(db_addr(dst_node, dst_ctx, src_ctx, CW_CMD_SEND, 0, 0, irq,
+                                         req_ntf ? (1 << CW_NTF_EN_REQ) : 0));
+    send_push(src_node, addr, CW_DB_SEND_AWLEN, CW_AXI_SIZE_32B, CW_AXI_BURST_INCR,
+              CW_DB_SEND_WSTRB, CW_DB_SEND_WSTRB, 0, 1, msg, mode, lead, gap);
+  endfunction
+
+  // Queue a doorbell of any shape. Beat 0 takes strb0 and last0, every later beat strb1, and
+  // the final beat last1, so a single-beat doorbell takes last1.
+  function automatic void send_raw(int node, logic [47:0] addr, logic [7:0] len,
+                                   logic [2:0] size, logic [1:0] burst, logic [31:0] strb0,
+                                   logic [31:0] strb1, bit last0, bit last1, logic [511:0] msg);
+    send_push(node, db_route(addr), len, size, burst, strb0, strb1, last0, last1, msg,
+              DB_AW_FIRST, 0, 0);
+  endfunction
+
+  function automatic void send_push(int node, logic [47:0] addr, logic [7:0] len,
+                                    logic [2:0] size, logic [1:0] burst, logic [31:0] strb0,
+                                    logic [31:0] strb1, bit last0, bit last1, logic [511:0] msg,
+                                    db_mode_e mode, int lead, int gap);
+    logic [1:0] resp = model.send_doorbell(node, addr, len, size, burst, strb0, strb1, last0,
+                                           last1, msg);
+    if (node == 0)
+      g_node[0].u_db.push_beats(addr, len, size, burst, strb0, strb1, last0, last1, msg[255:0],
+                                msg[511:256], resp, mode, lead, gap);
+    else
+      g_node[1].u_db.push_beats(addr, len, size, burst, strb0, strb1, last0, last1, msg[255:0],
+                                msg[511:256], resp, mode, lead, gap);
+  endfunction
+
+  function automatic logic [511:0] random_message();
+    logic [511:0] msg;
+    for (int k = 0; k < 16; k++) msg[k*32+:32] = $urandom;
+    return msg;
+  endfunction
+
+  function automatic longint unsigned recv_slot_addr(int node, int ctx, int index);
+    return model.recv_slot(node, ctx, index);
+  endfunction
+
+  // Write one base or size register of a receive ring
+  task automatic recv_field(int node, int ctx, string name, int index, logic [31:0] value);
+    reg_write(node, ctx_offset(ctx, name), value);
+    model.recv_field_write(node, ctx, index, value);
+  endtask
+
+  // Move a receive ring, which takes effect only while it is disabled and drained
+  task automatic recv_move(int node, int ctx, longint unsigned base, int log_size);
+    recv_field(node, ctx, "CW_CTX_RECV_BASE_LO", CW_RCVOP_BASE_LO, base[31:0]);
+    recv_field(node, ctx, "CW_CTX_RECV_BASE_HI", CW_RCVOP_BASE_HI, 32'(base[47:32]));
+    recv_field(node, ctx, "CW_CTX_RECV_SIZE", CW_RCVOP_SIZE, log_size);
+  endtask
+
+  task automatic recv_enable(int node, int ctx, bit enable);
+    model.recv[node][ctx].configured = 1;
+    model.recv_ctrl_begin(node, ctx, enable);
+    reg_write(node, ctx_offset(ctx, "CW_CTX_RECV_CTRL"), enable ? reg_offset("CW_RECV_CTRL_ENABLE") : 0);
+    model.recv_ctrl_end(node, ctx);
+  endtask
+
+  // Place a context's receive ring in its own region and enable it
+  task automatic setup_recv(int node, int ctx, int log_size, bit enable = 1);
+    recv_move(node, ctx, RECV_REGION + RECV_STRIDE * ctx, log_size);
+    recv_enable(node, ctx, enable);
+  endtask
+
+  // Return slots by advancing the software read index
+  task automatic recv_read_write(int node, int ctx, int value);
+    model.recv_read_begin(node, ctx, value);
+    reg_write(node, ctx_offset(ctx, "CW_CTX_RECV_READ"), value & 16'hffff);
+    model.recv_read_end(node, ctx);
+  endtask
+
+  // Clear the refused flag of a receive ring
+  task automatic recv_clear_refused(int node, int ctx);
+    reg_write(node, ctx_offset(ctx, "CW_CTX_RECV_STATUS"), reg_offset("CW_RECV_STATUS_REFUSED"));
+    model.recv[node][ctx].refused = 0;
+  endtask
+
+  // Compare the receive rings, CNT_RECV_FULL and every slot written since the last check
+  task automatic check_recv(int node);
+    logic [31:0] value;
+    int slots = 0;
+    int bad = 0;
+    int latest[longint unsigned];
+    for (int c = 0; c < CW_NUM_CTX; c++) begin
+      if (!model.recv[node][c].configured) continue;
+      reg_read(node, ctx_offset(c, "CW_CTX_RECV_WRITE"), value);
+      if (value[15:0] != 16'(model.recv[node][c].write_index))
+        tb_error($sformatf("node %0d ctx %0d RECV_WRITE = %0d, expected %0d", node, c, value[15:0],
+                           model.recv[node][c].write_index));
+      reg_read(node, ctx_offset(c, "CW_CTX_RECV_READ"), value);
+      if (value[15:0] != 16'(model.recv[node][c].read_index))
+        tb_error($sformatf("node %0d ctx %0d RECV_READ = %0d, expected %0d", node, c, value[15:0],
+                           model.recv[node][c].read_index));
+      reg_read(node, ctx_offset(c, "CW_CTX_RECV_STATUS"), value);
+      if (value[0] != model.recv[node][c].refused || value[1] != (model.recv[node][c].count == 0) ||
+          value[31:16] != 16'(model.recv[node][c].count))
+        tb_error($sformatf("node %0d ctx %0d RECV_STATUS = %h, expected refused %0d drained %0d count %0d",
+                           node, c, value, model.recv[node][c].refused,
+                           model.recv[node][c].count == 0, model.recv[node][c].count));
+    end
+    reg_read(node, reg_offset("CW_REG_CNT_RECV_FULL"), value);
+    if (value != model.recv_full_total[node])
+      tb_error($sformatf("node %0d CNT_RECV_FULL = %0d, expected %0d", node, value,
+                         model.recv_full_total[node]));
+
+    // Check the newest send of every slot, message and record
+    foreach (model.recv_unchecked[node][i]) begin
+      int id = model.recv_unchecked[node][i];
+      if (!model.commands[id].uncertain) latest[model.commands[id].dst_phys] = id;
+    end
+    foreach (latest[slot]) begin
+      int id = latest[slot];
+      logic [127:0] record;
+      slots++;
+      for (int b = 0; b < 16; b++) record[b*8+:8] = mem_byte(node, slot + CW_RECV_REC_OFS + b);
+      if (!model.record_fits(id, record)) begin
+        bad++;
+        tb_error($sformatf("node %0d slot %h record %h, expected %h for send %0d", node, slot,
+                           record, model.record_value(id), id));
+      end
+      if (model.commands[id].record_err) continue;
+      for (int b = 0; b < CW_SEND_BYTES; b++)
+        if (mem_byte(node, slot + b) != model.commands[id].msg[b*8+:8]) begin
+          bad++;
+          tb_error($sformatf("node %0d slot %h byte %0d is %h, expected %h for send %0d", node,
+                             slot, b, mem_byte(node, slot + b), model.commands[id].msg[b*8+:8],
+                             id));
+          break;
+        end
+    end
+    model.recv_unchecked[node].delete();
+    $display("[%0d] node %0d receive rings checked: %0d slots, %0d wrong, %0d refused for a full ring",
+             cycle, node, slots, bad, model.recv_full_total[node]);
+  endtask
