@@ -3077,7 +3077,7 @@ package cw_tb_model_pkg;
         CW_RCVOP_BASE_LO:
         recv[node][ctx].base = {recv[node][ctx].base[47:32], value[31:7], 7'h0};
         CW_RCVOP_BASE_HI: recv[node][ctx].base = {value[15:0], recv[node][ctx].base[31:0]};
-        default: recv[node][ctx].log_size = int'(value[3:0]);
+        default: recv[node][ctx].log_size = (value > CW_RECV_MAX_LOG) ? CW_RECV_MAX_LOG : int'(value);
       endcase
       note_recv_span(node, recv[node][ctx].base,
                      longint'(1) << (CW_RECV_SLOT_LOG2 + recv[node][ctx].log_size));
@@ -3346,7 +3346,7 @@ package cw_tb_model_pkg;
           error($sformatf("%s written before the record of send %0d in slot %0d", text,
                           recv_owed[node][i], commands[recv_owed[node][i]].slot_index));
 
-      // The message and every older put from the same origin must have their B
+      // The message and every older put from the same source context must have their B
       if (write_open(node, snapshot, CW_WR_CLIENT_CMP_REQ, commands[id].dst_phys,
                      commands[id].dst_phys + CW_SEND_BYTES))
         error($sformatf("%s issued before the B of its message", text));
@@ -3354,6 +3354,7 @@ package cw_tb_model_pkg;
         int older = active_writers[node][i];
         if (older != id && is_put_type(older) && commands[older].packet_seen &&
             commands[older].src_node == commands[id].src_node &&
+            commands[older].src_ctx == commands[id].src_ctx &&
             commands[older].packet_order < commands[id].packet_order &&
             write_open(node, snapshot, CW_WR_CLIENT_CMP_REQ, commands[older].dst_phys,
                        commands[older].dst_phys + commands[older].len))
