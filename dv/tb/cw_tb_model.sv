@@ -3132,8 +3132,9 @@ package cw_tb_model_pkg;
       return mask;
     endfunction
 
-    // A SEND header at the ingress of its destination asks for a slot
-    function void send_arrival(int node, logic [255:0] header);
+    // A SEND header at the ingress of its destination asks for a slot. One that no send explains
+    // is taken as a packet the test placed on the link when that is allowed.
+    function bit send_arrival(int node, logic [255:0] header, bit foreign_allowed = 0);
       int origin = node_index(int'(field(header, CW_HDR_SRC_NODE_LSB, CW_NODE_W)));
       int src_ctx = int'(field(header, CW_HDR_SRC_CTX_LSB, CW_CTX_W));
       int tag = int'(field(header, CW_HDR_TAG_LSB, CW_TAG_W));
@@ -3148,13 +3149,14 @@ package cw_tb_model_pkg;
             commands[c].tag_seen && commands[c].tag == tag && commands[c].gen == gen &&
             !commands[c].arrived)
           id = c;
+      if (id < 0 && foreign_allowed) return 1;
       if (id < 0) begin
         error($sformatf("node %0d SEND from node %0d ctx %0d tag %0d gen %0d matches no send",
                         node, origin, src_ctx, tag, gen));
-        return;
+        return 0;
       end
       commands[id].arrived = 1;
-      if (commands[id].outcome != OUT_ACK || commands[id].uncertain) return;
+      if (commands[id].outcome != OUT_ACK || commands[id].uncertain) return 0;
 
       // Queue the request behind the unresolved ones of its ring
       ctx = commands[id].dst_ctx;
@@ -3167,6 +3169,7 @@ package cw_tb_model_pkg;
       commands[id].recv_state = RECV_WAIT;
       recv_queue[node][ctx].push_back(id);
       recv_settle(node, ctx);
+      return 0;
     endfunction
 
     // Decide the queued requests whose outcome is certain, oldest first

@@ -155,9 +155,15 @@ module cw_tb_switch
     release_flit(src, vc);
   endfunction
 
+  // SEND packets a test placed on the link, not yet seen at their destination
+  int injected_sends[NODES];
+
   // Test hook: queue a whole packet on the injection port
   function automatic void inject(int dst, int vc, logic [255:0] beats[$], longint at_cycle);
     beat_t beat;
+    if (vc == CW_VC_REQ && beats.size() > 0 && beats[0][CW_HDR_TYPE_LSB+:4] == CW_PKT_SEND &&
+        dst < NODES)
+      injected_sends[dst]++;
     foreach (beats[i]) begin
       beat.data = beats[i];
       beat.head = (i == 0);

@@ -440,7 +440,8 @@ module cw_tb_top
     always @(posedge clk)
       if (rst_n[n] && in_valid[n] && in_head[n] && in_vc[n] == CW_VC_REQ &&
           in_data[n][CW_HDR_TYPE_LSB+:4] == CW_PKT_SEND)
-        model.send_arrival(n, in_data[n]);
+        if (model.send_arrival(n, in_data[n], u_switch.injected_sends[n] > 0))
+          u_switch.injected_sends[n]--;
 
     // Track response lane writes until their B
     always @(posedge clk) begin
