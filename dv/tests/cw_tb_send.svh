@@ -379,11 +379,14 @@
     for (int lap = 0; lap < LAPS; lap++) begin
       logic [511:0] msgs[4];
       int srcs[4];
-      $display("[%0d] lap %0d, phase %0d", cycle, lap, !(lap % 2));
+      $display("[%0d] lap %0d from write index %0d", cycle, lap, index);
+
+      // Fill the ring from one node, then the other, so that the slot order is known
       for (int k = 0; k < 4; k++) begin
         msgs[k] = random_message();
-        srcs[k] = (k + lap) % 2;
+        srcs[k] = (k / 2 + lap) % 2;
         send(srcs[k], 0, 7 + srcs[k], CTX, msgs[k], lap == 2, k == 1);
+        if (k == 1) wait_done();
       end
       wait_done();
       for (int k = 0; k < 4; k++) expect_slot(0, CTX, index + k, msgs[k], srcs[k], 7 + srcs[k]);
