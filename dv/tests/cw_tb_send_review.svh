@@ -16,6 +16,7 @@
   int review_acks = 0;
   int review_nacks = 0;
   longint review_w_beats = 0;
+  int review_request_tails = 0;
 
   always @(negedge clk) begin
     if (review_watch && rst_n[0] && eg_valid[0] && eg_vc[0] == CW_VC_REQ) begin
@@ -29,6 +30,7 @@
       if (in_data[0][CW_HDR_TYPE_LSB+:CW_PKT_TYPE_W] == CW_PKT_NACK) review_nacks++;
     end
     if (rst_n[0] && db_w_fire[0]) review_w_beats++;
+    if (rst_n[1] && in_valid[1] && in_tail[1] && in_vc[1] == CW_VC_REQ) review_request_tails++;
   end
 
   // Check one request packet that left node 0
@@ -189,6 +191,7 @@
     localparam int AFTER = 24;
     int serial = 0;
     int torn_commands = 0;
+    int torn_puts = 0;
     int torn_refused = 0;
     int stream_sends = 0;
     int outcomes;
@@ -217,9 +220,11 @@
       end else if (i % 9 == 2) begin
         put(0, 1, TORN, TORN_DST, src_page(i), dst_page(1) + 64, 64);
         torn_commands++;
+        torn_puts++;
       end else if (i % 9 == 5) begin
         imm_put(0, 1, TORN, TORN_DST, random_word(), dst_page(1) + 8, 8);
         torn_commands++;
+        torn_puts++;
       end else begin
         review_send(0, 1, TORN, TORN_DST, message);
         torn_sends.push_back(message[63:0]);
@@ -264,6 +269,9 @@
         tb_error($sformatf("%0d stream sends left the port, %0d were offered", stream_seen,
                            stream_sends));
     end
+    foreach (review_puts_seen[c])
+      if (c != TORN || review_puts_seen[c] > torn_puts)
+        tb_error($sformatf("%0d puts left the port from ctx %0d", review_puts_seen[c], c));
     review_ring_errors(0, TORN, CW_ERR_ABORTED, CW_CMD_SEND, aborted_sends);
     review_ring_errors(0, TORN, CW_ERR_ABORTED, CW_CMD_PUT, aborted_puts);
     review_ring_errors(0, TORN, CW_ERR_ABORTED, CW_CMD_IMM_PUT, aborted_puts);
@@ -388,6 +396,7 @@
     logic [31:0] value;
     longint limit;
     bit reached;
+    int tails;
     mem_timing(8, 8, 4, 4, 0, 0);
     switch_delays(0, 0);
     setup_recv(1, CTX, 0);
@@ -400,9 +409,10 @@
              in_data[1][CW_HDR_TYPE_LSB+:CW_PKT_TYPE_W] == CW_PKT_SEND) && cycle < limit)
       tick(1);
     u_switch.hold[0] = 1;
+    tails = review_request_tails;
     if (cycle >= limit) tb_error("the SEND header never reached node 1");
     review_wait_owed(1, CTX, 1, 400, reached);
-    if (in_valid[1] && in_tail[1]) tb_error("the SEND tail reached node 1 before the reset");
+    if (review_request_tails != tails) tb_error("the SEND tail reached node 1 before the reset");
 
     // Reset the sender, so that the switch ends the packet with an abort flit
     reset_node(0, 10);
