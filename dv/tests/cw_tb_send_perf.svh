@@ -1,6 +1,6 @@
 // Send target measurements
 
-  // Message write B and record AWVALID at node 1
+  // Note each message write B and record AWVALID at node 1
   bit send_perf_watch = 0;
   longint send_perf_message_b[$];
   longint send_perf_record_aw[$];

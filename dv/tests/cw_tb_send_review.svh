@@ -3,7 +3,7 @@
   localparam int REVIEW_QUEUE_ENTRIES = 512;
   localparam longint unsigned REVIEW_MOVED_BASE = 48'h0a00_0000_0000;
 
-  // Egress watch at node 0: every request packet checked against the offered messages
+  // Check every request packet that leaves node 0 against the offered messages
   bit review_watch = 0;
   int review_offered[logic [511:0]];
   int review_sent[logic [511:0]];
@@ -11,7 +11,7 @@
   int review_sends_seen[int];
   logic [255:0] review_beats[$];
 
-  // Replies at node 0 for one context, and doorbell W beats
+  // Count replies to one context, doorbell W beats and request tails at node 1
   int review_reply_ctx = -1;
   int review_acks = 0;
   int review_nacks = 0;
@@ -63,8 +63,8 @@
     end
   endfunction
 
-  // Message whose 16-byte chunks each read as the data of a valid command. The third chunk is
-  // all zero, as the data of a teardown marker.
+  // Build a message whose 16-byte chunks each read as valid command data. The third chunk is zero,
+  // like the data of a teardown marker.
   function automatic logic [511:0] review_command_message(int serial);
     logic [511:0] message;
     message[127:0] = put_data(SRC_BASE + 64 * serial, DST_BASE + 64 * serial, 64);
@@ -96,7 +96,7 @@
     return message;
   endfunction
 
-  // Build the entry or record a send should leave
+  // Build the entry or record that a send should leave
   function automatic logic [127:0] review_entry(int kind, int code, logic [63:0] data,
                                                 int peer_node, int peer_ctx);
     logic [127:0] entry = '0;
@@ -110,7 +110,7 @@
     return entry;
   endfunction
 
-  // Compare the record in the slot of a write index with the expected fields
+  // Compare the record at a write index with its expected fields
   function automatic void review_expect_record(int node, int ctx, int write_index, int log_size,
                                                int kind, int code, logic [63:0] data,
                                                int peer_node, int peer_ctx, string what);
@@ -167,7 +167,7 @@
                          node, ctx, status, owed, timeout));
   endtask
 
-  // Error entries of one code and command in a ring, up to its write register
+  // Collect the error entries of one code and command from a ring
   task automatic review_ring_errors(int node, int ctx, int code, int cmd,
                                     ref logic [63:0] data[$]);
     logic [31:0] written;
@@ -180,7 +180,7 @@
     end
   endtask
 
-  // S1: teardown of one context while others stream sends whose bytes look like commands
+  // Tear down one context while others stream sends whose bytes look like commands (S1)
   task automatic test_send_s1_marker();
     localparam int TORN = 9;
     localparam int STREAMS = 4;
@@ -249,6 +249,7 @@
       torn_refused++;
     end
     wait_teardown(0, TORN, 40000, done_cycle);
+    $display("[%0d] %0d sends of ctx %0d offered during the teardown", cycle, torn_refused, TORN);
     for (int i = 0; i < AFTER; i++) begin
       review_send(0, 1, FIRST_STREAM + i % STREAMS, FIRST_STREAM + (i + 2) % STREAMS,
                   review_command_message(serial++));
@@ -295,7 +296,7 @@
     check_recv(1);
   endtask
 
-  // S2: sends to a context whose notification ring is full
+  // Send to a context whose notification ring is full (S2)
   task automatic test_send_s2_ntf_full();
     localparam int CTX = 3;
     localparam int RING_LOG = 2;
@@ -385,7 +386,7 @@
     check_recv(1);
   endtask
 
-  // S3: a send cut by the sender's reset after its slot was given, then a failed message write
+  // Cut a send by the sender's reset after its slot was given, then fail a message write (S3)
   task automatic test_send_s3_cut();
     localparam int CTX = 2;
     localparam int SRC = 2;
@@ -471,7 +472,7 @@
     check_recv(1);
   endtask
 
-  // S4: a ring disabled and moved while its sends wait behind a put's open walk
+  // Disable and move a ring while its sends wait behind a put's open walk (S4)
   task automatic test_send_s4_move();
     localparam int CTX = 3;
     localparam int WALK_LATENCY = 4000;
@@ -638,7 +639,7 @@
     while (!drivers_idle()) tick(4);
   endtask
 
-  // S5: the queue filled with sends while the requester waits for a tag
+  // Fill the queue with sends while the requester waits for a tag (S5)
   task automatic test_send_s5_queue();
     localparam int PLUG = 64;
     localparam int OFFERED = 600;
