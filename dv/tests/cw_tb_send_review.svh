@@ -167,6 +167,16 @@
                          node, ctx, status, owed, timeout));
   endtask
 
+  // Zero the records of a ring, as software does before it polls by phase
+  function automatic void review_clear_records(int node, int ctx, int slots);
+    for (int k = 0; k < slots; k++)
+      for (int b = 0; b < CW_NE_BYTES; b++) begin
+        longint unsigned addr = recv_slot_addr(node, ctx, k) + CW_RECV_REC_OFS + b;
+        if (node == 0) g_node[0].u_mem.fill_byte(addr, 8'h00);
+        else g_node[1].u_mem.fill_byte(addr, 8'h00);
+      end
+  endfunction
+
   // Collect the error entries of one code and command from a ring
   task automatic review_ring_errors(int node, int ctx, int code, int cmd,
                                     ref logic [63:0] data[$]);
@@ -315,6 +325,7 @@
     setup_ring(1, CTX, RING_LOG);
     set_irq_mod(1, CTX, 2, 0);
     setup_recv(1, CTX, RECV_LOG);
+    review_clear_records(1, CTX, 1 << RECV_LOG);
 
     // Fill the notification ring and overflow it
     $display("[%0d] %0d completer notifications into a %0d-entry ring", cycle, FILL,
