@@ -11,8 +11,6 @@
   int fault_landed[NODES][FAULT_RINGS];
   int fault_read[NODES][FAULT_RINGS];
   int fault_bad_records = 0;
-  logic [511:0] fault_messages[int];
-  localparam logic [31:0] FAULT_DRAINED = 32'h0000_0002;
 
   // Notification writes without their B, and MSIs issued while one was open
   bit fault_watch_msi = 0;
@@ -76,24 +74,10 @@
     end
   end
 
-  // Queue a send and keep its message by command number
-  function automatic void fault_send(int src_node, int dst_node, int src_ctx, int dst_ctx,
-                                     logic [511:0] message, bit irq = 0, bit req_ntf = 0,
-                                     db_mode_e mode = DB_TOGETHER, int lead = 0, int gap = 0);
-    int next = model.commands.size();
-    send(src_node, dst_node, src_ctx, dst_ctx, message, irq, req_ntf, mode, lead, gap);
-    if (model.commands.size() > next) fault_messages[next] = message;
-  endfunction
-
-  // Receive register of a context by its index in the receive unit
-  function automatic int unsigned fault_recv_reg(int ctx, int index);
-    return ctx_offset(ctx, "CW_CTX_CTRL") + 32'h24 + 4 * index;
-  endfunction
-
-  task automatic fault_recv_expect(int node, int ctx, int index, logic [31:0] expected,
+  task automatic fault_recv_expect(int node, int ctx, string name, logic [31:0] expected,
                                    logic [31:0] mask, string what);
     logic [31:0] value;
-    reg_read(node, fault_recv_reg(ctx, index), value);
+    reg_read(node, ctx_offset(ctx, name), value);
     if ((value & mask) != (expected & mask))
       tb_error($sformatf("node %0d ctx %0d %s = %h, expected %h (mask %h)", node, ctx, what, value,
                          expected, mask));
@@ -101,7 +85,8 @@
 
   // Check a ring has every allocated slot's record answered
   task automatic fault_expect_drained(int node, int ctx);
-    fault_recv_expect(node, ctx, CW_RCVOP_STATUS, FAULT_DRAINED, 32'hffff_0002,
+    fault_recv_expect(node, ctx, "CW_CTX_RECV_STATUS", reg_offset("CW_RECV_STATUS_DRAINED"),
+                      32'hffff_0002,
                       "RECV_STATUS drained and count");
   endtask
 
@@ -113,7 +98,8 @@
 
   function automatic void fault_follow(int node, int ctx, int log_size, bit enable);
     fault_ring_lo[node][ctx] = recv_slot_addr(node, ctx, 0);
-    fault_ring_hi[node][ctx] = fault_ring_lo[node][ctx] + (longint'(1) << (CW_RECV_SLOT_LOG2 + log_size));
+    fault_ring_hi[node][ctx] = fault_ring_lo[node][ctx] +
+        (longint'(1) << (CW_RECV_SLOT_LOG2 + log_size));
     fault_ring_log[node][ctx] = log_size;
     fault_ring_on[node][ctx] = enable;
     fault_landed[node][ctx] = 0;
@@ -128,16 +114,12 @@
     end
   endfunction
 
-  function automatic byte unsigned fault_byte(int node, longint unsigned addr);
-    return (node == 0) ? g_node[0].u_mem.read_byte(addr) : g_node[1].u_mem.read_byte(addr);
-  endfunction
-
   // Record of the slot allocated at a running write index
   function automatic logic [127:0] fault_record(int node, int ctx, int index, int log_size);
     logic [127:0] record;
     longint unsigned addr = recv_slot_addr(node, ctx, index & ((1 << log_size) - 1)) +
         CW_RECV_REC_OFS;
-    for (int b = 0; b < CW_NE_BYTES; b++) record[b*8+:8] = fault_byte(node, addr + b);
+    for (int b = 0; b < CW_NE_BYTES; b++) record[b*8+:8] = mem_byte(node, addr + b);
     return record;
   endfunction
 
@@ -177,7 +159,7 @@
     int wrong = 0;
     longint unsigned addr = recv_slot_addr(node, ctx, index & ((1 << log_size) - 1));
     for (int b = 0; b < CW_SEND_BYTES; b++)
-      if (fault_byte(node, addr + b) != message[b*8+:8]) wrong++;
+      if (mem_byte(node, addr + b) != message[b*8+:8]) wrong++;
     if (wrong > 0)
       tb_error($sformatf("%s: node %0d ctx %0d slot of index %0d has %0d wrong message bytes", what,
                          node, ctx, index, wrong));
@@ -226,7 +208,7 @@
     int missing = 0;
     fault_error_data(node, ctx, code, found);
     foreach (ids[i]) begin
-      logic [63:0] want = fault_messages[ids[i]][63:0];
+      logic [63:0] want = model.commands[ids[i]].msg[63:0];
       int hit = -1;
       foreach (found[k])
         if (hit < 0 && found[k] == want) hit = k;
@@ -288,7 +270,7 @@
     db_mode_e mode = random_mode(lead);
     bit irq = $urandom_range(3) == 0;
     bit req_ntf = $urandom_range(3) == 0;
-    fault_send(src_node, dst_node, src_ctx, dst_ctx, random_message(), irq, req_ntf, mode, lead,
+    send(src_node, dst_node, src_ctx, dst_ctx, random_message(), irq, req_ntf, mode, lead,
          $urandom_range(gap_max));
   endfunction
 
@@ -323,7 +305,7 @@
     slot = recv_slot_addr(1, ctx, 0);
     write_error_range(1, slot, slot + CW_SEND_BYTES);
     message = random_message();
-    fault_send(0, 1, src_ctx, ctx, message);
+    send(0, 1, src_ctx, ctx, message);
     id = last_command();
     failed.push_back(id);
     wait_done(20000, 100);
@@ -335,12 +317,12 @@
     reg_expect(1, "CW_REG_CNT_NACK_TX", 1);
     reg_expect(1, "CW_REG_CNT_NTF_ERR", 0);
     fault_expect_drained(1, ctx);
-    fault_recv_expect(1, ctx, CW_RCVOP_WRITE, 1, 32'hffff, "RECV_WRITE");
+    fault_recv_expect(1, ctx, "CW_CTX_RECV_WRITE", 1, 32'hffff, "RECV_WRITE");
 
     // Deliver the next message into slot 1
     $display("[%0d] node 1 ctx %0d: a good send into slot 1", cycle, ctx);
     message = random_message();
-    fault_send(0, 1, src_ctx, ctx, message);
+    send(0, 1, src_ctx, ctx, message);
     good.push_back(last_command());
     wait_done(20000, 100);
     fault_expect_ends(good, 0, "good send after the message error");
@@ -354,7 +336,7 @@
     write_error_range(1, record_addr, record_addr + CW_NE_BYTES);
     msis = model.rings[1][ctx].msi_seen;
     message = random_message();
-    fault_send(0, 1, src_ctx, ctx, message);
+    send(0, 1, src_ctx, ctx, message);
     good.push_back(last_command());
     wait_done(20000, 100);
     expect_msis(1, ctx, msis + 1, "failed record forces an MSI");
@@ -365,7 +347,7 @@
     expect_ring_status(1, ctx, reg_offset("CW_RING_STATUS_WRITE_ERR"));
     expect_ntf_capture(1, ctx, CW_CMD_SEND, record_addr);
     fault_expect_drained(1, ctx);
-    fault_recv_expect(1, ctx, CW_RCVOP_WRITE, 3, 32'hffff, "RECV_WRITE");
+    fault_recv_expect(1, ctx, "CW_CTX_RECV_WRITE", 3, 32'hffff, "RECV_WRITE");
 
     // Clear the write error and return the three slots
     reg_write(1, ctx_offset(ctx, "CW_CTX_RING_STATUS"), reg_offset("CW_RING_STATUS_WRITE_ERR"));
@@ -375,13 +357,13 @@
     recv_read_write(1, ctx, 3);
 
     // Fill the ring past its wrap with a failing message in the second lap
-    $display("[%0d] node 1 ctx %0d: 12 sends past the wrap, slot 1 of the second lap failing", cycle,
-             ctx);
+    $display("[%0d] node 1 ctx %0d: 12 sends past the wrap, slot 1 failing in the second lap",
+             cycle, ctx);
     slot = recv_slot_addr(1, ctx, 1);
     for (int i = 0; i < 12; i++) begin
       if (i == 6) write_error_range(1, slot, slot + CW_SEND_BYTES);
       message = random_message();
-      fault_send(0, 1, src_ctx + i % 2, ctx, message);
+      send(0, 1, src_ctx + i % 2, ctx, message);
       wait_done(20000, 40);
       if (i == 6) begin
         pop_write_error(1);
@@ -413,9 +395,9 @@
     $display("[%0d] node 1 ctx 5 raises an MSI every 4 interrupting records", cycle);
     for (int round = 0; round < 3; round++) begin
       for (int i = 0; i < 4; i++) begin
-        fault_send(0, 1, 5, 5, random_message(), 1);
+        send(0, 1, 5, 5, random_message(), 1);
         wait_done(20000, 60);
-        fault_send(0, 1, 6, 5, random_message(), 0);
+        send(0, 1, 6, 5, random_message(), 0);
         wait_done(20000, 60);
         sent += 2;
       end
@@ -431,22 +413,22 @@
     seen_before = model.rings[1][5].msi_seen;
     slot = recv_slot_addr(1, 5, sent + 1);
     write_error_range(1, slot, slot + CW_SEND_BYTES);
-    fault_send(0, 1, 5, 5, random_message(), 1);
+    send(0, 1, 5, 5, random_message(), 1);
     wait_done(20000, 60);
-    fault_send(0, 1, 5, 5, random_message(), 1);
+    send(0, 1, 5, 5, random_message(), 1);
     wait_done(20000, 60);
     pop_write_error(1);
     fault_check_record(1, 5, sent + 1, 6, CW_ERR_WRITE, 0, 0, 5, "interrupting error record");
     imm_ntf(0, 1, 5, 5, random_word(), dst_page(1), 8, CMP_NTF, 1);
     wait_done(20000, 60);
-    fault_send(0, 1, 7, 5, random_message(), 1);
+    send(0, 1, 7, 5, random_message(), 1);
     wait_done(20000, 60);
     sent += 3;
     expect_msis(1, 5, seen_before + 1, "two records, an error record and an entry");
 
     // Nothing without the interrupt bit
     seen_before = model.msi_total;
-    for (int i = 0; i < 10; i++) fault_send(0, 1, 5, 5, random_message(), 0);
+    for (int i = 0; i < 10; i++) send(0, 1, 5, 5, random_message(), 0);
     wait_done(20000, 60);
     sent += 10;
     tick(300);
@@ -459,7 +441,7 @@
     $display("[%0d] node 1 ctx 4 with a holdoff of 512 cycles", cycle);
     for (int round = 0; round < 3; round++) begin
       start = cycle;
-      for (int i = 0; i < 3; i++) fault_send(1 - round % 2, 1, 4, 4, random_message(), 1);
+      for (int i = 0; i < 3; i++) send(1 - round % 2, 1, 4, 4, random_message(), 1);
       wait_done(20000, 20);
       while (model.rings[1][4].msi_seen < round + 1 && cycle - start < 3000) tick(4);
       $display("[%0d] round %0d: MSI %0d cycles after the first doorbell", cycle, round,
@@ -475,10 +457,10 @@
     setup_ring(1, 3, 8, 3, 4);
     fault_ring(1, 3, 4);
     $display("[%0d] node 1 ctx 3 with threshold 3 and holdoff 1024 cycles", cycle);
-    for (int i = 0; i < 3; i++) fault_send(0, 1, 3, 3, random_message(), 1);
+    for (int i = 0; i < 3; i++) send(0, 1, 3, 3, random_message(), 1);
     wait_done(20000, 300);
     if (model.rings[1][3].msi_seen != 1) tb_error("no MSI at the count threshold");
-    fault_send(0, 1, 3, 3, random_message(), 1);
+    send(0, 1, 3, 3, random_message(), 1);
     wait_done(20000, 20);
     start = cycle;
     while (model.rings[1][3].msi_seen < 2 && cycle - start < 3000) tick(4);
@@ -524,13 +506,13 @@
     // Allocate six slots whose message writes wait
     $display("[%0d] six sends into node 1 ctx %0d, message writes held 1500 cycles", cycle, ctx);
     for (int i = 0; i < 6; i++) begin
-      fault_send(0, 1, 1 + i % 3, ctx, random_message());
+      send(0, 1, 1 + i % 3, ctx, random_message());
       allocated.push_back(last_command());
     end
     foreach (allocated[i]) wait_sent(allocated[i]);
     tick(200);
-    fault_recv_expect(1, ctx, CW_RCVOP_WRITE, 6, 32'hffff, "RECV_WRITE with six allocated");
-    fault_recv_expect(1, ctx, CW_RCVOP_STATUS, 6 << 16, 32'hffff_0002,
+    fault_recv_expect(1, ctx, "CW_CTX_RECV_WRITE", 6, 32'hffff, "RECV_WRITE with six allocated");
+    fault_recv_expect(1, ctx, "CW_CTX_RECV_STATUS", 6 << 16, 32'hffff_0002,
                       "RECV_STATUS with six slots owed a record");
 
     // Sends that cannot reach node 1 before the teardown. The model is told first, so that it
@@ -539,7 +521,7 @@
     u_switch.hold[0] = 1;
     model.teardown_begin(1, ctx);
     for (int i = 0; i < 40; i++) begin
-      fault_send(0, 1, 1 + i % 4, ctx, random_message(), i % 5 == 0, i % 7 == 0);
+      send(0, 1, 1 + i % 4, ctx, random_message(), i % 5 == 0, i % 7 == 0);
       held.push_back(last_command());
     end
     foreach (held[i])
@@ -557,7 +539,7 @@
     reg_write(1, reg_offset("CW_REG_TD_CMD"), ctx);
     tick(100);
     expect_td_busy(1, ctx);
-    fault_recv_expect(1, ctx, CW_RCVOP_CTRL, 0, 32'h1, "RECV_CTRL after the teardown start");
+    fault_recv_expect(1, ctx, "CW_CTX_RECV_CTRL", 0, 32'h1, "RECV_CTRL after the teardown start");
     u_switch.hold[0] = 0;
     wait_teardown(1, ctx, 30000, done_cycle);
     if (fault_landed[1][ctx] != allocated.size())
@@ -571,41 +553,42 @@
     fault_expect_ends(held, CW_ERR_CTX_DISABLED, "held while the teardown started");
     foreach (allocated[i]) begin
       int id = allocated[i];
-      fault_check_record(1, ctx, i, log_size, 0, fault_messages[id][63:0], 0, model.commands[id].src_ctx,
-                         "allocated send");
-      fault_check_message(1, ctx, i, log_size, fault_messages[id], "allocated send");
+      fault_check_record(1, ctx, i, log_size, 0, model.commands[id].msg[63:0], 0,
+                         model.commands[id].src_ctx, "allocated send");
+      fault_check_message(1, ctx, i, log_size, model.commands[id].msg, "allocated send");
       if (model.commands[id].reply_cycle > last_reply) last_reply = model.commands[id].reply_cycle;
     end
     $display("[%0d] last ACK at %0d, teardown done at %0d", cycle, last_reply, done_cycle);
-    if (done_cycle <= last_reply) tb_error("teardown done before the allocated sends were answered");
-    fault_recv_expect(1, ctx, CW_RCVOP_CTRL, 0, 32'h1, "RECV_CTRL after the teardown");
-    fault_recv_expect(1, ctx, CW_RCVOP_WRITE, 6, 32'hffff, "RECV_WRITE after the teardown");
+    if (done_cycle <= last_reply)
+      tb_error("teardown done before the allocated sends were answered");
+    fault_recv_expect(1, ctx, "CW_CTX_RECV_CTRL", 0, 32'h1, "RECV_CTRL after the teardown");
+    fault_recv_expect(1, ctx, "CW_CTX_RECV_WRITE", 6, 32'hffff, "RECV_WRITE after the teardown");
     fault_expect_drained(1, ctx);
 
     // Enable the context again with its ring still disabled
     $display("[%0d] ctx %0d enabled again, receive ring still disabled", cycle, ctx);
     setup_ctx(1, ctx, 1, 1, model.ctx_inc[1][ctx] + 8'h1);
     for (int i = 0; i < 4; i++) begin
-      fault_send(0, 1, 2, ctx, random_message());
+      send(0, 1, 2, ctx, random_message());
       refused.push_back(last_command());
     end
     wait_done(20000, 100);
     fault_expect_ends(refused, CW_ERR_RECV_DISABLED, "ring disabled by the teardown");
-    fault_recv_expect(1, ctx, CW_RCVOP_WRITE, 6, 32'hffff, "RECV_WRITE after refusals");
+    fault_recv_expect(1, ctx, "CW_CTX_RECV_WRITE", 6, 32'hffff, "RECV_WRITE after refusals");
 
     // Return the six slots first, then enable the ring
     recv_read_write(1, ctx, 6);
     recv_enable(1, ctx, 1);
     for (int i = 0; i < 8; i++) begin
-      fault_send(0, 1, 3, ctx, random_message());
+      send(0, 1, 3, ctx, random_message());
       later.push_back(last_command());
     end
     wait_done(20000, 100);
     fault_expect_ends(later, 0, "after the ring was enabled again");
     foreach (later[i])
-      fault_check_record(1, ctx, 6 + i, log_size, 0, fault_messages[later[i]][63:0], 0, 3,
+      fault_check_record(1, ctx, 6 + i, log_size, 0, model.commands[later[i]].msg[63:0], 0, 3,
                          "after the ring was enabled again");
-    reg_read(1, fault_recv_reg(ctx, CW_RCVOP_WRITE), value);
+    reg_read(1, ctx_offset(ctx, "CW_CTX_RECV_WRITE"), value);
     $display("[%0d] node 1 ctx %0d write index %0d", cycle, ctx, value[15:0]);
     check_recv(1);
   endtask
@@ -634,7 +617,7 @@
     $display("[%0d] 10 sends from node 0 ctx %0d delivered, ACKs held", cycle, ctx);
     u_switch.hold[1] = 1;
     for (int i = 0; i < 10; i++) begin
-      fault_send(0, 1, ctx, ctx, random_message(), 0, i % 3 == 0);
+      send(0, 1, ctx, ctx, random_message(), 0, i % 3 == 0);
       delivered.push_back(last_command());
     end
     foreach (delivered[i]) wait_sent(delivered[i]);
@@ -647,14 +630,14 @@
     $display("[%0d] sends held in the switch and queued at node 0, other contexts mixed in", cycle);
     u_switch.hold[0] = 1;
     for (int i = 0; i < 32; i++) begin
-      fault_send(0, 1, ctx, ctx, random_message(), i % 4 == 0);
+      send(0, 1, ctx, ctx, random_message(), i % 4 == 0);
       switched.push_back(last_command());
     end
     for (int i = 0; i < 16; i++) begin
-      fault_send(0, 1, ctx, ctx, fault_lookalike_message(i), 0, i % 2);
+      send(0, 1, ctx, ctx, fault_lookalike_message(i), 0, i % 2);
       queued.push_back(last_command());
       if (i % 4 == 0) begin
-        fault_send(0, 1, other, other, fault_lookalike_message(100 + i));
+        send(0, 1, other, other, fault_lookalike_message(100 + i));
         bystanders.push_back(last_command());
         put(0, 1, other, other, src_page(i), dst_page(1), 64);
       end
@@ -680,13 +663,13 @@
     wait_done(40000, 300);
     fault_expect_ends(bystanders, 0, "sends of another context");
     fault_expect_error_data(0, ctx, CW_ERR_ABORTED, all_ids, "ABORTED entries");
-    reg_read(1, fault_recv_reg(ctx, CW_RCVOP_WRITE), value);
+    reg_read(1, ctx_offset(ctx, "CW_CTX_RECV_WRITE"), value);
     $display("[%0d] node 1 ctx %0d allocated %0d slots for %0d aborted sends", cycle, ctx,
              value[15:0], all_ids.size());
     if (value[15:0] < delivered.size() + switched.size() ||
         value[15:0] > delivered.size() + switched.size() + 1)
-      tb_error($sformatf("node 1 ctx %0d RECV_WRITE %0d, expected %0d delivered and held sends and at most one more",
-                         ctx, value[15:0], delivered.size() + switched.size()));
+      tb_error($sformatf("node 1 ctx %0d RECV_WRITE %0d, expected %0d and at most one more", ctx,
+                         value[15:0], delivered.size() + switched.size()));
     fault_expect_drained(1, ctx);
     check_recv(1);
 
@@ -695,7 +678,7 @@
     hold_reset(1);
     fault_forget_rings(1);
     for (int i = 0; i < CW_NUM_TAGS + 6; i++) begin
-      fault_send(0, 1, 7, 7, random_message());
+      send(0, 1, 7, 7, random_message());
       busy.push_back(last_command());
     end
     sent = 0;
@@ -733,7 +716,7 @@
     setup_ctx(0, ctx, 1, 1, model.ctx_inc[0][ctx] + 8'h1);
     fault_ring(1, ctx, 4);
     for (int i = 0; i < 12; i++) begin
-      fault_send(0, 1, ctx, ctx, random_message(), i % 3 == 0, i % 2);
+      send(0, 1, ctx, ctx, random_message(), i % 3 == 0, i % 2);
       later.push_back(last_command());
     end
     wait_done(20000, 200);
@@ -746,7 +729,8 @@
     for (int i = 0; i < commands; i++) begin
       int src_node = $urandom_range(1);
       int dst_node = $urandom_range(1);
-      if ($urandom_range(99) < 45) fault_random_send(src_node, dst_node, gap_max, FAULT_ONE_SLOT_CTX);
+      if ($urandom_range(99) < 45)
+        fault_random_send(src_node, dst_node, gap_max, FAULT_ONE_SLOT_CTX);
       else random_any(src_node, dst_node, FAULT_RINGS, gap_max);
     end
   endfunction
@@ -770,7 +754,7 @@
     $display("[%0d] send into node %0d ctx %0d, then traffic both ways", cycle, other,
              FAULT_ONE_SLOT_CTX);
     fault_cut_arm = other;
-    fault_send(node, other, 3, FAULT_ONE_SLOT_CTX, random_message());
+    send(node, other, 3, FAULT_ONE_SLOT_CTX, random_message());
     cut_id = last_command();
     fault_traffic(300, 6);
     for (int i = 0; i < 20000 && fault_cut_cycle < 0; i++) tick(1);
@@ -780,7 +764,7 @@
     end
     tick(60);
     if (drivers_idle()) tb_error("doorbells finished before the reset");
-    fault_recv_expect(other, FAULT_ONE_SLOT_CTX, CW_RCVOP_WRITE, 1, 32'hffff,
+    fault_recv_expect(other, FAULT_ONE_SLOT_CTX, "CW_CTX_RECV_WRITE", 1, 32'hffff,
                       "RECV_WRITE of the one-slot ring before the reset");
 
     // Reset with the payload still in the switch, then access both ports in the first cycle
@@ -792,10 +776,11 @@
     tick(5);
     u_switch.hold[node] = 0;
     rst_n[node] = 1'b1;
-    fault_send(node, other, 0, 0, random_message());
-    fault_recv_expect(node, 0, CW_RCVOP_STATUS, FAULT_DRAINED, '1, "RECV_STATUS in the first cycle");
-    fault_recv_expect(node, 0, CW_RCVOP_CTRL, 0, '1, "RECV_CTRL after the reset");
-    fault_recv_expect(node, 0, CW_RCVOP_WRITE, 0, '1, "RECV_WRITE after the reset");
+    send(node, other, 0, 0, random_message());
+    fault_recv_expect(node, 0, "CW_CTX_RECV_STATUS", reg_offset("CW_RECV_STATUS_DRAINED"), '1,
+                      "RECV_STATUS in the first cycle");
+    fault_recv_expect(node, 0, "CW_CTX_RECV_CTRL", 0, '1, "RECV_CTRL after the reset");
+    fault_recv_expect(node, 0, "CW_CTX_RECV_WRITE", 0, '1, "RECV_WRITE after the reset");
     if (u_switch.packets_cut == 0) tb_error($sformatf("no packet from node %0d was cut", node));
 
     // Drain what the other node still has
@@ -804,11 +789,12 @@
     $display("[%0d] %0d packets cut by the switch", cycle, u_switch.packets_cut);
     fault_check_record(other, FAULT_ONE_SLOT_CTX, 0, 0, CW_ERR_READ, 0, node, 3,
                        "send cut after its slot was allocated");
-    fault_recv_expect(other, FAULT_ONE_SLOT_CTX, CW_RCVOP_WRITE, 1, 32'hffff,
+    fault_recv_expect(other, FAULT_ONE_SLOT_CTX, "CW_CTX_RECV_WRITE", 1, 32'hffff,
                       "RECV_WRITE of the one-slot ring after the reset");
     fault_expect_drained(other, FAULT_ONE_SLOT_CTX);
     if (fault_outcome(cut_id) > 0)
-      tb_error($sformatf("the cut send ended %s at the reset origin", err_name(fault_outcome(cut_id))));
+      tb_error($sformatf("the cut send ended %s at the reset origin",
+                         err_name(fault_outcome(cut_id))));
 
     // Bring the node back with new incarnations and rings
     setup_node(node, 16, 120);
@@ -820,7 +806,7 @@
     // Deliver into the freed slot and carry on
     $display("[%0d] traffic after the reset", cycle);
     message = random_message();
-    fault_send(node, other, 3, FAULT_ONE_SLOT_CTX, message);
+    send(node, other, 3, FAULT_ONE_SLOT_CTX, message);
     id = last_command();
     wait_done(20000, 100);
     fault_check_record(other, FAULT_ONE_SLOT_CTX, 1, 0, 0, message[63:0], node, 3,
@@ -852,14 +838,14 @@
              cycle);
     u_switch.response_delay_from[1] = 20000;
     release_cycle = cycle + 20000;
-    fault_send(0, 1, 3, 3, random_message());
+    send(0, 1, 3, 3, random_message());
     late.push_back(last_command());
-    fault_send(0, 1, 3, 40, random_message());
+    send(0, 1, 3, 40, random_message());
     late.push_back(last_command());
     message = random_message();
-    fault_send(0, 1, 4, 4, message);
+    send(0, 1, 4, 4, message);
     late.push_back(last_command());
-    fault_send(0, 1, 4, 4, random_message());
+    send(0, 1, 4, 4, random_message());
     late.push_back(last_command());
     if (model.commands[late[0]].err != CW_ERR_RECV_DISABLED ||
         model.commands[late[1]].err != CW_ERR_CTX_DISABLED ||
@@ -879,13 +865,14 @@
     // Check the destination acted on them already
     tick(300);
     fault_check_record(1, 4, 0, 0, 0, message[63:0], 0, 4, "send acknowledged late");
-    fault_recv_expect(1, 4, CW_RCVOP_STATUS, 32'h3, 32'hffff_0003, "RECV_STATUS refused and drained");
+    fault_recv_expect(1, 4, "CW_CTX_RECV_STATUS", 32'h3, 32'hffff_0003,
+                      "RECV_STATUS refused and drained");
     reg_expect(1, "CW_REG_CNT_RECV_FULL", 1);
 
     // Loopback sends around the tags while the late replies are on their way
     $display("[%0d] loopback sends through the tags", cycle);
     for (int i = 0; i < 300; i++) begin
-      fault_send(0, 0, 4 + i % 8, 5, random_message(), 0, i % 5 == 0);
+      send(0, 0, 4 + i % 8, 5, random_message(), 0, i % 5 == 0);
       loops.push_back(last_command());
       if (i % 20 == 19) fault_wait_ends(loops, 20000);
     end
@@ -895,7 +882,7 @@
     if (reused == 0) tb_error("no loopback send reused the tag of a timed-out send");
     u_switch.response_delay_from[1] = 0;
     while (cycle < release_cycle - 300) tick(16);
-    for (int i = 0; i < 40; i++) fault_send(0, 0, 4 + i % 8, 5, random_message());
+    for (int i = 0; i < 40; i++) send(0, 0, 4 + i % 8, 5, random_message());
     wait_done(40000, 500);
     fault_expect_ends(loops, 0, "loopback sends");
     reg_expect(0, "CW_REG_CNT_LATE_DROP", late.size());
@@ -934,7 +921,7 @@
                      $urandom_range(1) ? CMP_NTF : 0, $urandom_range(1));
     end else if (kind < 79) begin
       int peer_ctx = $urandom_range(FAULT_RINGS - 1);
-      mgmt_read(src_node, dst_node, ctx, peer_ctx, fault_recv_reg(peer_ctx, CW_RCVOP_SIZE),
+      mgmt_read(src_node, dst_node, ctx, peer_ctx, ctx_offset(peer_ctx, "CW_CTX_RECV_SIZE"),
                 dst_page(src_node) + 8 * $urandom_range(511),
                 fault_ring_log[dst_node][peer_ctx]);
     end else if (kind < 81) begin
@@ -959,11 +946,11 @@
       get(src_node, dst_node, ctx, ctx, src_page(index), page,
           $urandom_range(4096, 256 * block + 1), CMP_NTF);
     end else if (kind < 97) begin
-      fault_send(src_node, dst_node, ctx, 40 + ctx, random_message(), $urandom_range(1));
+      send(src_node, dst_node, ctx, 40 + ctx, random_message(), $urandom_range(1));
     end else begin
       logic [47:0] addr = db_addr(dst_node, ctx, ctx, CW_CMD_SEND, $urandom_range(1), 1);
       logic [511:0] message = random_message();
-      send_raw(src_node, db_route(addr), CW_DB_SEND_AWLEN, CW_DB_AWSIZE, CW_AXI_BURST_INCR,
+      send_raw(src_node, addr, CW_DB_SEND_AWLEN, CW_DB_AWSIZE, CW_AXI_BURST_INCR,
                CW_DB_SEND_WSTRB, CW_DB_SEND_WSTRB, 0, 1, message);
     end
   endfunction
@@ -979,7 +966,8 @@
     // Rings of random sizes, a few disabled, with failing message writes in two of them
     for (int n = 0; n < NODES; n++)
       for (int c = 0; c < FAULT_RINGS; c++)
-        fault_ring(n, c, (c == 13) ? $urandom_range(7, 1) : $urandom_range(7), $urandom_range(99) < 80);
+        fault_ring(n, c, (c == 13) ? $urandom_range(7, 1) : $urandom_range(7),
+                   $urandom_range(99) < 80);
     for (int n = 0; n < NODES; n++) begin
       longint unsigned slot = recv_slot_addr(n, 13, 1);
       write_error_range(n, slot, slot + CW_SEND_BYTES);
