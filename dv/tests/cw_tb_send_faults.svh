@@ -457,8 +457,11 @@
     setup_ring(1, 3, 8, 3, 4);
     fault_ring(1, 3, 4);
     $display("[%0d] node 1 ctx 3 with threshold 3 and holdoff 1024 cycles", cycle);
-    for (int i = 0; i < 3; i++) send(0, 1, 3, 3, random_message(), 1);
-    wait_done(20000, 300);
+    for (int i = 0; i < 3; i++) begin
+      send(0, 1, 3, 3, random_message(), 1);
+      wait_done(20000, 60);
+    end
+    tick(240);
     if (model.rings[1][3].msi_seen != 1) tb_error("no MSI at the count threshold");
     send(0, 1, 3, 3, random_message(), 1);
     wait_done(20000, 20);
@@ -847,11 +850,23 @@
     late.push_back(last_command());
     send(0, 1, 4, 4, random_message());
     late.push_back(last_command());
+
+    // Tell the model of the timeouts only once it has settled each slot request, because a
+    // refusal at the ring rewrites the prediction
+    foreach (late[i])
+      for (int k = 0; k < 2000 && !model.commands[late[i]].arrived; k++) tick(1);
     if (model.commands[late[0]].err != CW_ERR_RECV_DISABLED ||
         model.commands[late[1]].err != CW_ERR_CTX_DISABLED ||
         model.commands[late[2]].outcome != OUT_ACK ||
         model.commands[late[3]].err != CW_ERR_RECV_FULL)
-      tb_error("the model does not predict RECV_DISABLED, CTX_DISABLED, ACK and RECV_FULL");
+      tb_error($sformatf("predicted %s, %s, %s and %s, expected RECV_DISABLED, CTX_DISABLED, NONE and RECV_FULL",
+                         err_name(model.commands[late[0]].err),
+                         err_name(model.commands[late[1]].err),
+                         err_name(model.commands[late[2]].err),
+                         err_name(model.commands[late[3]].err)));
+    foreach (late[i])
+      if (model.commands[late[i]].ntf_seen != 0)
+        tb_error($sformatf("send %0d ended before the model settled its slot", late[i]));
     foreach (late[i]) model.expect_timeout(late[i]);
     fault_wait_ends(late, 4000);
     fault_expect_ends(late, CW_ERR_TIMEOUT, "replies held past the timeout");
