@@ -357,7 +357,7 @@ module cw_net_chk #(
 
   a_cmpreq_known :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_cmpreq_valid && m_cmpreq_head |-> cmpreq_type <= CW_PKT_NTF_PUT);
+      m_cmpreq_valid && m_cmpreq_head |-> (cmpreq_type <= CW_PKT_NTF_PUT) || (cmpreq_type == CW_PKT_SEND));
   a_rspreq_known :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_rspreq_valid && m_rspreq_head |->

@@ -433,8 +433,9 @@
   endtask
 
   // Foreign request-VC packets ahead of puts to node 1
+  // Type 5 is the send, so the unknown types are 6 and 7.
   task automatic test_foreign_request();
-    logic [3:0] types[3] = '{4'h5, 4'h6, 4'h7};
+    logic [3:0] types[3] = '{4'h6, 4'h7, 4'h6};
     int flits[3] = '{1, 1, 2};
     logic [255:0] beats[$];
     logic [255:0] header;
