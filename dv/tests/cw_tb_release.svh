@@ -62,8 +62,7 @@
 
   function automatic bit ring_register(int unsigned addr);
     int unsigned offset = addr & 16'hfffc;
-    return offset >= 16'h4000 && offset < 16'h8000 && (offset & 16'h3f) >= 16'h04 &&
-        (offset & 16'h3f) <= 16'h20;
+    return offset >= 16'h4000 && offset < 16'h8000 && (offset & 16'h3f) >= 16'h04;
   endfunction
 
   // Check one host burst against the master's burst rules
@@ -239,7 +238,7 @@
   // Register map rules, reset values and response times of node 1
   task automatic test_release_registers();
     int unsigned unmapped[] = '{
-        16'h0018, 16'h001c, 16'h002c, 16'h0048, 16'h004c, 16'h0058, 16'h007c, 16'h00a8,
+        16'h0018, 16'h001c, 16'h002c, 16'h0048, 16'h004c, 16'h0058, 16'h007c, 16'h00ac,
         16'h00bc, 16'h00d0, 16'h0100, 16'h3ffc, 16'h8000, 16'hfffc
     };
     int unsigned id_value = reg_offset("CW_REG_ID_VALUE");
@@ -266,18 +265,23 @@
     release_expect(1, 0, ctx_offset(0, "CW_CTX_RING_WRITE"), 0, CW_AXI_RESP_OKAY, value);
 
     // Read and write unmapped addresses
-    $display("[%0d] %0d unmapped global addresses and the unmapped context offsets", cycle,
-             unmapped.size());
+    $display("[%0d] %0d unmapped global addresses", cycle, unmapped.size());
     foreach (unmapped[i]) begin
       release_expect(1, 0, unmapped[i], 0, CW_AXI_RESP_SLVERR, 0);
       release_expect(1, 1, unmapped[i], 32'hffff_ffff, CW_AXI_RESP_SLVERR);
     end
+
+    // Read the receive-ring registers at their reset values, drained and disabled
+    $display("[%0d] receive-ring registers of contexts %0d and 3", cycle, ctx);
     for (int offset = 16'h24; offset <= 16'h3c; offset += 4) begin
-      release_expect(1, 0, ctx_offset(ctx, "CW_CTX_CTRL") + offset, 0, CW_AXI_RESP_SLVERR, 0);
-      release_expect(1, 1, ctx_offset(ctx, "CW_CTX_CTRL") + offset, 32'hffff_ffff,
-                     CW_AXI_RESP_SLVERR);
-      release_expect(1, 0, ctx_offset(3, "CW_CTX_CTRL") + offset, 0, CW_AXI_RESP_SLVERR, 0);
+      logic [31:0] reset_value = (offset == 16'h3c) ? reg_offset("CW_RECV_STATUS_DRAINED") : 0;
+      release_expect(1, 0, ctx_offset(ctx, "CW_CTX_CTRL") + offset, 0, CW_AXI_RESP_OKAY,
+                     reset_value);
+      release_expect(1, 0, ctx_offset(3, "CW_CTX_CTRL") + offset, 0, CW_AXI_RESP_OKAY,
+                     reset_value);
     end
+    release_expect(1, 1, ctx_offset(ctx, "CW_CTX_RECV_WRITE"), 32'hffff_ffff, CW_AXI_RESP_OKAY);
+    release_expect(1, 0, ctx_offset(ctx, "CW_CTX_RECV_WRITE"), 0, CW_AXI_RESP_OKAY, 0);
 
     // Check that nothing took the unmapped writes
     release_expect(1, 0, reg_offset("CW_REG_STATUS"), 0, CW_AXI_RESP_OKAY, 0);

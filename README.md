@@ -101,6 +101,20 @@ RTL and is checked at the top level by the two-node tests named with it, which `
 - Register file with global and per-context control, error counters and first-error capture, and
   the local AXI4-Lite slave served ahead of both management ports (`release_registers`,
   `mgmt_put_get`, `reg_reset`, `rules_mgmt_race_latency`).
+- Send and receive. A 64-byte store with command 7 sends a message to another context's receive
+  ring, a ring of 128-byte slots that the receiver's software places in host memory. The decoder
+  takes the store as one 2-beat burst and writes four queue entries, each marked as a command,
+  send data or teardown marker, and the queue counts entries with the decoder's reservations
+  (`send_slverr`, `send_s1_marker`, `send_s5_queue`). The requester sends a header flit and one
+  payload flit under a tag, with no host read and no translation. The new receive unit `cw_rcv`
+  keeps each context's ring in a 256-entry RAM behind a read, check and write-back pipeline with
+  forwarding, gives slots in arrival order, refuses a send to a disabled or full ring with a NACK,
+  and ignores base and size writes until the ring has drained (`send_basic`, `send_ring_states`,
+  `send_wrap`, `send_s4_move`). The completer writes the message with one 2-beat burst and then a
+  receive record in the slot itself, outside the notification ring, or an error record when the
+  packet was cut or the write failed (`send_s2_ntf_full`, `send_s3_cut`, `send_write_errors`).
+  Records count towards the interrupt, and teardown and reset of either node end every send with
+  one outcome (`send_irq`, `send_teardown_recv`, `send_teardown_send`, `send_reset_node0`).
 
 ## Measured results
 
