@@ -359,8 +359,7 @@ module cw_req_seq (
   assign header[CW_HDR_GEN_LSB+:CW_GEN_W] = tag_gen;
   assign header[CW_BEAT_W-1:CW_HDR_OFS_LSB] = {(CW_BEAT_W - CW_HDR_OFS_LSB) {1'b0}};
 
-  // Build the send payload from the held entries and the last one
-  reg [HELD_W-1:0] held_reg;
+  // Leave the second header beat of a send zero
   wire [CW_CD_W-1:0] header_data = is_send ? {CW_CD_W{1'b0}} : data;
   wire [CW_FLIT_W-1:0] header_flit = {
     {(CW_FLIT_W - CW_BEAT_W - CW_CD_W) {1'b0}}, header_data, header
@@ -718,12 +717,15 @@ module cw_req_seq (
   end
 
   // Shift in the message entries, the oldest ends lowest
+  reg [HELD_W-1:0] held_reg;
+
   always @(posedge clk) begin
     if (hold) begin
       held_reg <= {data, held_reg[HELD_W-1:CW_CD_W]};
     end
   end
 
+  // Send the payload with the last entry
   assign head_flit = body_push ? {data, held_reg} : header_flit;
 
   // Raise requester and error notifications
