@@ -138,6 +138,8 @@ module cw_rcv_chk (
   assert property (op_valid == (op_td || op_recb || op_reg || op_slot));
   a_td_taken :
   assert property (td_start |-> op_td);
+  a_rcvop_taken :
+  assert property (s_rcvop_valid && !td_start |-> s_rcvop_ready);
 
   // Answer every slot request three cycles after it is taken
   wire slot_taken = s_slot_valid && s_slot_ready;
@@ -370,14 +372,15 @@ module cw_rcv_chk (
   a_ans_consecutive :
   assert property (m_ans_valid && m_ans_code == CW_ERR_NONE &&
                    $past(m_ans_valid && m_ans_code == CW_ERR_NONE) &&
-                   expect_ans.ctx == $past(expect_ans.ctx) && expect_ans.size == $past(expect_ans.size) |->
+                   expect_ans.ctx == $past(expect_ans.ctx) &&
+                   expect_ans.size == $past(expect_ans.size) |->
                    m_ans_slot == ($past(m_ans_slot) + 1'b1 &
                                   ((CW_NE_SLOT_W'(1) << expect_ans.size) - 1'b1)));
 
   // Nothing taken or answered in reset
   a_reset_quiet :
-  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !s_slot_ready && !s_rcvop_ready && !m_ans_valid &&
-                   !m_rcvop_valid && !recv_full);
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !s_slot_ready && !s_rcvop_ready &&
+                   !m_ans_valid && !m_rcvop_valid && !recv_full);
 
   // The answer stage looks at only part of the expected state.
   /* verilator lint_off UNUSEDSIGNAL */

@@ -32,7 +32,7 @@ module cw_rcv (
   localparam integer BASE_W = CW_ADDR_W - CW_RECV_BASE_LSB;
   localparam integer BASE_LO_W = CW_REG_DATA_W - CW_RECV_BASE_LSB;
   localparam integer BASE_HI_W = BASE_W - BASE_LO_W;
-  localparam integer RECB_DEPTH = 4;
+  localparam integer RECB_DEPTH = 16;
 
   // Ring state word
   localparam integer ST_BASE_LSB = 0;
@@ -83,9 +83,9 @@ module cw_rcv (
   output wire recv_full;
 
   // Queue record B reports
-  // A report has no ready, so it waits here while a teardown start takes the pipeline.
-  // Teardown starts are at least three cycles apart, so the queue drains whenever the
-  // reports leave a gap.
+  // A report has no ready, so it waits here while a teardown start or a register operation
+  // takes the pipeline. Records are written at most at the send rate, so the queue only has
+  // to absorb a burst of B responses.
   wire recb_ready;
   wire [$clog2(RECB_DEPTH+1)-1:0] recb_level;
   wire recb_valid;
@@ -108,21 +108,22 @@ module cw_rcv (
   );
 
   // Pick one operation a cycle
-  // Teardown starts and record reports cannot wait at their source, so they go first.
+  // A teardown start cannot wait at its source. Register operations go next, which keeps the
+  // register answer time fixed, and slot requests take the cycles the queue leaves.
   wire pick_td = rst_n && td_start;
-  wire pick_recb = rst_n && !td_start && recb_valid;
-  wire reg_turn = rst_n && !td_start && !recb_valid;
-  wire pick_reg = reg_turn && s_rcvop_valid;
-  wire pick_slot = reg_turn && !s_rcvop_valid && s_slot_valid;
+  wire pick_reg = rst_n && !td_start && s_rcvop_valid;
+  wire recb_turn = rst_n && !td_start && !s_rcvop_valid;
+  wire pick_recb = recb_turn && recb_valid;
+  wire pick_slot = recb_turn && !recb_valid && s_slot_valid;
 
   assign recb_pop = pick_recb;
-  assign s_rcvop_ready = reg_turn;
-  assign s_slot_ready = reg_turn && !s_rcvop_valid;
+  assign s_rcvop_ready = rst_n && !td_start;
+  assign s_slot_ready = recb_turn && !recb_valid;
 
   wire op_valid = pick_td || pick_recb || pick_reg || pick_slot;
   wire [CW_CTX_W-1:0] op_ctx = pick_td ? td_ctx :
-                               pick_recb ? recb_ctx :
-                               pick_reg ? s_rcvop_ctx : s_slot_ctx;
+                               pick_reg ? s_rcvop_ctx :
+                               pick_recb ? recb_ctx : s_slot_ctx;
 
   // Execute stage registers
   reg ex_valid_reg;
@@ -272,7 +273,8 @@ module cw_rcv (
   wire [CW_REG_DATA_W-1:0] merged = (reg_view & ~byte_mask) | (ex_wdata_reg & byte_mask);
 
   // Clamp the size at the largest ring
-  wire size_high = (merged[CW_REG_DATA_W-1:CW_RECV_LOG_W] != {(CW_REG_DATA_W - CW_RECV_LOG_W) {1'b0}});
+  wire size_high =
+      (merged[CW_REG_DATA_W-1:CW_RECV_LOG_W] != {(CW_REG_DATA_W - CW_RECV_LOG_W) {1'b0}});
   wire [CW_RECV_LOG_W-1:0] size_written =
       size_high ? CW_RECV_MAX_LOG[CW_RECV_LOG_W-1:0] : merged[0+:CW_RECV_LOG_W];
 
@@ -341,7 +343,7 @@ module cw_rcv (
             new_refused = 1'b0;
           end
         end
-        default: new_refused = cur_refused;
+        default: ;
       endcase
     end
   end
