@@ -578,7 +578,12 @@ module cw_cmp_chk (
   longint request_age;
 
   always_comb begin
-    answer_front = (answers.size() != 0) ? answers[0] : '0;
+    answer_front = (answers.size() != 0) ? answers[0] : '{
+        s_ans_code,
+        s_ans_addr,
+        s_ans_slot,
+        s_ans_phase
+    };
     allocated_front = (allocated.size() != 0) ? allocated[0] : '0;
     request_front = (request_ctx.size() != 0) ? request_ctx[0] : '0;
     request_age = (request_time.size() != 0) ? cycle - request_time[0] : 0;
@@ -678,7 +683,8 @@ module cw_cmp_chk (
 
   // Take each answer for the send that asked for it
   a_answer_ready :
-  assert property (op_pop && op_slot |-> answers.size() != 0 && request_front == op_dst_ctx);
+  assert property (op_pop && op_slot |-> (answers.size() != 0 || s_ans_valid) &&
+                   request_front == op_dst_ctx);
   a_answer_merge :
   assert property (op_pop && op_slot |-> start_rec == (answer_front.code == CW_ERR_NONE) &&
                    (start_rec || op_err == answer_front.code));

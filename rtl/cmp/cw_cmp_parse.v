@@ -168,6 +168,7 @@ module cw_cmp_parse (
   wire [CW_PKT_TYPE_W-1:0] mon_type = mon_req_data[CW_HDR_TYPE_LSB+:CW_PKT_TYPE_W];
   wire [CW_ADDR_W-1:0] mon_addr = mon_req_data[CW_HDR_DST_ADDR_LSB+:CW_ADDR_W];
   wire [CW_LEN_W-1:0] mon_len = mon_req_data[CW_HDR_LEN_LSB+:CW_LEN_W];
+  wire [CW_CTX_W-1:0] mon_dst_ctx = mon_req_data[CW_HDR_DST_CTX_LSB+:CW_CTX_W];
   wire mon_is_put = (mon_type == CW_PKT_PUT);
   wire mon_is_imm = (mon_type == CW_PKT_IMM_PUT);
   wire mon_is_ntf = (mon_type == CW_PKT_NTF_PUT);
@@ -271,13 +272,14 @@ module cw_cmp_parse (
 
   assign lookup_push = mon_put_head && mon_xlat;
   assign lookup_page = mon_addr[CW_ADDR_W-1:CW_PAGE_W];
-  assign lookup_ctx  = mon_req_data[CW_HDR_DST_CTX_LSB+:CW_CTX_W];
+  assign lookup_ctx  = mon_dst_ctx;
 
   // Capture put-type headers
   reg hdr_valid_reg;
   reg hdr_imm_reg;
   reg hdr_ntf_reg;
   reg hdr_send_reg;
+  reg [CW_ERR_W-1:0] hdr_send_err_reg;
   reg hdr_mgmt_reg;
   reg hdr_xlat_reg;
   reg hdr_priv_reg;
@@ -307,6 +309,26 @@ module cw_cmp_parse (
   wire imm_bad_len = (mon_len == {CW_LEN_W{1'b0}}) || (mon_len > WORD_BYTES[CW_LEN_W-1:0]) ||
       (imm_end > WORD_BYTES[WORD_BYTE_W:0]);
 
+  // Check a send at its head beat
+  // Queue the slot request a cycle ahead of the other checks so that the answer overlaps the
+  // payload. The result is kept for the operation, so the request and the error always agree.
+  reg [CW_ERR_W-1:0] send_err;
+
+  always @(*) begin
+    if (!global_enable) begin
+      send_err = CW_ERR_NODE_DISABLED;
+    end else if (!ctx_enable[mon_dst_ctx] || ctx_teardown[mon_dst_ctx]) begin
+      send_err = CW_ERR_CTX_DISABLED;
+    end else if (mon_mgmt) begin
+      send_err = CW_ERR_UNSUPPORTED;
+    end else begin
+      send_err = CW_ERR_NONE;
+    end
+  end
+
+  assign slot_push = mon_put_head && mon_is_send && (send_err == CW_ERR_NONE);
+  assign slot_ctx  = mon_dst_ctx;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       hdr_valid_reg <= 1'b0;
@@ -320,6 +342,7 @@ module cw_cmp_parse (
       hdr_imm_reg <= mon_is_imm;
       hdr_ntf_reg <= (mon_type == CW_PKT_NTF_PUT);
       hdr_send_reg <= mon_is_send;
+      hdr_send_err_reg <= send_err;
       hdr_mgmt_reg <= mon_req_data[CW_HDR_MGMT_BIT];
       hdr_xlat_reg <= mon_xlat;
       hdr_priv_reg <= mon_req_data[CW_HDR_PRIV_BIT];
@@ -356,7 +379,9 @@ module cw_cmp_parse (
   wire mgmt_allowed = hdr_priv_reg && ctx_priv[hdr_dst_ctx_reg];
 
   always @(*) begin
-    if (!global_enable) begin
+    if (hdr_send_reg) begin
+      hdr_err = hdr_send_err_reg;
+    end else if (!global_enable) begin
       hdr_err = CW_ERR_NODE_DISABLED;
     end else if (!ctx_enable[hdr_dst_ctx_reg] || ctx_teardown[hdr_dst_ctx_reg]) begin
       hdr_err = CW_ERR_CTX_DISABLED;
@@ -364,7 +389,7 @@ module cw_cmp_parse (
       hdr_err = CW_ERR_UNSUPPORTED;
     end else if (mgmt_imm && !mgmt_allowed) begin
       hdr_err = CW_ERR_MGMT_DENIED;
-    end else if (hdr_ntf_reg || hdr_send_reg) begin
+    end else if (hdr_ntf_reg) begin
       hdr_err = CW_ERR_NONE;
     end else if (hdr_bad_len_reg || (mgmt_imm && hdr_mgmt_len_reg)) begin
       hdr_err = CW_ERR_BAD_LENGTH;
@@ -375,11 +400,8 @@ module cw_cmp_parse (
     end
   end
 
-  // Ask for a receive slot once a send passes its checks
-  wire hdr_slot = hdr_send_reg && (hdr_err == CW_ERR_NONE);
-
-  assign slot_push = hdr_valid_reg && hdr_slot;
-  assign slot_ctx  = hdr_dst_ctx_reg;
+  // Mark a send that asked for a slot
+  wire hdr_slot = hdr_send_reg && (hdr_send_err_reg == CW_ERR_NONE);
 
   wire [OP_W-1:0] push_data;
 

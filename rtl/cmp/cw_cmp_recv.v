@@ -114,7 +114,15 @@ module cw_cmp_recv (
   wire [ANS_W-1:0] ans_in = {
     s_ans_code, s_ans_addr[CW_ADDR_W-1:CW_RECV_SLOT_LOG2], s_ans_slot, s_ans_phase
   };
-  wire [ANS_W-1:0] ans_out;
+  wire [ANS_W-1:0] held_out;
+  wire held_valid;
+
+  // Pass an answer straight to an empty FIFO's reader
+  // The receive unit registers its answer, so the bypass adds no long path.
+  wire ans_bypass = !held_valid && ans_ready;
+  wire [ANS_W-1:0] ans_out = held_valid ? held_out : ans_in;
+
+  assign ans_valid = held_valid || s_ans_valid;
 
   // The answer FIFO's ready and count are left open because the request limit keeps it
   // from overflowing.
@@ -125,12 +133,12 @@ module cw_cmp_recv (
   ) u_ans_fifo (
       .clk    (clk),
       .rst_n  (rst_n),
-      .s_valid(s_ans_valid),
+      .s_valid(s_ans_valid && !ans_bypass),
       .s_ready(),
       .s_data (ans_in),
-      .m_valid(ans_valid),
-      .m_ready(ans_ready),
-      .m_data (ans_out),
+      .m_valid(held_valid),
+      .m_ready(ans_ready && held_valid),
+      .m_data (held_out),
       .count  ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
