@@ -63,7 +63,7 @@
   endtask
 
   task automatic send_finish();
-    final_checks();
+    wait_done();
     for (int n = 0; n < NODES; n++) check_recv(n);
     $display("[%0d] %0d sends accepted, %0d records checked", cycle, model.sends_total,
              model.records_total);
@@ -72,7 +72,6 @@
   // Sends between and within both nodes over several contexts, with every enable combination
   task automatic test_send_basic();
     localparam int CONTEXTS = 6;
-    bring_up();
     mem_timing(6, 20, 4, 16, 10);
     for (int n = 0; n < NODES; n++)
       for (int c = 1; c <= CONTEXTS; c++) setup_recv(n, c, 4);
@@ -121,7 +120,6 @@
       end
     end
     send_finish();
-    finish_test();
   endtask
 
   // Every refused doorbell shape of a send, between good sends
@@ -129,7 +127,6 @@
     logic [47:0] good = db_addr(1, 3, 2, CW_CMD_SEND, 0);
     logic [31:0] all = CW_DB_SEND_WSTRB;
     int count = 0;
-    bring_up();
     mem_timing(4, 12, 2, 10, 10);
     setup_recv(1, 3, 8);
     setup_recv(1, 4, 8);
@@ -218,7 +215,6 @@
       tb_error($sformatf("%0d doorbells answered SLVERR, expected %0d", count,
                          model.counts[0].db_reject));
     send_finish();
-    finish_test();
   endtask
 
   // Disabled and full rings, slots returned, base and size writes while busy, drained status
@@ -228,7 +224,6 @@
     longint unsigned base = RECV_REGION + RECV_STRIDE * CTX;
     logic [31:0] write_index;
     logic [31:0] status;
-    bring_up();
     mem_timing(4, 16, 2, 12, 10);
     setup_recv(1, CTX, 2, 0);
 
@@ -311,13 +306,11 @@
     wait_done();
     check_recv(1);
     send_finish();
-    finish_test();
   endtask
 
   // Rings of one slot, intermediate sizes and 2^15 slots
   task automatic test_send_ring_sizes();
     int sizes[4] = '{0, 3, 14, 15};
-    bring_up();
     mem_timing(4, 16, 2, 12, 10);
 
     // One slot: every send fills it
@@ -365,7 +358,6 @@
       recv_read_write(0, ctx, model.recv[0][ctx].write_index);
     end
     send_finish();
-    finish_test();
   endtask
 
   // A four-slot ring through several laps, both phases, slots returned in steps
@@ -373,7 +365,6 @@
     localparam int CTX = 6;
     localparam int LAPS = 6;
     int index = 0;
-    bring_up();
     mem_timing(4, 24, 2, 20, 15);
     setup_recv(0, CTX, 2);
     for (int lap = 0; lap < LAPS; lap++) begin
@@ -408,7 +399,6 @@
       recv_read_write(0, CTX, index);
     end
     send_finish();
-    finish_test();
   endtask
 
   `CW_TB_TEST("send_basic", test_send_basic())
