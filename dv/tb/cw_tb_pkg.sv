@@ -133,6 +133,8 @@ package cw_tb_pkg;
       11: return "NODE_DISABLED";
       12: return "UNSUPPORTED";
       13: return "NTF_WRITE";
+      14: return "RECV_FULL";
+      15: return "RECV_DISABLED";
       default: return $sformatf("code%0d", code);
     endcase
   endfunction
