@@ -651,17 +651,18 @@
     foreach (switched[i])
       if (model.commands[switched[i]].packet_seen) model.expect_aborted(switched[i], 2);
 
-    // The teardown ends without the held replies
+    // Release node 0's egress once the teardown has started, because the queue drains through
+    // the requester. The teardown then ends without the held replies.
     start_teardown(0, ctx);
+    tick(50);
+    u_switch.hold[0] = 0;
     wait_teardown(0, ctx, 20000, done_cycle);
     all_ids = {delivered, switched, queued};
     fault_wait_ends(all_ids, 4000);
     fault_expect_ends(all_ids, CW_ERR_ABORTED, "sends of the torn-down context");
 
-    // Deliver what the switch held, then the replies
-    $display("[%0d] switch released", cycle);
-    u_switch.hold[0] = 0;
-    tick(600);
+    // Deliver the held replies
+    $display("[%0d] replies released", cycle);
     u_switch.hold[1] = 0;
     wait_done(40000, 300);
     fault_expect_ends(bystanders, 0, "sends of another context");
