@@ -102,7 +102,13 @@ Units
      - ``cw_ntf``
      - Ring state table with forwarding, overflow drop, interrupt moderation with a holdoff
        scanner on a reserved slot, MSI after the entry's B, notification write errors recorded in
-       two 512-entry RAMs.
+       two 512-entry RAMs. Writes receive records at the address the completer gives and reports
+       each record's B.
+   * - Receive unit
+     - ``cw_rcv``
+     - Receive ring state of the 256 contexts in one RAM behind a read, check and write-back
+       pipeline with forwarding: slot allocation, refusal of sends to a disabled or full ring,
+       the count of slots owed a record, the receive-ring registers.
 
 Each unit is one folder of ``rtl/`` with a ``.f`` file list, and its top module instantiates the
 other modules of the folder:
@@ -112,7 +118,7 @@ other modules of the folder:
 
    * - Unit top
      - Submodules
-   * - ``cw_db``, ``cw_cmdq``
+   * - ``cw_db``, ``cw_cmdq``, ``cw_rcv``
      - None
    * - ``cw_req``
      - ``cw_req_dec``, ``cw_req_rd``, ``cw_req_rob``, ``cw_req_seq``, ``cw_req_ntf``
@@ -120,7 +126,8 @@ other modules of the folder:
      - ``cw_net_src_fifo`` (three), ``cw_net_src_arb``, ``cw_net_vc_arb``, ``cw_net_rx``,
        ``cw_net_rx_buf`` (two), ``cw_net_req_demux``, ``cw_net_credit_ret``
    * - ``cw_cmp``
-     - ``cw_cmp_parse``, ``cw_cmp_write``, ``cw_cmp_slot``, ``cw_cmp_reply``, ``cw_cmp_release``,
+     - ``cw_cmp_parse``, ``cw_cmp_recv``, ``cw_cmp_write``, ``cw_cmp_slot``, ``cw_cmp_reply``,
+       ``cw_cmp_release``,
        ``cw_cmp_resp`` (response lane, with ``cw_cmp_rwrite`` and its own ``cw_cmp_release``)
    * - ``cw_gtrk``
      - ``cw_gtrk_pool``, ``cw_gtrk_scan``, ``cw_gtrk_hold``, ``cw_gtrk_ntf``, and ``cw_gtrk_pick``
@@ -204,7 +211,7 @@ RAMs
      - Words x bits
      - Type
    * - Command queue
-     - 512 x 165
+     - 512 x 167
      - 1R1W
    * - Requester reorder buffer
      - 256 x 256
@@ -222,7 +229,10 @@ RAMs
      - 64 x 44
      - 1R1W
    * - Completer slot descriptors and values
-     - 64 x 113 and 64 x 72
+     - 64 x 130 and 64 x 72
+     - 1R1W
+   * - Completer slot requests
+     - 64 x 8
      - 1R1W
    * - Responder landing buffer
      - 128 x 256
@@ -234,7 +244,10 @@ RAMs
      - 256 x 296
      - 1R1W
    * - Tag descriptors and atomic old values
-     - 256 x 97 and 256 x 64
+     - 256 x 113 and 256 x 64
+     - 1R1W
+   * - Receive ring table
+     - 256 x 95
      - 1R1W
    * - Ring table
      - 256 x 179
@@ -257,6 +270,59 @@ age (256 x 16, exactly 4,096 bits) is cleared at allocation and when the request
 advanced by the scanner, so it needs three write ports and a clear in reset. The source context of
 each tag (256 x 8) is compared with the teardown context for all tags at once. Neither table is over
 the 4,096-bit macro threshold.
+
+Send path
+---------
+
+A send doorbell is one 64-byte burst. Each accepted AW reserves one queue entry. When a send's
+address has passed its checks and reaches the head of the decoder, it reserves its other three
+entries, and WREADY is low until the queue has them. AWREADY is low in that one cycle as well, so
+that a cycle never reserves more entries than the registered space flags promise. The decoder holds
+both beats, checks them and the context in the next cycle, and writes the four entries in the four
+cycles after that. The last beat of a following burst is held while a send still has entries to
+write, so nothing comes between them.
+
+.. list-table:: Idle send, cycle T is the handshake of the second W beat
+   :header-rows: 1
+
+   * - Cycle
+     - Event
+   * - T + 1
+     - Context flag check
+   * - T + 2
+     - Entry 0 written, into the queue's output slots when the queue is empty
+   * - T + 3 to T + 5
+     - Entries 1 to 3 written, B valid at T + 3
+   * - T + 4
+     - The requester takes entry 0, takes a tag and queues the header flit
+   * - T + 7
+     - First egress beat, 7 cycles against the limit of 10 (``make test``, ``send_latency``)
+
+The requester takes the four entries of a send in consecutive cycles and the next command in the
+cycle after, instead of one command every two cycles, so back-to-back sends fill the port at one
+every four cycles. The header is queued once entry 0 is decoded and the payload flit once entry 3
+is read, and the requester notification waits for the tail. Message bytes [7:0] go with the tag to
+the get tracker, which keeps them in the descriptor for the error entry.
+
+At the destination the request lane parses the SEND header from the ingress monitor like a put
+header. After the node, context and management checks it queues a slot request for the
+destination context in ``cw_cmp_recv``, which sends it to the receive unit while it has room for
+the answer (four answers). The write engine takes the answer in operation order where a put takes
+its translation. A refusal ends the operation like a translation fault, and an accepted send
+writes its two beats at the slot address once its payload flit is buffered. The operation slot
+keeps the slot address, slot index and phase, and the lane builds the record at retire and hands
+it to the notification engine with the address of the record. A cut packet or a failed write turns
+the record into an error record.
+
+The receive unit takes one operation a cycle, picked in the order teardown start, register
+operation, record B report and slot request. Record B reports wait in a 16-entry FIFO, because they
+have no ready. The pipeline reads the ring table in its first stage and registers the forwarding
+compares against the operations in execute and write-back. The execute stage selects the state
+from the write-back result, the last word written or the RAM, and computes the full test
+(write index - read index against 2^n), the slot, the phase and the next state. The write-back
+stage writes the RAM and adds the slot offset to the base, and the answer leaves registered three
+cycles after the request. A per-context valid bit in flops, cleared by reset, makes a context that
+has not been written since reset read as zero, so reset clears every ring at once.
 
 Deadlock freedom
 ----------------

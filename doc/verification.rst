@@ -660,6 +660,63 @@ Tests
        ``perf_arbiter``, ``perf_get_bandwidth``, ``perf_latency_xlat``, ``perf_bandwidth_xlat``,
        ``perf_ntf_latency``, ``perf_rate_ntf``, ``perf_origin_latency``, ``perf_get_put_bandwidth``
      - The target measurements below.
+   * - ``send_basic``
+     - Receive rings of 16 slots on six contexts of each node, three of them with records counted
+       towards the interrupt (count threshold 1 or 3, or a holdoff). A first send is checked from
+       the test's own bookkeeping, every record field and the phase included. Rounds of sends then
+       go from node 0 to node 1, from node 1 to node 0 and from node 0 to itself, with random
+       source contexts, every combination of the interrupt and requester enables and every
+       doorbell presentation order, and forty more go both ways at once. Every ring and new slot
+       is compared with the model after each round.
+   * - ``send_slverr``
+     - Good sends mixed with every refused send shape: a 16-byte beat, one 32-byte beat, AWSIZE 4
+       or 3, FIXED, WRAP or reserved burst, AWLEN 2, address bit 5 or bit 0 set, a strobe missing
+       in either beat, ``WLAST`` on the first beat or missing on the second, commands 0 to 6 in a
+       64-byte burst, the management or bypass bit on a send from a privileged context, a source
+       context never enabled, disabled, in teardown or torn down, and the global enable clear.
+       Each is answered SLVERR with nothing queued, ``CNT_DB_REJECT`` counts them, B comes in AW
+       order and every good send is delivered.
+   * - ``send_ring_states``
+     - A disabled ring (``RECV_DISABLED``, with the error and requester entries at the origin),
+       a full ring (``RECV_FULL``, the refused flag and ``CNT_RECV_FULL``), slots returned and
+       sends taken again, base and size writes ignored while the ring is enabled and while a
+       record's B is held by the host, drained polled, the ring moved and used again.
+   * - ``send_ring_sizes``, ``send_wrap``
+     - Rings of 1, 8, 2^14 and 2^15 slots, each made full and one slot short of full through the
+       read index, and a one-slot ring returned four times. A four-slot ring through six laps,
+       checking slot index and phase on every lap, with refusals on the odd laps.
+   * - ``send_s1_marker``, ``send_s2_ntf_full``, ``send_s3_cut``, ``send_s4_move``,
+       ``send_s5_queue``
+     - The review cases S1 to S5 (see the Design review document). ``send_s1_marker`` tears a
+       context down while other contexts send messages whose 16-byte chunks read as valid command
+       entries and a marker, and checks every packet that leaves and one outcome per command.
+       ``send_s2_ntf_full`` polls every message from the receive ring while the notification ring
+       of the same context overflows. ``send_s3_cut`` cuts a send on a one-slot ring with the
+       sender's reset and then fails a message write. ``send_s4_move`` disables and moves a ring
+       while three sends wait behind a put whose destination walk is held for 4,000 cycles, and
+       checks that nothing lands in the old ring after drained. ``send_s5_queue`` fills the
+       queue with sends and 16-byte commands while every tag is held, and checks where the
+       doorbells stop.
+   * - ``send_write_errors``, ``send_irq``
+     - A message write and a record write answered with an error: the error record, the NACK and
+       the origin's entry, and the notification write error with its forced MSI and the drain.
+       MSIs from records under count and holdoff moderation.
+   * - ``send_teardown_recv``, ``send_teardown_send``
+     - Teardown of the receiving context and of the sending context with sends queued, waiting for
+       a tag, in flight and given slots. Each send has one outcome, and the teardown ends.
+   * - ``send_reset_node0``, ``send_reset_node1``
+     - Reset of each node alone in mid-send traffic both ways, then traffic again, and a send
+       doorbell and a receive-ring register access in the first cycle after the reset.
+   * - ``send_timeout_nack``
+     - A send whose NACK arrives after its timeout. The origin writes ``TIMEOUT`` once and counts
+       the late NACK.
+   * - ``send_random_mixed``
+     - Random sends among puts, gets, atomics, immediate puts, notification puts and management
+       accesses between both nodes, with memory backpressure, switch delays, host read and write
+       errors, rings of random sizes whose read indices a background task advances, and some
+       rings disabled.
+   * - ``send_latency``, ``send_far_latency``, ``send_record_latency``, ``send_rate``
+     - The send target measurements below.
 
 Seed soak
 ---------
@@ -846,6 +903,22 @@ The conditions are those of the interface specification, section Targets and the
        (doorbell, first read burst, last B or source beats) to its head on the egress pins,
        counting only cycles with a credit on its VC, so their figure also holds the engine's own
        path to the pins.
+   * - Send, last doorbell W handshake to the first egress beat, at most 10 cycles
+     - ``send_latency``
+     - Nine idle sends from node 0 to node 1, three each with AW first, AW and W together, and W
+       three cycles first, from the second W handshake to the first egress beat.
+   * - Last ingress beat of a send to its message write's AWVALID, at most 10 cycles
+     - ``send_far_latency``
+     - The same nine sends, from the SEND packet's last beat at node 1's ingress to the message
+       write's ``m_axi_awvalid``. This is also review row S6.
+   * - Final B of a send's message write to its record's AWVALID, at most 4 cycles
+     - ``send_record_latency``
+     - The same nine sends, from the message write's B to the record's ``m_axi_awvalid``.
+   * - One send every four cycles
+     - ``send_rate``
+     - 10,000 sends from contexts 0 to 63 at node 0 to contexts 0 to 63 at node 1, every ring 256
+       slots, port unthrottled, accepted sends (second W handshake) per cycle from the first to
+       the last acceptance.
 
 Requirements and their tests
 ----------------------------
@@ -1099,6 +1172,11 @@ named. The invariants marked "every test" are checked by the scoreboard and the 
    * - 4 KB puts at 90% of the port with 77-cycle host reads
      - ``perf_bandwidth``, ``perf_bandwidth_xlat``, ``perf_bandwidth_reordered``
      - Payload bytes per cycle, translation bypassed and on, and with reads returned out of order.
+   * - A send/receive small-message engine sharing the context table
+     - ``send_basic``, ``send_ring_states``, ``send_random_mixed`` and the send tests above
+     - Every slot's message and record, every refusal and every origin entry of a send match the
+       model. The doorbell, queue, requester, completer, receive unit and notification engine
+       checkers run in every test.
    * - Egress arbiter wait at most 64 cycles under full random backpressure
      - ``perf_egress_wait``, ``perf_egress_wait_slow``, every test
      - The network port's checker asserts the limit in every run, and the egress tests also
@@ -1107,8 +1185,9 @@ named. The invariants marked "every test" are checked by the scoreboard and the 
      - ``make synth``, ``make pnr``
      - Not a simulation test. The README gives the slack and which layouts are done.
 
-The later hardware features of the requirements (send and receive, triggered operations, barrier
-and reduction offload, 2 MB pages, selective retransmission) are not part of release 1.0.
+Send and receive, the first of the later hardware features of the requirements, is built. The
+others (triggered operations, barrier and reduction offload, 2 MB pages, selective retransmission)
+are not.
 
 Requester testbench
 -------------------

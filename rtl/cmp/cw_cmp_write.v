@@ -226,7 +226,8 @@ module cw_cmp_write (
   wire in_data = (state_reg == S_DATA);
 
   wire start = in_head && s_req_valid && s_req_head && op_valid && slot_free &&
-      (!op_xlat || s_qres_valid) && (!op_slot || ans_valid);
+      (!op_slot || ans_valid) &&
+      (!op_xlat || s_qres_valid);
 
   // Rank a translation fault after the node, context and management checks
   // A send asks for its slot only after passing those checks, so a refusal needs no ranking.
