@@ -2,12 +2,14 @@
 
 Conwy-RMA is a remote-memory-access engine for an HPC processor die. A user process starts a put,
 immediate put, notification put, get or remote atomic with one 16-byte posted store into a doorbell
-page. The engine reads the payload from host memory, carries it in 64-byte flits over a
+page, or sends a 64-byte message into another context's receive ring with one 64-byte store. The engine reads the payload from host memory, carries it in 64-byte flits over a
 credit-controlled network port to another node, writes the data there and reports completion in
 per-context notification rings, or fetches remote memory back for a get or an atomic. The design is
-Verilog-2005 for one 384 MHz clock on ASAP7, with 256 contexts and 4,096 nodes. This is release 1.0,
-and its `VERSION` register reads 0x00000100. Every unit passes its layout except `cw_net`, which
-misses hold at the fast corner by 20.3 ps (see Known issues).
+Verilog-2005 for one 384 MHz clock on ASAP7, with 256 contexts and 4,096 nodes. This is release 1.0
+with the send and receive engine added, and its `VERSION` register reads 0x00000100. On the RTL of
+release 1.0 every unit passes its layout except `cw_net`, which misses hold at the fast corner by
+20.3 ps. The units that send and receive changed, and the new receive unit `cw_rcv`, have not been
+laid out again (see Known issues).
 
 ```
                                                                                       ┌────────┐
@@ -23,10 +25,13 @@ misses hold at the fast corner by 20.3 ps (see Known issues).
                                                                                       └────────┘
 
   register AXI4-Lite ──► cw_reg: node and context state, teardown, counters and error capture,
-                         invalidations for cw_tlb, ring registers through cw_ntf, management
-                         writes from cw_cmp and reads from cw_rsp
+                         invalidations for cw_tlb, ring registers through cw_ntf, receive-ring
+                         registers through cw_rcv, management writes from cw_cmp and reads from
+                         cw_rsp
   cw_tlb: translation for cw_req, cw_rsp and both lanes of cw_cmp
-  cw_ntf: notification rings and MSIs for cw_req, cw_gtrk, cw_rsp and cw_cmp
+  cw_rcv: receive rings, a slot for each send that cw_cmp receives
+  cw_ntf: notification rings and MSIs for cw_req, cw_gtrk, cw_rsp and cw_cmp, and cw_cmp's
+          receive records
   cw_axm ◄══► host AXI4: reads of cw_req, cw_rsp and cw_tlb, writes of cw_cmp, cw_rsp and cw_ntf
 ```
 
@@ -122,7 +127,8 @@ Figures are clock cycles in simulation, measured against the limits of the inter
 specification (doc/interface.rst, section Targets and their measurement). The customer
 specification gives the idle latencies at the far side and from the doorbell, the command rate, the
 4 KB put bandwidth and the egress arbiter wait. The interface specification adds the origin side of gets and atomics and
-the 4 KB get bandwidth, with the same limits as their put-side counterparts.
+the 4 KB get bandwidth, with the same limits as their put-side counterparts, and the four send
+targets of the send budget.
 
 | Target | Specification's limit | Measured | Make target (test) |
 | --- | --- | --- | --- |
@@ -144,7 +150,11 @@ the 4 KB get bandwidth, with the same limits as their put-side counterparts.
 | Last ingress beat of an atomic response to the origin's completer entry AWVALID, idle | 10 cycles | 9 cycles | `make test` (`perf_origin_latency`) |
 | Stream of 4 KB gets node 1 to node 0 with a 4 KB put stream node 0 to node 1 | 90% of 32 bytes per cycle each way | Gets 24.86 bytes per cycle (77.7%), not met for the reason above, and puts 31.03 (97.0%) | `make test` (`perf_get_put_bandwidth`) |
 | Holdoff MSI after its deadline, four notification sources saturated | 32 + A x (W + 4) + 16 x W cycles, 892 in both runs | 117 cycles (seed 1), 77 (seed 2) at the AXI pins | `make test` (`ntf_holdoff_bound`) |
-| Register access, AR handshake to R valid and AW and W to B valid | 2 cycles, and 16 for the ring, interrupt and MSI registers | 2 cycles, and at most 5 for the ring, interrupt and MSI registers, over 299 accesses | `make test` (`release_registers`) |
+| Register access, AR handshake to R valid and AW and W to B valid | 2 cycles, and 16 for the ring, interrupt, MSI and receive-ring registers | 2 cycles, and at most 5 for the ring, interrupt, MSI and receive-ring registers, over 294 accesses | `make test` (`release_registers`) |
+| Send, last doorbell W handshake to first egress beat, with AW first, AW and W together, and W three cycles before AW | 10 cycles | 7 cycles | `make test` (`send_latency`) |
+| Last ingress beat of a send to its message write's AWVALID | 10 cycles | 5 cycles | `make test` (`send_far_latency`) |
+| Final B of a send's message write to its record's AWVALID | 4 cycles | 4 cycles | `make test` (`send_record_latency`) |
+| 10,000 sends from 64 source contexts to 64 destination contexts, port unthrottled | 0.25 sends per cycle | 0.250 sends per cycle over 39,997 cycles | `make test` (`send_rate`), also 0.2500 in `make unit-test` (`send_rate`) |
 | Fetch-add latency, idle and with a 4 KB get stream landing at the same node | none | 66 cycles idle, mean 83.1 and at most 87 under the stream | `make test` (`gate_get_stream`) |
 
 The doorbell rate counts accepted doorbells from the first to the last acceptance, so it includes
@@ -253,6 +263,13 @@ limit of the documents or of coverage, or a weakness of the design.
 | Bounded proofs | In `make formal` the get tracker proof (4 tags) is bounded at 16 cycles and the hazard table proof (4 entries) at 10 cycles, because pdr did not close them within 5 minutes or closed them only on some builds. The completer retire proof runs at 2 slots. The network and translation proofs are on sub-units (`cw_net_vc_arb`, `cw_net_credit_ret`, `cw_tlb_inv`), not the whole unit. |
 | Mutants | The table holds 30 rows, 16 in control logic, after the rows whose lines are gone were replaced by later draws (dv/mutants/README.md). In the timed `make ci` run, 22 rows are killed (row 43 by its added test `get_sizes`), 6 are proved equivalent (rows 11, 13, 16, 21, 36 and 37) and rows 9 and 42 are waived. Row 9 sets the egress tail bit in reset, while `m_net_valid` is low and no receiver reads it. Row 42 changes the reset value of the response lane's open-packet flag, which is read only for a beat before the first head after reset, and the network port keeps no such beat. The equivalence proofs cut every register into a port pair, except that the registers kept sequential in rows 11 and 21 start from zero on both sides, so those proofs cover runs from that state only. Every boxed submodule is derived at the parameters of its instance before it is boxed, and a box port of another width than its instance fails the row. `make mutants-control`, outside `make ci`, shows that the proof scripts refute three faults of killed rows. |
 | Mutant equivalence prover | The specification names eqy or mcy for the proof of an equivalent mutant. The installed eqy drops the backslash from the name of a derived black box when it reads its id files back and stops with `No matched IDs for module`, so `MUTANTS_PROVER=eqy` fails the six equivalent rows. `make mutants` proves them instead with a Yosys miter and ABC's `dprove` (`scripts/mutant_equiv.sh`, dv/mutants/README.md). |
+| Layout of the send changes | The send and receive engine changed `cw_db`, `cw_cmdq`, `cw_req`, `cw_gtrk`, `cw_cmp`, `cw_ntf`, `cw_reg` and `cw_net` and added `cw_rcv`. None of them has been synthesized as a whole design or laid out on this RTL, so the layout table, the full-design synthesis and the gate-level checks above are of release 1.0. `cw_rcv` alone was synthesized (`make synth CW_UNIT=rcv`): 4,971 cells and +771.6 ps worst setup slack before placement. The completer passes a registered slot answer straight into its write engine's start, a path that no synthesis has timed. |
+| Send failures of the reference model's counters | `send_s1_marker`, `send_teardown_send` and `send_timeout_nack` fail in the end-of-test counter checks only (`CNT_ACK_RX`, `CNT_LATE_DROP`) after a teardown or a timeout ended sends whose replies still arrived. The engine's counts agree with the drop rules of the specification as far as they were worked through, so the model's prediction is suspected, but this was not settled (dv/tests/known_issues.txt). |
+| `send_random_mixed` | Seed 2 passes. Seed 1 stops on the model's check that a completer entry follows the B of every older put of the lane, for an immediate put and a notification put without a send, and seeds 3 and 4 stop on a message write into a receive ring that the model did not predict after rings were disabled and enabled between phases. Whether the engine or the model is wrong was not settled, so a design fault in send delivery across ring enable changes is not ruled out. |
+| Send margins | `send_rate` measures exactly the 0.25 sends per cycle of the limit and `send_record_latency` exactly its 4 cycles, so any added cycle on either path fails them. |
+| Send doorbell and queue | AWREADY is low for one cycle when a send reserves its other three entries, besides while the queue is full, so that no cycle reserves more than the registered space flags promise. `send_s5_queue` checks where the doorbells stop relative to a first round, because the queue's count is not visible at the pins. No test sets `WLAST` on both beats of a send, because the testbench counts W-before-AW by the `WLAST` pin. |
+| Send cases the tests do not force | No test makes a send pass the context check at the header just before a teardown and then find its ring disabled, so `RECV_DISABLED` is seen only for rings left disabled. The reference model assumes that the completer issues message writes in slot order when it must settle an uncertain slot answer, and judges a base or size write against the count at the record's B without the receive unit's pipeline delay. The receive unit's checker follows the unit's internal issue signals, so it is a white-box model of the pipeline. |
+| Send closure | The receive unit has no formal proof yet, the queue proof does not include the entry-kind rule, and no mutant rows have been drawn on the send logic. The thirty rows of the table were moved to their lines after the send changes, and the start condition of the completer's write engine was split over two lines so that the line of row 40 stays whole. |
 | CI time | `make ci` took 42.4 minutes on 2 cores of a machine that ran layouts on all its cores, and 35.8 minutes in an earlier run beside layouts on a 6-core machine, against the half hour that the specification aims at. Most of it is `make test` (24.2 minutes) and `make mutants` (17.1 minutes). No run on an idle 2-core machine was timed. |
 
 ## Build and test
