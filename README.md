@@ -174,9 +174,9 @@ is idle for 263 cycles before the first header, against 99 in `perf_bandwidth` w
 wait is seen in the two-node tests whose host model reorders reads, such as `reset_ntf0` and
 `reset_ntf1`.
 
-`make coverage` finds 98.8% of the line points (729 of 738, 2 excluded) and 98.7% of the branch
-points (1,262 of 1,278) of `rtl/` hit by the runs of `make test`, against 90% each, and all 101
-cover points of the verification plan hit. `make formal` passes 8 SymbiYosys proofs: the command
+`make coverage` finds 98.9% of the line points (795 of 804, 2 excluded) and 98.9% of the branch
+points (1,400 of 1,416) of `rtl/` hit by the runs of `make test` in the CI run of Build and test,
+against 90% each, and all 101 cover points of the verification plan hit. `make formal` passes 8 SymbiYosys proofs: the command
 queue, the AXI master's read IDs, the network port's egress credits and credit return, the
 completer's in-order retire and the translation unit's epochs are proved in full with pdr, and the
 get tracker's tags (16 cycles) and the hazard table (10 cycles) are proved to a bounded depth. Both
@@ -270,7 +270,7 @@ limit of the documents or of coverage, or a weakness of the design.
 | Send doorbell and queue | AWREADY is low for one cycle when a send reserves its other three entries, besides while the queue is full, so that no cycle reserves more than the registered space flags promise. `send_s5_queue` checks where the doorbells stop relative to a first round, because the queue's count is not visible at the pins. No test sets `WLAST` on both beats of a send, because the testbench counts W-before-AW by the `WLAST` pin. |
 | Send cases the tests do not force | No test makes a send pass the context check at the header just before a teardown and then find its ring disabled, so `RECV_DISABLED` is seen only for rings left disabled. The reference model assumes that the completer issues message writes in slot order when it must settle an uncertain slot answer, and judges a base or size write against the count at the record's B without the receive unit's pipeline delay. The receive unit's checker follows the unit's internal issue signals, so it is a white-box model of the pipeline. |
 | Send closure | The receive unit has no formal proof yet, the queue proof does not include the entry-kind rule, and no mutant rows have been drawn on the send logic. The thirty rows of the table were moved to their lines after the send changes, and the start condition of the completer's write engine was split over two lines so that the line of row 40 stays whole. |
-| CI time | `make ci` took 42.4 minutes on 2 cores of a machine that ran layouts on all its cores, and 35.8 minutes in an earlier run beside layouts on a 6-core machine, against the half hour that the specification aims at. Most of it is `make test` (24.2 minutes) and `make mutants` (17.1 minutes). No run on an idle 2-core machine was timed. |
+| CI time | `make ci` took 36.6 minutes on an 8-core machine shared with other work after send and receive was added, with 27.7 minutes in `make test`, which runs two two-node tests at a time whatever the cores, and 7.8 in `make mutants`, which runs one row per core. For release 1.0 it took 42.4 minutes on 2 cores, with 17.1 minutes of mutants. No run held to 2 cores was timed on this RTL, and with the mutant stage about four times longer on 2 cores the run is expected over the half hour that the specification aims at. |
 
 ## Build and test
 
@@ -311,21 +311,22 @@ The PERF figures of `perf_latency`, `perf_rate`, `perf_bandwidth`, `perf_ntf_lat
 random traffic, and it draws the same traffic in both builds (doc/verification.rst, section
 Coverage).
 
-`bash .ci/run`, which runs `make ci`, was timed on a clean clone with an empty HOME, held to 2
-cores with `taskset`, while layouts ran with eight threads on the same 8-core machine. It passed in
-42.4 minutes, over the half hour that the specification aims at (Known issues, CI time). The run
-was made on the RTL and testbench of the release, before the last changes to the documents. Its
-204 two-node runs gave 6 failures, all listed below, and the 7 runs of `make tb-param-test` passed.
-The `[ci]` lines of its log give the stages:
+`bash .ci/run`, which runs `make ci`, was run on a clean clone with an empty HOME on an 8-core
+machine, without `taskset`, while other builds and simulations used part of the machine. It passed
+in 36.6 minutes. The test stage runs the two-node tests two at a time whatever the number of
+cores, so it takes about as long on 2 cores, while the mutant stage runs one row per core and would
+take about four times as long on 2 cores (Known issues, CI time). Its 233 two-node runs gave
+13 failures, all listed in dv/tests/known_issues.txt, and the 7 runs of `make tb-param-test`
+passed. The `[ci]` lines of its log give the stages:
 
 | Stage | Minutes |
 | --- | --- |
 | `make lint` | 0.2 |
-| `make elab` | 0.1 |
-| `make test`, with the coverage builds, the renumbered runs and `make tb-param-test` | 24.2 |
+| `make elab` | 0.2 |
+| `make test`, with the coverage builds, the renumbered runs and `make tb-param-test` | 27.7 |
 | `make coverage` | 0.1 |
 | `make formal` | 0.6 |
-| `make mutants`, 30 rows | 17.1 |
+| `make mutants`, 30 rows | 7.8 |
 
 
 The flow uses Verilator 5.052, slang, Yosys with read_slang and its ABC (`yosys-abc`), SymbiYosys
