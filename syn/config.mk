@@ -92,7 +92,14 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # Repair hold to a small positive margin at CTS and after global routing,
 # because detailed routing adds wire delay that is not repaired afterwards.
-export HOLD_SLACK_MARGIN = 20
+# The repair uses clock delays estimated before routing. cw_net's routed tree
+# reached its launching registers up to 115 ps earlier than estimated and
+# missed output hold at BC by 20.3 ps with the 20 ps margin, so it repairs to
+# 80 ps. cw_db and cw_gtrk ended at 4.2 and 2.7 ps with 20 ps and repair to 40.
+CW_HOLD_MARGIN_net := 80
+CW_HOLD_MARGIN_db := 40
+CW_HOLD_MARGIN_gtrk := 40
+export HOLD_SLACK_MARGIN = $(or $(CW_HOLD_MARGIN_$(CW_UNIT)),20)
 export SETUP_SLACK_MARGIN = 0
 
 # Detailed routing reuses the pin access points that global routing stored in
