@@ -20,8 +20,8 @@ reset, ``rst_n``.
 Release
 -------
 
-This specification describes release 1.0 and the send and receive engine added to it. The
-``VERSION`` register reads 0x00000100. The engine carries every command of this specification
+This specification describes release 1.1, which is release 1.0 with the send and receive engine
+added to it. The ``VERSION`` register reads 0x00000101. The engine carries every command of this specification
 between nodes: put, immediate put, notification put, get, the three atomics and send, with
 translation, notifications, receive rings, interrupt moderation, teardown and remote management.
 
@@ -1293,7 +1293,7 @@ Global registers
    * - 0x0014
      - ``VERSION``
      - RO
-     - [15:8] major and [7:0] minor release, 0x00000100 for release 1.0.
+     - [15:8] major and [7:0] minor release, 0x00000101 for release 1.1.
    * - 0x0020, 0x0024
      - ``TT_BASE_LO``, ``TT_BASE_HI``
      - RW

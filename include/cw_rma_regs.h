@@ -63,7 +63,7 @@
 
 /* Field values */
 #define CW_REG_ID_VALUE           0x43574d41u /* "CWMA" */
-#define CW_REG_VERSION_VALUE      0x00000100u /* release 1.0 */
+#define CW_REG_VERSION_VALUE      0x00000101u /* release 1.1 */
 #define CW_CTRL_ENABLE            0x00000001u
 #define CW_STATUS_TD_BUSY         0x00000001u
 #define CW_STATUS_INV_BUSY        0x00000002u

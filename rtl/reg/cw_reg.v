@@ -272,7 +272,7 @@ module cw_reg (
   localparam integer CNT_INDEX_W = 4;
   localparam integer CTRL_ENABLE_BIT = 0;
   localparam [CW_REG_DATA_W-1:0] ID_VALUE = 32'h4357_4d41;
-  localparam [CW_REG_DATA_W-1:0] VERSION_VALUE = 32'h0000_0100;
+  localparam [CW_REG_DATA_W-1:0] VERSION_VALUE = 32'h0000_0101;
 
   // Implemented register bits
   localparam [CW_REG_DATA_W-1:0] CTRL_MASK = 32'h0000_0001;
