@@ -7,7 +7,7 @@ build_command=${2:-make tb-build}
 list=${3:-dv/tests/cases/regression.txt}
 known=dv/tests/known_issues.txt
 binary=$build_dir/obj/Vcw_tb_top
-jobs=${TB_JOBS:-2}
+jobs=${TB_JOBS:-$(nproc)}
 timeout_seconds=${TB_TIMEOUT:-600}
 mkdir -p "$build_dir/logs"
 export build_dir binary timeout_seconds
@@ -32,7 +32,7 @@ if ! $build_command; then
   build_ok=0
 fi
 
-# Run each test, two at a time, with a coverage file per run when CW_COV_DIR is set
+# Run the tests one per core, with a coverage file per run when CW_COV_DIR is set
 run_one() {
   local name seed extra label log coverage=() args=()
   read -r name seed extra <<< "$1"
