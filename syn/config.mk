@@ -92,15 +92,20 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # Repair hold to a small positive margin at CTS and after global routing,
 # because detailed routing adds wire delay that is not repaired afterwards.
-# The repair uses clock delays estimated before routing. cw_net's routed tree
-# reached its launching registers up to 115 ps earlier than estimated and
-# missed output hold at BC by 20.3 ps with the 20 ps margin, so it repairs to
-# 80 ps. cw_db and cw_gtrk ended at 4.2 and 2.7 ps with 20 ps and repair to 40.
-CW_HOLD_MARGIN_net := 80
+# cw_db and cw_gtrk ended at 4.2 and 2.7 ps at BC with 20 ps, so they repair to 40.
 CW_HOLD_MARGIN_db := 40
 CW_HOLD_MARGIN_gtrk := 40
 export HOLD_SLACK_MARGIN = $(or $(CW_HOLD_MARGIN_$(CW_UNIT)),20)
 export SETUP_SLACK_MARGIN = 0
+
+# Repair cw_net to 60 ps after global routing only. Its routed tree reached the
+# launching registers about 40 ps earlier at BC than the estimate after global
+# routing, which left an output 20.3 ps short of hold with the 20 ps margin. At
+# CTS the estimated tree is later still, so a larger margin there spends the
+# buffer limit on the inputs and stops the run (RSZ-0060 at 80 ps).
+CW_ROUTE_HOLD_MARGIN_net := 60
+export CW_ROUTE_HOLD_MARGIN = $(CW_ROUTE_HOLD_MARGIN_$(CW_UNIT))
+export PRE_GLOBAL_ROUTE_TCL = $(CW_ROOT)/syn/route_hold_margin.tcl
 
 # Detailed routing reuses the pin access points that global routing stored in
 # the database instead of computing them a second time. The flow's own
