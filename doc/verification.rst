@@ -1297,6 +1297,17 @@ internal signals only for the TLB, notification pipeline, hazard table and teard
 two-node testbench binds all of them, and the translation unit and notification engine testbenches
 bind the modules of their own unit.
 
+``cw_send_cov`` reads the wires between the doorbell decoder, the command queue, the requester,
+the completer and the notification engine. ``cw_rcv_cov`` reads only the ports of the receive unit
+and follows each ring from them. The enable is taken from ``RECV_CTRL`` writes and teardown starts.
+The records owed are counted from accepted slot answers and record B reports, which gives a lower
+bound of the unit's own count, so a write counted as made on a ring that owes records never met a
+drained ring. A ring counts as drained once a ``RECV_STATUS`` read, made while the ring was
+disabled and after it was seen owing records, returns drained, and it stays so until the next
+enable. A refused flag counts as set from its ``RECV_FULL`` answer, unless a clear was written
+while that request was in flight. Each of these points is counted one cycle after the edge at
+which it is decided.
+
 .. list-table::
    :header-rows: 1
 
@@ -1321,6 +1332,16 @@ bind the modules of their own unit.
    * - ``cw_td_cov`` (``cw_reg_td``)
      - The start and end of a teardown, the marker sent, and a wait on each condition of the
        finish (marker, tags, inbound work, notifications).
+   * - ``cw_send_cov`` (``cw_rma``)
+     - Each queue entry kind taken by the requester (command, send data, teardown marker), a
+       send's first W beat held until the queue has its other three entries free, a delivered
+       record, an error record of a cut packet (``READ``) and of a failed message write
+       (``WRITE``), and a record that counts towards the interrupt.
+   * - ``cw_rcv_cov`` (``cw_rcv``)
+     - Each refusal (``RECV_DISABLED``, ``RECV_FULL``), a write that clears a set refused flag, a
+       wrap to slot 0 with each flip of the phase, slots given to one context for requests in
+       consecutive cycles, a base or size write on a disabled ring that still owes records, and
+       one after such a ring has read drained.
 
 The error codes each command can get are these. ``UNSUPPORTED`` is left out because a correct
 origin never sends such a packet, and ``NTF_WRITE`` never appears in an entry.
