@@ -106,6 +106,67 @@
     wait_done(40000, 100);
   endtask
 
+  // Give slots to one context in consecutive cycles. Node 1 holds the B of every record, so the
+  // reports reach the receive unit in one burst when the hold ends, and the sends held at the
+  // switch arrive during that burst and wait for their slots together.
+  task automatic test_cover_slot_burst();
+    localparam int CTX = 5;
+    localparam int SRC_CTX = 6;
+    localparam int RECV_LOG = 7;
+    localparam int HELD = 24;
+    localparam int ROUNDS = 4;
+    logic [31:0] status;
+    int index = 0;
+    mem_timing(2, 2, 2, 2, 0);
+    switch_delays(0, 0);
+    setup_recv(1, CTX, RECV_LOG);
+
+    for (int round = 0; round < ROUNDS; round++) begin
+      longint start;
+
+      // Hold the B of the next record and of every record written behind it
+      $display("[%0d] round %0d: %0d sends with their record B held", cycle, round, HELD);
+      g_node[1].u_mem.b_hold_lo = recv_slot_addr(1, CTX, index) + CW_RECV_REC_OFS;
+      g_node[1].u_mem.b_hold_hi = recv_slot_addr(1, CTX, index) + CW_RECV_REC_OFS + 16;
+      g_node[1].u_mem.b_hold = 1;
+      for (int k = 0; k < HELD; k++) send(0, 1, SRC_CTX, CTX, random_message());
+      start = cycle;
+      do begin
+        tick(32);
+        reg_read(1, ctx_offset(CTX, "CW_CTX_RECV_STATUS"), status);
+      end while (int'(status[31:16]) < HELD && cycle - start < 20000);
+      tick(200);
+      reg_read(1, ctx_offset(CTX, "CW_CTX_RECV_STATUS"), status);
+      if (int'(status[31:16]) != HELD || status[1])
+        tb_error($sformatf("RECV_STATUS %h with %0d records held, expected %0d owed", status, HELD,
+                           HELD));
+
+      // Queue more sends behind the switch, then let them and the held B go together
+      $display("[%0d] %0d more sends held at the switch, released %0d cycles before the B",
+               cycle, HELD, 8 * round);
+      u_switch.hold[0] = 1;
+      for (int k = 0; k < HELD; k++) send(0, 1, SRC_CTX, CTX, random_message());
+      while (!drivers_idle()) tick(1);
+      tick(300);
+      u_switch.hold[0] = 0;
+      tick(8 * round);
+      g_node[1].u_mem.b_hold = 0;
+      wait_done(40000, 100);
+
+      // Every slot written in order, the ring drained, the slots returned
+      check_recv(1);
+      index += 2 * HELD;
+      reg_read(1, ctx_offset(CTX, "CW_CTX_RECV_STATUS"), status);
+      if (!status[1] || status[31:16] != 0)
+        tb_error($sformatf("RECV_STATUS %h after the burst, expected drained", status));
+      recv_read_write(1, CTX, index);
+    end
+    check_counters(0);
+    check_counters(1);
+    send_finish();
+  endtask
+
   `CW_TB_TEST("cover_timeouts", test_cover_timeouts())
   `CW_TB_TEST("cover_aborts", test_cover_aborts())
   `CW_TB_TEST("cover_refusals", test_cover_refusals())
+  `CW_TB_TEST("cover_slot_burst", test_cover_slot_burst())
