@@ -1371,12 +1371,19 @@ The tests of ``dv/tests/cw_tb_cover.svh`` reach points that no other test reache
 tears the context down, so the last rounds end ``ABORTED``. ``cover_refusals`` sends a
 notification put, a swap and a compare-and-swap to a disabled context, and atomics to words whose
 read or write fails at the destination.
+``cover_slot_burst`` holds the B of every receive record at node 1 while 24 sends fill a ring,
+and holds 24 more sends at the switch. It then lets both go, so that the record reports keep the
+receive unit busy while the sends arrive, and their slot requests are granted in consecutive
+cycles. It checks that the ring owes the 24 records while they are held, every slot's message and
+record, drained after the burst, and the counters of both nodes, and it repeats this four times
+with the sends released 0, 8, 16 and 24 cycles ahead of the B.
 
 Results
 ~~~~~~~
 
-``make test`` followed by ``make coverage`` measured these figures, with all 101 cover points hit.
-Two line points are excluded.
+``make test`` followed by ``make coverage`` measured these figures before send and receive was
+added, with all 101 cover points of that time hit. Two line points are excluded. The plan now holds
+117 cover points.
 
 .. list-table::
    :header-rows: 1
@@ -1430,6 +1437,43 @@ Two line points are excluded.
 The points never reached include the responder's ``PAGE_CROSS`` check, which a correct origin never
 lets a request reach, the saturation of the pending interrupt count at 0xffff and of a tag's timeout
 age, and the ``default`` arm of the completer response lane's write state machine.
+
+The 16 points of ``cw_send_cov`` and ``cw_rcv_cov`` were measured on their own, because the full
+``make test`` was not run with them. The send tests of ``regression.txt`` and ``cover_slot_burst``
+were run from the ``make cov-tb-build`` binary and their data passed to ``dv/cover/cov_report.py``
+with that list. All 16 points were hit. The report counted 117 cover points, 63 of them hit by
+these tests alone. The tests below hit each point, leaving out the tests listed in
+``dv/tests/known_issues.txt``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Passing tests that hit it
+   * - ``queue_command``, ``queue_send_data``, ``record_delivered``
+     - Every send test
+   * - ``queue_marker``
+     - ``send_slverr``, ``send_s5_queue``, ``send_teardown_recv``
+   * - ``send_waits_for_queue``
+     - ``send_s5_queue``
+   * - ``record_error_read``
+     - ``send_s3_cut``, ``send_reset_node0``, ``send_reset_node1``
+   * - ``record_error_write``
+     - ``send_write_errors``, ``send_irq``, ``send_s3_cut``, ``send_random_mixed`` seed 2
+   * - ``record_interrupt``
+     - ``send_basic``, ``send_irq``, ``send_s2_ntf_full``, ``send_wrap`` and others
+   * - ``recv_disabled``
+     - ``send_ring_states``, ``send_s4_move``, ``send_teardown_recv``, ``send_random_mixed`` seed 2
+   * - ``recv_full``
+     - ``send_ring_states``, ``send_ring_sizes``, ``send_wrap``, ``send_s3_cut`` and others
+   * - ``refused_flag_clear``
+     - ``send_ring_states``
+   * - ``ring_wrap_phase_clear``, ``ring_wrap_phase_set``
+     - ``send_wrap``, ``send_ring_sizes``, ``send_s2_ntf_full``, ``send_s3_cut`` and others
+   * - ``back_to_back_slots``
+     - ``cover_slot_burst``
+   * - ``move_ignored_not_drained``, ``move_after_drain``
+     - ``send_ring_states``, ``send_s4_move``
 
 Coverage counters and cover modules add no state that the design reads. The ``PERF`` lines of
 ``perf_latency``, ``perf_rate``, ``perf_bandwidth``, ``perf_ntf_latency`` and ``perf_latency_xlat``

@@ -176,7 +176,10 @@ wait is seen in the two-node tests whose host model reorders reads, such as `res
 
 `make coverage` finds 98.9% of the line points (795 of 804, 2 excluded) and 98.9% of the branch
 points (1,400 of 1,416) of `rtl/` hit by the runs of `make test` in the CI run of Build and test,
-against 90% each, and all 101 cover points of the verification plan hit. `make formal` passes 8 SymbiYosys proofs: the command
+against 90% each, and all 101 cover points that the verification plan then held hit. The plan now
+holds 117 cover points. The 16 points of send and receive were hit by the send tests of the
+regression and `cover_slot_burst`, run from the coverage build without the rest of `make test`
+(doc/verification.rst, section Coverage). `make formal` passes 8 SymbiYosys proofs: the command
 queue, the AXI master's read IDs, the network port's egress credits and credit return, the
 completer's in-order retire and the translation unit's epochs are proved in full with pdr, and the
 get tracker's tags (16 cycles) and the hazard table (10 cycles) are proved to a bounded depth. Both
