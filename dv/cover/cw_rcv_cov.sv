@@ -95,7 +95,9 @@ module cw_rcv_cov (
 
   // Follow the rings
   // The points are decided from the state before this edge's events and counted one cycle
-  // later, so that no point depends on the order in which the simulator runs this block.
+  // later, so that no point depends on the order in which the simulator runs this block. The
+  // ring state is read only here, so it is updated with blocking assignments in event order.
+  /* verilator lint_off BLKSEQ */
   always @(posedge clk) begin
     if (!rst_n) begin
       slot_queue.delete();
@@ -233,6 +235,8 @@ module cw_rcv_cov (
     end
   end
 
+  /* verilator lint_on BLKSEQ */
+
   default clocking cb @(posedge clk);
   endclocking
 
@@ -252,6 +256,11 @@ module cw_rcv_cov (
   // Base and size writes on a disabled ring, before and after it drains
   move_ignored_not_drained: cover property (disable iff (!rst_n) move_ignored_seen);
   move_after_drain: cover property (disable iff (!rst_n) move_after_drain_seen);
+
+  // Only the enable and refused-flag bits of a write matter here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_ok = &{1'b0, s_rcvop_wdata[CW_REG_DATA_W-1:1], s_rcvop_wstrb[CW_REG_STRB_W-1:1]};
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
 

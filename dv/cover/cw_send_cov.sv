@@ -75,6 +75,11 @@ module cw_send_cov (
       record_taken && record_kind == CW_NE_KIND_ERR && record_code == CW_ERR_WRITE);
   record_interrupt: cover property (disable iff (!rst_n) record_taken && ntf_irq[CW_NTF_SRC_CMP]);
 
+  // Only the kind fields of an entry and the code of a record matter here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_ok = &{1'b0, cq_cmd_data, ntf_entry, record};
+  /* verilator lint_on UNUSEDSIGNAL */
+
 endmodule
 
 bind cw_rma cw_send_cov u_cov_send (
