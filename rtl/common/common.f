@@ -1,5 +1,6 @@
 rtl/common/cw_ram_1r1w.v
 rtl/common/cw_ram_1rw.v
+rtl/common/cw_state_table.v
 rtl/common/cw_fifo.v
 rtl/common/cw_ram_fifo.v
 rtl/common/cw_skid.v
