@@ -420,7 +420,7 @@ bind cw_rcv cw_rcv_chk u_cw_rcv_chk (
     .op_reg       (pick_reg),
     .op_slot      (pick_slot),
     .op_ctx       (op_ctx),
-    .ex_valid     (ex_valid_reg),
+    .ex_valid     (ex_valid),
     .ex_slot      (ex_slot_reg),
     .ex_recb      (ex_recb_reg),
     .ex_accept    (accept),
@@ -431,9 +431,9 @@ bind cw_rcv cw_rcv_chk u_cw_rcv_chk (
     .ex_count     (cur_count),
     .ex_new_base  (new_base),
     .ex_new_size  (new_size),
-    .wb_valid     (wb_valid_reg),
-    .wb_ctx       (wb_ctx_reg),
-    .wb_state     (wb_state_reg),
+    .wb_valid     (wb_valid),
+    .wb_ctx       (wb_ctx),
+    .wb_state     (wb_state),
     .wb_slot      (wb_slot_reg),
     .wb_code      (wb_code_reg)
 );

@@ -126,24 +126,16 @@ module cw_rcv (
                                pick_recb ? recb_ctx : s_slot_ctx;
 
   // Execute stage registers
-  reg ex_valid_reg;
   reg ex_td_reg;
   reg ex_recb_reg;
   reg ex_reg_reg;
   reg ex_slot_reg;
-  reg [CW_CTX_W-1:0] ex_ctx_reg;
   reg ex_write_reg;
   reg [CW_RCVOP_INDEX_W-1:0] ex_index_reg;
   reg [CW_REG_DATA_W-1:0] ex_wdata_reg;
   reg [CW_REG_STRB_W-1:0] ex_wstrb_reg;
-  reg ex_known_reg;
-  reg ex_fwd_wb_reg;
-  reg ex_fwd_last_reg;
 
   // Write-back stage registers
-  reg wb_valid_reg;
-  reg [CW_CTX_W-1:0] wb_ctx_reg;
-  reg [ST_W-1:0] wb_state_reg;
   reg wb_reg_reg;
   reg [CW_REG_DATA_W-1:0] wb_rdata_reg;
   reg wb_slot_reg;
@@ -160,61 +152,47 @@ module cw_rcv (
   reg [CW_RECV_IDX_W-1:0] ans_slot_reg;
   reg ans_phase_reg;
 
-  // Last written word
-  reg [ST_W-1:0] last_state_reg;
+  // Ring state table
+  wire ex_valid;
+  wire [CW_CTX_W-1:0] ex_ctx;
+  wire [ST_W-1:0] cur_state;
+  wire [ST_W-1:0] new_state;
+  wire wb_valid;
+  wire [CW_CTX_W-1:0] wb_ctx;
+  wire [ST_W-1:0] wb_state;
 
-  // Contexts written since reset
-  reg [CW_NUM_CTX-1:0] known_reg;
-
-  // Ring state RAM
-  wire [ST_W-1:0] ram_rd_data;
-
-  cw_ram_1r1w #(
+  cw_state_table #(
       .DEPTH(CW_NUM_CTX),
       .WIDTH(ST_W)
-  ) u_state (
-      .clk    (clk),
-      .wr_en  (wb_valid_reg),
-      .wr_addr(wb_ctx_reg),
-      .wr_data(wb_state_reg),
-      .rd_en  (op_valid),
-      .rd_addr(op_ctx),
-      .rd_data(ram_rd_data)
+  ) u_table (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rd_valid    (op_valid),
+      .rd_index    (op_ctx),
+      .ex_valid    (ex_valid),
+      .ex_index    (ex_ctx),
+      .ex_state    (cur_state),
+      .ex_new_state(new_state),
+      .wb_valid    (wb_valid),
+      .wb_index    (wb_ctx),
+      .wb_state    (wb_state)
   );
 
-  // Read stage, pick the forwarding source
-  // The operation in execute writes back next cycle, and the one in write-back writes the
-  // RAM in this cycle, too late for this read.
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ex_valid_reg <= 1'b0;
-    end else begin
-      ex_valid_reg <= op_valid;
-    end
-  end
-
+  // Read stage
   always @(posedge clk) begin
     if (op_valid) begin
-      ex_td_reg       <= pick_td;
-      ex_recb_reg     <= pick_recb;
-      ex_reg_reg      <= pick_reg;
-      ex_slot_reg     <= pick_slot;
-      ex_ctx_reg      <= op_ctx;
-      ex_write_reg    <= s_rcvop_write;
-      ex_index_reg    <= s_rcvop_index;
-      ex_wdata_reg    <= s_rcvop_wdata;
-      ex_wstrb_reg    <= s_rcvop_wstrb;
-      ex_known_reg    <= known_reg[op_ctx];
-      ex_fwd_wb_reg   <= ex_valid_reg && (ex_ctx_reg == op_ctx);
-      ex_fwd_last_reg <= wb_valid_reg && (wb_ctx_reg == op_ctx);
+      ex_td_reg    <= pick_td;
+      ex_recb_reg  <= pick_recb;
+      ex_reg_reg   <= pick_reg;
+      ex_slot_reg  <= pick_slot;
+      ex_write_reg <= s_rcvop_write;
+      ex_index_reg <= s_rcvop_index;
+      ex_wdata_reg <= s_rcvop_wdata;
+      ex_wstrb_reg <= s_rcvop_wstrb;
     end
   end
 
-  // Execute stage: current state
-  wire [ST_W-1:0] ram_state = ex_known_reg ? ram_rd_data : {ST_W{1'b0}};
-  wire [ST_W-1:0] cur_state = ex_fwd_wb_reg ? wb_state_reg :
-                              ex_fwd_last_reg ? last_state_reg : ram_state;
-
+  // Split the current state
   wire [BASE_W-1:0] cur_base = cur_state[ST_BASE_LSB+:BASE_W];
   wire [CW_RECV_LOG_W-1:0] cur_size = cur_state[ST_SIZE_LSB+:CW_RECV_LOG_W];
   wire cur_enable = cur_state[ST_ENABLE_BIT];
@@ -348,7 +326,7 @@ module cw_rcv (
     end
   end
 
-  wire [ST_W-1:0] new_state = {
+  assign new_state = {
     new_refused, new_count, new_read_index, new_write_index, new_enable, new_size, new_base
   };
 
@@ -368,41 +346,23 @@ module cw_rcv (
   // Write-back stage
   always @(posedge clk) begin
     if (!rst_n) begin
-      wb_valid_reg <= 1'b0;
-      wb_reg_reg   <= 1'b0;
-      wb_slot_reg  <= 1'b0;
-      wb_full_reg  <= 1'b0;
+      wb_reg_reg  <= 1'b0;
+      wb_slot_reg <= 1'b0;
+      wb_full_reg <= 1'b0;
     end else begin
-      wb_valid_reg <= ex_valid_reg;
-      wb_reg_reg   <= ex_valid_reg && ex_reg_reg;
-      wb_slot_reg  <= ex_valid_reg && ex_slot_reg;
-      wb_full_reg  <= ex_valid_reg && ex_slot_reg && refuse_full;
+      wb_reg_reg  <= ex_valid && ex_reg_reg;
+      wb_slot_reg <= ex_valid && ex_slot_reg;
+      wb_full_reg <= ex_valid && ex_slot_reg && refuse_full;
     end
   end
 
   always @(posedge clk) begin
-    if (ex_valid_reg) begin
-      wb_ctx_reg        <= ex_ctx_reg;
-      wb_state_reg      <= new_state;
+    if (ex_valid) begin
       wb_rdata_reg      <= ex_write_reg ? {CW_REG_DATA_W{1'b0}} : reg_view;
       wb_code_reg       <= code;
       wb_base_reg       <= accept ? cur_base : {BASE_W{1'b0}};
       wb_slot_index_reg <= accept ? slot_index : {CW_RECV_IDX_W{1'b0}};
       wb_phase_reg      <= accept && phase;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (wb_valid_reg) begin
-      last_state_reg <= wb_state_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      known_reg <= {CW_NUM_CTX{1'b0}};
-    end else if (wb_valid_reg) begin
-      known_reg[wb_ctx_reg] <= 1'b1;
     end
   end
 
@@ -435,9 +395,10 @@ module cw_rcv (
 
   assign recv_full = wb_full_reg && rst_n;
 
-  // Reports are never refused.
+  // Reports are never refused, and only the table reads back the word it writes.
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_queue = &{1'b0, recb_ready, recb_level};
+  wire unused_table = &{1'b0, ex_ctx, wb_valid, wb_ctx, wb_state};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
