@@ -4,7 +4,7 @@ NTF_DIR := dv/unit/ntf
 NTF_BUILD := $(BUILD)/ntf_unit
 NTF_BIN := $(NTF_BUILD)/obj/Vcw_ntf_tb
 NTF_TB := $(NTF_DIR)/cw_ntf_tb.sv
-NTF_CHECKERS := $(wildcard dv/checkers/cw_ntf_chk.sv)
+NTF_CHECKERS := $(wildcard dv/checkers/cw_ntf_chk.sv dv/checkers/cw_state_table_chk.sv)
 NTF_RTL_LISTS := rtl/common/common.f rtl/ntf/ntf.f
 NTF_RTL := $(shell cat $(NTF_RTL_LISTS) 2>/dev/null)
 

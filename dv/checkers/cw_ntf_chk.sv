@@ -1,8 +1,7 @@
 // Notification engine checker
 
 module cw_ntf_chk #(
-    parameter int SRCS = 4,
-    parameter int ST_W = 179
+    parameter int SRCS = 4
 ) (
     clk,
     rst_n,
@@ -39,12 +38,8 @@ module cw_ntf_chk #(
     scan_grant,
     ex_valid,
     ex_ctx,
-    ex_state,
     ex_write_index,
     ex_new_write_index,
-    wb_valid,
-    wb_ctx,
-    wb_state,
     entry_push,
     entry_room,
     msi_push,
@@ -105,12 +100,8 @@ module cw_ntf_chk #(
   input logic scan_grant;
   input logic ex_valid;
   input logic [CW_CTX_W-1:0] ex_ctx;
-  input logic [ST_W-1:0] ex_state;
   input logic [CW_RING_IDX_W-1:0] ex_write_index;
   input logic [CW_RING_IDX_W-1:0] ex_new_write_index;
-  input logic wb_valid;
-  input logic [CW_CTX_W-1:0] wb_ctx;
-  input logic [ST_W-1:0] wb_state;
   input logic entry_push;
   input logic entry_room;
   input logic msi_push;
@@ -264,24 +255,6 @@ module cw_ntf_chk #(
   ) && entry_ctx == $past(
       s_ntf_ctx[CW_NTF_SRC_CMP*8+:8]
   ));
-
-  // Forwarding: execute sees exactly the last state written for its context
-  logic [ST_W-1:0] shadow[CW_NUM_CTX];
-  logic [CW_NUM_CTX-1:0] shadow_known;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      shadow_known <= '0;
-    end else if (wb_valid) begin
-      shadow[wb_ctx] <= wb_state;
-      shadow_known[wb_ctx] <= 1'b1;
-    end
-  end
-
-  wire [ST_W-1:0] shadow_now = (wb_valid && wb_ctx == ex_ctx) ? wb_state :
-                               shadow_known[ex_ctx] ? shadow[ex_ctx] : '0;
-  a_forward :
-  assert property (ex_valid |-> ex_state == shadow_now);
 
   // MSIs wait for the B of every entry queued up to them
   int entries_queued;
@@ -600,14 +573,10 @@ bind cw_ntf cw_ntf_chk #(
     .s_wr_bvalid    (s_wr_bvalid),
     .s_wr_bid       (s_wr_bid),
     .scan_grant     (u_arb.scan_grant),
-    .ex_valid       (u_pipe.ex_valid_reg),
-    .ex_ctx         (u_pipe.ex_ctx_reg),
-    .ex_state       (u_pipe.cur_state),
+    .ex_valid       (u_pipe.ex_valid),
+    .ex_ctx         (u_pipe.ex_ctx),
     .ex_write_index (u_pipe.cur_write_index),
     .ex_new_write_index(u_pipe.new_write_index),
-    .wb_valid       (u_pipe.wb_valid_reg),
-    .wb_ctx         (u_pipe.wb_ctx_reg),
-    .wb_state       (u_pipe.wb_state_reg),
     .entry_push     (u_pipe.entry_push),
     .entry_room     (u_out.u_entry_q.s_ready),
     .msi_push       (u_pipe.msi_push),

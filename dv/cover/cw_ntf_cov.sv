@@ -3,7 +3,7 @@
 module cw_ntf_cov (
     clk,
     rst_n,
-    ex_valid_reg,
+    ex_valid,
     ex_ntf_reg,
     ex_irq_reg,
     full,
@@ -13,7 +13,7 @@ module cw_ntf_cov (
 
   input logic clk;
   input logic rst_n;
-  input logic ex_valid_reg;
+  input logic ex_valid;
   input logic ex_ntf_reg;
   input logic ex_irq_reg;
   input logic full;
@@ -24,7 +24,7 @@ module cw_ntf_cov (
   endclocking
 
   // Ring full
-  ring_full_drop: cover property (disable iff (!rst_n) ex_valid_reg && ex_ntf_reg && full);
+  ring_full_drop: cover property (disable iff (!rst_n) ex_valid && ex_ntf_reg && full);
 
   // Moderation, every MSI outside the count path comes from the holdoff check
   msi_by_count: cover property (disable iff (!rst_n)
@@ -37,7 +37,7 @@ endmodule
 bind cw_ntf_pipe cw_ntf_cov u_cov_ntf (
     .clk         (clk),
     .rst_n       (rst_n),
-    .ex_valid_reg(ex_valid_reg),
+    .ex_valid    (ex_valid),
     .ex_ntf_reg  (ex_ntf_reg),
     .ex_irq_reg  (ex_irq_reg),
     .full        (full),

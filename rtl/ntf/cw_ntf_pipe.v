@@ -124,11 +124,9 @@ module cw_ntf_pipe (
   end
 
   // Execute stage registers
-  reg ex_valid_reg;
   reg ex_ntf_reg;
   reg ex_rop_reg;
   reg ex_scan_reg;
-  reg [CW_CTX_W-1:0] ex_ctx_reg;
   reg ex_irq_reg;
   reg [CW_NE_PHASE_BIT-1:0] ex_entry_reg;
   reg ex_phase_reg;
@@ -138,57 +136,40 @@ module cw_ntf_pipe (
   reg [CW_ROP_INDEX_W-1:0] ex_index_reg;
   reg [CW_REG_DATA_W-1:0] ex_wdata_reg;
   reg [CW_REG_STRB_W-1:0] ex_wstrb_reg;
-  reg ex_known_reg;
-  reg ex_fwd_wb_reg;
-  reg ex_fwd_last_reg;
 
   // Write-back stage registers
-  reg wb_valid_reg;
-  reg [CW_CTX_W-1:0] wb_ctx_reg;
-  reg [ST_W-1:0] wb_state_reg;
   reg wb_rop_reg;
   reg [CW_REG_DATA_W-1:0] wb_rdata_reg;
   reg wb_drop_reg;
 
-  // Last written word
-  reg [ST_W-1:0] last_state_reg;
+  // Ring state table
+  wire [ST_W-1:0] cur_state;
+  wire [ST_W-1:0] new_state;
+  wire [ST_W-1:0] wb_state;
 
-  // Contexts written since reset
-  reg [CW_NUM_CTX-1:0] known_reg;
-
-  // Ring state RAM
-  wire [ST_W-1:0] ram_rd_data;
-
-  cw_ram_1r1w #(
+  cw_state_table #(
       .DEPTH(CW_NUM_CTX),
       .WIDTH(ST_W)
-  ) u_state (
-      .clk    (clk),
-      .wr_en  (wb_valid_reg),
-      .wr_addr(wb_ctx_reg),
-      .wr_data(wb_state_reg),
-      .rd_en  (op_valid),
-      .rd_addr(op_ctx),
-      .rd_data(ram_rd_data)
+  ) u_table (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rd_valid    (op_valid),
+      .rd_index    (op_ctx),
+      .ex_valid    (ex_valid),
+      .ex_index    (ex_ctx),
+      .ex_state    (cur_state),
+      .ex_new_state(new_state),
+      .wb_valid    (wb_valid),
+      .wb_index    (wb_ctx),
+      .wb_state    (wb_state)
   );
 
-  // Read stage, pick the forwarding source
-  // The operation in execute writes back next cycle, and the one in write-back writes the
-  // RAM in this cycle, too late for this read.
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ex_valid_reg <= 1'b0;
-    end else begin
-      ex_valid_reg <= op_valid;
-    end
-  end
-
+  // Read stage
   always @(posedge clk) begin
     if (op_valid) begin
       ex_ntf_reg      <= op_ntf;
       ex_rop_reg      <= op_rop;
       ex_scan_reg     <= op_scan;
-      ex_ctx_reg      <= op_ctx;
       ex_irq_reg      <= op_irq;
       ex_entry_reg    <= op_entry[CW_NE_PHASE_BIT-1:0];
       ex_phase_reg    <= op_entry[CW_NE_PHASE_BIT];
@@ -198,9 +179,6 @@ module cw_ntf_pipe (
       ex_index_reg    <= op_index;
       ex_wdata_reg    <= op_wdata;
       ex_wstrb_reg    <= op_wstrb;
-      ex_known_reg    <= known_reg[op_ctx];
-      ex_fwd_wb_reg   <= ex_valid_reg && (ex_ctx_reg == op_ctx);
-      ex_fwd_last_reg <= wb_valid_reg && (wb_ctx_reg == op_ctx);
     end
   end
 
@@ -211,15 +189,11 @@ module cw_ntf_pipe (
   reg [CW_NUM_CTX-1:0] msi_owed_reg;
   reg [CW_NUM_CTX-1:0] force_reg;
 
-  wire cur_write_err = write_err_reg[ex_ctx_reg];
-  wire cur_owed = msi_owed_reg[ex_ctx_reg];
-  wire cur_force = force_reg[ex_ctx_reg];
+  wire cur_write_err = write_err_reg[ex_ctx];
+  wire cur_owed = msi_owed_reg[ex_ctx];
+  wire cur_force = force_reg[ex_ctx];
 
-  // Execute stage: current state
-  wire [ST_W-1:0] ram_state = ex_known_reg ? ram_rd_data : {ST_W{1'b0}};
-  wire [ST_W-1:0] cur_state = ex_fwd_wb_reg ? wb_state_reg :
-                              ex_fwd_last_reg ? last_state_reg : ram_state;
-
+  // Split the current state
   wire [BASE_W-1:0] cur_base = cur_state[ST_BASE_LSB+:BASE_W];
   wire [SIZE_W-1:0] cur_size = cur_state[ST_SIZE_LSB+:SIZE_W];
   wire [CW_RING_IDX_W-1:0] cur_write_index = cur_state[ST_WRITE_INDEX_LSB+:CW_RING_IDX_W];
@@ -392,7 +366,7 @@ module cw_ntf_pipe (
     end
   end
 
-  wire [ST_W-1:0] new_state = {
+  assign new_state = {
     new_msi,
     new_moderation,
     new_armed,
@@ -405,16 +379,13 @@ module cw_ntf_pipe (
     new_base
   };
 
-  assign ex_valid   = ex_valid_reg;
-  assign ex_ctx     = ex_ctx_reg;
-
-  assign entry_push = ex_valid_reg && do_entry;
-  assign entry_ctx  = ex_ctx_reg;
+  assign entry_push = ex_valid && do_entry;
+  assign entry_ctx  = ex_ctx;
   assign entry_addr = ex_rec_reg ? ex_rec_addr_reg : slot_addr;
   assign entry_data = {ex_rec_reg ? ex_phase_reg : phase, ex_entry_reg};
   assign entry_rec  = ex_rec_reg;
-  assign msi_push   = ex_valid_reg && do_msi;
-  assign msi_ctx    = ex_ctx_reg;
+  assign msi_push   = ex_valid && do_msi;
+  assign msi_ctx    = ex_ctx;
   assign msi_data   = cur_msi;
 
   // The 16-byte offset of a record address is zero.
@@ -425,43 +396,25 @@ module cw_ntf_pipe (
   // Write-back stage
   always @(posedge clk) begin
     if (!rst_n) begin
-      wb_valid_reg <= 1'b0;
-      wb_rop_reg   <= 1'b0;
-      wb_drop_reg  <= 1'b0;
+      wb_rop_reg  <= 1'b0;
+      wb_drop_reg <= 1'b0;
     end else begin
-      wb_valid_reg <= ex_valid_reg;
-      wb_rop_reg   <= ex_valid_reg && ex_rop_reg;
-      wb_drop_reg  <= ex_valid_reg && do_drop;
+      wb_rop_reg  <= ex_valid && ex_rop_reg;
+      wb_drop_reg <= ex_valid && do_drop;
     end
   end
 
   always @(posedge clk) begin
-    if (ex_valid_reg) begin
-      wb_ctx_reg   <= ex_ctx_reg;
-      wb_state_reg <= new_state;
+    if (ex_valid) begin
       wb_rdata_reg <= (ex_rop_reg && !ex_write_reg) ? reg_view : {CW_REG_DATA_W{1'b0}};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (wb_valid_reg) begin
-      last_state_reg <= wb_state_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      known_reg <= {CW_NUM_CTX{1'b0}};
-    end else if (wb_valid_reg) begin
-      known_reg[wb_ctx_reg] <= 1'b1;
     end
   end
 
   // Update the write-error flags
   // A failure reported in the cycle of a clear or of an MSI decision wins, so a report is
   // never lost to an operation that read the flags before it.
-  wire msi_now = ex_valid_reg && do_msi;
-  wire err_clear_now = ex_valid_reg && ex_rop_reg && ex_write_reg && clear_write_err;
+  wire msi_now = ex_valid && do_msi;
+  wire err_clear_now = ex_valid && ex_rop_reg && ex_write_reg && clear_write_err;
   integer ctx_index;
 
   always @(posedge clk) begin
@@ -473,19 +426,19 @@ module cw_ntf_pipe (
       for (ctx_index = 0; ctx_index < CW_NUM_CTX; ctx_index = ctx_index + 1) begin
         if (fail_valid && (fail_ctx == ctx_index[CW_CTX_W-1:0])) begin
           write_err_reg[ctx_index] <= 1'b1;
-        end else if (err_clear_now && (ex_ctx_reg == ctx_index[CW_CTX_W-1:0])) begin
+        end else if (err_clear_now && (ex_ctx == ctx_index[CW_CTX_W-1:0])) begin
           write_err_reg[ctx_index] <= 1'b0;
         end
 
         if (fail_valid && fail_msi && (fail_ctx == ctx_index[CW_CTX_W-1:0])) begin
           msi_owed_reg[ctx_index] <= 1'b1;
-        end else if (msi_now && (ex_ctx_reg == ctx_index[CW_CTX_W-1:0])) begin
+        end else if (msi_now && (ex_ctx == ctx_index[CW_CTX_W-1:0])) begin
           msi_owed_reg[ctx_index] <= 1'b0;
         end
 
         if (fail_valid && fail_force && (fail_ctx == ctx_index[CW_CTX_W-1:0])) begin
           force_reg[ctx_index] <= 1'b1;
-        end else if (msi_now && (ex_ctx_reg == ctx_index[CW_CTX_W-1:0])) begin
+        end else if (msi_now && (ex_ctx == ctx_index[CW_CTX_W-1:0])) begin
           force_reg[ctx_index] <= 1'b0;
         end
       end
@@ -493,10 +446,7 @@ module cw_ntf_pipe (
   end
 
   assign force_msi   = force_reg;
-
-  assign wb_valid    = wb_valid_reg;
-  assign wb_ctx      = wb_ctx_reg;
-  assign wb_armed    = wb_state_reg[ST_ARMED_BIT];
+  assign wb_armed    = wb_state[ST_ARMED_BIT];
 
   assign overflow    = wb_drop_reg && rst_n;
   assign m_rop_valid = wb_rop_reg && rst_n;
