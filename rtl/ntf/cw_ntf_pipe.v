@@ -40,6 +40,7 @@ module cw_ntf_pipe (
 );
 
   `include "cw_rma_defs.vh"
+  `include "cw_byte_merge.vh"
 
   localparam integer BASE_W = CW_ADDR_W - CW_RING_BASE_LSB;
   localparam integer SIZE_W = $clog2(CW_RING_MAX_LOG + 1);
@@ -248,16 +249,8 @@ module cw_ntf_pipe (
   end
 
   // Merge the written bytes
-  reg [CW_REG_DATA_W-1:0] byte_mask;
-  integer byte_index;
-
-  always @* begin
-    for (byte_index = 0; byte_index < CW_REG_STRB_W; byte_index = byte_index + 1) begin
-      byte_mask[byte_index*8+:8] = {8{ex_wstrb_reg[byte_index]}};
-    end
-  end
-
-  wire [CW_REG_DATA_W-1:0] merged = (reg_view & ~byte_mask) | (ex_wdata_reg & byte_mask);
+  wire [CW_REG_DATA_W-1:0] merged =
+      byte_merge(reg_view, ex_wdata_reg, ex_wstrb_reg, {CW_REG_DATA_W{1'b1}});
   wire size_high = (merged[CW_RING_LOG_W-1:SIZE_W] != {(CW_RING_LOG_W - SIZE_W) {1'b0}});
   wire [SIZE_W-1:0] size_written = size_high ? CW_RING_MAX_LOG[SIZE_W-1:0] : merged[SIZE_W-1:0];
 

@@ -28,6 +28,7 @@ module cw_rcv (
 );
 
   `include "cw_rma_defs.vh"
+  `include "cw_byte_merge.vh"
 
   localparam integer BASE_W = CW_ADDR_W - CW_RECV_BASE_LSB;
   localparam integer BASE_LO_W = CW_REG_DATA_W - CW_RECV_BASE_LSB;
@@ -239,16 +240,8 @@ module cw_rcv (
   end
 
   // Merge the written bytes
-  reg [CW_REG_DATA_W-1:0] byte_mask;
-  integer byte_index;
-
-  always @* begin
-    for (byte_index = 0; byte_index < CW_REG_STRB_W; byte_index = byte_index + 1) begin
-      byte_mask[byte_index*8+:8] = {8{ex_wstrb_reg[byte_index]}};
-    end
-  end
-
-  wire [CW_REG_DATA_W-1:0] merged = (reg_view & ~byte_mask) | (ex_wdata_reg & byte_mask);
+  wire [CW_REG_DATA_W-1:0] merged =
+      byte_merge(reg_view, ex_wdata_reg, ex_wstrb_reg, {CW_REG_DATA_W{1'b1}});
 
   // Clamp the size at the largest ring
   wire size_high =

@@ -112,6 +112,7 @@ module cw_reg (
 );
 
   `include "cw_rma_defs.vh"
+  `include "cw_byte_merge.vh"
 
   input wire clk;
   input wire rst_n;
@@ -548,19 +549,6 @@ module cw_reg (
     end
   endfunction
 
-  // Merge written byte lanes
-  function [CW_REG_DATA_W-1:0] merge;
-    input [CW_REG_DATA_W-1:0] old;
-    input [CW_REG_DATA_W-1:0] data;
-    input [CW_REG_STRB_W-1:0] strb;
-    input [CW_REG_DATA_W-1:0] mask;
-    reg [CW_REG_DATA_W-1:0] lanes;
-    begin
-      lanes = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}} & mask;
-      merge = (old & ~lanes) | (data & lanes);
-    end
-  endfunction
-
   // AXI4-Lite slave
   cw_reg_axil u_axil (
       .clk          (clk),
@@ -706,18 +694,20 @@ module cw_reg (
       inv_page_hi_reg <= {CW_REG_DATA_W{1'b0}};
     end else if (wr_valid) begin
       case (wr_sel)
-        SEL_CTRL: ctrl_reg <= merge(ctrl_reg, wr_data, wr_strb, CTRL_MASK);
-        SEL_NODE_ID: node_id_reg <= merge(node_id_reg, wr_data, wr_strb, NODE_ID_MASK);
-        SEL_TIMEOUT: timeout_reg <= merge(timeout_reg, wr_data, wr_strb, TIMEOUT_MASK);
-        SEL_TT_BASE_LO: tt_base_lo_reg <= merge(tt_base_lo_reg, wr_data, wr_strb, TT_BASE_LO_MASK);
-        SEL_TT_BASE_HI: tt_base_hi_reg <= merge(tt_base_hi_reg, wr_data, wr_strb, HI_MASK);
-        SEL_TT_SIZE: tt_size_reg <= merge(tt_size_reg, wr_data, wr_strb, WORD_MASK);
+        SEL_CTRL: ctrl_reg <= byte_merge(ctrl_reg, wr_data, wr_strb, CTRL_MASK);
+        SEL_NODE_ID: node_id_reg <= byte_merge(node_id_reg, wr_data, wr_strb, NODE_ID_MASK);
+        SEL_TIMEOUT: timeout_reg <= byte_merge(timeout_reg, wr_data, wr_strb, TIMEOUT_MASK);
+        SEL_TT_BASE_LO:
+        tt_base_lo_reg <= byte_merge(tt_base_lo_reg, wr_data, wr_strb, TT_BASE_LO_MASK);
+        SEL_TT_BASE_HI: tt_base_hi_reg <= byte_merge(tt_base_hi_reg, wr_data, wr_strb, HI_MASK);
+        SEL_TT_SIZE: tt_size_reg <= byte_merge(tt_size_reg, wr_data, wr_strb, WORD_MASK);
         SEL_MSI_ADDR_LO:
-        msi_addr_lo_reg <= merge(msi_addr_lo_reg, wr_data, wr_strb, MSI_ADDR_LO_MASK);
-        SEL_MSI_ADDR_HI: msi_addr_hi_reg <= merge(msi_addr_hi_reg, wr_data, wr_strb, HI_MASK);
-        SEL_INV_PAGE_LO: inv_page_lo_reg <= merge(inv_page_lo_reg, wr_data, wr_strb, WORD_MASK);
+        msi_addr_lo_reg <= byte_merge(msi_addr_lo_reg, wr_data, wr_strb, MSI_ADDR_LO_MASK);
+        SEL_MSI_ADDR_HI: msi_addr_hi_reg <= byte_merge(msi_addr_hi_reg, wr_data, wr_strb, HI_MASK);
+        SEL_INV_PAGE_LO:
+        inv_page_lo_reg <= byte_merge(inv_page_lo_reg, wr_data, wr_strb, WORD_MASK);
         SEL_INV_PAGE_HI:
-        inv_page_hi_reg <= merge(inv_page_hi_reg, wr_data, wr_strb, INV_PAGE_HI_MASK);
+        inv_page_hi_reg <= byte_merge(inv_page_hi_reg, wr_data, wr_strb, INV_PAGE_HI_MASK);
         default: ;
       endcase
     end
