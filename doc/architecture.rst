@@ -106,9 +106,9 @@ Units
        each record's B.
    * - Receive unit
      - ``cw_rcv``
-     - Receive ring state of the 256 contexts in one RAM behind a read, check and write-back
-       pipeline with forwarding: slot allocation, refusal of sends to a disabled or full ring,
-       the count of slots owed a record, the receive-ring registers.
+     - Receive ring state of the 256 contexts in a ``cw_state_table`` behind a read, check and
+       write-back pipeline: slot allocation, refusal of sends to a disabled or full ring, the count
+       of slots owed a record, the receive-ring registers.
 
 Each unit is one folder of ``rtl/`` with a ``.f`` file list, and its top module instantiates the
 other modules of the folder:
@@ -151,9 +151,12 @@ completer lanes' AWVALID and AWREADY by the hazard gate (see `Hazard table and w
 the ASAP7 macros), ``cw_fifo`` (flop FIFO), ``cw_ram_fifo`` (RAM FIFO), ``cw_skid`` (skid buffer),
 ``cw_rr_arb`` (round-robin arbiter), ``cw_epoch_count`` (open inbound operations per epoch, in the
 completer and the responder), ``cw_flit_out`` (flit packing and the port flit queue, in the
-requester and the responder) and ``cw_slot_flags`` (slot allocation and landed flags, in the
-requester and the responder). No ``cw_ram_1rw`` is instantiated. ``cw_fifo`` and ``cw_ram_fifo``
-take their pointer step from ``rtl/include/cw_fifo_ptr.vh``. Shared widths, opcodes and
+requester and the responder), ``cw_slot_flags`` (slot allocation and landed flags, in the
+requester and the responder) and ``cw_state_table`` (per-context state RAM with forwarding, in the
+receive unit and the notification engine). No ``cw_ram_1rw`` is instantiated. ``cw_fifo`` and
+``cw_ram_fifo`` take their pointer step from ``rtl/include/cw_fifo_ptr.vh``, and the register file,
+the receive unit and the notification engine merge the written bytes of a register write with the
+function of ``rtl/include/cw_byte_merge.vh``. Shared widths, opcodes and
 layouts are in ``rtl/include/cw_rma_defs.vh``. Every module and bound checker includes that file in
 its body and declares its ports after the include (non-ANSI port lists), so that port widths and
 field positions use its names.
@@ -270,6 +273,15 @@ age (256 x 16, exactly 4,096 bits) is cleared at allocation and when the request
 advanced by the scanner, so it needs three write ports and a clear in reset. The source context of
 each tag (256 x 8) is compared with the teardown context for all tags at once. Neither table is over
 the 4,096-bit macro threshold.
+
+The receive ring table and the notification ring table are ``cw_state_table`` instances. The table
+reads the word of an operation's context in the cycle the operation is granted and gives it to the
+execute stage one cycle later. Every operation writes its new word back one cycle after execute,
+reads included. The operations in the execute and write-back stages at the time of a read have not
+yet written the RAM, so an operation on the same context takes the word of the write-back stage or
+the last word written instead. Both context compares are made in the read stage and registered, to
+keep them off the execute stage's path. The RAM is never cleared. A vector of 256 flops, cleared in
+reset, marks the contexts written since, and an unwritten context reads as zero.
 
 Send path
 ---------

@@ -148,6 +148,16 @@ beat lands only up to the last beat of its burst. In the reorder buffer, which k
 a beat must also land only in a slot in use. The landing buffer keeps busy flags and drops a beat
 for a slot handed out in the same cycle, so it is not held to that rule.
 
+The state table checker (``dv/checkers/cw_state_table_chk.sv``) is bound to every
+``cw_state_table``, the receive ring table and the notification ring table. It asserts that every
+read reaches the execute stage one cycle later and the write-back stage one cycle after that with
+its context and new word, that both stages are empty after reset and that the registered forwarding
+selects name exactly the write-back stage and the last word written when their contexts match. A
+shadow of the written words, cleared in reset, gives the word that the execute stage must see, the
+word of the write-back stage for the same context, else the last word written, else zero. Cover
+points count the execute words taken from each source. The notification engine testbench compiles
+this checker with ``cw_ntf_chk``.
+
 Tests
 -----
 

@@ -244,7 +244,7 @@ limit of the documents or of coverage, or a weakness of the design.
 | Notification write error test | The pins do not show where the engine decides the MSI of a failed entry. The reference model therefore keeps every placement that the specification and the pins allow, taking an entry's count as at most 32 cycles before its AWVALID, but it does not place that MSI on a context with a holdoff set, and no test fails an entry there. The model also owes the repeated MSI of a failed MSI from that MSI's write rather than from its error report, which accepts an entry between the two as the one that sends it. `ntf_msi_retry_burst` checks that order from the pins instead. |
 | MSI owed across a teardown | An MSI owed after a failed MSI write is kept through a teardown of the context, so the first entry after the context is enabled again sends it. `ntf_msi_owed_teardown` checks this with no entry in flight and with the teardown's `ABORTED` entry paying the MSI. `ntf_teardown_failed_entry` tears down a context that owes the MSI of a failed entry, with `TD_CMD` placed before the failed entry's B, before the MSI's AWVALID, while the MSI write is open and after its B. Every teardown ended, exactly one MSI was sent before the re-enable and none after it. In every run the teardown stayed busy until 3 cycles or less before the MSI's B, so the order that the specification also allows, an MSI decided before the end and written after it, was never reached. The test issues every entry of a burst before the teardown starts, so no request arrives during it, and it never fails the owed MSI itself, which would turn the debt into that of a failed MSI. |
 | Notification engine size | The engine keeps the context, command and address of every open entry and MSI write in two 512-entry RAMs to report write errors, which adds 8 macros (`make synth`, syn/README.md). |
-| Notification timing of the AXI master output | An entry that finds the write client idle is presented to the AXI master straight from the engine's second stage, so the full check, the master's write arbitration and its output register fall in one cycle. Its slack is in the synthesis figures above. Synthesized alone, `cw_ntf` has +177.3 ps on the port path from `rst_n` to `td_idle` (`make synth CW_UNIT=ntf`), because the unit run gives both ends the 781 ps port delays. |
+| Notification timing of the AXI master output | An entry that finds the write client idle is presented to the AXI master straight from the engine's second stage, so the full check, the master's write arbitration and its output register fall in one cycle. Its slack is in the synthesis figures above. Synthesized alone, `cw_ntf` has +137.9 ps on the port path from `s_ntf_valid[1]` to `td_idle` (`make synth CW_UNIT=ntf`), because the unit run gives both ends the 781 ps port delays. |
 | Scoreboard gaps | The invalidation scoreboard places the completion between the AR of the last `INV_STATUS` read that shows the done bit clear and the RVALID of the first read that shows it set. With the register driver's one read every 4 cycles, that leaves 5 cycles in which an access at an old frame can end and be either legal or late, because the pins cannot tell which. The translation tests count such accesses in their log. The B-before-entry check counts a write with a gap in its strobes over the gap as well. |
 | First-error capture check | The pins do not show the cycle of a capture. The reference model therefore places each error between its doorbell (for a NACK, the NACK leaving the destination, and for a failed notification write, its W beat) and its error entry's AWVALID (for a failed notification write, its B), and allows the capture up to 16 cycles after that, a margin the specification does not give. When errors come closer together than that, `check_counters` accepts any of them as the first, and it accepts any error that follows one whose entry a full ring dropped. `first_error_exact` raises every code the origin can raise from the pins except `UNSUPPORTED`, which only a packet that a correct origin never sends can cause and whose NACK would need a live tag to be captured, and `READ` found by the origin's response lane, which needs a cut or malformed response. |
 | Tag timeout rounding | The specification gives the timeout in units of 256 cycles from the request's tail but not how late within a unit it may expire. `timeout_units` (`make test`) allows one unit early and two late, and measured expiries up to 261 cycles past `TIMEOUT` x 256 (1,029 cycles at `TIMEOUT` 3), so a programmed timeout of T units can last T + 1. |
@@ -259,11 +259,11 @@ limit of the documents or of coverage, or a weakness of the design.
 | Counter saturation | A counter saturates at 0xffffffff only after 2^32 events, which no test reaches, so the line is excluded from coverage with that reason (dv/cover/exclusions.txt). |
 | Ring placement | The reference model finds an entry's ring from the ring registers, and `ring_high_top` and `ring_high_bits` place rings at the top of the 48-bit space and above bit 43. The specification does not say what happens to a ring that runs past 2^48 or to rings that overlap, and no test places either. The top slot of a 32,768-entry ring is not reached, because it takes 32,767 entries, and no test moves a ring or the MSI address while entries are in flight. |
 | Hit under miss with eight walks busy | A miss that finds all eight walks busy may hold the lookups of the other clients until the first walk returns, which the tests allow. A get that hits also waits, even with a walk free, behind every put ahead of it in node 0's request VC whose destination misses. The responder takes its requests from the request-VC ingress buffer in arrival order (doc/architecture.rst, Responder), and a put's chunks leave that buffer only once its destination translation has returned. `walks_seven_busy` fails on this (seeds 1 and 2), and so does `walks_full_stall`, where a get that hits behind the ninth miss reads its payload 448 to 653 cycles after the first return against the second return about 100 cycles after it (`make test`). For the same reason the ninth miss of `walks_full_stall` at the responder reaches the translation unit only after the walks of the puts in front of it, so that round does not test a held responder miss. `release_tlb_walks` shows a hit served with three walks open. The specification states hit under miss for the translation unit and sets no order on the request VC, and a responder fed from the header parse at the buffer's write side would remove the wait. |
-| RTL reading | A reading of the RTL for style found hand-built queues, logic written twice, short names and literal widths. The queues and the shared outputs and slot flags were moved onto the common `cw_ram_fifo`, `cw_flit_out` and `cw_slot_flags`. Two structures stay hand-built, each with its reason in a comment. `cw_tlb_rbuf` returns in order but is filled out of order, and the fast completion of `cw_gtrk_ntf` keeps its own register because the common skid buffer would add a cycle to the 4-cycle final-B-to-entry path. `cw_gtrk_ntf` also still keeps a context array in step with a FIFO. |
+| RTL reading | A reading of the RTL for style found hand-built queues, logic written twice, short names and literal widths. The queues and the shared outputs and slot flags were moved onto the common `cw_ram_fifo`, `cw_flit_out` and `cw_slot_flags`, the ring tables of the receive unit and the notification engine onto `cw_state_table`, and the byte merge of a register write in `cw_reg`, `cw_rcv` and `cw_ntf_pipe` onto one function in `rtl/include/cw_byte_merge.vh`. Two structures stay hand-built, each with its reason in a comment. `cw_tlb_rbuf` returns in order but is filled out of order, and the fast completion of `cw_gtrk_ntf` keeps its own register because the common skid buffer would add a cycle to the 4-cycle final-B-to-entry path. `cw_gtrk_ntf` also still keeps a context array in step with a FIFO. |
 | Bounded proofs | In `make formal` the get tracker proof (4 tags) is bounded at 16 cycles and the hazard table proof (4 entries) at 10 cycles, because pdr did not close them within 5 minutes or closed them only on some builds. The completer retire proof runs at 2 slots. The network and translation proofs are on sub-units (`cw_net_vc_arb`, `cw_net_credit_ret`, `cw_tlb_inv`), not the whole unit. |
 | Mutants | The table holds 30 rows, 16 in control logic, after the rows whose lines are gone were replaced by later draws (dv/mutants/README.md). In the timed `make ci` run, 22 rows are killed (row 43 by its added test `get_sizes`), 6 are proved equivalent (rows 11, 13, 16, 21, 36 and 37) and rows 9 and 42 are waived. Row 9 sets the egress tail bit in reset, while `m_net_valid` is low and no receiver reads it. Row 42 changes the reset value of the response lane's open-packet flag, which is read only for a beat before the first head after reset, and the network port keeps no such beat. The equivalence proofs cut every register into a port pair, except that the registers kept sequential in rows 11 and 21 start from zero on both sides, so those proofs cover runs from that state only. Every boxed submodule is derived at the parameters of its instance before it is boxed, and a box port of another width than its instance fails the row. `make mutants-control`, outside `make ci`, shows that the proof scripts refute three faults of killed rows. |
 | Mutant equivalence prover | The specification names eqy or mcy for the proof of an equivalent mutant. The installed eqy drops the backslash from the name of a derived black box when it reads its id files back and stops with `No matched IDs for module`, so `MUTANTS_PROVER=eqy` fails the six equivalent rows. `make mutants` proves them instead with a Yosys miter and ABC's `dprove` (`scripts/mutant_equiv.sh`, dv/mutants/README.md). |
-| Layout of the send changes | The send and receive engine changed `cw_db`, `cw_cmdq`, `cw_req`, `cw_gtrk`, `cw_cmp`, `cw_ntf`, `cw_reg` and `cw_net` and added `cw_rcv`. None of them has been synthesized as a whole design or laid out on this RTL, so the layout table, the full-design synthesis and the gate-level checks above are of release 1.0. `cw_rcv` alone was synthesized (`make synth CW_UNIT=rcv`): 4,971 cells and +771.6 ps worst setup slack before placement. The completer passes a registered slot answer straight into its write engine's start, a path that no synthesis has timed. |
+| Layout of the send changes | The send and receive engine changed `cw_db`, `cw_cmdq`, `cw_req`, `cw_gtrk`, `cw_cmp`, `cw_ntf`, `cw_reg` and `cw_net` and added `cw_rcv`. None of them has been synthesized as a whole design or laid out on this RTL, so the layout table, the full-design synthesis and the gate-level checks above are of release 1.0. `cw_rcv`, `cw_ntf` and `cw_cmp` were synthesized alone on this RTL (syn/README.md), `cw_rcv` with 4,971 cells and +826.7 ps worst setup slack before placement (`make synth CW_UNIT=rcv`). The completer passes the registered slot answer of `cw_rcv` straight into its write engine's start. In `make synth CW_UNIT=cmp` the worst path from the answer inputs, from `s_ans_valid` through the start condition to the operation queue's count in `u_parse`, has +1,042.8 ps of slack with the answer arriving at the 931 ps of the input port budget, and the worst from those inputs to an output (`s_req_ready`) has +733.7 ps. The path across the two units has not been timed in a full-design run. |
 | Send failures of the reference model's counters | `send_s1_marker`, `send_teardown_send` and `send_timeout_nack` fail in the end-of-test counter checks only (`CNT_ACK_RX`, `CNT_LATE_DROP`, `CNT_STALE_DROP`) after a teardown or a timeout ended sends whose replies still arrived. The model does not count as dropped a reply that left the destination before the test declared its command's timeout or teardown, and keeps the ACK of a command that the teardown ended in `CNT_ACK_RX`. In `send_s1_marker` one ACK also arrives between the teardown's last `ABORTED` entry and the `TD_STATUS` poll that shows its end, and the pins do not show which side of the end it fell on. The engine's counts follow the drop rules of the specification. A correction of the model passed the two other tests but was not taken, because in a full run it made `scoreboard_held_w` fail (dv/tests/known_issues.txt). |
 | `send_random_mixed` | Seed 2 passes, and seeds 1, 3 and 4 stop on the reference model. Seed 1 matches an open write of a younger immediate put from the other node against an older put's range and reports a completer entry ahead of that put's B. Seeds 3 and 4 decide `RECV_FULL` when the send's header arrives, although a `RECV_READ` write made before the slot request let the engine give the slot, which the ordering rules allow. A correction of the model made all four seeds pass but failed `send_timeout_nack` in a full run, so it is not in. With the model stopping early, the rest of these runs is not checked. |
 | Send margins | `send_rate` measures exactly the 0.25 sends per cycle of the limit and `send_record_latency` exactly its 4 cycles, so any added cycle on either path fails them. |

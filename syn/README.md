@@ -9,7 +9,7 @@ serve the whole design and each unit. The flow is found through `FLOW_HOME`.
 `make synth` synthesizes the full design (`cw_rma`) into `build/syn/` and prints the cell count and
 the worst setup slack before placement. Set `CW_UNIT` to synthesize one unit instead, for example
 `make synth CW_UNIT=req` for `cw_req`. Every unit can be synthesized this way (`db`, `cmdq`, `reg`,
-`req`, `net`, `cmp`, `axm`, `gtrk`, `rsp`, `tlb` and `ntf`). Arrays over 4,096 bits are built from
+`req`, `net`, `cmp`, `axm`, `gtrk`, `rsp`, `tlb`, `ntf` and `rcv`). Arrays over 4,096 bits are built from
 the platform's register-file macros (`fakeregfile_128x64`, `fakeregfile_64x64` and
 `fakeregfile_32x46`).
 
@@ -52,16 +52,27 @@ configuration and constraints as the full design. Slack is at the slow corner be
 | `cw_reg` | 23,493 | none | +868.2 | `nack_rx_valid` input to `u_err.count_reg[3][0]` | 916.2 |
 | `cw_req` | 60,412 | 8 `fakeregfile_128x64` | +885.9 | `s_cmd_data[99]` input to `u_seq.u_cmd_fifo.data_reg[14][63]` | 1,122.1 |
 | `cw_net` | 32,900 | 4 `fakeregfile_128x64`, 6 `fakeregfile_32x46` | +777.5 | `rst_n` input to `m_net_credit_valid` output | 603.9 |
-| `cw_cmp` | 66,935 | 7 `fakeregfile_64x64` | +657.2 | `rst_n` input to `m_qrel_valid` output | 957.7 |
+| `cw_cmp` | 72,874 | 8 `fakeregfile_64x64` | +639.7 | `s_rres_fault` input to `s_rres_ready` output | 934.2 |
 | `cw_axm` | 8,929 | none | +688.7 | `s_wr_awvalid[0]` input to `s_wr_wready[1]` output | 582.2 |
 | `cw_gtrk` | 127,228 | 6 `fakeregfile_128x64` | +430.3 | `td_ctx[6]` input to `td_tags_clear` output | 1,233.8 |
 | `cw_rsp` | 77,716 | 4 `fakeregfile_64x64` | +514.3 | `cw_awaddr[86]` input to `cw_awblock[1]` output | 1,099.7 |
 | `cw_tlb` | 37,275 | 10 `fakeregfile_128x64` | +679.6 | `s_inv_valid` input to `s_lk_ready[1]` output | 1,292.7 |
-| `cw_ntf` | 22,672 | 14 `fakeregfile_128x64` | +177.3 | `rst_n` input to `td_idle` output | 1,383.3 |
+| `cw_ntf` | 22,888 | 14 `fakeregfile_128x64` | +137.9 | `s_ntf_valid[1]` input to `td_idle` output | 1,395.0 |
+| `cw_rcv` | 4,971 | 4 `fakeregfile_128x64` | +826.7 | `rst_n` input to `recv_full` output | 1,027.9 |
+
+The `cw_cmp`, `cw_ntf` and `cw_rcv` rows were measured on the RTL of commit 0d2ad4b, which has the
+send and receive engine and the common state table (`make synth CW_UNIT=cmp`, `make synth
+CW_UNIT=ntf` and `make synth CW_UNIT=rcv`). The other rows are of the RTL before send and receive.
+On commit ee4a48a, before the state table was shared, the same `cw_ntf` run gave 22,823 cells and
++228.2 ps on the same path, with the same 3,452 flops and 14 macros. The two netlists differ in how
+ABC mapped the fan-out of the granted context, which costs 90 ps on this port path before placement.
+The internal period went from 1,444.6 ps to 1,395.0 ps. `cw_rcv` has the 4,971 cells of its earlier
+run.
 
 The worst path of every unit starts at a port. Note that a path from an input straight to an output
 of one unit is given both port delays of 781 ps, which leaves 1,042 ps for the unit's own logic. The
-`cw_ntf` figure is such a path, with about 860 ps of logic between `rst_n` and `td_idle`.
+`cw_ntf` figure is such a path, with about 904 ps of logic from `s_ntf_valid[1]` through the
+arbiter's grant to `td_idle`.
 Its slack is under 10 % of the period only under these unit-level port budgets. In the full design
 the path runs between registers of other units, and the full run above has no internal path with
 less than 665.6 ps of slack.
@@ -70,12 +81,12 @@ The get tracker is the largest unit because its per-tag state outside its two RA
 That is the flags, generations, reservations, byte counts, error codes, a copy of the source context
 and the timeout age, about 15,900 bits for the 256 tags.
 
-The `cw_ntf` row was measured again after the engine gained its records of open writes for
-notification write errors (8 more macros). The sums below were measured before that change, with
-14,703 cells and 6 macros in `cw_ntf`, against an earlier full run of 456,728 cells and 63 macros.
-Every `cw_ntf` figure of this table predates the room check that counts the operation in the
-execute stage against the open-write limit. That check adds two 10-bit increments ahead of the
-compares that feed the notification arbiter. The full run above and the `cw_ntf` layout include it.
+The sums below are of the earlier rows, with 14,703 cells and 6 macros in `cw_ntf`, from before the
+engine gained its records of open writes for notification write errors (8 more macros), and
+66,935 cells and 7 macros in `cw_cmp`. They are compared with an earlier full run of 456,728 cells
+and 63 macros, and `cw_rcv` is not in them. The `cw_ntf` row now includes the room check that
+counts the operation in the execute stage against the open-write limit, which adds two 10-bit
+increments ahead of the compares that feed the notification arbiter.
 
 The units add up to 458,775 cells and 63 macros, 2,047 cells more than that earlier full run. The units
 hold 71,087 flops and the full design 70,354, so the full run removes 733 flops that it finds
@@ -105,12 +116,15 @@ Every array over 4,096 bits is a `cw_ram_1r1w` instance. No `cw_ram_1rw` is inst
 | Atomic old values | `u_gtrk.u_value` | 256 x 64 | 2 `fakeregfile_128x64` |
 | Responder landing buffer | `u_rsp.u_get.u_land_ram` | 128 x 256 | 4 `fakeregfile_128x64` |
 | TLB | `u_tlb.u_array.u_ram` | 256 x 296 | 10 `fakeregfile_128x64` |
-| Ring table | `u_ntf.u_pipe.u_state` | 256 x 179 | 6 `fakeregfile_128x64` |
+| Ring table | `u_ntf.u_pipe.u_table.u_state` | 256 x 179 | 6 `fakeregfile_128x64` |
 | Open entry writes | `u_ntf.u_out.u_entry_info` | 512 x 56 | 4 `fakeregfile_128x64` |
 | Open MSI writes | `u_ntf.u_out.u_msi_info` | 512 x 54 | 4 `fakeregfile_128x64` |
 
 In the netlist of the full run above each of these instances has exactly the macros in the table,
-71 in all (counted by instance path in `1_2_yosys.v`). The earlier full run left no register array
+71 in all (counted by instance path in `1_2_yosys.v`). The ring table's instance was then
+`u_ntf.u_pipe.u_state`, before the common state table. The receive ring table
+(`u_rcv.u_table.u_state`, 256 x 95) came after that run and takes 4 `fakeregfile_128x64` in `make
+synth CW_UNIT=rcv`. The earlier full run left no register array
 over 4,096 bits in flops, and its largest array in flops was the get tracker's timeout age (`u_gtrk.u_scan.age_reg`, 256 x 16), at exactly
 4,096 bits. That was not checked again in the netlist of release 1.0, whose flops carry no names.
 

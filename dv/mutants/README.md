@@ -162,6 +162,17 @@ The shared output, slot flag and RAM FIFO modules moved the lines of rows 4, 5 a
 
 The draw of rows 40 to 43 set `MUTANTS_CONTROL=0` and `MUTANTS_SEED=31`, because the 26 rows left held 16 control rows.
 
+The common state table took the ring RAM, the vector of written contexts, the execute and
+write-back valid flags and the forwarding out of `cw_ntf_pipe.v` and left the lines of rows 35, 36
+and 37 in the file, so they moved to lines 391, 242 and 243 with their text unchanged. The reset of
+row 35 now clears the register answer and drop flags of the write-back stage, because the stage's
+valid flag is reset inside `cw_state_table`. The proofs of rows 36 and 37 read
+`rtl/common/cw_state_table.v` and box the table (`u_table`) in place of its RAM. After the move,
+`make mutants MUTANTS_IDS="35 36 37" MUTANTS_JOBS=2` killed row 35 with `ntf-test` and proved rows
+36 and 37 equivalent, with every box port at the width of its instance, and `make mutants-control
+MUTANTS_CONTROLS="35:dv/mutants/eqy/36.eqy"` refuted the fault of row 35 with the script of row 36.
+No row lies in `cw_rcv.v` or `cw_reg.v`.
+
 ## Box widths
 
 The proof scripts used to read their submodules with `read_verilog -lib`, at the widths of the
