@@ -156,7 +156,8 @@ selects name exactly the write-back stage and the last word written when their c
 shadow of the written words, cleared in reset, gives the word that the execute stage must see, the
 word of the write-back stage for the same context, else the last word written, else zero. Cover
 points count the execute words taken from each source. The notification engine testbench compiles
-this checker with ``cw_ntf_chk``.
+this checker with ``cw_ntf_chk``, and ``make formal`` proves the same properties on a table of 4
+entries (``state_table``, see Formal proofs).
 
 Tests
 -----
@@ -1559,6 +1560,15 @@ only for a proof of the get tracker alone.
        of its chunk writes is reserved, counted from the claim results and write completions.
      - 4 tags
      - 16 cycles (smtbmc)
+   * - ``state_table``
+     - ``a_read_to_ex``, ``a_ex_from_read``, ``a_ex_to_wb``, ``a_wb_from_ex``,
+       ``a_reset_quiet``, ``a_fwd_wb``, ``a_fwd_last``, ``a_forward``
+     - Every read reaches execute and then write-back one cycle apart, and both stages are empty
+       after reset. The forwarding selects name exactly the write-back stage and the last word
+       written, and execute always gets the last word written for its entry, or zero before the
+       first write.
+     - 4 entries of 3 bits, any read and any new word every cycle
+     - full (pdr)
 
 The command queue proof numbers the pushes in the low 3 data bits and compares only those bits,
 because every data bit takes the same path through the queue. The completer proof charges each B to
@@ -1570,6 +1580,8 @@ this problem because its harness also asserts that the unit's epoch counts equal
 gives pdr the invariant directly. The get tracker proof is bounded because pdr did not close it
 within 5 minutes at 4 tags. Its harness lets claims and write completions arrive with any tag and
 generation, stale ones included, but completes a chunk write only after its claim has returned.
+The state table keeps both forms of its properties in its simulation checker
+(``cw_state_table_chk``), and its harness leaves every input free.
 
 Mutation tests
 --------------

@@ -176,9 +176,9 @@ wait is seen in the two-node tests whose host model reorders reads, such as `res
 
 `make coverage` finds 98.9% of the line points (795 of 804, 2 excluded) and 98.9% of the branch
 points (1,400 of 1,416) of `rtl/` hit by the runs of `make test` in the CI run of Build and test,
-against 90% each, and all 101 cover points of the verification plan hit. `make formal` passes 8 SymbiYosys proofs: the command
+against 90% each, and all 101 cover points of the verification plan hit. `make formal` passes 9 SymbiYosys proofs: the command
 queue, the AXI master's read IDs, the network port's egress credits and credit return, the
-completer's in-order retire and the translation unit's epochs are proved in full with pdr, and the
+completer's in-order retire, the translation unit's epochs and the common state table's forwarding are proved in full with pdr, and the
 get tracker's tags (16 cycles) and the hazard table (10 cycles) are proved to a bounded depth. Both
 are described in doc/verification.rst.
 
@@ -269,7 +269,7 @@ limit of the documents or of coverage, or a weakness of the design.
 | Send margins | `send_rate` measures exactly the 0.25 sends per cycle of the limit and `send_record_latency` exactly its 4 cycles, so any added cycle on either path fails them. |
 | Send doorbell and queue | AWREADY is low for one cycle when a send reserves its other three entries, besides while the queue is full, so that no cycle reserves more than the registered space flags promise. `send_s5_queue` checks where the doorbells stop relative to a first round, because the queue's count is not visible at the pins. No test sets `WLAST` on both beats of a send, because the testbench counts W-before-AW by the `WLAST` pin. |
 | Send cases the tests do not force | No test makes a send pass the context check at the header just before a teardown and then find its ring disabled, so `RECV_DISABLED` is seen only for rings left disabled. The reference model assumes that the completer issues message writes in slot order when it must settle an uncertain slot answer, and judges a base or size write against the count at the record's B without the receive unit's pipeline delay. The receive unit's checker follows the unit's internal issue signals, so it is a white-box model of the pipeline. |
-| Send closure | The receive unit has no formal proof yet, the queue proof does not include the entry-kind rule, and no mutant rows have been drawn on the send logic. The thirty rows of the table were moved to their lines after the send changes, and the start condition of the completer's write engine was split over two lines so that the line of row 40 stays whole. |
+| Send closure | The receive unit has no formal proof yet beyond that of its state table (`state_table`), the queue proof does not include the entry-kind rule, and no mutant rows have been drawn on the send logic. The thirty rows of the table were moved to their lines after the send changes, and the start condition of the completer's write engine was split over two lines so that the line of row 40 stays whole. |
 | CI time | `make ci` took 36.6 minutes on an 8-core machine shared with other work after send and receive was added, with 27.7 minutes in `make test`, which runs two two-node tests at a time whatever the cores, and 7.8 in `make mutants`, which runs one row per core. For release 1.0 it took 42.4 minutes on 2 cores, with 17.1 minutes of mutants. No run held to 2 cores was timed on this RTL, and with the mutant stage about four times longer on 2 cores the run is expected over the half hour that the specification aims at. |
 
 ## Build and test
@@ -283,7 +283,7 @@ Test command: `make ci`
 | `make test` | The requester, translation unit and notification engine testbenches and the two-node tests, with assertions on, random initial state, fixed seeds, and the target measurements, then `make tb-param-test` |
 | `make tb-param-test` | The two-node testbench built in `build/tb-param` with `DB_ID_W` at 10, `PARTNER_REQ_FLITS` at 16 and `PARTNER_RSP_FLITS` at 32, without coverage and at `-O0`, and the tests of `dv/tests/cases/params.txt` |
 | `make coverage` | Merges the coverage data of the last `make test` and reports line and branch coverage per unit and the cover points (doc/verification.rst, section Coverage) |
-| `make formal` | SymbiYosys proofs of the command queue, network credits, AXI read IDs, completer retire, translation epochs, get tracker tags and hazard table, at small sizes (doc/verification.rst) |
+| `make formal` | SymbiYosys proofs of the command queue, network credits, AXI read IDs, completer retire, translation epochs, state table, get tracker tags and hazard table, at small sizes (doc/verification.rst) |
 | `make mutants` | The 30 planted faults of `dv/mutants/table.tsv`, each in a copy of the tree against its test |
 | `make model` | Murphi models of the protocol and the translation pipeline (outside CI) |
 | `make unit-test`, `make tlb-test`, `make ntf-test` | The requester, translation unit or notification engine testbench alone, built without coverage (`make test` runs all three with coverage) |
