@@ -83,6 +83,9 @@ export MACRO_PLACE_HALO = $(or $(CW_MACRO_HALO_$(CW_UNIT)),2 2)
 # cw_net is given a larger core for its ingress buffers' macros and the
 # crossbar of flits between them (see syn/README.md, Layout)
 CW_CORE_UTILIZATION_net := 30
+# cw_cmdq's twelve macros leave rows too short for the cells beside them at
+# 40 %, where detailed placement failed (DPL-0036) after the send changes
+CW_CORE_UTILIZATION_cmdq := 30
 export CORE_UTILIZATION = $(or $(CW_CORE_UTILIZATION_$(CW_UNIT)),40)
 export PLACE_DENSITY = 0.60
 
