@@ -1186,9 +1186,19 @@ A destination sends exactly one ACK or NACK for every request packet it parses, 
 the operation, carrying the first error. A NACK or response is dropped at the origin, and
 ``CNT_STALE_DROP`` incremented, when its destination context is disabled there or its incarnation
 differs from the context's current one. A response whose tag is free or whose generation differs is
-dropped and ``CNT_LATE_DROP`` incremented. Every error found at the origin increments
-``CNT_LOCAL_ERR``, every NACK sent ``CNT_NACK_TX``, every NACK received ``CNT_NACK_RX``.
-``CNT_DB_REJECT`` counts refused doorbell writes, not doorbell reads.
+dropped and ``CNT_LATE_DROP`` incremented. A reply that meets both rules counts as stale. Every error
+found at the origin increments ``CNT_LOCAL_ERR``, every NACK sent ``CNT_NACK_TX``, every NACK
+received ``CNT_NACK_RX``. ``CNT_DB_REJECT`` counts refused doorbell writes, not doorbell reads.
+
+A command that a timeout or a teardown ends drops every reply that still arrives for it, and an ACK
+or NACK dropped this way counts in neither ``CNT_ACK_RX`` nor ``CNT_NACK_RX``. You can tell from the
+command's end whether its ACK or NACK was taken: an error notification with ``TIMEOUT`` or
+``ABORTED`` means that it was dropped. After a timeout a reply counts in ``CNT_LATE_DROP``. After a
+teardown it counts in ``CNT_LATE_DROP`` when the origin takes it before the teardown completes and
+in ``CNT_STALE_DROP`` after. The port does not show on which side of the completion the origin took a reply that arrived
+before ``TD_STATUS[1]`` read 1, so for such replies only the sum of the two counters is defined. A
+reply that arrives after ``TD_STATUS[1]`` has read 1 counts in ``CNT_STALE_DROP``, unless the context
+has been enabled again under the same incarnation.
 
 The first failure of this node's own commands after ``ERR_INFO`` was cleared is captured in
 ``ERR_INFO``, ``ERR_NODE`` and ``ERR_ADDR``: an error found at the origin, or a NACK received.

@@ -82,6 +82,8 @@ package cw_tb_model_pkg;
     int ntf_seen;
     bit late;
     bit stale;
+    bit drop_either;
+    bit drop_counted;
     bit orphan;
     bit lost;
     bit ended;
@@ -228,6 +230,7 @@ package cw_tb_model_pkg;
     int abort_rx;
     int late_drop;
     int late_drop_slack;
+    int drop_either;
     int ntf_err;
   } counts_t;
 
@@ -702,6 +705,14 @@ package cw_tb_model_pkg;
       ctx_enable[node][ctx] = enable;
       ctx_priv[node][ctx] = priv;
       ctx_inc[node][ctx] = inc;
+
+      // Replies of commands that a teardown ended are late again once the context is enabled
+      // under their own incarnation
+      if (enable)
+        foreach (commands[id])
+          if (commands[id].src_node == node && commands[id].src_ctx == ctx &&
+              commands[id].drop_either && commands[id].inc == inc)
+            commands[id].stale = 0;
     endfunction
 
     function bit command_supported(int cmd);
@@ -1499,8 +1510,7 @@ package cw_tb_model_pkg;
           apply_range(id, commands[id].dst_addr + commands[id].next_offset,
                       commands[id].dst_addr + chunk_end, commands[id].outcome != OUT_LOCAL);
         commands[id].next_offset = chunk_end;
-        if (commands[id].late) counts[origin].late_drop++;
-        if (commands[id].stale) counts[origin].stale_drop++;
+        count_drop(id);
         if (chunk_end < commands[id].len) return;
         if (commands[id].outcome == OUT_NACK)
           error($sformatf("command %0d sent every chunk, expected NACK %s", id,
@@ -1511,8 +1521,7 @@ package cw_tb_model_pkg;
       response_expect[node].delete(index);
       commands[id].done = 1;
       commands[id].reply_cycle = cycle;
-      if (commands[id].late && type_code != CW_PKT_GET_RSP) counts[origin].late_drop++;
-      if (commands[id].stale && type_code != CW_PKT_GET_RSP) counts[origin].stale_drop++;
+      if (type_code != CW_PKT_GET_RSP) count_drop(id);
       if ((is_put_type(id) || is_send(id)) && commands[id].writes) begin
         apply_writes(id, commands[id].outcome == OUT_ACK);
         retire_writer(id);
@@ -1565,6 +1574,25 @@ package cw_tb_model_pkg;
       make_orphan(id);
     endfunction
 
+    // Count one dropped reply of a command. A reply of a command that a teardown ended counts as
+    // late or stale, because the pins do not show whether it reached the get tracker before the
+    // teardown's end. Stale is checked first, as in the engine.
+    function void count_drop(int id);
+      int node = commands[id].src_node;
+      if (commands[id].stale) counts[node].stale_drop++;
+      else if (commands[id].drop_either) counts[node].drop_either++;
+      else if (commands[id].late) counts[node].late_drop++;
+      else return;
+      commands[id].drop_counted = 1;
+    endfunction
+
+    // Count the reply that left the destination before its command's end was known. The end
+    // shows that the origin dropped it.
+    function void count_seen_drop(int id);
+      if (!is_get(id) && commands[id].reply_cycle > 0 && !commands[id].drop_counted)
+        count_drop(id);
+    endfunction
+
     // The origin never reports this command, because its replies are dropped as stale
     function void make_orphan(int id);
       commands[id].orphan = 1;
@@ -1605,6 +1633,7 @@ package cw_tb_model_pkg;
         forget_nack(node, id);
       end
       commands[id].late = replies_late;
+      count_seen_drop(id);
       extras_optional(id);
       commands[id].ntf_kind = NTF_ERR;
       commands[id].ntf_err = CW_ERR_TIMEOUT;
@@ -2350,9 +2379,14 @@ package cw_tb_model_pkg;
                  commands[id].accept_cycle);
     endfunction
 
-    // A racing busy tag that the engine ended ABORTED. Its counters are left to the test.
+    // A racing busy tag that the engine ended ABORTED. Its ACK or NACK is dropped, not counted.
     function void busy_aborted(int id);
+      int node = commands[id].src_node;
+      if (commands[id].outcome == OUT_ACK && is_acked(id)) counts[node].ack_rx--;
+      if (commands[id].outcome == OUT_NACK) forget_nack(node, id);
       commands[id].late = 1;
+      commands[id].drop_either = 1;
+      count_seen_drop(id);
       commands[id].ntf_kind = NTF_ERR;
       commands[id].ntf_err = CW_ERR_ABORTED;
       abort_event(id);
@@ -2385,6 +2419,7 @@ package cw_tb_model_pkg;
       if (replies == 0) expect_no_reply(id);
       commands[id].late = replies == 1;
       commands[id].stale = replies == 2;
+      count_seen_drop(id);
       commands[id].td_busy = 1;
       extras_optional(id);
       commands[id].ntf_kind = NTF_ERR;
@@ -2399,6 +2434,12 @@ package cw_tb_model_pkg;
     function void teardown_end(int node, int ctx);
       ctx_teardown[node][ctx] = 0;
       ctx_enable[node][ctx] = 0;
+
+      // Replies that leave their destination from now on find the context disabled
+      foreach (commands[id])
+        if (commands[id].src_node == node && commands[id].src_ctx == ctx &&
+            commands[id].drop_either)
+          commands[id].stale = 1;
       for (int i = td_active[node].size() - 1; i >= 0; i--)
         if (td_active[node][i] == ctx) td_active[node].delete(i);
     endfunction
@@ -3227,11 +3268,19 @@ package cw_tb_model_pkg;
     function void send_nack(int id, int code);
       int node = commands[id].src_node;
       bit listed = 0;
-      counts[node].ack_rx--;
-      counts[node].nack_rx++;
+      bit ended = commands[id].ntf_kind == NTF_ERR &&
+          (commands[id].ntf_err == CW_ERR_TIMEOUT || commands[id].ntf_err == CW_ERR_ABORTED);
+      if (!ended) begin
+        counts[node].ack_rx--;
+        counts[node].nack_rx++;
+      end
       counts[commands[id].dst_node].nack_tx++;
       commands[id].outcome = OUT_NACK;
       commands[id].err = code;
+
+      // A send that a timeout or a teardown already ended drops the NACK at the origin, where
+      // its ACK was already taken out of the counts
+      if (ended) return;
       commands[id].ntf_kind = NTF_ERR;
       commands[id].ntf_err = code;
       note_error(node, code, commands[id].src_ctx, CW_CMD_SEND, 1, commands[id].dst_number, 0, id,

@@ -344,17 +344,32 @@
     reg_expect(node, "CW_REG_CNT_NACK_RX", expected.nack_rx);
     reg_expect(node, "CW_REG_CNT_LOCAL_ERR", expected.local_err);
     reg_expect(node, "CW_REG_CNT_NACK_TX", expected.nack_tx);
-    reg_expect(node, "CW_REG_CNT_STALE_DROP", expected.stale_drop);
     reg_expect(node, "CW_REG_CNT_ABORT_RX", expected.abort_rx);
     reg_expect(node, "CW_REG_CNT_NTF_ERR", expected.ntf_err);
-    if (expected.late_drop_slack == 0) begin
+    if (expected.late_drop_slack == 0 && expected.drop_either == 0) begin
+      reg_expect(node, "CW_REG_CNT_STALE_DROP", expected.stale_drop);
       reg_expect(node, "CW_REG_CNT_LATE_DROP", expected.late_drop);
     end else begin
       logic [31:0] late;
+      logic [31:0] stale;
+      longint least = expected.late_drop + expected.stale_drop + expected.drop_either;
       reg_read(node, reg_offset("CW_REG_CNT_LATE_DROP"), late);
-      if (late < expected.late_drop || late > expected.late_drop + expected.late_drop_slack)
+      reg_read(node, reg_offset("CW_REG_CNT_STALE_DROP"), stale);
+      $display("[%0d] node %0d drops: late %0d, stale %0d, %0d more in either", cycle, node,
+               expected.late_drop, expected.stale_drop, expected.drop_either);
+
+      // Check each counter's share, then the sum of both
+      if (late < expected.late_drop ||
+          late > expected.late_drop + expected.drop_either + expected.late_drop_slack)
         tb_error($sformatf("node %0d CNT_LATE_DROP = %0d, expected %0d to %0d", node, late,
-                           expected.late_drop, expected.late_drop + expected.late_drop_slack));
+                           expected.late_drop,
+                           expected.late_drop + expected.drop_either + expected.late_drop_slack));
+      if (stale < expected.stale_drop || stale > expected.stale_drop + expected.drop_either)
+        tb_error($sformatf("node %0d CNT_STALE_DROP = %0d, expected %0d to %0d", node, stale,
+                           expected.stale_drop, expected.stale_drop + expected.drop_either));
+      if (late + stale < least || late + stale > least + expected.late_drop_slack)
+        tb_error($sformatf("node %0d CNT_LATE_DROP + CNT_STALE_DROP = %0d, expected %0d to %0d",
+                           node, late + stale, least, least + expected.late_drop_slack));
     end
     reg_read(node, reg_offset("CW_REG_CNT_DB_REJECT"), reject);
     if (reject != expected.db_reject)
