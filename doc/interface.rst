@@ -1195,10 +1195,10 @@ or NACK dropped this way counts in neither ``CNT_ACK_RX`` nor ``CNT_NACK_RX``. Y
 command's end whether its ACK or NACK was taken: an error notification with ``TIMEOUT`` or
 ``ABORTED`` means that it was dropped. After a timeout a reply counts in ``CNT_LATE_DROP``. After a
 teardown it counts in ``CNT_LATE_DROP`` when the origin takes it before the teardown completes and
-in ``CNT_STALE_DROP`` after. The port does not show on which side of the completion the origin took a reply that arrived
-before ``TD_STATUS[1]`` read 1, so for such replies only the sum of the two counters is defined. A
-reply that arrives after ``TD_STATUS[1]`` has read 1 counts in ``CNT_STALE_DROP``, unless the context
-has been enabled again under the same incarnation.
+in ``CNT_STALE_DROP`` after. The port does not show on which side of the completion the origin took
+a reply that arrived before ``TD_STATUS[1]`` read 1, so for such replies only the sum of the two
+counters is defined. A reply that arrives after ``TD_STATUS[1]`` has read 1 counts in
+``CNT_STALE_DROP``, unless the context has been enabled again under the same incarnation.
 
 The first failure of this node's own commands after ``ERR_INFO`` was cleared is captured in
 ``ERR_INFO``, ``ERR_NODE`` and ``ERR_ADDR``: an error found at the origin, or a NACK received.
