@@ -128,13 +128,13 @@ in every placement, fails the test. MSIs of one context are taken in the order t
 The model does not place a failed entry on a context with a holdoff set and reports it as an error.
 
 A command that a timeout or a teardown ended has its ACK or NACK taken out of ``CNT_ACK_RX`` or
-``CNT_NACK_RX``, and its reply is counted as a drop when the model sees it leave the destination,
-or when the command's end becomes known if the reply left first. After a timeout the drop is late.
-After a teardown it is stale when the reply leaves its destination after the ``TD_STATUS`` read
+``CNT_NACK_RX``, and its reply is counted as a drop when the model sees it leave the destination, or
+when the command's end becomes known if the reply left first. After a timeout the drop is late.
+After a teardown it is stale when the reply reaches the origin's port after the ``TD_STATUS`` read
 that shows the end, and late or stale before that, because the pins do not show when the origin
-takes the reply. The end-of-test check then holds each drop counter within its range and takes
-their sum as the model counts it. A test that knows where a reply was held (in the switch, for example) names its drop as
-late or stale, and the model counts it exactly.
+takes the reply. The end-of-test check then holds each drop counter within its range and takes their
+sum as the model counts it. A test that knows where a reply was held (in the switch, for example)
+names its drop as late or stale, and the model counts it exactly.
 
 The first-error capture is compared with the first error since the last clear, and the pins show
 the cycle of a capture no better. The model places each error after its doorbell, after the NACK

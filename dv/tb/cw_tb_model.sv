@@ -84,6 +84,7 @@ package cw_tb_model_pkg;
     bit stale;
     bit drop_either;
     bit drop_counted;
+    int either_in_flight;
     bit orphan;
     bit lost;
     bit ended;
@@ -328,6 +329,7 @@ package cw_tb_model_pkg;
     int active_writers[NODES][$];
     int uncertain_ids[$];
     counts_t counts[NODES];
+    int either_ids[$];
     error_event_t error_events[NODES][$];
     longint capture_cleared_at[NODES];
 
@@ -1579,11 +1581,37 @@ package cw_tb_model_pkg;
     // teardown's end. Stale is checked first, as in the engine.
     function void count_drop(int id);
       int node = commands[id].src_node;
-      if (commands[id].stale) counts[node].stale_drop++;
-      else if (commands[id].drop_either) counts[node].drop_either++;
-      else if (commands[id].late) counts[node].late_drop++;
-      else return;
+      if (commands[id].stale) begin
+        counts[node].stale_drop++;
+      end else if (commands[id].drop_either) begin
+        counts[node].drop_either++;
+        if (commands[id].either_in_flight++ == 0) either_ids.push_back(id);
+      end else if (commands[id].late) begin
+        counts[node].late_drop++;
+      end else begin
+        return;
+      end
       commands[id].drop_counted = 1;
+    endfunction
+
+    // A reply whose drop was counted as late or stale reaches its origin. Once the TD_STATUS read
+    // that showed the teardown's end has been seen, the reply found the context disabled.
+    function void reply_arrival(int node, logic [255:0] header);
+      int ctx = int'(field(header, CW_HDR_DST_CTX_LSB, CW_CTX_W));
+      int tag = int'(field(header, CW_HDR_TAG_LSB, CW_TAG_W));
+      int gen = int'(field(header, CW_HDR_GEN_LSB, CW_GEN_W));
+      foreach (either_ids[i]) begin
+        int id = either_ids[i];
+        if (commands[id].src_node == node && commands[id].src_ctx == ctx &&
+            commands[id].tag == tag && commands[id].gen == gen) begin
+          if (--commands[id].either_in_flight == 0) either_ids.delete(i);
+          if (commands[id].stale && counts[node].drop_either > 0) begin
+            counts[node].drop_either--;
+            counts[node].stale_drop++;
+          end
+          return;
+        end
+      end
     endfunction
 
     // Count the reply that left the destination before its command's end was known. The end

@@ -443,6 +443,11 @@ module cw_tb_top
         if (model.send_arrival(n, in_data[n], u_switch.injected_sends[n] > 0))
           u_switch.injected_sends[n]--;
 
+    // Feed reply headers at the ingress to the scoreboard
+    always @(posedge clk)
+      if (rst_n[n] && in_valid[n] && in_head[n] && in_vc[n] == CW_VC_RSP)
+        model.reply_arrival(n, in_data[n]);
+
     // Track response lane writes until their B
     always @(posedge clk) begin
       if (rst_n[n] && axi_awvalid && axi_awready && axi_awid[6:4] == 3'(CW_WR_CLIENT_CMP_RSP))
