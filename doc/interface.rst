@@ -776,7 +776,8 @@ compare-and-swap, 0 for a notification put, 64 for a send).
      - 0
    * - Completer, destination
      - Destination context
-     - After every B of the operation and of every older operation of the request lane.
+     - After every B of the operation and of every older operation of the request lane. Writes
+       of younger operations, also to the same bytes, may still be waiting for their B.
      - Put and immediate put: destination address. Notification put: the 64-bit value.
      - Notification put: the 8-bit value. Otherwise 0.
    * - Completer, origin
@@ -1012,6 +1013,13 @@ destination context. The receive unit refuses it with ``RECV_DISABLED`` when the
 enabled, and with ``RECV_FULL`` when the ring is full, which also sets the context's refused flag
 (``RECV_STATUS[0]``) and increments ``CNT_RECV_FULL``. A refused send writes nothing and is answered
 by one NACK with its code.
+
+The answer follows the ring state at the slot request, not at the header's arrival. The request
+can follow the header by many cycles while older operations of the request lane are served, and a
+``RECV_READ`` or ``RECV_CTRL`` write that takes effect in that time decides the answer. A send whose
+header reached a full ring may therefore still be given a slot, and one whose header reached an
+enabled ring may be refused with ``RECV_DISABLED``. Whichever answer is given, the write index, the
+record, the refused flag, ``CNT_RECV_FULL`` and the origin's entry all follow it.
 
 An accepted send writes its message with one 2-beat burst at the slot's address, physical and not
 translated, through the same atomic hazard gate as every completer write. When the write's B and

@@ -81,9 +81,18 @@ AWVALID rises and compares them when the entry's own W beat arrives. W beats fol
 then every one of those writes has its strobes in, even one whose W had not been sent at the
 AWVALID. A write counts over the bytes from its first to its last strobed byte, which means that a
 write to other bytes of the same line never counts, and a write with a gap in its strobes counts
-over the gap as well. Atomics are linearizable per 8-byte word, which means that the old values
+over the gap as well. An open write counts against a put only when its data can be that put's, so
+the write of a younger operation to the same bytes does not hold back an older put's entry. Atomics
+are linearizable per 8-byte word, which means that the old values
 returned and the final value fit one serial order, with puts to the word free to fall anywhere in
 it. The final memory images must match exactly.
+
+A send's slot answer cannot be placed in time from the pins, because the slot request follows the
+header's arrival by a time that depends on the request lane. The model keeps the answer open from
+the arrival until the message write, the record or the NACK shows it, and allows every answer that a
+``RECV_READ`` or ``RECV_CTRL`` value in force during that time gives. The answer shown then fixes
+the write index, the record, the refused flag, ``CNT_RECV_FULL`` and the origin's outcome, which are
+checked as for any other send.
 
 No access uses a translation after its invalidation completes. A monitor on the register pins
 bounds the completion from both sides. The done bit of ``INV_STATUS`` can be set at the earliest in

@@ -376,6 +376,8 @@ package cw_tb_model_pkg;
     int write_serial[NODES];
     w_pending_t w_pending[NODES][$];
     write_span_t write_spans[NODES][int];
+    int write_owners[NODES][int][$];
+    int w_serial[NODES];
     int spans_checked;
     int spans_unresolved;
     int spans_late_w;
@@ -412,6 +414,8 @@ package cw_tb_model_pkg;
     // Receive rings, sends waiting for their slot answer, records owed and their B
     recv_t recv[NODES][CW_NUM_CTX];
     int recv_queue[NODES][CW_NUM_CTX][$];
+    int recv_hold_index[NODES][CW_NUM_CTX][$];
+    logic [31:0] recv_hold_value[NODES][CW_NUM_CTX][$];
     int recv_owed[NODES][$];
     int recv_unchecked[NODES][$];
     int recv_record_open[longint unsigned];
@@ -465,6 +469,8 @@ package cw_tb_model_pkg;
         readings[node][c].delete();
         recv[node][c] = '{default: 0};
         recv_queue[node][c].delete();
+        recv_hold_index[node][c].delete();
+        recv_hold_value[node][c].delete();
       end
       recv_owed[node].delete();
       recv_unchecked[node].delete();
@@ -478,6 +484,7 @@ package cw_tb_model_pkg;
       aw_snapshots[node].delete();
       w_pending[node].delete();
       write_spans[node].delete();
+      write_owners[node].delete();
       ntf_aw_cycles[node].delete();
       holdoff_margin[node] = 64'h7fff_ffff_ffff_ffff;
       counts[node] = '{default: 0};
@@ -991,7 +998,7 @@ package cw_tb_model_pkg;
         while (run_end < 32 && strb[run_end]) run_end++;
         // Try the writers with known bytes before atomics, which match any bytes of their word
         for (int pass = 0; pass < 2 && !found; pass++)
-        for (int i = active_writers[node].size() - 1; i >= 0 && !found; i--) begin
+        for (int i = active_writers[node].size() - 1; i >= 0; i--) begin
           int id = active_writers[node][i];
           bit match = 1;
           longint unsigned base = commands[id].dst_phys;
@@ -1004,8 +1011,11 @@ package cw_tb_model_pkg;
           for (int b = lane; b < run_end && match; b++)
             if (!command_byte_ok(id, commands[id].dst_addr + (line_addr + b - base), data[b*8+:8]))
               match = 0;
-          found = match;
-          if (found && is_get(id)) commands[id].bytes_written += run_end - lane;
+          if (!match) continue;
+          note_owner(node, id);
+          if (found) continue;
+          found = 1;
+          if (is_get(id)) commands[id].bytes_written += run_end - lane;
         end
         if (!found && recv_claim(node, line_addr, lane, run_end, data)) continue;
         if (!found)
@@ -1013,6 +1023,14 @@ package cw_tb_model_pkg;
                           line_addr, lane, run_end - 1, data));
         lane = run_end;
       end
+    endfunction
+
+    // Commands whose bytes explain the write whose W beat is being taken
+    function void note_owner(int node, int id);
+      int found[$];
+      if (write_owners[node].exists(w_serial[node]))
+        found = write_owners[node][w_serial[node]].find_first_index(item) with (item == id);
+      if (found.size() == 0) write_owners[node][w_serial[node]].push_back(id);
     endfunction
 
     function longint unsigned field(logic [255:0] data, int lsb, int width);
@@ -1669,9 +1687,14 @@ package cw_tb_model_pkg;
         if (commands[id].src_node == node && !commands[id].ended) commands[id].lost = 1;
 
       // A send cut by its origin's reset after its slot was allocated leaves an error record
-      for (int n = 0; n < NODES; n++)
+      for (int n = 0; n < NODES; n++) begin
         foreach (recv_owed[n][i])
           if (commands[recv_owed[n][i]].src_node == node) commands[recv_owed[n][i]].record_loose = 1;
+        for (int c = 0; c < CW_NUM_CTX; c++)
+          foreach (recv_queue[n][c][i])
+            if (commands[recv_queue[n][c][i]].src_node == node)
+              commands[recv_queue[n][c][i]].record_loose = 1;
+      end
       reset_node_state(node);
       if (uncertain_ids.size() > already)
         $display("[%0d] node %0d reset: %0d commands in flight may or may not complete", cycle, node,
@@ -1920,6 +1943,7 @@ package cw_tb_model_pkg;
         return;
       end
       serial = w_pending[node][0].serial;
+      w_serial[node] = serial;
       if (w_pending[node][0].id != int'(id) || w_pending[node][0].line != line_addr)
         error($sformatf("node %0d W beat for ID %h at %h, expected ID %h at %h", node, id,
                         line_addr, w_pending[node][0].id, w_pending[node][0].line));
@@ -1963,6 +1987,7 @@ package cw_tb_model_pkg;
         if (aw_snapshots[node][s].size() > 0 && aw_snapshots[node][s][0].serial < oldest)
           oldest = aw_snapshots[node][s][0].serial;
       while (write_spans[node].first(serial) && serial < oldest) write_spans[node].delete(serial);
+      while (write_owners[node].first(serial) && serial < oldest) write_owners[node].delete(serial);
     endfunction
 
     // Writes still open when an engine write first raises AWVALID
@@ -1992,8 +2017,10 @@ package cw_tb_model_pkg;
     // A write of the client over bytes [lo, hi) open in the snapshot. Every write of a snapshot has
     // its W beats in by the time the engine write's own beat is seen, because W follows AW order,
     // so its strobed bytes are known. A write without them keeps the bytes of its address range.
+    // With an owner given, a write whose data only other commands explain is not counted.
     function bit write_open(int node, ref open_write_t snapshot[$], input int client,
-                            input longint unsigned lo, input longint unsigned hi);
+                            input longint unsigned lo, input longint unsigned hi,
+                            input int owner = -1);
       foreach (snapshot[i]) begin
         longint unsigned write_lo = snapshot[i].lo;
         longint unsigned write_hi = snapshot[i].hi;
@@ -2008,9 +2035,17 @@ package cw_tb_model_pkg;
         end else begin
           spans_unresolved++;
         end
-        if (write_lo < hi && write_hi > lo) return 1;
+        if (write_lo < hi && write_hi > lo && !other_owner(node, serial, owner)) return 1;
       end
       return 0;
+    endfunction
+
+    // A write whose data only commands other than the owner explain
+    function bit other_owner(int node, int serial, int owner);
+      int found[$];
+      if (owner < 0 || !write_owners[node].exists(serial)) return 0;
+      found = write_owners[node][serial].find_first_index(item) with (item == owner);
+      return found.size() == 0;
     endfunction
 
     // Data of the operation must have every B back before its entry's AW
@@ -2018,7 +2053,7 @@ package cw_tb_model_pkg;
       longint unsigned lo = commands[id].dst_phys;
       longint unsigned hi = commands[id].dst_phys + commands[id].len;
       if (kind == CW_NE_KIND_CMP && is_acked(id)) begin
-        if (is_put_type(id) && write_open(node, snapshot, CW_WR_CLIENT_CMP_REQ, lo, hi))
+        if (is_put_type(id) && write_open(node, snapshot, CW_WR_CLIENT_CMP_REQ, lo, hi, id))
           error($sformatf("command %0d completer entry issued before the B of its data", id));
         foreach (active_writers[node][i]) begin
           int older = active_writers[node][i];
@@ -2026,7 +2061,7 @@ package cw_tb_model_pkg;
               commands[older].src_node == commands[id].src_node &&
               commands[older].packet_order < commands[id].packet_order &&
               write_open(node, snapshot, CW_WR_CLIENT_CMP_REQ, commands[older].dst_phys,
-                         commands[older].dst_phys + commands[older].len))
+                         commands[older].dst_phys + commands[older].len, older))
             error($sformatf("command %0d completer entry issued before the B of older put %0d",
                             id, older));
         end
@@ -3068,11 +3103,38 @@ package cw_tb_model_pkg;
       return 0;
     endfunction
 
-    // Base and size writes take effect only on a disabled ring with no record owed
+    // Base and size writes take effect only on a disabled ring with no record owed. While a
+    // request that may have been given a slot is unanswered, the write is held until the
+    // answers show whether a slot was owed.
     function void recv_field_write(int node, int ctx, int index, logic [31:0] value);
       recv[node][ctx].configured = 1;
       if (recv[node][ctx].enable || recv[node][ctx].enable_busy > 0 || recv[node][ctx].count > 0)
         return;
+      if (recv_grant_open(node, ctx)) begin
+        recv_hold_index[node][ctx].push_back(index);
+        recv_hold_value[node][ctx].push_back(value);
+        return;
+      end
+      recv_field_apply(node, ctx, index, value);
+    endfunction
+
+    function bit recv_grant_open(int node, int ctx);
+      foreach (recv_queue[node][ctx][i])
+        if (commands[recv_queue[node][ctx][i]].recv_codes & RECV_GRANT) return 1;
+      return 0;
+    endfunction
+
+    // Apply the held writes once no unanswered request may have a slot, and drop them once one had
+    function void recv_hold_settle(int node, int ctx, bit granted);
+      if (!granted && recv_grant_open(node, ctx)) return;
+      if (!granted)
+        foreach (recv_hold_index[node][ctx][i])
+          recv_field_apply(node, ctx, recv_hold_index[node][ctx][i], recv_hold_value[node][ctx][i]);
+      recv_hold_index[node][ctx].delete();
+      recv_hold_value[node][ctx].delete();
+    endfunction
+
+    function void recv_field_apply(int node, int ctx, int index, logic [31:0] value);
       case (index)
         CW_RCVOP_BASE_LO:
         recv[node][ctx].base = {recv[node][ctx].base[47:32], value[31:7], 7'h0};
@@ -3087,6 +3149,7 @@ package cw_tb_model_pkg;
     function void recv_ctrl_begin(int node, int ctx, bit enable);
       recv[node][ctx].enable_newest = enable;
       recv[node][ctx].enable_busy++;
+      recv_widen(node, ctx);
     endfunction
 
     function void recv_ctrl_end(int node, int ctx);
@@ -3099,6 +3162,7 @@ package cw_tb_model_pkg;
     function void recv_read_begin(int node, int ctx, int value);
       recv[node][ctx].read_newest = value & 16'hffff;
       recv[node][ctx].read_busy++;
+      recv_widen(node, ctx);
     endfunction
 
     function void recv_read_end(int node, int ctx);
@@ -3133,7 +3197,9 @@ package cw_tb_model_pkg;
     endfunction
 
     // A SEND header at the ingress of its destination asks for a slot. One that no send explains
-    // is taken as a packet the test placed on the link when that is allowed.
+    // is taken as a packet the test placed on the link when that is allowed. The slot request
+    // follows the header by a time the pins do not show, so the answer stays open until the
+    // message write, the record or the NACK shows it.
     function bit send_arrival(int node, logic [255:0] header, bit foreign_allowed = 0);
       int origin = node_index(int'(field(header, CW_HDR_SRC_NODE_LSB, CW_NODE_W)));
       int src_ctx = int'(field(header, CW_HDR_SRC_CTX_LSB, CW_CTX_W));
@@ -3168,20 +3234,25 @@ package cw_tb_model_pkg;
       commands[id].recv_codes = recv_outcomes(node, ctx, least, most);
       commands[id].recv_state = RECV_WAIT;
       recv_queue[node][ctx].push_back(id);
-      recv_settle(node, ctx);
       return 0;
     endfunction
 
-    // Decide the queued requests whose outcome is certain, oldest first
-    function void recv_settle(int node, int ctx);
-      while (recv_queue[node][ctx].size() > 0) begin
-        int id = recv_queue[node][ctx][0];
-        int mask = commands[id].recv_codes;
-        if (mask != RECV_GRANT && mask != RECV_FULL_REFUSAL && mask != RECV_OFF_REFUSAL) break;
-        void'(recv_queue[node][ctx].pop_front());
-        if (mask == RECV_GRANT) recv_grant(id);
-        else recv_refuse(id, mask == RECV_FULL_REFUSAL ? CW_ERR_RECV_FULL : CW_ERR_RECV_DISABLED);
+    // Add the outcomes a new RECV_READ or RECV_CTRL value allows to every unanswered request of
+    // the ring, because the write may take effect ahead of any of their slot requests
+    function void recv_widen(int node, int ctx);
+      int least = 0;
+      int most = 0;
+      foreach (recv_queue[node][ctx][i]) begin
+        int id = recv_queue[node][ctx][i];
+        commands[id].recv_codes |= recv_outcomes(node, ctx, least, most);
+        if (commands[id].recv_codes & RECV_GRANT) most++;
+        if (commands[id].recv_codes == RECV_GRANT) least++;
       end
+    endfunction
+
+    // A send whose slot answer is still open
+    function bit recv_open(int id);
+      return commands[id].recv_state == RECV_WAIT || commands[id].recv_state == RECV_DENIED;
     endfunction
 
     // Allocate the next slot to a send
@@ -3242,8 +3313,22 @@ package cw_tb_model_pkg;
       if (!listed) ntf_open[node].push_back(id);
     endfunction
 
-    // A message write that no decided send explains belongs to an unresolved one. Slots are
-    // written in allocation order, so every unresolved request ahead of it was refused.
+    // Give the next slot to one unanswered request. Slots are given in arrival order, so every
+    // request ahead of it was refused.
+    function void recv_take(int node, int ctx, int index);
+      int id = recv_queue[node][ctx][index];
+      for (int k = 0; k < index; k++) begin
+        int refused = recv_queue[node][ctx][0];
+        void'(recv_queue[node][ctx].pop_front());
+        commands[refused].recv_state = RECV_DENIED;
+        commands[refused].recv_codes &= ~RECV_GRANT;
+      end
+      void'(recv_queue[node][ctx].pop_front());
+      recv_grant(id);
+      recv_hold_settle(node, ctx, 1);
+    endfunction
+
+    // A message write that no decided send explains belongs to an unanswered one
     function bit recv_claim(int node, longint unsigned line_addr, int lane, int run_end,
                             logic [255:0] data);
       for (int ctx = 0; ctx < CW_NUM_CTX; ctx++)
@@ -3255,16 +3340,26 @@ package cw_tb_model_pkg;
           for (int b = lane; b < run_end && match; b++)
             if (data[b*8+:8] != commands[id].msg[(line_addr+b-slot)*8+:8]) match = 0;
           if (!match) continue;
-          for (int k = 0; k < i; k++) begin
-            int refused = recv_queue[node][ctx][0];
-            void'(recv_queue[node][ctx].pop_front());
-            commands[refused].recv_state = RECV_DENIED;
-            commands[refused].recv_codes &= ~RECV_GRANT;
-          end
-          void'(recv_queue[node][ctx].pop_front());
-          recv_grant(id);
-          recv_settle(node, ctx);
+          recv_take(node, ctx, i);
           return 1;
+        end
+      return 0;
+    endfunction
+
+    // A record with no message write before it, as a cut send leaves, belongs to the first
+    // unanswered request from its sender that may have the slot
+    function bit recv_claim_record(int node, longint unsigned addr, logic [127:0] entry);
+      int peer = int'(entry[CW_NE_PEER_NODE_LSB+:CW_NODE_W]);
+      int peer_ctx = int'(entry[CW_NE_PEER_CTX_LSB+:CW_CTX_W]);
+      for (int ctx = 0; ctx < CW_NUM_CTX; ctx++)
+        foreach (recv_queue[node][ctx][i]) begin
+          int id = recv_queue[node][ctx][i];
+          if ((commands[id].recv_codes & RECV_GRANT) != 0 &&
+              recv_slot(node, ctx, recv[node][ctx].write_index) + CW_RECV_REC_OFS == addr &&
+              node_numbers[commands[id].src_node] == peer && commands[id].src_ctx == peer_ctx) begin
+            recv_take(node, ctx, i);
+            return 1;
+          end
         end
       return 0;
     endfunction
@@ -3276,6 +3371,15 @@ package cw_tb_model_pkg;
       int mask = code == CW_ERR_RECV_FULL ? RECV_FULL_REFUSAL :
           code == CW_ERR_RECV_DISABLED ? RECV_OFF_REFUSAL : 0;
       if (commands[id].recv_state != RECV_WAIT && commands[id].recv_state != RECV_DENIED) return;
+
+      // A READ or WRITE NACK ahead of the record shows that the send was given its slot
+      if (mask == 0 && commands[id].recv_state == RECV_WAIT &&
+          (commands[id].recv_codes & RECV_GRANT) != 0)
+        foreach (recv_queue[node][ctx][i])
+          if (recv_queue[node][ctx][i] == id) begin
+            recv_take(node, ctx, i);
+            return;
+          end
       if ((commands[id].recv_codes & mask) == 0) begin
         error($sformatf("send %0d NACK %s, the ring allowed %0h", id, err_name(code),
                         commands[id].recv_codes));
@@ -3287,7 +3391,7 @@ package cw_tb_model_pkg;
           break;
         end
       recv_refuse(id, code);
-      recv_settle(node, ctx);
+      recv_hold_settle(node, ctx, 0);
     endfunction
 
     // Record a send must leave in its slot
@@ -3329,6 +3433,7 @@ package cw_tb_model_pkg;
           index = i;
           break;
         end
+      if (index < 0 && recv_claim_record(node, addr, entry)) index = recv_owed[node].size() - 1;
       if (index < 0) begin
         error($sformatf("node %0d record %h at %h matches no allocated slot", node, entry, addr));
         return;
@@ -3360,7 +3465,7 @@ package cw_tb_model_pkg;
             commands[older].src_ctx == commands[id].src_ctx &&
             commands[older].packet_order < commands[id].packet_order &&
             write_open(node, snapshot, CW_WR_CLIENT_CMP_REQ, commands[older].dst_phys,
-                       commands[older].dst_phys + commands[older].len))
+                       commands[older].dst_phys + commands[older].len, older))
           error($sformatf("%s issued before the B of older put %0d", text, older));
       end
       recv_owed[node].delete(index);

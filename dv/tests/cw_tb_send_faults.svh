@@ -855,7 +855,9 @@
     // Tell the model of the timeouts only once it has settled each slot request, because a
     // refusal at the ring rewrites the prediction
     foreach (late[i])
-      for (int k = 0; k < 2000 && !model.commands[late[i]].arrived; k++) tick(1);
+      for (int k = 0; k < 2000 && (!model.commands[late[i]].arrived || model.recv_open(late[i]));
+           k++)
+        tick(1);
     if (model.commands[late[0]].err != CW_ERR_RECV_DISABLED ||
         model.commands[late[1]].err != CW_ERR_CTX_DISABLED ||
         model.commands[late[2]].outcome != OUT_ACK ||

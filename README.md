@@ -268,7 +268,7 @@ limit of the documents or of coverage, or a weakness of the design.
 | `send_random_mixed` | Seed 2 passes, and seeds 1, 3 and 4 stop on the reference model. Seed 1 matches an open write of a younger immediate put from the other node against an older put's range and reports a completer entry ahead of that put's B. Seeds 3 and 4 decide `RECV_FULL` when the send's header arrives, although a `RECV_READ` write made before the slot request let the engine give the slot, which the ordering rules allow. A correction of the model made all four seeds pass but failed `send_timeout_nack` in a full run, so it is not in. With the model stopping early, the rest of these runs is not checked. |
 | Send margins | `send_rate` measures exactly the 0.25 sends per cycle of the limit and `send_record_latency` exactly its 4 cycles, so any added cycle on either path fails them. |
 | Send doorbell and queue | AWREADY is low for one cycle when a send reserves its other three entries, besides while the queue is full, so that no cycle reserves more than the registered space flags promise. `send_s5_queue` checks where the doorbells stop relative to a first round, because the queue's count is not visible at the pins. No test sets `WLAST` on both beats of a send, because the testbench counts W-before-AW by the `WLAST` pin. |
-| Send cases the tests do not force | No test makes a send pass the context check at the header just before a teardown and then find its ring disabled, so `RECV_DISABLED` is seen only for rings left disabled. The reference model assumes that the completer issues message writes in slot order when it must settle an uncertain slot answer, and judges a base or size write against the count at the record's B without the receive unit's pipeline delay. The receive unit's checker follows the unit's internal issue signals, so it is a white-box model of the pipeline. |
+| Send cases the tests do not force | No test makes a send pass the context check at the header just before a teardown and then find its ring disabled, so `RECV_DISABLED` is seen only for rings left disabled. The reference model keeps each slot answer open until the message write, the record or the NACK shows it, and assumes that the completer issues message writes in slot order. It holds a base or size write made while an open answer may be a slot until the answers show whether a slot was owed, and judges it against the count at the record's B without the receive unit's pipeline delay. The receive unit's checker follows the unit's internal issue signals, so it is a white-box model of the pipeline. |
 | Send closure | The receive unit has no formal proof yet, the queue proof does not include the entry-kind rule, and no mutant rows have been drawn on the send logic. The thirty rows of the table were moved to their lines after the send changes, and the start condition of the completer's write engine was split over two lines so that the line of row 40 stays whole. |
 | CI time | `make ci` took 36.6 minutes on an 8-core machine shared with other work after send and receive was added, with 27.7 minutes in `make test`, which runs two two-node tests at a time whatever the cores, and 7.8 in `make mutants`, which runs one row per core. For release 1.0 it took 42.4 minutes on 2 cores, with 17.1 minutes of mutants. No run held to 2 cores was timed on this RTL, and with the mutant stage about four times longer on 2 cores the run is expected over the half hour that the specification aims at. |
 
