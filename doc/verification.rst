@@ -723,7 +723,10 @@ Tests
      - Random sends among puts, gets, atomics, immediate puts, notification puts and management
        accesses between both nodes, with memory backpressure, switch delays, host read and write
        errors, rings of random sizes whose read indices a background task advances, and some
-       rings disabled.
+       rings disabled. Seeds 1 to 8 queue 500 commands in each of three phases. The longer run
+       (seed 9, ``+MIX_COMMANDS=1800 +MIX_TEARDOWNS=2``) queues 1,800 in each phase and, between
+       phases, tears down two contexts with their own sends and puts in flight and enables them
+       again with a new incarnation.
    * - ``send_latency``, ``send_far_latency``, ``send_record_latency``, ``send_rate``
      - The send target measurements below.
 

@@ -973,9 +973,33 @@
     end
   endfunction
 
-  // Random sends among every other kind of traffic, errors and backpressure
+  // Tear down a context with its own sends and puts in flight, then enable it again
+  task automatic fault_mixed_teardown();
+    int node = $urandom_range(1);
+    int ctx = $urandom_range(FAULT_RINGS - 1);
+    longint done_cycle;
+    for (int i = 0; i < 8; i++) begin
+      if (i % 2 == 0) send(node, 1 - node, ctx, $urandom_range(FAULT_RINGS - 1), random_message());
+      else put(node, 1 - node, ctx, ctx, src_page(200 + i), dst_page(1 - node),
+               $urandom_range(256, 1));
+      tick($urandom_range(6));
+    end
+    start_teardown(node, ctx);
+    wait_teardown(node, ctx, 20000, done_cycle);
+    wait_done();
+
+    // Enable it with a new incarnation and its ring as before
+    setup_ctx(node, ctx, 1, 1, model.ctx_inc[node][ctx] + 8'h1);
+    recv_enable(node, ctx, fault_ring_on[node][ctx]);
+  endtask
+
+  // Random sends among every other kind of traffic, errors and backpressure. A longer run sets
+  // the commands of each phase and the teardowns between phases.
   task automatic test_send_random_mixed();
     int commands = 500;
+    int teardowns = 0;
+    void'($value$plusargs("MIX_COMMANDS=%d", commands));
+    void'($value$plusargs("MIX_TEARDOWNS=%d", teardowns));
     random_mem_timing();
     random_switch_delays(40, 60);
     g_node[0].u_db.bready_gap_percent = 20;
@@ -1006,6 +1030,8 @@
         end
       end
       wait_done();
+      $display("[%0d] phase %0d: %0d sends so far", cycle, phase, model.sends_total);
+      for (int k = 0; k < teardowns; k++) fault_mixed_teardown();
 
       // Switch a few rings between phases
       for (int k = 0; k < 3; k++) begin
@@ -1022,8 +1048,8 @@
     fault_poll_go = 0;
     while (fault_poll_busy) tick(8);
     wait_done();
-    $display("[%0d] %0d records checked by the consumer with %0d bad", cycle,
-             fault_read_total(), fault_bad_records);
+    $display("[%0d] %0d sends, %0d records checked by the consumer with %0d bad", cycle,
+             model.sends_total, fault_read_total(), fault_bad_records);
     for (int n = 0; n < NODES; n++) check_recv(n);
   endtask
 
