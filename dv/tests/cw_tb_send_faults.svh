@@ -984,6 +984,8 @@
                $urandom_range(256, 1));
       tick($urandom_range(6));
     end
+    while (!drivers_idle()) tick(1);
+    tick($urandom_range(40));
     start_teardown(node, ctx);
     wait_teardown(node, ctx, 20000, done_cycle);
     wait_done();
