@@ -265,7 +265,7 @@ limit of the documents or of coverage, or a weakness of the design.
 | Mutant equivalence prover | The specification names eqy or mcy for the proof of an equivalent mutant. The installed eqy drops the backslash from the name of a derived black box when it reads its id files back and stops with `No matched IDs for module`, so `MUTANTS_PROVER=eqy` fails the six equivalent rows. `make mutants` proves them instead with a Yosys miter and ABC's `dprove` (`scripts/mutant_equiv.sh`, dv/mutants/README.md). |
 | Layout of the send changes | The send and receive engine changed `cw_db`, `cw_cmdq`, `cw_req`, `cw_gtrk`, `cw_cmp`, `cw_ntf`, `cw_reg` and `cw_net` and added `cw_rcv`. None of them has been synthesized as a whole design or laid out on this RTL, so the layout table, the full-design synthesis and the gate-level checks above are of release 1.0. `cw_rcv` alone was synthesized (`make synth CW_UNIT=rcv`): 4,971 cells and +771.6 ps worst setup slack before placement. The completer passes a registered slot answer straight into its write engine's start, a path that no synthesis has timed. |
 | Send failures of the reference model's counters | `send_s1_marker`, `send_teardown_send` and `send_timeout_nack` fail in the end-of-test counter checks only (`CNT_ACK_RX`, `CNT_LATE_DROP`, `CNT_STALE_DROP`) after a teardown or a timeout ended sends whose replies still arrived. The model does not count as dropped a reply that left the destination before the test declared its command's timeout or teardown, and keeps the ACK of a command that the teardown ended in `CNT_ACK_RX`. In `send_s1_marker` one ACK also arrives between the teardown's last `ABORTED` entry and the `TD_STATUS` poll that shows its end, and the pins do not show which side of the end it fell on. The engine's counts follow the drop rules of the specification. A correction of the model passed the two other tests but was not taken, because in a full run it made `scoreboard_held_w` fail (dv/tests/known_issues.txt). |
-| `send_random_mixed` | Seed 2 passes, and seeds 1, 3 and 4 stop on the reference model. Seed 1 matches an open write of a younger immediate put from the other node against an older put's range and reports a completer entry ahead of that put's B. Seeds 3 and 4 decide `RECV_FULL` when the send's header arrives, although a `RECV_READ` write made before the slot request let the engine give the slot, which the ordering rules allow. A correction of the model made all four seeds pass but failed `send_timeout_nack` in a full run, so it is not in. With the model stopping early, the rest of these runs is not checked. |
+| `send_random_mixed` | Seeds 1 to 8 pass. The longer run (seed 9, `+MIX_COMMANDS=1800 +MIX_TEARDOWNS=2`, 2,070 sends among puts, gets, atomics, management accesses, host errors and six teardowns) fails only in the end-of-test counter checks: on each node `CNT_ACK_RX` reads 4 below the reference model's count and `CNT_STALE_DROP` reads 1 where the model expects 0, after teardowns that ended sends and puts whose replies still arrived. This is the counting suspected under the send counter failures above, and every other check of the run passes. |
 | Send margins | `send_rate` measures exactly the 0.25 sends per cycle of the limit and `send_record_latency` exactly its 4 cycles, so any added cycle on either path fails them. |
 | Send doorbell and queue | AWREADY is low for one cycle when a send reserves its other three entries, besides while the queue is full, so that no cycle reserves more than the registered space flags promise. `send_s5_queue` checks where the doorbells stop relative to a first round, because the queue's count is not visible at the pins. No test sets `WLAST` on both beats of a send, because the testbench counts W-before-AW by the `WLAST` pin. |
 | Send cases the tests do not force | No test makes a send pass the context check at the header just before a teardown and then find its ring disabled, so `RECV_DISABLED` is seen only for rings left disabled. The reference model keeps each slot answer open until the message write, the record or the NACK shows it, and assumes that the completer issues message writes in slot order. It holds a base or size write made while an open answer may be a slot until the answers show whether a slot was owed, and judges it against the count at the record's B without the receive unit's pipeline delay. The receive unit's checker follows the unit's internal issue signals, so it is a white-box model of the pipeline. |
