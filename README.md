@@ -267,10 +267,10 @@ limit of the documents or of coverage, or a weakness of the design.
 | Mutants | The table holds 30 rows, 16 in control logic, after the rows whose lines are gone were replaced by later draws (dv/mutants/README.md). In the timed `make ci` run, 22 rows are killed (row 43 by its added test `get_sizes`), 6 are proved equivalent (rows 11, 13, 16, 21, 36 and 37) and rows 9 and 42 are waived. Row 9 sets the egress tail bit in reset, while `m_net_valid` is low and no receiver reads it. Row 42 changes the reset value of the response lane's open-packet flag, which is read only for a beat before the first head after reset, and the network port keeps no such beat. The equivalence proofs cut every register into a port pair, except that the registers kept sequential in rows 11 and 21 start from zero on both sides, so those proofs cover runs from that state only. Every boxed submodule is derived at the parameters of its instance before it is boxed, and a box port of another width than its instance fails the row. `make mutants-control`, outside `make ci`, shows that the proof scripts refute three faults of killed rows. |
 | Mutant equivalence prover | The specification names eqy or mcy for the proof of an equivalent mutant. The installed eqy drops the backslash from the name of a derived black box when it reads its id files back and stops with `No matched IDs for module`, so `MUTANTS_PROVER=eqy` fails the six equivalent rows. `make mutants` proves them instead with a Yosys miter and ABC's `dprove` (`scripts/mutant_equiv.sh`, dv/mutants/README.md). |
 | Layout of the send changes | The send and receive engine changed `cw_db`, `cw_cmdq`, `cw_req`, `cw_gtrk`, `cw_cmp`, `cw_ntf`, `cw_reg` and `cw_net` and added `cw_rcv`. None of them has been synthesized as a whole design or laid out on this RTL, so the layout table, the full-design synthesis and the gate-level checks above are of release 1.0. `cw_rcv`, `cw_ntf` and `cw_cmp` were synthesized alone on this RTL (syn/README.md), `cw_rcv` with 4,971 cells and +826.7 ps worst setup slack before placement (`make synth CW_UNIT=rcv`). The completer passes the registered slot answer of `cw_rcv` straight into its write engine's start. In `make synth CW_UNIT=cmp` the worst path from the answer inputs, from `s_ans_valid` through the start condition to the operation queue's count in `u_parse`, has +1,042.8 ps of slack with the answer arriving at the 931 ps of the input port budget, and the worst from those inputs to an output (`s_req_ready`) has +733.7 ps. The path across the two units has not been timed in a full-design run. |
-| `send_random_mixed` | Seed 2 passes, and seeds 1, 3 and 4 stop on the reference model. Seed 1 matches an open write of a younger immediate put from the other node against an older put's range and reports a completer entry ahead of that put's B. Seeds 3 and 4 decide `RECV_FULL` when the send's header arrives, although a `RECV_READ` write made before the slot request let the engine give the slot, which the ordering rules allow. A correction of the model made all four seeds pass but failed `send_timeout_nack` in a full run, so it is not in. With the model stopping early, the rest of these runs is not checked. |
+| `send_random_mixed` | Seeds 1 to 8 pass. The longer run (seed 9, `+MIX_COMMANDS=1800 +MIX_TEARDOWNS=2`, 2,070 sends among puts, gets, atomics, management accesses, host errors and six teardowns) fails only in the end-of-test counter checks: on each node `CNT_ACK_RX` reads 4 below the reference model's count and `CNT_STALE_DROP` reads 1 where the model expects 0, after teardowns that ended sends and puts whose replies still arrived. This is the counting suspected under the send counter failures above, and every other check of the run passes. |
 | Send margins | `send_rate` measures exactly the 0.25 sends per cycle of the limit and `send_record_latency` exactly its 4 cycles, so any added cycle on either path fails them. |
 | Send doorbell and queue | AWREADY is low for one cycle when a send reserves its other three entries, besides while the queue is full, so that no cycle reserves more than the registered space flags promise. `send_s5_queue` checks where the doorbells stop relative to a first round, because the queue's count is not visible at the pins. No test sets `WLAST` on both beats of a send, because the testbench counts W-before-AW by the `WLAST` pin. |
-| Send cases the tests do not force | No test makes a send pass the context check at the header just before a teardown and then find its ring disabled, so `RECV_DISABLED` is seen only for rings left disabled. The reference model assumes that the completer issues message writes in slot order when it must settle an uncertain slot answer, and judges a base or size write against the count at the record's B without the receive unit's pipeline delay. The receive unit's checker follows the unit's internal issue signals, so it is a white-box model of the pipeline. |
+| Send cases the tests do not force | No test makes a send pass the context check at the header just before a teardown and then find its ring disabled, so `RECV_DISABLED` is seen only for rings left disabled. The reference model keeps each slot answer open until the message write, the record or the NACK shows it, and assumes that the completer issues message writes in slot order. It holds a base or size write made while an open answer may be a slot until the answers show whether a slot was owed, and judges it against the count at the record's B without the receive unit's pipeline delay. The receive unit's checker follows the unit's internal issue signals, so it is a white-box model of the pipeline. |
 | Send closure | The receive unit has no formal proof yet beyond that of its state table (`state_table`), the queue proof does not include the entry-kind rule, and no mutant rows have been drawn on the send logic. The thirty rows of the table were moved to their lines after the send changes, and the start condition of the completer's write engine was split over two lines so that the line of row 40 stays whole. |
 | CI time | `make ci` took 36.6 minutes on an 8-core machine shared with other work after send and receive was added, with 27.7 minutes in `make test`, which runs two two-node tests at a time whatever the cores, and 7.8 in `make mutants`, which runs one row per core. For release 1.0 it took 42.4 minutes on 2 cores, with 17.1 minutes of mutants. No run held to 2 cores was timed on this RTL, and with the mutant stage about four times longer on 2 cores the run is expected over the half hour that the specification aims at. |
 
