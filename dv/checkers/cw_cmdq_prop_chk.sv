@@ -46,6 +46,9 @@ module cw_cmdq_prop_chk #(
 
   // Model of the stored entries
   reg [CHECK_W-1:0] model_data_reg[0:DEPTH-1];
+  reg [DEPTH-1:0] model_marker_reg;
+  reg [1:0] push_left_reg;
+  reg [1:0] pop_left_reg;
   reg [PTR_W-1:0] model_wr_reg;
   reg [PTR_W-1:0] model_rd_reg;
   reg [CNT_W-1:0] model_count_reg;
@@ -54,9 +57,20 @@ module cw_cmdq_prop_chk #(
   reg [WAIT_W-1:0] wait_reg;
 
   wire pop = m_cmd_valid && m_cmd_ready;
+
+  // Entry kinds
+  wire [CW_CQ_KIND_W-1:0] push_kind = s_cmd_data[CW_CQ_KIND_LSB+:CW_CQ_KIND_W];
+  wire [CW_CQ_KIND_W-1:0] pop_kind = m_cmd_data[CW_CQ_KIND_LSB+:CW_CQ_KIND_W];
+  wire push_send = s_cmd_valid && (push_kind == CW_CQ_KIND_CMD) &&
+      (s_cmd_data[CW_CQ_CMD_LSB+:CW_CMD_W] == CW_CMD_SEND);
+  wire pop_send = pop && (pop_kind == CW_CQ_KIND_CMD) &&
+      (m_cmd_data[CW_CQ_CMD_LSB+:CW_CMD_W] == CW_CMD_SEND);
+  wire push_data = s_cmd_valid && (push_kind == CW_CQ_KIND_SEND_DATA);
+  wire pop_data = pop && (pop_kind == CW_CQ_KIND_SEND_DATA);
   wire [CNT_W:0] model_used = {1'b0, model_count_reg} + {1'b0, model_reserved_reg};
   wire model_empty = (model_count_reg == {CNT_W{1'b0}});
   wire [CHECK_W-1:0] model_head = model_data_reg[model_rd_reg];
+  wire model_head_marker = model_marker_reg[model_rd_reg];
 
   // Advance a model pointer
   function [PTR_W-1:0] step;
@@ -74,6 +88,26 @@ module cw_cmdq_prop_chk #(
   always @(posedge clk) begin
     if (s_cmd_valid) begin
       model_data_reg[model_wr_reg] <= s_cmd_data[CHECK_W-1:0];
+      model_marker_reg[model_wr_reg] <= (push_kind == CW_CQ_KIND_MARKER);
+    end
+  end
+
+  // Count the send data entries still due at each end
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      push_left_reg <= 2'd0;
+      pop_left_reg  <= 2'd0;
+    end else begin
+      if (push_send) begin
+        push_left_reg <= SEND_ROOM[1:0];
+      end else if (s_cmd_valid && (push_left_reg != 2'd0)) begin
+        push_left_reg <= push_left_reg - 1'b1;
+      end
+      if (pop_send) begin
+        pop_left_reg <= SEND_ROOM[1:0];
+      end else if (pop && (pop_left_reg != 2'd0)) begin
+        pop_left_reg <= pop_left_reg - 1'b1;
+      end
     end
   end
 
@@ -127,6 +161,19 @@ module cw_cmdq_prop_chk #(
   cmdq_space_send_open :
   assert property (@(posedge clk) !rst_n || !settled_reg || s_space_send ||
                    (model_used > SEND_LIMIT));
+
+  // Keep a send's four entries together and a marker apart
+  cmdq_send_push_run :
+  assert property (@(posedge clk) !rst_n || (push_left_reg == 2'd0) || push_data);
+  cmdq_send_push_owned :
+  assert property (@(posedge clk) !rst_n || !push_data || (push_left_reg != 2'd0));
+  cmdq_send_pop_run :
+  assert property (@(posedge clk) !rst_n || !pop || (pop_left_reg == 2'd0) || pop_data);
+  cmdq_send_pop_owned :
+  assert property (@(posedge clk) !rst_n || !pop_data || (pop_left_reg != 2'd0));
+  cmdq_marker_kept :
+  assert property (@(posedge clk) !rst_n || !pop || model_empty || !model_head_marker ||
+                   (pop_kind == CW_CQ_KIND_MARKER));
 `else
   // Check pops against the model
   cmdq_pop_nonempty :
@@ -148,6 +195,19 @@ module cw_cmdq_prop_chk #(
   cmdq_space_send_open :
   assert property (@(posedge clk) disable iff (!rst_n)
       settled_reg && model_used <= SEND_LIMIT |-> s_space_send);
+
+  // Keep a send's four entries together and a marker apart
+  cmdq_send_push_run :
+  assert property (@(posedge clk) disable iff (!rst_n) push_left_reg != 2'd0 |-> push_data);
+  cmdq_send_push_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) push_data |-> push_left_reg != 2'd0);
+  cmdq_send_pop_run :
+  assert property (@(posedge clk) disable iff (!rst_n) pop && pop_left_reg != 2'd0 |-> pop_data);
+  cmdq_send_pop_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_data |-> pop_left_reg != 2'd0);
+  cmdq_marker_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop && !model_empty && model_head_marker |-> pop_kind == CW_CQ_KIND_MARKER);
 `endif
 
 endmodule

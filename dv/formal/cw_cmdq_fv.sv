@@ -6,7 +6,8 @@ module cw_cmdq_fv (
     s_reserve,
     s_release,
     s_cmd_valid,
-    s_cmd_data,
+    s_cmd_kind,
+    s_cmd_code,
     m_cmd_ready
 );
 
@@ -20,9 +21,11 @@ module cw_cmdq_fv (
   input wire [2:0] s_reserve;
   input wire [2:0] s_release;
   input wire s_cmd_valid;
-  input wire [CW_CQ_W-1:0] s_cmd_data;
+  input wire [CW_CQ_KIND_W-1:0] s_cmd_kind;
+  input wire [CW_CMD_W-1:0] s_cmd_code;
   input wire m_cmd_ready;
 
+  wire [CW_CQ_W-1:0] s_cmd_data;
   wire s_space;
   wire s_space_send;
   wire m_cmd_valid;
@@ -73,6 +76,32 @@ module cw_cmdq_fv (
     end
   end
 
+  // Write a send as a command entry and three send data entries in consecutive cycles, with all
+  // four reserved, and release nothing in between
+  reg [1:0] send_left_reg;
+
+  wire send_push = s_cmd_valid && (s_cmd_kind == CW_CQ_KIND_CMD) && (s_cmd_code == CW_CMD_SEND);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      send_left_reg <= 2'd0;
+    end else if (send_push) begin
+      send_left_reg <= 2'd3;
+    end else if (s_cmd_valid && (send_left_reg != 2'd0)) begin
+      send_left_reg <= send_left_reg - 1'b1;
+    end
+  end
+
+  always @* begin
+    if (rst_n) begin
+      assume (s_cmd_kind != 2'd3);
+      assume ((send_left_reg == 2'd0) || (s_cmd_valid && (s_cmd_kind == CW_CQ_KIND_SEND_DATA)));
+      assume ((send_left_reg != 2'd0) || !s_cmd_valid || (s_cmd_kind != CW_CQ_KIND_SEND_DATA));
+      assume (!send_push || (reserved_reg >= 4'd4));
+      assume ((send_left_reg == 2'd0) || (s_release == 3'd0));
+    end
+  end
+
   // Reserve one entry with space or three with send space, push and release only what was
   // reserved
   always @* begin
@@ -86,8 +115,12 @@ module cw_cmdq_fv (
   end
 
   // Number the pushes, which keeps the data narrow and makes any loss, copy or swap visible
-  always @* begin
-    assume (s_cmd_data == {{(CW_CQ_W - SEQ_W) {1'b0}}, seq_reg});
-  end
+  assign s_cmd_data = {
+    s_cmd_kind,
+    {(CW_CQ_KIND_LSB - CW_CQ_CMD_LSB - CW_CMD_W) {1'b0}},
+    s_cmd_code,
+    {(CW_CQ_CMD_LSB - SEQ_W) {1'b0}},
+    seq_reg
+  };
 
 endmodule
