@@ -6,8 +6,11 @@
 // Basic widths
 localparam integer CW_ADDR_W = 48;
 localparam integer CW_NODE_W = 12;
-localparam integer CW_CTX_W = 8;
-localparam integer CW_NUM_CTX = 256;
+`ifndef CW_CTX_W_SIZE
+`define CW_CTX_W_SIZE 8
+`endif
+localparam integer CW_CTX_W = `CW_CTX_W_SIZE;
+localparam integer CW_NUM_CTX = 1 << CW_CTX_W;
 localparam integer CW_LEN_W = 13;
 localparam integer CW_MAX_LEN = 4096;
 localparam integer CW_PAGE_W = 12;
@@ -375,9 +378,12 @@ localparam [2:0] CW_ROP_MSI_DATA = 3'd7;
 localparam integer CW_RECV_SLOT_LOG2 = 7;
 localparam integer CW_RECV_REC_OFS = 64;
 localparam integer CW_RECV_BASE_LSB = 7;
-localparam integer CW_RECV_IDX_W = 16;
-localparam integer CW_RECV_LOG_W = 4;
-localparam integer CW_RECV_MAX_LOG = 15;
+`ifndef CW_RECV_LOG_W_SIZE
+`define CW_RECV_LOG_W_SIZE 4
+`endif
+localparam integer CW_RECV_LOG_W = `CW_RECV_LOG_W_SIZE;
+localparam integer CW_RECV_MAX_LOG = (1 << CW_RECV_LOG_W) - 1;
+localparam integer CW_RECV_IDX_W = CW_RECV_MAX_LOG + 1;
 localparam integer CW_RECV_COUNT_W = 16;
 
 // Receive-ring register operations, indexed by (per-context offset - 0x24) / 4
