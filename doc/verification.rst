@@ -1465,11 +1465,12 @@ the same property is a concurrent assertion, and it runs in every two-node test.
 same name in both forms.
 
 Proofs run at small sizes. Queue depths and credit counts are parameters of the harness. The
-completer's slot count, the TLB's set count, the hazard table's entry count and the get tracker's
-tag count are set through four defines that you must leave unset in every other build, apart from
-the reduced layout builds of ``syn/config.mk``, which set the completer's slot count and the hazard
-table's entry count. The tag define also narrows the tag field, so it is
-only for a proof of the get tracker alone.
+completer's slot count, the TLB's set count, the hazard table's entry count, the get tracker's tag
+count, the context count and the receive ring size field are set through six defines that you must
+leave unset in every other build, apart from the reduced layout builds of ``syn/config.mk``, which
+set the completer's slot count and the hazard table's entry count. The tag define also narrows the
+tag field, and the context define the context fields, so each is only for a proof of the get tracker
+or the receive unit alone.
 
 .. list-table::
    :header-rows: 1
@@ -1489,6 +1490,12 @@ only for a proof of the get tracker alone.
    * - ``CW_TAG_W_SIZE``
      - 8 (256 tags)
      - 2 (4 tags)
+   * - ``CW_CTX_W_SIZE``
+     - 8 (256 contexts)
+     - 2 (4 contexts)
+   * - ``CW_RECV_LOG_W_SIZE``
+     - 4 (rings up to 2^15 slots, 16-bit indices)
+     - 2 (rings up to 8 slots, 4-bit indices)
 
 .. list-table::
    :header-rows: 1
@@ -1500,10 +1507,15 @@ only for a proof of the get tracker alone.
      - Reach
    * - ``cmdq``
      - ``cmdq_pop_nonempty``, ``cmdq_pop_order``, ``cmdq_head_wait``, ``cmdq_space_full``,
-       ``cmdq_space_open``
+       ``cmdq_space_open``, ``cmdq_space_send_full``, ``cmdq_space_send_open``,
+       ``cmdq_send_push_run``, ``cmdq_send_push_owned``, ``cmdq_send_pop_run``,
+       ``cmdq_send_pop_owned``, ``cmdq_marker_kept``
      - Every entry pops once, in push order, and the head is valid within 3 cycles of an entry
        being stored. ``s_space`` is low whenever reservations and entries fill the queue, so the
-       decoder holds AWREADY low, and high otherwise.
+       decoder holds AWREADY low, and high otherwise, and ``s_space_send`` likewise for the three
+       further entries of a send. A send command entry is followed by exactly three send data
+       entries, pushed in the next three cycles and popped as the next three entries, a send data
+       entry appears nowhere else, and a pushed marker pops as a marker.
      - Depth 4, which puts an entry through the RAM
      - full (pdr)
    * - ``axm_rd``
@@ -1549,6 +1561,21 @@ only for a proof of the get tracker alone.
        of its chunk writes is reserved, counted from the claim results and write completions.
      - 4 tags
      - 16 cycles (smtbmc)
+   * - ``rcv``
+     - ``rcv_take_order``, ``rcv_reg_ready``, ``rcv_ans_timing``, ``rcv_reg_timing``,
+       ``rcv_ans_code``, ``rcv_alloc_open``, ``rcv_refuse_full``, ``rcv_alloc_next``,
+       ``rcv_alloc_slot``, ``rcv_alloc_addr``, ``rcv_count_match``, ``rcv_count_wrap``,
+       ``rcv_recb_owed``, ``rcv_recb_room``, ``rcv_base_locked``, ``rcv_size_locked``,
+       ``rcv_reg_read``
+     - A slot is given only to an enabled ring that is not full, and every other request is
+       refused with the right code. Two slots given to one context in consecutive cycles are
+       consecutive, and every slot, phase and address is the ring's write index at that point.
+       The drain count in ``RECV_STATUS`` equals the slots given minus the record Bs taken, no
+       record B arrives for a ring that owes none, and the count never reaches 2^16. Base and
+       size read back unchanged while the ring is enabled or owes a record, and every register
+       read matches the model.
+     - 4 contexts, rings up to 8 slots
+     - 12 cycles (smtbmc)
 
 The command queue proof numbers the pushes in the low 3 data bits and compares only those bits,
 because every data bit takes the same path through the queue. The completer proof charges each B to
@@ -1560,6 +1587,19 @@ this problem because its harness also asserts that the unit's epoch counts equal
 gives pdr the invariant directly. The get tracker proof is bounded because pdr did not close it
 within 5 minutes at 4 tags. Its harness lets claims and write completions arrive with any tag and
 generation, stale ones included, but completes a chunk write only after its claim has returned.
+
+The receive unit proof checks the unit at its ports only. Its checker rebuilds the order in which
+the unit takes operations (a teardown start, then a register operation, then a queued record B,
+then a slot request), keeps every context's ring state as the specification defines it, and
+compares each answer 3 cycles and each register read 2 cycles after the operation was taken. Base,
+size, enable and read index are set through register writes with any strobes, so the proof covers
+the forwarding of back-to-back operations to one context as well as the byte merge. The harness
+reports a record B only for a slot that was given and keeps at most 16 slots owed at once, the
+depth of the unit's report queue. Register write data is free in bits [8:0] and 31 and zero
+elsewhere, which still reaches every field and the size clamp. pdr did not close this proof within
+5 minutes with all properties or with them split in groups, so it is bounded at 12 cycles. That
+depth reaches a full ring, a ring that wraps, a base write refused while a record is owed and a
+count read after a record B. The proof runs in about 2.5 minutes on one core.
 
 Mutation tests
 --------------

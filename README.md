@@ -176,11 +176,12 @@ wait is seen in the two-node tests whose host model reorders reads, such as `res
 
 `make coverage` finds 98.9% of the line points (795 of 804, 2 excluded) and 98.9% of the branch
 points (1,400 of 1,416) of `rtl/` hit by the runs of `make test` in the CI run of Build and test,
-against 90% each, and all 101 cover points of the verification plan hit. `make formal` passes 8 SymbiYosys proofs: the command
-queue, the AXI master's read IDs, the network port's egress credits and credit return, the
-completer's in-order retire and the translation unit's epochs are proved in full with pdr, and the
-get tracker's tags (16 cycles) and the hazard table (10 cycles) are proved to a bounded depth. Both
-are described in doc/verification.rst.
+against 90% each, and all 101 cover points of the verification plan hit. `make formal` passes 9 SymbiYosys proofs: the command
+queue with its send and marker entries, the AXI master's read IDs, the network port's egress credits
+and credit return, the completer's in-order retire and the translation unit's epochs are proved in
+full with pdr, and the get tracker's tags (16 cycles), the hazard table (10 cycles) and the receive
+unit's slots, drain count and ring lock (12 cycles) are proved to a bounded depth. All are described
+in doc/verification.rst.
 
 Synthesis of the full design for ASAP7 (`make synth`) gives 452,282 cells, of which 73,291 flops,
 and 71 register-file macros, with +364.7 ps worst setup slack (14.0% of the period) at the slow
@@ -260,7 +261,7 @@ limit of the documents or of coverage, or a weakness of the design.
 | Ring placement | The reference model finds an entry's ring from the ring registers, and `ring_high_top` and `ring_high_bits` place rings at the top of the 48-bit space and above bit 43. The specification does not say what happens to a ring that runs past 2^48 or to rings that overlap, and no test places either. The top slot of a 32,768-entry ring is not reached, because it takes 32,767 entries, and no test moves a ring or the MSI address while entries are in flight. |
 | Hit under miss with eight walks busy | A miss that finds all eight walks busy may hold the lookups of the other clients until the first walk returns, which the tests allow. A get that hits also waits, even with a walk free, behind every put ahead of it in node 0's request VC whose destination misses. The responder takes its requests from the request-VC ingress buffer in arrival order (doc/architecture.rst, Responder), and a put's chunks leave that buffer only once its destination translation has returned. `walks_seven_busy` fails on this (seeds 1 and 2), and so does `walks_full_stall`, where a get that hits behind the ninth miss reads its payload 448 to 653 cycles after the first return against the second return about 100 cycles after it (`make test`). For the same reason the ninth miss of `walks_full_stall` at the responder reaches the translation unit only after the walks of the puts in front of it, so that round does not test a held responder miss. `release_tlb_walks` shows a hit served with three walks open. The specification states hit under miss for the translation unit and sets no order on the request VC, and a responder fed from the header parse at the buffer's write side would remove the wait. |
 | RTL reading | A reading of the RTL for style found hand-built queues, logic written twice, short names and literal widths. The queues and the shared outputs and slot flags were moved onto the common `cw_ram_fifo`, `cw_flit_out` and `cw_slot_flags`. Two structures stay hand-built, each with its reason in a comment. `cw_tlb_rbuf` returns in order but is filled out of order, and the fast completion of `cw_gtrk_ntf` keeps its own register because the common skid buffer would add a cycle to the 4-cycle final-B-to-entry path. `cw_gtrk_ntf` also still keeps a context array in step with a FIFO. |
-| Bounded proofs | In `make formal` the get tracker proof (4 tags) is bounded at 16 cycles and the hazard table proof (4 entries) at 10 cycles, because pdr did not close them within 5 minutes or closed them only on some builds. The completer retire proof runs at 2 slots. The network and translation proofs are on sub-units (`cw_net_vc_arb`, `cw_net_credit_ret`, `cw_tlb_inv`), not the whole unit. |
+| Bounded proofs | In `make formal` the get tracker proof (4 tags) is bounded at 16 cycles, the hazard table proof (4 entries) at 10 cycles and the receive unit proof (4 contexts, rings up to 8 slots) at 12 cycles, because pdr did not close them within 5 minutes or closed them only on some builds. The completer retire proof runs at 2 slots. The network and translation proofs are on sub-units (`cw_net_vc_arb`, `cw_net_credit_ret`, `cw_tlb_inv`), not the whole unit. |
 | Mutants | The table holds 30 rows, 16 in control logic, after the rows whose lines are gone were replaced by later draws (dv/mutants/README.md). In the timed `make ci` run, 22 rows are killed (row 43 by its added test `get_sizes`), 6 are proved equivalent (rows 11, 13, 16, 21, 36 and 37) and rows 9 and 42 are waived. Row 9 sets the egress tail bit in reset, while `m_net_valid` is low and no receiver reads it. Row 42 changes the reset value of the response lane's open-packet flag, which is read only for a beat before the first head after reset, and the network port keeps no such beat. The equivalence proofs cut every register into a port pair, except that the registers kept sequential in rows 11 and 21 start from zero on both sides, so those proofs cover runs from that state only. Every boxed submodule is derived at the parameters of its instance before it is boxed, and a box port of another width than its instance fails the row. `make mutants-control`, outside `make ci`, shows that the proof scripts refute three faults of killed rows. |
 | Mutant equivalence prover | The specification names eqy or mcy for the proof of an equivalent mutant. The installed eqy drops the backslash from the name of a derived black box when it reads its id files back and stops with `No matched IDs for module`, so `MUTANTS_PROVER=eqy` fails the six equivalent rows. `make mutants` proves them instead with a Yosys miter and ABC's `dprove` (`scripts/mutant_equiv.sh`, dv/mutants/README.md). |
 | Layout of the send changes | The send and receive engine changed `cw_db`, `cw_cmdq`, `cw_req`, `cw_gtrk`, `cw_cmp`, `cw_ntf`, `cw_reg` and `cw_net` and added `cw_rcv`. None of them has been synthesized as a whole design or laid out on this RTL, so the layout table, the full-design synthesis and the gate-level checks above are of release 1.0. `cw_rcv` alone was synthesized (`make synth CW_UNIT=rcv`): 4,971 cells and +771.6 ps worst setup slack before placement. The completer passes a registered slot answer straight into its write engine's start, a path that no synthesis has timed. |
@@ -269,7 +270,7 @@ limit of the documents or of coverage, or a weakness of the design.
 | Send margins | `send_rate` measures exactly the 0.25 sends per cycle of the limit and `send_record_latency` exactly its 4 cycles, so any added cycle on either path fails them. |
 | Send doorbell and queue | AWREADY is low for one cycle when a send reserves its other three entries, besides while the queue is full, so that no cycle reserves more than the registered space flags promise. `send_s5_queue` checks where the doorbells stop relative to a first round, because the queue's count is not visible at the pins. No test sets `WLAST` on both beats of a send, because the testbench counts W-before-AW by the `WLAST` pin. |
 | Send cases the tests do not force | No test makes a send pass the context check at the header just before a teardown and then find its ring disabled, so `RECV_DISABLED` is seen only for rings left disabled. The reference model assumes that the completer issues message writes in slot order when it must settle an uncertain slot answer, and judges a base or size write against the count at the record's B without the receive unit's pipeline delay. The receive unit's checker follows the unit's internal issue signals, so it is a white-box model of the pipeline. |
-| Send closure | The receive unit has no formal proof yet, the queue proof does not include the entry-kind rule, and no mutant rows have been drawn on the send logic. The thirty rows of the table were moved to their lines after the send changes, and the start condition of the completer's write engine was split over two lines so that the line of row 40 stays whole. |
+| Send closure | The receive unit proof is bounded at 12 cycles, and no mutant rows have been drawn on the send logic. The thirty rows of the table were moved to their lines after the send changes, and the start condition of the completer's write engine was split over two lines so that the line of row 40 stays whole. |
 | CI time | `make ci` took 36.6 minutes on an 8-core machine shared with other work after send and receive was added, with 27.7 minutes in `make test`, which runs two two-node tests at a time whatever the cores, and 7.8 in `make mutants`, which runs one row per core. For release 1.0 it took 42.4 minutes on 2 cores, with 17.1 minutes of mutants. No run held to 2 cores was timed on this RTL, and with the mutant stage about four times longer on 2 cores the run is expected over the half hour that the specification aims at. |
 
 ## Build and test
@@ -283,7 +284,7 @@ Test command: `make ci`
 | `make test` | The requester, translation unit and notification engine testbenches and the two-node tests, with assertions on, random initial state, fixed seeds, and the target measurements, then `make tb-param-test` |
 | `make tb-param-test` | The two-node testbench built in `build/tb-param` with `DB_ID_W` at 10, `PARTNER_REQ_FLITS` at 16 and `PARTNER_RSP_FLITS` at 32, without coverage and at `-O0`, and the tests of `dv/tests/cases/params.txt` |
 | `make coverage` | Merges the coverage data of the last `make test` and reports line and branch coverage per unit and the cover points (doc/verification.rst, section Coverage) |
-| `make formal` | SymbiYosys proofs of the command queue, network credits, AXI read IDs, completer retire, translation epochs, get tracker tags and hazard table, at small sizes (doc/verification.rst) |
+| `make formal` | SymbiYosys proofs of the command queue, network credits, AXI read IDs, completer retire, translation epochs, get tracker tags, hazard table and receive unit, at small sizes (doc/verification.rst) |
 | `make mutants` | The 30 planted faults of `dv/mutants/table.tsv`, each in a copy of the tree against its test |
 | `make model` | Murphi models of the protocol and the translation pipeline (outside CI) |
 | `make unit-test`, `make tlb-test`, `make ntf-test` | The requester, translation unit or notification engine testbench alone, built without coverage (`make test` runs all three with coverage) |
