@@ -317,10 +317,10 @@ module cw_rcv_prop_chk (
       ((read_index == CW_RCVOP_BASE_LO) || (read_index == CW_RCVOP_BASE_HI));
   wire read_size = read_valid && (read_index == CW_RCVOP_SIZE);
   wire read_status = read_valid && (read_index == CW_RCVOP_STATUS);
-  wire [CW_RECV_COUNT_W+1:0] read_count = {
+  wire [CW_RECV_COUNT_W:0] read_count = {
     m_rcvop_rdata[STATUS_COUNT_LSB+:CW_RECV_COUNT_W], m_rcvop_rdata[1]
   };
-  wire [CW_RECV_COUNT_W+1:0] view_count = {
+  wire [CW_RECV_COUNT_W:0] view_count = {
     read_view[STATUS_COUNT_LSB+:CW_RECV_COUNT_W], read_view[1]
   };
   wire count_last = (cur_count[CW_RECV_COUNT_W-1:0] == {CW_RECV_COUNT_W{1'b1}});
@@ -348,7 +348,8 @@ module cw_rcv_prop_chk (
 
   // Give consecutive slots, also through the forwarding path
   rcv_alloc_next :
-  assert property (@(posedge clk) !rst_n || !ans_follows || (m_ans_slot[0+:IDX_W] == ans_next_slot));
+  assert property (@(posedge clk) !rst_n || !ans_follows ||
+                   (m_ans_slot[0+:IDX_W] == ans_next_slot));
   rcv_alloc_slot :
   assert property (@(posedge clk) !rst_n || !ans_alloc ||
                    ((m_ans_slot == ans_slot) && (m_ans_phase == exp_phase)));
@@ -395,7 +396,8 @@ module cw_rcv_prop_chk (
 
   // Give consecutive slots, also through the forwarding path
   rcv_alloc_next :
-  assert property (@(posedge clk) disable iff (!rst_n) ans_follows |-> m_ans_slot[0+:IDX_W] == ans_next_slot);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ans_follows |-> m_ans_slot[0+:IDX_W] == ans_next_slot);
   rcv_alloc_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
       ans_alloc |-> m_ans_slot == ans_slot && m_ans_phase == exp_phase);
