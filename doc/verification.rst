@@ -1530,7 +1530,10 @@ Formal proofs
 proof with its name, engine, result and reach (``full`` for an unbounded proof, otherwise the depth
 in cycles), then ``N passed, N failed``. A failed, undecided or broken proof, or a missing ``sby``,
 fails the target. The work directories and logs are placed in ``build/formal``. The whole target
-takes about 2 minutes on 2 cores (``taskset -c 0,1 make formal``).
+took about 2 minutes on 2 cores (``taskset -c 0,1 make formal``) before the receive unit proof was
+added. With it, ``make formal`` took 4.8 minutes on a machine shared with other work (load average
+about 23 on 8 cores), 4.3 of them in the receive unit proof, and no run on an idle machine has been
+timed since.
 
 Each proof runs one unit in a small harness (``dv/formal/cw_<unit>_fv.sv``). The harness starts in
 reset and constrains the inputs the way the neighbouring units drive them, for example a credit only
@@ -1568,7 +1571,7 @@ or the receive unit alone.
      - 2 (4 tags)
    * - ``CW_CTX_W_SIZE``
      - 8 (256 contexts)
-     - 2 (4 contexts)
+     - 1 (2 contexts)
    * - ``CW_RECV_LOG_W_SIZE``
      - 4 (rings up to 2^15 slots, 16-bit indices)
      - 2 (rings up to 8 slots, 4-bit indices)
@@ -1659,7 +1662,7 @@ or the receive unit alone.
        record B arrives for a ring that owes none, and the count never reaches 2^16. Base and
        size read back unchanged while the ring is enabled or owes a record, and every register
        read matches the model.
-     - 4 contexts, rings up to 8 slots
+     - 2 contexts, rings up to 8 slots
      - 12 cycles (smtbmc)
 
 The command queue proof numbers the pushes in the low 3 data bits and compares only those bits,
@@ -1686,7 +1689,8 @@ depth of the unit's report queue. Register write data is free in bits [8:0] and 
 elsewhere, which still reaches every field and the size clamp. pdr did not close this proof within
 5 minutes with all properties or with them split in groups, so it is bounded at 12 cycles. That
 depth reaches a full ring, a ring that wraps, a base write refused while a record is owed and a
-count read after a record B. The proof runs in about 2.5 minutes on one core.
+count read after a record B. The proof runs at 2 contexts, which still puts operations on one
+context and on the other back to back, because at 4 contexts the same depth took 4 times as long.
 
 Mutation tests
 --------------
