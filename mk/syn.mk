@@ -56,9 +56,6 @@ pnr-summary:
 GLS_DIR := $(BUILD)/gls
 GLS_NETLIST ?= $(SYN_DIR)/results/asap7/cw_rma/base/1_2_yosys.v
 GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-GLS_TEST ?= imm_put
-GLS_SEED ?= 1
-
 # Compile the flat netlist model file by file without optimization, because gcc
 # spends far longer optimizing its large functions than the test takes to run
 GLS_VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique -j 2 \
@@ -87,23 +84,33 @@ gls-reset: flow-home
 	@vvp -n $(GLS_DIR)/reset.vvp +reset_cycles=16 | tee $(GLS_DIR)/reset.log
 	@grep -q '^\[gls\] PASS' $(GLS_DIR)/reset.log
 
-# Run one top-level test on the flattened netlist in Verilator; the unit checkers
-# bind to modules that flattening removes, so they are left out
-gls-test: flow-home
-	@test -f $(GLS_NETLIST) || { echo "[gls] FAIL: no netlist $(GLS_NETLIST), run make synth"; exit 1; }
+# Flatten the netlist and build the two-node testbench around it, once for every test run
+# on it. The unit checkers bind to modules that flattening removes, so they are left out.
+GLS_BIN := $(GLS_DIR)/obj/Vcw_tb_top
+GLS_TB_DEPS := $(TB_SOURCES) dv/tb/cw_tb_regs.c dv/tb/cw_tb_util.svh $(wildcard dv/tests/*.svh) \
+	include/cw_rma_regs.h
+
+$(GLS_DIR)/cw_rma_flat.v: $(GLS_NETLIST) syn/gls_flatten.tcl $(wildcard syn/models/*.v)
 	@mkdir -p $(GLS_DIR)
 	@echo "[gls] flattening the netlist with the cell functions from Liberty"
-	@TMPDIR=/tmp GLS_NETLIST=$(GLS_NETLIST) GLS_FLAT=$(GLS_DIR)/cw_rma_flat.v \
+	@TMPDIR=/tmp GLS_NETLIST=$(GLS_NETLIST) GLS_FLAT=$@.tmp \
 	  $(YOSYS) -q -l $(GLS_DIR)/flatten.log -c syn/gls_flatten.tcl
+	@mv $@.tmp $@
+
+$(GLS_BIN): $(GLS_DIR)/cw_rma_flat.v $(GLS_TB_DEPS)
 	@echo "[gls] building the testbench around the netlist"
 	@$(VERILATOR) $(GLS_VFLAGS) --Mdir $(GLS_DIR)/obj -o Vcw_tb_top $(GLS_DIR)/cw_rma_flat.v \
 	  $(TB_SOURCES) dv/tb/cw_tb_regs.c > $(GLS_DIR)/build.log 2>&1 || \
 	  { tail -40 $(GLS_DIR)/build.log; exit 1; }
-	@echo "[gls] running $(GLS_TEST) seed $(GLS_SEED)"
-	@$(GLS_DIR)/obj/Vcw_tb_top +TEST=$(GLS_TEST) +SEED=$(GLS_SEED) +verilator+seed+$(GLS_SEED) \
-	  +verilator+rand+reset+2 > $(GLS_DIR)/$(GLS_TEST).log 2>&1; \
-	  status=$$?; tail -5 $(GLS_DIR)/$(GLS_TEST).log; \
-	  if [ $$status = 0 ] && grep -q '^PASS $(GLS_TEST)' $(GLS_DIR)/$(GLS_TEST).log && \
-	    ! grep -q '^FAIL' $(GLS_DIR)/$(GLS_TEST).log; then \
-	    echo "[gls] PASS: $(GLS_TEST) on the synthesized netlist"; \
-	  else echo "[gls] FAIL: $(GLS_TEST) on the synthesized netlist (exit $$status)"; exit 1; fi
+
+# Run the tests of the list, or only GLS_TEST with GLS_SEED when it is given
+GLS_LIST ?= dv/tests/cases/gls.txt
+GLS_TEST ?=
+GLS_SEED ?= 1
+
+gls-test: flow-home
+	@test -f $(GLS_NETLIST) || { echo "[gls] FAIL: no netlist $(GLS_NETLIST), run make synth"; exit 1; }
+	@$(MAKE) --no-print-directory $(GLS_BIN)
+	@if [ -n "$(GLS_TEST)" ]; then echo "$(GLS_TEST) $(GLS_SEED)"; else cat $(GLS_LIST); fi \
+	  > $(GLS_DIR)/tests.txt
+	@syn/gls_tests.sh $(GLS_BIN) $(GLS_DIR)/logs $(GLS_DIR)/tests.txt
