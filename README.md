@@ -182,17 +182,19 @@ completer's in-order retire and the translation unit's epochs are proved in full
 get tracker's tags (16 cycles) and the hazard table (10 cycles) are proved to a bounded depth. Both
 are described in doc/verification.rst.
 
-Synthesis of the full design for ASAP7 (`make synth`) gives 452,282 cells, of which 73,291 flops,
-and 71 register-file macros, with +364.7 ps worst setup slack (14.0% of the period) at the slow
+Synthesis of the full design for ASAP7 (`make synth`) gives 466,951 cells, of which 76,322 flops,
+and 76 register-file macros, with +314.2 ps worst setup slack (12.1% of the period) at the slow
 corner before placement, on a path from the `rst_n` input, and every register-to-register path has
-at least 665.6 ps. The macros of each array are those of the array audit in syn/README.md. The
-whole engine is mapped with ABC's area script, which took 25 minutes where the speed script took
-about three hours on an earlier revision. Each unit is also synthesized alone (`make synth
-CW_UNIT=<unit>`). The per-unit table and the array audit are in [syn/README.md](syn/README.md).
-On this netlist `make gls-reset` sees every control output known after reset in Icarus, and
-unknown without reset, and `make gls-test` runs `imm_put` on the flattened netlist in Verilator and
-passes. The synthesis, both checks and every layout below were run on the RTL of commit f04fe51,
-which is the RTL of release 1.0.
+at least 594.4 ps. These figures are of the RTL of commit b2ad744, release 1.0 with send and
+receive, which adds 14,669 cells and 5 macros to release 1.0 (452,282 cells, 71 macros, +364.7 ps).
+The macros of each array are those of the array audit in syn/README.md. The whole engine is mapped
+with ABC's area script, which took 33 minutes where the speed script took about three hours on an
+earlier revision. Each unit is also synthesized alone (`make synth CW_UNIT=<unit>`). The per-unit
+table and the array audit are in [syn/README.md](syn/README.md). On the same netlist `make
+gls-reset` sees every control output known after reset in Icarus, and unknown without reset, and
+`make gls-test` runs `imm_put`, `send_basic`, `send_wrap`, `send_ring_states` and `send_slverr` on
+the flattened netlist in Verilator, and all five pass. The layouts below were run on the RTL of
+commit f04fe51, which is the RTL of release 1.0.
 
 The layout is run unit by unit from one configuration and constraint file (`make pnr`), because the
 full design is past the 40,000 cells up to which the specification takes a block whole. The seven
@@ -263,7 +265,7 @@ limit of the documents or of coverage, or a weakness of the design.
 | Bounded proofs | In `make formal` the get tracker proof (4 tags) is bounded at 16 cycles and the hazard table proof (4 entries) at 10 cycles, because pdr did not close them within 5 minutes or closed them only on some builds. The completer retire proof runs at 2 slots. The network and translation proofs are on sub-units (`cw_net_vc_arb`, `cw_net_credit_ret`, `cw_tlb_inv`), not the whole unit. |
 | Mutants | The table holds 30 rows, 16 in control logic, after the rows whose lines are gone were replaced by later draws (dv/mutants/README.md). In the timed `make ci` run, 22 rows are killed (row 43 by its added test `get_sizes`), 6 are proved equivalent (rows 11, 13, 16, 21, 36 and 37) and rows 9 and 42 are waived. Row 9 sets the egress tail bit in reset, while `m_net_valid` is low and no receiver reads it. Row 42 changes the reset value of the response lane's open-packet flag, which is read only for a beat before the first head after reset, and the network port keeps no such beat. The equivalence proofs cut every register into a port pair, except that the registers kept sequential in rows 11 and 21 start from zero on both sides, so those proofs cover runs from that state only. Every boxed submodule is derived at the parameters of its instance before it is boxed, and a box port of another width than its instance fails the row. `make mutants-control`, outside `make ci`, shows that the proof scripts refute three faults of killed rows. |
 | Mutant equivalence prover | The specification names eqy or mcy for the proof of an equivalent mutant. The installed eqy drops the backslash from the name of a derived black box when it reads its id files back and stops with `No matched IDs for module`, so `MUTANTS_PROVER=eqy` fails the six equivalent rows. `make mutants` proves them instead with a Yosys miter and ABC's `dprove` (`scripts/mutant_equiv.sh`, dv/mutants/README.md). |
-| Layout of the send changes | The send and receive engine changed `cw_db`, `cw_cmdq`, `cw_req`, `cw_gtrk`, `cw_cmp`, `cw_ntf`, `cw_reg` and `cw_net` and added `cw_rcv`. None of them has been synthesized as a whole design or laid out on this RTL, so the layout table, the full-design synthesis and the gate-level checks above are of release 1.0. `cw_rcv` alone was synthesized (`make synth CW_UNIT=rcv`): 4,971 cells and +771.6 ps worst setup slack before placement. The completer passes a registered slot answer straight into its write engine's start, a path that no synthesis has timed. |
+| Layout of the send changes | The send and receive engine changed `cw_db`, `cw_cmdq`, `cw_req`, `cw_gtrk`, `cw_cmp`, `cw_ntf`, `cw_reg` and `cw_net` and added `cw_rcv`. The whole design was synthesized and passed the gate-level checks on this RTL (commit b2ad744), but none of these units has been laid out on it, so the layout table above is of release 1.0. `cw_rcv` alone was synthesized (`make synth CW_UNIT=rcv`): 4,971 cells and +771.6 ps worst setup slack before placement. The completer passes a registered slot answer straight into its write engine's start. Before placement every path from those answer registers has at least 1,635.2 ps of slack in the full run (syn/README.md), and no layout has timed it. |
 | Send failures of the reference model's counters | `send_s1_marker`, `send_teardown_send` and `send_timeout_nack` fail in the end-of-test counter checks only (`CNT_ACK_RX`, `CNT_LATE_DROP`, `CNT_STALE_DROP`) after a teardown or a timeout ended sends whose replies still arrived. The model does not count as dropped a reply that left the destination before the test declared its command's timeout or teardown, and keeps the ACK of a command that the teardown ended in `CNT_ACK_RX`. In `send_s1_marker` one ACK also arrives between the teardown's last `ABORTED` entry and the `TD_STATUS` poll that shows its end, and the pins do not show which side of the end it fell on. The engine's counts follow the drop rules of the specification. A correction of the model passed the two other tests but was not taken, because in a full run it made `scoreboard_held_w` fail (dv/tests/known_issues.txt). |
 | `send_random_mixed` | Seed 2 passes, and seeds 1, 3 and 4 stop on the reference model. Seed 1 matches an open write of a younger immediate put from the other node against an older put's range and reports a completer entry ahead of that put's B. Seeds 3 and 4 decide `RECV_FULL` when the send's header arrives, although a `RECV_READ` write made before the slot request let the engine give the slot, which the ordering rules allow. A correction of the model made all four seeds pass but failed `send_timeout_nack` in a full run, so it is not in. With the model stopping early, the rest of these runs is not checked. |
 | Send margins | `send_rate` measures exactly the 0.25 sends per cycle of the limit and `send_record_latency` exactly its 4 cycles, so any added cycle on either path fails them. |
@@ -290,7 +292,7 @@ Test command: `make ci`
 | `make mutants-control` | Three faults of killed rows against the proof scripts, which must refute each (outside CI) |
 | `make synth` | ASAP7 synthesis of the full design, or of one unit with `CW_UNIT=<unit>` (outside CI) |
 | `make pnr` | ASAP7 layout unit by unit, the four largest at reduced sizes (outside CI) |
-| `make gls-reset`, `make gls-test` | The synthesized netlist leaving reset from unknown state in Icarus, and `imm_put` on the flattened netlist in Verilator (outside CI) |
+| `make gls-reset`, `make gls-test` | The synthesized netlist leaving reset from unknown state in Icarus, and the tests of `dv/tests/cases/gls.txt` (`imm_put` and four send tests, or `GLS_TEST=<name>`) on the flattened netlist in Verilator (outside CI) |
 | `make ci` | `lint`, `elab`, `test`, `coverage`, `formal` and `mutants` |
 
 `make ci` runs its stages in the order of the table and prints a `[ci]` line when each stage

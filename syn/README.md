@@ -15,21 +15,36 @@ the platform's register-file macros (`fakeregfile_128x64`, `fakeregfile_64x64` a
 
 ### Full design
 
-`make synth` on the whole engine gives these figures before placement, on the RTL of commit f04fe51,
-which is the RTL of release 1.0. The whole engine is mapped with ABC's area script (`ABC_AREA` in
-`config.mk`), because the speed script that the units use spent about three hours in technology
-mapping on an earlier revision of the design. The Yosys run took about 40 minutes on a machine
-that ran two layouts beside it.
+`make synth` on the whole engine gives these figures before placement, on the RTL of commit b2ad744,
+which is release 1.0 with the send and receive engine. The whole engine is mapped with ABC's area
+script (`ABC_AREA` in `config.mk`), because the speed script that the units use spent about three
+hours in technology mapping on an earlier revision of the design. The Yosys step took 33 minutes
+and 5.6 GB, and the whole target 48 minutes, of which 14.5 minutes went to the flow's timing report
+after synthesis, on a machine that ran layouts and testbench builds beside it.
 
 | Figure | Value |
 | --- | --- |
-| Cells | 452,282, of which 73,291 flops |
-| Macros | 71 (58 `fakeregfile_128x64`, 7 `fakeregfile_64x64`, 6 `fakeregfile_32x46`) |
-| Worst setup slack, slow corner | +364.7 ps (14.0 % of the period), from the `rst_n` input to `u_reg.u_ctx.ctx_teardown[102]` |
-| Shortest period of the internal paths | 1,938.4 ps, so every register-to-register path has at least 665.6 ps of slack |
+| Cells | 466,951, of which 76,322 flops |
+| Macros | 76 (62 `fakeregfile_128x64`, 8 `fakeregfile_64x64`, 6 `fakeregfile_32x46`) |
+| Worst setup slack, slow corner | +314.2 ps (12.1 % of the period), from the `rst_n` input to `u_reg.u_ctx.ctx_teardown[104]` |
+| Shortest period of the internal paths | 2,009.6 ps, so every register-to-register path has at least 594.4 ps of slack |
+| Worst register-to-register path | +594.4 ps, from `u_cmp.u_resp.u_rwrite.m_wdone_tag[3]` to `u_reg.u_ctx.ctx_teardown[104]` |
 
 The worst path starts at `rst_n`, which arrives 931 ps into the cycle under the port budget (150 ps
-of latency and 781 ps of input delay), and ends in the register block's teardown state.
+of latency and 781 ps of input delay), and ends in the register block's teardown state. The worst
+internal path ends in the same state and starts at the completer's write-done tag. The flow's
+report gives the shortest internal period (`report_clock_min_period` in `1_Post_synthesis.rpt`), and
+the start and end of the worst internal path were read with `report_checks -from [all_registers]
+-to [all_registers]` in OpenROAD on the run's `1_synth.odb`.
+
+The completer starts a message write straight from the receive unit's registered slot answer.
+Every path from those registers (`u_rcv.ans_*`) has at least 1,635.2 ps of slack in the same
+OpenROAD session, so that path is far from the worst.
+
+Release 1.0 (RTL of commit f04fe51) gave 452,282 cells, of which 73,291 flops, 71 macros, +364.7 ps
+worst setup slack from `rst_n` and at least 665.6 ps on every register-to-register path. Send and
+receive add 14,669 cells, 3,031 flops and 5 macros. Four of the macros hold the receive unit's ring
+table and one comes from the completer's slot descriptors, which grew from 113 to 130 bits.
 
 An earlier full run, of the RTL before the shared output and queue modules, the open-write limit
 of the notification engine and the local-first register issue, was mapped with the speed script and
@@ -64,7 +79,7 @@ of one unit is given both port delays of 781 ps, which leaves 1,042 ps for the u
 `cw_ntf` figure is such a path, with about 860 ps of logic between `rst_n` and `td_idle`.
 Its slack is under 10 % of the period only under these unit-level port budgets. In the full design
 the path runs between registers of other units, and the full run above has no internal path with
-less than 665.6 ps of slack.
+less than 594.4 ps of slack.
 
 The get tracker is the largest unit because its per-tag state outside its two RAMs is kept in flops.
 That is the flags, generations, reservations, byte counts, error codes, a copy of the source context
@@ -86,7 +101,7 @@ boundaries. The top level itself adds only the gating of the completer's AW requ
 netlist names no unit for its combinational cells, so that difference cannot be split by unit.
 
 No path is pipelined in this release. Every register-to-register path of the full run has at
-least 665.6 ps (25.6 %) of setup slack. The worst path, at 14.0 %, starts at the `rst_n` input.
+least 594.4 ps (22.8 %) of setup slack. The worst path, at 12.1 %, starts at the `rst_n` input.
 
 ### Arrays over 4,096 bits
 
@@ -94,25 +109,27 @@ Every array over 4,096 bits is a `cw_ram_1r1w` instance. No `cw_ram_1rw` is inst
 
 | Array | Instance | Words x bits | Macros |
 | --- | --- | --- | --- |
-| Command queue | `u_cmdq.u_fifo.u_ram` | 512 x 165 | 12 `fakeregfile_128x64` |
+| Command queue | `u_cmdq.u_fifo.u_ram` | 512 x 167 | 12 `fakeregfile_128x64` |
 | Requester reorder buffer | `u_req.u_rob.u_ram` | 256 x 256 | 8 `fakeregfile_128x64` |
 | Ingress buffer, request VC | `u_net.u_req_buf.u_fifo.u_ram` | 128 x 256 | 4 `fakeregfile_128x64` |
 | Ingress buffer, response VC | `u_net.u_rsp_buf.u_fifo.u_ram` | 32 x 256 | 6 `fakeregfile_32x46` |
-| Completer operation queue | `u_cmp.u_parse.u_op_queue.u_ram` | 64 x 143 | 3 `fakeregfile_64x64` |
-| Completer slot descriptors | `u_cmp.u_slot.u_desc_ram` | 64 x 113 | 2 `fakeregfile_64x64` |
+| Completer operation queue | `u_cmp.u_parse.u_op_queue.u_ram` | 64 x 144 | 3 `fakeregfile_64x64` |
+| Completer slot descriptors | `u_cmp.u_slot.u_desc_ram` | 64 x 130 | 3 `fakeregfile_64x64` |
 | Completer slot values | `u_cmp.u_slot.u_value_ram` | 64 x 72 | 2 `fakeregfile_64x64` |
-| Tag descriptors | `u_gtrk.u_desc` | 256 x 97 | 4 `fakeregfile_128x64` |
+| Tag descriptors | `u_gtrk.u_desc` | 256 x 113 | 4 `fakeregfile_128x64` |
 | Atomic old values | `u_gtrk.u_value` | 256 x 64 | 2 `fakeregfile_128x64` |
 | Responder landing buffer | `u_rsp.u_get.u_land_ram` | 128 x 256 | 4 `fakeregfile_128x64` |
 | TLB | `u_tlb.u_array.u_ram` | 256 x 296 | 10 `fakeregfile_128x64` |
 | Ring table | `u_ntf.u_pipe.u_state` | 256 x 179 | 6 `fakeregfile_128x64` |
-| Open entry writes | `u_ntf.u_out.u_entry_info` | 512 x 56 | 4 `fakeregfile_128x64` |
+| Open entry writes | `u_ntf.u_out.u_entry_info` | 512 x 57 | 4 `fakeregfile_128x64` |
 | Open MSI writes | `u_ntf.u_out.u_msi_info` | 512 x 54 | 4 `fakeregfile_128x64` |
+| Receive ring table | `u_rcv.u_state` | 256 x 95 | 4 `fakeregfile_128x64` |
 
 In the netlist of the full run above each of these instances has exactly the macros in the table,
-71 in all (counted by instance path in `1_2_yosys.v`). The earlier full run left no register array
-over 4,096 bits in flops, and its largest array in flops was the get tracker's timeout age (`u_gtrk.u_scan.age_reg`, 256 x 16), at exactly
-4,096 bits. That was not checked again in the netlist of release 1.0, whose flops carry no names.
+76 in all (counted by instance path in `1_2_yosys.v`). The run leaves no register array
+over 4,096 bits in flops. Its largest array in flops is the get tracker's timeout age
+(`u_gtrk.u_scan.age_reg`, 256 x 16), at exactly 4,096 bits, followed by the requester's command
+FIFO (`u_req.u_seq.u_cmd_fifo.data_reg`) at 4,080 bits, counted by flop name in `1_2_yosys.v`.
 
 The landing buffer grew from 64 x 256 to 128 x 256 after the unit runs, so the `cw_rsp` row of the
 units table is from the 64 x 256 buffer and has not been measured again.
@@ -441,16 +458,36 @@ estimates that the repair used, by more than the margin (see `cw_net`).
 | Target | Check |
 | --- | --- |
 | `make gls-reset` | Icarus runs the netlist with the ASAP7 cell models and the macro models in `models/`. Every flop starts unknown, reset is held for 16 cycles with all inputs idle, and every valid and ready of the five port groups and `m_net_credit_valid` must be known for 64 cycles afterwards. The same run without reset must report unknown outputs, which shows that the check can fail. |
-| `make gls-test` | Yosys flattens the netlist with the cell functions from Liberty (`gls_flatten.tcl`), and Verilator runs one top-level test (`GLS_TEST`, `imm_put` by default) of the two-node testbench on it. |
+| `make gls-test` | Yosys flattens the netlist with the cell functions from Liberty (`gls_flatten.tcl`), Verilator builds the two-node testbench around it once, and every test of `dv/tests/cases/gls.txt` runs on that build. The target fails if any test fails. |
+
+The list holds `imm_put`, `send_basic`, `send_wrap`, `send_ring_states` and `send_slverr`, each at
+seed 1, so the netlist carries immediate puts, sends in both directions, a receive ring through
+several laps, full and disabled rings that refuse sends, and doorbells answered with SLVERR. Give
+`GLS_TEST=<name>` (and `GLS_SEED`) to run one test instead, for example `make gls-test
+GLS_TEST=send_basic`. The flattened netlist and the testbench build are file targets, so a second
+run on the same netlist goes straight to the tests. Each test has its own log in `build/gls/logs`.
 
 Note that the unit checkers are left out of `gls-test`, because they bind to unit modules that no
 longer exist in a flat netlist. The flattened netlist gets the three top-level parameters back at
 their synthesized values (`DB_ID_W` 8, `PARTNER_REQ_FLITS` 64, `PARTNER_RSP_FLITS` 16) so that the
 testbench can instantiate it, and a testbench that sets other values will not match the netlist.
 
-Both checks pass on the netlist of the full run above (452,282 cells, RTL of commit f04fe51). `make
-gls-reset` saw the 17 control outputs known for 64 cycles after reset and 960 unknown values
-without reset. `make gls-test` ran `imm_put` seed 1 on it with the testbench of the release: 135
-commands accepted and 270 packets checked against the reference model, and both memory images
-match. The target took 15 minutes, of which the Verilator build of the flattened netlist took 12.7
-minutes on 2 threads and 9.6 GB of memory and the test itself 14 seconds.
+Both checks pass on the netlist of the full run above (466,951 cells, RTL of commit b2ad744). The
+top level's ports are those of release 1.0, so `gls_tb.v` checks the same 17 control outputs. `make
+gls-reset` saw them known for 64 cycles after reset and 960 unknown values without reset, and took
+3.4 minutes. `make gls-test` passed all five tests, and each ended in the same cycle with the same
+counts as in the RTL testbench.
+
+| Test | Cycles | Checked | Run time (s) |
+| --- | --- | --- | --- |
+| `imm_put` | 2,457 | 135 commands, 270 packets | 16 |
+| `send_basic` | 9,605 | 77 sends, 77 records | 62 |
+| `send_wrap` | 6,546 | 33 sends, 30 records | 47 |
+| `send_ring_states` | 4,521 | 22 sends, 16 records | 30 |
+| `send_slverr` | 4,179 | 18 sends, 18 records | 35 |
+
+Where fewer records than sends were checked, a full or disabled ring refused the rest. Flattening
+took 4.8 minutes. The Verilator front end took about 10 minutes and holds about 10 GB until the C++
+compile has finished, so do not run other large jobs beside it on a machine of 24 GB. The compile on 2 threads
+took about 22 minutes on a loaded machine. Release 1.0 passed both checks as well, with `imm_put`
+alone in `gls-test`.
