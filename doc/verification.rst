@@ -127,6 +127,15 @@ all, or when an MSI it expects is 400 cycles late. An MSI that leaves no placeme
 in every placement, fails the test. MSIs of one context are taken in the order they were decided.
 The model does not place a failed entry on a context with a holdoff set and reports it as an error.
 
+A command that a timeout or a teardown ended has its ACK or NACK taken out of ``CNT_ACK_RX`` or
+``CNT_NACK_RX``, and its reply is counted as a drop when the model sees it leave the destination, or
+when the command's end becomes known if the reply left first. After a timeout the drop is late.
+After a teardown it is stale when the reply reaches the origin's port after the ``TD_STATUS`` read
+that shows the end, and late or stale before that, because the pins do not show when the origin
+takes the reply. The end-of-test check then holds each drop counter within its range and takes their
+sum as the model counts it. A test that knows where a reply was held (in the switch, for example)
+names its drop as late or stale, and the model counts it exactly.
+
 The first-error capture is compared with the first error since the last clear, and the pins show
 the cycle of a capture no better. The model places each error after its doorbell, after the NACK
 leaves the destination for an error reported by NACK, and after the W beat of a failed notification
@@ -147,6 +156,17 @@ model, that slots are handed out and freed in ring order and never while full or
 beat lands only up to the last beat of its burst. In the reorder buffer, which keeps no busy flags,
 a beat must also land only in a slot in use. The landing buffer keeps busy flags and drops a beat
 for a slot handed out in the same cycle, so it is not held to that rule.
+
+The state table checker (``dv/checkers/cw_state_table_chk.sv``) is bound to every
+``cw_state_table``, the receive ring table and the notification ring table. It asserts that every
+read reaches the execute stage one cycle later and the write-back stage one cycle after that with
+its context and new word, that both stages are empty after reset and that the registered forwarding
+selects name exactly the write-back stage and the last word written when their contexts match. A
+shadow of the written words, cleared in reset, gives the word that the execute stage must see, the
+word of the write-back stage for the same context, else the last word written, else zero. Cover
+points count the execute words taken from each source. The notification engine testbench compiles
+this checker with ``cw_ntf_chk``, and ``make formal`` proves the same properties on a table of 4
+entries (``state_table``, see Formal proofs).
 
 Tests
 -----
@@ -1297,6 +1317,17 @@ internal signals only for the TLB, notification pipeline, hazard table and teard
 two-node testbench binds all of them, and the translation unit and notification engine testbenches
 bind the modules of their own unit.
 
+``cw_send_cov`` reads the wires between the doorbell decoder, the command queue, the requester,
+the completer and the notification engine. ``cw_rcv_cov`` reads only the ports of the receive unit
+and follows each ring from them. The enable is taken from ``RECV_CTRL`` writes and teardown starts.
+The records owed are counted from accepted slot answers and record B reports, which gives a lower
+bound of the unit's own count, so a write counted as made on a ring that owes records never met a
+drained ring. A ring counts as drained once a ``RECV_STATUS`` read, made while the ring was
+disabled and after it was seen owing records, returns drained, and it stays so until the next
+enable. A refused flag counts as set from its ``RECV_FULL`` answer, unless a clear was written
+while that request was in flight. Each of these points is counted one cycle after the edge at
+which it is decided.
+
 .. list-table::
    :header-rows: 1
 
@@ -1321,6 +1352,16 @@ bind the modules of their own unit.
    * - ``cw_td_cov`` (``cw_reg_td``)
      - The start and end of a teardown, the marker sent, and a wait on each condition of the
        finish (marker, tags, inbound work, notifications).
+   * - ``cw_send_cov`` (``cw_rma``)
+     - Each queue entry kind taken by the requester (command, send data, teardown marker), a
+       send's first W beat held until the queue has its other three entries free, a delivered
+       record, an error record of a cut packet (``READ``) and of a failed message write
+       (``WRITE``), and a record that counts towards the interrupt.
+   * - ``cw_rcv_cov`` (``cw_rcv``)
+     - Each refusal (``RECV_DISABLED``, ``RECV_FULL``), a write that clears a set refused flag, a
+       wrap to slot 0 with each flip of the phase, slots given to one context for requests in
+       consecutive cycles, a base or size write on a disabled ring that still owes records, and
+       one after such a ring has read drained.
 
 The error codes each command can get are these. ``UNSUPPORTED`` is left out because a correct
 origin never sends such a packet, and ``NTF_WRITE`` never appears in an entry.
@@ -1350,12 +1391,19 @@ The tests of ``dv/tests/cw_tb_cover.svh`` reach points that no other test reache
 tears the context down, so the last rounds end ``ABORTED``. ``cover_refusals`` sends a
 notification put, a swap and a compare-and-swap to a disabled context, and atomics to words whose
 read or write fails at the destination.
+``cover_slot_burst`` holds the B of every receive record at node 1 while 24 sends fill a ring,
+and holds 24 more sends at the switch. It then lets both go, so that the record reports keep the
+receive unit busy while the sends arrive, and their slot requests are granted in consecutive
+cycles. It checks that the ring owes the 24 records while they are held, every slot's message and
+record, drained after the burst, and the counters of both nodes, and it repeats this four times
+with the sends released 0, 8, 16 and 24 cycles ahead of the B.
 
 Results
 ~~~~~~~
 
-``make test`` followed by ``make coverage`` measured these figures, with all 101 cover points hit.
-Two line points are excluded.
+``make test`` followed by ``make coverage`` measured these figures before send and receive was
+added, with all 101 cover points of that time hit. Two line points are excluded. The plan now holds
+117 cover points.
 
 .. list-table::
    :header-rows: 1
@@ -1409,6 +1457,43 @@ Two line points are excluded.
 The points never reached include the responder's ``PAGE_CROSS`` check, which a correct origin never
 lets a request reach, the saturation of the pending interrupt count at 0xffff and of a tag's timeout
 age, and the ``default`` arm of the completer response lane's write state machine.
+
+The 16 points of ``cw_send_cov`` and ``cw_rcv_cov`` were measured on their own, because the full
+``make test`` was not run with them. The send tests of ``regression.txt`` and ``cover_slot_burst``
+were run from the ``make cov-tb-build`` binary and their data passed to ``dv/cover/cov_report.py``
+with that list. All 16 points were hit. The report counted 117 cover points, 63 of them hit by
+these tests alone. The tests below hit each point, leaving out the tests listed in
+``dv/tests/known_issues.txt``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Passing tests that hit it
+   * - ``queue_command``, ``queue_send_data``, ``record_delivered``
+     - Every send test
+   * - ``queue_marker``
+     - ``send_slverr``, ``send_s5_queue``, ``send_teardown_recv``
+   * - ``send_waits_for_queue``
+     - ``send_s5_queue``
+   * - ``record_error_read``
+     - ``send_s3_cut``, ``send_reset_node0``, ``send_reset_node1``
+   * - ``record_error_write``
+     - ``send_write_errors``, ``send_irq``, ``send_s3_cut``, ``send_random_mixed`` seed 2
+   * - ``record_interrupt``
+     - ``send_basic``, ``send_irq``, ``send_s2_ntf_full``, ``send_wrap`` and others
+   * - ``recv_disabled``
+     - ``send_ring_states``, ``send_s4_move``, ``send_teardown_recv``, ``send_random_mixed`` seed 2
+   * - ``recv_full``
+     - ``send_ring_states``, ``send_ring_sizes``, ``send_wrap``, ``send_s3_cut`` and others
+   * - ``refused_flag_clear``
+     - ``send_ring_states``
+   * - ``ring_wrap_phase_clear``, ``ring_wrap_phase_set``
+     - ``send_wrap``, ``send_ring_sizes``, ``send_s2_ntf_full``, ``send_s3_cut`` and others
+   * - ``back_to_back_slots``
+     - ``cover_slot_burst``
+   * - ``move_ignored_not_drained``, ``move_after_drain``
+     - ``send_ring_states``, ``send_s4_move``
 
 Coverage counters and cover modules add no state that the design reads. The ``PERF`` lines of
 ``perf_latency``, ``perf_rate``, ``perf_bandwidth``, ``perf_ntf_latency`` and ``perf_latency_xlat``
@@ -1549,6 +1634,15 @@ only for a proof of the get tracker alone.
        of its chunk writes is reserved, counted from the claim results and write completions.
      - 4 tags
      - 16 cycles (smtbmc)
+   * - ``state_table``
+     - ``a_read_to_ex``, ``a_ex_from_read``, ``a_ex_to_wb``, ``a_wb_from_ex``,
+       ``a_reset_quiet``, ``a_fwd_wb``, ``a_fwd_last``, ``a_forward``
+     - Every read reaches execute and then write-back one cycle apart, and both stages are empty
+       after reset. The forwarding selects name exactly the write-back stage and the last word
+       written, and execute always gets the last word written for its entry, or zero before the
+       first write.
+     - 4 entries of 3 bits, any read and any new word every cycle
+     - full (pdr)
 
 The command queue proof numbers the pushes in the low 3 data bits and compares only those bits,
 because every data bit takes the same path through the queue. The completer proof charges each B to
@@ -1560,6 +1654,8 @@ this problem because its harness also asserts that the unit's epoch counts equal
 gives pdr the invariant directly. The get tracker proof is bounded because pdr did not close it
 within 5 minutes at 4 tags. Its harness lets claims and write completions arrive with any tag and
 generation, stale ones included, but completes a chunk write only after its claim has returned.
+The state table keeps both forms of its properties in its simulation checker
+(``cw_state_table_chk``), and its harness leaves every input free.
 
 Mutation tests
 --------------
