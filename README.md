@@ -186,17 +186,20 @@ common state table's forwarding are proved in full with pdr, and the get tracker
 (16 cycles), the hazard table (10 cycles) and the receive unit's slots, drain count and ring lock
 (12 cycles) are proved to a bounded depth. All are described in doc/verification.rst.
 
-Synthesis of the full design for ASAP7 (`make synth`) gives 452,282 cells, of which 73,291 flops,
-and 71 register-file macros, with +364.7 ps worst setup slack (14.0% of the period) at the slow
+Synthesis of the full design for ASAP7 (`make synth`) gives 466,951 cells, of which 76,322 flops,
+and 76 register-file macros, with +314.2 ps worst setup slack (12.1% of the period) at the slow
 corner before placement, on a path from the `rst_n` input, and every register-to-register path has
-at least 665.6 ps. The macros of each array are those of the array audit in syn/README.md. The
-whole engine is mapped with ABC's area script, which took 25 minutes where the speed script took
-about three hours on an earlier revision. Each unit is also synthesized alone (`make synth
-CW_UNIT=<unit>`). The per-unit table and the array audit are in [syn/README.md](syn/README.md).
-On this netlist `make gls-reset` sees every control output known after reset in Icarus, and
-unknown without reset, and `make gls-test` runs `imm_put` on the flattened netlist in Verilator and
-passes. The synthesis, both checks and every layout below were run on the RTL of commit f04fe51,
-which is the RTL of release 1.0.
+at least 594.4 ps. These figures are of the RTL of commit b2ad744, which is release 1.0 with send and
+receive but without the later common state table. Send and receive add 14,669 cells and 5 macros to
+release 1.0 (452,282 cells, 71 macros, +364.7 ps).
+The macros of each array are those of the array audit in syn/README.md. The whole engine is mapped
+with ABC's area script, which took 33 minutes where the speed script took about three hours on an
+earlier revision. Each unit is also synthesized alone (`make synth CW_UNIT=<unit>`). The per-unit
+table and the array audit are in [syn/README.md](syn/README.md). On the same netlist `make
+gls-reset` sees every control output known after reset in Icarus, and unknown without reset, and
+`make gls-test` runs `imm_put`, `send_basic`, `send_wrap`, `send_ring_states` and `send_slverr` on
+the flattened netlist in Verilator, and all five pass. The layouts below were run on the RTL of
+commit f04fe51, which is the RTL of release 1.0.
 
 The layout is run unit by unit from one configuration and constraint file (`make pnr`), because the
 full design is past the 40,000 cells up to which the specification takes a block whole. The seven
@@ -267,7 +270,7 @@ limit of the documents or of coverage, or a weakness of the design.
 | Bounded proofs | In `make formal` the get tracker proof (4 tags) is bounded at 16 cycles, the hazard table proof (4 entries) at 10 cycles and the receive unit proof (2 contexts, rings up to 8 slots) at 12 cycles, because pdr did not close them within 5 minutes or closed them only on some builds. The completer retire proof runs at 2 slots. The network and translation proofs are on sub-units (`cw_net_vc_arb`, `cw_net_credit_ret`, `cw_tlb_inv`), not the whole unit. |
 | Mutants | The table holds 30 rows, 16 in control logic, after the rows whose lines are gone were replaced by later draws (dv/mutants/README.md). In the timed `make ci` run, 22 rows are killed (row 43 by its added test `get_sizes`), 6 are proved equivalent (rows 11, 13, 16, 21, 36 and 37) and rows 9 and 42 are waived. Row 9 sets the egress tail bit in reset, while `m_net_valid` is low and no receiver reads it. Row 42 changes the reset value of the response lane's open-packet flag, which is read only for a beat before the first head after reset, and the network port keeps no such beat. The equivalence proofs cut every register into a port pair, except that the registers kept sequential in rows 11 and 21 start from zero on both sides, so those proofs cover runs from that state only. Every boxed submodule is derived at the parameters of its instance before it is boxed, and a box port of another width than its instance fails the row. `make mutants-control`, outside `make ci`, shows that the proof scripts refute three faults of killed rows. |
 | Mutant equivalence prover | The specification names eqy or mcy for the proof of an equivalent mutant. The installed eqy drops the backslash from the name of a derived black box when it reads its id files back and stops with `No matched IDs for module`, so `MUTANTS_PROVER=eqy` fails the six equivalent rows. `make mutants` proves them instead with a Yosys miter and ABC's `dprove` (`scripts/mutant_equiv.sh`, dv/mutants/README.md). |
-| Layout of the send changes | The send and receive engine changed `cw_db`, `cw_cmdq`, `cw_req`, `cw_gtrk`, `cw_cmp`, `cw_ntf`, `cw_reg` and `cw_net` and added `cw_rcv`. None of them has been synthesized as a whole design or laid out on this RTL, so the layout table, the full-design synthesis and the gate-level checks above are of release 1.0. `cw_rcv`, `cw_ntf` and `cw_cmp` were synthesized alone on this RTL (syn/README.md), `cw_rcv` with 4,971 cells and +826.7 ps worst setup slack before placement (`make synth CW_UNIT=rcv`). The completer passes the registered slot answer of `cw_rcv` straight into its write engine's start. In `make synth CW_UNIT=cmp` the worst path from the answer inputs, from `s_ans_valid` through the start condition to the operation queue's count in `u_parse`, has +1,042.8 ps of slack with the answer arriving at the 931 ps of the input port budget, and the worst from those inputs to an output (`s_req_ready`) has +733.7 ps. The path across the two units has not been timed in a full-design run. |
+| Layout of the send changes | The send and receive engine changed `cw_db`, `cw_cmdq`, `cw_req`, `cw_gtrk`, `cw_cmp`, `cw_ntf`, `cw_reg` and `cw_net` and added `cw_rcv`. None of them has been laid out on this RTL, so the layout table above is of release 1.0. The whole design was synthesized and passed the gate-level checks on commit b2ad744, before the common state table, and `cw_rcv`, `cw_ntf` and `cw_cmp` were synthesized alone on this RTL (syn/README.md), `cw_rcv` with 4,971 cells and +826.7 ps worst setup slack before placement (`make synth CW_UNIT=rcv`). The completer passes the registered slot answer of `cw_rcv` straight into its write engine's start. In `make synth CW_UNIT=cmp` the worst path from the answer inputs, from `s_ans_valid` through the start condition to the operation queue's count in `u_parse`, has +1,042.8 ps of slack with the answer arriving at the 931 ps of the input port budget, and the worst from those inputs to an output (`s_req_ready`) has +733.7 ps. In the full run of commit b2ad744 every path from the answer registers (`u_rcv.ans_*`) has at least 1,635.2 ps of slack. No layout has timed the path across the two units. |
 | `send_random_mixed` | Seeds 1 to 8 pass. The longer run (seed 9, `+MIX_COMMANDS=1800 +MIX_TEARDOWNS=2`, 2,070 sends among puts, gets, atomics, management accesses, host errors and six teardowns) fails only in the end-of-test counter checks: on each node `CNT_ACK_RX` reads 4 below the reference model's count and `CNT_STALE_DROP` reads 1 where the model expects 0, after teardowns that ended sends and puts whose replies still arrived. This is the counting suspected under the send counter failures above, and every other check of the run passes. |
 | Send margins | `send_rate` measures exactly the 0.25 sends per cycle of the limit and `send_record_latency` exactly its 4 cycles, so any added cycle on either path fails them. |
 | Send doorbell and queue | AWREADY is low for one cycle when a send reserves its other three entries, besides while the queue is full, so that no cycle reserves more than the registered space flags promise. `send_s5_queue` checks where the doorbells stop relative to a first round, because the queue's count is not visible at the pins. No test sets `WLAST` on both beats of a send, because the testbench counts W-before-AW by the `WLAST` pin. |
@@ -293,7 +296,7 @@ Test command: `make ci`
 | `make mutants-control` | Three faults of killed rows against the proof scripts, which must refute each (outside CI) |
 | `make synth` | ASAP7 synthesis of the full design, or of one unit with `CW_UNIT=<unit>` (outside CI) |
 | `make pnr` | ASAP7 layout unit by unit, the four largest at reduced sizes (outside CI) |
-| `make gls-reset`, `make gls-test` | The synthesized netlist leaving reset from unknown state in Icarus, and `imm_put` on the flattened netlist in Verilator (outside CI) |
+| `make gls-reset`, `make gls-test` | The synthesized netlist leaving reset from unknown state in Icarus, and the tests of `dv/tests/cases/gls.txt` (`imm_put` and four send tests, or `GLS_TEST=<name>`) on the flattened netlist in Verilator (outside CI) |
 | `make ci` | `lint`, `elab`, `test`, `coverage`, `formal` and `mutants` |
 
 `make ci` runs its stages in the order of the table and prints a `[ci]` line when each stage
