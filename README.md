@@ -5,11 +5,9 @@ immediate put, notification put, get or remote atomic with one 16-byte posted st
 page, or sends a 64-byte message into another context's receive ring with one 64-byte store. The engine reads the payload from host memory, carries it in 64-byte flits over a
 credit-controlled network port to another node, writes the data there and reports completion in
 per-context notification rings, or fetches remote memory back for a get or an atomic. The design is
-Verilog-2005 for one 384 MHz clock on ASAP7, with 256 contexts and 4,096 nodes. This is release 1.0
-with the send and receive engine added, and its `VERSION` register reads 0x00000100. On the RTL of
-release 1.0 every unit passes its layout except `cw_net`, which misses hold at the fast corner by
-20.3 ps. The units that send and receive changed, and the new receive unit `cw_rcv`, have not been
-laid out again (see Known issues).
+Verilog-2005 for one 384 MHz clock on ASAP7, with 256 contexts and 4,096 nodes. This is release 1.1,
+which is release 1.0 with the send and receive engine added, and its `VERSION` register reads
+0x00000101. The layout of each unit and its state are given under Measured results and Known issues.
 
 ```
                                                                                       ┌────────┐
