@@ -95,7 +95,16 @@ my $mode = shift @ARGV;
 
 if ($mode eq 'candidates') {
     my $table = shift @ARGV;
+    my $changed_list = shift @ARGV;
     my %taken;
+    my %changed;
+    if ($changed_list ne '') {
+        open(my $fh, '<', $changed_list) or die "cannot read $changed_list\n";
+        while (<$fh>) {
+            chomp;
+            $changed{$_} = 1;
+        }
+    }
     if (open(my $fh, '<', $table)) {
         while (<$fh>) {
             my @f = split /\t/;
@@ -118,6 +127,7 @@ if ($mode eq 'candidates') {
             next if $t =~ /^for\s*\(/;
             next if $t =~ m{//} || $t =~ /\t/;
             next if $taken{"$file:$."};
+            next if $changed_list ne '' && !$changed{"$file:$."};
             next unless applies($t);
             printf "%s\t%s\t%d\t%s\n", is_control($t) ? 'control' : 'other', $file, $., $t;
         }
@@ -134,7 +144,7 @@ if ($mode eq 'candidates') {
     }
     die "no operator applies to: $t\n";
 } else {
-    die "usage: mutant_ops.pl candidates TABLE FILE... | mutate ID TEXT\n";
+    die "usage: mutant_ops.pl candidates TABLE CHANGED FILE... | mutate ID TEXT\n";
 }
 PERL
 )
@@ -148,12 +158,17 @@ if [ ! -f "$table" ]; then
     } >"$table"
 fi
 
-# Collect the RTL files of the landed units
+# Collect the RTL files of the landed units, less the excluded ones
 files=()
 for unit in "${units[@]}"; do
     while read -r entry; do
         case $entry in
-        rtl/"$unit"/*.v) files+=("$entry") ;;
+        rtl/"$unit"/*.v)
+            case " ${MUTANTS_EXCLUDE:-} " in
+            *" $entry "*) ;;
+            *) files+=("$entry") ;;
+            esac
+            ;;
         esac
     done <"rtl/$unit/$unit.f"
 done
@@ -165,8 +180,25 @@ random_source() {
 }
 
 candidates=$(mktemp)
-trap 'rm -f "$candidates"' EXIT
-perl -e "$operators" candidates "$table" "${files[@]}" >"$candidates"
+changed=""
+trap 'rm -f "$candidates" ${changed:+"$changed"}' EXIT
+
+# List the lines added or changed since the base commit, from the new side of each diff hunk
+if [ -n "${MUTANTS_BASE:-}" ]; then
+    git rev-parse --verify -q "${MUTANTS_BASE}^{commit}" >/dev/null ||
+        { echo "unknown base commit $MUTANTS_BASE"; exit 1; }
+    changed=$(mktemp)
+    git diff -U0 "$MUTANTS_BASE" -- "${files[@]}" | awk '
+        /^\+\+\+ / { file = substr($2, 3); next }
+        /^@@ / {
+            split($3, range, ",")
+            start = substr(range[1], 2) + 0
+            lines = (2 in range) ? range[2] + 0 : 1
+            for (i = 0; i < lines; i++) print file ":" (start + i)
+        }' >"$changed"
+    echo "restricted to $(wc -l <"$changed") lines added or changed since $MUTANTS_BASE"
+fi
+perl -e "$operators" candidates "$table" "$changed" "${files[@]}" >"$candidates"
 echo "$(grep -c '^control' "$candidates" || true) control and $(grep -c '^other' "$candidates" || true) other candidate lines"
 
 control_count=${MUTANTS_CONTROL:-$(((count + 1) / 2))}
