@@ -3,6 +3,7 @@
 set -uo pipefail
 
 table=${MUTANTS_TABLE:-dv/mutants/table.tsv}
+quick=${MUTANTS_QUICK:-dv/mutants/quick.tsv}
 out=${MUTANTS_OUT:-build/mutants}
 verilator=${VERILATOR:-verilator}
 eqy=${EQY:-eqy}
@@ -11,6 +12,7 @@ cores=$(nproc 2>/dev/null || echo 2)
 jobs=${MUTANTS_JOBS:-$cores}
 [ "$jobs" -ge 1 ] 2>/dev/null || jobs=1
 root=$(pwd)
+base=$out/baseline
 max_waivers=2
 
 # Keep the outer make's job server away from the builds in the copies
@@ -24,11 +26,18 @@ row_of() {
     awk -F'\t' -v id="$1" '$1 == id { print; exit }' "$table"
 }
 
-# Copy the tree without build output and history
+# Print the quickest killing test of one mutant, empty when it has none or quick tests are off
+quick_of() {
+    [ "${MUTANTS_QUICK_OFF:-0}" = 1 ] && return
+    [ -f "$quick" ] || return
+    awk -F'\t' -v id="$1" '$1 == id { print $2; exit }' "$quick"
+}
+
+# Copy the tree without build output and history, keeping the file times to the nanosecond
 copy_tree() {
     rm -rf "$2"
     mkdir -p "$2"
-    tar -C "$1" --exclude=./build --exclude=./.git -cf - . | tar -C "$2" -xf -
+    tar -C "$1" --exclude=./build --exclude=./.git --format=posix -cf - . | tar -C "$2" -xf -
 }
 
 # Lint the design, errors only
@@ -42,9 +51,9 @@ lint_design() {
 build_for() {
     local dir=$1 test=$2 target
     case $test in
-    unit-test) target=cov-unit-build ;;
-    tlb-test) target=cov-tlb-build ;;
-    ntf-test) target=cov-ntf-build ;;
+    unit-test | unit-test:*) target=cov-unit-build ;;
+    tlb-test | tlb-test:*) target=cov-tlb-build ;;
+    ntf-test | ntf-test:*) target=cov-ntf-build ;;
     tb:*) target=cov-tb-build ;;
     *) return 2 ;;
     esac
@@ -52,14 +61,20 @@ build_for() {
 }
 
 # Run one named test in a built copy. Prints the first failure line, returns 0 on a pass,
-# 124 on a wall-clock time-out and 1 on a failure.
+# 124 on a wall-clock time-out and 1 on a failure. A unit test may name one case
+# (unit-test:<case>:<seed>), which runs alone.
 run_test() {
-    local dir=$1 test=$2 limit=$3 log=$4 name seed status
+    local dir=$1 test=$2 limit=$3 log=$4 name seed status cases=()
     case $test in
-    unit-test | tlb-test | ntf-test)
+    unit-test* | tlb-test* | ntf-test*)
+        case $test in
+        unit-test:*) cases=("UNIT_CASES=${test#*:}") ;;
+        tlb-test:*) cases=("TLB_CASES=${test#*:}") ;;
+        ntf-test:*) cases=("NTF_CASES=${test#*:}") ;;
+        esac
         mkdir -p "$dir/build/cov/data"
         (cd "$dir" && CW_COV_DIR=$(pwd)/build/cov/data timeout "$limit" \
-            make --no-print-directory "cov-$test") >"$log" 2>&1
+            make --no-print-directory "cov-${test%%:*}" "${cases[@]}") >"$log" 2>&1
         status=$?
         [ $status -eq 124 ] && return 124
         if [ $status -eq 0 ] && grep -Eq '^[0-9]+ passed, 0 failed$' "$log"; then
@@ -73,8 +88,9 @@ run_test() {
         seed=${name#*:}
         name=${name%%:*}
         mkdir -p "$dir/build/cov/data"
+        # End the run at its first error, which already decides the row
         (cd "$dir" && timeout "$limit" build/cov/tb/obj/Vcw_tb_top +TEST="$name" +SEED="$seed" \
-            +verilator+seed+"$seed" +verilator+rand+reset+2 \
+            +ERROR_LIMIT=1 +verilator+seed+"$seed" +verilator+rand+reset+2 \
             +verilator+coverage+file+build/cov/data/"$name-$seed.dat") >"$log" 2>&1
         status=$?
         [ $status -eq 124 ] && return 124
@@ -103,6 +119,48 @@ limit_for() {
     echo $((seconds * 5 > 300 ? seconds * 5 : 300))
 }
 
+# Run one test on the unmutated tree and record its time and exit status
+baseline_test() {
+    local test=$1 start detail status
+    start=$(date +%s)
+    detail=$(run_test "$base" "$test" "${MUTANTS_TIMEOUT:-1200}" "$base/logs/${test//:/_}.log")
+    status=$?
+    printf '%s\t%s\t%s\n' "$test" "$(($(date +%s) - start))" "$status" >>"$base/times"
+    if [ $status -eq 0 ]; then
+        echo "baseline: $test passes in $(($(date +%s) - start)) s"
+    else
+        echo "baseline: $test FAILS on the unmutated tree (exit $status) $detail"
+    fi
+}
+
+# Run a test on the unmutated tree unless it has run there, for a row whose quick test missed.
+# Fails if the test fails on the unmutated tree.
+ensure_baseline() {
+    (
+        flock 9
+        if ! awk -F'\t' -v t="$1" '$1 == t { found = 1 } END { exit !found }' "$base/times"; then
+            build_for "$base" "$1" && baseline_test "$1" >/dev/null
+        fi
+    ) 9>"$base/lock"
+    awk -F'\t' -v t="$1" '$1 == t && $3 == 0 { ok = 1 } END { exit !ok }' "$base/times"
+}
+
+# Copy the unmutated tree with the coverage testbenches of make test. The copy keeps the file
+# times, so make rebuilds a testbench there only if a source changed after it was built.
+copy_baseline() {
+    local binary
+    copy_tree "$root" "$base"
+    for binary in build/cov/tb/obj/Vcw_tb_top build/cov/unit/obj/Vcw_req_tb \
+        build/cov/tlb_unit/obj/Vcw_tlb_tb build/cov/ntf_unit/obj/Vcw_ntf_tb build/cov/tb/flags.txt; do
+        if [ -f "$binary" ]; then
+            mkdir -p "$base/$(dirname "$binary")"
+            cp -p "$binary" "$base/$binary"
+        fi
+    done
+    mkdir -p "$base/logs"
+    : >"$base/times"
+}
+
 # Copy the tree for one row and keep the unmutated file beside it for a proof
 copy_with_gold() {
     copy_tree "$root" "$1"
@@ -124,19 +182,22 @@ mutate() {
 # Run one mutant, leave its result line in its directory
 run_one() {
     local id=$1 row file line old new test result proof dir start outcome detail status added limit
+    local quick_test ran missed=""
     row=$(row_of "$id")
     IFS=$'\t' read -r _ file line old new test result proof <<<"$row"
+    ran=$test
     dir=$out/$id
     start=$(date +%s)
     copy_with_gold "$dir" "$file"
 
-    # Apply the one-line change
+    # Apply the one-line change. Only a proof row is linted, because the build of a test row
+    # stops on a fault that does not build.
     outcome=""
     detail=""
     if ! mutate "$dir/$file" "$line" "$old" "$new"; then
         outcome="line gone"
         detail="$file:$line no longer holds the old text"
-    elif ! lint_design "$dir"; then
+    elif [ "${proof%% *}" = eqy ] && ! lint_design "$dir"; then
         outcome="build error"
         detail=$(grep -m1 '%Error' "$dir/lint.log" | cut -c1-160)
     elif [ "${proof%% *}" = eqy ] && [ "$prover" = eqy ]; then
@@ -160,9 +221,37 @@ run_one() {
             detail=$(grep -E '^equiv: ' "$dir/equiv.log" | tail -n 1 | cut -c1-160)
             detail=${detail:-see $dir/equiv.log}
         fi
+    else
+        # Try the quickest killing test first, a kill there settles the row
+        quick_test=$(quick_of "$id")
+        if [ -n "$quick_test" ] && [ "$quick_test" != "$test" ]; then
+            if ! build_for "$dir" "$quick_test"; then
+                outcome="build error"
+                detail=$(grep -h -m1 '%Error' "$dir"/build/*/build.log 2>/dev/null | head -1 | cut -c1-160)
+            else
+                limit=$(limit_for "$quick_test")
+                detail=$(run_test "$dir" "$quick_test" "$limit" "$dir/quick.log")
+                status=$?
+                case $status in
+                0) detail="" ;;
+                124) detail="$quick_test stopped after $limit s" ;;
+                *)
+                    outcome=killed
+                    ran=$quick_test
+                    ;;
+                esac
+                [ -n "$outcome" ] || missed="quick test $quick_test ${detail:-passes}, "
+            fi
+        fi
+    fi
+    if [ -n "$outcome" ]; then
+        :
     elif ! build_for "$dir" "$test"; then
         outcome="build error"
         detail=$(grep -h -m1 '%Error' "$dir"/build/*/build.log 2>/dev/null | head -1 | cut -c1-160)
+    elif ! ensure_baseline "$test"; then
+        outcome="baseline failure"
+        detail="$missed$test fails on the unmutated tree"
     else
         limit=$(limit_for "$test")
         detail=$(run_test "$dir" "$test" "$limit" "$dir/test.log")
@@ -175,13 +264,18 @@ run_one() {
             ;;
         *) outcome=killed ;;
         esac
+        detail="$missed$detail"
 
         # Give a survivor its added test
         added=${proof#test }
         if [ "$outcome" = survived ] && [ "${proof%% *}" = test ]; then
+            ran=$added
             if ! build_for "$dir" "$added"; then
                 outcome="added test build error"
                 detail="$added does not build on the mutant"
+            elif ! ensure_baseline "$added"; then
+                outcome="baseline failure"
+                detail="$added fails on the unmutated tree"
             else
                 limit=$(limit_for "$added")
                 detail=$(run_test "$dir" "$added" "$limit" "$dir/added.log")
@@ -194,7 +288,7 @@ run_one() {
                     ;;
                 *) outcome=killed ;;
                 esac
-                detail="survived $test, added test $added: ${detail:-passes}"
+                detail="${missed}survived $test, added test $added: ${detail:-passes}"
             fi
         fi
     fi
@@ -203,14 +297,51 @@ run_one() {
     rm -rf "$dir"/build/cov/*/obj
 
     # Record and show the result
-    printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$test" "$outcome" "$(($(date +%s) - start))" "$detail" \
+    printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$ran" "$outcome" "$(($(date +%s) - start))" "$detail" \
         >"$dir/result.tsv"
-    printf 'mutant %-3s %-22s %-20s %4s s  %s\n' "$id" "$test" "$outcome" \
+    printf 'mutant %-3s %-26s %-20s %4s s  %s\n' "$id" "$ran" "$outcome" \
         "$(($(date +%s) - start))" "$detail"
 }
 
 if [ "${1:-}" = --one ]; then
     run_one "$2"
+    exit 0
+fi
+
+# Run candidate tests on one mutant, in the order given, and print the time of each and whether
+# it kills the mutant. This is how the entries of the quick test file are measured.
+if [ "${1:-}" = --measure ]; then
+    id=$2
+    shift 2
+    IFS=$'\t' read -r _ file line old new test result proof <<<"$(row_of "$id")"
+    dir=$out/measure-$id
+    copy_with_gold "$dir" "$file"
+    if ! mutate "$dir/$file" "$line" "$old" "$new"; then
+        echo "measure $id: $file:$line no longer holds the old text"
+        exit 1
+    fi
+    [ -f "$base/times" ] || copy_baseline
+    for candidate in "$@"; do
+        if ! build_for "$dir" "$candidate"; then
+            echo "measure $id: $candidate does not build"
+            continue
+        fi
+        if ! ensure_baseline "$candidate"; then
+            echo "measure $id: $candidate fails on the unmutated tree"
+            continue
+        fi
+        start=$(date +%s.%N)
+        detail=$(run_test "$dir" "$candidate" "$(limit_for "$candidate")" "$dir/${candidate//:/_}.log")
+        status=$?
+        seconds=$(awk -v s="$start" -v e="$(date +%s.%N)" 'BEGIN { printf "%.1f", e - s }')
+        case $status in
+        0) verdict=passes ;;
+        124) verdict="times out" ;;
+        *) verdict=kills ;;
+        esac
+        printf 'measure %s\t%s\t%s\t%s s\t%s\n' "$id" "$candidate" "$verdict" "$seconds" "$detail"
+    done
+    rm -rf "$dir"/build/cov/*/obj
     exit 0
 fi
 
@@ -267,10 +398,22 @@ for id in "${ids[@]}"; do
         continue
     fi
     IFS=$'\t' read -r _ file line old new test result proof <<<"$row"
+    quick_test=$(quick_of "$id")
+    case $quick_test in
+    "" | unit-test | tlb-test | ntf-test | unit-test:*:* | tlb-test:*:* | ntf-test:*:* | tb:*:*) ;;
+    *)
+        echo "mutant $id: unknown quick test '$quick_test'"
+        bad=1
+        ;;
+    esac
     case $proof in
-    "") tests+=("$test") ;;
+    "") tests+=("${quick_test:-$test}") ;;
     "test "*)
-        tests+=("$test" "${proof#test }")
+        if [ -n "$quick_test" ]; then
+            tests+=("$quick_test")
+        else
+            tests+=("$test" "${proof#test }")
+        fi
         case ${proof#test } in
         unit-test | tlb-test | ntf-test | tb:*:*) ;;
         *)
@@ -290,7 +433,7 @@ for id in "${ids[@]}"; do
         fi
         ;;
     waived:*)
-        tests+=("$test")
+        tests+=("${quick_test:-$test}")
         if [ -z "$(echo "${proof#waived:}" | tr -d '[:space:]')" ]; then
             echo "mutant $id: waiver without a reason"
             bad=1
@@ -319,8 +462,7 @@ mapfile -t tests < <(printf '%s\n' "${tests[@]}" | grep . | sort -u)
 
 # Check the unmutated tree, so that a broken tree is not read as build errors or kills
 echo "baseline: copying and linting the unmutated tree"
-base=$out/baseline
-copy_tree "$root" "$base"
+copy_baseline
 if ! lint_design "$base"; then
     echo "baseline: the unmutated design does not build, see $base/lint.log"
     exit 1
@@ -328,9 +470,9 @@ fi
 
 # Build each testbench the rows need
 targets=()
-printf '%s\n' "${tests[@]}" | grep -qx unit-test && targets+=(unit-test)
-printf '%s\n' "${tests[@]}" | grep -qx tlb-test && targets+=(tlb-test)
-printf '%s\n' "${tests[@]}" | grep -qx ntf-test && targets+=(ntf-test)
+printf '%s\n' "${tests[@]}" | grep -q '^unit-test' && targets+=(unit-test)
+printf '%s\n' "${tests[@]}" | grep -q '^tlb-test' && targets+=(tlb-test)
+printf '%s\n' "${tests[@]}" | grep -q '^ntf-test' && targets+=(ntf-test)
 printf '%s\n' "${tests[@]}" | grep -q '^tb:' && targets+=(tb:any:0)
 for test in "${targets[@]}"; do
     echo "baseline: building the ${test%%:*} testbench"
@@ -346,20 +488,6 @@ if [ $failed -ne 0 ]; then
 fi
 
 # Run every named test unmutated. A test that fails here would kill every mutant of its rows.
-: >"$base/times"
-mkdir -p "$base/logs"
-baseline_test() {
-    local test=$1 start detail status
-    start=$(date +%s)
-    detail=$(run_test "$base" "$test" "${MUTANTS_TIMEOUT:-1200}" "$base/logs/${test//:/_}.log")
-    status=$?
-    printf '%s\t%s\t%s\n' "$test" "$(($(date +%s) - start))" "$status" >>"$base/times"
-    if [ $status -eq 0 ]; then
-        echo "baseline: $test passes in $(($(date +%s) - start)) s"
-    else
-        echo "baseline: $test FAILS on the unmutated tree (exit $status) $detail"
-    fi
-}
 if [ ${#tests[@]} -gt 0 ]; then
     echo "baseline: running ${#tests[@]} tests, $jobs at a time"
     export -f baseline_test run_test
@@ -382,10 +510,12 @@ done
 # rows rebuild the largest testbench, the unit rows a small one, and a proof takes about a minute.
 for id in "${ids[@]}"; do
     IFS=$'\t' read -r _ file line old new test result proof <<<"$(row_of "$id")"
+    quick_test=$(quick_of "$id")
+    test=${quick_test:-$test}
     seconds=$(awk -F'\t' -v t="$test" '$1 == t { print $2; exit }' "$base/times")
     case $proof:$test in
     eqy*) echo "3 0 $id" ;;
-    *:unit-test | *:tlb-test | *:ntf-test) echo "2 ${seconds:-0} $id" ;;
+    *:unit-test* | *:tlb-test* | *:ntf-test*) echo "2 ${seconds:-0} $id" ;;
     *) echo "1 ${seconds:-0} $id" ;;
     esac
 done | sort -s -k1,1n -k2,2nr | cut -d' ' -f3 | xargs -P "$jobs" -n 1 bash "$0" --one

@@ -754,11 +754,14 @@ module cw_tb_top
   end
 
   // Stop a failing test at the error limit. A broken design otherwise runs every later phase to
-  // its own timeout, which takes minutes of wall time in a mutant run.
-  localparam int ERROR_LIMIT = 20;
+  // its own timeout, which takes minutes of wall time in a mutant run. The error counts never
+  // fall, so +ERROR_LIMIT=1 (as the mutant runner gives) ends the run at its first error.
+  int error_limit = 20;
+
+  initial void'($value$plusargs("ERROR_LIMIT=%d", error_limit));
 
   always @(posedge clk) begin
-    if (total_errors() >= ERROR_LIMIT) begin
+    if (total_errors() >= error_limit) begin
       $display("[%0d] ERROR test %s stopped at %0d errors", cycle, test_name, total_errors());
       $display("FAIL %s", test_name);
       $finish;
