@@ -1031,7 +1031,73 @@
     return total;
   endfunction
 
+  // NACKs that node 1 sends for the short puts of send_short_put
+  bit short_put_watch = 0;
+  int short_put_codes[$];
+
+  always @(posedge clk)
+    if (short_put_watch && rst_n[1] && eg_valid[1] && eg_head[1] && eg_vc[1] == CW_VC_RSP &&
+        eg_data[1][CW_HDR_TYPE_LSB+:CW_PKT_TYPE_W] == CW_PKT_NACK &&
+        eg_data[1][CW_HDR_TAG_LSB+:CW_TAG_W] inside {[210 : 213]} &&
+        eg_data[1][CW_HDR_GEN_LSB+:CW_GEN_W] == 6)
+      short_put_codes.push_back(int'(eg_data[1][CW_HDR_ERR_LSB+:CW_ERR_W]));
+
+  // Put packets on node 1's ingress whose tail comes with the header flit, before their payload,
+  // between sends over the same completer lane. The completer ends each as a cut packet, so node 1
+  // writes nothing for it and answers it with one READ NACK, which node 0 drops as stale because
+  // no command of its own holds the tag. CNT_ABORT_RX does not move, because the network port
+  // counts abort beats and unknown types, and these packets carry neither.
+  task automatic test_send_short_put();
+    int lengths[4] = '{8, 64, 256, 4096};
+    logic [255:0] beats[$];
+    logic [255:0] header;
+    mem_timing(4, 12, 2, 10, 10);
+    for (int n = 0; n < NODES; n++) for (int c = 1; c <= 3; c++) setup_recv(n, c, 4);
+    short_put_watch = 1;
+
+    for (int i = 0; i < 4; i++) begin
+      send(0, 1, 1 + i % 3, 1 + i % 3, random_message());
+      header = '0;
+      header[CW_HDR_TYPE_LSB+:CW_PKT_TYPE_W] = CW_PKT_PUT;
+      header[CW_HDR_DST_NODE_LSB+:CW_NODE_W] = model.node_numbers[1];
+      header[CW_HDR_SRC_NODE_LSB+:CW_NODE_W] = model.node_numbers[0];
+      header[CW_HDR_DST_CTX_LSB+:CW_CTX_W] = 2;
+      header[CW_HDR_SRC_CTX_LSB+:CW_CTX_W] = 2;
+      header[CW_HDR_PRIV_BIT] = 1;
+      header[CW_HDR_BYPASS_BIT] = 1;
+      header[CW_HDR_CMD_LSB+:CW_CMD_W] = CW_CMD_PUT;
+      header[CW_HDR_LEN_LSB+:CW_LEN_W] = CW_LEN_W'(lengths[i]);
+      header[CW_HDR_DST_ADDR_LSB+:CW_ADDR_W] = dst_page(1);
+      header[CW_HDR_TAG_LSB+:CW_TAG_W] = 210 + i;
+      header[CW_HDR_GEN_LSB+:CW_GEN_W] = 6;
+      beats = '{header, 256'h0};
+      $display("[%0d] inject a put of %0d bytes with its tail on the header flit", cycle,
+               lengths[i]);
+      model.expect_foreign(1, 210 + i, 6);
+      model.counts[1].nack_tx++;
+      model.counts[0].stale_drop++;
+      u_switch.inject(1, 0, beats, cycle);
+      tick(40);
+      send(0, 1, 2, 2, random_message());
+      put(0, 1, 2, 2, src_page(i), dst_page(1), 64 * (i + 1));
+    end
+    wait_done();
+    short_put_watch = 0;
+
+    // One READ NACK for each short put
+    $display("[%0d] %0d NACKs seen for the short puts", cycle, short_put_codes.size());
+    if (short_put_codes.size() != 4)
+      tb_error($sformatf("%0d NACKs for 4 short puts", short_put_codes.size()));
+    foreach (short_put_codes[i])
+      if (short_put_codes[i] != CW_ERR_READ)
+        tb_error($sformatf("NACK %0d carries %s, expected READ", i, err_name(short_put_codes[i])));
+    if (model.foreign_keys[1].size() != 0)
+      tb_error($sformatf("%0d short puts got no reply", model.foreign_keys[1].size()));
+    send_finish();
+  endtask
+
   // Register each test as a process of its own
+  `CW_TB_TEST("send_short_put", test_send_short_put())
   `CW_TB_TEST("send_write_errors", test_send_write_errors())
   `CW_TB_TEST("send_irq", test_send_irq())
   `CW_TB_TEST("send_teardown_recv", test_send_teardown_recv())
