@@ -1656,6 +1656,7 @@ runs the test named in its row. These are deliberate test bugs, never switches i
 lines were drawn once with ``shuf`` by ``scripts/mutants.sh``, half in control logic, and each fault
 was picked from a fixed list of operators. A build error or a wall-clock time-out is not a kill, but a
 failed check, an assertion or the testbench's cycle watchdog is. A two-node run stops as failed once
-it has counted 20 errors, so a broken design ends in simulated cycles rather than by running every
-later phase to its own timeout. The table's columns, the ways a survivor is settled and the rows
+it has counted 20 errors (``+ERROR_LIMIT=<n>`` sets another limit, and the mutant runner gives 1),
+so a broken design ends in simulated cycles rather than by running every later phase to its own
+timeout. Twelve rows cover the lines that send and receive added after release 1.0. The table's columns, the ways a survivor is settled and the rows
 removed are described in the Mutant table notes in ``dv/mutants``.

@@ -249,6 +249,11 @@ run_one() {
     elif ! build_for "$dir" "$test"; then
         outcome="build error"
         detail=$(grep -h -m1 '%Error' "$dir"/build/*/build.log 2>/dev/null | head -1 | cut -c1-160)
+
+        # A tool killed from outside, as by the kernel when memory runs out, says nothing of the fault
+        if grep -qs 'threw signal' "$dir"/build/*/build.log; then
+            outcome="build killed"
+        fi
     elif ! ensure_baseline "$test"; then
         outcome="baseline failure"
         detail="$missed$test fails on the unmutated tree"

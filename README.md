@@ -264,7 +264,7 @@ limit of the documents or of coverage, or a weakness of the design.
 | Hit under miss with eight walks busy | A miss that finds all eight walks busy may hold the lookups of the other clients until the first walk returns, which the tests allow. A get that hits also waits, even with a walk free, behind every put ahead of it in node 0's request VC whose destination misses. The responder takes its requests from the request-VC ingress buffer in arrival order (doc/architecture.rst, Responder), and a put's chunks leave that buffer only once its destination translation has returned. `walks_seven_busy` fails on this (seeds 1 and 2), and so does `walks_full_stall`, where a get that hits behind the ninth miss reads its payload 448 to 653 cycles after the first return against the second return about 100 cycles after it (`make test`). For the same reason the ninth miss of `walks_full_stall` at the responder reaches the translation unit only after the walks of the puts in front of it, so that round does not test a held responder miss. `release_tlb_walks` shows a hit served with three walks open. The specification states hit under miss for the translation unit and sets no order on the request VC, and a responder fed from the header parse at the buffer's write side would remove the wait. |
 | RTL reading | A reading of the RTL for style found hand-built queues, logic written twice, short names and literal widths. The queues and the shared outputs and slot flags were moved onto the common `cw_ram_fifo`, `cw_flit_out` and `cw_slot_flags`, the ring tables of the receive unit and the notification engine onto `cw_state_table`, and the byte merge of a register write in `cw_reg`, `cw_rcv` and `cw_ntf_pipe` onto one function in `rtl/include/cw_byte_merge.vh`. Two structures stay hand-built, each with its reason in a comment. `cw_tlb_rbuf` returns in order but is filled out of order, and the fast completion of `cw_gtrk_ntf` keeps its own register because the common skid buffer would add a cycle to the 4-cycle final-B-to-entry path. `cw_gtrk_ntf` also still keeps a context array in step with a FIFO. |
 | Bounded proofs | In `make formal` the get tracker proof (4 tags) is bounded at 16 cycles and the hazard table proof (4 entries) at 10 cycles, because pdr did not close them within 5 minutes or closed them only on some builds. The completer retire proof runs at 2 slots. The network and translation proofs are on sub-units (`cw_net_vc_arb`, `cw_net_credit_ret`, `cw_tlb_inv`), not the whole unit. |
-| Mutants | The table holds 30 rows, 16 in control logic, after the rows whose lines are gone were replaced by later draws (dv/mutants/README.md). In the timed `make ci` run, 22 rows are killed (row 43 by its added test `get_sizes`), 6 are proved equivalent (rows 11, 13, 16, 21, 36 and 37) and rows 9 and 42 are waived. Row 9 sets the egress tail bit in reset, while `m_net_valid` is low and no receiver reads it. Row 42 changes the reset value of the response lane's open-packet flag, which is read only for a beat before the first head after reset, and the network port keeps no such beat. The equivalence proofs cut every register into a port pair, except that the registers kept sequential in rows 11 and 21 start from zero on both sides, so those proofs cover runs from that state only. Every boxed submodule is derived at the parameters of its instance before it is boxed, and a box port of another width than its instance fails the row. `make mutants-control`, outside `make ci`, shows that the proof scripts refute three faults of killed rows. |
+| Mutants | The table holds 42 rows, 23 in control logic, after the rows whose lines are gone were replaced by later draws and twelve rows (44 to 55) were drawn over the lines that send and receive added (dv/mutants/README.md). In a 2-core `make mutants` of the first 37 rows, 28 rows were killed (rows 6, 12 and 43 by their added tests), 6 were proved equivalent (rows 11, 13, 16, 21, 36 and 37) and rows 9 and 42 are waived. Row 50 survived its own test there and names the added test `send_short_put`, and rows 50 to 55 have not yet had a run that finished, because their builds were killed when the machine ran out of memory. Row 9 sets the egress tail bit in reset, while `m_net_valid` is low and no receiver reads it. Row 42 changes the reset value of the response lane's open-packet flag, which is read only for a beat before the first head after reset, and the network port keeps no such beat. The equivalence proofs cut every register into a port pair, except that the registers kept sequential in rows 11 and 21 start from zero on both sides, so those proofs cover runs from that state only. Every boxed submodule is derived at the parameters of its instance before it is boxed, and a box port of another width than its instance fails the row. `make mutants-control`, outside `make ci`, shows that the proof scripts refute three faults of killed rows. |
 | Mutant equivalence prover | The specification names eqy or mcy for the proof of an equivalent mutant. The installed eqy drops the backslash from the name of a derived black box when it reads its id files back and stops with `No matched IDs for module`, so `MUTANTS_PROVER=eqy` fails the six equivalent rows. `make mutants` proves them instead with a Yosys miter and ABC's `dprove` (`scripts/mutant_equiv.sh`, dv/mutants/README.md). |
 | Layout of the send changes | The send and receive engine changed `cw_db`, `cw_cmdq`, `cw_req`, `cw_gtrk`, `cw_cmp`, `cw_ntf`, `cw_reg` and `cw_net` and added `cw_rcv`. None of them has been synthesized as a whole design or laid out on this RTL, so the layout table, the full-design synthesis and the gate-level checks above are of release 1.0. `cw_rcv`, `cw_ntf` and `cw_cmp` were synthesized alone on this RTL (syn/README.md), `cw_rcv` with 4,971 cells and +826.7 ps worst setup slack before placement (`make synth CW_UNIT=rcv`). The completer passes the registered slot answer of `cw_rcv` straight into its write engine's start. In `make synth CW_UNIT=cmp` the worst path from the answer inputs, from `s_ans_valid` through the start condition to the operation queue's count in `u_parse`, has +1,042.8 ps of slack with the answer arriving at the 931 ps of the input port budget, and the worst from those inputs to an output (`s_req_ready`) has +733.7 ps. The path across the two units has not been timed in a full-design run. |
 | Send failures of the reference model's counters | `send_s1_marker`, `send_teardown_send` and `send_timeout_nack` fail in the end-of-test counter checks only (`CNT_ACK_RX`, `CNT_LATE_DROP`, `CNT_STALE_DROP`) after a teardown or a timeout ended sends whose replies still arrived. The model does not count as dropped a reply that left the destination before the test declared its command's timeout or teardown, and keeps the ACK of a command that the teardown ended in `CNT_ACK_RX`. In `send_s1_marker` one ACK also arrives between the teardown's last `ABORTED` entry and the `TD_STATUS` poll that shows its end, and the pins do not show which side of the end it fell on. The engine's counts follow the drop rules of the specification. A correction of the model passed the two other tests but was not taken, because in a full run it made `scoreboard_held_w` fail (dv/tests/known_issues.txt). |
@@ -272,8 +272,8 @@ limit of the documents or of coverage, or a weakness of the design.
 | Send margins | `send_rate` measures exactly the 0.25 sends per cycle of the limit and `send_record_latency` exactly its 4 cycles, so any added cycle on either path fails them. |
 | Send doorbell and queue | AWREADY is low for one cycle when a send reserves its other three entries, besides while the queue is full, so that no cycle reserves more than the registered space flags promise. `send_s5_queue` checks where the doorbells stop relative to a first round, because the queue's count is not visible at the pins. No test sets `WLAST` on both beats of a send, because the testbench counts W-before-AW by the `WLAST` pin. |
 | Send cases the tests do not force | No test makes a send pass the context check at the header just before a teardown and then find its ring disabled, so `RECV_DISABLED` is seen only for rings left disabled. The reference model assumes that the completer issues message writes in slot order when it must settle an uncertain slot answer, and judges a base or size write against the count at the record's B without the receive unit's pipeline delay. The receive unit's checker follows the unit's internal issue signals, so it is a white-box model of the pipeline. |
-| Send closure | The receive unit has no formal proof yet beyond that of its state table (`state_table`), the queue proof does not include the entry-kind rule, and no mutant rows have been drawn on the send logic. The thirty rows of the table were moved to their lines after the send changes, and the start condition of the completer's write engine was split over two lines so that the line of row 40 stays whole. |
-| CI time | `make ci` took 36.6 minutes on an 8-core machine shared with other work after send and receive was added, with 27.7 minutes in `make test`, which runs two two-node tests at a time whatever the cores, and 7.8 in `make mutants`, which runs one row per core. For release 1.0 it took 42.4 minutes on 2 cores, with 17.1 minutes of mutants. No run held to 2 cores was timed on this RTL, and with the mutant stage about four times longer on 2 cores the run is expected over the half hour that the specification aims at. |
+| Send closure | The receive unit has no formal proof yet beyond that of its state table (`state_table`), the queue proof does not include the entry-kind rule, and twelve mutant rows cover the lines that send and receive added. The thirty earlier rows of the table were moved to their lines after the send changes, and the start condition of the completer's write engine was split over two lines so that the line of row 40 stays whole. |
+| CI time | `make ci` took 36.6 minutes on an 8-core machine shared with other work after send and receive was added, with 27.7 minutes in `make test`, which runs two two-node tests at a time whatever the cores, and 7.8 in `make mutants`, which runs one row per core. For release 1.0 it took 42.4 minutes on 2 cores, with 17.1 minutes of mutants. `taskset -c 0,1 make mutants MUTANTS_JOBS=2` of 37 rows took 50.8 minutes while other builds kept the 8-core machine at a load of about 18, 24.9 of them in row 46, whose fault changes the generated class of `cw_rma` and so recompiles the whole testbench. A row otherwise spends most of its time in Verilator, about two minutes under that load, and a few seconds in its test. The runner no longer lints the test rows, rebuilds no testbench in the baseline after `make test`, stops a two-node test at its first error and runs a measured quicker killing test first where one is listed, which together save the lint of every row (8 s of CPU, 20 s under that load) and the four baseline builds. The runner of release 1.0 was not timed on 2 cores on this tree. With `make test` at 27.7 minutes, `make ci` cannot come under the half hour on 2 cores through the mutant stage alone. |
 
 ## Build and test
 
@@ -287,7 +287,7 @@ Test command: `make ci`
 | `make tb-param-test` | The two-node testbench built in `build/tb-param` with `DB_ID_W` at 10, `PARTNER_REQ_FLITS` at 16 and `PARTNER_RSP_FLITS` at 32, without coverage and at `-O0`, and the tests of `dv/tests/cases/params.txt` |
 | `make coverage` | Merges the coverage data of the last `make test` and reports line and branch coverage per unit and the cover points (doc/verification.rst, section Coverage) |
 | `make formal` | SymbiYosys proofs of the command queue, network credits, AXI read IDs, completer retire, translation epochs, state table, get tracker tags and hazard table, at small sizes (doc/verification.rst) |
-| `make mutants` | The 30 planted faults of `dv/mutants/table.tsv`, each in a copy of the tree against its test |
+| `make mutants` | The 42 planted faults of `dv/mutants/table.tsv`, each in a copy of the tree against its test |
 | `make model` | Murphi models of the protocol and the translation pipeline (outside CI) |
 | `make unit-test`, `make tlb-test`, `make ntf-test` | The requester, translation unit or notification engine testbench alone, built without coverage (`make test` runs all three with coverage) |
 | `make mutants-control` | Three faults of killed rows against the proof scripts, which must refute each (outside CI) |
@@ -303,9 +303,10 @@ see in a CI log where the time goes. The stages share their work where they can:
 - `make test` builds the two-node testbench while the three unit testbenches build and run their
   cases, and then runs the two-node tests two at a time.
 - `make test` and `make coverage` share one coverage build and one set of runs.
-- `make mutants` builds its copies with the same coverage flags, so the compiler cache that
-  `make test` filled in `build/ccache` gives the baseline every object and each copy all but the
-  few files its fault changed.
+- `make mutants` takes the coverage testbenches of `make test` into its baseline and builds its
+  copies with the same coverage flags, so the compiler cache that `make test` filled in
+  `build/ccache` gives each copy all but the few files its fault changed, unless the fault changes
+  a generated header.
 - The equivalent mutant rows are proved with a miter and ABC in under a minute each
   (dv/mutants/README.md).
 

@@ -12,17 +12,26 @@ make mutants MUTANTS_IDS="6 9"
 MUTANTS_JOBS=2 make mutants
 ```
 
-The runner first copies and lints the unmutated tree in `build/mutants/baseline/` and runs every test
-the rows name. If any of them fails there, the run stops, because its rows would be killed by the
-failure and not by the fault. The rows then run `MUTANTS_JOBS` at a time (one per core by default),
-each building only the testbench its test needs. The rows with two-node tests start first, longest
-test first, then the unit rows and last the proofs, so that both cores stay busy to the end.
+The runner first copies the unmutated tree to `build/mutants/baseline/`, lints it and runs there
+every test that the rows will run. If any of them fails there, the run stops, because its rows would
+be killed by the failure and not by the fault. The rows then run `MUTANTS_JOBS` at a time (one per
+core by default), each building only the testbench its test needs. The rows with two-node tests
+start first, longest test first, then the unit rows and last the proofs, so that both cores stay
+busy to the end.
 
 The baseline and every copy use the coverage builds of `make test` (`make cov-tb-build` and the
-like, in `build/cov/`), and all of them share the ccache in `build/ccache`. After `make test`, as in
-`make ci`, the baseline compiles nothing, and a copy recompiles only the few files its fault
-changed, because the testbench compiles each generated file on its own. The coverage counters add
-no state that the design reads, so a row sees the same test as `make test` runs. A test is
+like, in `build/cov/`), and all of them share the compiler cache of `make test` (`CCACHE_DIR`,
+`build/ccache` by default). The baseline takes the testbenches of `make test` along and builds one
+only if a source changed after it was built. A copy recompiles only the files that its fault
+changed and takes the rest from the cache, because the testbench compiles each generated file on
+its own. A fault that changes a generated header, such as the class of the design's root,
+recompiles every file, because the precompiled header of the testbench includes them all. A fault
+that does not build stops the build of its row's testbench, so only the proof rows are linted on
+their own. The coverage counters add no state that the design reads, so a row sees the same test
+as `make test` runs.
+
+A two-node test runs with `+ERROR_LIMIT=1` and stops at its first error, which already decides the
+row (the testbench otherwise stops at 20 errors, and its error counts never fall). A test is
 stopped after five times its unmutated run time, and at least 300 s, unless you set
 `MUTANTS_TIMEOUT` in seconds. The floor leaves a hung two-node run the time to reach its own
 200,000-cycle traffic timeout on a loaded 2-core machine, so the hang is reported by the testbench.
@@ -57,7 +66,14 @@ MUTANTS_TB_TEST=tb:random_mixed_errors:1 make mutants-draw MUTANTS_COUNT=2 MUTAN
 ```
 
 Half of the drawn lines come from control logic, rounded up, unless `MUTANTS_CONTROL` gives their
-number, and `MUTANTS_SEED` (30 by default) seeds the draw.
+number, and `MUTANTS_SEED` (30 by default) seeds the draw. `MUTANTS_BASE` names a commit, and the
+draw then takes only lines added or changed since that commit (the new side of each hunk of
+`git diff -U0`). `MUTANTS_EXCLUDE` lists files of the units to leave out, for example:
+
+```
+MUTANTS_BASE=f04fe51 MUTANTS_EXCLUDE=rtl/ntf/cw_ntf_pipe.v MUTANTS_TB_TEST=tb:send_basic:1 \
+    make mutants-draw MUTANTS_COUNT=7 MUTANTS_UNITS="db cmdq req gtrk cmp net ntf"
+```
 
 A two-node test passes only if the testbench exits with 0, prints `PASS <name>` and prints no line
 starting with `FAIL`. A unit test passes only if every case passes.
@@ -124,6 +140,20 @@ not count. It takes about a minute and is not part of `make ci`. With the `gold-
 the proof of row 21 itself fails as well, because the cut register then shows its changed reset
 value.
 
+## Quick tests
+
+`quick.tsv` names, for some rows, a test that was measured to kill the row sooner than its own test:
+one case of a unit testbench (`unit-test:<case>:<seed>`, and the same for `tlb-test` and
+`ntf-test`) in place of all its cases, or a shorter two-node test. It must be a test that
+`make test` runs. The runner runs it first, and a kill there settles the row. If the row survives
+it, the runner checks the row's own test on the unmutated tree and runs it, then the added test of
+the survivor column, as it does for a row without a quick test, and the result line names the quick
+test that missed. The file leaves the table's columns as they were drawn. Set `MUTANTS_QUICK_OFF=1`
+to run every row with its own test.
+
+You measure candidates with `bash scripts/run_mutants.sh --measure <id> <test>...`, which builds the
+mutant once and prints, for each test in turn, whether it kills the mutant and how long it ran.
+
 ## Outcomes
 
 | Result | Counted as |
@@ -134,6 +164,8 @@ value.
 | `proof failed` | Not counted, and the target fails |
 | `build error`, `line gone` | Not counted. The row must leave the table. |
 | `wall-clock time-out` | Not counted |
+| `build killed` | Not counted. A tool of the build was killed from outside, for example when the machine ran out of memory, so the row must be run again. |
+| `baseline failure` | Not counted. The row's own test or added test, run after its quick test missed, fails on the unmutated tree. |
 
 ## Rows removed
 
@@ -171,7 +203,61 @@ valid flag is reset inside `cw_state_table`. The proofs of rows 36 and 37 read
 `make mutants MUTANTS_IDS="35 36 37" MUTANTS_JOBS=2` killed row 35 with `ntf-test` and proved rows
 36 and 37 equivalent, with every box port at the width of its instance, and `make mutants-control
 MUTANTS_CONTROLS="35:dv/mutants/eqy/36.eqy"` refuted the fault of row 35 with the script of row 36.
-No row lies in `cw_rcv.v` or `cw_reg.v`.
+At the move no row lay in `cw_rcv.v` or `cw_reg.v`.
+
+## Rows on send and receive
+
+The send and receive engine added 1,578 lines to `rtl/` after release 1.0 (commit f04fe51, counted
+with `git diff --numstat f04fe51 -- rtl/`), and 1,739 once the common state table was moved out of
+`cw_rcv.v`, `cw_ntf_pipe.v` and `cw_reg.v`. Twelve rows were drawn over the lines it added or
+changed, about one for every 145 lines, with `MUTANTS_BASE=f04fe51` and seed 30.
+
+Rows 44 to 50 were drawn with the command given above, over the requester, the completer, the
+doorbell unit, the command queue, the get tracker, the network and the notification engine less
+`cw_ntf_pipe.v` (817 changed lines, 129 of them candidates). Rows 51 to 55 were drawn after the
+state table moved, over the receive unit, the register file, `cw_ntf_pipe.v` and the common
+library (773 changed lines, 93 candidates):
+
+```
+MUTANTS_BASE=f04fe51 \
+    MUTANTS_EXCLUDE="rtl/ntf/cw_ntf_arb.v rtl/ntf/cw_ntf_scan.v rtl/ntf/cw_ntf_out.v rtl/ntf/cw_ntf.v" \
+    MUTANTS_TB_TEST=tb:send_ring_states:1 make mutants-draw MUTANTS_COUNT=5 MUTANTS_UNITS="rcv reg ntf common"
+```
+
+The two-node rows of the first draw run `send_basic` seed 1, whose line coverage on the unmutated
+tree reaches every one of their lines. Those of the second draw run `send_ring_states` seed 1,
+which also fills, disables and reads back the receive rings. The requester rows run `unit-test`,
+whose five send cases drive the requester with sends. The random draw put no row in `cw_db`, `cw_cmdq`,
+the get tracker, the network or `cw_reg`.
+
+| Row | Line | Result |
+| --- | --- | --- |
+| 44 | `cw_req_dec.v` reset of the open send flag inverted | Killed by `unit-test` (`send_alone`) |
+| 45 | `cw_cmp_slot.v` receive record select inverted | Killed by `send_basic` (record field assertion) |
+| 46 | `cw_cmp_recv.v` reset of the open answer count inverted | Killed by `send_basic` (open answer assertion) |
+| 47 | `cw_cmp_parse.v` management check of a send inverted | Killed by `send_basic` (send NACKed `UNSUPPORTED`) |
+| 48 | `cw_req_dec.v` pacing condition, `||` to `&&` | Killed by `unit-test` |
+| 49 | `cw_req_dec.v` open send flag, `&&` to `||` | Killed by `unit-test` (`send_teardown`) |
+| 50 | `cw_cmp_parse.v` length check of puts, `||` to `&&` | Survives `send_basic`, settled by the added test `send_short_put` once a run of it finishes |
+| 51 | `cw_rcv.v` slot request ready, `&&` to `||` | Not settled yet |
+| 52 | `cw_state_table.v` forwarding select swapped | Not settled yet |
+| 53 | `cw_rcv.v` full ring refusal inverted | Not settled yet |
+| 54 | `cw_rcv.v` read index taken one bit up | Not settled yet |
+| 55 | `cw_rcv.v` reset value of the register answer flag | Not settled yet |
+
+Row 50 drops puts and immediate puts from the early-tail check, which only a malformed packet
+reaches, so no send test can kill it. `send_short_put` places puts whose tail comes with the
+header flit on node 1's ingress between sends and expects one `READ` NACK for each and nothing
+written, as for a cut packet. The completer does not count these packets in `CNT_ABORT_RX`, and
+the specification does not say whether a packet that ends early is one received cut.
+
+Rows 50 to 55 were started together with `make mutants MUTANTS_IDS="50 51 52 53 54 55"
+MUTANTS_JOBS=2`, and Verilator was killed for lack of memory in every row's build while other work
+held 22 of the machine's 23 GB, so none of them was decided in that run. Row 50's added test passes
+on the unmutated tree, and no run of the mutant with it has finished yet. Row 46 took 1,494 s of the timed run. Its fault lets Verilator drop the count register, so
+the class of `cw_rma` changes, and with it the precompiled header, and every generated file was
+compiled again. Rows whose fault leaves the headers alone compile only their own few files.
+
 
 ## Box widths
 
