@@ -190,6 +190,23 @@ corner before placement, on a path from the `rst_n` input, and every register-to
 at least 594.4 ps. These figures are of the RTL of commit b2ad744, which is release 1.0 with send and
 receive but without the later common state table. Send and receive add 14,669 cells and 5 macros to
 release 1.0 (452,282 cells, 71 macros, +364.7 ps).
+The receive unit, the notification engine and the completer were synthesized alone on the RTL of
+the release, commit 0d2ad4b, after the ring tables of `cw_rcv` and `cw_ntf_pipe` moved onto the
+common `cw_state_table`.
+
+| Unit | Make target | Cells | Macros | Worst setup slack before placement |
+| --- | --- | --- | --- | --- |
+| `cw_rcv` | `make synth CW_UNIT=rcv` | 4,971 | 4 | +826.7 ps, `rst_n` input to `recv_full` output |
+| `cw_ntf` | `make synth CW_UNIT=ntf` | 22,888 | 14 | +137.9 ps, `s_ntf_valid[1]` input to `td_idle` output |
+| `cw_cmp` | `make synth CW_UNIT=cmp` | 72,874 | 8 | +639.7 ps, `s_rres_fault` input to `s_rres_ready` output |
+
+The completer passes the registered slot answer of `cw_rcv` straight into the start of its write
+engine. In the `cw_cmp` run the worst path from the answer inputs to a register has +1,042.8 ps with
+the answer arriving at 931 ps under the input port budget, and in the full run of b2ad744 every path
+from the receive unit's answer registers has at least +1,635.2 ps. Both figures were read with
+`report_checks` on the synthesized database, outside a make target, so the answer is not
+registered again.
+
 The macros of each array are those of the array audit in syn/README.md. The whole engine is mapped
 with ABC's area script, which took 33 minutes where the speed script took about three hours on an
 earlier revision. Each unit is also synthesized alone (`make synth CW_UNIT=<unit>`). The per-unit
