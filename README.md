@@ -274,7 +274,7 @@ limit of the documents or of coverage, or a weakness of the design.
 | Same-cycle register rules | Because the pins show neither the cycle in which an event takes effect in the engine nor that of a register write, `rules_counter_clear`, `rules_err_clear`, `rules_capture_priority`, `rules_td_end` and `rules_inv_done` sweep the write, or the second error, across the event one cycle at a time (doc/verification.rst). An engine that resolved the shared cycle the other way would only move the change of outcome by one cycle, so the counter clear, the `ERR_INFO` clear, the capture priority and the `INV_STATUS` done bit are not checked in that cycle. `rules_td_end` assumes that `CTX_CTRL` and `TD_STATUS` take a write the same number of cycles after its handshake. A read of `INV_STATUS` in one cycle at the end of an invalidation shows neither busy nor done (`rules_done_read`), which the specification neither allows nor forbids. |
 | Review tests that cannot force their case | `dr3_timeout_walk_in_flight` cannot make a new get take the tag while its chunk's write is reserved, because the tag pool would have to wrap during the walk, and checks instead that the `TIMEOUT` entry follows the reserved write's B. `dr4_poison_second_fault` cannot choose whether the write error's B comes before the abort flit, and it sets the expected NACK code itself, because the reference model predicts a read error for every poisoned put. The translation counterexamples at the top level are lined up from the pins and cannot force the exact cycle of each event. |
 | Get tracker size | Every per-tag counter is a flop. The timeout age and a copy of each tag's source context are flops too, rather than fields of the tag table RAM, because the age has three writers and the teardown check reads every tag's context at once (doc/architecture.rst, syn/README.md). Synthesized alone, before this release's changes to the tracker, the unit had 127,228 cells (`make synth CW_UNIT=gtrk`), most of them these counters and their selection logic. |
-| `cw_net` hold at the fast corner | The full-size `cw_net` is routed with no router DRC violation and meets setup at both corners and hold at the slow one, but misses hold at the fast corner by 20.3 ps (`make pnr CW_UNIT=net`). The worst path runs from the register `u_vc_arb.m_net_data[235]` through one buffer to the `m_net_data[235]` output. The tree reaches that register at 169 ps at the fast corner, while the port is checked against the 250 ps port clock latency that stands for the receiving unit's tree. Hold repair did not see the path, because it works on clock delays estimated before detailed routing, which were later than those of the final layout. A first run with 350 ps missed by 45.4 ps on the `mon_req_data[0]` output. These are two full runs, and a third, with a lower latency or a per-unit hold margin, was not made (syn/README.md, `cw_net`). The port paths between units are timed only in the synthesis of the full design, before placement, and the real margin of these outputs depends on the clock tree of the whole engine, which has not been built. |
+| `cw_net` hold at the fast corner | On the RTL of release 1.0 the full-size `cw_net` was routed with no router DRC violation and met setup at both corners and hold at the slow one, but missed hold at the fast corner by 20.3 ps on the `m_net_data[235]` output, which a register drives through one buffer (`make pnr CW_UNIT=net`, syn/README.md, `cw_net`). Hold repair works on clock delays estimated before detailed routing, and the routed tree reaches the launching registers earlier than the estimate. Two runs on the release 1.1 RTL gave the repair a larger margin in `syn/config.mk` instead of another port latency, and neither reached detailed routing. The first repaired to 80 ps at clock tree synthesis and after global routing, and stopped at clock tree synthesis with RSZ-0060 after 7,348 hold buffers, because at that stage the inputs also look short of hold. The second kept 20 ps at clock tree synthesis and repaired to 60 ps after global routing only (`syn/route_hold_margin.tcl`). It was stopped after 2,340 iterations of that repair, about 40 minutes in, while the worst endpoint, the `m_cmprsp_data[212]` output, stayed at +22.3 ps under global-routing parasitics and the repair still worked through the other 2,973 endpoints one buffer at a time. A restart of the second run was ended during global routing to free the machine's memory for the release synthesis and the CI run. The best routed figure is still the -20.3 ps of release 1.0. The port paths between units are timed only in the synthesis of the full design, before placement, and the real margin of these outputs depends on the clock tree of the whole engine, which has not been built. |
 | Port clock latency of a unit run | One latency serves both corners and both directions. A larger latency adds to input hold slack what it takes from output hold slack, because the 0 ps output minimum delay moves with the virtual edge. In the final layouts the latest register of the tree is reached at 322 ps in `cw_net` against its 250 ps latency, and at 212 ps in `cw_reg`, 286 ps in `cw_tlb` and 300 ps in the reduced `cw_rsp` against 150 ps (`report_clock_skew` in `6_finish.rpt` of `make pnr`), so the output hold of those units is checked optimistically at the slow corner. The port paths must be checked again at the top level. |
 | Reduced `cw_rsp` size | At its reduced size (`make synth CW_UNIT=rsp CW_REDUCED=1`) the responder still has 46,468 cells, over the 40,000 of one layout run. Its counts are at 2 to 4 entries already, and the rest is the get output's rotation and a 2-entry atomic FIFO of whole flits, which do not scale with a count. |
 | 4,096 nodes at the top level | The testbench has two nodes, so no test runs traffic among three or more. `nodes_4095_2730` and `nodes_0_4095` renumber the two nodes through `NODE_ID`, the tests that build headers or check node fields by hand run a second time with `+NODE0=4095 +NODE1=2730`, and every other test runs on nodes 0 and 1 (doc/verification.rst). The specification gives no rule for a packet to a number that no node has, so the switch model drops it and `nodes_absent` expects `TIMEOUT`. It gives none either for a packet whose destination differs from the receiver's `NODE_ID`. The engine does not compare a packet's destination node with `NODE_ID` and takes such a packet as its own, which was seen when the requests of `release_unsupported` were addressed to node 1 on a node numbered 4095. Apart from the stale replies that `first_cycle` and `first_cycle_get` place on a node's ingress in its first cycle after reset, no regression test sends one. |
