@@ -293,7 +293,7 @@ limit of the documents or of coverage, or a weakness of the design.
 | Record reports of the receive unit | `cw_rcv` queues the record B reports of the notification engine in 16 places, and a report has no ready. The queue drains one report a cycle whenever neither a teardown start nor a register operation takes the pipeline, so it fills only under a long run of register operations to the receive-ring registers beside a burst of more than 16 record Bs. `cw_rcv_chk` asserts that a report never finds the queue full, and no test forces that case. The receive unit proof assumes at most 16 owed reports. |
 | Drop counts after a teardown | The specification defines only the sum of `CNT_LATE_DROP` and `CNT_STALE_DROP` for a reply that reaches the origin before `TD_STATUS` shows the teardown's end, and the reference model checks each counter against its range and their sum exactly. A reply that reaches the origin's port after that read is predicted stale by a hook in the testbench, which no regression run has yet exercised, because no reply crossed that read in flight. |
 | Early tail of a put | A put whose tail flit arrives before its length is reached is answered with one `READ` NACK and writes nothing (`send_short_put`). The specification does not say whether such a packet counts in `CNT_ABORT_RX`, the engine does not count it, and the test does not check that counter. |
-| Known failures by test name | `dv/tests/known_issues.txt` names a test, not a seed, so a listed test fails the run with none of its seeds. `send_random_mixed` is listed for its seed 9, and a failure of its seeds 1 to 8 would be reported as known as well. |
+| Known failures by test name | `dv/tests/known_issues.txt` names a test, not a seed, so a failure of any seed of a listed test is taken as known. `send_random_mixed` is listed for its seed 9, and a failure of its seeds 1 to 8 would be reported as known as well. |
 | Send closure | The receive unit has no formal proof yet beyond that of its state table (`state_table`), the queue proof does not include the entry-kind rule, and twelve mutant rows cover the lines that send and receive added. The thirty earlier rows of the table were moved to their lines after the send changes, and the start condition of the completer's write engine was split over two lines so that the line of row 40 stays whole. |
 | CI time | `make ci` took 36.6 minutes on an 8-core machine shared with other work after send and receive was added, with 27.7 minutes in `make test`, which runs two two-node tests at a time whatever the cores, and 7.8 in `make mutants`, which runs one row per core. For release 1.0 it took 42.4 minutes on 2 cores, with 17.1 minutes of mutants. `taskset -c 0,1 make mutants MUTANTS_JOBS=2` of 37 rows took 50.8 minutes while other builds kept the 8-core machine at a load of about 18, 24.9 of them in row 46, whose fault changes the generated class of `cw_rma` and so recompiles the whole testbench. A row otherwise spends most of its time in Verilator, about two minutes under that load, and a few seconds in its test. The runner no longer lints the test rows, rebuilds no testbench in the baseline after `make test`, stops a two-node test at its first error and runs a measured quicker killing test first where one is listed, which together save the lint of every row (8 s of CPU, 20 s under that load) and the four baseline builds. The runner of release 1.0 was not timed on 2 cores on this tree. With `make test` at 27.7 minutes, `make ci` cannot come under the half hour on 2 cores through the mutant stage alone. |
 
