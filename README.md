@@ -286,14 +286,13 @@ limit of the documents or of coverage, or a weakness of the design.
 | Mutants | The table holds 42 rows, 23 in control logic, after the rows whose lines are gone were replaced by later draws and twelve rows (44 to 55) were drawn over the lines that send and receive added (dv/mutants/README.md). In a 2-core `make mutants` of the first 37 rows, 28 rows were killed (rows 6, 12 and 43 by their added tests), 6 were proved equivalent (rows 11, 13, 16, 21, 36 and 37) and rows 9 and 42 are waived. Row 50 survived its own test there and names the added test `send_short_put`, and rows 50 to 55 have not yet had a run that finished, because their builds were killed when the machine ran out of memory. Row 9 sets the egress tail bit in reset, while `m_net_valid` is low and no receiver reads it. Row 42 changes the reset value of the response lane's open-packet flag, which is read only for a beat before the first head after reset, and the network port keeps no such beat. The equivalence proofs cut every register into a port pair, except that the registers kept sequential in rows 11 and 21 start from zero on both sides, so those proofs cover runs from that state only. Every boxed submodule is derived at the parameters of its instance before it is boxed, and a box port of another width than its instance fails the row. `make mutants-control`, outside `make ci`, shows that the proof scripts refute three faults of killed rows. |
 | Mutant equivalence prover | The specification names eqy or mcy for the proof of an equivalent mutant. The installed eqy drops the backslash from the name of a derived black box when it reads its id files back and stops with `No matched IDs for module`, so `MUTANTS_PROVER=eqy` fails the six equivalent rows. `make mutants` proves them instead with a Yosys miter and ABC's `dprove` (`scripts/mutant_equiv.sh`, dv/mutants/README.md). |
 | Layout of the send changes | The send and receive engine changed `cw_db`, `cw_cmdq`, `cw_req`, `cw_gtrk`, `cw_cmp`, `cw_ntf`, `cw_reg` and `cw_net` and added `cw_rcv`. None of them has been laid out on this RTL, so the layout table above is of release 1.0. The whole design was synthesized and passed the gate-level checks on commit b2ad744, before the common state table, and `cw_rcv`, `cw_ntf` and `cw_cmp` were synthesized alone on this RTL (syn/README.md), `cw_rcv` with 4,971 cells and +826.7 ps worst setup slack before placement (`make synth CW_UNIT=rcv`). The completer passes the registered slot answer of `cw_rcv` straight into its write engine's start. In `make synth CW_UNIT=cmp` the worst path from the answer inputs, from `s_ans_valid` through the start condition to the operation queue's count in `u_parse`, has +1,042.8 ps of slack with the answer arriving at the 931 ps of the input port budget, and the worst from those inputs to an output (`s_req_ready`) has +733.7 ps. In the full run of commit b2ad744 every path from the answer registers (`u_rcv.ans_*`) has at least 1,635.2 ps of slack. No layout has timed the path across the two units. |
-| `send_random_mixed` | Seeds 1 to 8 pass. The longer run (seed 9, `+MIX_COMMANDS=1800 +MIX_TEARDOWNS=2`, 2,070 sends among puts, gets, atomics, management accesses, host errors and six teardowns) fails only in the end-of-test counter checks: on each node `CNT_ACK_RX` reads 4 below the reference model's count and `CNT_STALE_DROP` reads 1 where the model expects 0, after teardowns that ended sends and puts whose replies still arrived. This is the counting suspected under the send counter failures above, and every other check of the run passes. |
 | Send margins | `send_rate` measures exactly the 0.25 sends per cycle of the limit and `send_record_latency` exactly its 4 cycles, so any added cycle on either path fails them. |
 | Send doorbell and queue | AWREADY is low for one cycle when a send reserves its other three entries, besides while the queue is full, so that no cycle reserves more than the registered space flags promise. `send_s5_queue` checks where the doorbells stop relative to a first round, because the queue's count is not visible at the pins. No test sets `WLAST` on both beats of a send, because the testbench counts W-before-AW by the `WLAST` pin. |
 | Send cases the tests do not force | No test makes a send pass the context check at the header just before a teardown and then find its ring disabled, so `RECV_DISABLED` is seen only for rings left disabled. The reference model keeps each slot answer open until the message write, the record or the NACK shows it, and assumes that the completer issues message writes in slot order. It holds a base or size write made while an open answer may be a slot until the answers show whether a slot was owed, and judges it against the count at the record's B without the receive unit's pipeline delay. The receive unit's checker follows the unit's internal issue signals, so it is a white-box model of the pipeline. |
 | Record reports of the receive unit | `cw_rcv` queues the record B reports of the notification engine in 16 places, and a report has no ready. The queue drains one report a cycle whenever neither a teardown start nor a register operation takes the pipeline, so it fills only under a long run of register operations to the receive-ring registers beside a burst of more than 16 record Bs. `cw_rcv_chk` asserts that a report never finds the queue full, and no test forces that case. The receive unit proof assumes at most 16 owed reports. |
 | Drop counts after a teardown | The specification defines only the sum of `CNT_LATE_DROP` and `CNT_STALE_DROP` for a reply that reaches the origin before `TD_STATUS` shows the teardown's end, and the reference model checks each counter against its range and their sum exactly. A reply that reaches the origin's port after that read is predicted stale by a hook in the testbench, which no regression run has yet exercised, because no reply crossed that read in flight. |
 | Early tail of a put | A put whose tail flit arrives before its length is reached is answered with one `READ` NACK and writes nothing (`send_short_put`). The specification does not say whether such a packet counts in `CNT_ABORT_RX`, the engine does not count it, and the test does not check that counter. |
-| Known failures by test name | `dv/tests/known_issues.txt` names a test, not a seed, so a failure of any seed of a listed test is taken as known. `send_random_mixed` is listed for its seed 9, and a failure of its seeds 1 to 8 would be reported as known as well. |
+| Known failures by test name | `dv/tests/known_issues.txt` names a test, not a seed, so a failure of any seed of a listed test is taken as known. Every listed test is a release 1.0 target or walk case, and no send test is listed. |
 | Send closure | The receive unit has no formal proof yet beyond that of its state table (`state_table`), the queue proof does not include the entry-kind rule, and twelve mutant rows cover the lines that send and receive added. The thirty earlier rows of the table were moved to their lines after the send changes, and the start condition of the completer's write engine was split over two lines so that the line of row 40 stays whole. |
 | CI time | `make ci` took 36.6 minutes on an 8-core machine shared with other work after send and receive was added, with 27.7 minutes in `make test`, which runs two two-node tests at a time whatever the cores, and 7.8 in `make mutants`, which runs one row per core. For release 1.0 it took 42.4 minutes on 2 cores, with 17.1 minutes of mutants. `taskset -c 0,1 make mutants MUTANTS_JOBS=2` of 37 rows took 50.8 minutes while other builds kept the 8-core machine at a load of about 18, 24.9 of them in row 46, whose fault changes the generated class of `cw_rma` and so recompiles the whole testbench. A row otherwise spends most of its time in Verilator, about two minutes under that load, and a few seconds in its test. The runner no longer lints the test rows, rebuilds no testbench in the baseline after `make test`, stops a two-node test at its first error and runs a measured quicker killing test first where one is listed, which together save the lint of every row (8 s of CPU, 20 s under that load) and the four baseline builds. The runner of release 1.0 was not timed on 2 cores on this tree. With `make test` at 27.7 minutes, `make ci` cannot come under the half hour on 2 cores through the mutant stage alone. |
 

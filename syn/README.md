@@ -321,7 +321,39 @@ command that took a minute or more.
 | minutes | Wall-clock minutes of the flow stages |
 | cores | Cores given to the run (`NUM_CORES`) |
 
-### Results
+### Results of release 1.1
+
+The send and receive engine changed `cw_db`, `cw_cmdq`, `cw_req`, `cw_gtrk`, `cw_cmp`, `cw_net`,
+`cw_ntf` and `cw_reg` and added `cw_rcv`. Each run below was made with `make pnr CW_UNIT=<unit>` on
+the commit in its row, and the unit's RTL at that commit is the RTL of release 1.1. No file under
+the unit's folder has changed since, and the shared include file has since gained two size
+defines for the proofs, whose defaults give the same widths. `cw_axm`, `cw_tlb` and `cw_rsp` did
+not change and keep their rows of release 1.0 below. The hold margins of `cw_db`, `cw_gtrk` and
+`cw_net` are those of `config.mk` (Constraints, Hold margins).
+
+| Unit | Commit | Cells after synthesis | Cells in layout | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Routed | Router DRC | Minutes | Cores | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `cw_db` | ee4a48a | 8,264 | 9,733 | 659.9 | 88.3 | 868.8 | 15.5 | yes | 0 | 65.0 | 2 | pass |
+| `cw_rcv` | 04bfc9e | 4,971 | 5,580 (4 macros) | 790.9 | 77.6 | 914.1 | 1.5 | yes | 0 | 53.1 | 1 | pass |
+| `cw_ntf` | 04bfc9e | 22,888 | 25,838 (14 macros) | 57.8 | 90.9 | 583.3 | 27.9 | yes | 0 | 72.5 | 4 | pass |
+| `cw_gtrk`, reduced | ee4a48a | 19,573 | 19,549 | 27.0 | 75.7 | 523.4 | 18.0 | yes | 0 | 63.3 | 2 | pass |
+CMDQ_ROW
+REG_ROW
+| `cw_net` | 1423514 | 31,712 at release 1.0 | none | | | | | no | | | 4 | two runs stopped before detailed routing, see `cw_net` |
+| `cw_req`, reduced | | | | | | | | | | | | not run |
+| `cw_cmp`, reduced | | | | | | | | | | | | not run |
+
+The runs shared an 8-core machine with simulations and other layouts, so their minutes are longer
+than those of release 1.0. `cw_req` and `cw_cmp` were not laid out on the release 1.1 RTL, because
+their detailed routing needs 11 to 12 GB and the machine's memory went to the runs above, the
+synthesis of the full design and the regression. `cw_rcv` meets hold at the fast corner by only
+1.5 ps, at a macro's input, with the 20 ps margin of the repair.
+
+`cw_cmdq` first stopped in detailed placement (DPL-0036) on commit ee4a48a, with 35 cells that
+could not be placed in the rows beside its twelve macros at the core utilization of 40 % that
+release 1.0 used. It is given 30 % in `config.mk`.
+
+### Results of release 1.0
 
 Every unit was laid out on the RTL of commit f04fe51, which is the RTL of release 1.0 (no file
 under `rtl/` has changed since), with `config.mk` of commit 0885566, which is that of the release.
@@ -393,8 +425,23 @@ routing. The latest register of the tree was reached at 437 ps at clock tree syn
 launches were estimated late and the output paths looked safe. After clock tree synthesis the
 repair inserted 4,774 hold buffers, and after global routing it found no violation. A latency near the tree's delay at the fast corner would meet output hold but would move the
 problem to the inputs, where an earlier run with 150 ps stopped at clock tree synthesis with
-RSZ-0060. A third run, with a lower latency or a larger hold margin for this unit, was not made.
-The miss is listed in the README's known issues.
+RSZ-0060. Two further runs on the release 1.1 RTL, on commits ee4a48a and 1423514, gave the repair a
+larger margin instead of another latency.
+
+| Run | Hold margin | End |
+| --- | --- | --- |
+| 1 | 80 ps at clock tree synthesis and after global routing | RSZ-0060 at clock tree synthesis after 7,348 hold buffers, with the worst endpoint (`u_rx.m_data[47]`) still 33 ps short of the margin |
+| 2 | 20 ps at clock tree synthesis, 60 ps after global routing | Stopped after 2,340 iterations of the repair after global routing, about 40 minutes in, with about 1,200 buffers added there and the worst endpoint (`m_cmprsp_data[212]`) unchanged at +22.3 ps over most of them |
+
+Neither reached detailed routing, so the routed figure of the unit is still the -20.3 ps above. At
+clock tree synthesis the repair sees the register of the second run's worst output at 257 ps at
+the fast corner, and the routed tree of release 1.0 reached such registers at about 170 ps, so
+the estimate is late by far more than any margin that the inputs allow at that stage. Under the
+parasitics of global routing the same output starts at +9.9 ps, and in release 1.0 an output that
+left global routing above the 20 ps margin ended 20.3 ps short, so the 60 ps margin of the second
+run was expected to leave a few picoseconds at best. Repairing hold after detailed routing, with an
+incremental global and detailed route of the changed nets, was not tried. The miss is listed in the
+README's known issues.
 
 ### Run time
 
@@ -461,10 +508,23 @@ is one picosecond less hold slack at an output. A unit whose tree differs from i
 therefore checked optimistically at one side of its ports, and the port paths must be checked
 again at the top level.
 
+### Hold margins
+
 Hold is repaired after clock tree synthesis and again after global routing with a margin of 20 ps
 (`HOLD_SLACK_MARGIN`). Detailed routing adds wire delay that is not repaired afterwards, so the
 margin must cover it. In `cw_net` the clock delays of the final layout were shorter than the
-estimates that the repair used, by more than the margin (see `cw_net`).
+estimates that the repair used, by more than the margin (see `cw_net`). Three units repair to
+other margins.
+
+| Unit | At clock tree synthesis (ps) | After global routing (ps) | Reason |
+| --- | --- | --- | --- |
+| `cw_db`, `cw_gtrk` | 40 | 40 | Release 1.0 ended at +4.2 and +2.7 ps at the fast corner with 20 ps |
+| `cw_net` | 20 | 60 | Release 1.0 missed output hold by 20.3 ps with 20 ps, and 80 ps at clock tree synthesis stops the run |
+| Every other unit | 20 | 20 | |
+
+The margin after global routing is set by `syn/route_hold_margin.tcl`, which the flow runs before
+global routing (`PRE_GLOBAL_ROUTE_TCL`) and which replaces `HOLD_SLACK_MARGIN` with
+`CW_ROUTE_HOLD_MARGIN` where `config.mk` gives the unit one.
 
 ## Gate-level checks
 
