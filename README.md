@@ -117,7 +117,11 @@ RTL and is checked at the top level by the two-node tests named with it, which `
   receive record in the slot itself, outside the notification ring, or an error record when the
   packet was cut or the write failed (`send_s2_ntf_full`, `send_s3_cut`, `send_write_errors`).
   Records count towards the interrupt, and teardown and reset of either node end every send with
-  one outcome (`send_irq`, `send_teardown_recv`, `send_teardown_send`, `send_reset_node0`).
+  one outcome (`send_irq`, `send_teardown_recv`, `send_teardown_send`, `send_reset_node0`). The
+  receive unit and the notification engine keep their per-context state in one common table with
+  forwarding (`cw_state_table`), so back-to-back operations on one ring each see the last word
+  written (`cover_slot_burst`). Random sends run among every other command, host errors and
+  teardowns, 2,070 of them in the longer run (`send_random_mixed` seeds 1 to 9).
 
 ## Measured results
 
@@ -213,33 +217,34 @@ earlier revision. Each unit is also synthesized alone (`make synth CW_UNIT=<unit
 table and the array audit are in [syn/README.md](syn/README.md). On the same netlist `make
 gls-reset` sees every control output known after reset in Icarus, and unknown without reset, and
 `make gls-test` runs `imm_put`, `send_basic`, `send_wrap`, `send_ring_states` and `send_slverr` on
-the flattened netlist in Verilator, and all five pass. The layouts below were run on the RTL of
-commit f04fe51, which is the RTL of release 1.0.
+the flattened netlist in Verilator, and all five pass.
 
 The layout is run unit by unit from one configuration and constraint file (`make pnr`), because the
-full design is past the 40,000 cells up to which the specification takes a block whole. The seven
-units under 40,000 cells, `cw_tlb` among them, are laid out at full size. The four largest
-(`cw_gtrk`, `cw_req`, `cw_cmp` and `cw_rsp`) are over it and are laid out at reduced counts of
-tags, slots and entries with every datapath at full width (syn/README.md, Reduced sizes). A unit
-passes when every net is routed, the router leaves no DRC violation and setup and hold slack are
-positive at the slow (WC) and fast (BC) corners at 384 MHz. The figures are printed by `make
-pnr-summary` after `make pnr CW_UNIT=<unit>`. Ten of the eleven units pass. `cw_net` is routed
-with no DRC violation but misses hold at the fast corner on an output, and is listed in the known
-issues (`cw_net` hold at the fast corner).
+full design is past the 40,000 cells up to which the specification takes a block whole. The units
+under 40,000 cells are laid out at full size, and the four largest (`cw_gtrk`, `cw_req`, `cw_cmp`
+and `cw_rsp`) at reduced counts of tags, slots and entries with every datapath at full width
+(syn/README.md, Reduced sizes). A unit passes when every net is routed, the router leaves no DRC
+violation and setup and hold slack are positive at the slow (WC) and fast (BC) corners at 384 MHz.
+The figures are printed by `make pnr-summary` after `make pnr CW_UNIT=<unit>`, on the commit of
+each row. At each of those commits the unit's RTL is that of release 1.1. The units that send and
+receive did not change keep their rows of release 1.0 (commit f04fe51). `cw_req` and `cw_cmp` have
+no layout on the release 1.1 RTL, and `cw_net` has two runs that did not reach detailed routing
+(Known issues).
 
-| Unit | Size | Cells in layout | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Routed, DRC | Result |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `cw_db` | full | 6,386 | 709.4 | 89.8 | 896.8 | 4.2 | yes, 0 | pass |
-| `cw_cmdq` | full | 5,702 and 12 macros | 994.7 | 83.6 | 1,318.7 | 11.7 | yes, 0 | pass |
-| `cw_reg` | full | 23,479 | 804.6 | 70.0 | 1,302.2 | 18.3 | yes, 0 | pass |
-| `cw_ntf` | full | 26,955 and 14 macros | 33.6 | 97.6 | 545.7 | 22.0 | yes, 0 | pass |
-| `cw_gtrk` | reduced, 8 tags | 18,079 | 33.5 | 65.6 | 541.3 | 2.7 | yes, 0 | pass |
-| `cw_axm` | full | 11,386 | 623.6 | 70.8 | 857.7 | 0.2 | yes, 0 | pass |
-| `cw_net` | full | 36,467 and 10 macros | 677.4 | 104.0 | 832.0 | -20.3 | yes, 0 | fails hold BC (known issue) |
-| `cw_tlb` | full | 38,062 and 10 macros | 310.8 | 99.0 | 708.2 | 30.1 | yes, 0 | pass |
-| `cw_req` | reduced, 4 slots | 32,346 and 6 macros | 277.9 | 66.3 | 651.1 | 29.8 | yes, 0 | pass |
-| `cw_cmp` | reduced, 2 slots | 35,516 | 520.4 | 60.8 | 783.9 | 22.8 | yes, 0 | pass |
-| `cw_rsp` | reduced | 49,364 and 6 macros | 490.1 | 56.5 | 794.0 | 4.7 | yes, 0 | pass |
+| Unit | Commit | Size | Cells in layout | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Routed, DRC | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `cw_db` | ee4a48a | full | 9,733 | 659.9 | 88.3 | 868.8 | 15.5 | yes, 0 | pass |
+| `cw_rcv` | 04bfc9e | full | 5,580 and 4 macros | 790.9 | 77.6 | 914.1 | 1.5 | yes, 0 | pass |
+| `cw_ntf` | 04bfc9e | full | 25,838 and 14 macros | 57.8 | 90.9 | 583.3 | 27.9 | yes, 0 | pass |
+| `cw_gtrk` | ee4a48a | reduced, 8 tags | 19,549 | 27.0 | 75.7 | 523.4 | 18.0 | yes, 0 | pass |
+README_CMDQ_ROW
+README_REG_ROW
+| `cw_net` | 1423514 | full | | | | | | no | not routed, two runs, the best routed figure is -20.3 ps hold BC at release 1.0 |
+| `cw_req` | | reduced, 4 slots | | | | | | | not run on release 1.1, 32,346 cells and a pass at release 1.0 |
+| `cw_cmp` | | reduced, 2 slots | | | | | | | not run on release 1.1, 35,516 cells and a pass at release 1.0 |
+| `cw_axm` | f04fe51 | full | 11,386 | 623.6 | 70.8 | 857.7 | 0.2 | yes, 0 | pass, unchanged since release 1.0 |
+| `cw_tlb` | f04fe51 | full | 38,062 and 10 macros | 310.8 | 99.0 | 708.2 | 30.1 | yes, 0 | pass, unchanged since release 1.0 |
+| `cw_rsp` | f04fe51 | reduced | 49,364 and 6 macros | 490.1 | 56.5 | 794.0 | 4.7 | yes, 0 | pass, unchanged since release 1.0 |
 
 ## Known issues
 
