@@ -176,12 +176,10 @@ is idle for 263 cycles before the first header, against 99 in `perf_bandwidth` w
 wait is seen in the two-node tests whose host model reorders reads, such as `reset_ntf0` and
 `reset_ntf1`.
 
-`make coverage` finds 98.9% of the line points (795 of 804, 2 excluded) and 98.9% of the branch
-points (1,400 of 1,416) of `rtl/` hit by the runs of `make test` in the CI run of Build and test,
-against 90% each, and all 101 cover points that the verification plan then held hit. The plan now
-holds 117 cover points. The 16 points of send and receive were hit by the send tests of the
-regression and `cover_slot_burst`, run from the coverage build without the rest of `make test`
-(doc/verification.rst, section Coverage). `make formal` passes 10 SymbiYosys proofs: the command
+`make coverage` finds 99.0% of the line points (790 of 798, 2 excluded) and 98.9% of the branch
+points (1,395 of 1,410) of `rtl/` hit by the runs of `make test` in the CI run of Build and test,
+against 90% each, and all 117 cover points of the verification plan hit, the 16 of send and receive
+among them (doc/verification.rst, section Coverage). `make formal` passes 10 SymbiYosys proofs: the command
 queue with its send and marker entries, the AXI master's read IDs, the network port's egress
 credits and credit return, the completer's in-order retire, the translation unit's epochs and the
 common state table's forwarding are proved in full with pdr, and the get tracker's tags
