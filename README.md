@@ -325,7 +325,7 @@ starts and ends, with its minutes, and at the end the minutes of every stage on 
 see in a CI log where the time goes. The stages share their work where they can:
 
 - `make test` builds the two-node testbench while the three unit testbenches build and run their
-  cases, and then runs the two-node tests two at a time.
+  cases, and then runs the two-node tests one per core (`TB_JOBS` sets another count).
 - `make test` and `make coverage` share one coverage build and one set of runs.
 - `make mutants` takes the coverage testbenches of `make test` into its baseline and builds its
   copies with the same coverage flags, so the compiler cache that `make test` filled in
