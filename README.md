@@ -186,12 +186,16 @@ common state table's forwarding are proved in full with pdr, and the get tracker
 (16 cycles), the hazard table (10 cycles) and the receive unit's slots, drain count and ring lock
 (12 cycles) are proved to a bounded depth. All are described in doc/verification.rst.
 
-Synthesis of the full design for ASAP7 (`make synth`) gives 466,951 cells, of which 76,322 flops,
-and 76 register-file macros, with +314.2 ps worst setup slack (12.1% of the period) at the slow
-corner before placement, on a path from the `rst_n` input, and every register-to-register path has
-at least 594.4 ps. These figures are of the RTL of commit b2ad744, which is release 1.0 with send and
-receive but without the later common state table. Send and receive add 14,669 cells and 5 macros to
-release 1.0 (452,282 cells, 71 macros, +364.7 ps).
+Synthesis of the full design for ASAP7 (`make synth`) on the RTL of release 1.1 (commit 7025c9c)
+gives 469,333 cells, of which 76,322 flops, and 76 register-file macros, with +370.7 ps worst setup
+slack (14.2% of the period) at the slow corner before placement, on a path from the `rst_n` input
+to the notification engine's state table. The shortest period of the internal paths is 1,841.5 ps, so
+every register-to-register path has at least 762.5 ps. Send and receive add 17,051 cells and
+5 macros to release 1.0 (452,282 cells, 71 macros, +364.7 ps). On this netlist `make gls-reset`
+GLS_RESET_RESULT, and `make gls-test` GLS_TEST_RESULT. An earlier run on commit b2ad744,
+before the common state table, gave 466,951 cells and +314.2 ps, and all five tests of `make
+gls-test` passed on that netlist.
+
 The receive unit, the notification engine and the completer were synthesized alone on the RTL of
 the release, commit 0d2ad4b, after the ring tables of `cw_rcv` and `cw_ntf_pipe` moved onto the
 common `cw_state_table`.
@@ -210,12 +214,9 @@ from the receive unit's answer registers has at least +1,635.2 ps. Both figures 
 registered again.
 
 The macros of each array are those of the array audit in syn/README.md. The whole engine is mapped
-with ABC's area script, which took 33 minutes where the speed script took about three hours on an
+with ABC's area script, which took 23 to 33 minutes where the speed script took about three hours on an
 earlier revision. Each unit is also synthesized alone (`make synth CW_UNIT=<unit>`). The per-unit
-table and the array audit are in [syn/README.md](syn/README.md). On the same netlist `make
-gls-reset` sees every control output known after reset in Icarus, and unknown without reset, and
-`make gls-test` runs `imm_put`, `send_basic`, `send_wrap`, `send_ring_states` and `send_slverr` on
-the flattened netlist in Verilator, and all five pass.
+table and the array audit are in [syn/README.md](syn/README.md).
 
 The layout is run unit by unit from one configuration and constraint file (`make pnr`), because the
 full design is past the 40,000 cells up to which the specification takes a block whole. The units

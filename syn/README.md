@@ -15,17 +15,25 @@ the platform's register-file macros (`fakeregfile_128x64`, `fakeregfile_64x64` a
 
 ### Full design
 
-`make synth` on the whole engine gives these figures before placement, on the RTL of commit b2ad744,
-which is release 1.0 with the send and receive engine. The whole engine is mapped with ABC's area
+`make synth` on the whole engine gives these figures before placement, on the RTL of release 1.1
+(commit 7025c9c, whose RTL is that of the release). The whole engine is mapped with ABC's area
 script (`ABC_AREA` in `config.mk`), because the speed script that the units use spent about three
-hours in technology mapping on an earlier revision of the design. The Yosys step took 33 minutes
-and 5.6 GB, and the whole target 48 minutes, of which 14.5 minutes went to the flow's timing report
-after synthesis, on a machine that ran layouts and testbench builds beside it. After that commit
-`cw_rcv`, `cw_ntf_pipe` and `cw_reg` moved their ring tables onto the common `cw_state_table` and
-their register byte merge onto one function, and the whole design has not been synthesized again
-since.
+hours in technology mapping on an earlier revision of the design. The Yosys step took 23 minutes
+and the whole target 27 minutes, on a machine that ran layouts and the regression beside it.
 
 | Figure | Value |
+| --- | --- |
+| Cells | 469,333, of which 76,322 flops |
+| Macros | 76 (62 `fakeregfile_128x64`, 8 `fakeregfile_64x64`, 6 `fakeregfile_32x46`) |
+| Worst setup slack, slow corner | +370.7 ps (14.2 % of the period), from the `rst_n` input to `u_ntf.u_pipe.u_table.ex_known_reg` |
+| Shortest period of the internal paths | 1,841.5 ps, so every register-to-register path has at least 762.5 ps of slack |
+
+An earlier run on commit b2ad744, which is release 1.0 with send and receive before the common
+state table, gave the figures below. The start and end of its worst internal path were read with
+`report_checks -from [all_registers] -to [all_registers]` in OpenROAD on the run's `1_synth.odb`,
+which was not repeated on the release run.
+
+| Figure | Value on b2ad744 |
 | --- | --- |
 | Cells | 466,951, of which 76,322 flops |
 | Macros | 76 (62 `fakeregfile_128x64`, 8 `fakeregfile_64x64`, 6 `fakeregfile_32x46`) |
@@ -33,20 +41,20 @@ since.
 | Shortest period of the internal paths | 2,009.6 ps, so every register-to-register path has at least 594.4 ps of slack |
 | Worst register-to-register path | +594.4 ps, from `u_cmp.u_resp.u_rwrite.m_wdone_tag[3]` to `u_reg.u_ctx.ctx_teardown[104]` |
 
-The worst path starts at `rst_n`, which arrives 931 ps into the cycle under the port budget (150 ps
-of latency and 781 ps of input delay), and ends in the register block's teardown state. The worst
-internal path ends in the same state and starts at the completer's write-done tag. The flow's
+In both runs the worst path starts at `rst_n`, which arrives 931 ps into the cycle under the port
+budget (150 ps of latency and 781 ps of input delay). In the run of b2ad744 the worst internal path
+ends in the register block's teardown state and starts at the completer's write-done tag. The flow's
 report gives the shortest internal period (`report_clock_min_period` in `1_Post_synthesis.rpt`), and
 the start and end of the worst internal path were read with `report_checks -from [all_registers]
 -to [all_registers]` in OpenROAD on the run's `1_synth.odb`.
 
 The completer starts a message write straight from the receive unit's registered slot answer.
 Every path from those registers (`u_rcv.ans_*`) has at least 1,635.2 ps of slack in the same
-OpenROAD session, so that path is far from the worst.
+OpenROAD session on the run of b2ad744, so that path is far from the worst.
 
 Release 1.0 (RTL of commit f04fe51) gave 452,282 cells, of which 73,291 flops, 71 macros, +364.7 ps
 worst setup slack from `rst_n` and at least 665.6 ps on every register-to-register path. Send and
-receive add 14,669 cells, 3,031 flops and 5 macros. Four of the macros hold the receive unit's ring
+receive add 17,051 cells, 3,031 flops and 5 macros. Four of the macros hold the receive unit's ring
 table and one comes from the completer's slot descriptors, which grew from 113 to 130 bits.
 
 An earlier full run, of the RTL before the shared output and queue modules, the open-write limit
