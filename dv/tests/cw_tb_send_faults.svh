@@ -1068,24 +1068,26 @@
   always @(posedge clk)
     if (short_put_watch && rst_n[1] && eg_valid[1] && eg_head[1] && eg_vc[1] == CW_VC_RSP &&
         eg_data[1][CW_HDR_TYPE_LSB+:CW_PKT_TYPE_W] == CW_PKT_NACK &&
-        eg_data[1][CW_HDR_TAG_LSB+:CW_TAG_W] inside {[210 : 213]} &&
+        eg_data[1][CW_HDR_TAG_LSB+:CW_TAG_W] inside {[210 : 215]} &&
         eg_data[1][CW_HDR_GEN_LSB+:CW_GEN_W] == 6)
       short_put_codes.push_back(int'(eg_data[1][CW_HDR_ERR_LSB+:CW_ERR_W]));
 
-  // Put packets on node 1's ingress whose tail comes with the header flit, before their payload,
-  // between sends over the same completer lane. The completer ends each as a cut packet, so node 1
-  // writes nothing for it and answers it with one READ NACK, which node 0 drops as stale because
-  // no command of its own holds the tag. CNT_ABORT_RX does not move, because the network port
-  // counts abort beats and unknown types, and these packets carry neither.
+  // Put packets on node 1's ingress whose tail comes early, between sends over the same completer
+  // lane. The first four end on the header flit, before their payload, and the last two after one
+  // and three payload flits, before their first 256-byte chunk is complete. The completer ends
+  // each as a cut packet, so node 1 writes nothing for it and answers it with one READ NACK, which
+  // node 0 drops as stale because no command of its own holds the tag. CNT_ABORT_RX does not move,
+  // because the network port counts abort beats and unknown types, and these packets carry neither.
   task automatic test_send_short_put();
-    int lengths[4] = '{8, 64, 256, 4096};
+    int lengths[6] = '{8, 64, 256, 4096, 256, 4096};
+    int data_flits[6] = '{0, 0, 0, 0, 1, 3};
     logic [255:0] beats[$];
     logic [255:0] header;
     mem_timing(4, 12, 2, 10, 10);
     for (int n = 0; n < NODES; n++) for (int c = 1; c <= 3; c++) setup_recv(n, c, 4);
     short_put_watch = 1;
 
-    for (int i = 0; i < 4; i++) begin
+    for (int i = 0; i < 6; i++) begin
       send(0, 1, 1 + i % 3, 1 + i % 3, random_message());
       header = '0;
       header[CW_HDR_TYPE_LSB+:CW_PKT_TYPE_W] = CW_PKT_PUT;
@@ -1101,8 +1103,11 @@
       header[CW_HDR_TAG_LSB+:CW_TAG_W] = 210 + i;
       header[CW_HDR_GEN_LSB+:CW_GEN_W] = 6;
       beats = '{header, 256'h0};
-      $display("[%0d] inject a put of %0d bytes with its tail on the header flit", cycle,
-               lengths[i]);
+      for (int f = 0; f < 2 * data_flits[i]; f++)
+        beats.push_back({$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(),
+                         $urandom(), $urandom()});
+      $display("[%0d] inject a put of %0d bytes with its tail after %0d payload flits", cycle,
+               lengths[i], data_flits[i]);
       model.expect_foreign(1, 210 + i, 6);
       model.counts[1].nack_tx++;
       model.counts[0].stale_drop++;
@@ -1116,8 +1121,8 @@
 
     // One READ NACK for each short put
     $display("[%0d] %0d NACKs seen for the short puts", cycle, short_put_codes.size());
-    if (short_put_codes.size() != 4)
-      tb_error($sformatf("%0d NACKs for 4 short puts", short_put_codes.size()));
+    if (short_put_codes.size() != 6)
+      tb_error($sformatf("%0d NACKs for 6 short puts", short_put_codes.size()));
     foreach (short_put_codes[i])
       if (short_put_codes[i] != CW_ERR_READ)
         tb_error($sformatf("NACK %0d carries %s, expected READ", i, err_name(short_put_codes[i])));
