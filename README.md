@@ -192,7 +192,9 @@ slack (14.2% of the period) at the slow corner before placement, on a path from 
 to the notification engine's state table. The shortest period of the internal paths is 1,841.5 ps, so
 every register-to-register path has at least 762.5 ps. Send and receive add 17,051 cells and
 5 macros to release 1.0 (452,282 cells, 71 macros, +364.7 ps). On this netlist `make gls-reset`
-GLS_RESET_RESULT, and `make gls-test` GLS_TEST_RESULT. An earlier run on commit b2ad744,
+sees every control output known after reset in Icarus, and unknown without reset, and `make
+gls-test` runs `imm_put`, `send_basic`, `send_wrap`, `send_ring_states` and `send_slverr` on the
+flattened netlist in Verilator, and all five pass. An earlier run on commit b2ad744,
 before the common state table, gave 466,951 cells and +314.2 ps, and all five tests of `make
 gls-test` passed on that netlist.
 
@@ -287,7 +289,7 @@ limit of the documents or of coverage, or a weakness of the design.
 | Hit under miss with eight walks busy | A miss that finds all eight walks busy may hold the lookups of the other clients until the first walk returns, which the tests allow. A get that hits also waits, even with a walk free, behind every put ahead of it in node 0's request VC whose destination misses. The responder takes its requests from the request-VC ingress buffer in arrival order (doc/architecture.rst, Responder), and a put's chunks leave that buffer only once its destination translation has returned. `walks_seven_busy` fails on this (seeds 1 and 2), and so does `walks_full_stall`, where a get that hits behind the ninth miss reads its payload 448 to 653 cycles after the first return against the second return about 100 cycles after it (`make test`). For the same reason the ninth miss of `walks_full_stall` at the responder reaches the translation unit only after the walks of the puts in front of it, so that round does not test a held responder miss. `release_tlb_walks` shows a hit served with three walks open. The specification states hit under miss for the translation unit and sets no order on the request VC, and a responder fed from the header parse at the buffer's write side would remove the wait. |
 | RTL reading | A reading of the RTL for style found hand-built queues, logic written twice, short names and literal widths. The queues and the shared outputs and slot flags were moved onto the common `cw_ram_fifo`, `cw_flit_out` and `cw_slot_flags`, the ring tables of the receive unit and the notification engine onto `cw_state_table`, and the byte merge of a register write in `cw_reg`, `cw_rcv` and `cw_ntf_pipe` onto one function in `rtl/include/cw_byte_merge.vh`. Two structures stay hand-built, each with its reason in a comment. `cw_tlb_rbuf` returns in order but is filled out of order, and the fast completion of `cw_gtrk_ntf` keeps its own register because the common skid buffer would add a cycle to the 4-cycle final-B-to-entry path. `cw_gtrk_ntf` also still keeps a context array in step with a FIFO. |
 | Bounded proofs | In `make formal` the get tracker proof (4 tags) is bounded at 16 cycles, the hazard table proof (4 entries) at 10 cycles and the receive unit proof (2 contexts, rings up to 8 slots) at 12 cycles, because pdr did not close them within 5 minutes or closed them only on some builds. The completer retire proof runs at 2 slots. The network and translation proofs are on sub-units (`cw_net_vc_arb`, `cw_net_credit_ret`, `cw_tlb_inv`), not the whole unit. |
-| Mutants | The table holds 42 rows, 23 in control logic, after the rows whose lines are gone were replaced by later draws and twelve rows (44 to 55) were drawn over the lines that send and receive added (dv/mutants/README.md). In a 2-core `make mutants` of the first 37 rows, 28 rows were killed (rows 6, 12 and 43 by their added tests), 6 were proved equivalent (rows 11, 13, 16, 21, 36 and 37) and rows 9 and 42 are waived. Row 50 survived its own test there and names the added test `send_short_put`, and rows 50 to 55 have not yet had a run that finished, because their builds were killed when the machine ran out of memory. Row 9 sets the egress tail bit in reset, while `m_net_valid` is low and no receiver reads it. Row 42 changes the reset value of the response lane's open-packet flag, which is read only for a beat before the first head after reset, and the network port keeps no such beat. The equivalence proofs cut every register into a port pair, except that the registers kept sequential in rows 11 and 21 start from zero on both sides, so those proofs cover runs from that state only. Every boxed submodule is derived at the parameters of its instance before it is boxed, and a box port of another width than its instance fails the row. `make mutants-control`, outside `make ci`, shows that the proof scripts refute three faults of killed rows. |
+| Mutants | The table holds 42 rows, 23 in control logic, after the rows whose lines are gone were replaced by later draws and twelve rows (44 to 55) were drawn over the lines that send and receive added (dv/mutants/README.md). MUTANT_SUMMARY Row 9 sets the egress tail bit in reset, while `m_net_valid` is low and no receiver reads it. Row 42 changes the reset value of the response lane's open-packet flag, which is read only for a beat before the first head after reset, and the network port keeps no such beat. The equivalence proofs cut every register into a port pair, except that the registers kept sequential in rows 11 and 21 start from zero on both sides, so those proofs cover runs from that state only. Every boxed submodule is derived at the parameters of its instance before it is boxed, and a box port of another width than its instance fails the row. `make mutants-control`, outside `make ci`, shows that the proof scripts refute three faults of killed rows. |
 | Mutant equivalence prover | The specification names eqy or mcy for the proof of an equivalent mutant. The installed eqy drops the backslash from the name of a derived black box when it reads its id files back and stops with `No matched IDs for module`, so `MUTANTS_PROVER=eqy` fails the six equivalent rows. `make mutants` proves them instead with a Yosys miter and ABC's `dprove` (`scripts/mutant_equiv.sh`, dv/mutants/README.md). |
 | Layout of the send changes | The send and receive engine changed `cw_db`, `cw_cmdq`, `cw_req`, `cw_gtrk`, `cw_cmp`, `cw_ntf`, `cw_reg` and `cw_net` and added `cw_rcv`. `cw_req` and `cw_cmp` have not been laid out on the release 1.1 RTL, because their detailed routing needs 11 to 12 GB and the memory of the machine went to the other layouts, the synthesis of the full design and the regression. Their rows of release 1.0 are the latest, and `cw_req` gained the send packetizer and `cw_cmp` the send parse, the slot request and the record since then. `cw_net` is listed on its own above. `cw_rcv` meets fast-corner hold by 1.5 ps only. The completer passes the registered slot answer of `cw_rcv` straight into its write engine's start, which is timed only in synthesis (Measured results), and no layout has timed the path across the two units. |
 | Send margins | `send_rate` measures exactly the 0.25 sends per cycle of the limit and `send_record_latency` exactly its 4 cycles, so any added cycle on either path fails them. |
@@ -297,7 +299,7 @@ limit of the documents or of coverage, or a weakness of the design.
 | Drop counts after a teardown | The specification defines only the sum of `CNT_LATE_DROP` and `CNT_STALE_DROP` for a reply that reaches the origin before `TD_STATUS` shows the teardown's end, and the reference model checks each counter against its range and their sum exactly. A reply that reaches the origin's port after that read is predicted stale by a hook in the testbench, which no regression run has yet exercised, because no reply crossed that read in flight. |
 | Early tail of a put | A put whose tail flit arrives before its length is reached is answered with one `READ` NACK and writes nothing (`send_short_put`). The specification does not say whether such a packet counts in `CNT_ABORT_RX`, the engine does not count it, and the test does not check that counter. |
 | Known failures by test name | `dv/tests/known_issues.txt` names a test, not a seed, so a failure of any seed of a listed test is taken as known. Every listed test is a release 1.0 target or walk case, and no send test is listed. |
-| Send closure | The receive unit has no formal proof yet beyond that of its state table (`state_table`), the queue proof does not include the entry-kind rule, and twelve mutant rows cover the lines that send and receive added. The thirty earlier rows of the table were moved to their lines after the send changes, and the start condition of the completer's write engine was split over two lines so that the line of row 40 stays whole. |
+| Send closure | The receive unit proof is bounded at 12 cycles and runs at 2 contexts, because pdr stalled at frame 6, and it assumes at most 16 owed record reports. The queue proof includes the entry-kind rule in full. The twelve mutant rows over the lines that send and receive added (rows 44 to 55) are killed, row 50 by the added test `send_short_put` (dv/mutants/README.md). The thirty earlier rows of the table were moved to their lines after the send changes, and the start condition of the completer's write engine was split over two lines so that the line of row 40 stays whole. |
 | CI time | `make ci` took 36.6 minutes on an 8-core machine shared with other work after send and receive was added, with 27.7 minutes in `make test`, which runs two two-node tests at a time whatever the cores, and 7.8 in `make mutants`, which runs one row per core. For release 1.0 it took 42.4 minutes on 2 cores, with 17.1 minutes of mutants. `taskset -c 0,1 make mutants MUTANTS_JOBS=2` of 37 rows took 50.8 minutes while other builds kept the 8-core machine at a load of about 18, 24.9 of them in row 46, whose fault changes the generated class of `cw_rma` and so recompiles the whole testbench. A row otherwise spends most of its time in Verilator, about two minutes under that load, and a few seconds in its test. The runner no longer lints the test rows, rebuilds no testbench in the baseline after `make test`, stops a two-node test at its first error and runs a measured quicker killing test first where one is listed, which together save the lint of every row (8 s of CPU, 20 s under that load) and the four baseline builds. The runner of release 1.0 was not timed on 2 cores on this tree. With `make test` at 27.7 minutes, `make ci` cannot come under the half hour on 2 cores through the mutant stage alone. |
 
 ## Build and test

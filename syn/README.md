@@ -555,7 +555,13 @@ longer exist in a flat netlist. The flattened netlist gets the three top-level p
 their synthesized values (`DB_ID_W` 8, `PARTNER_REQ_FLITS` 64, `PARTNER_RSP_FLITS` 16) so that the
 testbench can instantiate it, and a testbench that sets other values will not match the netlist.
 
-Both checks pass on the netlist of the full run above (466,951 cells, RTL of commit b2ad744). The
+Both checks pass on the netlist of the release run above (469,333 cells, commit 7025c9c). `make
+gls-reset` saw the 17 control outputs known for 64 cycles after reset and unknown without reset,
+and `make gls-test` passed all five tests, in 16, 59, 54, 28 and 27 s in the order of the table
+below. The Verilator build of that netlist took 23 minutes on the loaded machine.
+
+The same checks passed on the netlist of commit b2ad744 (466,951 cells), and the figures below are
+of that run. The
 top level's ports are those of release 1.0, so `gls_tb.v` checks the same 17 control outputs. `make
 gls-reset` saw them known for 64 cycles after reset and 960 unknown values without reset, and took
 3.4 minutes. `make gls-test` passed all five tests, and each ended in the same cycle with the same

@@ -238,23 +238,28 @@ the get tracker, the network or `cw_reg`.
 | 47 | `cw_cmp_parse.v` management check of a send inverted | Killed by `send_basic` (send NACKed `UNSUPPORTED`) |
 | 48 | `cw_req_dec.v` pacing condition, `||` to `&&` | Killed by `unit-test` |
 | 49 | `cw_req_dec.v` open send flag, `&&` to `||` | Killed by `unit-test` (`send_teardown`) |
-| 50 | `cw_cmp_parse.v` length check of puts, `||` to `&&` | Survives `send_basic`, settled by the added test `send_short_put` once a run of it finishes |
+| 50 | `cw_cmp_parse.v` length check of puts, `||` to `&&` | Survives `send_basic`, killed by the added test `send_short_put` (`cw_cmp_chk` data assertion) |
 | 51 | `cw_rcv.v` slot request ready, `&&` to `||` | Not settled yet |
-| 52 | `cw_state_table.v` forwarding select swapped | Not settled yet |
-| 53 | `cw_rcv.v` full ring refusal inverted | Not settled yet |
-| 54 | `cw_rcv.v` read index taken one bit up | Not settled yet |
-| 55 | `cw_rcv.v` reset value of the register answer flag | Not settled yet |
+| 52 | `cw_state_table.v` forwarding select swapped | Killed by `send_ring_states` (`cw_state_table_chk`) |
+| 53 | `cw_rcv.v` full ring refusal inverted | Killed by `send_ring_states` (`cw_rcv_chk`) |
+| 54 | `cw_rcv.v` read index taken one bit up | Killed by `send_ring_states` (`cw_rcv_chk`) |
+| 55 | `cw_rcv.v` reset value of the register answer flag | Killed by `send_ring_states` (`cw_rcv_prop_chk`) |
 
 Row 50 drops puts and immediate puts from the early-tail check, which only a malformed packet
-reaches, so no send test can kill it. `send_short_put` places puts whose tail comes with the
-header flit on node 1's ingress between sends and expects one `READ` NACK for each and nothing
-written, as for a cut packet. The completer does not count these packets in `CNT_ABORT_RX`, and
-the specification does not say whether a packet that ends early is one received cut.
+reaches, so no send test can kill it. `send_short_put` places puts whose tail comes early on node
+1's ingress between sends and expects one `READ` NACK for each and nothing written, as for a cut
+packet. A put whose tail comes with the header flit is ended by the write engine even without the
+check, so the test also cuts two puts after one and three payload flits, before their first chunk
+is complete. On those the mutant starts a chunk and fails `cw_cmp_chk`. The completer does not count
+these packets in `CNT_ABORT_RX`, and the specification does not say whether a packet that ends
+early is one received cut.
 
-Rows 50 to 55 were started together with `make mutants MUTANTS_IDS="50 51 52 53 54 55"
-MUTANTS_JOBS=2`, and Verilator was killed for lack of memory in every row's build while other work
-held 22 of the machine's 23 GB, so none of them was decided in that run. Row 50's added test passes
-on the unmutated tree, and no run of the mutant with it has finished yet. Row 46 took 1,494 s of the timed run. Its fault lets Verilator drop the count register, so
+In the CI run on commit be53fa9, `make mutants` killed rows 44 to 49 and 51 to 55, and row 50
+survived the earlier form of `send_short_put`, which cut its puts only on the header flit. The
+present test was then built into a copy of the tree with row 50's fault, outside the runner, and
+stopped on the `cw_cmp_chk` assertion, and it passes on the unmutated tree.
+
+Row 46 took 1,494 s of the timed run. Its fault lets Verilator drop the count register, so
 the class of `cw_rma` changes, and with it the precompiled header, and every generated file was
 compiled again. Rows whose fault leaves the headers alone compile only their own few files.
 
