@@ -229,8 +229,8 @@ violation and setup and hold slack are positive at the slow (WC) and fast (BC) c
 The figures are printed by `make pnr-summary` after `make pnr CW_UNIT=<unit>`, on the commit of
 each row. At each of those commits the unit's RTL is that of release 1.1. The units that send and
 receive did not change keep their rows of release 1.0 (commit f04fe51). `cw_req` and `cw_cmp` have
-no layout on the release 1.1 RTL, and `cw_net` has two runs that did not reach detailed routing
-(Known issues).
+no layout on the release 1.1 RTL, `cw_cmdq` and `cw_reg` have runs that did not finish, and
+`cw_net` has two runs that did not reach detailed routing (Known issues).
 
 | Unit | Commit | Size | Cells in layout | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Routed, DRC | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -238,8 +238,8 @@ no layout on the release 1.1 RTL, and `cw_net` has two runs that did not reach d
 | `cw_rcv` | 04bfc9e | full | 5,580 and 4 macros | 790.9 | 77.6 | 914.1 | 1.5 | yes, 0 | pass |
 | `cw_ntf` | 04bfc9e | full | 25,838 and 14 macros | 57.8 | 90.9 | 583.3 | 27.9 | yes, 0 | pass |
 | `cw_gtrk` | ee4a48a | reduced, 8 tags | 19,549 | 27.0 | 75.7 | 523.4 | 18.0 | yes, 0 | pass |
-README_CMDQ_ROW
-README_REG_ROW
+| `cw_cmdq` | 4c6400f | full | | | | | | no | not routed: the first run stopped in detailed placement (DPL-0036) at 40 % core utilization, and the second, at 30 %, was stopped in detailed routing to free memory; 5,702 cells and a pass at release 1.0 |
+| `cw_reg` | 04bfc9e | full | | | | | | no | not routed: the run was stopped in detailed routing to free memory; 23,479 cells and a pass at release 1.0 |
 | `cw_net` | 1423514 | full | | | | | | no | not routed, two runs, the best routed figure is -20.3 ps hold BC at release 1.0 |
 | `cw_req` | | reduced, 4 slots | | | | | | | not run on release 1.1, 32,346 cells and a pass at release 1.0 |
 | `cw_cmp` | | reduced, 2 slots | | | | | | | not run on release 1.1, 35,516 cells and a pass at release 1.0 |
@@ -289,7 +289,7 @@ limit of the documents or of coverage, or a weakness of the design.
 | Hit under miss with eight walks busy | A miss that finds all eight walks busy may hold the lookups of the other clients until the first walk returns, which the tests allow. A get that hits also waits, even with a walk free, behind every put ahead of it in node 0's request VC whose destination misses. The responder takes its requests from the request-VC ingress buffer in arrival order (doc/architecture.rst, Responder), and a put's chunks leave that buffer only once its destination translation has returned. `walks_seven_busy` fails on this (seeds 1 and 2), and so does `walks_full_stall`, where a get that hits behind the ninth miss reads its payload 448 to 653 cycles after the first return against the second return about 100 cycles after it (`make test`). For the same reason the ninth miss of `walks_full_stall` at the responder reaches the translation unit only after the walks of the puts in front of it, so that round does not test a held responder miss. `release_tlb_walks` shows a hit served with three walks open. The specification states hit under miss for the translation unit and sets no order on the request VC, and a responder fed from the header parse at the buffer's write side would remove the wait. |
 | RTL reading | A reading of the RTL for style found hand-built queues, logic written twice, short names and literal widths. The queues and the shared outputs and slot flags were moved onto the common `cw_ram_fifo`, `cw_flit_out` and `cw_slot_flags`, the ring tables of the receive unit and the notification engine onto `cw_state_table`, and the byte merge of a register write in `cw_reg`, `cw_rcv` and `cw_ntf_pipe` onto one function in `rtl/include/cw_byte_merge.vh`. Two structures stay hand-built, each with its reason in a comment. `cw_tlb_rbuf` returns in order but is filled out of order, and the fast completion of `cw_gtrk_ntf` keeps its own register because the common skid buffer would add a cycle to the 4-cycle final-B-to-entry path. `cw_gtrk_ntf` also still keeps a context array in step with a FIFO. |
 | Bounded proofs | In `make formal` the get tracker proof (4 tags) is bounded at 16 cycles, the hazard table proof (4 entries) at 10 cycles and the receive unit proof (2 contexts, rings up to 8 slots) at 12 cycles, because pdr did not close them within 5 minutes or closed them only on some builds. The completer retire proof runs at 2 slots. The network and translation proofs are on sub-units (`cw_net_vc_arb`, `cw_net_credit_ret`, `cw_tlb_inv`), not the whole unit. |
-| Mutants | The table holds 42 rows, 23 in control logic, after the rows whose lines are gone were replaced by later draws and twelve rows (44 to 55) were drawn over the lines that send and receive added (dv/mutants/README.md). MUTANT_SUMMARY Row 9 sets the egress tail bit in reset, while `m_net_valid` is low and no receiver reads it. Row 42 changes the reset value of the response lane's open-packet flag, which is read only for a beat before the first head after reset, and the network port keeps no such beat. The equivalence proofs cut every register into a port pair, except that the registers kept sequential in rows 11 and 21 start from zero on both sides, so those proofs cover runs from that state only. Every boxed submodule is derived at the parameters of its instance before it is boxed, and a box port of another width than its instance fails the row. `make mutants-control`, outside `make ci`, shows that the proof scripts refute three faults of killed rows. |
+| Mutants | The table holds 42 rows, 23 in control logic, after the rows whose lines are gone were replaced by later draws and twelve rows (44 to 55) were drawn over the lines that send and receive added (dv/mutants/README.md). In the CI run on commit be53fa9, 33 rows were killed (rows 6, 12 and 43 by their added tests), 6 were proved equivalent (rows 11, 13, 16, 21, 36 and 37) and rows 9 and 42 are waived. Row 50 survived there, because the added test `send_short_put` then cut its puts only on the header flit, and it is killed by the present form of that test (dv/mutants/README.md). Row 9 sets the egress tail bit in reset, while `m_net_valid` is low and no receiver reads it. Row 42 changes the reset value of the response lane's open-packet flag, which is read only for a beat before the first head after reset, and the network port keeps no such beat. The equivalence proofs cut every register into a port pair, except that the registers kept sequential in rows 11 and 21 start from zero on both sides, so those proofs cover runs from that state only. Every boxed submodule is derived at the parameters of its instance before it is boxed, and a box port of another width than its instance fails the row. `make mutants-control`, outside `make ci`, shows that the proof scripts refute three faults of killed rows. |
 | Mutant equivalence prover | The specification names eqy or mcy for the proof of an equivalent mutant. The installed eqy drops the backslash from the name of a derived black box when it reads its id files back and stops with `No matched IDs for module`, so `MUTANTS_PROVER=eqy` fails the six equivalent rows. `make mutants` proves them instead with a Yosys miter and ABC's `dprove` (`scripts/mutant_equiv.sh`, dv/mutants/README.md). |
 | Layout of the send changes | The send and receive engine changed `cw_db`, `cw_cmdq`, `cw_req`, `cw_gtrk`, `cw_cmp`, `cw_ntf`, `cw_reg` and `cw_net` and added `cw_rcv`. `cw_req` and `cw_cmp` have not been laid out on the release 1.1 RTL, because their detailed routing needs 11 to 12 GB and the memory of the machine went to the other layouts, the synthesis of the full design and the regression. Their rows of release 1.0 are the latest, and `cw_req` gained the send packetizer and `cw_cmp` the send parse, the slot request and the record since then. `cw_net` is listed on its own above. `cw_rcv` meets fast-corner hold by 1.5 ps only. The completer passes the registered slot answer of `cw_rcv` straight into its write engine's start, which is timed only in synthesis (Measured results), and no layout has timed the path across the two units. |
 | Send margins | `send_rate` measures exactly the 0.25 sends per cycle of the limit and `send_record_latency` exactly its 4 cycles, so any added cycle on either path fails them. |
@@ -300,7 +300,7 @@ limit of the documents or of coverage, or a weakness of the design.
 | Early tail of a put | A put whose tail flit arrives before its length is reached is answered with one `READ` NACK and writes nothing (`send_short_put`). The specification does not say whether such a packet counts in `CNT_ABORT_RX`, the engine does not count it, and the test does not check that counter. |
 | Known failures by test name | `dv/tests/known_issues.txt` names a test, not a seed, so a failure of any seed of a listed test is taken as known. Every listed test is a release 1.0 target or walk case, and no send test is listed. |
 | Send closure | The receive unit proof is bounded at 12 cycles and runs at 2 contexts, because pdr stalled at frame 6, and it assumes at most 16 owed record reports. The queue proof includes the entry-kind rule in full. The twelve mutant rows over the lines that send and receive added (rows 44 to 55) are killed, row 50 by the added test `send_short_put` (dv/mutants/README.md). The thirty earlier rows of the table were moved to their lines after the send changes, and the start condition of the completer's write engine was split over two lines so that the line of row 40 stays whole. |
-| CI time | `make ci` took 36.6 minutes on an 8-core machine shared with other work after send and receive was added, with 27.7 minutes in `make test`, which runs two two-node tests at a time whatever the cores, and 7.8 in `make mutants`, which runs one row per core. For release 1.0 it took 42.4 minutes on 2 cores, with 17.1 minutes of mutants. `taskset -c 0,1 make mutants MUTANTS_JOBS=2` of 37 rows took 50.8 minutes while other builds kept the 8-core machine at a load of about 18, 24.9 of them in row 46, whose fault changes the generated class of `cw_rma` and so recompiles the whole testbench. A row otherwise spends most of its time in Verilator, about two minutes under that load, and a few seconds in its test. The runner no longer lints the test rows, rebuilds no testbench in the baseline after `make test`, stops a two-node test at its first error and runs a measured quicker killing test first where one is listed, which together save the lint of every row (8 s of CPU, 20 s under that load) and the four baseline builds. The runner of release 1.0 was not timed on 2 cores on this tree. With `make test` at 27.7 minutes, `make ci` cannot come under the half hour on 2 cores through the mutant stage alone. |
+| CI time | The CI run on commit be53fa9 took 55.8 minutes on an 8-core machine shared with layouts, the full-design synthesis and the gate-level build, with `TB_JOBS=3` and `MUTANTS_JOBS=2`: 23.0 minutes in `make test` and 30.9 in `make mutants` (Build and test). The two-node tests now run one per core and the mutant rows one per core by default, so a machine with its cores free runs both stages faster than that, but no run held to 2 cores was timed on this tree. On 2 cores the run is expected near an hour, far over the half hour that the specification aims at and close to the hour that CI allows. Most of a mutant row's time is its Verilator build, about two minutes under load, and a fault that changes the generated class of `cw_rma` recompiles the whole testbench (row 46 took 718 s of the run). The runner no longer lints the test rows, rebuilds no testbench in its baseline after `make test`, stops a two-node test at its first error and runs a measured quicker killing test first where `dv/mutants/quick.tsv` lists one. Cutting the time further needs fewer seeds in the test stage or mutant builds that leave the generated headers alone, and neither was done. |
 
 ## Build and test
 
@@ -342,23 +342,22 @@ The PERF figures of `perf_latency`, `perf_rate`, `perf_bandwidth`, `perf_ntf_lat
 random traffic, and it draws the same traffic in both builds (doc/verification.rst, section
 Coverage).
 
-`bash .ci/run`, which runs `make ci`, was run on a clean clone with an empty HOME on an 8-core
-machine, without `taskset`, while other builds and simulations used part of the machine. It passed
-in 36.6 minutes. The test stage runs the two-node tests two at a time whatever the number of
-cores, so it takes about as long on 2 cores, while the mutant stage runs one row per core and would
-take about four times as long on 2 cores (Known issues, CI time). Its 233 two-node runs gave
-13 failures, all listed in dv/tests/known_issues.txt, and the 7 runs of `make tb-param-test`
-passed. The `[ci]` lines of its log give the stages:
+`bash .ci/run`, which runs `make ci`, was run on a clean clone of commit be53fa9 with an empty
+HOME on an 8-core machine, with `TB_JOBS=3` and `MUTANTS_JOBS=2` because layouts, the full-design
+synthesis and the gate-level build held most of the machine's memory at the same time. Every stage
+passed except `make mutants`, which failed on row 50 alone, and the test that kills row 50 was
+changed after it (dv/mutants/README.md). The later commits change that test and documents only.
+Its 240 two-node runs gave 6 failures, all listed in dv/tests/known_issues.txt, and the 7 runs of
+`make tb-param-test` passed. The `[ci]` lines of its log give the stages:
 
 | Stage | Minutes |
 | --- | --- |
 | `make lint` | 0.2 |
-| `make elab` | 0.2 |
-| `make test`, with the coverage builds, the renumbered runs and `make tb-param-test` | 27.7 |
+| `make elab` | 0.1 |
+| `make test`, with the coverage builds, the renumbered runs and `make tb-param-test` | 23.0 |
 | `make coverage` | 0.1 |
-| `make formal` | 0.6 |
-| `make mutants`, 30 rows | 7.8 |
-
+| `make formal` | 1.5 |
+| `make mutants`, 42 rows | 30.9 |
 
 The flow uses Verilator 5.052, slang, Yosys with read_slang and its ABC (`yosys-abc`), SymbiYosys
 with bitwuzla for the bounded proofs, eqy, and rumur (Debian package) for the models. ccache (Debian

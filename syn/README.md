@@ -345,8 +345,8 @@ not change and keep their rows of release 1.0 below. The hold margins of `cw_db`
 | `cw_rcv` | 04bfc9e | 4,971 | 5,580 (4 macros) | 790.9 | 77.6 | 914.1 | 1.5 | yes | 0 | 53.1 | 1 | pass |
 | `cw_ntf` | 04bfc9e | 22,888 | 25,838 (14 macros) | 57.8 | 90.9 | 583.3 | 27.9 | yes | 0 | 72.5 | 4 | pass |
 | `cw_gtrk`, reduced | ee4a48a | 19,573 | 19,549 | 27.0 | 75.7 | 523.4 | 18.0 | yes | 0 | 63.3 | 2 | pass |
-CMDQ_ROW
-REG_ROW
+| `cw_cmdq` | 4c6400f | 4,815 | | | | | | no | | | 1 | first run stopped in detailed placement, second stopped in detailed routing to free memory |
+| `cw_reg` | 04bfc9e | | | | | | | no | | | 3 | stopped in detailed routing to free memory |
 | `cw_net` | 1423514 | 31,712 at release 1.0 | none | | | | | no | | | 4 | two runs stopped before detailed routing, see `cw_net` |
 | `cw_req`, reduced | | | | | | | | | | | | not run |
 | `cw_cmp`, reduced | | | | | | | | | | | | not run |
@@ -354,7 +354,9 @@ REG_ROW
 The runs shared an 8-core machine with simulations and other layouts, so their minutes are longer
 than those of release 1.0. `cw_req` and `cw_cmp` were not laid out on the release 1.1 RTL, because
 their detailed routing needs 11 to 12 GB and the machine's memory went to the runs above, the
-synthesis of the full design and the regression. `cw_rcv` meets hold at the fast corner by only
+synthesis of the full design, the gate-level build and the regression. The second run of `cw_cmdq`
+and the run of `cw_reg` were stopped in detailed routing for the same reason, and a run stopped for
+memory is not counted as an attempt at the unit. `cw_rcv` meets hold at the fast corner by only
 1.5 ps, at a macro's input, with the 20 ps margin of the repair.
 
 `cw_cmdq` first stopped in detailed placement (DPL-0036) on commit ee4a48a, with 35 cells that
