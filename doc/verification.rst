@@ -739,6 +739,10 @@ Tests
    * - ``send_timeout_nack``
      - A send whose NACK arrives after its timeout. The origin writes ``TIMEOUT`` once and counts
        the late NACK.
+   * - ``send_short_put``
+     - Puts whose tail comes early, placed on node 1's ingress between sends: four on the header
+       flit and two after one and three payload flits. Each is ended as a cut packet with one
+       ``READ`` NACK and nothing written.
    * - ``send_random_mixed``
      - Random sends among puts, gets, atomics, immediate puts, notification puts and management
        accesses between both nodes, with memory backpressure, switch delays, host read and write
@@ -1472,12 +1476,11 @@ missed in the release run (``build/cov/report/missed.txt``), 12 are in the compl
 write engine, among them the write engine's arms for a stray beat and for a head inside a packet,
 which a well-formed packet never has.
 
-The 16 points of ``cw_send_cov`` and ``cw_rcv_cov`` were measured on their own, because the full
-``make test`` was not run with them. The send tests of ``regression.txt`` and ``cover_slot_burst``
-were run from the ``make cov-tb-build`` binary and their data passed to ``dv/cover/cov_report.py``
-with that list. All 16 points were hit. The report counted 117 cover points, 63 of them hit by
-these tests alone. The tests below hit each point, leaving out the tests listed in
-``dv/tests/known_issues.txt``.
+The 16 points of ``cw_send_cov`` and ``cw_rcv_cov`` are hit in the full ``make test`` of the CI
+run above. They were first measured on the send tests of ``regression.txt`` and
+``cover_slot_burst`` alone, run from the ``make cov-tb-build`` binary, which hit 63 of the 117
+points, these 16 among them. The tests below hit each point in that measurement, leaving out the
+send tests that then failed on the reference model.
 
 .. list-table::
    :header-rows: 1
