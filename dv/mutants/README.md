@@ -239,7 +239,7 @@ the get tracker, the network or `cw_reg`.
 | 48 | `cw_req_dec.v` pacing condition, `||` to `&&` | Killed by `unit-test` |
 | 49 | `cw_req_dec.v` open send flag, `&&` to `||` | Killed by `unit-test` (`send_teardown`) |
 | 50 | `cw_cmp_parse.v` length check of puts, `||` to `&&` | Survives `send_basic`, killed by the added test `send_short_put` (`cw_cmp_chk` data assertion) |
-| 51 | `cw_rcv.v` slot request ready, `&&` to `||` | Not settled yet |
+| 51 | `cw_rcv.v` slot request ready, `&&` to `||` | Killed by `send_ring_states` (`cw_rcv_chk`) |
 | 52 | `cw_state_table.v` forwarding select swapped | Killed by `send_ring_states` (`cw_state_table_chk`) |
 | 53 | `cw_rcv.v` full ring refusal inverted | Killed by `send_ring_states` (`cw_rcv_chk`) |
 | 54 | `cw_rcv.v` read index taken one bit up | Killed by `send_ring_states` (`cw_rcv_chk`) |
