@@ -346,7 +346,9 @@ Coverage).
 HOME on an 8-core machine, with `TB_JOBS=3` and `MUTANTS_JOBS=2` because layouts, the full-design
 synthesis and the gate-level build held most of the machine's memory at the same time. Every stage
 passed except `make mutants`, which failed on row 50 alone, and the test that kills row 50 was
-changed after it (dv/mutants/README.md). The later commits change that test and documents only.
+changed after it (dv/mutants/README.md). The later commits change that test and documents only,
+and `make mutants MUTANTS_IDS=50` in the same clone, updated to commit 2fbea65, killed row 50 with
+the changed test in 86 s.
 Its 240 two-node runs gave 6 failures, all listed in dv/tests/known_issues.txt, and the 7 runs of
 `make tb-param-test` passed. The `[ci]` lines of its log give the stages:
 
