@@ -153,7 +153,9 @@ the ASAP7 macros), ``cw_fifo`` (flop FIFO), ``cw_ram_fifo`` (RAM FIFO), ``cw_ski
 completer and the responder), ``cw_flit_out`` (flit packing and the port flit queue, in the
 requester and the responder), ``cw_slot_flags`` (slot allocation and landed flags, in the
 requester and the responder) and ``cw_state_table`` (per-context state RAM with forwarding, in the
-receive unit and the notification engine). No ``cw_ram_1rw`` is instantiated. ``cw_fifo`` and
+receive unit and the notification engine). ``cw_ram_1rw`` has one port, gives its read data one
+cycle after an enabled read and holds it while the enable is low or during a write. No
+``cw_ram_1rw`` is instantiated. ``cw_fifo`` and
 ``cw_ram_fifo`` take their pointer step from ``rtl/include/cw_fifo_ptr.vh``, and the register file,
 the receive unit and the notification engine merge the written bytes of a register write with the
 function of ``rtl/include/cw_byte_merge.vh``. Shared widths, opcodes and
@@ -647,8 +649,9 @@ sets ``TD_STATUS[1]``.
    * - Inbound work
      - ``inb_epoch`` into ``cw_cmp`` and ``cw_rsp``, ``inb_open[1:0]`` from each
      - Every inbound operation is charged to ``inb_epoch`` when the completer accepts its header or
-       the responder its request. It ends when its ACK, NACK, last response packet or atomic
-       response has been sent and its notification request, if any, has been taken by the engine.
+       the responder its request. It ends when the tail of its ACK, NACK, last response packet or
+       atomic response has been handed to the network port and its notification request, if any,
+       has been taken by the engine.
        ``inb_open[e]`` is high while an operation of epoch ``e`` is open. ``TD_CMD`` flips the
        epoch and the step holds when the old epoch has no open operation in either unit.
    * - Notifications

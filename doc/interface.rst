@@ -89,7 +89,8 @@ ports.
      - 1
      - AWREADY is low while no entry of the 512-entry command queue, which every context shares,
        is free. A command takes one entry and a send four. Commands still inside the decoder count
-       as queued.
+       as queued, and commands that have left the queue for the requester no longer count, so more
+       than 512 commands can be accepted while the request VC has no credit.
    * - ``s_db_wdata``, ``s_db_wstrb``, ``s_db_wlast``
      - in
      - 256, 32, 1
@@ -771,7 +772,8 @@ compare-and-swap, 0 for a notification put, 64 for a send).
      - Notification put: the 8-bit value. Otherwise 0.
    * - Responder
      - Request's destination context, remote node
-     - After the last response packet or the atomic response has been sent.
+     - After the tail of the last response packet or of the atomic response has been handed to
+       the network port, where at most its last two flits may still wait for a credit.
      - Get: source address at the responder. Atomic: target address.
      - 0
    * - Completer, destination
@@ -794,9 +796,11 @@ compare-and-swap, 0 for a notification put, 64 for a send).
        destination, atomic target). Zero for a notification put. Message bytes [7:0] for a send.
      - Error code
 
-Addresses in entries are the command's addresses as written in the doorbell, network logical or,
-with the bypass bit, physical. The length of an error entry is the command's length field as
-written, even when that length is the error.
+A request packet has left when the requester has handed its tail to the network port, where at
+most the packet's last two flits may still wait for a credit. Addresses in entries are the
+command's addresses as written in the doorbell, network logical or, with the bypass bit, physical.
+The length of an error entry is the command's length field as written, even when that length is
+the error.
 
 Ring rules:
 
@@ -824,9 +828,9 @@ Interrupt moderation and MSI:
 
 The notification engine settles these points:
 
-* A ``RING_SIZE`` value above 15 is stored as 15. The ring registers take byte strobes, writes of
-  ``RING_WRITE`` are ignored, and ``RING_STATUS[0]`` clears when a write has bit 0 set under its
-  strobe.
+* A ``RING_SIZE`` field [4:0] above 15 is stored as 15, and bits [31:5] are ignored. The ring
+  registers take byte strobes, writes of ``RING_WRITE`` are ignored, and ``RING_STATUS[0]`` clears
+  when a write has bit 0 set under its strobe.
 * A dropped entry does not count towards the interrupt. The pending count saturates at 0xffff, and
   the count threshold is compared (count at or above the threshold) each time an interrupting entry
   is written, so a lowered threshold takes effect at the next such entry.
@@ -840,14 +844,14 @@ The notification engine settles these points:
   an armed context and by a scanner that visits the armed contexts in turn. A scanner request that
   has waited 3 cycles takes the next pipeline slot alone whenever the MSI queue has a free place,
   and notifications always leave the last place of that queue to the scanner.
-* The holdoff bound is measured at the engine's write port to the AXI master (``m_wr_awvalid`` of
-  ``cw_ntf``). Let A be the largest number of contexts that are armed or owe an MSI after a failed
-  entry write at once, and W the longest time from a notification write's ``m_wr_awvalid`` to its B
-  (or, for a write still open, to the current cycle), both taken from the deadline to the MSI. A
-  holdoff MSI's ``m_wr_awvalid`` is then high no later than 32 + A x (W + 4) + 16 x W cycles after
-  its deadline. The rule holds whatever the load of the notification sources. With the host
-  accepting writes, W is the host's write response time plus the wait of the AXI master's
-  arbitration.
+* The holdoff bound is stated at ``m_axi_awvalid``. Let A be the largest number of contexts that
+  at once have a holdoff set and an interrupting entry written since their last MSI, or have had a
+  notification write answered with an error and no MSI since. Let W be the longest time from a
+  notification write's ``m_axi_awvalid`` to its B (or, for a write still open, to the current
+  cycle) plus 32 cycles for the AXI master's arbitration, not counting cycles in which the host
+  holds AWREADY or WREADY low. Both are taken from the deadline to the MSI. A holdoff MSI's
+  ``m_axi_awvalid`` is then high no later than 32 + A x (W + 4) + 16 x W cycles after its deadline,
+  whatever the load of the notification sources.
 * ``MSI_ADDR`` is sampled when the MSI is decided. The MSI data is placed in its 4-byte lane of the
   beat and an entry in its 16-byte half, with strobes for those bytes only.
 * An MSI may be written ahead of entries queued after its trigger. The engine stops taking
@@ -871,7 +875,8 @@ error. The engine then does the following, in the cycle of the B or shortly afte
   holdoff and whether or not the command had the interrupt bit. The MSI is decided at the next
   scanner visit of the context or at its next notification, whichever comes first. The pending
   count and timer then restart as for any MSI. An MSI that moderation decided for the same entry
-  is the same MSI, and no second one is sent.
+  is the same MSI, and no second one is sent. Failures reported while the context already owes the
+  MSI of a failed entry are paid by that one MSI.
 * A failed MSI write leaves the interrupt pending. The next entry written to the context after the
   report, with or without the interrupt bit, sends the MSI again after its B whatever the
   moderation. The debt is paid by the next MSI decided for the context and owed again if that MSI
@@ -1077,12 +1082,14 @@ The physical address is the frame number followed by NLA[11:0].
 
 The TLB holds 1,024 entries, 4 ways of 256 sets. A hit answers two cycles after the request. Up to
 eight walks are in flight, and lookups that hit are answered while they run (hit under miss) unless
-a miss waits for a free walk. A miss costs one 8-byte read of the table.
+a miss waits for a free walk. A miss costs one 8-byte read of the table. The completer and the
+responder take request-VC packets in arrival order, so a get or atomic waits behind earlier puts
+whose destination walk is open, even when its own lookup would hit.
 
 Invalidation: software writes ``INV_PAGE`` and then ``INV_CMD`` (one page, every entry of one
-context, or all). The status bit ``INV_STATUS[1]`` sets when no operation still holds a translation
-that the invalidation removed. Software may then reuse the frames. One invalidation runs at a time,
-and a command written while one is busy is answered SLVERR.
+context, or all). ``INV_STATUS[0]`` (busy) clears one cycle before ``INV_STATUS[1]`` (done) sets,
+and once busy reads 0 no operation holds a translation that the invalidation removed. Software may
+then reuse the frames. One invalidation runs at a time.
 
 The translation unit settles these points, which its testbench checks:
 
@@ -1108,8 +1115,9 @@ Every memory access of the engine is translated except those of a command with t
 which only a privileged context may set: a put's source at the origin (read, at decode), a put's or
 immediate put's destination (write, as the header enters the ingress buffer), a get's source
 (read) and an atomic's target (read and write) at the responder, and a get's local destination at
-the origin (write, for each response packet). Notification puts and management accesses are never
-translated.
+the origin (write, for each response packet). A management get's local destination is translated
+like that of any get. Notification puts and the register access of a management command at the
+destination are never translated.
 
 Errors
 ------
@@ -1267,16 +1275,17 @@ the receive unit. Both answer within 16 cycles.
   cycle is captured. When an origin error and a NACK arrive in the same cycle, the origin error is
   captured.
 * ``INV_CMD`` and ``TD_CMD`` start a command only when the write has at least one strobe set, and
-  fields in byte lanes that are not written read as zero. Reads of either register return zero. An
+  fields in byte lanes that are not written read as zero. A write of either while its command is
+  busy is answered SLVERR, with or without strobes. Reads of either register return zero. An
   ``INV_CMD`` kind of 3 invalidates all entries.
 * ``TD_CMD`` for a context that is not enabled runs a full teardown. A write of ``CTX_CTRL`` in the
   cycle a teardown completes does not set the enable bit that the completion clears.
 * The done bits of ``INV_STATUS`` and ``TD_STATUS`` stay set when a done event meets a write that
   clears them. ``TD_STATUS[15:8]`` keeps the last context after the teardown ends.
-* A ``RECV_SIZE`` value above 15 is stored as 15. Writes of ``RECV_WRITE`` are ignored, and
-  ``RECV_STATUS[0]`` clears when a write has bit 0 set under its strobe. Writes of
-  ``RECV_BASE_LO``, ``RECV_BASE_HI`` and ``RECV_SIZE`` are answered OKAY and ignored while
-  ``RECV_CTRL[0]`` is set or a slot of the ring is owed its record.
+* A ``RECV_SIZE`` write whose value after the byte strobes is above 15 stores 15. Writes of
+  ``RECV_WRITE`` are ignored, and ``RECV_STATUS[0]`` clears when a write has bit 0 set under its
+  strobe. Writes of ``RECV_BASE_LO``, ``RECV_BASE_HI`` and ``RECV_SIZE`` are answered OKAY and
+  ignored while ``RECV_CTRL[0]`` is set or a slot of the ring is owed its record.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -1307,7 +1316,9 @@ Global registers
    * - 0x0010
      - ``TIMEOUT``
      - RW
-     - [15:0] tag timeout in units of 256 cycles, 0 disables.
+     - [15:0] tag timeout in units of 256 cycles, 0 disables. Each busy tag's age is compared
+       with the current value, so a write applies to busy tags at once and 0 stops their
+       timeouts.
    * - 0x0014
      - ``VERSION``
      - RO
@@ -1470,8 +1481,13 @@ Context *c* has 64 bytes at 0x4000 + 0x40 x *c*.
    * - +0x3c
      - ``RECV_STATUS``
      - RO, W1C
-     - [0] refused for a full ring (write 1 to clear), [1] drained, [31:16] slots given to sends
-       whose record has not had its B.
+     - [0] refused for a full ring (write 1 to clear), [1] drained, set while no slot of the ring
+       is owed its record, whether or not the ring is enabled, [31:16] slots given to sends whose
+       record has not had its B.
+
+A plain write that clears ``CTX_CTRL[0]`` refuses the context's new doorbells and drops its replies
+as stale. Commands already accepted still leave and end only by ``TIMEOUT``, never while
+``TIMEOUT`` is 0, so a context with work in flight is stopped with ``TD_CMD``.
 
 Software sets a new incarnation each time it enables a context. Every request packet carries the
 source context's incarnation, and replies from before a teardown or a reset are then dropped.
@@ -1484,14 +1500,19 @@ context's doorbells, the completer and responder NACK new inbound requests for i
 ``CTX_DISABLED``, the receive unit clears the context's ring enable, and the requester turns each of its queued commands into an ``ABORTED`` error
 notification as it reaches the head of the queue, ahead of every other origin check. A command of
 the context that has passed the head but has no tag yet when the teardown starts also ends
-``ABORTED`` when it reaches tag allocation, and sends no packet.
+``ABORTED`` when it reaches tag allocation, and sends no packet. A command holds its tag from the
+cycle its header enters the requester's four-flit output queue (a put's header waits for its first
+payload burst to land). After the ``TD_CMD`` handshake only packets already in that queue or in the
+network port can still leave, and each of them ends ``ABORTED`` unless a reply ended it first.
 
 The teardown ends every busy tag of the context itself. Each such command (put, immediate put,
 notification put, get or atomic) ends with exactly one ``ABORTED`` error notification. A tag ends at
 most once. Teardown, timeout, a NACK and a failure found by the response lane each set the tag's end
 code, the first of them wins, and a tag with an end code refuses every later reply. A reply claimed
 before the end code was set keeps its reserved write, and the tag's one notification is written
-after that write's B. The tag's generation steps when it frees, so every later reply for it is
+after that write's B. For a reply that reaches the origin before its tag's end code is set, whether
+it is claimed (a cut one then counting only in ``CNT_ABORT_RX``) or refused and counted in
+``CNT_LATE_DROP`` is free. The tag's generation steps when it frees, so every later reply for it is
 dropped and counted in ``CNT_LATE_DROP``. An ended get or atomic may still have taken effect at the
 remote node, and part of a get's data may have been written locally.
 
@@ -1501,14 +1522,15 @@ Teardown completes when all of the following hold, and then the context is disab
 * every command queued before the ``TD_CMD`` write has passed the requester,
 * every tag of the context is free, which waits only for the B of writes already reserved,
 * every inbound operation that the completer or responder accepted before the command has ended,
-  which waits only for its own memory accesses and for its reply to leave the port,
+  which waits only for its own memory accesses and for its reply to be handed to the network port
+  (at most its last two flits may still wait there for a credit),
 * every notification for the context has been written.
 
 None of these waits for a remote node or for ``TIMEOUT``, so a teardown ends with ``TIMEOUT`` at 0
 and every peer silent. Inbound operations are counted by epoch, not by context, so the teardown also
 waits for the inbound operations of other contexts accepted before it. While a teardown waits, the
 ring of the context still takes its ``ABORTED`` entries and the notifications of operations that end.
-One teardown runs at a time, and a command written while one is busy is answered SLVERR.
+One teardown runs at a time.
 
 A send to the context that was given its slot before the teardown started still writes its message
 and record, and the teardown waits for the record's B. A send that asks for a slot after the
@@ -1519,16 +1541,18 @@ A management immediate put or a management get reaches the destination's registe
 memory, at the register offset given by the destination address (immediate put) or the source
 address (get), bits [15:0]. Both move exactly 4 bytes at a 4-byte aligned register address,
 otherwise the origin requester fails the command with ``BAD_LENGTH``. The local destination of a
-management get is not checked. Management puts and gets are never translated. The origin's decoder
-requires a privileged source context and refuses the management bit on every other command (see
-`Acceptance checks`_). The destination requires the packet's privileged bit and a privileged
-destination context, and NACKs with ``MGMT_DENIED`` otherwise. A register access that the register
-file would answer with SLVERR is NACKed with ``WRITE`` (put) or ``READ`` (get). A management get's
-4 bytes are written at the origin like any get response. Remote register accesses and the local
-AXI4-Lite slave reach the register file one at a time. A local access to a global register is
-never held back by a remote access, so it keeps the response times given in `Registers`_, and a
-remote access that arrives in the same cycle takes effect after it. Accesses to the ring,
-interrupt and MSI registers from either side are served in turn.
+management get is not checked. The register access at the destination is never translated, and a
+management get's local destination at the origin is translated unless the bypass bit is set, like
+that of any get. The origin's decoder requires a privileged source context and refuses the
+management bit on every other command (see `Acceptance checks`_). The destination requires the
+packet's privileged bit and a privileged destination context, and NACKs with ``MGMT_DENIED``
+otherwise. A register access that the register file would answer with SLVERR is NACKed with
+``WRITE`` (put) or ``READ`` (get). A management get's 4 bytes are written at the origin like any get
+response. Remote register accesses and the local AXI4-Lite slave reach the register file one at a
+time. A local access to a global register is never held back by a remote access, so it keeps the
+response times given in `Registers`_, and a remote access that arrives in the same cycle takes
+effect after it. Accesses to the ring, interrupt and MSI registers from either side are served in
+turn.
 
 At the destination, the management bit on a put or notification put is answered with
 ``UNSUPPORTED``, and a management immediate put or get that is not 4 bytes at a 4-byte aligned
@@ -1680,9 +1704,10 @@ translation unit.
   last R beat of a put's or get's source, after the B of an atomic's write (or its read when a
   compare-and-swap writes nothing), after a get chunk's B, and at the retire of a request-lane
   operation.
-* The completer charges an inbound operation to the inbound epoch when it parses the header and
-  ends it when the reply's tail leaves and its notification request, if any, has been taken. The
-  responder charges a request when its second beat is accepted and ends it in the same way.
+* The completer charges an inbound operation to the inbound epoch when it parses the header and ends
+  it when the reply's tail has been handed to the network port and its notification request, if any,
+  has been taken. The responder charges a request when its second beat is accepted and ends it in
+  the same way.
 * The responder starts a response packet only while it has room to queue the request's
   notification, so a notification engine that stops taking requests holds get responses. The
   engine stops only on host write backpressure.
@@ -1732,8 +1757,9 @@ put-side counterparts. The testbench measures each in clock cycles.
    * - Last ingress beat to the data write's AWVALID
      - 10 cycles
      - Idle destination, TLB hit, and once more with translation bypassed. From the cycle of the
-       last beat of the packet (or of a 256-byte chunk) at ``s_net`` to the cycle ``m_axi_awvalid``
-       is high for its write.
+       second beat of the flit that holds the last byte of the packet (or of a 256-byte chunk) at
+       ``s_net`` to the cycle ``m_axi_awvalid`` is high for its write. The count starts there
+       because a chunk is written only once that flit is known not to be aborted.
    * - Final B to the notification's AWVALID
      - 4 cycles
      - At the destination of a put, immediate put or notification put, and at the origin of a get

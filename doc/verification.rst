@@ -916,12 +916,12 @@ The conditions are those of the interface specification, section Targets and the
        could not reach 90% each. Both tests are known failures (``dv/tests/known_issues.txt``).
    * - Holdoff MSI at most 32 + A x (W + 4) + 16 x W cycles after its deadline
      - ``ntf_holdoff_bound``
-     - The bound is stated at the notification engine's own write port, which the pins do not
-       show. The test takes the MSI's ``m_axi_awvalid``, places the deadline from the
+     - The test takes the MSI's ``m_axi_awvalid``, places the deadline from the
        ``m_axi_awvalid`` of the latest entry that may have started the period and a time base
-       started when reset ends, and takes A (contexts armed at once) and W (a notification write's
-       AWVALID to its B) as their largest values over the whole run, so the bound it applies is
-       never tighter than the specification's.
+       started when reset ends, and takes A (contexts armed at once) and W as their largest values
+       over the whole run. Its W runs from a notification write's AW to its B, without the 32
+       cycles of arbitration that the specification adds and with the cycles in which the host
+       holds AWREADY or WREADY low, which the specification does not count.
    * - Register read 2 cycles after AR, B 2 cycles after AW and W, ring, interrupt and MSI
        registers within 16 cycles
      - ``release_registers``
@@ -1077,10 +1077,13 @@ named. The invariants marked "every test" are checked by the scoreboard and the 
        compared with the model, and the error entry of each origin error, NACK code, timeout and
        ``ABORTED``.
    * - Requester and responder notifications written after the event they report (the source
-       read for a put, so the buffer can be reused, otherwise the packet's tail)
+       read for a put, so the buffer can be reused, otherwise the packet's tail handed to the
+       network port, where at most its last two flits may still wait for a credit)
      - ``ntf_event_order``
      - Each entry's AWVALID must come after the last payload read beat of its put, or after the
-       tail of its request or last response packet on the egress pins.
+       tail of its request or last response packet on the egress pins. That is stricter than the
+       rule, which lets the last two flits wait in the network port for a credit, and it holds in
+       the test's cases, also while the test holds a node's egress.
    * - Notification ring of 128-bit entries per context
      - ``ntf_basic``, ``error_ntf_all``, ``dr6_read_index_race``, ``ring_high_top``,
        ``ring_high_bits``

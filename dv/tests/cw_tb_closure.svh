@@ -191,10 +191,9 @@
   end
 
   // Four notification sources saturated with the holdoff set on many contexts.
-  // The bound is taken at the notification engine's own write port, which the pins do not show.
-  // The test measures at m_axi_awvalid instead, takes A and W over the whole run, and places each
-  // deadline from the AWVALID of the latest entry that may have started the period, which comes
-  // after the entry was counted.
+  // The test takes A and W over the whole run, W without the 32 cycles of arbitration, and places
+  // each deadline from the AWVALID of the latest entry that may have started the period, which
+  // comes after the entry was counted.
   // Clear the holdoff measurements of a node
   function automatic void holdoff_measure_start(int node);
     model.holdoff_lateness[node].delete();

@@ -258,7 +258,7 @@ limit of the documents or of coverage, or a weakness of the design.
 | 4 KB get bandwidth | A get response packet holds at most 256 bytes and takes 10 beats on the port, so a stream of 4 KB gets carries at most 80% of the port against the 90% that the interface specification asks. `perf_get_bandwidth` measures 25.60 bytes per cycle and `perf_get_put_bandwidth` 24.86 (77.7%) for its gets (`make test`), and both are listed in dv/tests/known_issues.txt. A longer packet would hold an ACK or NACK longer at the egress arbiters, 70 cycles at 1 KB against the limit of 64, and a 512-byte packet would carry only 88.9% (doc/architecture.rst, Responder get streaming). |
 | Egress wait without credits | The egress arbiter wait is counted over the cycles in which the packet's VC holds a credit, because a partner that returns no credit holds every source of that VC alike and no arbiter can bound that wait. Counting every cycle, the longest wait is 1,145 cycles with every credit returned 200 cycles late (`make test`, `perf_egress_wait_slow`), far above the specification's 64. |
 | Teardown waits for all inbound work | Inbound operations are counted by epoch, not by context, so a teardown waits for every operation accepted before it, of any context. The wait is bounded, because the teardown switches the epoch as it starts and operations accepted after that are charged to the new one, but steady inbound traffic to other contexts delays the teardown. |
-| Holdoff bound | The bound of 32 + A x (W + 4) + 16 x W cycles covers the worst order of queued writes and is far above the lateness measured, at most 251 cycles against a bound of 3,640 in the `backpressure` case of `make ntf-test`. It is stated at the engine's write port. `ntf_holdoff_bound` measures at the AXI pins instead, takes A and W as their largest values over the whole run, and cannot see lateness hidden by the rounding of the deadline to a 256-cycle unit. |
+| Holdoff bound | The bound of 32 + A x (W + 4) + 16 x W cycles covers the worst order of queued writes and is far above the lateness measured, at most 251 cycles against a bound of 3,640 in the `backpressure` case of `make ntf-test`, which measures at the notification engine's own write port. `ntf_holdoff_bound` measures it at `m_axi_awvalid`, where the interface specification states it, but takes A and W as their largest values over the whole run, takes W from each notification write's AW to its B without the 32 cycles of arbitration and with the cycles in which the host holds AWREADY or WREADY low, and cannot see lateness hidden by the rounding of the deadline to a 256-cycle unit. |
 | Holdoff early check | The pins do not show the cycle in which the engine counts an entry. The reference model takes the count as at most 32 cycles before the entry's AWVALID, and the 256-cycle units as starting within 4 cycles of the end of reset. The specification states neither, so an entry held longer inside the engine would make a legal holdoff MSI fail as early. In the runs of `ntf_holdoff_bound` in `make test` the closest MSI came 7 cycles after its earliest deadline (seed 1). |
 | Count threshold with a holdoff | The pins do not show whether the count or the holdoff decided an MSI on a context that has both. The reference model keeps every placement of the decision that the interface specification allows (doc/verification.rst), so an engine that counted an entry of either period passes, and an MSI that fits both kinds is accepted as either. Such an MSI is not measured against the holdoff bound, because the specification gives a count MSI no bound. Once the earliest deadline has passed, a count MSI that the engine failed to send is seen only when no MSI comes at all. `ntf_count_holdoff_load` passes in `make test` (seed 1, 60 count MSIs, 95 holdoff MSIs and 98 of either kind). Run by hand on a copy of the tree whose test could also set the model's threshold and holdoff from plusargs, it also passed with seed 2 (49 of 271 MSIs of either kind). With the model expecting a threshold of 5 or 3 or a holdoff of 3 units it failed on misplaced MSIs. With a holdoff of 1 unit it failed only because just 6 MSIs were then certain count MSIs, against the 40 it requires, since every holdoff MSI still came within the bound of the shorter deadline. |
 | Holdoff late side | The holdoff bound (892 cycles in both runs of `ntf_holdoff_bound`, `make test`) is longer than the 512-cycle holdoff, so the decision of a holdoff MSI can lie far back and many entries may belong to either period. Run by hand, outside `make test`, a model expecting a holdoff one unit shorter still passes `ntf_holdoff_bound` and `irq_moderation_holdoff`, and the loss of a context's last MSI passes when all its entries may belong to the period before. Losing every MSI from cycle 5,000 of `ntf_holdoff_bound` seed 1 fails. |
@@ -268,7 +268,7 @@ limit of the documents or of coverage, or a weakness of the design.
 | Timing of the fast get completion | A get's held entry goes from the response lane's write-done register through the hold lookup and the tag state into the notification arbiter in one cycle. Before placement the path has at least 581 ps of slack at the slow corner, like every register-to-register path of `make synth`. The layout of the reduced `cw_gtrk` (`make pnr CW_UNIT=gtrk`) times the tracker's part, from the `wdone_tag` input to the `ntf_entry` output, with +33.5 ps at the slow corner under the 781 ps port delays at both ends. That run selects among 8 tags instead of 256 (an earlier run at 16 tags had +12.3 ps), and the whole path across the units has not been timed after placement. |
 | R3-1 test windows | `r3_1_one_end_per_tag` cannot see the internal claim, B, NACK or timeout cycle from the pins. It sweeps the teardown over windows found by a measuring run and checks that each window gives both outcomes. The timeout window assumes the scanner visits tags in order. |
 | Model teardown window | For 20,000 cycles after its reply, an ended command of a torn-down context may still match an `ABORTED` entry, so the model would not catch a second outcome of a put whose ACK was already taken. |
-| Model teardown packet rule | The pins do not show when the origin takes a tag. The reference model takes a teardown as started by the B of its `TD_CMD` write and reports a request packet of the torn-down context whose tag was taken after that B. A tag was taken after the B when the previous holder of the same tag sent its tail after the B, when the command is a put whose first payload read was issued after the B, or when an earlier request packet of the same node shows either of these or had its doorbell after the B. The first bound follows from doc/interface.rst. The other two rest on doc/architecture.rst (Requester and get tracker), where a command takes its tag as its header enters the requester's in-order output stage and a put's header waits for its first burst to land. The interface specification states neither. A command that read its payload before the start, or reads none, and took its tag after the start still passes as a busy tag when no packet ahead of it shows a later tag, because its packet looks like that of a busy tag whose payload reads were slow (`reset_ntf0` and `reset_ntf1` reach that case, doc/verification.rst, Seed soak). A tag taken between the `TD_CMD` handshake and its B also passes. |
+| Model teardown packet rule | The pins do not show when the origin takes a tag. The reference model takes a teardown as started by the B of its `TD_CMD` write and reports a request packet of the torn-down context whose tag was taken after that B. A tag was taken after the B when the previous holder of the same tag sent its tail after the B, when the command is a put whose first payload read was issued after the B, or when an earlier request packet of the same node shows either of these or had its doorbell after the B. Each bound follows from doc/interface.rst (Teardown and management), where a command holds its tag from the cycle its header enters the requester's four-flit output queue and a put's header waits for its first payload burst to land. A command that read its payload before the start, or reads none, and took its tag after the start still passes as a busy tag when no packet ahead of it shows a later tag, because its packet looks like that of a busy tag whose payload reads were slow (`reset_ntf0` and `reset_ntf1` reach that case, doc/verification.rst, Seed soak). A tag taken between the `TD_CMD` handshake and its B also passes. |
 | Notification write error test | The pins do not show where the engine decides the MSI of a failed entry. The reference model therefore keeps every placement that the specification and the pins allow, taking an entry's count as at most 32 cycles before its AWVALID, but it does not place that MSI on a context with a holdoff set, and no test fails an entry there. The model also owes the repeated MSI of a failed MSI from that MSI's write rather than from its error report, which accepts an entry between the two as the one that sends it. `ntf_msi_retry_burst` checks that order from the pins instead. |
 | MSI owed across a teardown | An MSI owed after a failed MSI write is kept through a teardown of the context, so the first entry after the context is enabled again sends it. `ntf_msi_owed_teardown` checks this with no entry in flight and with the teardown's `ABORTED` entry paying the MSI. `ntf_teardown_failed_entry` tears down a context that owes the MSI of a failed entry, with `TD_CMD` placed before the failed entry's B, before the MSI's AWVALID, while the MSI write is open and after its B. Every teardown ended, exactly one MSI was sent before the re-enable and none after it. In every run the teardown stayed busy until 3 cycles or less before the MSI's B, so the order that the specification also allows, an MSI decided before the end and written after it, was never reached. The test issues every entry of a burst before the teardown starts, so no request arrives during it, and it never fails the owed MSI itself, which would turn the debt into that of a failed MSI. |
 | Notification engine size | The engine keeps the context, command and address of every open entry and MSI write in two 512-entry RAMs to report write errors, which adds 8 macros (`make synth`, syn/README.md). |
@@ -277,7 +277,7 @@ limit of the documents or of coverage, or a weakness of the design.
 | First-error capture check | The pins do not show the cycle of a capture. The reference model therefore places each error between its doorbell (for a NACK, the NACK leaving the destination, and for a failed notification write, its W beat) and its error entry's AWVALID (for a failed notification write, its B), and allows the capture up to 16 cycles after that, a margin the specification does not give. When errors come closer together than that, `check_counters` accepts any of them as the first, and it accepts any error that follows one whose entry a full ring dropped. `first_error_exact` raises every code the origin can raise from the pins except `UNSUPPORTED`, which only a packet that a correct origin never sends can cause and whose NACK would need a live tag to be captured, and `READ` found by the origin's response lane, which needs a cut or malformed response. |
 | Tag timeout rounding | The specification gives the timeout in units of 256 cycles from the request's tail but not how late within a unit it may expire. `timeout_units` (`make test`) allows one unit early and two late, and measured expiries up to 261 cycles past `TIMEOUT` x 256 (1,029 cycles at `TIMEOUT` 3), so a programmed timeout of T units can last T + 1. |
 | `MSI_ADDR` of a holdoff MSI | `ntf_msi_addr_sampled` moves `MSI_ADDR` around count MSIs only. A holdoff MSI, or the MSI owed after a failed entry, is decided somewhere between its deadline or error report and its own AWVALID, which the pins do not show, so a move of `MSI_ADDR` in that window could be checked against neither address. |
-| Same-cycle register rules | Because the pins show neither the cycle in which an event takes effect in the engine nor that of a register write, `rules_counter_clear`, `rules_err_clear`, `rules_capture_priority`, `rules_td_end` and `rules_inv_done` sweep the write, or the second error, across the event one cycle at a time (doc/verification.rst). An engine that resolved the shared cycle the other way would only move the change of outcome by one cycle, so the counter clear, the `ERR_INFO` clear, the capture priority and the `INV_STATUS` done bit are not checked in that cycle. `rules_td_end` assumes that `CTX_CTRL` and `TD_STATUS` take a write the same number of cycles after its handshake. A read of `INV_STATUS` in one cycle at the end of an invalidation shows neither busy nor done (`rules_done_read`), which the specification neither allows nor forbids. |
+| Same-cycle register rules | Because the pins show neither the cycle in which an event takes effect in the engine nor that of a register write, `rules_counter_clear`, `rules_err_clear`, `rules_capture_priority`, `rules_td_end` and `rules_inv_done` sweep the write, or the second error, across the event one cycle at a time (doc/verification.rst). An engine that resolved the shared cycle the other way would only move the change of outcome by one cycle, so the counter clear, the `ERR_INFO` clear, the capture priority and the `INV_STATUS` done bit are not checked in that cycle. `rules_td_end` assumes that `CTX_CTRL` and `TD_STATUS` take a write the same number of cycles after its handshake. A read of `INV_STATUS` in the one cycle between the clear of busy and the set of done shows neither (`rules_done_read`), as the specification states. |
 | Review tests that cannot force their case | `dr3_timeout_walk_in_flight` cannot make a new get take the tag while its chunk's write is reserved, because the tag pool would have to wrap during the walk, and checks instead that the `TIMEOUT` entry follows the reserved write's B. `dr4_poison_second_fault` cannot choose whether the write error's B comes before the abort flit, and it sets the expected NACK code itself, because the reference model predicts a read error for every poisoned put. The translation counterexamples at the top level are lined up from the pins and cannot force the exact cycle of each event. |
 | Get tracker size | Every per-tag counter is a flop. The timeout age and a copy of each tag's source context are flops too, rather than fields of the tag table RAM, because the age has three writers and the teardown check reads every tag's context at once (doc/architecture.rst, syn/README.md). Synthesized alone, before this release's changes to the tracker, the unit had 127,228 cells (`make synth CW_UNIT=gtrk`), most of them these counters and their selection logic. |
 | `cw_net` hold at the fast corner | On the RTL of release 1.0 the full-size `cw_net` was routed with no router DRC violation and met setup at both corners and hold at the slow one, but missed hold at the fast corner by 20.3 ps on the `m_net_data[235]` output, which a register drives through one buffer (`make pnr CW_UNIT=net`, syn/README.md, `cw_net`). Hold repair works on clock delays estimated before detailed routing, and the routed tree reaches the launching registers earlier than the estimate. Two runs on the release 1.1 RTL gave the repair a larger margin in `syn/config.mk` instead of another port latency, and neither reached detailed routing. The first repaired to 80 ps at clock tree synthesis and after global routing, and stopped at clock tree synthesis with RSZ-0060 after 7,348 hold buffers, because at that stage the inputs also look short of hold. The second kept 20 ps at clock tree synthesis and repaired to 60 ps after global routing only (`syn/route_hold_margin.tcl`). It was stopped after 2,340 iterations of that repair, about 40 minutes in, while the worst endpoint, the `m_cmprsp_data[212]` output, stayed at +22.3 ps under global-routing parasitics and the repair still worked through the other 2,973 endpoints one buffer at a time. A restart of the second run was ended during global routing to free the machine's memory for the release synthesis and the CI run. The best routed figure is still the -20.3 ps of release 1.0. The port paths between units are timed only in the synthesis of the full design, before placement, and the real margin of these outputs depends on the clock tree of the whole engine, which has not been built. |
@@ -286,7 +286,7 @@ limit of the documents or of coverage, or a weakness of the design.
 | 4,096 nodes at the top level | The testbench has two nodes, so no test runs traffic among three or more. `nodes_4095_2730` and `nodes_0_4095` renumber the two nodes through `NODE_ID`, the tests that build headers or check node fields by hand run a second time with `+NODE0=4095 +NODE1=2730`, and every other test runs on nodes 0 and 1 (doc/verification.rst). The specification gives no rule for a packet to a number that no node has, so the switch model drops it and `nodes_absent` expects `TIMEOUT`. It gives none either for a packet whose destination differs from the receiver's `NODE_ID`. The engine does not compare a packet's destination node with `NODE_ID` and takes such a packet as its own, which was seen when the requests of `release_unsupported` were addressed to node 1 on a node numbered 4095. Apart from the stale replies that `first_cycle` and `first_cycle_get` place on a node's ingress in its first cycle after reset, no regression test sends one. |
 | Counter saturation | A counter saturates at 0xffffffff only after 2^32 events, which no test reaches, so the line is excluded from coverage with that reason (dv/cover/exclusions.txt). |
 | Ring placement | The reference model finds an entry's ring from the ring registers, and `ring_high_top` and `ring_high_bits` place rings at the top of the 48-bit space and above bit 43. The specification does not say what happens to a ring that runs past 2^48 or to rings that overlap, and no test places either. The top slot of a 32,768-entry ring is not reached, because it takes 32,767 entries, and no test moves a ring or the MSI address while entries are in flight. |
-| Hit under miss with eight walks busy | A miss that finds all eight walks busy may hold the lookups of the other clients until the first walk returns, which the tests allow. A get that hits also waits, even with a walk free, behind every put ahead of it in node 0's request VC whose destination misses. The responder takes its requests from the request-VC ingress buffer in arrival order (doc/architecture.rst, Responder), and a put's chunks leave that buffer only once its destination translation has returned. `walks_seven_busy` fails on this (seeds 1 and 2), and so does `walks_full_stall`, where a get that hits behind the ninth miss reads its payload 448 to 653 cycles after the first return against the second return about 100 cycles after it (`make test`). For the same reason the ninth miss of `walks_full_stall` at the responder reaches the translation unit only after the walks of the puts in front of it, so that round does not test a held responder miss. `release_tlb_walks` shows a hit served with three walks open. The specification states hit under miss for the translation unit and sets no order on the request VC, and a responder fed from the header parse at the buffer's write side would remove the wait. |
+| Hit under miss with eight walks busy | A miss that finds all eight walks busy may hold the lookups of the other clients until the first walk returns, which the tests allow. A get that hits also waits, even with a walk free, behind every put ahead of it in node 0's request VC whose destination misses. The responder takes its requests from the request-VC ingress buffer in arrival order (doc/architecture.rst, Responder), and a put's chunks leave that buffer only once its destination translation has returned. `walks_seven_busy` fails on this (seeds 1 and 2), and so does `walks_full_stall`, where a get that hits behind the ninth miss reads its payload 448 to 653 cycles after the first return against the second return about 100 cycles after it (`make test`). For the same reason the ninth miss of `walks_full_stall` at the responder reaches the translation unit only after the walks of the puts in front of it, so that round does not test a held responder miss. `release_tlb_walks` shows a hit served with three walks open. The interface specification states this order (Translation), and a responder fed from the header parse at the buffer's write side would remove the wait. |
 | RTL reading | A reading of the RTL for style found hand-built queues, logic written twice, short names and literal widths. The queues and the shared outputs and slot flags were moved onto the common `cw_ram_fifo`, `cw_flit_out` and `cw_slot_flags`, the ring tables of the receive unit and the notification engine onto `cw_state_table`, and the byte merge of a register write in `cw_reg`, `cw_rcv` and `cw_ntf_pipe` onto one function in `rtl/include/cw_byte_merge.vh`. Two structures stay hand-built, each with its reason in a comment. `cw_tlb_rbuf` returns in order but is filled out of order, and the fast completion of `cw_gtrk_ntf` keeps its own register because the common skid buffer would add a cycle to the 4-cycle final-B-to-entry path. `cw_gtrk_ntf` also still keeps a context array in step with a FIFO. |
 | Bounded proofs | In `make formal` the get tracker proof (4 tags) is bounded at 16 cycles, the hazard table proof (4 entries) at 10 cycles and the receive unit proof (2 contexts, rings up to 8 slots) at 12 cycles, because pdr did not close them within 5 minutes or closed them only on some builds. The completer retire proof runs at 2 slots. The network and translation proofs are on sub-units (`cw_net_vc_arb`, `cw_net_credit_ret`, `cw_tlb_inv`), not the whole unit. |
 | Mutants | The table holds 42 rows, 23 in control logic, after the rows whose lines are gone were replaced by later draws and twelve rows (44 to 55) were drawn over the lines that send and receive added (dv/mutants/README.md). In the CI run on commit be53fa9, 33 rows were killed (rows 6, 12 and 43 by their added tests), 6 were proved equivalent (rows 11, 13, 16, 21, 36 and 37) and rows 9 and 42 are waived. Row 50 survived there, because the added test `send_short_put` then cut its puts only on the header flit, and it is killed by the present form of that test (dv/mutants/README.md). Row 9 sets the egress tail bit in reset, while `m_net_valid` is low and no receiver reads it. Row 42 changes the reset value of the response lane's open-packet flag, which is read only for a beat before the first head after reset, and the network port keeps no such beat. The equivalence proofs cut every register into a port pair, except that the registers kept sequential in rows 11 and 21 start from zero on both sides, so those proofs cover runs from that state only. Every boxed submodule is derived at the parameters of its instance before it is boxed, and a box port of another width than its instance fails the row. `make mutants-control`, outside `make ci`, shows that the proof scripts refute three faults of killed rows. |
