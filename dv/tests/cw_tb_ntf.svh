@@ -268,7 +268,8 @@
     if (writes < 20) tb_error($sformatf("only %0d RING_READ writes during the stream", writes));
   endtask
 
-  // A notification put right behind a 4 KB put to the same context
+  // A notification put right behind a 4 KB put to the same context, its entry within 4 cycles of
+  // the put's last B
   task automatic test_dr7_put_then_ntf_put();
     longint last_data_b;
     longint entry_aw;
@@ -308,6 +309,9 @@
       if (last_data_b < 0 || entry_aw <= last_data_b)
         tb_error($sformatf("notification entry AWVALID at %0d, not after the last B at %0d",
                            entry_aw, last_data_b));
+      else if (entry_aw - last_data_b > 4)
+        tb_error($sformatf("notification entry AWVALID %0d cycles after the last B, limit 4",
+                           entry_aw - last_data_b));
     end
   endtask
 
@@ -735,27 +739,24 @@
   // Final B of an operation to its entry's AWVALID, at the destination of puts and at the origin
   // of gets
   task automatic test_perf_ntf_latency();
+    localparam int NTF_PUT_TRIALS = 5;
+    int put_sizes[NTF_PUT_TRIALS] = '{8, 64, 200, 256, 300};
+    int put_offsets[NTF_PUT_TRIALS] = '{8, 64, 40, 0, 100};
     int worst = 0;
+    int worst_ntf_put = 0;
     int worst_get = 0;
     mem_timing(10, 10, 4, 4, 0, 0);
-    for (int trial = 0; trial < 8; trial++) begin
-      int dst = (trial < 6) ? 1 : 0;
+    for (int trial = 0; trial < 6; trial++) begin
+      int dst = (trial < 4) ? 1 : 0;
       longint last_b = -1;
       longint entry_aw = -1;
-      int client = (trial < 6) ? CW_WR_CLIENT_CMP_REQ : CW_WR_CLIENT_CMP_RSP;
-      string what;
-      case (trial % 3)
-        0: what = "immediate put";
-        1: what = "put";
-        default: what = "notification put";
-      endcase
-      if (trial >= 6) what = "get";
+      int client = (trial < 4) ? CW_WR_CLIENT_CMP_REQ : CW_WR_CLIENT_CMP_RSP;
+      string what = (trial >= 4) ? "get" : (trial % 2 == 0) ? "immediate put" : "put";
       fork
         begin
-          if (trial >= 6) get(0, 1, 1, 1, src_page(trial), dst_page(0) + 32, 200, CMP_NTF);
-          else if (trial % 3 == 0) imm_ntf(0, 1, 1, 1, random_word(), dst_page(1), 8, CMP_NTF);
-          else if (trial % 3 == 1) put_ntf(0, 1, 1, 1, src_page(trial), dst_page(1) + 64, 600, CMP_NTF);
-          else ntf_put(0, 1, 1, 1, 64'h1234, 8'h56, 0);
+          if (trial >= 4) get(0, 1, 1, 1, src_page(trial), dst_page(0) + 32, 200, CMP_NTF);
+          else if (trial % 2 == 0) imm_ntf(0, 1, 1, 1, random_word(), dst_page(1), 8, CMP_NTF);
+          else put_ntf(0, 1, 1, 1, src_page(trial), dst_page(1) + 64, 600, CMP_NTF);
           wait_done(20000, 100);
         end
         begin
@@ -772,53 +773,169 @@
           end
         end
       join
-      if (trial % 3 == 2 && trial < 6) begin
-        $display("[%0d] %s: entry AWVALID at %0d", cycle, what, entry_aw);
-        continue;
-      end
       $display("[%0d] %s: final B at %0d, entry AWVALID at %0d, %0d cycles", cycle, what, last_b,
                entry_aw, entry_aw - last_b);
-      if (last_b < 0) begin
-        tb_error($sformatf("%s: no data B before the entry", what));
+      if (last_b < 0 || entry_aw < 0) begin
+        tb_error($sformatf("%s: data B at %0d, entry AWVALID at %0d", what, last_b, entry_aw));
         continue;
       end
-      if (trial >= 6) begin
+      if (trial >= 4) begin
         if (entry_aw - last_b > worst_get) worst_get = int'(entry_aw - last_b);
       end else if (entry_aw - last_b > worst) begin
         worst = int'(entry_aw - last_b);
       end
     end
+
+    // Time notification puts right behind a put to the same context
+    for (int trial = 0; trial < NTF_PUT_TRIALS; trial++) begin
+      longint put_b = -1;
+      longint ntf_head = -1;
+      longint entry_aw = -1;
+      int put_id;
+      int ntf_id;
+      int latency;
+      $display("[%0d] %0d-byte put then a notification put to node 1 ctx 1", cycle,
+               put_sizes[trial]);
+      put_ntf(0, 1, 1, 1, src_page(8 + trial), dst_page(1) + put_offsets[trial], put_sizes[trial],
+              0);
+      put_id = last_command();
+      ntf_put(0, 1, 1, 1, 64'h4b4b_0000 + trial, 8'(trial), 0);
+      ntf_id = last_command();
+      fork
+        begin
+          wait_done(20000, 100);
+        end
+        begin
+          longint limit = cycle + 20000;
+          while (entry_aw < 0 && cycle < limit) begin
+            @(negedge clk);
+            if (g_node[1].axi_bvalid && g_node[1].axi_bready &&
+                g_node[1].axi_bid[6:4] == 3'(CW_WR_CLIENT_CMP_REQ))
+              put_b = cycle;
+            if (in_valid[1] && in_head[1] && in_vc[1] == CW_VC_REQ &&
+                in_data[1][CW_HDR_TYPE_LSB+:CW_PKT_TYPE_W] == CW_PKT_NTF_PUT)
+              ntf_head = cycle;
+            if (host_aw_new[1] && host_awid_client[1] == 3'(CW_WR_CLIENT_NTF)) entry_aw = cycle;
+          end
+        end
+      join
+      latency = int'(entry_aw - put_b);
+      $display("[%0d] notification put in at %0d, final B at %0d, entry AWVALID at %0d, %0d cycles",
+               cycle, ntf_head, put_b, entry_aw, latency);
+      if (model.commands[put_id].outcome != OUT_ACK || model.commands[ntf_id].outcome != OUT_ACK)
+        tb_error("test setup: commands not predicted to succeed");
+
+      // The notification put must be waiting for the B, or the trial measures nothing
+      if (put_b < 0 || entry_aw < 0 || ntf_head < 0 || ntf_head >= put_b) begin
+        tb_error($sformatf("notification put in at %0d, put's final B at %0d, entry at %0d",
+                           ntf_head, put_b, entry_aw));
+        continue;
+      end
+      $display("PERF ntf_put_after_put_%0d_final_b_to_ntf_awvalid %0d cycles (limit 4)",
+               put_sizes[trial], latency);
+      if (latency > worst_ntf_put) worst_ntf_put = latency;
+    end
     $display("PERF final_b_to_ntf_awvalid %0d cycles (limit 4)", worst);
+    $display("PERF ntf_put_final_b_to_ntf_awvalid %0d cycles (limit 4)", worst_ntf_put);
     $display("PERF get_final_b_to_ntf_awvalid %0d cycles (limit 4)", worst_get);
     if (worst > 4) tb_error($sformatf("final B to notification AWVALID %0d cycles, limit 4", worst));
+    if (worst_ntf_put > 4)
+      tb_error($sformatf("put's final B to notification put's entry AWVALID %0d cycles, limit 4",
+                         worst_ntf_put));
     if (worst_get > 4)
       tb_error($sformatf("get final B to origin entry AWVALID %0d cycles, limit 4", worst_get));
   endtask
 
-  // Command rate with the completer notification set
+  // Write channel of node 1 during a rate run
+  bit rate_watch = 0;
+  int rate_b_latency = 0;
+  int rate_b_checked = 0;
+  int rate_b_wrong = 0;
+  int rate_ready_low = 0;
+  longint rate_wlast_cycles[$];
+
+  always @(negedge clk) begin
+    if (rate_watch && rst_n[1]) begin
+      if (!g_node[1].axi_awready || !g_node[1].axi_wready) rate_ready_low++;
+      if (g_node[1].axi_wvalid && g_node[1].axi_wready && g_node[1].axi_wlast)
+        rate_wlast_cycles.push_back(cycle);
+      if (g_node[1].axi_bvalid && g_node[1].axi_bready) begin
+        if (rate_wlast_cycles.size() == 0) begin
+          rate_b_wrong++;
+        end else begin
+          automatic longint wlast = rate_wlast_cycles.pop_front();
+          if (cycle - wlast != rate_b_latency) begin
+            if (rate_b_wrong < 5)
+              $display("[%0d] ERROR B %0d cycles after its last W beat at %0d, expected %0d", cycle,
+                       cycle - wlast, wlast, rate_b_latency);
+            rate_b_wrong++;
+          end
+        end
+        rate_b_checked++;
+      end
+    end
+  end
+
+  // Command rate with the completer notification set, at each fixed write response latency
   task automatic test_perf_rate_ntf();
+    int first = 1;
+    int last = 8;
+    int chosen;
+    if ($value$plusargs("B_LATENCY=%d", chosen)) begin
+      first = chosen;
+      last = chosen;
+    end
+    for (int latency = first; latency <= last; latency++) rate_ntf_run(latency, latency - first);
+  endtask
+
+  // The host model answers a write 1 cycle after its last W beat when its write latency is 0, so
+  // it is set to one less than the B latency wanted. Each run writes its own destination region.
+  task automatic rate_ntf_run(int b_latency, int run);
     int total = 10000;
+    int entries_before = model.entry_total[1];
     real per_cycle;
     longint span;
-    mem_timing(8, 8, 10, 10, 0, 0);
+    $display("[%0d] 10,000 immediate puts with completer entries, B %0d cycles after the last W",
+             cycle, b_latency);
+    mem_timing(8, 8, b_latency - 1, b_latency - 1, 0, 0);
+    rate_b_latency = b_latency;
+    rate_b_checked = 0;
+    rate_b_wrong = 0;
+    rate_ready_low = 0;
+    rate_wlast_cycles.delete();
     clear_events();
     record_events = 1;
+    rate_watch = 1;
     for (int i = 0; i < total; i++)
-      imm_ntf(0, 1, i % 64, i % 64, random_word(), DST_BASE + 8 * i, 8, CMP_NTF);
+      imm_ntf(0, 1, i % 64, i % 64, random_word(), DST_BASE + 48'h10_0000 * run + 8 * i, 8,
+              CMP_NTF);
     wait_done(400000, 100);
+    rate_watch = 0;
     record_events = 0;
+
+    // Check the host's write channel held the condition
+    $display("[%0d] %0d B checked, %0d off the latency, %0d cycles with AWREADY or WREADY low",
+             cycle, rate_b_checked, rate_b_wrong, rate_ready_low);
+    if (rate_b_checked < total || rate_wlast_cycles.size() > 0 || rate_b_wrong > 0 ||
+        rate_ready_low > 0)
+      tb_error($sformatf("B latency %0d not held: %0d B, %0d wrong, %0d unanswered, %0d not ready",
+                         b_latency, rate_b_checked, rate_b_wrong, rate_wlast_cycles.size(),
+                         rate_ready_low));
+
     if (w_fire_cycles[0].size() != total) begin
       tb_error($sformatf("%0d doorbell beats seen, expected %0d", w_fire_cycles[0].size(), total));
     end else begin
       span = w_fire_cycles[0][total-1] - w_fire_cycles[0][0] + 1;
       per_cycle = real'(total) / real'(span);
-      $display("PERF doorbell_rate_ntf %0.3f commands per cycle over %0d cycles (limit 0.500)",
-               per_cycle, span);
-      if (per_cycle < 0.5) tb_error($sformatf("command rate %0.3f per cycle below 0.5", per_cycle));
+      $display("PERF doorbell_rate_ntf_b%0d %0.3f commands per cycle over %0d cycles (limit 0.500)",
+               b_latency, per_cycle, span);
+      if (per_cycle < 0.5)
+        tb_error($sformatf("command rate %0.3f per cycle below 0.5 with B latency %0d", per_cycle,
+                           b_latency));
     end
-    if (model.entry_total[1] != total)
-      tb_error($sformatf("%0d completer entries at node 1, expected %0d", model.entry_total[1],
-                         total));
+    if (model.entry_total[1] - entries_before != total)
+      tb_error($sformatf("%0d completer entries at node 1, expected %0d",
+                         model.entry_total[1] - entries_before, total));
   endtask
 
   // Random traffic with every notification kind

@@ -79,6 +79,61 @@
     $display("[%0d] %s: %0d commands checked, %0d wrong", cycle, what, ids.size(), wrong);
   endfunction
 
+  // Time each response packet of the one get in flight to node 0, from its last ingress beat to
+  // the AWVALID of its data write. Writes are matched to packets by their 256-byte block in the
+  // page, and the packets must arrive back to back.
+  task automatic time_get_packets(string what, longint unsigned local_addr, int len,
+                                  output int worst);
+    longint heads[$];
+    longint tails[$];
+    longint packet_aw[int];
+    int aws = 0;
+    bit done = 0;
+    int packets = int'(((local_addr + len - 1) >> 8) - (local_addr >> 8)) + 1;
+    string figures = "";
+    worst = -1;
+    fork
+      begin
+        wait_done(20000, 100);
+        done = 1;
+      end
+      while (!done) begin
+        @(negedge clk);
+        if (in_valid[0] && in_vc[0] == CW_VC_RSP && in_head[0]) heads.push_back(cycle);
+        if (in_valid[0] && in_vc[0] == CW_VC_RSP && in_tail[0]) tails.push_back(cycle);
+        if (host_aw_new[0] && host_awid_client[0] == 3'(CW_WR_CLIENT_CMP_RSP)) begin
+          packet_aw[int'(g_node[0].axi_awaddr[11:8])] = cycle;
+          aws++;
+        end
+      end
+    join
+    if (heads.size() != packets || tails.size() != packets || aws != packets ||
+        packet_aw.size() != packets) begin
+      tb_error($sformatf("%s: %0d response packets and %0d writes, expected %0d each", what,
+                         tails.size(), aws, packets));
+      return;
+    end
+
+    // Pair each packet with its write
+    for (int p = 0; p < packets; p++) begin
+      int block = int'(((local_addr >> 8) + p) & 15);
+      int latency;
+      if (p > 0 && heads[p] != tails[p-1] + 1)
+        tb_error($sformatf("%s: packet %0d starts %0d cycles after the one before ends", what, p,
+                           heads[p] - tails[p-1]));
+      if (!packet_aw.exists(block)) begin
+        tb_error($sformatf("%s: no write for packet %0d", what, p));
+        continue;
+      end
+      latency = int'(packet_aw[block] - tails[p]);
+      $display("[%0d] %s, packet %0d of %0d: last beat at %0d, AWVALID %0d cycles later", cycle,
+               what, p, packets, tails[p], latency);
+      figures = {figures, $sformatf(" %0d", latency)};
+      if (latency > worst) worst = latency;
+    end
+    $display("PERF %s_rsp_to_awvalid %0d cycles (limit 10, packets%s)", what, worst, figures);
+  endtask
+
   // Last ingress beat of a get response or atomic response to the write it causes at the origin
   task automatic test_perf_origin_latency();
     int worst_bypass = 0;
@@ -131,6 +186,28 @@
       if (trial < 3 && latency > worst_bypass) worst_bypass = latency;
       else if (trial >= 3 && trial < 6 && latency > worst_xlat) worst_xlat = latency;
       else if (trial >= 6 && latency > worst_atomic) worst_atomic = latency;
+    end
+
+    // Time gets whose one-byte last packet follows full ones
+    begin
+      int lengths[3] = '{257, 513, 769};
+      int offsets[3] = '{0, 512, 1280};
+      longint unsigned warm_page = xlat_page(0, 1, 0, 1);
+      xget(0, 1, 1, 1, remote, warm_page + 3840, 64);
+      wait_done(20000, 100);
+      foreach (lengths[i]) begin
+        longint unsigned bypass_addr = dst_page(0);
+        int worst_packet;
+        $display("[%0d] %0d-byte get, translation bypassed", cycle, lengths[i]);
+        get(0, 1, 1, 1, src_page(20 + i), bypass_addr, lengths[i], CMP_NTF);
+        time_get_packets($sformatf("get_%0d", lengths[i]), bypass_addr, lengths[i], worst_packet);
+        if (worst_packet > worst_bypass) worst_bypass = worst_packet;
+        $display("[%0d] %0d-byte get, TLB hit", cycle, lengths[i]);
+        xget(0, 1, 1, 1, remote, warm_page + offsets[i], lengths[i]);
+        time_get_packets($sformatf("get_%0d_xlat", lengths[i]), warm_page + offsets[i], lengths[i],
+                         worst_packet);
+        if (worst_packet > worst_xlat) worst_xlat = worst_packet;
+      end
     end
     $display("PERF get_rsp_to_awvalid %0d cycles (limit 10)", worst_bypass);
     $display("PERF get_rsp_to_awvalid_xlat %0d cycles (limit 10)", worst_xlat);

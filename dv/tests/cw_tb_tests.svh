@@ -430,6 +430,66 @@
     end
   endtask
 
+  // Time each chunk of the one put in flight to node 1, from the last ingress beat of the chunk to
+  // the AWVALID of its write. A chunk's last beat is the second beat of the flit that holds its
+  // last byte, which is the pad beat when that byte is in a first flit beat. Writes are matched to
+  // chunks by their offset in the page, because a translated write goes to another frame.
+  task automatic time_put_chunks(string what, longint unsigned dst, int len, output int worst);
+    longint beats[$];
+    longint chunk_aw[int];
+    int aws = 0;
+    bit done = 0;
+    int chunks = int'(((dst + len - 1) >> 8) - (dst >> 8)) + 1;
+    int payload_beats = int'(((dst & 31) + len + 31) / 32);
+    int flit_beats = 2 + payload_beats + payload_beats % 2;
+    string figures = "";
+    worst = -1;
+    fork
+      begin
+        wait_done(20000, 100);
+        done = 1;
+      end
+      while (!done) begin
+        @(negedge clk);
+        if (in_valid[1] && in_vc[1] == CW_VC_REQ) beats.push_back(cycle);
+        if (host_aw_new[1] && host_awid_client[1] == 3'(CW_WR_CLIENT_CMP_REQ)) begin
+          chunk_aw[int'(g_node[1].axi_awaddr[11:8])] = cycle;
+          aws++;
+        end
+      end
+    join
+    if (beats.size() != flit_beats || aws != chunks || chunk_aw.size() != chunks) begin
+      tb_error($sformatf("%s: %0d ingress beats and %0d writes, expected %0d and %0d", what,
+                         beats.size(), aws, flit_beats, chunks));
+      return;
+    end
+
+    // Pair each chunk with its write
+    for (int c = 0; c < chunks; c++) begin
+      longint unsigned block = (dst >> 8) + c;
+      longint unsigned last_byte = (c == chunks - 1) ? dst + len - 1 : ((block + 1) << 8) - 1;
+      int last_beat = 2 + (int'((last_byte >> 5) - (dst >> 5)) | 1);
+      int offset_block = int'(block & 15);
+      int latency;
+      if (!chunk_aw.exists(offset_block)) begin
+        tb_error($sformatf("%s: no write for chunk %0d", what, c));
+        continue;
+      end
+      latency = int'(chunk_aw[offset_block] - beats[last_beat]);
+      $display("[%0d] %s, chunk %0d of %0d: last beat %0d at %0d, AWVALID %0d cycles later", cycle,
+               what, c, chunks, last_beat, beats[last_beat], latency);
+      figures = {figures, $sformatf(" %0d", latency)};
+      if (latency > worst) worst = latency;
+    end
+    $display("PERF %s_to_awvalid %0d cycles (limit 10, chunks%s)", what, worst, figures);
+  endtask
+
+  // Destination of a put of 32 x k + 257 bytes, which makes a first chunk of 32 x k bytes, a full
+  // chunk and a last chunk of one byte. For even k a pad beat follows the last byte.
+  function automatic longint unsigned chunked_dst(longint unsigned page, int k);
+    return page + 512 - 32 * k;
+  endfunction
+
   // Idle latencies, doorbell to egress and ingress to host write
   task automatic test_perf_latency();
     int worst_db = 0;
@@ -460,6 +520,17 @@
                far_latency);
       if (trial < 6 && db_latency > worst_db) worst_db = db_latency;
       if (far_latency > worst_far) worst_far = far_latency;
+    end
+
+    // Time puts with a short chunk behind a full one
+    for (int k = 1; k <= 7; k++) begin
+      int len = 32 * k + 257;
+      longint unsigned dst = chunked_dst(dst_page(1), k);
+      int worst_chunk;
+      $display("[%0d] %0d-byte put to offset %0d", cycle, len, dst & 12'hfff);
+      put(0, 1, 1, 1, src_page(16 + k), dst, len);
+      time_put_chunks($sformatf("put_%0d", len), dst, len, worst_chunk);
+      if (worst_chunk > worst_far) worst_far = worst_chunk;
     end
     $display("PERF imm_put_db_to_egress %0d cycles (limit 10)", worst_db);
     $display("PERF ingress_to_awvalid %0d cycles (limit 10)", worst_far);

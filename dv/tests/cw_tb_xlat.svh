@@ -786,6 +786,7 @@
   task automatic test_perf_latency_xlat();
     int worst = 0;
     longint unsigned page;
+    longint unsigned chunk_page;
     longint unsigned source;
     mem_timing(10, 10, 4, 4, 0, 0);
     for (int n = 0; n < NODES; n++) xlat_setup(n);
@@ -813,6 +814,23 @@
       $display("[%0d] %s with a TLB hit: ingress tail to AWVALID %0d cycles", cycle,
                trial < 6 ? "immediate put" : "64-byte put", latency);
       if (latency > worst) worst = latency;
+    end
+
+    // Time puts with a short chunk behind a full one, four to a warm page
+    for (int k = 1; k <= 7; k++) begin
+      int len = 32 * k + 257;
+      longint unsigned dst;
+      int worst_chunk;
+      if (k % 4 == 1) begin
+        chunk_page = xlat_page(1, 1, 0, 1);
+        xput(0, 1, 1, 1, source, chunk_page + 4032, 64);
+        wait_done(20000, 100);
+      end
+      dst = chunked_dst(chunk_page + 1024 * ((k - 1) % 4), k);
+      $display("[%0d] %0d-byte put to offset %0d with a TLB hit", cycle, len, dst & 12'hfff);
+      xput(0, 1, 1, 1, source + 1024 + 32 * k, dst, len);
+      time_put_chunks($sformatf("put_%0d_xlat", len), dst, len, worst_chunk);
+      if (worst_chunk > worst) worst = worst_chunk;
     end
     $display("PERF ingress_to_awvalid_xlat %0d cycles (limit 10)", worst);
     if (worst > 10) tb_error($sformatf("ingress to AWVALID with translation %0d cycles, limit 10",
