@@ -13,7 +13,9 @@ module cw_rcv_chk (
     m_ans_phase,
     s_recb_valid,
     s_recb_ctx,
-    recb_room,
+    ret_wb_valid,
+    ret_wb_ctx,
+    ret_wb_count,
     s_rcvop_valid,
     s_rcvop_ready,
     s_rcvop_write,
@@ -27,13 +29,11 @@ module cw_rcv_chk (
     recv_full,
     op_valid,
     op_td,
-    op_recb,
     op_reg,
     op_slot,
     op_ctx,
     ex_valid,
     ex_slot,
-    ex_recb,
     ex_accept,
     ex_enable,
     ex_full,
@@ -68,7 +68,9 @@ module cw_rcv_chk (
   input logic m_ans_phase;
   input logic s_recb_valid;
   input logic [CW_CTX_W-1:0] s_recb_ctx;
-  input logic recb_room;
+  input logic ret_wb_valid;
+  input logic [CW_CTX_W-1:0] ret_wb_ctx;
+  input logic [CW_RECV_COUNT_W-1:0] ret_wb_count;
   input logic s_rcvop_valid;
   input logic s_rcvop_ready;
   input logic s_rcvop_write;
@@ -82,13 +84,11 @@ module cw_rcv_chk (
   input logic recv_full;
   input logic op_valid;
   input logic op_td;
-  input logic op_recb;
   input logic op_reg;
   input logic op_slot;
   input logic [CW_CTX_W-1:0] op_ctx;
   input logic ex_valid;
   input logic ex_slot;
-  input logic ex_recb;
   input logic ex_accept;
   input logic ex_enable;
   input logic ex_full;
@@ -114,7 +114,7 @@ module cw_rcv_chk (
   wire [CW_RECV_IDX_W-1:0] wb_write = wb_state[BaseW+CW_RECV_LOG_W+1+:CW_RECV_IDX_W];
   wire [CW_RECV_IDX_W-1:0] wb_read =
       wb_state[BaseW+CW_RECV_LOG_W+1+CW_RECV_IDX_W+:CW_RECV_IDX_W];
-  wire [CW_RECV_COUNT_W-1:0] wb_count =
+  wire [CW_RECV_COUNT_W-1:0] wb_given =
       wb_state[BaseW+CW_RECV_LOG_W+1+2*CW_RECV_IDX_W+:CW_RECV_COUNT_W];
   wire wb_refused = wb_state[StW-1];
   wire wb_alloc = wb_valid && wb_slot && (wb_code == CW_ERR_NONE);
@@ -127,19 +127,23 @@ module cw_rcv_chk (
       {s_rcvop_write, s_rcvop_ctx, s_rcvop_index, s_rcvop_wdata, s_rcvop_wstrb}
   ));
 
-  // Never lose a record report
+  // Count every record report two cycles after it arrives
   a_recb_room :
-  assert property (s_recb_valid |-> recb_room);
+  assert property (s_recb_valid |-> ##2 ret_wb_valid && ret_wb_ctx == $past(s_recb_ctx, 2));
+  a_recb_counted :
+  assert property (ret_wb_valid |-> $past(s_recb_valid, 2));
 
   // Take one operation a cycle
   a_one_op :
-  assert property ($onehot0({op_td, op_recb, op_reg, op_slot}));
+  assert property ($onehot0({op_td, op_reg, op_slot}));
   a_op_valid :
-  assert property (op_valid == (op_td || op_recb || op_reg || op_slot));
+  assert property (op_valid == (op_td || op_reg || op_slot));
   a_td_taken :
   assert property (td_start |-> op_td);
   a_rcvop_taken :
   assert property (s_rcvop_valid && !td_start |-> s_rcvop_ready);
+  a_slot_taken :
+  assert property (s_slot_valid && !td_start && !s_rcvop_valid |-> s_slot_ready);
 
   // Answer every slot request three cycles after it is taken
   wire slot_taken = s_slot_valid && s_slot_ready;
@@ -179,8 +183,6 @@ module cw_rcv_chk (
   // Keep the count in range
   a_count_no_overflow :
   assert property (ex_valid && ex_slot && ex_accept |-> ex_count != '1);
-  a_count_no_underflow :
-  assert property (ex_valid && ex_recb |-> ex_count != '0);
 
   // Give back-to-back allocations of a context consecutive write indexes
   a_consecutive :
@@ -193,7 +195,8 @@ module cw_rcv_chk (
   logic sh_enable[CW_NUM_CTX];
   logic [CW_RECV_IDX_W-1:0] sh_write[CW_NUM_CTX];
   logic [CW_RECV_IDX_W-1:0] sh_read[CW_NUM_CTX];
-  logic [CW_RECV_COUNT_W-1:0] sh_count[CW_NUM_CTX];
+  logic [CW_RECV_COUNT_W-1:0] sh_given[CW_NUM_CTX];
+  logic [CW_RECV_COUNT_W-1:0] sh_returned[CW_NUM_CTX];
   logic sh_refused[CW_NUM_CTX];
 
   // Expected results, one entry per pipeline stage
@@ -207,7 +210,7 @@ module cw_rcv_chk (
     logic enable;
     logic [CW_RECV_IDX_W-1:0] write;
     logic [CW_RECV_IDX_W-1:0] read;
-    logic [CW_RECV_COUNT_W-1:0] count;
+    logic [CW_RECV_COUNT_W-1:0] given;
     logic refused;
     logic [CW_ERR_W-1:0] code;
     logic [CW_ADDR_W-1:0] addr;
@@ -221,6 +224,16 @@ module cw_rcv_chk (
   expect_t expect_wb;
   expect_t expect_ans;
 
+  // Expected returned counts of the report table
+  typedef struct packed {
+    logic valid;
+    logic [CW_CTX_W-1:0] ctx;
+    logic [CW_RECV_COUNT_W-1:0] count;
+  } return_t;
+
+  return_t return_ex;
+  return_t return_wb;
+
   // The model updates in program order within an edge, so blocking
   // assignments are intended here.
   /* verilator lint_off BLKSEQ */
@@ -232,6 +245,8 @@ module cw_rcv_chk (
     logic [CW_REG_DATA_W-1:0] merged;
     logic locked;
     logic full;
+    logic [CW_RECV_COUNT_W-1:0] owed;
+    return_t counted;
     int c;
 
     if (!rst_n) begin
@@ -241,19 +256,23 @@ module cw_rcv_chk (
         sh_enable[c]  = 1'b0;
         sh_write[c]   = '0;
         sh_read[c]    = '0;
-        sh_count[c]   = '0;
+        sh_given[c]   = '0;
+        sh_returned[c] = '0;
         sh_refused[c] = 1'b0;
       end
       expect_ex  <= '0;
       expect_wb  <= '0;
       expect_ans <= '0;
+      return_ex  <= '0;
+      return_wb  <= '0;
     end else begin
       next = '0;
       if (op_valid) begin
         c = int'(op_ctx);
         slots = CW_RECV_IDX_W'(1) << sh_size[c];
         full = (sh_write[c] - sh_read[c]) == slots;
-        locked = sh_enable[c] || (sh_count[c] != '0);
+        owed = sh_given[c] - sh_returned[c];
+        locked = sh_enable[c] || (owed != '0);
         next.valid = 1'b1;
         next.slot = op_slot;
         next.reg_op = op_reg;
@@ -273,14 +292,11 @@ module cw_rcv_chk (
             next.addr = {sh_base[c] + BaseW'(next.slot_index), CW_RECV_SLOT_LOG2'(0)};
             next.phase = (sh_write[c] & slots) == '0;
             sh_write[c] = sh_write[c] + 1'b1;
-            sh_count[c] = sh_count[c] + 1'b1;
+            sh_given[c] = sh_given[c] + 1'b1;
           end
         end
 
-        // Record report and teardown start
-        if (op_recb) begin
-          sh_count[c] = sh_count[c] - 1'b1;
-        end
+        // Teardown start
         if (op_td) begin
           sh_enable[c] = 1'b0;
         end
@@ -295,7 +311,7 @@ module cw_rcv_chk (
             CW_RCVOP_CTRL: view = CW_REG_DATA_W'(sh_enable[c]);
             CW_RCVOP_WRITE: view = CW_REG_DATA_W'(sh_write[c]);
             CW_RCVOP_READ: view = CW_REG_DATA_W'(sh_read[c]);
-            CW_RCVOP_STATUS: view = {sh_count[c], 14'd0, sh_count[c] == '0, sh_refused[c]};
+            CW_RCVOP_STATUS: view = {owed, 14'd0, owed == '0, sh_refused[c]};
             default: view = '0;
           endcase
           lanes = {{8{s_rcvop_wstrb[3]}}, {8{s_rcvop_wstrb[2]}}, {8{s_rcvop_wstrb[1]}},
@@ -325,15 +341,32 @@ module cw_rcv_chk (
         next.enable  = sh_enable[c];
         next.write   = sh_write[c];
         next.read    = sh_read[c];
-        next.count   = sh_count[c];
+        next.given   = sh_given[c];
         next.refused = sh_refused[c];
       end
       expect_ex  <= next;
       expect_wb  <= expect_ex;
       expect_ans <= expect_wb;
+
+      // Record report, seen by operations from the next cycle
+      counted = '0;
+      if (s_recb_valid) begin
+        c = int'(s_recb_ctx);
+        sh_returned[c] = sh_returned[c] + 1'b1;
+        counted.valid = 1'b1;
+        counted.ctx = s_recb_ctx;
+        counted.count = sh_returned[c];
+      end
+      return_ex <= counted;
+      return_wb <= return_ex;
     end
   end
   /* verilator lint_on BLKSEQ */
+
+  // Report only a slot that is owed a record
+  wire [CW_RECV_COUNT_W-1:0] recb_owed = sh_given[s_recb_ctx] - sh_returned[s_recb_ctx];
+  a_count_no_underflow :
+  assert property (s_recb_valid |-> recb_owed != '0);
 
   // Follow the model through the pipeline
   a_model_ex :
@@ -342,9 +375,11 @@ module cw_rcv_chk (
   assert property (wb_valid == expect_wb.valid && (wb_valid -> wb_ctx == expect_wb.ctx));
 
   // Write back the modelled state
-  // The count is the allocations less the record reports of the context.
-  a_wb_count :
-  assert property (wb_valid |-> wb_count == expect_wb.count);
+  a_wb_given :
+  assert property (wb_valid |-> wb_given == expect_wb.given);
+  a_ret_count :
+  assert property (ret_wb_valid |-> return_wb.valid && ret_wb_ctx == return_wb.ctx &&
+                   ret_wb_count == return_wb.count);
   a_wb_write :
   assert property (wb_valid |-> wb_write == expect_wb.write);
   a_wb_read :
@@ -384,7 +419,7 @@ module cw_rcv_chk (
 
   // The answer stage looks at only part of the expected state.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{1'b0, s_recb_ctx, expect_ans};
+  wire unused_ok = &{1'b0, expect_ans};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
@@ -402,7 +437,9 @@ bind cw_rcv cw_rcv_chk u_cw_rcv_chk (
     .m_ans_phase  (m_ans_phase),
     .s_recb_valid (s_recb_valid),
     .s_recb_ctx   (s_recb_ctx),
-    .recb_room    (recb_ready),
+    .ret_wb_valid (ret_wb_valid),
+    .ret_wb_ctx   (ret_wb_ctx),
+    .ret_wb_count (ret_wb_count),
     .s_rcvop_valid(s_rcvop_valid),
     .s_rcvop_ready(s_rcvop_ready),
     .s_rcvop_write(s_rcvop_write),
@@ -416,13 +453,11 @@ bind cw_rcv cw_rcv_chk u_cw_rcv_chk (
     .recv_full    (recv_full),
     .op_valid     (op_valid),
     .op_td        (pick_td),
-    .op_recb      (pick_recb),
     .op_reg       (pick_reg),
     .op_slot      (pick_slot),
     .op_ctx       (op_ctx),
     .ex_valid     (ex_valid),
     .ex_slot      (ex_slot_reg),
-    .ex_recb      (ex_recb_reg),
     .ex_accept    (accept),
     .ex_enable    (cur_enable),
     .ex_full      (full),

@@ -24,7 +24,9 @@ module cw_rcv_prop_chk (
     m_rcvop_rdata,
     td_start,
     td_ctx,
-    recv_full
+    recv_full,
+    recb_counted,
+    recb_counted_ctx
 );
 
   `include "cw_rma_defs.vh"
@@ -35,9 +37,6 @@ module cw_rcv_prop_chk (
   localparam integer IDX_W = CW_RECV_IDX_W;
   localparam integer LOG_W = CW_RECV_LOG_W;
   localparam integer COUNT_W = CW_RECV_COUNT_W + 1;
-  localparam integer RECB_DEPTH = 16;
-  localparam integer RECB_PTR_W = 4;
-  localparam integer RECB_CNT_W = 5;
   localparam integer STATUS_COUNT_LSB = 16;
 
   input wire clk;
@@ -64,51 +63,29 @@ module cw_rcv_prop_chk (
   input wire td_start;
   input wire [CW_CTX_W-1:0] td_ctx;
   input wire recv_full;
-
-  // Queue the record B reports as the unit does
-  // The unit takes a slot request only when no report waits, so a turn that offers no slot
-  // ready is a report leaving the queue.
-  reg [CW_CTX_W-1:0] recb_ctx_reg[0:RECB_DEPTH-1];
-  reg [RECB_PTR_W-1:0] recb_wr_reg;
-  reg [RECB_PTR_W-1:0] recb_rd_reg;
-  reg [RECB_CNT_W-1:0] recb_count_reg;
-
-  wire recb_full = (recb_count_reg == RECB_DEPTH[RECB_CNT_W-1:0]);
-  wire recb_empty = (recb_count_reg == {RECB_CNT_W{1'b0}});
-  wire recb_push = rst_n && s_recb_valid && !recb_full;
+  input wire recb_counted;
+  input wire [CW_CTX_W-1:0] recb_counted_ctx;
 
   // Name the operation taken this cycle
   wire pick_td = rst_n && td_start;
   wire pick_reg = rst_n && !td_start && s_rcvop_valid;
-  wire recb_turn = rst_n && !td_start && !s_rcvop_valid;
-  wire pick_recb = recb_turn && !s_slot_ready;
   wire pick_slot = s_slot_valid && s_slot_ready;
-  wire pick = pick_td || pick_reg || pick_recb || pick_slot;
-  wire [CW_CTX_W-1:0] pick_ctx = pick_td ? td_ctx :
-                                 pick_reg ? s_rcvop_ctx :
-                                 pick_recb ? recb_ctx_reg[recb_rd_reg] : s_slot_ctx;
+  wire pick = pick_td || pick_reg || pick_slot;
+  wire [CW_CTX_W-1:0] pick_ctx = pick_td ? td_ctx : pick_reg ? s_rcvop_ctx : s_slot_ctx;
 
-  always @(posedge clk) begin
-    if (recb_push) begin
-      recb_ctx_reg[recb_wr_reg] <= s_recb_ctx;
-    end
-  end
+  // Follow each record report to its count
+  reg [1:0] recb_stage_reg;
+  reg [CW_CTX_W-1:0] recb_ex_ctx_reg;
+  reg [CW_CTX_W-1:0] recb_wb_ctx_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      recb_wr_reg    <= {RECB_PTR_W{1'b0}};
-      recb_rd_reg    <= {RECB_PTR_W{1'b0}};
-      recb_count_reg <= {RECB_CNT_W{1'b0}};
+      recb_stage_reg <= 2'd0;
     end else begin
-      if (recb_push) begin
-        recb_wr_reg <= recb_wr_reg + 1'b1;
-      end
-      if (pick_recb) begin
-        recb_rd_reg <= recb_rd_reg + 1'b1;
-      end
-      recb_count_reg <= recb_count_reg + {{(RECB_CNT_W - 1) {1'b0}}, recb_push} -
-          {{(RECB_CNT_W - 1) {1'b0}}, pick_recb};
+      recb_stage_reg <= {recb_stage_reg[0], s_recb_valid};
     end
+    recb_ex_ctx_reg <= s_recb_ctx;
+    recb_wb_ctx_reg <= recb_ex_ctx_reg;
   end
 
   // Ring state of every context, updated in the order the operations are taken
@@ -189,6 +166,7 @@ module cw_rcv_prop_chk (
   wire refuse_full = pick_slot && cur_enable && cur_full;
 
   // Update the model
+  // A record report counts for operations taken from the cycle after it arrives.
   integer ctx;
 
   always @(posedge clk) begin
@@ -202,7 +180,13 @@ module cw_rcv_prop_chk (
       end
       model_enable_reg  <= {CW_NUM_CTX{1'b0}};
       model_refused_reg <= {CW_NUM_CTX{1'b0}};
-    end else if (pick) begin
+    end else begin
+      for (ctx = 0; ctx < CW_NUM_CTX; ctx = ctx + 1) begin
+        model_count_reg[ctx] <= model_count_reg[ctx] +
+            {{(COUNT_W - 1) {1'b0}}, alloc && (pick_ctx == ctx[CW_CTX_W-1:0])} -
+            {{(COUNT_W - 1) {1'b0}}, s_recb_valid && (s_recb_ctx == ctx[CW_CTX_W-1:0])};
+      end
+      if (pick) begin
       if (base_lo_write) begin
         model_base_reg[pick_ctx] <= {
           cur_base[BASE_LO_W+:BASE_HI_W], cur_merged[CW_RECV_BASE_LSB+:BASE_LO_W]
@@ -226,16 +210,13 @@ module cw_rcv_prop_chk (
       end
       if (alloc) begin
         model_write_reg[pick_ctx] <= cur_write + 1'b1;
-        model_count_reg[pick_ctx] <= cur_count + 1'b1;
-      end
-      if (pick_recb) begin
-        model_count_reg[pick_ctx] <= cur_count - 1'b1;
       end
       if (refuse_full) begin
         model_refused_reg[pick_ctx] <= 1'b1;
       end
       if (refused_clear) begin
         model_refused_reg[pick_ctx] <= 1'b0;
+      end
       end
     end
   end
@@ -324,11 +305,12 @@ module cw_rcv_prop_chk (
     read_view[STATUS_COUNT_LSB+:CW_RECV_COUNT_W], read_view[1]
   };
   wire count_last = (cur_count[CW_RECV_COUNT_W-1:0] == {CW_RECV_COUNT_W{1'b1}});
+  wire recb_drained = (model_count_reg[s_recb_ctx] == {COUNT_W{1'b0}});
 
 `ifdef FORMAL
   // Take operations in the stated order
   rcv_take_order :
-  assert property (@(posedge clk) !rst_n || !recb_turn || (s_slot_ready == recb_empty));
+  assert property (@(posedge clk) s_slot_ready == (rst_n && !td_start && !s_rcvop_valid));
   rcv_reg_ready :
   assert property (@(posedge clk) s_rcvop_ready == (rst_n && !td_start));
 
@@ -362,9 +344,10 @@ module cw_rcv_prop_chk (
   rcv_count_wrap :
   assert property (@(posedge clk) !rst_n || !alloc || !count_last);
   rcv_recb_owed :
-  assert property (@(posedge clk) !rst_n || !pick_recb || !cur_drained);
+  assert property (@(posedge clk) !rst_n || !s_recb_valid || !recb_drained);
   rcv_recb_room :
-  assert property (@(posedge clk) !rst_n || !s_recb_valid || !recb_full);
+  assert property (@(posedge clk) !rst_n || ((recb_counted == recb_stage_reg[1]) &&
+                   (!recb_counted || (recb_counted_ctx == recb_wb_ctx_reg))));
 
   // Hold base and size while the ring is enabled or owed
   rcv_base_locked :
@@ -376,7 +359,7 @@ module cw_rcv_prop_chk (
 `else
   // Take operations in the stated order
   rcv_take_order :
-  assert property (@(posedge clk) disable iff (!rst_n) recb_turn |-> s_slot_ready == recb_empty);
+  assert property (@(posedge clk) s_slot_ready == (rst_n && !td_start && !s_rcvop_valid));
   rcv_reg_ready :
   assert property (@(posedge clk) s_rcvop_ready == (rst_n && !td_start));
 
@@ -410,9 +393,10 @@ module cw_rcv_prop_chk (
   rcv_count_wrap :
   assert property (@(posedge clk) disable iff (!rst_n) alloc |-> !count_last);
   rcv_recb_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) pick_recb |-> !cur_drained);
+  assert property (@(posedge clk) disable iff (!rst_n) s_recb_valid |-> !recb_drained);
   rcv_recb_room :
-  assert property (@(posedge clk) disable iff (!rst_n) s_recb_valid |-> !recb_full);
+  assert property (@(posedge clk) disable iff (!rst_n) recb_counted == recb_stage_reg[1] &&
+                   (recb_counted -> recb_counted_ctx == recb_wb_ctx_reg));
 
   // Hold base and size while the ring is enabled or owed
   rcv_base_locked :
@@ -448,6 +432,8 @@ bind cw_rcv cw_rcv_prop_chk u_cw_rcv_prop_chk (
     .m_rcvop_valid(m_rcvop_valid),
     .m_rcvop_rdata(m_rcvop_rdata),
     .td_start     (td_start),
-    .td_ctx       (td_ctx),
-    .recv_full    (recv_full)
+    .td_ctx          (td_ctx),
+    .recv_full       (recv_full),
+    .recb_counted    (ret_wb_valid),
+    .recb_counted_ctx(ret_wb_ctx)
 );

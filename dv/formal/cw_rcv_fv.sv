@@ -20,9 +20,8 @@ module cw_rcv_fv (
 
   `include "cw_rma_defs.vh"
 
-  // Slots that may be owed a record at once, which is also the report queue's depth
-  localparam integer OWED_MAX = 16;
-  localparam integer OWED_W = 5;
+  // Owed count width, wide enough for every slot given within the proof depth
+  localparam integer OWED_W = 6;
 
   // Write data bits left free, which still reach every field, two base bits, eight bits of the
   // upper base and the size clamp
@@ -99,10 +98,7 @@ module cw_rcv_fv (
   end
 
   // Follow each slot request to its answer
-  wire slot_take = s_slot_valid && s_slot_ready;
-  wire recb_pop = rst_n && !td_start && !s_rcvop_valid && !s_slot_ready;
   wire ans_alloc = m_ans_valid && (m_ans_code == CW_ERR_NONE);
-  wire ans_refuse = m_ans_valid && (m_ans_code != CW_ERR_NONE);
 
   reg [CW_CTX_W-1:0] slot_ctx_reg[0:2];
 
@@ -112,10 +108,8 @@ module cw_rcv_fv (
     slot_ctx_reg[2] <= slot_ctx_reg[1];
   end
 
-  // Count the slots given and not yet reported per context, and every slot that may still be
-  // owed a record: requests in flight, answered slots and queued reports
+  // Count the slots given and not yet reported per context
   reg [OWED_W-1:0] owed_reg[0:CW_NUM_CTX-1];
-  reg [OWED_W-1:0] total_reg;
   integer ctx;
 
   always @(posedge clk) begin
@@ -123,24 +117,21 @@ module cw_rcv_fv (
       for (ctx = 0; ctx < CW_NUM_CTX; ctx = ctx + 1) begin
         owed_reg[ctx] <= {OWED_W{1'b0}};
       end
-      total_reg <= {OWED_W{1'b0}};
     end else begin
       for (ctx = 0; ctx < CW_NUM_CTX; ctx = ctx + 1) begin
         owed_reg[ctx] <= owed_reg[ctx] +
             {{(OWED_W - 1) {1'b0}}, ans_alloc && (slot_ctx_reg[2] == ctx[CW_CTX_W-1:0])} -
             {{(OWED_W - 1) {1'b0}}, s_recb_valid && (s_recb_ctx == ctx[CW_CTX_W-1:0])};
       end
-      total_reg <= total_reg + {{(OWED_W - 1) {1'b0}}, slot_take} -
-          {{(OWED_W - 1) {1'b0}}, ans_refuse} - {{(OWED_W - 1) {1'b0}}, recb_pop};
     end
   end
 
-  // Report a record only for a slot that was given, and keep the slots in flight within the
-  // report queue
+  // Report a record only for a slot that was given
+  // Reports are otherwise free, up to one in every cycle, and slot requests and register
+  // operations are not limited.
   always @* begin
     if (rst_n) begin
       assume (!s_recb_valid || (owed_reg[s_recb_ctx] != {OWED_W{1'b0}}));
-      assume (!s_slot_valid || (total_reg < OWED_MAX[OWED_W-1:0]));
     end
   end
 

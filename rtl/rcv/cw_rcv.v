@@ -33,7 +33,6 @@ module cw_rcv (
   localparam integer BASE_W = CW_ADDR_W - CW_RECV_BASE_LSB;
   localparam integer BASE_LO_W = CW_REG_DATA_W - CW_RECV_BASE_LSB;
   localparam integer BASE_HI_W = BASE_W - BASE_LO_W;
-  localparam integer RECB_DEPTH = 16;
 
   // Ring state word
   localparam integer ST_BASE_LSB = 0;
@@ -41,8 +40,8 @@ module cw_rcv (
   localparam integer ST_ENABLE_BIT = ST_SIZE_LSB + CW_RECV_LOG_W;
   localparam integer ST_WRITE_INDEX_LSB = ST_ENABLE_BIT + 1;
   localparam integer ST_READ_INDEX_LSB = ST_WRITE_INDEX_LSB + CW_RECV_IDX_W;
-  localparam integer ST_COUNT_LSB = ST_READ_INDEX_LSB + CW_RECV_IDX_W;
-  localparam integer ST_REFUSED_BIT = ST_COUNT_LSB + CW_RECV_COUNT_W;
+  localparam integer ST_GIVEN_LSB = ST_READ_INDEX_LSB + CW_RECV_IDX_W;
+  localparam integer ST_REFUSED_BIT = ST_GIVEN_LSB + CW_RECV_COUNT_W;
   localparam integer ST_W = ST_REFUSED_BIT + 1;
 
   // RECV_STATUS fields
@@ -83,52 +82,95 @@ module cw_rcv (
   input wire [CW_CTX_W-1:0] td_ctx;
   output wire recv_full;
 
-  // Queue record B reports
-  // A report has no ready, so it waits here while a teardown start or a register operation
-  // takes the pipeline. Records are written at most at the send rate, so the queue only has
-  // to absorb a burst of B responses.
-  wire recb_ready;
-  wire [$clog2(RECB_DEPTH+1)-1:0] recb_level;
-  wire recb_valid;
-  wire [CW_CTX_W-1:0] recb_ctx;
-  wire recb_pop;
+  // Count returned records
+  // Reports have no ready and can come in every cycle, so each one is counted on arrival in a
+  // table of its own instead of waiting for a turn in the ring pipeline. The ring table keeps
+  // the slots given, and the owed count is their difference.
+  wire ret_ex_valid;
+  wire [CW_CTX_W-1:0] ret_ex_ctx;
+  wire [CW_RECV_COUNT_W-1:0] ret_ex_count;
+  wire ret_wb_valid;
+  wire [CW_CTX_W-1:0] ret_wb_ctx;
+  wire [CW_RECV_COUNT_W-1:0] ret_wb_count;
 
-  cw_fifo #(
-      .WIDTH(CW_CTX_W),
-      .DEPTH(RECB_DEPTH)
-  ) u_recb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(s_recb_valid),
-      .s_ready(recb_ready),
-      .s_data (s_recb_ctx),
-      .m_valid(recb_valid),
-      .m_ready(recb_pop),
-      .m_data (recb_ctx),
-      .count  (recb_level)
+  cw_state_table #(
+      .DEPTH(CW_NUM_CTX),
+      .WIDTH(CW_RECV_COUNT_W)
+  ) u_returned (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rd_valid    (s_recb_valid),
+      .rd_index    (s_recb_ctx),
+      .ex_valid    (ret_ex_valid),
+      .ex_index    (ret_ex_ctx),
+      .ex_state    (ret_ex_count),
+      .ex_new_state(ret_ex_count + 1'b1),
+      .wb_valid    (ret_wb_valid),
+      .wb_index    (ret_wb_ctx),
+      .wb_state    (ret_wb_count)
   );
 
   // Pick one operation a cycle
   // A teardown start cannot wait at its source. Register operations go next, which keeps the
-  // register answer time fixed, and slot requests take the cycles the queue leaves.
+  // register answer time fixed, and slot requests take the cycles left.
   wire pick_td = rst_n && td_start;
   wire pick_reg = rst_n && !td_start && s_rcvop_valid;
-  wire recb_turn = rst_n && !td_start && !s_rcvop_valid;
-  wire pick_recb = recb_turn && recb_valid;
-  wire pick_slot = recb_turn && !recb_valid && s_slot_valid;
+  wire pick_slot = rst_n && !td_start && !s_rcvop_valid && s_slot_valid;
 
-  assign recb_pop = pick_recb;
   assign s_rcvop_ready = rst_n && !td_start;
-  assign s_slot_ready = recb_turn && !recb_valid;
+  assign s_slot_ready  = rst_n && !td_start && !s_rcvop_valid;
 
-  wire op_valid = pick_td || pick_recb || pick_reg || pick_slot;
-  wire [CW_CTX_W-1:0] op_ctx = pick_td ? td_ctx :
-                               pick_reg ? s_rcvop_ctx :
-                               pick_recb ? recb_ctx : s_slot_ctx;
+  wire op_valid = pick_td || pick_reg || pick_slot;
+  wire [CW_CTX_W-1:0] op_ctx = pick_td ? td_ctx : pick_reg ? s_rcvop_ctx : s_slot_ctx;
+
+  // Read the returned count for the ring pipeline
+  // The copy is written with the report table and read by the operation, so a report counts
+  // for operations taken from the cycle after it arrives. Reports still in the report
+  // pipeline are forwarded as in the state table.
+  wire [CW_RECV_COUNT_W-1:0] copy_count;
+  reg [CW_NUM_CTX-1:0] copy_known_reg;
+  reg [CW_RECV_COUNT_W-1:0] ret_last_reg;
+  reg ex_ret_known_reg;
+  reg ex_ret_fwd_wb_reg;
+  reg ex_ret_fwd_last_reg;
+
+  cw_ram_1r1w #(
+      .DEPTH(CW_NUM_CTX),
+      .WIDTH(CW_RECV_COUNT_W)
+  ) u_returned_copy (
+      .clk    (clk),
+      .wr_en  (ret_wb_valid),
+      .wr_addr(ret_wb_ctx),
+      .wr_data(ret_wb_count),
+      .rd_en  (op_valid),
+      .rd_addr(op_ctx),
+      .rd_data(copy_count)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      copy_known_reg <= {CW_NUM_CTX{1'b0}};
+    end else if (ret_wb_valid) begin
+      copy_known_reg[ret_wb_ctx] <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ret_wb_valid) begin
+      ret_last_reg <= ret_wb_count;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (op_valid) begin
+      ex_ret_known_reg    <= copy_known_reg[op_ctx];
+      ex_ret_fwd_wb_reg   <= ret_ex_valid && (ret_ex_ctx == op_ctx);
+      ex_ret_fwd_last_reg <= ret_wb_valid && (ret_wb_ctx == op_ctx);
+    end
+  end
 
   // Execute stage registers
   reg ex_td_reg;
-  reg ex_recb_reg;
   reg ex_reg_reg;
   reg ex_slot_reg;
   reg ex_write_reg;
@@ -183,7 +225,6 @@ module cw_rcv (
   always @(posedge clk) begin
     if (op_valid) begin
       ex_td_reg    <= pick_td;
-      ex_recb_reg  <= pick_recb;
       ex_reg_reg   <= pick_reg;
       ex_slot_reg  <= pick_slot;
       ex_write_reg <= s_rcvop_write;
@@ -199,8 +240,16 @@ module cw_rcv (
   wire cur_enable = cur_state[ST_ENABLE_BIT];
   wire [CW_RECV_IDX_W-1:0] cur_write_index = cur_state[ST_WRITE_INDEX_LSB+:CW_RECV_IDX_W];
   wire [CW_RECV_IDX_W-1:0] cur_read_index = cur_state[ST_READ_INDEX_LSB+:CW_RECV_IDX_W];
-  wire [CW_RECV_COUNT_W-1:0] cur_count = cur_state[ST_COUNT_LSB+:CW_RECV_COUNT_W];
+  wire [CW_RECV_COUNT_W-1:0] cur_given = cur_state[ST_GIVEN_LSB+:CW_RECV_COUNT_W];
   wire cur_refused = cur_state[ST_REFUSED_BIT];
+
+  // Slots owed a record
+  // The drained test compares the two counts, which keeps the subtract off the lock path that
+  // loops through forwarding.
+  wire [CW_RECV_COUNT_W-1:0] copy_state = ex_ret_known_reg ? copy_count : {CW_RECV_COUNT_W{1'b0}};
+  wire [CW_RECV_COUNT_W-1:0] cur_returned = ex_ret_fwd_wb_reg ? ret_wb_count :
+                                            ex_ret_fwd_last_reg ? ret_last_reg : copy_state;
+  wire [CW_RECV_COUNT_W-1:0] cur_count = cur_given - cur_returned;
 
   // Slot, phase and fullness
   // The full test and the slot index stay in this stage, and the address add waits for
@@ -211,7 +260,7 @@ module cw_rcv (
   wire [CW_RECV_IDX_W-1:0] used = cur_write_index - cur_read_index;
   wire full = (used == size_slots);
   wire phase = ((cur_write_index & size_slots) == {CW_RECV_IDX_W{1'b0}});
-  wire drained = (cur_count == {CW_RECV_COUNT_W{1'b0}});
+  wire drained = (cur_given == cur_returned);
   wire locked = cur_enable || !drained;
 
   wire refuse_disabled = !cur_enable;
@@ -255,7 +304,7 @@ module cw_rcv (
   reg new_enable;
   reg [CW_RECV_IDX_W-1:0] new_write_index;
   reg [CW_RECV_IDX_W-1:0] new_read_index;
-  reg [CW_RECV_COUNT_W-1:0] new_count;
+  reg [CW_RECV_COUNT_W-1:0] new_given;
   reg new_refused;
 
   always @* begin
@@ -264,23 +313,18 @@ module cw_rcv (
     new_enable      = cur_enable;
     new_write_index = cur_write_index;
     new_read_index  = cur_read_index;
-    new_count       = cur_count;
+    new_given       = cur_given;
     new_refused     = cur_refused;
 
     // Allocate a slot or refuse
     if (ex_slot_reg) begin
       if (accept) begin
         new_write_index = cur_write_index + 1'b1;
-        new_count       = cur_count + 1'b1;
+        new_given       = cur_given + 1'b1;
       end
       if (refuse_full) begin
         new_refused = 1'b1;
       end
-    end
-
-    // Return a slot's record
-    if (ex_recb_reg) begin
-      new_count = cur_count - 1'b1;
     end
 
     // Stop the ring at teardown
@@ -320,7 +364,7 @@ module cw_rcv (
   end
 
   assign new_state = {
-    new_refused, new_count, new_read_index, new_write_index, new_enable, new_size, new_base
+    new_refused, new_given, new_read_index, new_write_index, new_enable, new_size, new_base
   };
 
   // Answer code
@@ -388,9 +432,8 @@ module cw_rcv (
 
   assign recv_full = wb_full_reg && rst_n;
 
-  // Reports are never refused, and only the table reads back the word it writes.
+  // Only the tables read back the words they write.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_queue = &{1'b0, recb_ready, recb_level};
   wire unused_table = &{1'b0, ex_ctx, wb_valid, wb_ctx, wb_state};
   /* verilator lint_on UNUSEDSIGNAL */
 
