@@ -42,6 +42,9 @@ module cw_cmp_chk (
     b_level,
     retire_pick,
     retire_slot,
+    pair_pick,
+    pair_slot,
+    raise_slot,
     fail_valid,
     fail_slot,
     close_valid,
@@ -82,7 +85,6 @@ module cw_cmp_chk (
     charge_epoch,
     ntf_epoch,
     reply_epoch,
-    ret_epoch,
     inb_open,
     inb_count0,
     inb_count1,
@@ -166,6 +168,9 @@ module cw_cmp_chk (
   input logic [B_LEVEL_W-1:0] b_level;
   input logic retire_pick;
   input logic [SLOT_W-1:0] retire_slot;
+  input logic pair_pick;
+  input logic [SLOT_W-1:0] pair_slot;
+  input logic [SLOT_W-1:0] raise_slot;
   input logic fail_valid;
   input logic [SLOT_W-1:0] fail_slot;
   input logic close_valid;
@@ -210,7 +215,6 @@ module cw_cmp_chk (
   input logic charge_epoch;
   input logic ntf_epoch;
   input logic reply_epoch;
-  input logic ret_epoch;
   input logic [CW_INB_EPOCHS-1:0] inb_open;
   input logic [INBOUND_COUNT_W-1:0] inb_count0;
   input logic [INBOUND_COUNT_W-1:0] inb_count1;
@@ -356,6 +360,7 @@ module cw_cmp_chk (
   logic [SLOTS-1:0] hold_slot;
   logic [SLOTS-1:0] hold_epoch;
   int inbound[2];
+  logic ntf_owed_epoch;
 
   wire [CW_PKT_TYPE_W-1:0] mon_type = mon_req_type;
   wire mon_put = (mon_type == PKT_PUT) || (mon_type == PKT_IMM_PUT) || (mon_type == PKT_NTF_PUT) ||
@@ -384,6 +389,7 @@ module cw_cmp_chk (
       hold_epoch <= 64'd0;
       inbound[0] <= 0;
       inbound[1] <= 0;
+      ntf_owed_epoch <= 1'b0;
     end else begin
       // Count put beats in the ingress buffer
       if (mon_req_valid) begin
@@ -429,22 +435,33 @@ module cw_cmp_chk (
         a_retire_live : assert (live[retire_slot]);
         a_retire_drained :
         assert (outstanding[retire_slot] == ((s_wr_bvalid && b_slot == retire_slot) ? 1 : 0));
-        retire_expect <= retire_expect + 6'd1;
       end
 
+      // Retire the next slot in the same cycle only behind the oldest
+      if (pair_pick) begin
+        a_pair_with_oldest : assert (retire_pick);
+        a_pair_order : assert (pair_slot == retire_expect + 6'd1);
+        a_pair_live : assert (live[pair_slot]);
+        a_pair_drained :
+        assert (outstanding[pair_slot] == ((s_wr_bvalid && b_slot == pair_slot) ? 1 : 0));
+      end
+      retire_expect <= retire_expect + (retire_pick ? 6'd1 : 6'd0) + (pair_pick ? 6'd1 : 6'd0);
+
       // Notify only a successful slot whose writes, and those of every older
-      // slot, have their B. Older slots have retired, so the slot is the oldest.
+      // slot, have their B. Older slots retire with it or before it.
       if (pick_notify) begin
-        a_notify_retire : assert (retire_pick);
+        a_notify_retire :
+        assert (retire_pick && (raise_slot == retire_slot || (pair_pick && raise_slot == pair_slot)));
         a_notify_drained :
-        assert (outstanding[retire_slot] == ((s_wr_bvalid && b_slot == retire_slot) ? 1 : 0));
+        assert (outstanding[raise_slot] == ((s_wr_bvalid && b_slot == raise_slot) ? 1 : 0));
         a_notify_ok :
-        assert (!failed[retire_slot] &&
+        assert (!failed[raise_slot] &&
                               !(s_wr_bvalid && s_wr_bresp != CW_AXI_RESP_OKAY &&
-                                b_slot == retire_slot));
+                                b_slot == raise_slot));
         for (int i = 0; i < SLOTS; i++) begin
           if (outstanding[i] - ((s_wr_bvalid && b_slot == SLOT_W'(i)) ? 1 : 0) > 0) begin
-            a_notify_older : assert (live[i] && SLOT_W'(i) != retire_slot);
+            a_notify_older :
+            assert (live[i] && SLOT_W'(i) != retire_slot && SLOT_W'(i) != raise_slot);
           end
         end
       end
@@ -461,7 +478,8 @@ module cw_cmp_chk (
         if (op_pop && slot_next == SLOT_W'(i)) begin
           hold_slot[i]  <= start_hold;
           hold_epoch[i] <= s_qres_epoch;
-        end else if (retire_pick && retire_slot == SLOT_W'(i)) begin
+        end else if ((retire_pick && retire_slot == SLOT_W'(i)) ||
+                     (pair_pick && pair_slot == SLOT_W'(i))) begin
           hold_slot[i] <= 1'b0;
         end
       end
@@ -477,11 +495,13 @@ module cw_cmp_chk (
       end
 
       // Count inbound work per epoch from its own events
+      // One notification request waits at a time, so its epoch is the one given at its load.
+      if (ntf_load) ntf_owed_epoch <= ntf_epoch;
       for (int e = 0; e < 2; e++) begin
         inbound[e] <= inbound[e] + ((charge_valid && int'(charge_epoch) == e) ? 1 : 0) +
             ((ntf_load && int'(ntf_epoch) == e) ? 1 : 0) -
             ((m_pkt_valid && m_pkt_ready && m_pkt_tail && int'(reply_epoch) == e) ? 1 : 0) -
-            ((m_ntf_valid && m_ntf_ready && int'(ret_epoch) == e) ? 1 : 0);
+            ((m_ntf_valid && m_ntf_ready && int'(ntf_owed_epoch) == e) ? 1 : 0);
         a_inbound_positive : assert (inbound[e] >= 0);
       end
       a_inbound_count0 : assert (inbound[0] == int'(inb_count0));
@@ -490,6 +510,7 @@ module cw_cmp_chk (
       for (int i = 0; i < SLOTS; i++) begin
         if (op_pop && slot_next == SLOT_W'(i)) live[i] <= 1'b1;
         else if (retire_pick && retire_slot == SLOT_W'(i)) live[i] <= 1'b0;
+        else if (pair_pick && pair_slot == SLOT_W'(i)) live[i] <= 1'b0;
       end
 
       // Issue nothing more for an operation once its slot holds an error
@@ -516,12 +537,13 @@ module cw_cmp_chk (
       end
 
       // Send exactly one reply per retired slot
-      if (retire_pick) retired <= retired + 1;
+      // Two lanes and the reply builder each hold one retired slot whose reply head has not left.
+      retired <= retired + (retire_pick ? 1 : 0) + (pair_pick ? 1 : 0);
       if (m_pkt_valid && m_pkt_ready && m_pkt_head) begin
         a_reply_owed : assert (retired > replies);
         replies <= replies + 1;
       end
-      a_reply_bound : assert (retired - replies <= 2);
+      a_reply_bound : assert (retired - replies <= 3);
     end
   end
 
@@ -567,10 +589,14 @@ module cw_cmp_chk (
   reply_t reply_expect[$];
   reply_t reply_front;
   logic [CW_ERR_W-1:0] pick_code;
+  logic [CW_ERR_W-1:0] pair_code;
+  logic [CW_ERR_W-1:0] raise_code;
 
   wire slot_take = m_slot_valid && m_slot_ready;
   wire record_take = m_ntf_valid && m_ntf_ready && m_ntf_rec;
   wire retire_b_error = s_wr_bvalid && s_wr_bresp != CW_AXI_RESP_OKAY && b_slot == retire_slot;
+  wire pair_b_error = s_wr_bvalid && s_wr_bresp != CW_AXI_RESP_OKAY && b_slot == pair_slot;
+  wire raise_b_error = s_wr_bvalid && s_wr_bresp != CW_AXI_RESP_OKAY && b_slot == raise_slot;
 
   answer_t answer_front;
   record_t allocated_front;
@@ -590,6 +616,10 @@ module cw_cmp_chk (
     reply_front = (reply_expect.size() != 0) ? reply_expect[0] : '0;
     pick_code = (first_err[retire_slot] != CW_ERR_NONE) ? first_err[retire_slot] :
         (retire_b_error ? CW_ERR_WRITE : CW_ERR_NONE);
+    pair_code = (first_err[pair_slot] != CW_ERR_NONE) ? first_err[pair_slot] :
+        (pair_b_error ? CW_ERR_WRITE : CW_ERR_NONE);
+    raise_code = (first_err[raise_slot] != CW_ERR_NONE) ? first_err[raise_slot] :
+        (raise_b_error ? CW_ERR_WRITE : CW_ERR_NONE);
   end
 
   always @(posedge clk) begin
@@ -651,6 +681,9 @@ module cw_cmp_chk (
       if (retire_pick) begin
         reply_expect.push_back('{rec_slot[retire_slot], pick_code});
       end
+      if (pair_pick) begin
+        reply_expect.push_back('{rec_slot[pair_slot], pair_code});
+      end
       if (m_pkt_valid && m_pkt_ready && m_pkt_head && reply_expect.size() != 0) begin
         void'(reply_expect.pop_front());
       end
@@ -659,7 +692,7 @@ module cw_cmp_chk (
       if (pick_record) begin
         void'(allocated.pop_front());
         record_expect <= allocated_front;
-        record_err <= pick_code;
+        record_err <= raise_code;
       end
       if (pick_record) begin
         record_owed <= 1'b1;
@@ -700,13 +733,14 @@ module cw_cmp_chk (
 
   // Request a record for exactly the allocated slots, after the message B
   a_record_exact :
-  assert property (retire_pick |-> pick_record == rec_slot[retire_slot]);
+  assert property (pick_record == ((retire_pick && rec_slot[retire_slot]) ||
+                                   (pair_pick && rec_slot[pair_slot])));
   a_record_order :
-  assert property (pick_record |-> allocated.size() != 0 && allocated_front.op_slot == retire_slot);
+  assert property (pick_record |-> allocated.size() != 0 && allocated_front.op_slot == raise_slot);
   a_record_after_b :
-  assert property (pick_record && !failed[retire_slot] && !retire_b_error |->
-                   rec_writes[retire_slot] == 1 &&
-                   outstanding[retire_slot] == (s_wr_bvalid && b_slot == retire_slot ? 1 : 0));
+  assert property (pick_record && !failed[raise_slot] && !raise_b_error |->
+                   rec_writes[raise_slot] == 1 &&
+                   outstanding[raise_slot] == (s_wr_bvalid && b_slot == raise_slot ? 1 : 0));
   a_record_once :
   assert property (record_take |-> record_owed);
   a_record_only :
@@ -798,6 +832,9 @@ bind cw_cmp cw_cmp_chk u_cw_cmp_chk (
     .b_level       (b_level),
     .retire_pick   (retire_pick),
     .retire_slot   (retire_slot),
+    .pair_pick     (u_slot.pair_pick),
+    .pair_slot     (u_slot.retire_next_reg),
+    .raise_slot    (u_slot.raise_slot),
     .fail_valid    (fail_valid),
     .fail_slot     (fail_slot),
     .close_valid   (pkt_finish),
@@ -838,7 +875,6 @@ bind cw_cmp cw_cmp_chk u_cw_cmp_chk (
     .charge_epoch  (charge_epoch),
     .ntf_epoch     (ntf_epoch),
     .reply_epoch   (reply_epoch),
-    .ret_epoch     (ret_epoch),
     .inb_open      (inb_open),
     .inb_count0    (inb_count0),
     .inb_count1    (inb_count1),

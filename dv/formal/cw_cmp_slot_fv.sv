@@ -123,6 +123,7 @@ module cw_cmp_slot_fv (
   wire [CW_ADDR_W-1:0] m_ntf_rec_addr;
   wire ntf_load;
   wire ntf_epoch;
+  wire ntf_taken_epoch;
   wire m_mw_valid;
   wire [CW_REG_ADDR_W-1:0] m_mw_addr;
   wire [CW_REG_DATA_W-1:0] m_mw_data;
@@ -200,6 +201,7 @@ module cw_cmp_slot_fv (
       .m_ntf_rec_addr(m_ntf_rec_addr),
       .ntf_load(ntf_load),
       .ntf_epoch(ntf_epoch),
+      .ntf_taken_epoch(ntf_taken_epoch),
       .m_mw_valid(m_mw_valid),
       .m_mw_ready(m_mw_ready),
       .m_mw_addr(m_mw_addr),

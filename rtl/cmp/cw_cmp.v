@@ -601,6 +601,7 @@ module cw_cmp (
   wire [CW_NTF_EN_W-1:0] ret_ntf_en;
   wire ntf_load;
   wire ntf_epoch;
+  wire ntf_taken_epoch;
   wire retire_rel_valid;
   wire retire_rel_epoch;
 
@@ -674,6 +675,7 @@ module cw_cmp (
       .m_ntf_rec_addr  (m_ntf_rec_addr),
       .ntf_load        (ntf_load),
       .ntf_epoch       (ntf_epoch),
+      .ntf_taken_epoch (ntf_taken_epoch),
       .m_mw_valid      (m_mw_valid),
       .m_mw_ready      (m_mw_ready),
       .m_mw_addr       (m_mw_addr),
@@ -745,7 +747,7 @@ module cw_cmp (
       .reply_valid (reply_sent),
       .reply_epoch (reply_epoch),
       .taken_valid (m_ntf_valid && m_ntf_ready),
-      .taken_epoch (ret_epoch),
+      .taken_epoch (ntf_taken_epoch),
       .inb_open    (inb_open),
       .open0       (inb_count0),
       .open1       (inb_count1)

@@ -70,6 +70,7 @@ module cw_cmp_slot (
     m_ntf_rec_addr,
     ntf_load,
     ntf_epoch,
+    ntf_taken_epoch,
     m_mw_valid,
     m_mw_ready,
     m_mw_addr,
@@ -171,6 +172,7 @@ module cw_cmp_slot (
   output wire [CW_ADDR_W-1:0] m_ntf_rec_addr;
   output wire ntf_load;
   output wire ntf_epoch;
+  output wire ntf_taken_epoch;
 
   // Management register write
   output wire m_mw_valid;
@@ -186,6 +188,11 @@ module cw_cmp_slot (
   output wire rel_epoch;
 
   localparam integer COUNT_W = 5;
+
+  // Split the descriptors into two banks by slot parity
+  localparam integer LANES = 2;
+  localparam integer ROWS = SLOTS / LANES;
+  localparam integer ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
   // Lay out the retire descriptor
   localparam integer DESC_SRC_NODE_LSB = 0;
@@ -205,6 +212,7 @@ module cw_cmp_slot (
 
   reg  [   SLOT_W-1:0] alloc_ptr_reg;
   reg  [   SLOT_W-1:0] retire_ptr_reg;
+  reg  [   SLOT_W-1:0] retire_next_reg;
   reg  [   USED_W-1:0] used_reg;
 
   // Keep per-slot state in flops
@@ -302,37 +310,81 @@ module cw_cmp_slot (
     end
   end
 
-  // Retire the oldest slot once every write has its B
-  // The slot's B is forwarded. The final B then retires the slot in its own cycle, and the
-  // notification request is raised in the next.
-  reg ret_valid_reg;
-  reg [CW_ERR_W-1:0] ret_err_reg;
-  reg [CW_CTX_W-1:0] ret_ctx_reg;
-  reg ret_epoch_reg;
-  reg ret_rec_reg;
+  // Retire up to two slots a cycle, oldest first
+  // A retired slot waits in the lane of its parity until its reply is taken, so the oldest slot and
+  // the next one always use different lanes and descriptor banks. The next slot retires in the same
+  // cycle when it waits for nothing else, so a notification put released by a put's final B raises
+  // its request one cycle after that B, like the put's own notification.
+  reg [LANES-1:0] owed_reg;
+  reg [CW_ERR_W-1:0] lane_err_reg[0:LANES-1];
+  reg [CW_CTX_W-1:0] lane_ctx_reg[0:LANES-1];
+  reg [LANES-1:0] lane_epoch_reg;
+  reg [LANES-1:0] lane_rec_reg;
   reg ntf_valid_reg;
+  reg ntf_lane_reg;
   reg mw_valid_reg;
   reg mw_busy_reg;
   reg mw_notify_reg;
 
-  wire b_hit = b_pop && (b_slot == retire_ptr_reg);
-  wire [COUNT_W-1:0] oldest_count = b_count_reg[retire_ptr_reg];
-  wire oldest_drained = (oldest_count == {COUNT_W{1'b0}}) ||
-      ((oldest_count == {{(COUNT_W - 1) {1'b0}}, 1'b1}) && b_hit);
-  wire oldest_ready = (used_reg != {USED_W{1'b0}}) && done_reg[retire_ptr_reg] && oldest_drained;
-  wire stage_free = (!ret_valid_reg || ret_ready) && (!ntf_valid_reg || m_ntf_ready) &&
-      !mw_busy_reg;
-  wire pick = oldest_ready && stage_free;
+  wire first_lane = retire_ptr_reg[0];
+  wire second_lane = retire_next_reg[0];
 
-  wire [CW_ERR_W-1:0] oldest_err = err_reg[retire_ptr_reg];
-  wire [CW_ERR_W-1:0] pick_err = ((oldest_err == CW_ERR_NONE) && b_hit && b_error) ?
-      CW_ERR_WRITE : oldest_err;
-  wire pick_ok = (pick_err == CW_ERR_NONE);
-  wire pick_mgmt = pick && pick_ok && mgmt_reg[retire_ptr_reg];
-  wire pick_notify = pick && pick_ok && !mgmt_reg[retire_ptr_reg] && notify_reg[retire_ptr_reg];
+  // Check the oldest slot
+  wire first_hit = b_pop && (b_slot == retire_ptr_reg);
+  wire [COUNT_W-1:0] first_count = b_count_reg[retire_ptr_reg];
+  wire first_drained = (first_count == {COUNT_W{1'b0}}) ||
+      ((first_count == {{(COUNT_W - 1) {1'b0}}, 1'b1}) && first_hit);
+  wire first_ready = (used_reg != {USED_W{1'b0}}) && done_reg[retire_ptr_reg] && first_drained;
+  wire [CW_ERR_W-1:0] first_stored_err = err_reg[retire_ptr_reg];
+  wire [CW_ERR_W-1:0] first_err = ((first_stored_err == CW_ERR_NONE) && first_hit && b_error) ?
+      CW_ERR_WRITE : first_stored_err;
+  wire first_mgmt = mgmt_reg[retire_ptr_reg];
+  wire first_raise = notify_reg[retire_ptr_reg] || rec_reg[retire_ptr_reg] || first_mgmt;
+
+  // Check the slot behind it
+  wire second_hit = b_pop && (b_slot == retire_next_reg);
+  wire [COUNT_W-1:0] second_count = b_count_reg[retire_next_reg];
+  wire second_drained = (second_count == {COUNT_W{1'b0}}) ||
+      ((second_count == {{(COUNT_W - 1) {1'b0}}, 1'b1}) && second_hit);
+  wire second_ready = (used_reg > {{(USED_W - 1) {1'b0}}, 1'b1}) && done_reg[retire_next_reg] &&
+      second_drained;
+  wire [CW_ERR_W-1:0] second_stored_err = err_reg[retire_next_reg];
+  wire [CW_ERR_W-1:0] second_err = ((second_stored_err == CW_ERR_NONE) && second_hit && b_error) ?
+      CW_ERR_WRITE : second_stored_err;
+  wire second_mgmt = mgmt_reg[retire_next_reg];
+  wire second_raise = notify_reg[retire_next_reg] || rec_reg[retire_next_reg] || second_mgmt;
+
+  // Serve the older owed reply first
+  // When both lanes owe a reply they hold the two slots retired last, and the older one has the
+  // parity of the oldest live slot.
+  wire reply_lane = (owed_reg[0] && owed_reg[1]) ? first_lane : owed_reg[1];
+  wire [LANES-1:0] lane_open = ~owed_reg | ({LANES{ret_ready}} & (reply_lane ? 2'b10 : 2'b01));
+  wire first_open = lane_open[first_lane];
+  wire second_open = lane_open[second_lane];
+  wire ntf_open = !ntf_valid_reg || m_ntf_ready;
+
+  // Pick the oldest slot, and the next one with it
+  // The pair raises at most one request and one release. A management write waits for both lanes,
+  // so every older reply has been taken before the register is written.
+  wire pick = first_ready && first_open && ntf_open && !mw_busy_reg && (!first_mgmt || second_open);
+  wire pair_pick = pick && second_ready && second_open && !first_mgmt && !second_mgmt &&
+      !(first_raise && second_raise) &&
+      !(xlat_reg[retire_ptr_reg] && xlat_reg[retire_next_reg]);
+
+  wire pick_mgmt = pick && (first_err == CW_ERR_NONE) && first_mgmt;
+  wire pick_notify = (pick && (first_err == CW_ERR_NONE) && !first_mgmt &&
+      notify_reg[retire_ptr_reg]) ||
+      (pair_pick && (second_err == CW_ERR_NONE) && notify_reg[retire_next_reg]);
 
   // Write a record for every allocated receive slot, failed or not
-  wire pick_record = pick && rec_reg[retire_ptr_reg];
+  wire pick_record = (pick && rec_reg[retire_ptr_reg]) || (pair_pick && rec_reg[retire_next_reg]);
+
+  // Name the one slot that may raise a request
+  wire raise_pick = (pick && first_raise) || (pair_pick && second_raise);
+  wire raise_lane = first_raise ? first_lane : second_lane;
+  wire [SLOT_W-1:0] raise_slot = first_raise ? retire_ptr_reg : retire_next_reg;
+
+  wire [LANES-1:0] lane_load = first_lane ? {pick, pair_pick} : {pair_pick, pick};
 
   // Write management register, then reply
   wire mw_take = mw_valid_reg && m_mw_ready;
@@ -368,52 +420,71 @@ module cw_cmp_slot (
   always @(posedge clk) begin
     if (!rst_n) begin
       ntf_valid_reg <= 1'b0;
-    end else if (pick_notify || pick_record || mw_notify) begin
-      ntf_valid_reg <= 1'b1;
-    end else if (m_ntf_ready) begin
-      ntf_valid_reg <= 1'b0;
+      ntf_lane_reg  <= 1'b0;
+    end else begin
+      if (pick_notify || pick_record || mw_notify) begin
+        ntf_valid_reg <= 1'b1;
+      end else if (m_ntf_ready) begin
+        ntf_valid_reg <= 1'b0;
+      end
+      if (raise_pick) begin
+        ntf_lane_reg <= raise_lane;
+      end
     end
   end
+
+  // Advance the pointers
+  wire [SLOT_W-1:0] retire_step = {{(SLOT_W - 1) {1'b0}}, pick} +
+      {{(SLOT_W - 1) {1'b0}}, pair_pick};
 
   always @(posedge clk) begin
     if (!rst_n) begin
       alloc_ptr_reg <= {SLOT_W{1'b0}};
       retire_ptr_reg <= {SLOT_W{1'b0}};
+      retire_next_reg <= {{(SLOT_W - 1) {1'b0}}, 1'b1};
       used_reg <= {USED_W{1'b0}};
-      ret_valid_reg <= 1'b0;
     end else begin
       if (alloc) begin
         alloc_ptr_reg <= alloc_ptr_reg + {{(SLOT_W - 1) {1'b0}}, 1'b1};
       end
-      if (pick) begin
-        retire_ptr_reg <= retire_ptr_reg + {{(SLOT_W - 1) {1'b0}}, 1'b1};
-      end
-      used_reg <= used_reg + {{(USED_W - 1) {1'b0}}, alloc} - {{(USED_W - 1) {1'b0}}, pick};
-
-      if ((pick && !pick_mgmt) || mw_end) begin
-        ret_valid_reg <= 1'b1;
-      end else if (ret_ready) begin
-        ret_valid_reg <= 1'b0;
-      end
+      retire_ptr_reg <= retire_ptr_reg + retire_step;
+      retire_next_reg <= retire_next_reg + retire_step;
+      used_reg <= used_reg + {{(USED_W - 1) {1'b0}}, alloc} -
+          {{(USED_W - 1) {1'b0}}, pick} - {{(USED_W - 1) {1'b0}}, pair_pick};
     end
   end
 
-  always @(posedge clk) begin
-    if (pick) begin
-      ret_err_reg   <= pick_err;
-      ret_ctx_reg   <= ctx_reg[retire_ptr_reg];
-      ret_epoch_reg <= epoch_reg[retire_ptr_reg];
-    end else if (mw_end) begin
-      ret_err_reg <= s_mw_err ? CW_ERR_WRITE : CW_ERR_NONE;
-    end
-  end
+  // Keep the reply owed and the state of each retired slot per lane
+  integer lane;
 
-  // Mark a retired send that writes its record
   always @(posedge clk) begin
     if (!rst_n) begin
-      ret_rec_reg <= 1'b0;
-    end else if (pick) begin
-      ret_rec_reg <= rec_reg[retire_ptr_reg];
+      owed_reg <= {LANES{1'b0}};
+      lane_rec_reg <= {LANES{1'b0}};
+    end else begin
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        if ((lane_load[lane] && !pick_mgmt) || (mw_end && (ntf_lane_reg == lane[0]))) begin
+          owed_reg[lane] <= 1'b1;
+        end else if (ret_ready && (reply_lane == lane[0])) begin
+          owed_reg[lane] <= 1'b0;
+        end
+
+        if (lane_load[lane]) begin
+          if (first_lane == lane[0]) begin
+            lane_err_reg[lane]   <= first_err;
+            lane_ctx_reg[lane]   <= ctx_reg[retire_ptr_reg];
+            lane_epoch_reg[lane] <= epoch_reg[retire_ptr_reg];
+            lane_rec_reg[lane]   <= rec_reg[retire_ptr_reg];
+          end else begin
+            lane_err_reg[lane]   <= second_err;
+            lane_ctx_reg[lane]   <= ctx_reg[retire_next_reg];
+            lane_epoch_reg[lane] <= epoch_reg[retire_next_reg];
+            lane_rec_reg[lane]   <= rec_reg[retire_next_reg];
+          end
+        end else if (mw_end && (ntf_lane_reg == lane[0])) begin
+          lane_err_reg[lane] <= s_mw_err ? CW_ERR_WRITE : CW_ERR_NONE;
+        end
+      end
     end
   end
 
@@ -424,7 +495,7 @@ module cw_cmp_slot (
 
   // Reply descriptor
   wire [DESC_W-1:0] desc_in;
-  wire [DESC_W-1:0] desc_out;
+  wire [DESC_W-1:0] desc_out[0:LANES-1];
 
   assign desc_in[DESC_SRC_NODE_LSB+:CW_NODE_W] = alloc_src_node;
   assign desc_in[DESC_SRC_CTX_LSB+:CW_CTX_W] = alloc_src_ctx;
@@ -440,38 +511,67 @@ module cw_cmp_slot (
   assign desc_in[DESC_REC_SLOT_LSB+:CW_NE_SLOT_W] = alloc_rec_slot;
   assign desc_in[DESC_REC_PHASE_BIT] = alloc_rec_phase;
 
-  cw_ram_1r1w #(
-      .DEPTH(SLOTS),
-      .WIDTH(DESC_W)
-  ) u_desc_ram (
-      .clk    (clk),
-      .wr_en  (alloc),
-      .wr_addr(alloc_ptr_reg),
-      .wr_data(desc_in),
-      .rd_en  (pick),
-      .rd_addr(retire_ptr_reg),
-      .rd_data(desc_out)
-  );
+  // Find the bank rows
+  wire [ROW_W-1:0] alloc_row;
+  wire [ROW_W-1:0] first_row;
+  wire [ROW_W-1:0] second_row;
 
-  assign ret_valid = ret_valid_reg;
-  assign ret_err = ret_err_reg;
-  assign ret_ctx = ret_ctx_reg;
-  assign ret_src_node = desc_out[DESC_SRC_NODE_LSB+:CW_NODE_W];
-  assign ret_src_ctx = desc_out[DESC_SRC_CTX_LSB+:CW_CTX_W];
-  assign ret_inc = desc_out[DESC_INC_LSB+:CW_INC_W];
-  assign ret_cmd = desc_out[DESC_CMD_LSB+:CW_CMD_W];
-  assign ret_tag = desc_out[DESC_TAG_LSB+:CW_TAG_W];
-  assign ret_gen = desc_out[DESC_GEN_LSB+:CW_GEN_W];
-  assign ret_len = desc_out[DESC_LEN_LSB+:CW_LEN_W];
+  generate
+    if (ROWS > 1) begin : g_rows
+      assign alloc_row  = alloc_ptr_reg[SLOT_W-1:1];
+      assign first_row  = retire_ptr_reg[SLOT_W-1:1];
+      assign second_row = retire_next_reg[SLOT_W-1:1];
+    end else begin : g_one_row
+      assign alloc_row  = 1'b0;
+      assign first_row  = 1'b0;
+      assign second_row = 1'b0;
+    end
+  endgenerate
+
+  // Read each bank for its own lane
+  genvar bank;
+
+  generate
+    for (bank = 0; bank < LANES; bank = bank + 1) begin : g_bank
+      localparam [0:0] BANK_BIT = bank;
+
+      cw_ram_1r1w #(
+          .DEPTH (ROWS),
+          .WIDTH (DESC_W),
+          .ADDR_W(ROW_W)
+      ) u_desc_ram (
+          .clk    (clk),
+          .wr_en  (alloc && (alloc_ptr_reg[0] == BANK_BIT)),
+          .wr_addr(alloc_row),
+          .wr_data(desc_in),
+          .rd_en  (lane_load[bank]),
+          .rd_addr((first_lane == BANK_BIT) ? first_row : second_row),
+          .rd_data(desc_out[bank])
+      );
+    end
+  endgenerate
+
+  // Reply from the older owed lane
+  wire [DESC_W-1:0] reply_desc = desc_out[reply_lane];
+  wire reply_rec = lane_rec_reg[reply_lane];
+
+  assign ret_valid = owed_reg[0] || owed_reg[1];
+  assign ret_err = lane_err_reg[reply_lane];
+  assign ret_ctx = lane_ctx_reg[reply_lane];
+  assign ret_src_node = reply_desc[DESC_SRC_NODE_LSB+:CW_NODE_W];
+  assign ret_src_ctx = reply_desc[DESC_SRC_CTX_LSB+:CW_CTX_W];
+  assign ret_inc = reply_desc[DESC_INC_LSB+:CW_INC_W];
+  assign ret_cmd = reply_desc[DESC_CMD_LSB+:CW_CMD_W];
+  assign ret_tag = reply_desc[DESC_TAG_LSB+:CW_TAG_W];
+  assign ret_gen = reply_desc[DESC_GEN_LSB+:CW_GEN_W];
+  assign ret_len = reply_desc[DESC_LEN_LSB+:CW_LEN_W];
 
   // Keep the receiver's slot address out of the reply
-  wire [CW_ADDR_W-1:0] desc_addr = desc_out[DESC_ADDR_LSB+:CW_ADDR_W];
+  assign ret_addr = reply_rec ? {CW_ADDR_W{1'b0}} : reply_desc[DESC_ADDR_LSB+:CW_ADDR_W];
 
-  assign ret_addr = ret_rec_reg ? {CW_ADDR_W{1'b0}} : desc_addr;
-
-  assign ret_epoch = ret_epoch_reg;
-  assign ret_irq = desc_out[DESC_IRQ_BIT];
-  assign ret_ntf_en = desc_out[DESC_NTF_EN_LSB+:CW_NTF_EN_W];
+  assign ret_epoch = lane_epoch_reg[reply_lane];
+  assign ret_irq = reply_desc[DESC_IRQ_BIT];
+  assign ret_ntf_en = reply_desc[DESC_NTF_EN_LSB+:CW_NTF_EN_W];
 
   // Notification and management values
   wire [CW_WORD_W+CW_AUX_W-1:0] value_out;
@@ -484,60 +584,66 @@ module cw_cmp_slot (
       .wr_en  (value_valid),
       .wr_addr(value_slot),
       .wr_data(value_data),
-      .rd_en  (pick),
-      .rd_addr(retire_ptr_reg),
+      .rd_en  (raise_pick),
+      .rd_addr(raise_slot),
       .rd_data(value_out)
   );
 
   // Build the completer entry or receive record
   // An error record carries no message data because the message is not trusted.
-  wire ntf_put = desc_out[DESC_NTF_PUT_BIT];
-  wire rec_ok = (ret_err_reg == CW_ERR_NONE);
+  wire [DESC_W-1:0] ntf_desc = desc_out[ntf_lane_reg];
+  wire [CW_ADDR_W-1:0] ntf_addr = ntf_desc[DESC_ADDR_LSB+:CW_ADDR_W];
+  wire [CW_ERR_W-1:0] ntf_err = lane_err_reg[ntf_lane_reg];
+  wire ntf_rec = lane_rec_reg[ntf_lane_reg];
+  wire ntf_put = ntf_desc[DESC_NTF_PUT_BIT];
+  wire rec_ok = (ntf_err == CW_ERR_NONE);
   reg [CW_NE_W-1:0] entry;
 
   always @(*) begin
     entry = {CW_NE_W{1'b0}};
-    if (ret_rec_reg) begin
+    if (ntf_rec) begin
       if (rec_ok) begin
         entry[CW_NE_DATA_LSB+:CW_WORD_W] = value_out[CW_WORD_W-1:0];
       end else begin
-        entry[CW_NE_AUX_LSB+:CW_ERR_W] = ret_err_reg;
+        entry[CW_NE_AUX_LSB+:CW_ERR_W] = ntf_err;
       end
       entry[CW_NE_LEN_LSB+:CW_LEN_W] = CW_SEND_BYTES[CW_LEN_W-1:0];
-      entry[CW_NE_SLOT_LSB+:CW_NE_SLOT_W] = desc_out[DESC_REC_SLOT_LSB+:CW_NE_SLOT_W];
-      entry[CW_NE_PHASE_BIT] = desc_out[DESC_REC_PHASE_BIT];
+      entry[CW_NE_SLOT_LSB+:CW_NE_SLOT_W] = ntf_desc[DESC_REC_SLOT_LSB+:CW_NE_SLOT_W];
+      entry[CW_NE_PHASE_BIT] = ntf_desc[DESC_REC_PHASE_BIT];
     end else if (ntf_put) begin
       entry[CW_NE_DATA_LSB+:CW_WORD_W] = value_out[CW_WORD_W-1:0];
       entry[CW_NE_AUX_LSB+:CW_AUX_W]   = value_out[CW_WORD_W+:CW_AUX_W];
     end else begin
-      entry[CW_NE_DATA_LSB+:CW_ADDR_W] = ret_addr;
-      entry[CW_NE_LEN_LSB+:CW_LEN_W]   = ret_len;
+      entry[CW_NE_DATA_LSB+:CW_ADDR_W] = ntf_addr;
+      entry[CW_NE_LEN_LSB+:CW_LEN_W]   = ntf_desc[DESC_LEN_LSB+:CW_LEN_W];
     end
-    entry[CW_NE_PEER_NODE_LSB+:CW_NODE_W] = ret_src_node;
-    entry[CW_NE_PEER_CTX_LSB+:CW_CTX_W] = ret_src_ctx;
-    entry[CW_NE_CMD_LSB+:CW_CMD_W] = ret_rec_reg ? CW_CMD_SEND : ret_cmd;
-    entry[CW_NE_KIND_LSB+:CW_NE_KIND_W] = (ret_rec_reg && !rec_ok) ? CW_NE_KIND_ERR :
-        CW_NE_KIND_CMP;
+    entry[CW_NE_PEER_NODE_LSB+:CW_NODE_W] = ntf_desc[DESC_SRC_NODE_LSB+:CW_NODE_W];
+    entry[CW_NE_PEER_CTX_LSB+:CW_CTX_W] = ntf_desc[DESC_SRC_CTX_LSB+:CW_CTX_W];
+    entry[CW_NE_CMD_LSB+:CW_CMD_W] = ntf_rec ? CW_CMD_SEND : ntf_desc[DESC_CMD_LSB+:CW_CMD_W];
+    entry[CW_NE_KIND_LSB+:CW_NE_KIND_W] = (ntf_rec && !rec_ok) ? CW_NE_KIND_ERR : CW_NE_KIND_CMP;
   end
 
   assign m_ntf_valid = ntf_valid_reg && rst_n;
-  assign m_ntf_ctx = ret_ctx_reg;
-  assign m_ntf_irq = desc_out[DESC_IRQ_BIT];
+  assign m_ntf_ctx = lane_ctx_reg[ntf_lane_reg];
+  assign m_ntf_irq = ntf_desc[DESC_IRQ_BIT];
   assign m_ntf_entry = entry;
-  assign m_ntf_rec = ret_rec_reg;
+  assign m_ntf_rec = ntf_rec;
   assign m_ntf_rec_addr = {
-    desc_addr[CW_ADDR_W-1:CW_RECV_SLOT_LOG2], CW_RECV_REC_OFS[CW_RECV_SLOT_LOG2-1:0]
+    ntf_addr[CW_ADDR_W-1:CW_RECV_SLOT_LOG2], CW_RECV_REC_OFS[CW_RECV_SLOT_LOG2-1:0]
   };
   assign ntf_load = pick_notify || pick_record || mw_notify;
-  assign ntf_epoch = (pick_notify || pick_record) ? epoch_reg[retire_ptr_reg] : ret_epoch_reg;
+  assign ntf_epoch = raise_pick ? epoch_reg[raise_slot] : lane_epoch_reg[ntf_lane_reg];
+  assign ntf_taken_epoch = lane_epoch_reg[ntf_lane_reg];
 
   assign m_mw_valid = mw_valid_reg && rst_n;
-  assign m_mw_addr = {ret_addr[CW_REG_ADDR_W-1:REG_BYTE_W], {REG_BYTE_W{1'b0}}};
+  assign m_mw_addr = {ntf_addr[CW_REG_ADDR_W-1:REG_BYTE_W], {REG_BYTE_W{1'b0}}};
   assign m_mw_data = value_out[CW_REG_DATA_W-1:0];
   assign m_mw_strb = {CW_REG_STRB_W{1'b1}};
 
-  // Release at retire
-  assign rel_valid = pick && xlat_reg[retire_ptr_reg];
-  assign rel_epoch = xlat_epoch_reg[retire_ptr_reg];
+  // Release at retire, at most one slot a cycle
+  wire first_xlat = pick && xlat_reg[retire_ptr_reg];
+
+  assign rel_valid = first_xlat || (pair_pick && xlat_reg[retire_next_reg]);
+  assign rel_epoch = first_xlat ? xlat_epoch_reg[retire_ptr_reg] : xlat_epoch_reg[retire_next_reg];
 
 endmodule
