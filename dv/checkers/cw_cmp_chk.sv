@@ -48,6 +48,7 @@ module cw_cmp_chk (
     close_slot,
     close_cut,
     w_take,
+    w_imm,
     m_qlk_valid,
     m_qlk_ready,
     m_qlk_page,
@@ -172,6 +173,7 @@ module cw_cmp_chk (
   input logic [SLOT_W-1:0] close_slot;
   input logic close_cut;
   input logic w_take;
+  input logic w_imm;
 
   input logic m_qlk_valid;
   input logic m_qlk_ready;
@@ -344,6 +346,8 @@ module cw_cmp_chk (
   int aw_count;
   int w_bursts;
   int w_beat;
+  int w_owed;
+  int unsigned aw_queued[$];
   int retired;
   int replies;
   logic [SLOT_W-1:0] alloc_expect;
@@ -370,6 +374,8 @@ module cw_cmp_chk (
       aw_count <= 0;
       w_bursts <= 0;
       w_beat <= 0;
+      w_owed <= 0;
+      aw_queued.delete();
       retired <= 0;
       replies <= 0;
       alloc_expect <= 6'd0;
@@ -392,10 +398,33 @@ module cw_cmp_chk (
       buffered <= buffered + (mon_counted ? 1 : 0) - (req_pop ? 1 : 0);
       a_buffered_positive : assert (buffered >= 0);
 
-      // Issue a burst only for data already in the buffer
+      // Issue a burst only for data already in the buffer, behind the beats of bursts issued
+      // earlier and not yet streamed
       if (issue_valid) begin
-        a_data_in : assert (buffered >= int'(issue_beats));
+        a_data_in : assert (buffered >= w_owed + int'(issue_beats));
       end
+
+      // Stream only beats of issued bursts, and every one of them before the packet closes
+      if (w_take) begin
+        a_w_issued : assert (w_owed > 0 || (issue_valid && !w_imm));
+      end
+      if (w_imm) begin
+        a_imm_issued : assert (issue_valid && issue_beats == 4'd1 && !w_take && w_owed == 0);
+      end
+      w_owed <= w_owed + ((issue_valid && !w_imm) ? int'(issue_beats) : 0) - (w_take ? 1 : 0);
+      if (close_valid || fail_valid) begin
+        a_w_owed_closed : assert (w_owed + ((issue_valid && !w_imm) ? int'(issue_beats) : 0) -
+                                  (w_take ? 1 : 0) == 0);
+      end
+
+      // Keep issued AWs in order in the two-place AW buffer, the oldest one offered
+      a_aw_offered : assert (m_wr_awvalid == (aw_queued.size() != 0));
+      if (issue_valid) aw_queued.push_back(int'(issue_beats));
+      if (m_wr_awvalid && m_wr_awready && aw_queued.size() != 0) begin
+        a_aw_order : assert (int'(m_wr_awlen) + 1 == int'(aw_queued[0]));
+        void'(aw_queued.pop_front());
+      end
+      a_aw_places : assert (aw_queued.size() <= 2);
 
       // Match W bursts against AW
       if (m_wr_awvalid && m_wr_awready) begin
@@ -804,6 +833,7 @@ bind cw_cmp cw_cmp_chk u_cw_cmp_chk (
     .close_slot    (finish_slot),
     .close_cut     (pkt_cut),
     .w_take        (u_write.stream),
+    .w_imm         (u_write.imm_go),
     .m_qlk_valid   (m_qlk_valid),
     .m_qlk_ready   (m_qlk_ready),
     .m_qlk_page    (m_qlk_page),

@@ -66,7 +66,6 @@ module cw_cmp_write (
   localparam integer LANE_W = $clog2(CW_STRB_W);
   localparam integer BEATS_W = CW_LEN_W - LANE_W;
   localparam integer AVAIL_W = $clog2(CW_INGRESS_REQ_FLITS * (CW_FLIT_W / CW_BEAT_W) + 1);
-  localparam integer CHUNK_LSB = $clog2(CW_CHUNK_BYTES);
   localparam integer BEAT_INDEX_W = $clog2(CW_CHUNK_BEATS);
   localparam integer CHUNK_COUNT_W = BEAT_INDEX_W + 1;
   localparam integer NEEDED_W = CHUNK_COUNT_W + 1;
@@ -157,13 +156,15 @@ module cw_cmp_write (
   localparam integer STATE_W = 3;
   localparam [STATE_W-1:0] S_HEAD = 3'd0;
   localparam [STATE_W-1:0] S_SECOND_HEADER = 3'd1;
-  localparam [STATE_W-1:0] S_CHUNK = 3'd2;
-  localparam [STATE_W-1:0] S_DATA = 3'd3;
-  localparam [STATE_W-1:0] S_DRAIN = 3'd4;
-  localparam [STATE_W-1:0] S_FINISH = 3'd5;
+  localparam [STATE_W-1:0] S_DATA = 3'd2;
+  localparam [STATE_W-1:0] S_DRAIN = 3'd3;
+  localparam [STATE_W-1:0] S_FINISH = 3'd4;
 
   localparam integer BEAT_ADDR_W = CW_ADDR_W - LANE_W;
   localparam integer W_PAYLOAD_W = CW_BEAT_W + CW_STRB_W + 1;
+  localparam integer AW_PAYLOAD_W = CW_ADDR_W + CW_AXI_LEN_W;
+  localparam [AVAIL_W-1:0] AVAIL_ONE = 1;
+  localparam [BEAT_INDEX_W-1:0] LAST_INDEX = {BEAT_INDEX_W{1'b1}};
 
   reg [STATE_W-1:0] state_reg;
   reg [STATE_W-1:0] state_next;
@@ -171,27 +172,29 @@ module cw_cmp_write (
   reg imm_reg;
   reg no_write_reg;
   reg rec_reg;
-  reg [BEAT_ADDR_W-1:0] beat_addr_reg;
-  reg [BEATS_W-1:0] beats_left_reg;
-  reg [CHUNK_COUNT_W-1:0] chunk_left_reg;
-  reg [CHUNK_COUNT_W-1:0] chunk_beats_reg;
-  reg [NEEDED_W-1:0] needed_reg;
-  reg first_reg;
-  reg odd_reg;
   reg abandon_reg;
   reg [CW_STRB_W-1:0] head_mask_reg;
   reg [CW_STRB_W-1:0] tail_mask_reg;
   reg [WORD_BYTE_W-1:0] imm_shift_reg;
 
-  reg aw_valid_reg;
-  reg [CW_ADDR_W-1:0] aw_addr_reg;
-  reg [CW_AXI_LEN_W-1:0] aw_len_reg;
+  // Track the next chunk to issue
+  reg [BEAT_ADDR_W-1:0] issue_addr_reg;
+  reg [BEATS_W-1:0] issue_left_reg;
+  reg [CHUNK_COUNT_W-1:0] chunk_beats_reg;
+  reg issue_odd_reg;
+  reg [AVAIL_W-1:0] reach_reg;
 
-  // Load a new AW only into an empty output register to keep AWREADY off the ingress
-  // buffer's read path. Only a one-beat chunk followed at once by another loses a cycle.
+  // Track the beats still to stream
+  reg [BEATS_W-1:0] beats_left_reg;
+  reg [BEAT_INDEX_W-1:0] beat_index_reg;
+  reg [AVAIL_W-1:0] owed_reg;
+  reg first_reg;
+
+  // Load AWs into a registered two-place buffer to keep AWREADY off the ingress buffer's read
+  // path. The second place takes the next AW while one waits at the write arbiter.
+  wire aw_in_ready;
   wire w_in_ready;
-  wire aw_free = !aw_valid_reg;
-  wire can_issue = aw_free && issue_space && w_in_ready;
+  wire issue_room = aw_in_ready && issue_space;
 
   // Size the next chunk up to the 256-byte boundary
   // The chunk waits for the whole flit that holds its last beat, because an abort flag
@@ -211,8 +214,7 @@ module cw_cmp_write (
   endfunction
 
   wire [CHUNK_COUNT_W-1:0] chunk_beats = chunk_beats_reg;
-  wire chunk_ready = pkt_ended ? !pkt_cut :
-      (pkt_avail >= {{(AVAIL_W - NEEDED_W) {1'b0}}, needed_reg});
+  wire chunk_ready = pkt_ended ? !pkt_cut : (pkt_avail >= reach_reg);
   wire chunk_cut = pkt_ended && pkt_cut;
 
   // Close a packet cut by a dropped head
@@ -222,7 +224,6 @@ module cw_cmp_write (
   // Decode the current state
   wire in_head = (state_reg == S_HEAD);
   wire in_second_header = (state_reg == S_SECOND_HEADER);
-  wire in_chunk = (state_reg == S_CHUNK);
   wire in_data = (state_reg == S_DATA);
 
   wire start = in_head && s_req_valid && s_req_head && op_valid && slot_free &&
@@ -248,13 +249,17 @@ module cw_cmp_write (
   wire value_go = in_second_header && no_write_reg && s_req_valid && !s_req_head && !s_req_abort;
   wire stray = in_head && s_req_valid && !s_req_head;
   wire imm_go = in_second_header && imm_reg && s_req_valid && !s_req_head && !s_req_abort &&
-      can_issue;
-  wire chunk_go = in_chunk && !chunk_cut && !abandon_reg && chunk_ready && s_req_valid && can_issue;
-  wire data_go = in_data && s_req_valid && w_in_ready;
-  wire stream = chunk_go || data_go;
+      issue_room && w_in_ready;
 
-  wire [CHUNK_COUNT_W-1:0] chunk_count = chunk_go ? chunk_beats : chunk_left_reg;
-  wire chunk_end = (chunk_count == CHUNK_COUNT_ONE);
+  // Issue each chunk once its data is in, ahead of the beats of earlier chunks
+  wire stop = chunk_cut || abandon_reg;
+  wire issue_open = (issue_left_reg != {BEATS_W{1'b0}});
+  wire chunk_go = in_data && issue_open && !stop && chunk_ready && issue_room;
+
+  // Stream the beats of issued chunks
+  wire owed = (owed_reg != {AVAIL_W{1'b0}});
+  wire stream = in_data && (owed || chunk_go) && s_req_valid && w_in_ready;
+  wire chunk_end = (beat_index_reg == LAST_INDEX);
   wire payload_end = (beats_left_reg == BEATS_ONE);
 
   // Pick which beats to take
@@ -303,7 +308,7 @@ module cw_cmp_write (
               fail  = 1'b1;
               leave = 1'b1;
             end else begin
-              state_next = S_CHUNK;
+              state_next = S_DATA;
             end
           end
         end else if (packet_gone) begin
@@ -311,20 +316,16 @@ module cw_cmp_write (
           leave = 1'b1;
         end
       end
-      S_CHUNK, S_DATA: begin
-        if (in_chunk && (chunk_cut || abandon_reg)) begin
-          fail = chunk_cut;
-          state_next = S_DRAIN;
-        end else if (stream) begin
+      S_DATA: begin
+        if (stream) begin
           take = 1'b1;
-          if (!chunk_end) begin
-            state_next = S_DATA;
-          end else if (!payload_end) begin
-            state_next = S_CHUNK;
-          end else begin
+          if (payload_end) begin
             leave = s_req_tail;
             state_next = S_DRAIN;
           end
+        end else if (!owed && stop) begin
+          fail = chunk_cut;
+          state_next = S_DRAIN;
         end
       end
       S_DRAIN: begin
@@ -364,7 +365,7 @@ module cw_cmp_write (
   assign start_hold = op_xlat && (op_err_final == CW_ERR_NONE);
   assign start_drop = start && op_xlat && (op_err_final != CW_ERR_NONE);
   // Keep the first message word of a send for its record
-  wire message_go = rec_reg && chunk_go && first_reg;
+  wire message_go = rec_reg && stream && first_reg;
 
   assign value_valid = value_go || message_go;
   assign value_data = message_go ? {{CW_AUX_W{1'b0}}, s_req_data[CW_WORD_W-1:0]} :
@@ -385,47 +386,70 @@ module cw_cmp_write (
       imm_reg <= op_imm && !op_no_write;
       no_write_reg <= op_no_write;
       rec_reg <= start_rec;
-      beat_addr_reg <= op_beat_addr;
+      issue_addr_reg <= op_beat_addr;
+      issue_left_reg <= op_beats;
       beats_left_reg <= op_beats;
+      beat_index_reg <= op_beat_addr[BEAT_INDEX_W-1:0];
       first_reg <= 1'b1;
       head_mask_reg <= {CW_STRB_W{1'b1}} << op_addr[LANE_W-1:0];
       tail_mask_reg <= {CW_STRB_W{1'b1}} >> (LAST_LANE - op_last_lane);
       imm_shift_reg <= op_addr[WORD_BYTE_W-1:0];
-    end else if (stream) begin
-      beat_addr_reg <= beat_addr_reg + 1'b1;
-      beats_left_reg <= beats_left_reg - BEATS_ONE;
-      first_reg <= 1'b0;
+    end else begin
+      if (chunk_go) begin
+        issue_addr_reg <= issue_addr_reg + {{(BEAT_ADDR_W - CHUNK_COUNT_W) {1'b0}}, chunk_beats};
+        issue_left_reg <= issue_left_reg - {{(BEATS_W - CHUNK_COUNT_W) {1'b0}}, chunk_beats};
+      end
+      if (stream) begin
+        beat_index_reg <= beat_index_reg + BEAT_INDEX_ONE;
+        beats_left_reg <= beats_left_reg - BEATS_ONE;
+        first_reg <= 1'b0;
+      end
     end
 
     if (in_second_header) begin
-      odd_reg <= 1'b0;
-    end else if (stream) begin
-      odd_reg <= !odd_reg;
-    end
-
-    if (stream) begin
-      chunk_left_reg <= chunk_count - CHUNK_COUNT_ONE;
+      issue_odd_reg <= 1'b0;
+    end else if (chunk_go) begin
+      issue_odd_reg <= issue_odd_reg ^ chunk_beats[0];
     end
   end
 
   // Size the next chunk ahead
+  // A chunk after the first starts on a 256-byte boundary.
   reg [SIZE_W-1:0] size_next;
 
   always @(*) begin
-    if (start) begin
-      size_next = chunk_size(op_beats, op_addr[CHUNK_LSB-1:LANE_W], odd_reg);
-    end else if (stream) begin
-      size_next = chunk_size(beats_left_reg - BEATS_ONE,
-                             beat_addr_reg[BEAT_INDEX_W-1:0] + BEAT_INDEX_ONE, !odd_reg);
+    if (chunk_go) begin
+      size_next = chunk_size(
+        issue_left_reg - {{(BEATS_W - CHUNK_COUNT_W) {1'b0}}, chunk_beats},
+        {BEAT_INDEX_W{1'b0}},
+        issue_odd_reg ^ chunk_beats[0]
+      );
     end else begin
-      size_next =
-          chunk_size(beats_left_reg, beat_addr_reg[BEAT_INDEX_W-1:0], odd_reg && !in_second_header);
+      size_next = chunk_size(issue_left_reg, issue_addr_reg[BEAT_INDEX_W-1:0],
+                             issue_odd_reg && !in_second_header);
     end
   end
 
   always @(posedge clk) begin
     chunk_beats_reg <= size_next[CHUNK_COUNT_W-1:0];
-    needed_reg <= size_next[SIZE_W-1:CHUNK_COUNT_W];
+  end
+
+  // Count beats issued but not yet streamed
+  // The next chunk is ready once the buffer holds those beats and its own.
+  wire [AVAIL_W-1:0] owed_next = owed_reg +
+      (chunk_go ? {{(AVAIL_W - CHUNK_COUNT_W) {1'b0}}, chunk_beats} : {AVAIL_W{1'b0}}) -
+      (stream ? AVAIL_ONE : {AVAIL_W{1'b0}});
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      owed_reg <= {AVAIL_W{1'b0}};
+    end else begin
+      owed_reg <= owed_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    reach_reg <= owed_next + {{(AVAIL_W - NEEDED_W) {1'b0}}, size_next[SIZE_W-1:CHUNK_COUNT_W]};
   end
 
   // Stop after a failed write
@@ -441,34 +465,31 @@ module cw_cmp_write (
 
   // Issue bursts and immediate beats
   wire aw_load = chunk_go || imm_go;
+  wire [CW_AXI_LEN_W-1:0] aw_len = imm_go ? {CW_AXI_LEN_W{1'b0}} :
+      {{(CW_AXI_LEN_W - CHUNK_COUNT_W) {1'b0}}, chunk_beats - CHUNK_COUNT_ONE};
+  wire [AW_PAYLOAD_W-1:0] aw_out;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      aw_valid_reg <= 1'b0;
-    end else if (aw_load) begin
-      aw_valid_reg <= 1'b1;
-    end else if (m_wr_awready) begin
-      aw_valid_reg <= 1'b0;
-    end
-  end
+  cw_skid #(
+      .WIDTH(AW_PAYLOAD_W)
+  ) u_aw_skid (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(aw_load),
+      .s_ready(aw_in_ready),
+      .s_data ({issue_addr_reg, {LANE_W{1'b0}}, aw_len}),
+      .m_valid(m_wr_awvalid),
+      .m_ready(m_wr_awready),
+      .m_data (aw_out)
+  );
 
-  always @(posedge clk) begin
-    if (aw_load) begin
-      aw_addr_reg <= {beat_addr_reg, {LANE_W{1'b0}}};
-      aw_len_reg  <= imm_go ? {CW_AXI_LEN_W{1'b0}} :
-          {{(CW_AXI_LEN_W - CHUNK_COUNT_W) {1'b0}}, chunk_beats - CHUNK_COUNT_ONE};
-    end
-  end
+  assign m_wr_awaddr = aw_out[AW_PAYLOAD_W-1-:CW_ADDR_W];
+  assign m_wr_awlen  = aw_out[CW_AXI_LEN_W-1:0];
 
   assign issue_valid = aw_load;
-  assign issue_slot = slot_reg;
+  assign issue_slot  = slot_reg;
   assign issue_beats = imm_go ? CHUNK_COUNT_ONE : chunk_beats;
-  assign fail_valid = fail;
-  assign fail_slot = slot_reg;
-
-  assign m_wr_awvalid = aw_valid_reg;
-  assign m_wr_awaddr = aw_addr_reg;
-  assign m_wr_awlen = aw_len_reg;
+  assign fail_valid  = fail;
+  assign fail_slot   = slot_reg;
 
   // Place the immediate value in every 8-byte word
   wire [CW_WORD_W-1:0] imm_value =
@@ -478,7 +499,7 @@ module cw_cmp_write (
   wire [CW_STRB_W-1:0] strb_head = first_reg ? head_mask_reg : {CW_STRB_W{1'b1}};
   wire [CW_STRB_W-1:0] strb_tail = payload_end ? tail_mask_reg : {CW_STRB_W{1'b1}};
   wire [CW_BEAT_W-1:0] w_data = imm_go ? {(CW_BEAT_W / CW_WORD_W) {imm_value}} : s_req_data;
-  wire w_last = imm_go || chunk_end;
+  wire w_last = imm_go || chunk_end || payload_end;
   wire [W_PAYLOAD_W-1:0] w_in = {w_data, strb_head & strb_tail, w_last};
   wire [W_PAYLOAD_W-1:0] w_out;
 
