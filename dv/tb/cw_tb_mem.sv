@@ -91,6 +91,8 @@ module cw_tb_mem
   bit b_hold = 0;
   longint unsigned b_hold_lo = 0;
   longint unsigned b_hold_hi = 0;
+  longint unsigned b_hold_stride = 0;
+  longint unsigned b_hold_offset = 0;
   longint unsigned slow_read_lo = 0;
   longint unsigned slow_read_hi = 0;
   int slow_read_latency = 0;
@@ -214,9 +216,22 @@ module cw_tb_mem
     return (high > low) ? int'($urandom_range(high, low)) : low;
   endfunction
 
-  // Hold the B of writes into the hold range, and of later writes of the same ID behind them
+  // Hold the B of writes into the hold range, and of later writes of the same ID behind them. With
+  // a stride set, only writes at the given offset within each stride of the range are held.
+  function automatic bit hold_match(burst_t burst);
+    return burst.addr >= b_hold_lo && burst.addr < b_hold_hi &&
+        (b_hold_stride == 0 || (burst.addr - b_hold_lo) % b_hold_stride == b_hold_offset);
+  endfunction
+
   function automatic bit held(burst_t burst);
-    return b_hold && burst.addr >= b_hold_lo && burst.addr < b_hold_hi;
+    return b_hold && hold_match(burst);
+  endfunction
+
+  // Count the written bursts of the hold range still waiting for their B, held or not
+  function automatic int held_bursts();
+    int total = 0;
+    foreach (write_list[i]) if (hold_match(write_list[i])) total++;
+    return total;
   endfunction
 
   // Pick the next response among bursts whose ID has no older entry

@@ -44,6 +44,7 @@ module cw_tb_reg_drv
 
   // Settings, changed by tests
   bit hold_response = 0;
+  bit back_to_back = 0;
 
   longint cycle;
   request_t write_requests[$];
@@ -194,6 +195,18 @@ module cw_tb_reg_drv
                                 write_requests[0].expect_resp));
               bready <= 1'b0;
               complete_write('0, bresp);
+
+              // Present the next queued write in the cycle after the B
+              if (back_to_back && write_requests.size() > 0) begin
+                awaddr <= write_requests[0].addr[15:0];
+                awvalid <= 1'b1;
+                wdata <= write_requests[0].data;
+                wstrb <= write_requests[0].strb;
+                wvalid <= 1'b1;
+                aw_done = 0;
+                w_done = 0;
+                write_state <= ADDRESS;
+              end
             end else begin
               bready <= !hold_response;
             end
@@ -229,6 +242,13 @@ module cw_tb_reg_drv
                                 read_requests[0].expect_resp));
               rready <= 1'b0;
               complete_read(rdata, rresp);
+
+              // Present the next queued read in the cycle after the R
+              if (back_to_back && read_requests.size() > 0) begin
+                araddr <= read_requests[0].addr[15:0];
+                arvalid <= 1'b1;
+                read_state <= ADDRESS;
+              end
             end else begin
               rready <= !hold_response;
             end

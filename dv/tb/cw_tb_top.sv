@@ -797,6 +797,7 @@ module cw_tb_top
   `include "cw_tb_send_review.svh"
   `include "cw_tb_send_perf.svh"
   `include "cw_tb_send_faults.svh"
+  `include "cw_tb_backlog.svh"
 
   initial begin
     model = new();
