@@ -150,6 +150,7 @@ module cw_cmp_resp_chk (
   localparam logic [CW_ERR_W-1:0] ERR_WRITE = CW_ERR_WRITE;
   localparam logic [CW_ERR_W-1:0] ERR_XLAT_FAULT = CW_ERR_XLAT_FAULT;
   localparam int RECORDS = 32;
+  localparam int LANE_WINDOW = RECORDS - CW_INGRESS_RSP_FLITS;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -342,8 +343,14 @@ module cw_cmp_resp_chk (
           void'(job_index.pop_front());
         end
       end
-      if (job_index.size() != 0) begin
-        a_record_window : assert (mon_heads - job_index[0] <= RECORDS);
+      // Keep the monitor off the record of the oldest undecided chunk, through the lane's
+      // window and the credit bound of the ingress buffer
+      a_ingress_heads : assert (mon_heads - lane_heads <= CW_INGRESS_RSP_FLITS);
+      if (job_index.size() != 0 || claim_index.size() != 0) begin
+        int oldest;
+        oldest = (job_index.size() != 0) ? job_index[0] : claim_index[0];
+        a_lane_window : assert (lane_heads - oldest <= LANE_WINDOW);
+        a_record_window : assert (mon_heads - oldest <= RECORDS);
       end
 
       // Count reservations per tag

@@ -76,6 +76,7 @@ module cw_cmp_resp (
   localparam integer JOB_LIMIT = 4;
   localparam integer JOB_COUNT_W = $clog2(JOB_LIMIT + 1);
   localparam integer RELEASE_COUNT_W = 8;
+  localparam integer RECORD_WINDOW = (1 << SEQ_W) - CW_INGRESS_RSP_FLITS;
 
   input wire clk;
   input wire rst_n;
@@ -163,6 +164,7 @@ module cw_cmp_resp (
   // Take beats while there is room
   reg run_reg;
   reg [JOB_COUNT_W-1:0] jobs_reg;
+  reg window_open_reg;
   wire beat_room;
 
   always @(posedge clk) begin
@@ -173,7 +175,8 @@ module cw_cmp_resp (
     end
   end
 
-  assign s_rsp_ready = rst_n && run_reg && beat_room && (jobs_reg != JOB_LIMIT[JOB_COUNT_W-1:0]);
+  assign s_rsp_ready = rst_n && run_reg && beat_room && (jobs_reg != JOB_LIMIT[JOB_COUNT_W-1:0]) &&
+      window_open_reg;
 
   wire beat = s_rsp_valid && s_rsp_ready;
   wire beat_end = s_rsp_tail || s_rsp_abort;
@@ -267,6 +270,44 @@ module cw_cmp_resp (
     end else begin
       jobs_reg <= jobs_reg + {{(JOB_COUNT_W - 1) {1'b0}}, chunk_claim} -
           {{(JOB_COUNT_W - 1) {1'b0}}, job_done};
+    end
+  end
+
+  // Hold the ingress behind an undecided chunk
+  // Every head still in the ingress buffer holds a flit credit, so the monitor runs at most
+  // CW_INGRESS_RSP_FLITS heads ahead of the lane. The lane is held once it is RECORD_WINDOW - 1
+  // heads past the oldest undecided chunk, so the monitor never reuses that chunk's record.
+  // The gate is registered and one head short of the limit, for the head taken meanwhile.
+  wire oldest_valid;
+  wire [SEQ_W-1:0] oldest_seq;
+  wire [SEQ_W-1:0] window_used = seq_reg - oldest_seq;
+
+  // The FIFO's ready and level are unused because jobs_reg already limits the claims.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire oldest_room;
+  wire [$clog2(JOB_LIMIT+1)-1:0] oldest_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  cw_fifo #(
+      .WIDTH(SEQ_W),
+      .DEPTH(JOB_LIMIT)
+  ) u_oldest_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(chunk_claim),
+      .s_ready(oldest_room),
+      .s_data (cur_seq_reg),
+      .m_valid(oldest_valid),
+      .m_ready(job_done),
+      .m_data (oldest_seq),
+      .count  (oldest_level)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      window_open_reg <= 1'b0;
+    end else begin
+      window_open_reg <= !oldest_valid || (window_used < RECORD_WINDOW[SEQ_W-1:0] - 1'b1);
     end
   end
 

@@ -159,7 +159,8 @@ module cw_cmp_rwrite #(
   integer slot;
 
   // Record packet ends
-  // The 32 records cover more packets than the ingress buffer and the beat FIFO hold together.
+  // A record is reused after SEQ_COUNT heads. The lane takes no head that could let the monitor
+  // reach the record of an undecided chunk, which bounds the heads in the ingress buffer.
   reg mon_open_reg;
   reg [SEQ_W-1:0] mon_seq_reg;
   reg [SEQ_W-1:0] mon_cur_reg;
