@@ -44,6 +44,11 @@ module cw_cmp_resp_chk (
     head_tag,
     stream,
     stream_last,
+    plan_valid,
+    plan_push,
+    plan_take,
+    plan_write,
+    plan_last_beat,
     buffered_end,
     buffered_phantom,
     m_rlk_valid,
@@ -122,6 +127,11 @@ module cw_cmp_resp_chk (
   input logic [CW_TAG_W-1:0] head_tag;
   input logic stream;
   input logic stream_last;
+  input logic plan_valid;
+  input logic plan_push;
+  input logic plan_take;
+  input logic plan_write;
+  input logic [CHUNK_BEAT_W-1:0] plan_last_beat;
   input logic buffered_end;
   input logic buffered_phantom;
 
@@ -199,6 +209,20 @@ module cw_cmp_resp_chk (
   assert property (job_valid |-> job_push_ready);
   a_stream_clean :
   assert property (stream |-> !buffered_phantom && (!buffered_end || stream_last));
+
+  // Fill the plan register only when empty, and hold it until the stream takes it
+  a_plan_free :
+  assert property (plan_push |-> !plan_valid);
+  a_plan_hold :
+  assert property (plan_valid && !plan_take |=> plan_valid && $stable(
+      plan_write
+  ) && $stable(
+      plan_last_beat
+  ));
+  a_plan_taken :
+  assert property (plan_take |-> plan_valid);
+  a_plan_write :
+  assert property (write_go |-> plan_push);
 
   // Write only accepted chunks, and report each once
   a_write_claimed :
@@ -433,6 +457,11 @@ bind cw_cmp_resp cw_cmp_resp_chk u_cw_cmp_resp_chk (
     .head_tag       (u_rwrite.head_tag),
     .stream         (u_rwrite.stream),
     .stream_last    (u_rwrite.stream_last),
+    .plan_valid     (u_rwrite.plan_valid_reg),
+    .plan_push      (u_rwrite.plan_push),
+    .plan_take      (u_rwrite.plan_take),
+    .plan_write     (u_rwrite.plan_write_reg),
+    .plan_last_beat (u_rwrite.plan_last_beat_reg),
     .buffered_end   (u_rwrite.buffered_end),
     .buffered_phantom(u_rwrite.buffered_phantom),
     .m_rlk_valid    (m_rlk_valid),

@@ -338,15 +338,18 @@ module cw_cmp_rwrite #(
   wire [SLOT_INDEX_W-1:0] b_index = s_rw_bid[SLOT_INDEX_W-1:0];
 
   // Decide the head job
+  // A decision needs only an empty plan register, not an idle stream, so the next packet's AW
+  // goes out while the previous packet's beats are still streaming.
   reg [STATE_W-1:0] state_reg;
   reg [STATE_W-1:0] state_next;
   reg aw_valid_reg;
   reg cut_pending_reg;
+  reg plan_valid_reg;
 
   wire in_idle = (state_reg == S_IDLE);
   wire in_stream = (state_reg == S_STREAM);
   wire in_drain = (state_reg == S_DRAIN);
-  wire decide = in_idle && job_head_valid;
+  wire decide = job_head_valid && !plan_valid_reg;
   wire refused_go = decide && !head_ok;
   wire checked = decide && head_ok && rec_ended && (!head_xlat || s_rres_valid);
   wire fault = head_xlat && s_rres_fault;
@@ -364,6 +367,13 @@ module cw_cmp_rwrite #(
 
   assign job_done = refused_go || write_go || cut_go;
 
+  // Plan the packet's beats
+  wire plan_push = write_go || ((refused_go || cut_go) && head_drain);
+  reg plan_write_reg;
+  reg [BEAT_INDEX_W-1:0] plan_last_beat_reg;
+  reg [LANE_W-1:0] plan_first_lane_reg;
+  reg [LANE_W-1:0] plan_last_lane_reg;
+
   // Stream the burst, drop the rest
   reg [BEAT_INDEX_W-1:0] beats_left_reg;
   reg first_reg;
@@ -374,26 +384,54 @@ module cw_cmp_rwrite #(
   wire stream = in_stream && buffered_valid && w_in_ready;
   wire stream_last = (beats_left_reg == {BEAT_INDEX_W{1'b0}});
   wire drain = in_drain && buffered_valid;
+  wire packet_over = in_idle || (stream && stream_last && buffered_end) || (drain && buffered_end);
+  wire plan_take = plan_valid_reg && packet_over;
+
+  // Start a plan in its own cycle when the stream is idle
+  wire plan_direct = plan_push && in_idle;
+  wire start = plan_take || plan_direct;
+  wire start_write = plan_take ? plan_write_reg : write_go;
 
   assign buffered_pop = stream || drain;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      plan_valid_reg <= 1'b0;
+    end else if (plan_push && !plan_direct) begin
+      plan_valid_reg <= 1'b1;
+    end else if (plan_take) begin
+      plan_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (plan_push) begin
+      plan_write_reg <= write_go;
+      plan_last_beat_reg <= head_last_beat;
+      plan_first_lane_reg <= head_first_lane;
+      plan_last_lane_reg <= head_last_lane;
+    end
+  end
 
   always @(*) begin
     state_next = state_reg;
     case (state_reg)
       S_IDLE: begin
-        if (write_go) begin
-          state_next = S_STREAM;
-        end else if ((refused_go || cut_go) && head_drain) begin
-          state_next = S_DRAIN;
+        if (start) begin
+          state_next = start_write ? S_STREAM : S_DRAIN;
         end
       end
       S_STREAM: begin
-        if (stream && stream_last) begin
+        if (plan_take) begin
+          state_next = plan_write_reg ? S_STREAM : S_DRAIN;
+        end else if (stream && stream_last) begin
           state_next = buffered_end ? S_IDLE : S_DRAIN;
         end
       end
       S_DRAIN: begin
-        if (drain && buffered_end) begin
+        if (plan_take) begin
+          state_next = plan_write_reg ? S_STREAM : S_DRAIN;
+        end else if (drain && buffered_end) begin
           state_next = S_IDLE;
         end
       end
@@ -412,7 +450,12 @@ module cw_cmp_rwrite #(
   end
 
   always @(posedge clk) begin
-    if (write_go) begin
+    if (plan_take) begin
+      beats_left_reg <= plan_last_beat_reg;
+      first_reg <= 1'b1;
+      first_lane_reg <= plan_first_lane_reg;
+      last_lane_reg <= plan_last_lane_reg;
+    end else if (plan_direct) begin
       beats_left_reg <= head_last_beat;
       first_reg <= 1'b1;
       first_lane_reg <= head_first_lane;
