@@ -160,7 +160,8 @@ module cw_cmp_resp_chk (
   localparam logic [CW_ERR_W-1:0] ERR_WRITE = CW_ERR_WRITE;
   localparam logic [CW_ERR_W-1:0] ERR_XLAT_FAULT = CW_ERR_XLAT_FAULT;
   localparam int RECORDS = 32;
-  localparam int LANE_WINDOW = RECORDS - CW_INGRESS_RSP_FLITS;
+  localparam int INGRESS_HEADS = CW_INGRESS_RSP_FLITS + 2;
+  localparam int LANE_WINDOW = RECORDS - INGRESS_HEADS;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -368,8 +369,8 @@ module cw_cmp_resp_chk (
         end
       end
       // Keep the monitor off the record of the oldest undecided chunk, through the lane's
-      // window and the credit bound of the ingress buffer
-      a_ingress_heads : assert (mon_heads - lane_heads <= CW_INGRESS_RSP_FLITS);
+      // window and the credit bound of the ingress buffer (its RAM and 3-beat output stage)
+      a_ingress_heads : assert (mon_heads - lane_heads <= INGRESS_HEADS);
       if (job_index.size() != 0 || claim_index.size() != 0) begin
         int oldest;
         oldest = (job_index.size() != 0) ? job_index[0] : claim_index[0];

@@ -76,7 +76,8 @@ module cw_cmp_resp (
   localparam integer JOB_LIMIT = 4;
   localparam integer JOB_COUNT_W = $clog2(JOB_LIMIT + 1);
   localparam integer RELEASE_COUNT_W = 8;
-  localparam integer RECORD_WINDOW = (1 << SEQ_W) - CW_INGRESS_RSP_FLITS;
+  localparam integer INGRESS_HEADS = CW_INGRESS_RSP_FLITS + 2;
+  localparam integer RECORD_WINDOW = (1 << SEQ_W) - INGRESS_HEADS;
 
   input wire clk;
   input wire rst_n;
@@ -274,10 +275,11 @@ module cw_cmp_resp (
   end
 
   // Hold the ingress behind an undecided chunk
-  // Every head still in the ingress buffer holds a flit credit, so the monitor runs at most
-  // CW_INGRESS_RSP_FLITS heads ahead of the lane. The lane is held once it is RECORD_WINDOW - 1
-  // heads past the oldest undecided chunk, so the monitor never reuses that chunk's record.
-  // The gate is registered and one head short of the limit, for the head taken meanwhile.
+  // Every head in the ingress buffer's RAM holds a flit credit, and its 3-beat output stage can
+  // hold two more heads whose credits are already back. The monitor therefore runs at most
+  // INGRESS_HEADS heads ahead of the lane. The lane is held once it is RECORD_WINDOW - 1 heads
+  // past the oldest undecided chunk, so the monitor never reuses that chunk's record. The gate
+  // is registered and one head short of the limit, for the head taken meanwhile.
   wire oldest_valid;
   wire [SEQ_W-1:0] oldest_seq;
   wire [SEQ_W-1:0] window_used = seq_reg - oldest_seq;
