@@ -200,11 +200,18 @@ kept by ``cw_slot_flags``, which the responder's landing slots share.
 
 At the destination the request lane parses each header from the ingress monitor when it is written
 into the buffer, so the destination translation can overlap the payload still draining ahead of it.
-It writes each 256-byte-aligned chunk with one burst once all its data is buffered, so the W channel
-never waits for the network. All request-lane writes use one AXI ID, so B responses return in AW
+It writes each 256-byte-aligned chunk with one burst. The chunk's AW is issued once the buffer
+holds the beats still owed to earlier chunks and the whole flit that ends the chunk, so the W
+channel never waits for the network, and a chunk's AW can go out while the beats of the chunk
+before it still stream. A two-place skid buffer holds the AWs, so the next one is prepared while
+one waits at the AXI master's write arbiter. All request-lane writes use one AXI ID, so B responses return in AW
 order and a FIFO of slot numbers matches them to slots. B counts, last-chunk, error and context
 flags of the 64 slots are flops, so the final B reaches the retire logic in one cycle. Slots retire
-in arrival order and each sends one ACK or NACK.
+in arrival order, up to two a cycle. The slot behind the oldest retires with it when it waits for
+no other B and the pair raises at most one notification request and one translation release, so a
+notification put released by a put's final B raises its entry in the same cycle as the put would.
+Each slot sends one ACK or NACK. A retired slot waits for its reply in one of two lanes chosen by
+slot parity, and the slot descriptors are kept in two banks the same way.
 
 RAMs
 ----
@@ -234,7 +241,7 @@ RAMs
      - 64 x 44
      - 1R1W
    * - Completer slot descriptors and values
-     - 64 x 130 and 64 x 72
+     - 2 banks of 32 x 130, and 64 x 72
      - 1R1W
    * - Completer slot requests
      - 64 x 8
@@ -254,6 +261,9 @@ RAMs
    * - Receive ring table
      - 256 x 95
      - 1R1W
+   * - Returned record counts and their copy
+     - 256 x 16 and 256 x 16
+     - 1R1W
    * - Ring table
      - 256 x 179
      - 1R1W
@@ -262,7 +272,7 @@ RAMs
      - 1R1W
 
 RAMs are reached only through the wrappers. In simulation a wrapper is a behavioural array. For the
-ASAP7 flow, arrays over 4,096 bits are tiled onto the platform's 1R1W ``fakeregfile`` macros.
+ASAP7 flow, arrays of 4,096 bits and more are tiled onto the platform's 1R1W ``fakeregfile`` macros.
 
 The ingress buffers are ``cw_ram_fifo`` instances that read ahead into three output slots without
 waiting on the consumer. Their three flag bits are kept in a separate RAM, which stays in flops.
@@ -274,7 +284,8 @@ Two per-tag fields of the get tracker are kept in flops beside the tag descripto
 age (256 x 16, exactly 4,096 bits) is cleared at allocation and when the request tail leaves, and is
 advanced by the scanner, so it needs three write ports and a clear in reset. The source context of
 each tag (256 x 8) is compared with the teardown context for all tags at once. Neither table is over
-the 4,096-bit macro threshold.
+the 4,096-bit macro threshold. The receive unit's two tables of returned record counts are exactly
+at it, so they are built from macros.
 
 The receive ring table and the notification ring table are ``cw_state_table`` instances. The table
 reads the word of an operation's context in the cycle the operation is granted and gives it to the
@@ -329,8 +340,14 @@ it to the notification engine with the address of the record. A cut packet or a 
 the record into an error record.
 
 The receive unit takes one operation a cycle, picked in the order teardown start, register
-operation, record B report and slot request. Record B reports wait in a 16-entry FIFO, because they
-have no ready. The pipeline reads the ring table in its first stage and registers the forwarding
+operation and slot request. Record B reports have no ready and can come in every cycle for as long
+as the host returns held B responses, so they do not enter that pipeline. Each report is counted in
+a second state table of returned records (read, increment, write back, with forwarding) in the
+cycle it arrives. The ring table keeps the slots given, and the owed count is given less returned.
+A copy of the returned counts, written with that table, is read by the ring pipeline with
+forwarding from the report pipeline, so a report counts for every operation taken from the next
+cycle on. Drained compares the two counts, which keeps the subtract off the ring lock's forwarding
+loop. The pipeline reads the ring table in its first stage and registers the forwarding
 compares against the operations in execute and write-back. The execute stage selects the state
 from the write-back result, the last word written or the RAM, and computes the full test
 (write index - read index against 2^n), the slot, the phase and the next state. The write-back
@@ -877,7 +894,8 @@ bounds the requests it has outstanding by the answers it can hold.
        or ``CW_ERR_RECV_DISABLED`` or ``CW_ERR_RECV_FULL``.
    * - ``recb_valid``, ``recb_ctx``
      - in
-     - Pulse from the notification engine: a record of context ``recb_ctx`` has had its B.
+     - Pulse from the notification engine: a record of context ``recb_ctx`` has had its B. It can
+       come in every cycle and is counted in the cycle it arrives.
    * - ``rcvop_valid`` / ``rcvop_ready``, ``rcvop_write``, ``rcvop_ctx``, ``rcvop_index``,
        ``rcvop_wdata``, ``rcvop_wstrb``
      - in / out

@@ -25,9 +25,9 @@ module cw_ram_1r1w #(
   output wire [WIDTH-1:0] rd_data;
 
 `ifdef CW_ASAP7_MACROS
-  // Tile arrays over 4,096 bits from register-file macros
+  // Tile arrays of 4,096 bits and more from register-file macros
   localparam integer MACRO_MIN_BITS = 4096;
-  localparam USE_MACROS = (DEPTH * WIDTH > MACRO_MIN_BITS);
+  localparam USE_MACROS = (DEPTH * WIDTH >= MACRO_MIN_BITS);
 `else
   localparam USE_MACROS = 1'b0;
 `endif
