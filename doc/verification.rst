@@ -329,7 +329,8 @@ Tests
        after software advances ``RING_READ``.
    * - ``dr6_read_index_race``, ``dr7_put_then_ntf_put``
      - ``RING_READ`` written every few cycles while entries stream into the ring, and a notification
-       put right behind a 4 KB put to the same context.
+       put right behind a 4 KB put to the same context, whose entry must come after the put's last
+       B and at most 4 cycles after it.
    * - ``scoreboard_held_w``
      - Immediate puts with completer entries into neighbouring bytes of one 32-byte line. Node 1
        takes one W beat and then holds W, so that an entry raises AWVALID while newer data writes
@@ -753,6 +754,22 @@ Tests
        again with a new incarnation.
    * - ``send_latency``, ``send_far_latency``, ``send_record_latency``, ``send_rate``
      - The send target measurements below.
+   * - ``recv_record_reg_load``
+     - Eight 16-slot receive rings at node 1 take sends while node 1's host holds the B of every
+       record. The held B responses then return one per cycle while a read and a write of the
+       receive-ring registers are always in flight, each access presented in the cycle after the
+       previous one is answered. The first two rounds send six messages to each ring, and the third
+       sixteen, so that 128 record B responses return in a row. Every message and record must match
+       the model, ``RECV_STATUS[31:16]`` must read 0 after the last B, and drained must read 1 once
+       ``RECV_CTRL[0]`` is cleared.
+   * - ``get_reply_flood``
+     - A get of 1 to 256 bytes goes to a cold local page while node 0's host reads take 77 cycles,
+       and 16 to 64 immediate puts are queued right behind it. Their ACKs, and in later rounds 40
+       atomic responses or 40 NACKs, reach node 0 while the get's response waits for its walk. The
+       get's bytes must equal its source at node 1, and its completer entry must follow the B with
+       no error entry. In the last round the walk takes 3,000 cycles and ``TIMEOUT`` is 2, so the
+       tag times out after its response was claimed. The claimed response must still be written
+       and the one ``TIMEOUT`` entry must follow its B. That round has no replies behind the get.
 
 Seed soak
 ---------
@@ -882,23 +899,30 @@ The conditions are those of the interface specification, section Targets and the
        cycles before AW.
    * - Last ingress beat to the data write's AWVALID, at most 10 cycles
      - ``perf_latency``, ``perf_latency_xlat``
-     - Immediate put and a 64-byte put at an idle destination, translation bypassed and with a TLB
-       hit.
+     - Immediate puts, 64-byte puts and puts of 32 x k + 257 bytes (k = 1 to 7) at an idle
+       destination, translation bypassed and with a TLB hit. The longer puts make a partial first
+       chunk, a full chunk and a one-byte last chunk, and every chunk is timed from the second beat
+       of the flit that holds its last byte. For even k the last chunk ends in a flit with a pad
+       beat.
    * - Final B to the notification's AWVALID, at most 4 cycles
      - ``perf_ntf_latency``
-     - Completer entries of an immediate put, a put and a notification put at the destination, and
-       the completer entry of a get at its origin.
+     - Completer entries of an immediate put and a put at the destination, of a notification put
+       sent right behind a put of 8 to 300 bytes to the same context, timed from that put's final
+       B, and of a get at its origin.
    * - Last ingress beat of a get response to its data write's AWVALID, at most 10 cycles
      - ``perf_origin_latency``
-     - Single-chunk gets at an idle origin, translation bypassed and with a TLB hit.
+     - 200-byte gets, and gets of 257, 513 and 769 bytes whose response packets arrive back to
+       back, at an idle origin, translation bypassed and with a TLB hit. Every packet is timed.
    * - Last ingress beat of an atomic response to the completer entry's AWVALID, at most 10 cycles
      - ``perf_origin_latency``
      - Fetch-adds at an idle origin.
    * - One command every two cycles
      - ``perf_rate``, ``perf_rate_ntf``
      - 10,000 immediate puts from 64 contexts, accepted doorbells per cycle, with notification
-       enables clear, and with the completer notification set and the far host accepting a write
-       beat every cycle.
+       enables clear, and with the completer notification set and the far host taking AW and W in
+       every cycle, at each fixed write response latency of 1 to 8 cycles after the last W beat.
+       Each latency is a run of its own, chosen by ``+B_LATENCY``, and the test checks at the pins
+       that every B comes exactly that many cycles after its last W beat.
    * - 4 KB puts at 90% of 32 bytes per cycle
      - ``perf_bandwidth``, ``perf_bandwidth_xlat``, ``perf_bandwidth_reordered``, and the requester
        testbench's ``throughput_4k``
@@ -1203,11 +1227,12 @@ named. The invariants marked "every test" are checked by the scoreboard and the 
      - Measured with AW first, together and W three cycles early.
    * - Last ingress beat to the data write's AWVALID, 10 cycles with a TLB hit
      - ``perf_latency_xlat``, ``perf_latency``
-     - Measured with a hit and with translation bypassed.
+     - Measured with a hit and with translation bypassed, for every chunk of puts that have a full
+       chunk before a one-byte last chunk.
    * - Final B to the notification's AWVALID, 4 cycles
      - ``perf_ntf_latency``
-     - Measured for a put, an immediate put and a notification put at the destination, and a get
-       at its origin.
+     - Measured for a put, an immediate put and a notification put behind a put at the
+       destination, and a get at its origin.
    * - 4 KB puts at 90% of the port with 77-cycle host reads
      - ``perf_bandwidth``, ``perf_bandwidth_xlat``, ``perf_bandwidth_reordered``
      - Payload bytes per cycle, translation bypassed and on, and with reads returned out of order.

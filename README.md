@@ -70,8 +70,9 @@ RTL and is checked at the top level by the two-node tests named with it, which `
 - Network port with per-VC packet arbitration, flit-level VC arbitration, credit flow control,
   ingress buffers of 64 and 16 flits and resynchronization after reset (`perf_egress_wait`).
 - Completer request lane that parses headers as they enter the ingress buffer and translates the
-  destination there, writes 256-byte chunks once their data is buffered, retires 64 operation slots
-  in order, raises completer notifications (always for a notification put) after every B of the
+  destination there, issues each 256-byte chunk's write once its data is buffered, also while the
+  chunk before it still streams, retires 64 operation slots in order, up to two a cycle, raises
+  completer notifications (always for a notification put) after every B of the
   operation and of every older slot, writes management puts to the register file and answers every
   put with one ACK or NACK (`dr7_put_then_ntf_put`). The response lane checks context and
   incarnation, claims the tag, translates the local destination and writes get data in 256-byte
@@ -111,7 +112,8 @@ RTL and is checked at the top level by the two-node tests named with it, which `
   (`send_slverr`, `send_s1_marker`, `send_s5_queue`). The requester sends a header flit and one
   payload flit under a tag, with no host read and no translation. The new receive unit `cw_rcv`
   keeps each context's ring in a 256-entry RAM behind a read, check and write-back pipeline with
-  forwarding, gives slots in arrival order, refuses a send to a disabled or full ring with a NACK,
+  forwarding, counts the record B responses that the notification engine reports in a table of
+  their own in the cycle each arrives (`recv_record_reg_load`), gives slots in arrival order, refuses a send to a disabled or full ring with a NACK,
   and ignores base and size writes until the ring has drained (`send_basic`, `send_ring_states`,
   `send_wrap`, `send_s4_move`). The completer writes the message with one 2-beat burst and then a
   receive record in the slot itself, outside the notification ring, or an error record when the
@@ -135,11 +137,11 @@ targets of the send budget.
 | Target | Specification's limit | Measured | Make target (test) |
 | --- | --- | --- | --- |
 | Immediate put, doorbell W handshake to first egress beat, with AW first, AW and W together, and W three cycles before AW | 10 cycles | 7 cycles | `make test` (`perf_latency`) |
-| Last ingress beat to the data write's AWVALID, TLB hit | 10 cycles | 6 cycles | `make test` (`perf_latency_xlat`) |
-| Last ingress beat to the data write's AWVALID, translation bypassed | 10 cycles | 6 cycles | `make test` (`perf_latency`) |
-| Final B to the notification's AWVALID, completer entry at the destination of a put, immediate put and notification put | 4 cycles | 4 cycles | `make test` (`perf_ntf_latency`) |
+| Last ingress beat to the data write's AWVALID, TLB hit, immediate puts, 64-byte puts and every chunk of puts with a partial first chunk, a full chunk and a one-byte last chunk | 10 cycles | 6 cycles, and 4 to 5 for each chunk of the longer puts | `make test` (`perf_latency_xlat`) |
+| Last ingress beat to the data write's AWVALID, translation bypassed, the same puts | 10 cycles | 6 cycles, and 4 to 5 for each chunk of the longer puts | `make test` (`perf_latency`) |
+| Final B to the notification's AWVALID, completer entry at the destination of a put and an immediate put, and of a notification put behind a put of 8 to 300 bytes from that put's final B | 4 cycles | 4 cycles | `make test` (`perf_ntf_latency`) |
 | 10,000 immediate puts from 64 contexts, notifications clear | 0.5 commands per cycle | 0.527 commands per cycle over 18,980 cycles | `make test` (`perf_rate`) |
-| 10,000 immediate puts from 64 contexts, completer notification set, far host taking a write beat every cycle | 0.5 commands per cycle | 0.527 commands per cycle over 18,980 cycles | `make test` (`perf_rate_ntf`) |
+| 10,000 immediate puts from 64 contexts, completer notification set, far host taking AW and W every cycle, each B a fixed 1 to 8 cycles after its last W beat | 0.5 commands per cycle | 0.527 commands per cycle over 18,980 cycles at every one of the eight latencies | `make test` (`perf_rate_ntf` with `+B_LATENCY=1` to `8`) |
 | 4 KB puts with 77-cycle host reads, translation bypassed | 90% of 32 bytes per cycle | 97.7% (31.26 bytes per cycle) | `make test` (`perf_bandwidth`), also 97.7% in `make unit-test` (`throughput_4k`) |
 | 4 KB puts with 77-cycle host reads, translation on, every put on a new page at both ends, cold TLB | 90% of 32 bytes per cycle | 97.7% (31.26 bytes per cycle) | `make test` (`perf_bandwidth_xlat`) |
 | 4 KB puts with 77-cycle host reads returned in random interleave across read IDs, translation bypassed | 90% of 32 bytes per cycle | 96.3% (30.82 bytes per cycle) | `make test` (`perf_bandwidth_reordered`) |
@@ -295,11 +297,10 @@ limit of the documents or of coverage, or a weakness of the design.
 | Send margins | `send_rate` measures exactly the 0.25 sends per cycle of the limit and `send_record_latency` exactly its 4 cycles, so any added cycle on either path fails them. |
 | Send doorbell and queue | AWREADY is low for one cycle when a send reserves its other three entries, besides while the queue is full, so that no cycle reserves more than the registered space flags promise. `send_s5_queue` checks where the doorbells stop relative to a first round, because the queue's count is not visible at the pins. No test sets `WLAST` on both beats of a send, because the testbench counts W-before-AW by the `WLAST` pin. |
 | Send cases the tests do not force | No test makes a send pass the context check at the header just before a teardown and then find its ring disabled, so `RECV_DISABLED` is seen only for rings left disabled. The reference model keeps each slot answer open until the message write, the record or the NACK shows it, and assumes that the completer issues message writes in slot order. It holds a base or size write made while an open answer may be a slot until the answers show whether a slot was owed, and judges it against the count at the record's B without the receive unit's pipeline delay. The receive unit's checker follows the unit's internal issue signals, so it is a white-box model of the pipeline. |
-| Record reports of the receive unit | `cw_rcv` queues the record B reports of the notification engine in 16 places, and a report has no ready. The queue drains one report a cycle whenever neither a teardown start nor a register operation takes the pipeline, so it fills only under a long run of register operations to the receive-ring registers beside a burst of more than 16 record Bs. `cw_rcv_chk` asserts that a report never finds the queue full, and no test forces that case. The receive unit proof assumes at most 16 owed reports. |
 | Drop counts after a teardown | The specification defines only the sum of `CNT_LATE_DROP` and `CNT_STALE_DROP` for a reply that reaches the origin before `TD_STATUS` shows the teardown's end, and the reference model checks each counter against its range and their sum exactly. A reply that reaches the origin's port after that read is predicted stale by a hook in the testbench, which no regression run has yet exercised, because no reply crossed that read in flight. |
 | Early tail of a put | A put whose tail flit arrives before its length is reached is answered with one `READ` NACK and writes nothing (`send_short_put`). The specification does not say whether such a packet counts in `CNT_ABORT_RX`, the engine does not count it, and the test does not check that counter. |
 | Known failures by test name | `dv/tests/known_issues.txt` names a test, not a seed, so a failure of any seed of a listed test is taken as known. Every listed test is a release 1.0 target or walk case, and no send test is listed. |
-| Send closure | The receive unit proof is bounded at 12 cycles and runs at 2 contexts, because pdr stalled at frame 6, and it assumes at most 16 owed record reports. The queue proof includes the entry-kind rule in full. The twelve mutant rows over the lines that send and receive added (rows 44 to 55) are killed, row 50 by the added test `send_short_put` (dv/mutants/README.md). The thirty earlier rows of the table were moved to their lines after the send changes, and the start condition of the completer's write engine was split over two lines so that the line of row 40 stays whole. |
+| Send closure | The receive unit proof is bounded at 12 cycles and runs at 2 contexts, because pdr stalled at frame 6. It takes record reports in any cycle, each for a slot that is owed its record. The queue proof includes the entry-kind rule in full. The twelve mutant rows over the lines that send and receive added (rows 44 to 55) are killed, row 50 by the added test `send_short_put` (dv/mutants/README.md). The thirty earlier rows of the table were moved to their lines after the send changes, and the start condition of the completer's write engine was split over two lines so that the line of row 40 stays whole. |
 | CI time | The CI run on commit be53fa9 took 55.8 minutes on an 8-core machine shared with layouts, the full-design synthesis and the gate-level build, with `TB_JOBS=3` and `MUTANTS_JOBS=2`: 23.0 minutes in `make test` and 30.9 in `make mutants` (Build and test). The two-node tests now run one per core and the mutant rows one per core by default, so a machine with its cores free runs both stages faster than that, but no run held to 2 cores was timed on this tree. On 2 cores the run is expected near an hour, far over the half hour that the specification aims at and close to the hour that CI allows. Most of a mutant row's time is its Verilator build, about two minutes under load, and a fault that changes the generated class of `cw_rma` recompiles the whole testbench (row 46 took 718 s of the run). The runner no longer lints the test rows, rebuilds no testbench in its baseline after `make test`, stops a two-node test at its first error and runs a measured quicker killing test first where `dv/mutants/quick.tsv` lists one. Cutting the time further needs fewer seeds in the test stage or mutant builds that leave the generated headers alone, and neither was done. |
 
 ## Build and test
