@@ -4,7 +4,9 @@
 
   localparam int LOAD_FIRST_CTX = 1;
   localparam int LOAD_RINGS = 8;
-  localparam int LOAD_SENDS = 6;
+  localparam int LOAD_SENDS[3] = '{6, 6, 16};
+
+  int load_sends = 0;
 
   bit load_stop = 0;
   int load_done = 0;
@@ -17,10 +19,10 @@
     int owed = int'(value[31:16]);
     case (kind)
       0: begin
-        if (value[0] || owed > LOAD_SENDS || owed < model.recv[1][ctx].count ||
+        if (value[0] || owed > load_sends || owed < model.recv[1][ctx].count ||
             value[1] != (owed == 0))
           tb_error($sformatf("ctx %0d RECV_STATUS %h under load, expected %0d to %0d owed, drained only at 0",
-                             ctx, value, model.recv[1][ctx].count, LOAD_SENDS));
+                             ctx, value, model.recv[1][ctx].count, load_sends));
       end
       1: begin
         if (value[15:0] != 16'(model.recv[1][ctx].write_index))
@@ -109,8 +111,7 @@
 
   task automatic test_recv_record_reg_load();
     localparam int RECV_LOG = 4;
-    localparam int ROUNDS = 2;
-    localparam int HELD = LOAD_RINGS * LOAD_SENDS;
+    int held;
     mem_timing(4, 12, 2, 8, 0);
     switch_delays(0, 0);
     for (int c = LOAD_FIRST_CTX; c < LOAD_FIRST_CTX + LOAD_RINGS; c++) setup_recv(1, c, RECV_LOG);
@@ -121,25 +122,29 @@
     g_node[1].u_mem.b_hold_stride = 1 << CW_RECV_SLOT_LOG2;
     g_node[1].u_mem.b_hold_offset = CW_RECV_REC_OFS;
 
-    for (int round = 0; round < ROUNDS; round++) begin
+    // Run the input twice, then once with every slot of the rings owed, which makes the burst of
+    // record B responses longer than the register accesses can be spread over
+    foreach (LOAD_SENDS[round]) begin
       longint start;
       longint release_cycle;
 
-      // Queue six sends to each ring
+      // Queue the round's sends to each ring
+      load_sends = LOAD_SENDS[round];
+      held = LOAD_RINGS * load_sends;
       $display("[%0d] round %0d: %0d sends to %0d rings of 16 slots, record B held", cycle, round,
-               HELD, LOAD_RINGS);
+               held, LOAD_RINGS);
       g_node[1].u_mem.b_hold = 1;
-      for (int k = 0; k < LOAD_SENDS; k++)
+      for (int k = 0; k < load_sends; k++)
         for (int c = LOAD_FIRST_CTX; c < LOAD_FIRST_CTX + LOAD_RINGS; c++)
           send(0, 1, 2 + k % 3, c, random_message());
 
       // Wait for every record write to be taken
       start = cycle;
-      while (g_node[1].u_mem.held_bursts() < HELD && cycle - start < 20000) tick(4);
+      while (g_node[1].u_mem.held_bursts() < held && cycle - start < 20000) tick(4);
       tick(50);
-      if (g_node[1].u_mem.held_bursts() != HELD)
+      if (g_node[1].u_mem.held_bursts() != held)
         tb_error($sformatf("round %0d: %0d record writes taken with their B held, expected %0d",
-                           round, g_node[1].u_mem.held_bursts(), HELD));
+                           round, g_node[1].u_mem.held_bursts(), held));
       $display("[%0d] round %0d: %0d record writes wait for their B", cycle, round,
                g_node[1].u_mem.held_bursts());
 
