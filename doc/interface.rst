@@ -1084,7 +1084,9 @@ The TLB holds 1,024 entries, 4 ways of 256 sets. A hit answers two cycles after 
 eight walks are in flight, and lookups that hit are answered while they run (hit under miss) unless
 a miss waits for a free walk. A miss costs one 8-byte read of the table. The completer and the
 responder take request-VC packets in arrival order, so a get or atomic waits behind earlier puts
-whose destination walk is open, even when its own lookup would hit.
+whose destination walk is open, even when its own lookup would hit. At the origin, replies that
+arrive behind a get response packet waiting for its walk are taken only up to a bound, and the
+rest wait for that walk, so their tags can time out meanwhile.
 
 Invalidation: software writes ``INV_PAGE`` and then ``INV_CMD`` (one page, every entry of one
 context, or all). ``INV_STATUS[0]`` (busy) clears one cycle before ``INV_STATUS[1]`` (done) sets,

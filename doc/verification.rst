@@ -1668,10 +1668,14 @@ or the receive unit alone.
      - 4 and 2 flits
      - full (pdr)
    * - ``cmp_slot``
-     - ``cmp_retire_order``, ``cmp_retire_drained``, ``cmp_free_quiet``, ``cmp_ntf_retired``
-     - Slots retire oldest first, each once the B of its last write has arrived (the final B may
-       come in the retire cycle), no slot that has retired keeps a write open, and a notification
-       is raised only at a retire or after the management write that follows it.
+     - ``cmp_retire_order``, ``cmp_retire_drained``, ``cmp_pair_order``, ``cmp_pair_drained``,
+       ``cmp_free_quiet``, ``cmp_ntf_retired``, ``cmp_raise_retired``, ``cmp_reply_owed``,
+       ``cmp_reply_tag``, ``cmp_reply_bound``, ``cmp_entry_ctx``
+     - Slots retire oldest first, up to two a cycle, each once the B of its last write has
+       arrived (the final B may come in the retire cycle), and the second of a pair only behind
+       the first. No slot that has retired keeps a write open, and a notification is raised only
+       at a retire or after the management write that follows it. Every retired slot gets
+       exactly one reply, in retire order, and every entry carries its own slot's context.
      - 2 slots
      - full (pdr)
    * - ``tlb_inv``
@@ -1712,8 +1716,10 @@ or the receive unit alone.
      - A slot is given only to an enabled ring that is not full, and every other request is
        refused with the right code. Two slots given to one context in consecutive cycles are
        consecutive, and every slot, phase and address is the ring's write index at that point.
-       The drain count in ``RECV_STATUS`` equals the slots given minus the record Bs taken, no
-       record B arrives for a ring that owes none, and the count never reaches 2^16. Base and
+       The drain count in ``RECV_STATUS`` equals the slots given minus the record Bs reported, every
+       report reaches the table of returned counts two cycles after it arrives, whatever the other
+       operations, no record B arrives for a ring that owes none, and the count never reaches
+       2^16. Base and
        size read back unchanged while the ring is enabled or owes a record, and every register
        read matches the model.
      - 2 contexts, rings up to 8 slots

@@ -18,7 +18,7 @@ blackbox A:top %n
 prep -top cw_cmp_write
 
 # Keep the state and the abandon flag sequential, so the proof runs from their
-# reset. The flag is read only in the chunk state, and every way into it starts
+# reset. The flag is read only in the data state, and every way into it starts
 # an operation, which clears the flag.
 [match *]
 gold-nomatch state_reg
