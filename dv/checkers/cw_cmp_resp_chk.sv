@@ -49,6 +49,7 @@ module cw_cmp_resp_chk (
     plan_take,
     plan_write,
     plan_last_beat,
+    aw_in,
     buffered_end,
     buffered_phantom,
     m_rlk_valid,
@@ -77,6 +78,7 @@ module cw_cmp_resp_chk (
   localparam integer RELEASE_COUNT_W = 8;
   localparam integer BEAT_BYTES_W = $clog2(CW_STRB_W);
   localparam integer CHUNK_BEAT_W = $clog2(CW_CHUNK_BEATS);
+  localparam integer AW_PAYLOAD_W = CW_ADDR_W + CW_AXI_LEN_W + CW_WR_SUB_ID_W;
 
   input logic clk;
   input logic rst_n;
@@ -132,6 +134,7 @@ module cw_cmp_resp_chk (
   input logic plan_take;
   input logic plan_write;
   input logic [CHUNK_BEAT_W-1:0] plan_last_beat;
+  input logic [AW_PAYLOAD_W-1:0] aw_in;
   input logic buffered_end;
   input logic buffered_phantom;
 
@@ -273,6 +276,7 @@ module cw_cmp_resp_chk (
   int aw_count;
   int w_bursts;
   int held[2];
+  logic [AW_PAYLOAD_W-1:0] aw_waiting[$];
   logic [CW_CMPRSP_WSLOTS-1:0] hold_slot;
   logic [CW_CMPRSP_WSLOTS-1:0] hold_epoch;
 
@@ -295,6 +299,7 @@ module cw_cmp_resp_chk (
       w_bursts <= 0;
       held[0] <= 0;
       held[1] <= 0;
+      aw_waiting.delete();
       hold_slot <= 16'd0;
       hold_epoch <= 16'd0;
     end else begin
@@ -392,6 +397,17 @@ module cw_cmp_resp_chk (
             ((m_wdone_valid && m_wdone_tag == CW_TAG_W'(i)) ? 1 : 0);
       end
 
+      // Offer the oldest decided AW, in decision order, with at most two waiting
+      a_aw_offered : assert (m_rw_awvalid == (aw_waiting.size() != 0));
+      a_aw_buffered : assert (aw_waiting.size() <= 2);
+      if (m_rw_awvalid && m_rw_awready) begin
+        if (aw_waiting.size() != 0) begin
+          a_aw_order : assert ({m_rw_awaddr, m_rw_awlen, m_rw_awid} == aw_waiting[0]);
+          void'(aw_waiting.pop_front());
+        end
+      end
+      if (write_go) aw_waiting.push_back(aw_in);
+
       // Match W bursts against AW
       if (m_rw_awvalid && m_rw_awready) begin
         aw_count <= aw_count + 1;
@@ -463,6 +479,7 @@ bind cw_cmp_resp cw_cmp_resp_chk u_cw_cmp_resp_chk (
     .plan_take      (u_rwrite.plan_take),
     .plan_write     (u_rwrite.plan_write_reg),
     .plan_last_beat (u_rwrite.plan_last_beat_reg),
+    .aw_in          (u_rwrite.aw_in),
     .buffered_end   (u_rwrite.buffered_end),
     .buffered_phantom(u_rwrite.buffered_phantom),
     .m_rlk_valid    (m_rlk_valid),

@@ -69,6 +69,7 @@ module cw_cmp_rwrite #(
   localparam integer JOB_FIFO_DEPTH = 4;
   localparam integer BEAT_ENTRY_W = CW_BEAT_W + 2;
   localparam integer W_PAYLOAD_W = CW_BEAT_W + CW_STRB_W + 1;
+  localparam integer AW_PAYLOAD_W = CW_ADDR_W + CW_AXI_LEN_W + SLOT_W;
 
   // Job entry layout
   localparam integer JOB_OK_BIT = 0;
@@ -342,7 +343,7 @@ module cw_cmp_rwrite #(
   // goes out while the previous packet's beats are still streaming.
   reg [STATE_W-1:0] state_reg;
   reg [STATE_W-1:0] state_next;
-  reg aw_valid_reg;
+  wire aw_room;
   reg cut_pending_reg;
   reg plan_valid_reg;
 
@@ -353,7 +354,7 @@ module cw_cmp_rwrite #(
   wire refused_go = decide && !head_ok;
   wire checked = decide && head_ok && rec_ended && (!head_xlat || s_rres_valid);
   wire fault = head_xlat && s_rres_fault;
-  wire write_go = checked && !fault && head_formed && rec_whole && slot_avail && !aw_valid_reg;
+  wire write_go = checked && !fault && head_formed && rec_whole && slot_avail && aw_room;
   wire cut_go = checked && (fault || !(head_formed && rec_whole)) && !cut_pending_reg;
 
   // A fault ranks ahead of a cut or malformed packet
@@ -466,33 +467,32 @@ module cw_cmp_rwrite #(
     end
   end
 
-  // Hold the AW stable until accepted, because the hazard gate can mask it
-  reg [CW_ADDR_W-1:0] aw_addr_reg;
-  reg [CW_AXI_LEN_W-1:0] aw_len_reg;
-  reg [SLOT_W-1:0] aw_slot_reg;
+  // Buffer two AWs
+  // The AW is held stable until accepted, because the hazard gate can mask it. Its second
+  // place takes the next packet's AW while one waits at the gate or the write arbiter, and
+  // both the output and the ready stay registered.
+  wire [CW_AXI_LEN_W-1:0] write_len = {{(CW_AXI_LEN_W - BEAT_INDEX_W) {1'b0}}, head_last_beat};
+  wire [AW_PAYLOAD_W-1:0] aw_in = {write_beat_addr, {LANE_W{1'b0}}, write_len, free_slot};
+  wire [AW_PAYLOAD_W-1:0] aw_out;
+  wire aw_out_valid;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      aw_valid_reg <= 1'b0;
-    end else if (write_go) begin
-      aw_valid_reg <= 1'b1;
-    end else if (m_rw_awready) begin
-      aw_valid_reg <= 1'b0;
-    end
-  end
+  cw_skid #(
+      .WIDTH(AW_PAYLOAD_W)
+  ) u_aw_skid (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(write_go),
+      .s_ready(aw_room),
+      .s_data (aw_in),
+      .m_valid(aw_out_valid),
+      .m_ready(m_rw_awready),
+      .m_data (aw_out)
+  );
 
-  always @(posedge clk) begin
-    if (write_go) begin
-      aw_addr_reg <= {write_beat_addr, {LANE_W{1'b0}}};
-      aw_len_reg  <= {{(CW_AXI_LEN_W - BEAT_INDEX_W) {1'b0}}, head_last_beat};
-      aw_slot_reg <= free_slot;
-    end
-  end
-
-  assign m_rw_awvalid = aw_valid_reg && rst_n;
-  assign m_rw_awaddr  = aw_addr_reg;
-  assign m_rw_awlen   = aw_len_reg;
-  assign m_rw_awid    = aw_slot_reg;
+  assign m_rw_awvalid = aw_out_valid && rst_n;
+  assign m_rw_awaddr  = aw_out[AW_PAYLOAD_W-1-:CW_ADDR_W];
+  assign m_rw_awlen   = aw_out[SLOT_W+:CW_AXI_LEN_W];
+  assign m_rw_awid    = aw_out[SLOT_W-1:0];
 
   // Build write beats and strobes
   wire [CW_STRB_W-1:0] strb_first = first_reg ? ({CW_STRB_W{1'b1}} << first_lane_reg) :

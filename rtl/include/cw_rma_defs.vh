@@ -292,8 +292,11 @@ localparam integer CW_INB_EPOCHS = 2;
 `endif
 localparam integer CW_CMPRSP_WSLOTS = `CW_CMPRSP_WSLOTS_SIZE;
 // Completer response lane payload beats, set fewer only for layout
+// The FIFO holds a whole chunk, so the next packet's header is claimed and looked up while this
+// chunk waits for its translation. With fewer beats a stream of back-to-back response packets
+// loses a cycle at every full chunk.
 `ifndef CW_CMPRSP_BEATS_SIZE
-`define CW_CMPRSP_BEATS_SIZE 6
+`define CW_CMPRSP_BEATS_SIZE 8
 `endif
 localparam integer CW_CMPRSP_BEATS = `CW_CMPRSP_BEATS_SIZE;
 
