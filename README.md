@@ -291,7 +291,7 @@ limit of the documents or of coverage, or a weakness of the design.
 | Hit under miss with eight walks busy | A miss that finds all eight walks busy may hold the lookups of the other clients until the first walk returns, which the tests allow. A get that hits also waits, even with a walk free, behind every put ahead of it in node 0's request VC whose destination misses. The responder takes its requests from the request-VC ingress buffer in arrival order (doc/architecture.rst, Responder), and a put's chunks leave that buffer only once its destination translation has returned. `walks_seven_busy` fails on this (seeds 1 and 2), and so does `walks_full_stall`, where a get that hits behind the ninth miss reads its payload 448 to 653 cycles after the first return against the second return about 100 cycles after it (`make test`). For the same reason the ninth miss of `walks_full_stall` at the responder reaches the translation unit only after the walks of the puts in front of it, so that round does not test a held responder miss. `release_tlb_walks` shows a hit served with three walks open. The interface specification states this order (Translation), and a responder fed from the header parse at the buffer's write side would remove the wait. |
 | RTL reading | A reading of the RTL for style found hand-built queues, logic written twice, short names and literal widths. The queues and the shared outputs and slot flags were moved onto the common `cw_ram_fifo`, `cw_flit_out` and `cw_slot_flags`, the ring tables of the receive unit and the notification engine onto `cw_state_table`, and the byte merge of a register write in `cw_reg`, `cw_rcv` and `cw_ntf_pipe` onto one function in `rtl/include/cw_byte_merge.vh`. Two structures stay hand-built, each with its reason in a comment. `cw_tlb_rbuf` returns in order but is filled out of order, and the fast completion of `cw_gtrk_ntf` keeps its own register because the common skid buffer would add a cycle to the 4-cycle final-B-to-entry path. `cw_gtrk_ntf` also still keeps a context array in step with a FIFO. |
 | Bounded proofs | In `make formal` the get tracker proof (4 tags) is bounded at 16 cycles, the hazard table proof (4 entries) at 10 cycles and the receive unit proof (2 contexts, rings up to 8 slots) at 12 cycles, because pdr did not close them within 5 minutes or closed them only on some builds. The completer retire proof runs at 2 slots. The network and translation proofs are on sub-units (`cw_net_vc_arb`, `cw_net_credit_ret`, `cw_tlb_inv`), not the whole unit. |
-| Mutants | The table holds 42 rows, 23 in control logic, after the rows whose lines are gone were replaced by later draws and twelve rows (44 to 55) were drawn over the lines that send and receive added (dv/mutants/README.md). In the CI run on commit be53fa9, 33 rows were killed (rows 6, 12 and 43 by their added tests), 6 were proved equivalent (rows 11, 13, 16, 21, 36 and 37) and rows 9 and 42 are waived. Row 50 survived there, because the added test `send_short_put` then cut its puts only on the header flit, and it is killed by the present form of that test (dv/mutants/README.md). Row 9 sets the egress tail bit in reset, while `m_net_valid` is low and no receiver reads it. Row 42 changes the reset value of the response lane's open-packet flag, which is read only for a beat before the first head after reset, and the network port keeps no such beat. The equivalence proofs cut every register into a port pair, except that the registers kept sequential in rows 11 and 21 start from zero on both sides, so those proofs cover runs from that state only. Every boxed submodule is derived at the parameters of its instance before it is boxed, and a box port of another width than its instance fails the row. `make mutants-control`, outside `make ci`, shows that the proof scripts refute three faults of killed rows. |
+| Mutants | The table holds 42 rows, 23 in control logic, after the rows whose lines are gone were replaced by later draws, twelve rows (44 to 55) were drawn over the lines that send and receive added, and rows 45 and 51, whose lines the mends of the completer's retire and the receive unit's record reports removed, were replaced by rows 56 and 57 drawn over the lines those mends added (dv/mutants/README.md). In the CI run on commit be53fa9, 33 rows were killed (rows 6, 12 and 43 by their added tests), 6 were proved equivalent (rows 11, 13, 16, 21, 36 and 37) and rows 9 and 42 are waived. Row 50 survived there, because the added test `send_short_put` then cut its puts only on the header flit, and it is killed by the present form of that test (dv/mutants/README.md). Row 9 sets the egress tail bit in reset, while `m_net_valid` is low and no receiver reads it. Row 42 changes the reset value of the response lane's open-packet flag, which is read only for a beat before the first head after reset, and the network port keeps no such beat. The equivalence proofs cut every register into a port pair, except that the registers kept sequential in rows 11 and 21 start from zero on both sides, so those proofs cover runs from that state only. Every boxed submodule is derived at the parameters of its instance before it is boxed, and a box port of another width than its instance fails the row. `make mutants-control`, outside `make ci`, shows that the proof scripts refute three faults of killed rows. |
 | Mutant equivalence prover | The specification names eqy or mcy for the proof of an equivalent mutant. The installed eqy drops the backslash from the name of a derived black box when it reads its id files back and stops with `No matched IDs for module`, so `MUTANTS_PROVER=eqy` fails the six equivalent rows. `make mutants` proves them instead with a Yosys miter and ABC's `dprove` (`scripts/mutant_equiv.sh`, dv/mutants/README.md). |
 | Layout of the send changes | The send and receive engine changed `cw_db`, `cw_cmdq`, `cw_req`, `cw_gtrk`, `cw_cmp`, `cw_ntf`, `cw_reg` and `cw_net` and added `cw_rcv`. `cw_req` and `cw_cmp` have not been laid out on the release 1.1 RTL, because their detailed routing needs 11 to 12 GB and the memory of the machine went to the other layouts, the synthesis of the full design and the regression. Their rows of release 1.0 are the latest, and `cw_req` gained the send packetizer and `cw_cmp` the send parse, the slot request and the record since then. The first run of `cw_cmdq` stopped in detailed placement (DPL-0036) at the 40 % core utilization of release 1.0, and its second run at 30 % and the run of `cw_reg` were stopped in detailed routing to free memory, so neither unit has a routed layout on the release 1.1 RTL either. `cw_net` is listed on its own above. `cw_rcv` meets fast-corner hold by 1.5 ps only. The completer passes the registered slot answer of `cw_rcv` straight into its write engine's start, which is timed only in synthesis (Measured results), and no layout has timed the path across the two units. |
 | Several completer entries at one B | The slot behind the oldest retires with it only when the pair raises at most one notification request, and one request is raised a cycle. When one B makes two completer entries due, such as a put with its completer notification and a notification put right behind it, the second entry's AWVALID comes 5 cycles after the B, and a third and later ones follow the replies at one every two cycles. `perf_ntf_latency` measures one entry made due by each B. The 5 and the later figures were seen in a test run by hand outside `make test` (entries at B + 4, B + 5 and B + 7 behind one put), so the 4-cycle limit is not met for the second and later entries of such a group. |

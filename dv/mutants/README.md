@@ -176,6 +176,7 @@ mutant once and prints, for each test in turn, whether it kills the mutant and h
 | 2, 7, 14, 15 | Their lines are gone: `cw_reg_err.v`, `cw_reg.v` and `cw_req_seq.v` were changed for the tracker's errors, tags, and get and atomic requests. Four rows were drawn over the requester and the register file in their place (rows 30 to 33). |
 | 25, 31 | Their lines are gone. The length check of row 25 moved from `cw_rsp.v` to `cw_rsp_in.v` and was rewritten to also refuse a management request of the wrong shape. The write condition of row 31 in `cw_reg_axil.v` became `wr_answer`, because an access is now held until the register file answers it. Two rows were drawn over the responder and the register file in their place (rows 38 and 39, both in the responder), together with four rows over the notification engine (rows 34 to 37). |
 | 1, 10, 18, 33 | Their lines are gone. Literal widths and lengths in `cw_cmp_write.v` (rows 1 and 18), `cw_cmp_parse.v` (row 10) and `cw_req_rd.v` (row 33) were replaced by named constants, so the old text of each fault no longer exists. Four rows were drawn in their place over the completer, the requester and the common library (rows 40 to 43), all outside control logic, so that the table keeps 16 control rows and 14 others. |
+| 45, 51 | Their lines are gone. The completer's retire (row 45, `cw_cmp_slot.v`) now retires up to two slots a cycle and keeps each retired slot in a lane of its own, so the single retired-record flag `ret_rec_reg` is gone. The receive unit (row 51, `cw_rcv.v`) counts record B reports in a table of their own instead of queueing them for its ring pipeline, so the slot ready no longer waits for a report's turn. Two rows were drawn over the lines added or changed by those mends since commit 1ac5b02 (`MUTANTS_BASE=1ac5b02`, `MUTANTS_SEED=32`, one row each for `rcv` and `cmp`), rows 56 and 57, both in control logic, so the table keeps 23 control rows of 42. |
 
 The line numbers of rows 1, 3, 6, 10 to 13, 18, 21 to 23, 27 to 30, 32 and 33 were updated when
 the table was realigned, because their files were edited around them. Their old text and new text
@@ -191,6 +192,10 @@ and the constant `5'd0` became `{SLOT_W{1'b0}}`), so their old and new text were
 new names with the same fault (`==` to `!=`, and a reset pointer of 0 to 1).
 
 The shared output, slot flag and RAM FIFO modules moved the lines of rows 4, 5 and 32 into the common library (`cw_ram_fifo.v`, `cw_flit_out.v` and `cw_slot_flags.v`), where the same text now serves every unit that instantiates the module. The naming pass moved rows 6, 11, 12, 20, 28 and 29, and renamed `cur_widx` in the old and new text of row 37 to `cur_write_index`. Their faults are unchanged.
+
+The mends of the completer's write engines, its retire and the receive unit moved the lines of rows
+6, 11, 40, 42, 43, 53, 54 and 55 with their text unchanged. The proof of row 11 still passes on
+the changed write engine, whose abandon flag is now read only in the data state.
 
 The draw of rows 40 to 43 set `MUTANTS_CONTROL=0` and `MUTANTS_SEED=31`, because the 26 rows left held 16 control rows.
 
