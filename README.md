@@ -149,8 +149,8 @@ targets of the send budget.
 | Translation hit, lookup handshake to result, warm TLB | 2 cycles | 2 cycles on every checked hit, 1.0 lookups per cycle from four clients | `make tlb-test` (`hit_latency`) |
 | Stream of 4 KB gets with 77-cycle host reads, translation bypassed | 90% of 32 bytes per cycle | 25.60 bytes per cycle (80.0% of 32), not met because a 256-byte response packet takes 10 beats on the port | `make test` (`perf_get_bandwidth`) |
 | Final B to the origin's completer entry of a get, idle | 4 cycles | 4 cycles | `make test` (`perf_ntf_latency`) |
-| Last ingress beat of a get response to its data write's AWVALID at the origin, idle, translation bypassed | 10 cycles | 4 cycles | `make test` (`perf_origin_latency`) |
-| Last ingress beat of a get response to its data write's AWVALID at the origin, idle, TLB hit | 10 cycles | 4 cycles | `make test` (`perf_origin_latency`) |
+| Last ingress beat of a get response to its data write's AWVALID at the origin, idle, translation bypassed, 200-byte gets and every packet of gets of 257, 513 and 769 bytes whose packets arrive back to back | 10 cycles | 8 cycles (4 for a single packet and for all but the last packet of a longer get) | `make test` (`perf_origin_latency`) |
+| Last ingress beat of a get response to its data write's AWVALID at the origin, idle, TLB hit, the same gets | 10 cycles | 10 cycles (4 for a single packet and for all but the last packet of a longer get) | `make test` (`perf_origin_latency`) |
 | Last ingress beat of an atomic response to the origin's completer entry AWVALID, idle | 10 cycles | 9 cycles | `make test` (`perf_origin_latency`) |
 | Stream of 4 KB gets node 1 to node 0 with a 4 KB put stream node 0 to node 1 | 90% of 32 bytes per cycle each way | Gets 24.86 bytes per cycle (77.7%), not met for the reason above, and puts 31.03 (97.0%) | `make test` (`perf_get_put_bandwidth`) |
 | Holdoff MSI after its deadline, four notification sources saturated | 32 + A x (W + 4) + 16 x W cycles, 892 in both runs | 117 cycles (seed 1), 77 (seed 2) at the AXI pins | `make test` (`ntf_holdoff_bound`) |
@@ -200,18 +200,19 @@ flattened netlist in Verilator, and all five pass. An earlier run on commit b2ad
 before the common state table, gave 466,951 cells and +314.2 ps, and all five tests of `make
 gls-test` passed on that netlist.
 
-The receive unit, the notification engine and the completer were synthesized alone on the RTL of
-the release, commit 0d2ad4b, after the ring tables of `cw_rcv` and `cw_ntf_pipe` moved onto the
-common `cw_state_table`.
+The receive unit, the notification engine and the completer were synthesized alone. The
+notification engine row is of the release RTL, commit 0d2ad4b. The receive unit and completer rows
+are of the present RTL, with the mends of the record reports, the response lane, the write engine
+and the retire (commits e6f742f and 90c26d9, whose `cw_rcv` and `cw_cmp` RTL is that of this tree).
 
 | Unit | Make target | Cells | Macros | Worst setup slack before placement |
 | --- | --- | --- | --- | --- |
-| `cw_rcv` | `make synth CW_UNIT=rcv` | 4,971 | 4 | +826.7 ps, `rst_n` input to `recv_full` output |
+| `cw_rcv` | `make synth CW_UNIT=rcv` | 7,339 | 8 | +806.4 ps, `rst_n` input to `s_slot_ready` output |
 | `cw_ntf` | `make synth CW_UNIT=ntf` | 22,888 | 14 | +137.9 ps, `s_ntf_valid[1]` input to `td_idle` output |
-| `cw_cmp` | `make synth CW_UNIT=cmp` | 72,874 | 8 | +639.7 ps, `s_rres_fault` input to `s_rres_ready` output |
+| `cw_cmp` | `make synth CW_UNIT=cmp` | 76,925 | 11 | +672.9 ps, `s_req_head` input to `s_req_ready` output |
 
 The completer passes the registered slot answer of `cw_rcv` straight into the start of its write
-engine. In the `cw_cmp` run the worst path from the answer inputs to a register has +1,042.8 ps with
+engine. In the `cw_cmp` run of commit 0d2ad4b the worst path from the answer inputs to a register has +1,042.8 ps with
 the answer arriving at 931 ps under the input port budget, and in the full run of b2ad744 every path
 from the receive unit's answer registers has at least +1,635.2 ps. Both figures were read with
 `report_checks` on the synthesized database, outside a make target, so the answer is not
@@ -237,7 +238,7 @@ no layout on the release 1.1 RTL, `cw_cmdq` and `cw_reg` have runs that did not 
 | Unit | Commit | Size | Cells in layout | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Routed, DRC | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `cw_db` | ee4a48a | full | 9,733 | 659.9 | 88.3 | 868.8 | 15.5 | yes, 0 | pass |
-| `cw_rcv` | 04bfc9e | full | 5,580 and 4 macros | 790.9 | 77.6 | 914.1 | 1.5 | yes, 0 | pass |
+| `cw_rcv` | 0e4069c | full | 8,198 and 8 macros | 709.4 | 52.2 | 945.7 | 11.5 | yes, 0 | pass |
 | `cw_ntf` | 04bfc9e | full | 25,838 and 14 macros | 57.8 | 90.9 | 583.3 | 27.9 | yes, 0 | pass |
 | `cw_gtrk` | ee4a48a | reduced, 8 tags | 19,549 | 27.0 | 75.7 | 523.4 | 18.0 | yes, 0 | pass |
 | `cw_cmdq` | 4c6400f | full | | | | | | no | not routed: the first run stopped in detailed placement (DPL-0036) at 40 % core utilization, and the second, at 30 %, was stopped in detailed routing to free memory; 5,702 cells and a pass at release 1.0 |
@@ -294,6 +295,7 @@ limit of the documents or of coverage, or a weakness of the design.
 | Mutants | The table holds 42 rows, 23 in control logic, after the rows whose lines are gone were replaced by later draws, twelve rows (44 to 55) were drawn over the lines that send and receive added, and rows 45 and 51, whose lines the mends of the completer's retire and the receive unit's record reports removed, were replaced by rows 56 and 57 drawn over the lines those mends added (dv/mutants/README.md). In the CI run on commit be53fa9, 33 rows were killed (rows 6, 12 and 43 by their added tests), 6 were proved equivalent (rows 11, 13, 16, 21, 36 and 37) and rows 9 and 42 are waived. Row 50 survived there, because the added test `send_short_put` then cut its puts only on the header flit, and it is killed by the present form of that test (dv/mutants/README.md). Row 9 sets the egress tail bit in reset, while `m_net_valid` is low and no receiver reads it. Row 42 changes the reset value of the response lane's open-packet flag, which is read only for a beat before the first head after reset, and the network port keeps no such beat. The equivalence proofs cut every register into a port pair, except that the registers kept sequential in rows 11 and 21 start from zero on both sides, so those proofs cover runs from that state only. Every boxed submodule is derived at the parameters of its instance before it is boxed, and a box port of another width than its instance fails the row. `make mutants-control`, outside `make ci`, shows that the proof scripts refute three faults of killed rows. |
 | Mutant equivalence prover | The specification names eqy or mcy for the proof of an equivalent mutant. The installed eqy drops the backslash from the name of a derived black box when it reads its id files back and stops with `No matched IDs for module`, so `MUTANTS_PROVER=eqy` fails the six equivalent rows. `make mutants` proves them instead with a Yosys miter and ABC's `dprove` (`scripts/mutant_equiv.sh`, dv/mutants/README.md). |
 | Layout of the send changes | The send and receive engine changed `cw_db`, `cw_cmdq`, `cw_req`, `cw_gtrk`, `cw_cmp`, `cw_ntf`, `cw_reg` and `cw_net` and added `cw_rcv`. `cw_req` and `cw_cmp` have not been laid out on the release 1.1 RTL, because their detailed routing needs 11 to 12 GB and the memory of the machine went to the other layouts, the synthesis of the full design and the regression. Their rows of release 1.0 are the latest, and `cw_req` gained the send packetizer and `cw_cmp` the send parse, the slot request and the record since then. The first run of `cw_cmdq` stopped in detailed placement (DPL-0036) at the 40 % core utilization of release 1.0, and its second run at 30 % and the run of `cw_reg` were stopped in detailed routing to free memory, so neither unit has a routed layout on the release 1.1 RTL either. `cw_net` is listed on its own above. `cw_rcv` meets fast-corner hold by 1.5 ps only. The completer passes the registered slot answer of `cw_rcv` straight into its write engine's start, which is timed only in synthesis (Measured results), and no layout has timed the path across the two units. |
+| Origin write latency with a TLB hit | The one-byte last packet of a get of 257 to 769 bytes, right behind a full packet, reaches AWVALID exactly 10 cycles after its last ingress beat with a TLB hit (`perf_origin_latency`), so it has no margin. With several gets in flight, a notification entry write that wins the AXI master's write arbiter in that cycle makes it 11, which was seen in a test run by hand outside `make test`. The specification's limit is for an idle origin. |
 | Several completer entries at one B | The slot behind the oldest retires with it only when the pair raises at most one notification request, and one request is raised a cycle. When one B makes two completer entries due, such as a put with its completer notification and a notification put right behind it, the second entry's AWVALID comes 5 cycles after the B, and a third and later ones follow the replies at one every two cycles. `perf_ntf_latency` measures one entry made due by each B. The 5 and the later figures were seen in a test run by hand outside `make test` (entries at B + 4, B + 5 and B + 7 behind one put), so the 4-cycle limit is not met for the second and later entries of such a group. |
 | Replies behind a waiting get response | The completer's response lane keeps the end, cut flag and beat count of each response-VC packet in 32 records. So that the record of a get response packet waiting for its translation is never reused, the lane holds the response VC once 13 more replies have been taken behind that packet, and the rest wait for its walk. Replies behind a slow walk can therefore time out. `get_reply_flood` checks the get itself with up to 64 replies behind it, and its round whose tag times out during a 3,000-cycle walk has no replies behind it, because the puts of those replies then end by `TIMEOUT` where the reference model expects their ACK. |
 | Send margins | `send_rate` measures exactly the 0.25 sends per cycle of the limit and `send_record_latency` exactly its 4 cycles, so any added cycle on either path fails them. |

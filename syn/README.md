@@ -78,22 +78,26 @@ configuration and constraints as the full design. Slack is at the slow corner be
 | `cw_reg` | 23,493 | none | +868.2 | `nack_rx_valid` input to `u_err.count_reg[3][0]` | 916.2 |
 | `cw_req` | 60,412 | 8 `fakeregfile_128x64` | +885.9 | `s_cmd_data[99]` input to `u_seq.u_cmd_fifo.data_reg[14][63]` | 1,122.1 |
 | `cw_net` | 32,900 | 4 `fakeregfile_128x64`, 6 `fakeregfile_32x46` | +777.5 | `rst_n` input to `m_net_credit_valid` output | 603.9 |
-| `cw_cmp` | 72,874 | 8 `fakeregfile_64x64` | +639.7 | `s_rres_fault` input to `s_rres_ready` output | 934.2 |
+| `cw_cmp` | 76,925 | 5 `fakeregfile_64x64`, 6 `fakeregfile_32x46` | +672.9 | `s_req_head` input to `s_req_ready` output | 1,093.3 |
 | `cw_axm` | 8,929 | none | +688.7 | `s_wr_awvalid[0]` input to `s_wr_wready[1]` output | 582.2 |
 | `cw_gtrk` | 127,228 | 6 `fakeregfile_128x64` | +430.3 | `td_ctx[6]` input to `td_tags_clear` output | 1,233.8 |
 | `cw_rsp` | 77,716 | 4 `fakeregfile_64x64` | +514.3 | `cw_awaddr[86]` input to `cw_awblock[1]` output | 1,099.7 |
 | `cw_tlb` | 37,275 | 10 `fakeregfile_128x64` | +679.6 | `s_inv_valid` input to `s_lk_ready[1]` output | 1,292.7 |
 | `cw_ntf` | 22,888 | 14 `fakeregfile_128x64` | +137.9 | `s_ntf_valid[1]` input to `td_idle` output | 1,395.0 |
-| `cw_rcv` | 4,971 | 4 `fakeregfile_128x64` | +826.7 | `rst_n` input to `recv_full` output | 1,027.9 |
+| `cw_rcv` | 7,339 | 8 `fakeregfile_128x64` | +806.4 | `rst_n` input to `s_slot_ready` output | 949.1 |
 
-The `cw_cmp`, `cw_ntf` and `cw_rcv` rows were measured on the RTL of commit 0d2ad4b, which has the
-send and receive engine and the common state table (`make synth CW_UNIT=cmp`, `make synth
-CW_UNIT=ntf` and `make synth CW_UNIT=rcv`). The other rows are of the RTL before send and receive.
+The `cw_ntf` row was measured on the RTL of commit 0d2ad4b, which has the send and receive engine
+and the common state table (`make synth CW_UNIT=ntf`). The `cw_cmp` and `cw_rcv` rows are of the
+present RTL, with the mends of the completer and the receive unit (`make synth CW_UNIT=cmp` on
+commit 90c26d9 and `make synth CW_UNIT=rcv` on commit e6f742f). On commit 0d2ad4b they gave
+72,874 cells, 8 macros and +639.7 ps for `cw_cmp`, and 4,971 cells, 4 macros and +826.7 ps for
+`cw_rcv`. The receive unit grew by its two tables of returned record counts, each two macros, and
+the completer by the second retire, the split descriptor banks, the AW buffers and the deeper
+beat FIFO of the response lane. The other rows are of the RTL before send and receive.
 On commit ee4a48a, before the state table was shared, the same `cw_ntf` run gave 22,823 cells and
 +228.2 ps on the same path, with the same 3,452 flops and 14 macros. The two netlists differ in how
 ABC mapped the fan-out of the granted context, which costs 90 ps on this port path before placement.
-The internal period went from 1,444.6 ps to 1,395.0 ps. `cw_rcv` has the 4,971 cells of its earlier
-run.
+The internal period went from 1,444.6 ps to 1,395.0 ps.
 
 The worst path of every unit starts at a port. Note that a path from an input straight to an output
 of one unit is given both port delays of 781 ps, which leaves 1,042 ps for the unit's own logic. The
@@ -342,7 +346,7 @@ not change and keep their rows of release 1.0 below. The hold margins of `cw_db`
 | Unit | Commit | Cells after synthesis | Cells in layout | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Routed | Router DRC | Minutes | Cores | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `cw_db` | ee4a48a | 8,264 | 9,733 | 659.9 | 88.3 | 868.8 | 15.5 | yes | 0 | 65.0 | 2 | pass |
-| `cw_rcv` | 04bfc9e | 4,971 | 5,580 (4 macros) | 790.9 | 77.6 | 914.1 | 1.5 | yes | 0 | 53.1 | 1 | pass |
+| `cw_rcv` | 0e4069c | 7,339 | 8,198 (8 macros) | 709.4 | 52.2 | 945.7 | 11.5 | yes | 0 | 26.1 | 2 | pass |
 | `cw_ntf` | 04bfc9e | 22,888 | 25,838 (14 macros) | 57.8 | 90.9 | 583.3 | 27.9 | yes | 0 | 72.5 | 4 | pass |
 | `cw_gtrk`, reduced | ee4a48a | 19,573 | 19,549 | 27.0 | 75.7 | 523.4 | 18.0 | yes | 0 | 63.3 | 2 | pass |
 | `cw_cmdq` | 4c6400f | 4,815 | | | | | | no | | | 1 | first run stopped in detailed placement, second stopped in detailed routing to free memory |
@@ -356,8 +360,7 @@ than those of release 1.0. `cw_req` and `cw_cmp` were not laid out on the releas
 their detailed routing needs 11 to 12 GB and the machine's memory went to the runs above, the
 synthesis of the full design, the gate-level build and the regression. The second run of `cw_cmdq`
 and the run of `cw_reg` were stopped in detailed routing for the same reason, and a run stopped for
-memory is not counted as an attempt at the unit. `cw_rcv` meets hold at the fast corner by only
-1.5 ps, at a macro's input, with the 20 ps margin of the repair.
+memory is not counted as an attempt at the unit.
 
 `cw_cmdq` first stopped in detailed placement (DPL-0036) on commit ee4a48a, with 35 cells that
 could not be placed in the rows beside its twelve macros at the core utilization of 40 % that
