@@ -15,18 +15,23 @@ the platform's register-file macros (`fakeregfile_128x64`, `fakeregfile_64x64` a
 
 ### Full design
 
-`make synth` on the whole engine gives these figures before placement, on the RTL of release 1.1
-(commit 7025c9c, whose RTL is that of the release). The whole engine is mapped with ABC's area
-script (`ABC_AREA` in `config.mk`), because the speed script that the units use spent about three
-hours in technology mapping on an earlier revision of the design. The Yosys step took 23 minutes
-and the whole target 27 minutes, on a machine that ran layouts and the regression beside it.
+`make synth` on the whole engine gives these figures before placement, on the present RTL, with
+the mends of the completer and the receive unit (commit 06459a9, whose RTL is that of this tree).
+The whole engine is mapped with ABC's area script (`ABC_AREA` in `config.mk`), because the speed
+script that the units use spent about three hours in technology mapping on an earlier revision of
+the design. The Yosys step took 26 minutes and its peak memory was 5.7 GB, on a machine that ran
+layouts and the regression beside it.
 
 | Figure | Value |
 | --- | --- |
-| Cells | 469,333, of which 76,322 flops |
-| Macros | 76 (62 `fakeregfile_128x64`, 8 `fakeregfile_64x64`, 6 `fakeregfile_32x46`) |
-| Worst setup slack, slow corner | +370.7 ps (14.2 % of the period), from the `rst_n` input to `u_ntf.u_pipe.u_table.ex_known_reg` |
-| Shortest period of the internal paths | 1,841.5 ps, so every register-to-register path has at least 762.5 ps of slack |
+| Cells | 472,597, of which 76,923 flops |
+| Macros | 83 (66 `fakeregfile_128x64`, 5 `fakeregfile_64x64`, 12 `fakeregfile_32x46`) |
+| Worst setup slack, slow corner | +349.7 ps (13.4 % of the period), from the `rst_n` input to `u_tlb.u_inv.count_reg[1][15]` |
+| Shortest period of the internal paths | 1,921.0 ps, so every register-to-register path has at least 683.0 ps of slack |
+
+The release 1.1 RTL before those mends (commit 7025c9c) gave 469,333 cells, of which 76,322 flops,
+76 macros (62 `fakeregfile_128x64`, 8 `fakeregfile_64x64`, 6 `fakeregfile_32x46`), +370.7 ps from
+`rst_n` to `u_ntf.u_pipe.u_table.ex_known_reg` and a shortest internal period of 1,841.5 ps.
 
 An earlier run on commit b2ad744, which is release 1.0 with send and receive before the common
 state table, gave the figures below. The start and end of its worst internal path were read with
@@ -126,12 +131,14 @@ in `cw_ntf`. The other 1,314 cells are logic that the full run removes or restru
 boundaries. The top level itself adds only the gating of the completer's AW requests, and the flat
 netlist names no unit for its combinational cells, so that difference cannot be split by unit.
 
-No path is pipelined in this release. Every register-to-register path of the full run has at
-least 594.4 ps (22.8 %) of setup slack. The worst path, at 12.1 %, starts at the `rst_n` input.
+No path is pipelined in this release. Every register-to-register path of the full run of commit
+06459a9 has at least 683.0 ps (26.2 %) of setup slack. The worst path, at 13.4 %, starts at the
+`rst_n` input.
 
-### Arrays over 4,096 bits
+### Arrays of 4,096 bits and more
 
-Every array over 4,096 bits is a `cw_ram_1r1w` instance. No `cw_ram_1rw` is instantiated.
+Every array of 4,096 bits and more is a `cw_ram_1r1w` instance, apart from the get tracker's
+timeout age, which is kept in flops (see below). No `cw_ram_1rw` is instantiated.
 
 | Array | Instance | Words x bits | Macros |
 | --- | --- | --- | --- |
@@ -140,7 +147,7 @@ Every array over 4,096 bits is a `cw_ram_1r1w` instance. No `cw_ram_1rw` is inst
 | Ingress buffer, request VC | `u_net.u_req_buf.u_fifo.u_ram` | 128 x 256 | 4 `fakeregfile_128x64` |
 | Ingress buffer, response VC | `u_net.u_rsp_buf.u_fifo.u_ram` | 32 x 256 | 6 `fakeregfile_32x46` |
 | Completer operation queue | `u_cmp.u_parse.u_op_queue.u_ram` | 64 x 144 | 3 `fakeregfile_64x64` |
-| Completer slot descriptors | `u_cmp.u_slot.u_desc_ram` | 64 x 130 | 3 `fakeregfile_64x64` |
+| Completer slot descriptors | `u_cmp.u_slot.g_bank[0].u_desc_ram`, `u_cmp.u_slot.g_bank[1].u_desc_ram` | 2 x 32 x 130 | 3 `fakeregfile_32x46` each |
 | Completer slot values | `u_cmp.u_slot.u_value_ram` | 64 x 72 | 2 `fakeregfile_64x64` |
 | Tag descriptors | `u_gtrk.u_desc` | 256 x 113 | 4 `fakeregfile_128x64` |
 | Atomic old values | `u_gtrk.u_value` | 256 x 64 | 2 `fakeregfile_128x64` |
@@ -150,11 +157,12 @@ Every array over 4,096 bits is a `cw_ram_1r1w` instance. No `cw_ram_1rw` is inst
 | Open entry writes | `u_ntf.u_out.u_entry_info` | 512 x 57 | 4 `fakeregfile_128x64` |
 | Open MSI writes | `u_ntf.u_out.u_msi_info` | 512 x 54 | 4 `fakeregfile_128x64` |
 | Receive ring table | `u_rcv.u_table.u_state` | 256 x 95 | 4 `fakeregfile_128x64` |
+| Returned record counts | `u_rcv.u_returned.u_state` | 256 x 16 | 2 `fakeregfile_128x64` |
+| Returned record counts, copy for the ring pipeline | `u_rcv.u_returned_copy` | 256 x 16 | 2 `fakeregfile_128x64` |
 
-In the netlist of the full run above each of these instances has exactly the macros in the table,
-76 in all (counted by instance path in `1_2_yosys.v`). That run predates the common state table,
-so its two ring tables were `u_ntf.u_pipe.u_state` and `u_rcv.u_state`. The run leaves no register
-array over 4,096 bits in flops. Its largest array in flops is the get tracker's timeout age
+In the netlist of the full run above (commit 06459a9) each of these instances has exactly the
+macros in the table, 83 in all (counted by instance path in `1_2_yosys.v`). The run leaves no
+register array over 4,096 bits in flops. Its largest array in flops is the get tracker's timeout age
 (`u_gtrk.u_scan.age_reg`, 256 x 16), at exactly 4,096 bits, followed by the requester's command
 FIFO (`u_req.u_seq.u_cmd_fifo.data_reg`) at 4,080 bits, counted by flop name in `1_2_yosys.v`.
 
