@@ -1403,9 +1403,9 @@ which it is decided.
        (``WRITE``), and a record that counts towards the interrupt.
    * - ``cw_rcv_cov`` (``cw_rcv``)
      - Each refusal (``RECV_DISABLED``, ``RECV_FULL``), a write that clears a set refused flag, a
-       wrap to slot 0 with each flip of the phase, slots given to one context for requests in
-       consecutive cycles, a base or size write on a disabled ring that still owes records, and
-       one after such a ring has read drained.
+       wrap to slot 0 with each flip of the phase, a slot request or register operation taken one
+       or two cycles after a record report of its context, a base or size write on a disabled ring
+       that still owes records, and one after such a ring has read drained.
 
 The error codes each command can get are these. ``UNSUPPORTED`` is left out because a correct
 origin never sends such a packet, and ``NTF_WRITE`` never appears in an entry.
@@ -1436,9 +1436,11 @@ tears the context down, so the last rounds end ``ABORTED``. ``cover_refusals`` s
 notification put, a swap and a compare-and-swap to a disabled context, and atomics to words whose
 read or write fails at the destination.
 ``cover_slot_burst`` holds the B of every receive record at node 1 while 24 sends fill a ring,
-and holds 24 more sends at the switch. It then lets both go, so that the record reports keep the
-receive unit busy while the sends arrive, and their slot requests are granted in consecutive
-cycles. It checks that the ring owes the 24 records while they are held, every slot's message and
+and holds 24 more sends at the switch. It then lets both go, so that the record reports arrive
+while the slot requests of the sends are taken, and the returned counts of reports one and two
+cycles old are forwarded into them. The receive unit counts reports outside its ring pipeline,
+and a slot request comes at most every fourth cycle, so slots are no longer given to one context
+in consecutive cycles, and the plan has no point for that. It checks that the ring owes the 24 records while they are held, every slot's message and
 record, drained after the burst, and the counters of both nodes, and it repeats this four times
 with the sends released 0, 8, 16 and 24 cycles ahead of the B.
 
@@ -1535,8 +1537,8 @@ send tests that then failed on the reference model.
      - ``send_ring_states``
    * - ``ring_wrap_phase_clear``, ``ring_wrap_phase_set``
      - ``send_wrap``, ``send_ring_sizes``, ``send_s2_ntf_full``, ``send_s3_cut`` and others
-   * - ``back_to_back_slots``
-     - ``cover_slot_burst``
+   * - ``report_then_op``
+     - ``cover_slot_burst``, ``recv_record_reg_load``
    * - ``move_ignored_not_drained``, ``move_after_drain``
      - ``send_ring_states``, ``send_s4_move``
 

@@ -54,7 +54,6 @@ module cw_rcv_cov (
 
   typedef struct packed {
     logic [CW_CTX_W-1:0] ctx;
-    logic follows;
     logic [7:0] clears;
   } slot_request_t;
 
@@ -81,15 +80,13 @@ module cw_rcv_cov (
   logic [7:0] enables[CW_NUM_CTX];
   logic phase_known[CW_NUM_CTX];
   logic last_phase[CW_NUM_CTX];
-  logic last_take;
-  logic [CW_CTX_W-1:0] last_take_ctx;
-  logic last_accepted;
+  logic [1:0] report_age[CW_NUM_CTX];
 
   // Points seen at the last clock edge
   logic refused_flag_clear_seen;
   logic wrap_phase_clear_seen;
   logic wrap_phase_set_seen;
-  logic back_to_back_seen;
+  logic report_then_op_seen;
   logic move_ignored_seen;
   logic move_after_drain_seen;
 
@@ -112,14 +109,12 @@ module cw_rcv_cov (
         enables[ctx] = '0;
         phase_known[ctx] = 1'b0;
         last_phase[ctx] = 1'b0;
+        report_age[ctx] = '0;
       end
-      last_take = 1'b0;
-      last_take_ctx = '0;
-      last_accepted = 1'b0;
       refused_flag_clear_seen <= 1'b0;
       wrap_phase_clear_seen <= 1'b0;
       wrap_phase_set_seen <= 1'b0;
-      back_to_back_seen <= 1'b0;
+      report_then_op_seen <= 1'b0;
       move_ignored_seen <= 1'b0;
       move_after_drain_seen <= 1'b0;
     end else begin
@@ -151,7 +146,8 @@ module cw_rcv_cov (
           phase_known[answer.ctx] && last_phase[answer.ctx];
       wrap_phase_set_seen <= accepted && m_ans_slot == '0 && m_ans_phase &&
           phase_known[answer.ctx] && !last_phase[answer.ctx];
-      back_to_back_seen <= accepted && answer.follows && last_accepted;
+      report_then_op_seen <= (slot_take && report_age[s_slot_ctx] != '0) ||
+          (rcvop_take && report_age[s_rcvop_ctx] != '0);
       move_ignored_seen <= move && !enable_seen[s_rcvop_ctx] && owed[s_rcvop_ctx] != '0;
       move_after_drain_seen <= move && !enable_seen[s_rcvop_ctx] && drained_read[s_rcvop_ctx];
 
@@ -167,7 +163,6 @@ module cw_rcv_cov (
         if (m_ans_code == CW_ERR_RECV_FULL && clears[answer.ctx] == answer.clears) begin
           refused_seen[answer.ctx] = 1'b1;
         end
-        last_accepted = accepted;
       end
 
       // Queue a slot request
@@ -175,16 +170,19 @@ module cw_rcv_cov (
       if (slot_take) begin
         slot_queue.push_back('{
             ctx: s_slot_ctx,
-            follows: last_take && last_take_ctx == s_slot_ctx,
             clears: clears[s_slot_ctx]
         });
       end
-      last_take = slot_take;
-      last_take_ctx = s_slot_ctx;
 
-      // Count a record's B
+      // Count a record's B, and age the reports that an operation would take forwarded
+      for (int ctx = 0; ctx < CW_NUM_CTX; ctx++) begin
+        report_age[ctx] = {report_age[ctx][0], 1'b0};
+      end
       if (s_recb_valid && owed[s_recb_ctx] != '0) begin
         owed[s_recb_ctx] = owed[s_recb_ctx] - 1'b1;
+      end
+      if (s_recb_valid) begin
+        report_age[s_recb_ctx][0] = 1'b1;
       end
 
       // Take a register answer
@@ -250,8 +248,9 @@ module cw_rcv_cov (
   ring_wrap_phase_clear: cover property (disable iff (!rst_n) wrap_phase_clear_seen);
   ring_wrap_phase_set: cover property (disable iff (!rst_n) wrap_phase_set_seen);
 
-  // Slots given to one context in consecutive cycles
-  back_to_back_slots: cover property (disable iff (!rst_n) back_to_back_seen);
+  // An operation one or two cycles after a record report of its context, so that the report's
+  // returned count is forwarded into it
+  report_then_op: cover property (disable iff (!rst_n) report_then_op_seen);
 
   // Base and size writes on a disabled ring, before and after it drains
   move_ignored_not_drained: cover property (disable iff (!rst_n) move_ignored_seen);

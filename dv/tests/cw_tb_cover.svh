@@ -106,9 +106,9 @@
     wait_done(40000, 100);
   endtask
 
-  // Give slots to one context in consecutive cycles. Node 1 holds the B of every record, so the
-  // reports reach the receive unit in one burst when the hold ends, and the sends held at the
-  // switch arrive during that burst and wait for their slots together.
+  // Take slot requests beside record reports of the same ring. Node 1 holds the B of every
+  // record, so the reports reach the receive unit in one burst when the hold ends, and the sends
+  // held at the switch arrive during that burst.
   task automatic test_cover_slot_burst();
     localparam int CTX = 5;
     localparam int SRC_CTX = 6;
