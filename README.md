@@ -188,17 +188,18 @@ common state table's forwarding are proved in full with pdr, and the get tracker
 (16 cycles), the hazard table (10 cycles) and the receive unit's slots, drain count and ring lock
 (12 cycles) are proved to a bounded depth. All are described in doc/verification.rst.
 
-Synthesis of the full design for ASAP7 (`make synth`) on the RTL of release 1.1 (commit 7025c9c)
-gives 469,333 cells, of which 76,322 flops, and 76 register-file macros, with +370.7 ps worst setup
-slack (14.2% of the period) at the slow corner before placement, on a path from the `rst_n` input
-to the notification engine's state table. The shortest period of the internal paths is 1,841.5 ps, so
-every register-to-register path has at least 762.5 ps. Send and receive add 17,051 cells and
+Synthesis of the full design for ASAP7 (`make synth`) on the present RTL (commit 06459a9) gives
+472,597 cells, of which 76,923 flops, and 83 register-file macros, with +349.7 ps worst setup
+slack (13.4% of the period) at the slow corner before placement, on a path from the `rst_n` input
+to the translation unit's invalidation counters. The shortest period of the internal paths is
+1,921.0 ps, so every register-to-register path has at least 683.0 ps. The mends of the completer
+and the receive unit add 3,264 cells, 601 flops and 7 macros to the release 1.1 RTL before them
+(commit 7025c9c, 469,333 cells, 76 macros, +370.7 ps), and send and receive added 17,051 cells and
 5 macros to release 1.0 (452,282 cells, 71 macros, +364.7 ps). On this netlist `make gls-reset`
-sees every control output known after reset in Icarus, and unknown without reset, and `make
-gls-test` runs `imm_put`, `send_basic`, `send_wrap`, `send_ring_states` and `send_slverr` on the
-flattened netlist in Verilator, and all five pass. An earlier run on commit b2ad744,
-before the common state table, gave 466,951 cells and +314.2 ps, and all five tests of `make
-gls-test` passed on that netlist.
+sees the 17 control outputs known for 64 cycles after reset in Icarus, and 960 unknown values
+without reset. `make gls-test` runs `imm_put`, `send_basic`, `send_wrap`, `send_ring_states`,
+`send_slverr`, `dr7_put_then_ntf_put` and `perf_origin_latency` on the flattened netlist in
+Verilator, and all seven pass, the last with the same per-packet latencies as the RTL.
 
 The receive unit, the notification engine and the completer were synthesized alone. The
 notification engine row is of the release RTL, commit 0d2ad4b. The receive unit and completer rows
@@ -230,10 +231,15 @@ and `cw_rsp`) at reduced counts of tags, slots and entries with every datapath a
 (syn/README.md, Reduced sizes). A unit passes when every net is routed, the router leaves no DRC
 violation and setup and hold slack are positive at the slow (WC) and fast (BC) corners at 384 MHz.
 The figures are printed by `make pnr-summary` after `make pnr CW_UNIT=<unit>`, on the commit of
-each row. At each of those commits the unit's RTL is that of release 1.1. The units that send and
-receive did not change keep their rows of release 1.0 (commit f04fe51). `cw_req` and `cw_cmp` have
-no layout on the release 1.1 RTL, `cw_cmdq` and `cw_reg` have runs that did not finish, and
-`cw_net` has two runs that did not reach detailed routing (Known issues).
+each row. The rows of `cw_rcv` and `cw_cmp` are of the present RTL, with the mends of the record
+reports, the response lane, the write engine and the retire, and their RTL has not changed since
+those commits. The other rows of the units that send and receive changed are of the release 1.1
+RTL before those mends, which their units still have. The mends also changed the RAM wrapper,
+which now builds arrays of exactly 4,096 bits from macros, and at the shipped sizes only `cw_rcv`
+has such arrays. The units that send and receive did not change keep their rows of release 1.0
+(commit f04fe51). `cw_req` has no layout on the release 1.1 RTL, `cw_cmdq` and `cw_reg` have runs
+that did not finish, and `cw_net` has two runs that did not reach detailed routing (Known
+issues).
 
 | Unit | Commit | Size | Cells in layout | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Routed, DRC | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -245,7 +251,7 @@ no layout on the release 1.1 RTL, `cw_cmdq` and `cw_reg` have runs that did not 
 | `cw_reg` | 04bfc9e | full | | | | | | no | not routed: the run was stopped in detailed routing to free memory; 23,479 cells and a pass at release 1.0 |
 | `cw_net` | 1423514 | full | | | | | | no | not routed, two runs, the best routed figure is -20.3 ps hold BC at release 1.0 |
 | `cw_req` | | reduced, 4 slots | | | | | | | not run on release 1.1, 32,346 cells and a pass at release 1.0 |
-| `cw_cmp` | | reduced, 2 slots | | | | | | | not run on release 1.1, 35,516 cells and a pass at release 1.0 |
+| `cw_cmp` | 06459a9 | reduced, 2 slots | 41,292 | 415.5 | 75.1 | 748.6 | 34.9 | yes, 0 | pass |
 | `cw_axm` | f04fe51 | full | 11,386 | 623.6 | 70.8 | 857.7 | 0.2 | yes, 0 | pass, unchanged since release 1.0 |
 | `cw_tlb` | f04fe51 | full | 38,062 and 10 macros | 310.8 | 99.0 | 708.2 | 30.1 | yes, 0 | pass, unchanged since release 1.0 |
 | `cw_rsp` | f04fe51 | reduced | 49,364 and 6 macros | 490.1 | 56.5 | 794.0 | 4.7 | yes, 0 | pass, unchanged since release 1.0 |
@@ -294,7 +300,7 @@ limit of the documents or of coverage, or a weakness of the design.
 | Bounded proofs | In `make formal` the get tracker proof (4 tags) is bounded at 16 cycles, the hazard table proof (4 entries) at 10 cycles and the receive unit proof (2 contexts, rings up to 8 slots) at 12 cycles, because pdr did not close them within 5 minutes or closed them only on some builds. The completer retire proof runs at 2 slots. The network and translation proofs are on sub-units (`cw_net_vc_arb`, `cw_net_credit_ret`, `cw_tlb_inv`), not the whole unit. |
 | Mutants | The table holds 42 rows, 23 in control logic, after the rows whose lines are gone were replaced by later draws, twelve rows (44 to 55) were drawn over the lines that send and receive added, and rows 45 and 51, whose lines the mends of the completer's retire and the receive unit's record reports removed, were replaced by rows 56 and 57 drawn over the lines those mends added (dv/mutants/README.md). In the CI run on commit be53fa9, 33 rows were killed (rows 6, 12 and 43 by their added tests), 6 were proved equivalent (rows 11, 13, 16, 21, 36 and 37) and rows 9 and 42 are waived. Row 50 survived there, because the added test `send_short_put` then cut its puts only on the header flit, and it is killed by the present form of that test (dv/mutants/README.md). Row 9 sets the egress tail bit in reset, while `m_net_valid` is low and no receiver reads it. Row 42 changes the reset value of the response lane's open-packet flag, which is read only for a beat before the first head after reset, and the network port keeps no such beat. The equivalence proofs cut every register into a port pair, except that the registers kept sequential in rows 11 and 21 start from zero on both sides, so those proofs cover runs from that state only. Every boxed submodule is derived at the parameters of its instance before it is boxed, and a box port of another width than its instance fails the row. `make mutants-control`, outside `make ci`, shows that the proof scripts refute three faults of killed rows. |
 | Mutant equivalence prover | The specification names eqy or mcy for the proof of an equivalent mutant. The installed eqy drops the backslash from the name of a derived black box when it reads its id files back and stops with `No matched IDs for module`, so `MUTANTS_PROVER=eqy` fails the six equivalent rows. `make mutants` proves them instead with a Yosys miter and ABC's `dprove` (`scripts/mutant_equiv.sh`, dv/mutants/README.md). |
-| Layout of the send changes | The send and receive engine changed `cw_db`, `cw_cmdq`, `cw_req`, `cw_gtrk`, `cw_cmp`, `cw_ntf`, `cw_reg` and `cw_net` and added `cw_rcv`. `cw_req` and `cw_cmp` have not been laid out on the release 1.1 RTL, because their detailed routing needs 11 to 12 GB and the memory of the machine went to the other layouts, the synthesis of the full design and the regression. Their rows of release 1.0 are the latest, and `cw_req` gained the send packetizer and `cw_cmp` the send parse, the slot request and the record since then. The first run of `cw_cmdq` stopped in detailed placement (DPL-0036) at the 40 % core utilization of release 1.0, and its second run at 30 % and the run of `cw_reg` were stopped in detailed routing to free memory, so neither unit has a routed layout on the release 1.1 RTL either. `cw_net` is listed on its own above. `cw_rcv` meets fast-corner hold by 1.5 ps only. The completer passes the registered slot answer of `cw_rcv` straight into its write engine's start, which is timed only in synthesis (Measured results), and no layout has timed the path across the two units. |
+| Layout of the send changes | The send and receive engine changed `cw_db`, `cw_cmdq`, `cw_req`, `cw_gtrk`, `cw_cmp`, `cw_ntf`, `cw_reg` and `cw_net` and added `cw_rcv`. `cw_req` has not been laid out on the release 1.1 RTL, because its detailed routing needs 11 to 12 GB and the memory of the machine went to the other layouts, the synthesis of the full design and the regression. Its row of release 1.0 is the latest, and it gained the send packetizer since then. The first run of `cw_cmdq` stopped in detailed placement (DPL-0036) at the 40 % core utilization of release 1.0, and its second run at 30 % and the run of `cw_reg` were stopped in detailed routing to free memory, so neither unit has a routed layout on the release 1.1 RTL either. `cw_net` is listed on its own above. `cw_rcv` and `cw_cmp` were laid out on the present RTL and pass (Measured results). The completer passes the registered slot answer of `cw_rcv` straight into its write engine's start, which is timed only in synthesis (Measured results), and no layout has timed the path across the two units. |
 | Origin write latency with a TLB hit | The one-byte last packet of a get of 257 to 769 bytes, right behind a full packet, reaches AWVALID exactly 10 cycles after its last ingress beat with a TLB hit (`perf_origin_latency`), so it has no margin. With several gets in flight, a notification entry write that wins the AXI master's write arbiter in that cycle makes it 11, which was seen in a test run by hand outside `make test`. The specification's limit is for an idle origin. |
 | Several completer entries at one B | The slot behind the oldest retires with it only when the pair raises at most one notification request, and one request is raised a cycle. When one B makes two completer entries due, such as a put with its completer notification and a notification put right behind it, the second entry's AWVALID comes 5 cycles after the B, and a third and later ones follow the replies at one every two cycles. `perf_ntf_latency` measures one entry made due by each B. The 5 and the later figures were seen in a test run by hand outside `make test` (entries at B + 4, B + 5 and B + 7 behind one put), so the 4-cycle limit is not met for the second and later entries of such a group. |
 | Replies behind a waiting get response | The completer's response lane keeps the end, cut flag and beat count of each response-VC packet in 32 records. So that the record of a get response packet waiting for its translation is never reused, the lane holds the response VC once 13 more replies have been taken behind that packet, and the rest wait for its walk. Replies behind a slow walk can therefore time out. `get_reply_flood` checks the get itself with up to 64 replies behind it, and its round whose tag times out during a 3,000-cycle walk has no replies behind it, because the puts of those replies then end by `TIMEOUT` where the reference model expects their ACK. |

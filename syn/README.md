@@ -345,27 +345,38 @@ command that took a minute or more.
 
 The send and receive engine changed `cw_db`, `cw_cmdq`, `cw_req`, `cw_gtrk`, `cw_cmp`, `cw_net`,
 `cw_ntf` and `cw_reg` and added `cw_rcv`. Each run below was made with `make pnr CW_UNIT=<unit>` on
-the commit in its row, and the unit's RTL at that commit is the RTL of release 1.1. No file under
-the unit's folder has changed since, and the shared include file has since gained two size
-defines for the proofs, whose defaults give the same widths. `cw_axm`, `cw_tlb` and `cw_rsp` did
+the commit in its row. Apart from the rows of `cw_rcv` and `cw_cmp` (see below), the unit's RTL at
+that commit is the RTL of release 1.1, and no file under the unit's folder has changed since. The
+shared include file has since gained two size defines for the proofs, whose defaults give the same
+widths. `cw_axm`, `cw_tlb` and `cw_rsp` did
 not change and keep their rows of release 1.0 below. The hold margins of `cw_db`, `cw_gtrk` and
 `cw_net` are those of `config.mk` (Constraints, Hold margins).
 
 | Unit | Commit | Cells after synthesis | Cells in layout | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Routed | Router DRC | Minutes | Cores | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `cw_db` | ee4a48a | 8,264 | 9,733 | 659.9 | 88.3 | 868.8 | 15.5 | yes | 0 | 65.0 | 2 | pass |
-| `cw_rcv` | 0e4069c | 7,339 | 8,198 (8 macros) | 709.4 | 52.2 | 945.7 | 11.5 | yes | 0 | 26.1 | 2 | pass |
+| `cw_rcv` | 0e4069c | 7,339 | 8,198 (8 macros) | 709.4 | 52.2 | 945.7 | 11.5 | yes | 0 | 25.6 | 2 | pass |
 | `cw_ntf` | 04bfc9e | 22,888 | 25,838 (14 macros) | 57.8 | 90.9 | 583.3 | 27.9 | yes | 0 | 72.5 | 4 | pass |
 | `cw_gtrk`, reduced | ee4a48a | 19,573 | 19,549 | 27.0 | 75.7 | 523.4 | 18.0 | yes | 0 | 63.3 | 2 | pass |
 | `cw_cmdq` | 4c6400f | 4,815 | | | | | | no | | | 1 | first run stopped in detailed placement, second stopped in detailed routing to free memory |
 | `cw_reg` | 04bfc9e | | | | | | | no | | | 3 | stopped in detailed routing to free memory |
 | `cw_net` | 1423514 | 31,712 at release 1.0 | none | | | | | no | | | 4 | two runs stopped before detailed routing, see `cw_net` |
 | `cw_req`, reduced | | | | | | | | | | | | not run |
-| `cw_cmp`, reduced | | | | | | | | | | | | not run |
+| `cw_cmp`, reduced | 06459a9 | 36,123 | 41,292 | 415.5 | 75.1 | 748.6 | 34.9 | yes | 0 | 79.8 | 3 | pass |
+
+The rows of `cw_rcv` (commit 0e4069c) and `cw_cmp` (commit 06459a9) are of the present RTL, with
+the mends of the receive unit's record reports and of the completer's response lane, write engine
+and retire. Neither unit's RTL has changed since. The mends changed no other unit's RTL, apart from
+the completer's beat count in the shared include file and the RAM wrapper, which now builds arrays
+of exactly 4,096 bits from macros. At the shipped sizes only `cw_rcv` has such arrays. The other rows are of the release 1.1 RTL before the mends.
+The first run of `cw_cmp` was killed by the kernel in detailed routing, at 12.5 GB, when the
+machine ran out of memory beside the regression and the netlist flattening, and it was continued
+from its global routing result (`PNR_RESUME=1`). Its minutes are the sum of the stage times, with
+the detailed routing of the continued run in place of the 23.8 minutes of the killed one.
 
 The runs shared an 8-core machine with simulations and other layouts, so their minutes are longer
-than those of release 1.0. `cw_req` and `cw_cmp` were not laid out on the release 1.1 RTL, because
-their detailed routing needs 11 to 12 GB and the machine's memory went to the runs above, the
+than those of release 1.0. `cw_req` was not laid out on the release 1.1 RTL, because
+its detailed routing needs 11 to 12 GB and the machine's memory went to the runs above, the
 synthesis of the full design, the gate-level build and the regression. The second run of `cw_cmdq`
 and the run of `cw_reg` were stopped in detailed routing for the same reason, and a run stopped for
 memory is not counted as an attempt at the unit.
@@ -568,28 +579,34 @@ longer exist in a flat netlist. The flattened netlist gets the three top-level p
 their synthesized values (`DB_ID_W` 8, `PARTNER_REQ_FLITS` 64, `PARTNER_RSP_FLITS` 16) so that the
 testbench can instantiate it, and a testbench that sets other values will not match the netlist.
 
-Both checks pass on the netlist of the release run above (469,333 cells, commit 7025c9c). `make
-gls-reset` saw the 17 control outputs known for 64 cycles after reset and unknown without reset,
-and `make gls-test` passed all five tests, in 16, 59, 54, 28 and 27 s in the order of the table
-below. The Verilator build of that netlist took 23 minutes on the loaded machine.
+Both checks pass on the netlist of the full run above (472,597 cells, commit 06459a9), whose RTL
+is that of this tree, with the list of `dv/tests/cases/gls.txt` of commit 6c3ab0a. `make
+gls-reset` saw the 17 control outputs known for 64 cycles after reset and 960 unknown values
+without reset. `make gls-test` passed all seven tests, in 17, 74, 49, 37, 36, 27 and 43 s in the
+order of the table below, and each checked the counts of the table. `perf_origin_latency` gave the
+per-packet latencies of the RTL testbench (4 and 10 cycles with a TLB hit, 4 and 8 bypassed). The
+Verilator build of that netlist took 17 minutes on the loaded machine.
 
-The same checks passed on the netlist of commit b2ad744 (466,951 cells), and the figures below are
-of that run. The
-top level's ports are those of release 1.0, so `gls_tb.v` checks the same 17 control outputs. `make
-gls-reset` saw them known for 64 cycles after reset and 960 unknown values without reset, and took
-3.4 minutes. `make gls-test` passed all five tests, and each ended in the same cycle with the same
-counts as in the RTL testbench.
+The release run of commit 7025c9c (469,333 cells) passed both checks with the first five tests,
+in 16, 59, 54, 28 and 27 s.
+
+The same checks passed on the netlist of commit b2ad744 (466,951 cells). The top level's ports are
+those of release 1.0, so `gls_tb.v` checks the same 17 control outputs. The table gives the run of
+commit 06459a9.
 
 | Test | Cycles | Checked | Run time (s) |
 | --- | --- | --- | --- |
-| `imm_put` | 2,457 | 135 commands, 270 packets | 16 |
-| `send_basic` | 9,605 | 77 sends, 77 records | 62 |
-| `send_wrap` | 6,546 | 33 sends, 30 records | 47 |
-| `send_ring_states` | 4,521 | 22 sends, 16 records | 30 |
-| `send_slverr` | 4,179 | 18 sends, 18 records | 35 |
+| `imm_put` | 2,457 | 135 commands, 270 packets | 17 |
+| `send_basic` | 9,557 | 77 sends, 77 records | 74 |
+| `send_wrap` | 6,530 | 33 sends, 30 records | 49 |
+| `send_ring_states` | 4,545 | 22 sends, 16 records | 37 |
+| `send_slverr` | 4,179 | 18 sends, 18 records | 36 |
+| `dr7_put_then_ntf_put` | 3,729 | 6 commands, 3 ring entries | 27 |
+| `perf_origin_latency` | 5,469 | 17 commands, 17 ring entries, 46 packets | 43 |
 
-Where fewer records than sends were checked, a full or disabled ring refused the rest. Flattening
-took 4.8 minutes. The Verilator front end took about 10 minutes and holds about 10 GB until the C++
+Where fewer records than sends were checked, a full or disabled ring refused the rest. In the run of
+commit b2ad744 flattening took 4.8 minutes, and in that of 06459a9 about 5. The Verilator front end
+took about 10 minutes and holds about 10 GB until the C++
 compile has finished, so do not run other large jobs beside it on a machine of 24 GB. The compile on 2 threads
 took about 22 minutes on a loaded machine. Release 1.0 passed both checks as well, with `imm_put`
 alone in `gls-test`.
