@@ -336,3 +336,63 @@ the design.
      - low
      - The budget is given as a timeline from the last ingress beat, about 7 cycles.
      - ``send_far_latency``
+
+Faults found in release 1.1
+---------------------------
+
+These faults were found in the release 1.1 RTL by running cases through it, after the review above.
+Each has a test that failed on that RTL and passes now.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - Eight receive rings owe 128 records whose B the host holds. The held B responses return one
+       a cycle while register operations to the receive rings take the receive unit's pipeline,
+       and the 16-place queue of record reports, served only in free pipeline cycles, overflows. A
+       ring then owes a record for ever and never reads drained.
+     - high
+     - Record reports have no ready and never wait. Each is counted on arrival in a table of
+       returned counts beside the ring table, and the owed count is slots given less records
+       returned.
+     - ``recv_record_reg_load`` (its third round), the receive unit's checker and proof
+       (``rcv_recb_room``).
+   * - F2
+     - A get's response packet waits for its table walk while 32 or more replies arrive behind it.
+       The response lane's 32 packet records wrap, the waiting packet looks cut, and the get ends
+       with ``READ`` and nothing written.
+     - high
+     - The response lane holds the response VC before the monitor could reuse the record of the
+       oldest packet that waits for its decision.
+     - ``get_reply_flood`` seed 1, the response lane checker's ``a_record_window`` and
+       ``a_ingress_heads``.
+   * - F3
+     - The destination's write engine loads a new AW only into an empty output register. At even
+       write response latencies the completer entries take the write arbiter in the data writes'
+       cycles, and the destination passes 0.43 to 0.49 commands per cycle.
+     - medium
+     - The request lane and the response lane buffer two AWs in a skid buffer, with the output and
+       the ready registered.
+     - ``perf_rate_ntf`` at each fixed write response latency of 1 to 8 cycles.
+   * - F4
+     - A notification put right behind a put of the same context waits only for the put's last B,
+       but the retire logic takes one slot a cycle, so its entry comes 5 cycles after that B.
+     - low
+     - The slot behind the oldest retires with it when it waits for nothing else and the pair
+       raises at most one notification request and one translation release.
+     - ``perf_ntf_latency``, ``dr7_put_then_ntf_put``, the retire proof (``cmp_pair_order``,
+       ``cmp_reply_tag``).
+   * - F5
+     - A short chunk or response packet behind a full one waits until the full one has streamed
+       its beats, so its AWVALID comes 11 to 13 cycles after its last ingress beat.
+     - medium
+     - The request lane issues a chunk's AW while the beats of the chunk before it stream. The
+       response lane decides the next packet while the previous one streams, and its beat FIFO
+       holds a whole chunk so the next header is claimed and translated meanwhile.
+     - ``perf_latency``, ``perf_latency_xlat``, ``perf_origin_latency``.
