@@ -1741,13 +1741,15 @@ The state table keeps both forms of its properties in its simulation checker
 (``cw_state_table_chk``), and its harness leaves every input free.
 
 The receive unit proof checks the unit at its ports only. Its checker rebuilds the order in which
-the unit takes operations (a teardown start, then a register operation, then a queued record B,
-then a slot request), keeps every context's ring state as the specification defines it, and
+the unit takes operations (a teardown start, then a register operation, then a slot request),
+applies every record B report to its context in the cycle it arrives, keeps every context's ring
+state as the specification defines it, and
 compares each answer 3 cycles and each register read 2 cycles after the operation was taken. Base,
 size, enable and read index are set through register writes with any strobes, so the proof covers
 the forwarding of back-to-back operations to one context as well as the byte merge. The harness
-reports a record B only for a slot that was given and keeps at most 16 slots owed at once, the
-depth of the unit's report queue. Register write data is free in bits [8:0] and 31 and zero
+reports a record B only for a slot that was given, in any cycle and beside any other operation,
+and checks that every report reaches the table of returned counts two cycles later. Register write
+data is free in bits [8:0] and 31 and zero
 elsewhere, which still reaches every field and the size clamp. pdr did not close this proof within
 5 minutes with all properties or with them split in groups, so it is bounded at 12 cycles. That
 depth reaches a full ring, a ring that wraps, a base write refused while a record is owed and a
