@@ -145,7 +145,7 @@ targets of the send budget.
 | 4 KB puts with 77-cycle host reads, translation bypassed | 90% of 32 bytes per cycle | 97.7% (31.26 bytes per cycle) | `make test` (`perf_bandwidth`), also 97.7% in `make unit-test` (`throughput_4k`) |
 | 4 KB puts with 77-cycle host reads, translation on, every put on a new page at both ends, cold TLB | 90% of 32 bytes per cycle | 97.7% (31.26 bytes per cycle) | `make test` (`perf_bandwidth_xlat`) |
 | 4 KB puts with 77-cycle host reads returned in random interleave across read IDs, translation bypassed | 90% of 32 bytes per cycle | 96.3% (30.82 bytes per cycle) | `make test` (`perf_bandwidth_reordered`) |
-| Egress arbiter wait, all three sources of both nodes busy, random credit return delays and holds on both VCs | 64 cycles | 22 cycles by the network port's checker (completer replies, with requests at 2 and responder packets at 6), and 27 cycles from the pins including the path to them. Counting the cycles without a credit as well, 1,145 cycles with a 200-cycle credit return | `make test` (`perf_egress_wait` seeds 1 to 4, `perf_egress_wait_slow` seeds 1 and 2) |
+| Egress arbiter wait, all three sources of both nodes busy, random credit return delays and holds on both VCs | 64 cycles | 19 cycles by the network port's checker (completer replies, with requests at 2 and responder packets at 6), and 27 cycles from the pins including the path to them. Counting the cycles without a credit as well, an earlier run gave 1,145 cycles with a 200-cycle credit return, a figure that the present test does not print | `make test` (`perf_egress_wait` seeds 1 to 4, `perf_egress_wait_slow` seeds 1 and 2) |
 | Translation hit, lookup handshake to result, warm TLB | 2 cycles | 2 cycles on every checked hit, 1.0 lookups per cycle from four clients | `make tlb-test` (`hit_latency`) |
 | Stream of 4 KB gets with 77-cycle host reads, translation bypassed | 90% of 32 bytes per cycle | 25.60 bytes per cycle (80.0% of 32), not met because a 256-byte response packet takes 10 beats on the port | `make test` (`perf_get_bandwidth`) |
 | Final B to the origin's completer entry of a get, idle | 4 cycles | 4 cycles | `make test` (`perf_ntf_latency`) |
@@ -153,7 +153,7 @@ targets of the send budget.
 | Last ingress beat of a get response to its data write's AWVALID at the origin, idle, TLB hit, the same gets | 10 cycles | 10 cycles (4 for a single packet and for all but the last packet of a longer get) | `make test` (`perf_origin_latency`) |
 | Last ingress beat of an atomic response to the origin's completer entry AWVALID, idle | 10 cycles | 9 cycles | `make test` (`perf_origin_latency`) |
 | Stream of 4 KB gets node 1 to node 0 with a 4 KB put stream node 0 to node 1 | 90% of 32 bytes per cycle each way | Gets 24.86 bytes per cycle (77.7%), not met for the reason above, and puts 31.03 (97.0%) | `make test` (`perf_get_put_bandwidth`) |
-| Holdoff MSI after its deadline, four notification sources saturated | 32 + A x (W + 4) + 16 x W cycles, 892 in both runs | 117 cycles (seed 1), 77 (seed 2) at the AXI pins | `make test` (`ntf_holdoff_bound`) |
+| Holdoff MSI after its deadline, four notification sources saturated | 32 + A x (W + 4) + 16 x W cycles, 892 in both runs | 89 cycles (seed 1), 115 (seed 2) at the AXI pins | `make test` (`ntf_holdoff_bound`) |
 | Register access, AR handshake to R valid and AW and W to B valid | 2 cycles, and 16 for the ring, interrupt, MSI and receive-ring registers | 2 cycles, and at most 5 for the ring, interrupt, MSI and receive-ring registers, over 294 accesses | `make test` (`release_registers`) |
 | Send, last doorbell W handshake to first egress beat, with AW first, AW and W together, and W three cycles before AW | 10 cycles | 7 cycles | `make test` (`send_latency`) |
 | Last ingress beat of a send to its message write's AWVALID | 10 cycles | 5 cycles | `make test` (`send_far_latency`) |
@@ -265,11 +265,11 @@ limit of the documents or of coverage, or a weakness of the design.
 | --- | --- |
 | Get completion entry latency under load | The origin's completer entry of a get comes 4 cycles after its final B (`make test`, `perf_ntf_latency`) when the get's entry is held and no other tracker request is offered to the engine. A get that finds the four held entries taken, or ends while the tracker's queue is not empty, ends through the end stage, which reads the tag's descriptor and queues the entry before the engine takes it. No test measures the latency of that path. |
 | 4 KB get bandwidth | A get response packet holds at most 256 bytes and takes 10 beats on the port, so a stream of 4 KB gets carries at most 80% of the port against the 90% that the interface specification asks. `perf_get_bandwidth` measures 25.60 bytes per cycle and `perf_get_put_bandwidth` 24.86 (77.7%) for its gets (`make test`), and both are listed in dv/tests/known_issues.txt. A longer packet would hold an ACK or NACK longer at the egress arbiters, 70 cycles at 1 KB against the limit of 64, and a 512-byte packet would carry only 88.9% (doc/architecture.rst, Responder get streaming). |
-| Egress wait without credits | The egress arbiter wait is counted over the cycles in which the packet's VC holds a credit, because a partner that returns no credit holds every source of that VC alike and no arbiter can bound that wait. Counting every cycle, the longest wait is 1,145 cycles with every credit returned 200 cycles late (`make test`, `perf_egress_wait_slow`), far above the specification's 64. |
+| Egress wait without credits | The egress arbiter wait is counted over the cycles in which the packet's VC holds a credit, because a partner that returns no credit holds every source of that VC alike and no arbiter can bound that wait. Counting every cycle, an earlier run of `perf_egress_wait_slow` gave a longest wait of 1,145 cycles with every credit returned 200 cycles late, far above the specification's 64. The present test prints only the wait with a credit held. |
 | Teardown waits for all inbound work | Inbound operations are counted by epoch, not by context, so a teardown waits for every operation accepted before it, of any context. The wait is bounded, because the teardown switches the epoch as it starts and operations accepted after that are charged to the new one, but steady inbound traffic to other contexts delays the teardown. |
 | Holdoff bound | The bound of 32 + A x (W + 4) + 16 x W cycles covers the worst order of queued writes and is far above the lateness measured, at most 251 cycles against a bound of 3,640 in the `backpressure` case of `make ntf-test`, which measures at the notification engine's own write port. `ntf_holdoff_bound` measures it at `m_axi_awvalid`, where the interface specification states it, but takes A and W as their largest values over the whole run, takes W from each notification write's AW to its B without the 32 cycles of arbitration and with the cycles in which the host holds AWREADY or WREADY low, and cannot see lateness hidden by the rounding of the deadline to a 256-cycle unit. |
-| Holdoff early check | The pins do not show the cycle in which the engine counts an entry. The reference model takes the count as at most 32 cycles before the entry's AWVALID, and the 256-cycle units as starting within 4 cycles of the end of reset. The specification states neither, so an entry held longer inside the engine would make a legal holdoff MSI fail as early. In the runs of `ntf_holdoff_bound` in `make test` the closest MSI came 7 cycles after its earliest deadline (seed 1). |
-| Count threshold with a holdoff | The pins do not show whether the count or the holdoff decided an MSI on a context that has both. The reference model keeps every placement of the decision that the interface specification allows (doc/verification.rst), so an engine that counted an entry of either period passes, and an MSI that fits both kinds is accepted as either. Such an MSI is not measured against the holdoff bound, because the specification gives a count MSI no bound. Once the earliest deadline has passed, a count MSI that the engine failed to send is seen only when no MSI comes at all. `ntf_count_holdoff_load` passes in `make test` (seed 1, 60 count MSIs, 95 holdoff MSIs and 98 of either kind). Run by hand on a copy of the tree whose test could also set the model's threshold and holdoff from plusargs, it also passed with seed 2 (49 of 271 MSIs of either kind). With the model expecting a threshold of 5 or 3 or a holdoff of 3 units it failed on misplaced MSIs. With a holdoff of 1 unit it failed only because just 6 MSIs were then certain count MSIs, against the 40 it requires, since every holdoff MSI still came within the bound of the shorter deadline. |
+| Holdoff early check | The pins do not show the cycle in which the engine counts an entry. The reference model takes the count as at most 32 cycles before the entry's AWVALID, and the 256-cycle units as starting within 4 cycles of the end of reset. The specification states neither, so an entry held longer inside the engine would make a legal holdoff MSI fail as early. In the runs of `ntf_holdoff_bound` in `make test` the closest MSI came 21 cycles after its earliest deadline (seed 1). |
+| Count threshold with a holdoff | The pins do not show whether the count or the holdoff decided an MSI on a context that has both. The reference model keeps every placement of the decision that the interface specification allows (doc/verification.rst), so an engine that counted an entry of either period passes, and an MSI that fits both kinds is accepted as either. Such an MSI is not measured against the holdoff bound, because the specification gives a count MSI no bound. Once the earliest deadline has passed, a count MSI that the engine failed to send is seen only when no MSI comes at all. `ntf_count_holdoff_load` passes in `make test` (seed 1, 68 count MSIs, 101 holdoff MSIs and 96 of either kind). Run by hand on a copy of the tree whose test could also set the model's threshold and holdoff from plusargs, it also passed with seed 2 (49 of 271 MSIs of either kind). With the model expecting a threshold of 5 or 3 or a holdoff of 3 units it failed on misplaced MSIs. With a holdoff of 1 unit it failed only because just 6 MSIs were then certain count MSIs, against the 40 it requires, since every holdoff MSI still came within the bound of the shorter deadline. |
 | Holdoff late side | The holdoff bound (892 cycles in both runs of `ntf_holdoff_bound`, `make test`) is longer than the 512-cycle holdoff, so the decision of a holdoff MSI can lie far back and many entries may belong to either period. Run by hand, outside `make test`, a model expecting a holdoff one unit shorter still passes `ntf_holdoff_bound` and `irq_moderation_holdoff`, and the loss of a context's last MSI passes when all its entries may belong to the period before. Losing every MSI from cycle 5,000 of `ntf_holdoff_bound` seed 1 fails. |
 | Gate tests against the old gate | `gate_last_b_sweep` forces an atomic's insert into the cycle of a write's last B. It holds the B of a write at node 1 and releases it 0 to 23 cycles after the header of a fetch-add on the word, one cycle later on each run, for a one-chunk put, a two-chunk put with the word in its second chunk, get data and a put beside the word, with the fetch-add from either node. In each of the 8 sweeps the responder's checker reports one insert in the cycle of the last B (9 cycles after the header), and the two-chunk sweeps also one in the cycle of the first chunk's B. Every run returned the right old value and final word within the cycle limit. The test also passed, with no assertion failure, when run by hand on a copy of the tree whose responder was taken back to the earlier gate, where `random_mixed` seed 2 fails the hazard assertions (`haz_wait_older` and `a_read_rsp_drained` among them). So the hold-forever of review case R3-2 has not been reproduced, and no test tells the two gates apart from the pins. `gate_sweep` and `gate_same_word` also passed on the earlier gate. The sweep relies on the fixed delay from header to insert of an idle responder with translation bypassed, and it does not force a check and an insert in one cycle, nor an insert while a write that passed the check waits for AWREADY (doc/design_review.rst, R3-2). |
 | Request egress wait behind a late first burst | The requester sends packets in command order and sends a put's header only once the whole first 256-byte burst of its payload has landed. A host that returns the beats of all open reads in random interleave can deliver that burst after most of the up to 32 bursts read ahead behind it, so the request egress stays idle and every command queued behind the put waits, an immediate put included: 263 cycles before the first header in `perf_bandwidth_reordered` (`make test`), against 99 with in-order reads. The 4 KB put bandwidth stays at 96.3%, because the host read channel keeps delivering during the wait. Neither the customer specification nor the interface specification limits this wait. Giving the payload reads one AXI ID would return them in issue order, at the cost of the host's freedom to reorder them. |
