@@ -263,7 +263,9 @@ In the CI run on commit be53fa9, `make mutants` killed rows 44 to 49 and 51 to 5
 survived the earlier form of `send_short_put`, which cut its puts only on the header flit. The
 present test was then built into a copy of the tree with row 50's fault, outside the runner, and
 stopped on the `cw_cmp_chk` assertion, and it passes on the unmutated tree. `make mutants
-MUTANTS_IDS=50` on commit 2fbea65 then killed the row through the runner, in 86 s.
+MUTANTS_IDS=50` on commit 2fbea65 then killed the row through the runner, in 86 s. In the CI run
+on commit e3e9531, `make mutants` killed rows 44, 46 to 50 and 52 to 57 (rows 45 and 51 have left
+the table), with row 50 killed by `send_short_put`.
 
 Row 46 took 1,494 s of the timed run. Its fault lets Verilator drop the count register, so
 the class of `cw_rma` changes, and with it the precompiled header, and every generated file was
