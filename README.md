@@ -302,6 +302,7 @@ limit of the documents or of coverage, or a weakness of the design.
 | Mutant equivalence prover | The specification names eqy or mcy for the proof of an equivalent mutant. The installed eqy drops the backslash from the name of a derived black box when it reads its id files back and stops with `No matched IDs for module`, so `MUTANTS_PROVER=eqy` fails the six equivalent rows. `make mutants` proves them instead with a Yosys miter and ABC's `dprove` (`scripts/mutant_equiv.sh`, dv/mutants/README.md). |
 | Layout of the send changes | The send and receive engine changed `cw_db`, `cw_cmdq`, `cw_req`, `cw_gtrk`, `cw_cmp`, `cw_ntf`, `cw_reg` and `cw_net` and added `cw_rcv`. `cw_req` has not been laid out on the release 1.1 RTL, because its detailed routing needs 11 to 12 GB and the memory of the machine went to the other layouts, the synthesis of the full design and the regression. Its row of release 1.0 is the latest, and it gained the send packetizer since then. The first run of `cw_cmdq` stopped in detailed placement (DPL-0036) at the 40 % core utilization of release 1.0, and its second run at 30 % and the run of `cw_reg` were stopped in detailed routing to free memory, so neither unit has a routed layout on the release 1.1 RTL either. `cw_net` is listed on its own above. `cw_rcv` and `cw_cmp` were laid out on the present RTL and pass (Measured results). The completer passes the registered slot answer of `cw_rcv` straight into its write engine's start, which is timed only in synthesis (Measured results), and no layout has timed the path across the two units. |
 | Origin write latency with a TLB hit | The one-byte last packet of a get of 257 to 769 bytes, right behind a full packet, reaches AWVALID exactly 10 cycles after its last ingress beat with a TLB hit (`perf_origin_latency`), so it has no margin. With several gets in flight, a notification entry write that wins the AXI master's write arbiter in that cycle makes it 11, which was seen in a test run by hand outside `make test`. The specification's limit is for an idle origin. |
+| Same patterns in other units | The faults mended in the completer and the receive unit were looked for elsewhere in `rtl/` by reading, not by tests. The request lane's 128 cut flags in `cw_cmp_parse.v` are indexed by a 7-bit packet count like the response lane's records, but a packet's flag is freed only when the write engine has taken its beats from the 64-flit ingress buffer, so at most about 66 are live, which no test forces. The queues without a ready in `cw_cmp_recv.v`, `cw_cmp_parse.v` and `cw_ntf_out.v` are bounded by their answer space, the request credits or a room check. `cw_rsp_amo.v` and `cw_ntf_out.v` present their next write only after the current one has been accepted, which was not analysed for cycles lost at the AXI master's write arbiter, and `cw_req_rd.v` releases the translations of its reorder slots one slot a cycle, which has no latency target. |
 | Several completer entries at one B | The slot behind the oldest retires with it only when the pair raises at most one notification request, and one request is raised a cycle. When one B makes two completer entries due, such as a put with its completer notification and a notification put right behind it, the second entry's AWVALID comes 5 cycles after the B, and a third and later ones follow the replies at one every two cycles. `perf_ntf_latency` measures one entry made due by each B. The 5 and the later figures were seen in a test run by hand outside `make test` (entries at B + 4, B + 5 and B + 7 behind one put), so the 4-cycle limit is not met for the second and later entries of such a group. |
 | Replies behind a waiting get response | The completer's response lane keeps the end, cut flag and beat count of each response-VC packet in 32 records. So that the record of a get response packet waiting for its translation is never reused, the lane holds the response VC once 13 more replies have been taken behind that packet, and the rest wait for its walk. Replies behind a slow walk can therefore time out. `get_reply_flood` checks the get itself with up to 64 replies behind it, and its round whose tag times out during a 3,000-cycle walk has no replies behind it, because the puts of those replies then end by `TIMEOUT` where the reference model expects their ACK. |
 | Send margins | `send_rate` measures exactly the 0.25 sends per cycle of the limit and `send_record_latency` exactly its 4 cycles, so any added cycle on either path fails them. |
