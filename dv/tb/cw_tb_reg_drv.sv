@@ -119,6 +119,24 @@ module cw_tb_reg_drv
     read_wait = 0;
   endfunction
 
+  // Present the oldest queued write, or read, on the bus
+  task automatic present_write();
+    awaddr <= write_requests[0].addr[15:0];
+    awvalid <= 1'b1;
+    wdata <= write_requests[0].data;
+    wstrb <= write_requests[0].strb;
+    wvalid <= 1'b1;
+    aw_done = 0;
+    w_done = 0;
+    write_state <= ADDRESS;
+  endtask
+
+  task automatic present_read();
+    araddr <= read_requests[0].addr[15:0];
+    arvalid <= 1'b1;
+    read_state <= ADDRESS;
+  endtask
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (!rst_n) begin
@@ -165,14 +183,7 @@ module cw_tb_reg_drv
           IDLE:
           if (write_requests.size() > 0) begin
             write_wait = 0;
-            awaddr <= write_requests[0].addr[15:0];
-            awvalid <= 1'b1;
-            wdata <= write_requests[0].data;
-            wstrb <= write_requests[0].strb;
-            wvalid <= 1'b1;
-            aw_done = 0;
-            w_done = 0;
-            write_state <= ADDRESS;
+            present_write();
           end
           ADDRESS: begin
             if (awvalid && awready) begin
@@ -197,16 +208,7 @@ module cw_tb_reg_drv
               complete_write('0, bresp);
 
               // Present the next queued write in the cycle after the B
-              if (back_to_back && write_requests.size() > 0) begin
-                awaddr <= write_requests[0].addr[15:0];
-                awvalid <= 1'b1;
-                wdata <= write_requests[0].data;
-                wstrb <= write_requests[0].strb;
-                wvalid <= 1'b1;
-                aw_done = 0;
-                w_done = 0;
-                write_state <= ADDRESS;
-              end
+              if (back_to_back && write_requests.size() > 0) present_write();
             end else begin
               bready <= !hold_response;
             end
@@ -225,9 +227,7 @@ module cw_tb_reg_drv
           IDLE:
           if (read_requests.size() > 0) begin
             read_wait = 0;
-            araddr <= read_requests[0].addr[15:0];
-            arvalid <= 1'b1;
-            read_state <= ADDRESS;
+            present_read();
           end
           ADDRESS:
           if (arvalid && arready) begin
@@ -244,11 +244,7 @@ module cw_tb_reg_drv
               complete_read(rdata, rresp);
 
               // Present the next queued read in the cycle after the R
-              if (back_to_back && read_requests.size() > 0) begin
-                araddr <= read_requests[0].addr[15:0];
-                arvalid <= 1'b1;
-                read_state <= ADDRESS;
-              end
+              if (back_to_back && read_requests.size() > 0) present_read();
             end else begin
               rready <= !hold_response;
             end
