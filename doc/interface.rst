@@ -848,8 +848,8 @@ The notification engine settles these points:
   at once have a holdoff set and an interrupting entry written since their last MSI, or have had a
   notification write answered with an error and no MSI since. Let W be the longest time from a
   notification write's ``m_axi_awvalid`` to its B (or, for a write still open, to the current
-  cycle) plus 32 cycles for the AXI master's arbitration, not counting cycles in which the host
-  holds AWREADY or WREADY low. Both are taken from the deadline to the MSI. A holdoff MSI's
+  cycle), the cycles in which the host holds AWREADY or WREADY low included, plus 32 cycles for the
+  AXI master's arbitration. Both are taken from the deadline to the MSI. A holdoff MSI's
   ``m_axi_awvalid`` is then high no later than 32 + A x (W + 4) + 16 x W cycles after its deadline,
   whatever the load of the notification sources.
 * ``MSI_ADDR`` is sampled when the MSI is decided. The MSI data is placed in its 4-byte lane of the

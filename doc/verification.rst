@@ -943,9 +943,9 @@ The conditions are those of the interface specification, section Targets and the
      - The test takes the MSI's ``m_axi_awvalid``, places the deadline from the
        ``m_axi_awvalid`` of the latest entry that may have started the period and a time base
        started when reset ends, and takes A (contexts armed at once) and W as their largest values
-       over the whole run. Its W runs from a notification write's AW to its B, without the 32
-       cycles of arbitration that the specification adds and with the cycles in which the host
-       holds AWREADY or WREADY low, which the specification does not count.
+       over the whole run. Its W runs from a notification write's AW handshake to its B, so it
+       leaves out the 32 cycles of arbitration and the cycles of waiting for AWREADY, which the
+       specification counts.
    * - Register read 2 cycles after AR, B 2 cycles after AW and W, ring, interrupt and MSI
        registers within 16 cycles
      - ``release_registers``

@@ -191,7 +191,8 @@
   end
 
   // Four notification sources saturated with the holdoff set on many contexts.
-  // The test takes A and W over the whole run, W without the 32 cycles of arbitration, and places
+  // The test takes A and W over the whole run, W from each AW handshake to its B (without the 32
+  // cycles of arbitration and the wait for AWREADY that the specification counts), and places
   // each deadline from the AWVALID of the latest entry that may have started the period, which
   // comes after the entry was counted.
   // Clear the holdoff measurements of a node

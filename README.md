@@ -267,7 +267,7 @@ limit of the documents or of coverage, or a weakness of the design.
 | 4 KB get bandwidth | A get response packet holds at most 256 bytes and takes 10 beats on the port, so a stream of 4 KB gets carries at most 80% of the port against the 90% that the interface specification asks. `perf_get_bandwidth` measures 25.60 bytes per cycle and `perf_get_put_bandwidth` 24.86 (77.7%) for its gets (`make test`), and both are listed in dv/tests/known_issues.txt. A longer packet would hold an ACK or NACK longer at the egress arbiters, 70 cycles at 1 KB against the limit of 64, and a 512-byte packet would carry only 88.9% (doc/architecture.rst, Responder get streaming). |
 | Egress wait without credits | The egress arbiter wait is counted over the cycles in which the packet's VC holds a credit, because a partner that returns no credit holds every source of that VC alike and no arbiter can bound that wait. Counting every cycle, an earlier run of `perf_egress_wait_slow` gave a longest wait of 1,145 cycles with every credit returned 200 cycles late, far above the specification's 64. The present test prints only the wait with a credit held. |
 | Teardown waits for all inbound work | Inbound operations are counted by epoch, not by context, so a teardown waits for every operation accepted before it, of any context. The wait is bounded, because the teardown switches the epoch as it starts and operations accepted after that are charged to the new one, but steady inbound traffic to other contexts delays the teardown. |
-| Holdoff bound | The bound of 32 + A x (W + 4) + 16 x W cycles covers the worst order of queued writes and is far above the lateness measured, at most 251 cycles against a bound of 3,640 in the `backpressure` case of `make ntf-test`, which measures at the notification engine's own write port. `ntf_holdoff_bound` measures it at `m_axi_awvalid`, where the interface specification states it, but takes A and W as their largest values over the whole run, takes W from each notification write's AW to its B without the 32 cycles of arbitration and with the cycles in which the host holds AWREADY or WREADY low, and cannot see lateness hidden by the rounding of the deadline to a 256-cycle unit. |
+| Holdoff bound | The bound of 32 + A x (W + 4) + 16 x W cycles covers the worst order of queued writes and is far above the lateness measured, at most 251 cycles against a bound of 3,640 in the `backpressure` case of `make ntf-test`, which measures at the notification engine's own write port. `ntf_holdoff_bound` measures it at `m_axi_awvalid`, where the interface specification states it, but takes A and W as their largest values over the whole run, takes W from each notification write's AW handshake to its B, leaving out the 32 cycles of arbitration and the cycles of waiting for AWREADY that the specification counts, and cannot see lateness hidden by the rounding of the deadline to a 256-cycle unit. |
 | Holdoff early check | The pins do not show the cycle in which the engine counts an entry. The reference model takes the count as at most 32 cycles before the entry's AWVALID, and the 256-cycle units as starting within 4 cycles of the end of reset. The specification states neither, so an entry held longer inside the engine would make a legal holdoff MSI fail as early. In the runs of `ntf_holdoff_bound` in `make test` the closest MSI came 21 cycles after its earliest deadline (seed 1). |
 | Count threshold with a holdoff | The pins do not show whether the count or the holdoff decided an MSI on a context that has both. The reference model keeps every placement of the decision that the interface specification allows (doc/verification.rst), so an engine that counted an entry of either period passes, and an MSI that fits both kinds is accepted as either. Such an MSI is not measured against the holdoff bound, because the specification gives a count MSI no bound. Once the earliest deadline has passed, a count MSI that the engine failed to send is seen only when no MSI comes at all. `ntf_count_holdoff_load` passes in `make test` (seed 1, 68 count MSIs, 101 holdoff MSIs and 96 of either kind). Run by hand on a copy of the tree whose test could also set the model's threshold and holdoff from plusargs, it also passed with seed 2 (49 of 271 MSIs of either kind). With the model expecting a threshold of 5 or 3 or a holdoff of 3 units it failed on misplaced MSIs. With a holdoff of 1 unit it failed only because just 6 MSIs were then certain count MSIs, against the 40 it requires, since every holdoff MSI still came within the bound of the shorter deadline. |
 | Holdoff late side | The holdoff bound (892 cycles in both runs of `ntf_holdoff_bound`, `make test`) is longer than the 512-cycle holdoff, so the decision of a holdoff MSI can lie far back and many entries may belong to either period. Run by hand, outside `make test`, a model expecting a holdoff one unit shorter still passes `ntf_holdoff_bound` and `irq_moderation_holdoff`, and the loss of a context's last MSI passes when all its entries may belong to the period before. Losing every MSI from cycle 5,000 of `ntf_holdoff_bound` seed 1 fails. |
