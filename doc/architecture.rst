@@ -359,11 +359,12 @@ Deadlock freedom
 ----------------
 
 Request packets may wait for response-VC credits, because the responder and the completer's request
-lane send on the response VC. Response packets wait only for memory writes at the origin, and memory
-writes always complete. No unit makes the response path wait on the request path. The response lane
-never waits on the request lane, and the AXI master's write arbiter serves every writer in turn. The
-response VC therefore always drains, and then the request VC drains too. The completer's two lanes
-are separate clients of the translation unit and do not block each other.
+lane send on the response VC. Response packets wait only for memory accesses at the origin, its
+writes and the table walk of a get response's local destination, and these always complete. No unit
+makes the response path wait on the request path. The response lane never waits on the request lane,
+and the AXI master's write arbiter serves every writer in turn. The response VC therefore always
+drains, and then the request VC drains too. The completer's two lanes are separate clients of the
+translation unit and do not block each other.
 
 The request VC buffer at the destination is 64 flits, so a destination walk of about 85 cycles
 (43 flits of payload) is absorbed without stopping the sender.
