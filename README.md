@@ -298,7 +298,7 @@ limit of the documents or of coverage, or a weakness of the design.
 | Hit under miss with eight walks busy | A miss that finds all eight walks busy may hold the lookups of the other clients until the first walk returns, which the tests allow. A get that hits also waits, even with a walk free, behind every put ahead of it in node 0's request VC whose destination misses. The responder takes its requests from the request-VC ingress buffer in arrival order (doc/architecture.rst, Responder), and a put's chunks leave that buffer only once its destination translation has returned. `walks_seven_busy` fails on this (seeds 1 and 2), and so does `walks_full_stall`, where a get that hits behind the ninth miss reads its payload 448 to 653 cycles after the first return against the second return about 100 cycles after it (`make test`). For the same reason the ninth miss of `walks_full_stall` at the responder reaches the translation unit only after the walks of the puts in front of it, so that round does not test a held responder miss. `release_tlb_walks` shows a hit served with three walks open. The interface specification states this order (Translation), and a responder fed from the header parse at the buffer's write side would remove the wait. |
 | RTL reading | A reading of the RTL for style found hand-built queues, logic written twice, short names and literal widths. The queues and the shared outputs and slot flags were moved onto the common `cw_ram_fifo`, `cw_flit_out` and `cw_slot_flags`, the ring tables of the receive unit and the notification engine onto `cw_state_table`, and the byte merge of a register write in `cw_reg`, `cw_rcv` and `cw_ntf_pipe` onto one function in `rtl/include/cw_byte_merge.vh`. Two structures stay hand-built, each with its reason in a comment. `cw_tlb_rbuf` returns in order but is filled out of order, and the fast completion of `cw_gtrk_ntf` keeps its own register because the common skid buffer would add a cycle to the 4-cycle final-B-to-entry path. `cw_gtrk_ntf` also still keeps a context array in step with a FIFO. |
 | Bounded proofs | In `make formal` the get tracker proof (4 tags) is bounded at 16 cycles, the hazard table proof (4 entries) at 10 cycles and the receive unit proof (2 contexts, rings up to 8 slots) at 12 cycles, because pdr did not close them within 5 minutes or closed them only on some builds. The completer retire proof runs at 2 slots. The network and translation proofs are on sub-units (`cw_net_vc_arb`, `cw_net_credit_ret`, `cw_tlb_inv`), not the whole unit. |
-| Mutants | The table holds 42 rows, 23 in control logic, after the rows whose lines are gone were replaced by later draws, twelve rows (44 to 55) were drawn over the lines that send and receive added, and rows 45 and 51, whose lines the mends of the completer's retire and the receive unit's record reports removed, were replaced by rows 56 and 57 drawn over the lines those mends added (dv/mutants/README.md). In the CI run on commit e3e9531, 34 rows were killed (rows 6, 12, 43 and 50 by their added tests), 6 were proved equivalent (rows 11, 13, 16, 21, 36 and 37) and rows 9 and 42 are waived. Row 9 sets the egress tail bit in reset, while `m_net_valid` is low and no receiver reads it. Row 42 changes the reset value of the response lane's open-packet flag, which is read only for a beat before the first head after reset, and the network port keeps no such beat. The equivalence proofs cut every register into a port pair, except that the registers kept sequential in rows 11 and 21 start from zero on both sides, so those proofs cover runs from that state only. Every boxed submodule is derived at the parameters of its instance before it is boxed, and a box port of another width than its instance fails the row. `make mutants-control`, outside `make ci`, shows that the proof scripts refute three faults of killed rows. |
+| Mutants | The table holds 42 rows, 23 in control logic, after the rows whose lines are gone were replaced by later draws, twelve rows (44 to 55) were drawn over the lines that send and receive added, and rows 45 and 51, whose lines the mends of the completer's retire and the receive unit's record reports removed, were replaced by rows 56 and 57 drawn over the lines those mends added (dv/mutants/README.md). In the CI run on commit dada57c, as on e3e9531, 34 rows were killed (rows 6, 12, 43 and 50 by their added tests), 6 were proved equivalent (rows 11, 13, 16, 21, 36 and 37) and rows 9 and 42 are waived. Row 9 sets the egress tail bit in reset, while `m_net_valid` is low and no receiver reads it. Row 42 changes the reset value of the response lane's open-packet flag, which is read only for a beat before the first head after reset, and the network port keeps no such beat. The equivalence proofs cut every register into a port pair, except that the registers kept sequential in rows 11 and 21 start from zero on both sides, so those proofs cover runs from that state only. Every boxed submodule is derived at the parameters of its instance before it is boxed, and a box port of another width than its instance fails the row. `make mutants-control`, outside `make ci`, shows that the proof scripts refute three faults of killed rows. |
 | Mutant equivalence prover | The specification names eqy or mcy for the proof of an equivalent mutant. The installed eqy drops the backslash from the name of a derived black box when it reads its id files back and stops with `No matched IDs for module`, so `MUTANTS_PROVER=eqy` fails the six equivalent rows. `make mutants` proves them instead with a Yosys miter and ABC's `dprove` (`scripts/mutant_equiv.sh`, dv/mutants/README.md). |
 | Layout of the send changes | The send and receive engine changed `cw_db`, `cw_cmdq`, `cw_req`, `cw_gtrk`, `cw_cmp`, `cw_ntf`, `cw_reg` and `cw_net` and added `cw_rcv`. `cw_req` has not been laid out on the release 1.1 RTL, because its detailed routing needs 11 to 12 GB and the memory of the machine went to the other layouts, the synthesis of the full design and the regression. Its row of release 1.0 is the latest, and it gained the send packetizer since then. The first run of `cw_cmdq` stopped in detailed placement (DPL-0036) at the 40 % core utilization of release 1.0, and its second run at 30 % and the run of `cw_reg` were stopped in detailed routing to free memory, so neither unit has a routed layout on the release 1.1 RTL either. `cw_net` is listed on its own above. `cw_rcv` and `cw_cmp` were laid out on the present RTL and pass (Measured results). The completer passes the registered slot answer of `cw_rcv` straight into its write engine's start, which is timed only in synthesis (Measured results), and no layout has timed the path across the two units. |
 | Origin write latency with a TLB hit | The one-byte last packet of a get of 257 to 769 bytes, right behind a full packet, reaches AWVALID exactly 10 cycles after its last ingress beat with a TLB hit (`perf_origin_latency`), so it has no margin. With several gets in flight, a notification entry write that wins the AXI master's write arbiter in that cycle makes it 11, which was seen in a test run by hand outside `make test`. The specification's limit is for an idle origin. |
@@ -312,7 +312,7 @@ limit of the documents or of coverage, or a weakness of the design.
 | Early tail of a put | A put whose tail flit arrives before its length is reached is answered with one `READ` NACK and writes nothing (`send_short_put`). The specification does not say whether such a packet counts in `CNT_ABORT_RX`, the engine does not count it, and the test does not check that counter. |
 | Known failures by test name | `dv/tests/known_issues.txt` names a test, not a seed, so a failure of any seed of a listed test is taken as known. Every listed test is a release 1.0 target or walk case, and no send test is listed. |
 | Send closure | The receive unit proof is bounded at 12 cycles and runs at 2 contexts, because pdr stalled at frame 6. It takes record reports in any cycle, each for a slot that is owed its record. The queue proof includes the entry-kind rule in full. The twelve mutant rows over the lines that send and receive added (rows 44 to 55) are killed, row 50 by the added test `send_short_put` (dv/mutants/README.md). The thirty earlier rows of the table were moved to their lines after the send changes, and the start condition of the completer's write engine was split over two lines so that the line of row 40 stays whole. |
-| CI time | The CI run on commit e3e9531 took 54.5 minutes on an 8-core machine, with `TB_JOBS=4` and `MUTANTS_JOBS=2` because the gate-level build of the full netlist held about 10 GB during the first part of `make test`: 27.6 minutes in `make test` and 24.7 in `make mutants` (Build and test). No run held to 2 cores was timed on this tree. On 2 cores the run is expected well over the half hour that the specification aims at and close to the hour that CI allows, because both long stages run their jobs one per core. Most of a mutant row's time is its Verilator build, and a fault that changes the generated class of `cw_rma` recompiles the whole testbench. The runner does not lint the test rows, rebuilds no testbench in its baseline after `make test`, stops a two-node test at its first error and runs a measured quicker killing test first where `dv/mutants/quick.tsv` lists one. Cutting the time further needs fewer seeds in the test stage or mutant builds that leave the generated headers alone, and neither was done. |
+| CI time | The CI run on commit dada57c took 72.6 minutes on an 8-core machine with the default job counts and an empty compiler cache (Build and test): 37.8 minutes in `make test` and 31.3 in `make mutants`. That is over the hour that CI allows, on four times the cores that the specification gives CI. An earlier run on commit e3e9531, with `TB_JOBS=4` and `MUTANTS_JOBS=2` on the same kind of machine, took 54.5 minutes (27.6 and 24.7); the two runs were not made on one machine, so the difference is not explained. No run held to 2 cores was timed. The last mutant row of the run, 46, took 27 minutes alone, because a fault that changes the generated class of `cw_rma` recompiles the whole testbench; most of every row's time is its Verilator build. The runner does not lint the test rows, rebuilds no testbench in its baseline after `make test`, stops a two-node test at its first error and runs a measured quicker killing test first where `dv/mutants/quick.tsv` lists one. Cutting the time further needs fewer seeds in the test stage or mutant builds that leave the generated headers alone, and neither was done. |
 
 ## Build and test
 
@@ -354,22 +354,23 @@ The PERF figures of `perf_latency`, `perf_rate`, `perf_bandwidth`, `perf_ntf_lat
 random traffic, and it draws the same traffic in both builds (doc/verification.rst, section
 Coverage).
 
-`bash .ci/run`, which runs `make ci`, was run on a clean clone of commit e3e9531 with an empty
-HOME on an 8-core machine, with `TB_JOBS=4` and `MUTANTS_JOBS=2` because the gate-level build held
-about 10 GB of the machine's memory at the start of the run, and every stage passed. The later
-commits change documents and the results column of the mutant table only. Its 251 two-node runs
-gave 6 failures, all listed in dv/tests/known_issues.txt, the unit testbenches passed 35, 38 and 31
-cases, the 7 runs of `make tb-param-test` and the 10 proofs passed, and `make mutants` killed 34
-rows, proved 6 equivalent and left the 2 waived rows. The `[ci]` lines of its log give the stages:
+`bash .ci/run`, which runs `make ci`, was run on a clean clone of commit dada57c with an empty
+HOME, and so an empty compiler cache, on an 8-core machine with the default job counts (8 two-node
+runs and 8 mutant rows at a time), and every stage passed. The commit after it changes this README
+and dv/mutants/README.md only. Its 251 two-node runs gave 6 failures,
+all listed in dv/tests/known_issues.txt, the unit testbenches passed 35, 38 and 31 cases, the 7 runs
+of `make tb-param-test` and the 10 proofs passed, coverage was 99.0 % of lines and branches with
+117 of 117 cover points, and `make mutants` killed 34 rows, proved 6 equivalent and left the 2 waived
+rows. The `[ci]` lines of its log give the stages:
 
 | Stage | Minutes |
 | --- | --- |
 | `make lint` | 0.3 |
-| `make elab` | 0.2 |
-| `make test`, with the coverage builds, the renumbered runs and `make tb-param-test` | 27.6 |
-| `make coverage` | 0.1 |
-| `make formal` | 1.7 |
-| `make mutants`, 42 rows | 24.7 |
+| `make elab` | 0.3 |
+| `make test`, with the coverage builds, the renumbered runs and `make tb-param-test` | 37.8 |
+| `make coverage` | 0.2 |
+| `make formal` | 2.7 |
+| `make mutants`, 42 rows | 31.3 |
 
 The flow uses Verilator 5.052, slang, Yosys with read_slang and its ABC (`yosys-abc`), SymbiYosys
 with bitwuzla for the bounded proofs, eqy, and rumur (Debian package) for the models. ccache (Debian

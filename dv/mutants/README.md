@@ -265,11 +265,13 @@ present test was then built into a copy of the tree with row 50's fault, outside
 stopped on the `cw_cmp_chk` assertion, and it passes on the unmutated tree. `make mutants
 MUTANTS_IDS=50` on commit 2fbea65 then killed the row through the runner, in 86 s. In the CI run
 on commit e3e9531, `make mutants` killed rows 44, 46 to 50 and 52 to 57 (rows 45 and 51 have left
-the table), with row 50 killed by `send_short_put`.
+the table), with row 50 killed by `send_short_put`, and the CI run on commit dada57c killed the
+same rows.
 
-Row 46 took 1,494 s of the timed run. Its fault lets Verilator drop the count register, so
-the class of `cw_rma` changes, and with it the precompiled header, and every generated file was
-compiled again. Rows whose fault leaves the headers alone compile only their own few files.
+Row 46 took 1,494 s of the run on e3e9531 and 1,633 s of the run on dada57c. Its fault lets
+Verilator drop the count register, so the class of `cw_rma` changes, and with it the precompiled
+header, and every generated file was compiled again. Rows whose fault leaves the headers alone
+compile only their own few files.
 
 
 ## Box widths
