@@ -312,7 +312,7 @@ limit of the documents or of coverage, or a weakness of the design.
 | Early tail of a put | A put whose tail flit arrives before its length is reached is answered with one `READ` NACK and writes nothing (`send_short_put`). The specification does not say whether such a packet counts in `CNT_ABORT_RX`, the engine does not count it, and the test does not check that counter. |
 | Known failures by test name | `dv/tests/known_issues.txt` names a test, not a seed, so a failure of any seed of a listed test is taken as known. Every listed test is a release 1.0 target or walk case, and no send test is listed. |
 | Send closure | The receive unit proof is bounded at 12 cycles and runs at 2 contexts, because pdr stalled at frame 6. It takes record reports in any cycle, each for a slot that is owed its record. The queue proof includes the entry-kind rule in full. The twelve mutant rows over the lines that send and receive added (rows 44 to 55) are killed, row 50 by the added test `send_short_put` (dv/mutants/README.md). The thirty earlier rows of the table were moved to their lines after the send changes, and the start condition of the completer's write engine was split over two lines so that the line of row 40 stays whole. |
-| CI time | The CI run on commit dada57c took 72.6 minutes on an 8-core machine with the default job counts and an empty compiler cache (Build and test): 37.8 minutes in `make test` and 31.3 in `make mutants`. That is over the hour that CI allows, on four times the cores that the specification gives CI. An earlier run on commit e3e9531, with `TB_JOBS=4` and `MUTANTS_JOBS=2` on the same kind of machine, took 54.5 minutes (27.6 and 24.7); the two runs were not made on one machine, so the difference is not explained. No run held to 2 cores was timed. The last mutant row of the run, 46, took 27 minutes alone, because a fault that changes the generated class of `cw_rma` recompiles the whole testbench; most of every row's time is its Verilator build. The runner does not lint the test rows, rebuilds no testbench in its baseline after `make test`, stops a two-node test at its first error and runs a measured quicker killing test first where `dv/mutants/quick.tsv` lists one. Cutting the time further needs fewer seeds in the test stage or mutant builds that leave the generated headers alone, and neither was done. |
+| CI time | The CI run on commit dada57c took 72.6 minutes on an 8-core machine with the default job counts and an empty compiler cache (Build and test): 37.8 minutes in `make test` and 31.3 in `make mutants`. That is over the hour that CI allows and more than twice the half hour that the specification aims at, on a machine of 8 cores where CI is to run on 2. An earlier run on commit e3e9531, with `TB_JOBS=4` and `MUTANTS_JOBS=2` on the same kind of machine, took 54.5 minutes (27.6 and 24.7); the two runs were not made on one machine, so the difference is not explained. No run held to 2 cores was timed. The last mutant row of the run, 46, took 27 minutes alone, because a fault that changes the generated class of `cw_rma` recompiles the whole testbench; most of every row's time is its Verilator build. The runner does not lint the test rows, rebuilds no testbench in its baseline after `make test`, stops a two-node test at its first error and runs a measured quicker killing test first where `dv/mutants/quick.tsv` lists one. Cutting the time further needs fewer seeds in the test stage or mutant builds that leave the generated headers alone, and neither was done. |
 
 ## Build and test
 
@@ -354,14 +354,14 @@ The PERF figures of `perf_latency`, `perf_rate`, `perf_bandwidth`, `perf_ntf_lat
 random traffic, and it draws the same traffic in both builds (doc/verification.rst, section
 Coverage).
 
-`bash .ci/run`, which runs `make ci`, was run on a clean clone of commit dada57c with an empty
-HOME, and so an empty compiler cache, on an 8-core machine with the default job counts (8 two-node
-runs and 8 mutant rows at a time), and every stage passed. The commit after it changes this README
-and dv/mutants/README.md only. Its 251 two-node runs gave 6 failures,
-all listed in dv/tests/known_issues.txt, the unit testbenches passed 35, 38 and 31 cases, the 7 runs
-of `make tb-param-test` and the 10 proofs passed, coverage was 99.0 % of lines and branches with
-117 of 117 cover points, and `make mutants` killed 34 rows, proved 6 equivalent and left the 2 waived
-rows. The `[ci]` lines of its log give the stages:
+`bash .ci/run`, which runs `make ci`, was run on a clean clone of commit dada57c with an empty HOME,
+and so an empty compiler cache, on an 8-core machine with the default job counts (8 two-node runs
+and 8 mutant rows at a time), and every stage passed. The commits after it change this README and
+dv/mutants/README.md only. Its 251 two-node runs gave 6 failures, all listed in
+dv/tests/known_issues.txt, the unit testbenches passed 35, 38 and 31 cases, the 7 runs of
+`make tb-param-test` and the 10 proofs passed, coverage was 99.0 % of lines and branches with 117 of 117
+cover points, and `make mutants` killed 34 rows, proved 6 equivalent and left the 2 waived rows. The
+`[ci]` lines of its log give the stages:
 
 | Stage | Minutes |
 | --- | --- |
